@@ -1,0 +1,180 @@
+.. ===========================================================================
+.. microarchitecture.rst : unit interfaces and timing contracts
+.. ===========================================================================
+
+====================================
+Driffield-ACL Unit Interfaces
+====================================
+
+1 Conventions
+=============
+
+The block has one clock and one active-low asynchronous reset, released
+synchronously by ``dacl_reset_sync``. Every unit receives the synchronized
+reset. Records, widths and encodings are defined in ``dacl_pkg``, and the
+port list of every unit is fixed by its instance in ``dacl_top``.
+
+Every flop of the lookup path advances only while ``pipe_en`` is high.
+``pipe_en`` is a flop output of ``dacl_action_format``, so a stall reaches
+every stage in the same cycle. A unit delays the ``pipe_tag_t`` of each slot
+alongside its data and presents the tag at its output stage. A slot carries a
+header (``hdr_valid``), a maintenance slot (``maint_valid``) or nothing. The
+bank of a header is bit 0 of its tag epoch.
+
+A stage number ``pN`` in a signal name is the stage of the register that
+drives it (section 2). A unit whose output stage is later than its input
+stage by ``k`` holds exactly ``k`` register stages on that path.
+
+2 Stage map
+===========
+
+The stage of each unit output is given in the following table. The result
+of a header accepted in cycle 0 leaves the result register after stage 22,
+so the lookup latency is 23 enabled cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Register contents
+     - Owner
+   * - p0
+     - Accepted beat and tag
+     - ``dacl_ingress``
+   * - p4
+     - Header fields (``hdr_fields_t``), tag with ``l3`` set
+     - ``dacl_key_extract``
+   * - p6
+     - Lookup key (``lookup_key_t``) with port intervals
+     - ``dacl_port_range``
+   * - p11
+     - 256-bit AND vector and read error of each tile
+     - ``dacl_tile``
+   * - p16
+     - TCAM winner
+     - ``dacl_tcam``
+   * - p19
+     - Overall winner
+     - ``dacl_prio_resolve``
+   * - p22
+     - Result record (then the output queue)
+     - ``dacl_action_format``
+
+3 Maintenance slots
+===================
+
+The ingress inserts a maintenance slot when the update engine requests one.
+While a header is waiting it inserts at most one slot in any four consecutive
+cycles. When no header is waiting it may insert one every cycle. The ingress
+pulses ``ingress_engine_slot_grant`` in the cycle the slot enters p0.
+
+The operation a slot performs on a RAM is bound when the slot reaches that
+RAM's access cycle. A unit holding a pending engine request executes it in
+the first cycle in which a maintenance slot is in its access cycle and
+``pipe_en`` is high, and pulses its take signal in that cycle. The engine
+keeps a request stable until it sees the take. Access cycles are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Access cycle
+     - Take
+     - Response
+   * - Vector memories
+     - Slot moving from p8 to p9
+     - ``tile_engine_vec_take`` (all 13 chunks of the tile at once)
+     - ``tile_engine_vec_rsp[c].valid`` as the slot moves into p11
+   * - Action RAM
+     - Slot moving from p19 to p20
+     - ``action_engine_wr_take``
+     - None
+   * - Counter RAM
+     - Slot moving from p20 to p21
+     - ``counter_engine_req_take``
+     - ``counter_engine_rsp.valid`` when the read data is corrected
+
+4 Vector port
+=============
+
+Each chunk of a tile has a 256-bit candidate register. The operations are:
+
+* ``VEC_READ_FLIP``: the candidate is loaded with vector ``id``, with bit
+  ``flip_slot`` inverted when ``flip`` is set. The response reports an
+  uncorrectable read.
+* ``VEC_COMPARE``: the response ``equal`` bit is set when vector ``id``
+  equals the candidate.
+* ``VEC_WRITE``: vector ``id`` is written with the candidate and fresh check
+  bits.
+* ``VEC_NOP``: nothing is done and no response is given.
+
+5 Chunk-table engine port
+=========================
+
+The engine port of a chunk table reads the engine copy (E). A read issued
+with ``rd_en`` returns its data with ``rd_valid`` in the next cycle, corrected,
+with a flag per entry and bank for an uncorrectable half. A write with
+``wr_en`` writes the lookup copy (L) and the engine copy in the same cycle,
+only in the entry and bank halves selected by ``wr_mask[entry][bank]``. A
+read of a word written in the same cycle returns the old data. The engine
+port never waits for ``pipe_en``.
+
+Word ``a`` holds entry ``a`` in ``[0]`` and entry ``a + 128`` in ``[1]``.
+Each entry holds one vector ID for bank 0 in ``[0]`` and bank 1 in ``[1]``.
+
+6 Record, TCAM and boundary ports
+=================================
+
+Writes from the engine go to the shadow bank, which is the bank given by
+``epoch_unit_shadow_bank``. Reads return both banks one cycle after
+``rd_en``. ``epoch_unit_resync`` is a one-cycle pulse after which every flop
+table holds in its shadow bank a copy of its active bank.
+
+A TCAM ``content_wr`` writes value, mask, family and priority of an entry.
+The engine issues it only for an entry invalid in both banks. A TCAM
+``bank_wr`` writes the shadow bank bits of an entry.
+
+A boundary request returns its response one cycle later. ``BOUND_TRANSLATE``
+maps ``[value, value_hi]`` to interval indexes against the shadow list and
+reports whether both ends fall on boundaries (``value`` is 0 or a boundary,
+``value_hi`` is 65535 or ``value_hi + 1`` is a boundary). ``BOUND_PROBE``
+reports whether ``value`` is present, whether the list is full and the
+position of ``value`` (the number of shadow boundaries below it).
+``BOUND_INSERT`` and ``BOUND_REMOVE`` report the same and then apply the
+edit to the shadow list when it is legal. The interval index of a port is
+the number of boundaries at or below it.
+
+7 Epochs
+========
+
+``dacl_epoch_ctrl`` holds the active epoch number. A header is tagged with
+the value of ``epoch_ingress_active`` in the cycle it is accepted. To commit,
+the controller pulses ``epoch_ingress_flip`` in cycle N and the epoch
+increments at the end of cycle N, so a header accepted in cycle N belongs to
+the old epoch. In cycle N + 1 the ingress pulses ``ingress_epoch_flip_done``
+with ``ingress_epoch_flip_seq`` holding the sequence number of the first
+header of the new epoch.
+
+The controller counts headers in flight per bank from
+``ingress_epoch_accept`` and ``action_epoch_retire``. After the old bank has
+drained it pulses ``epoch_unit_resync`` and ``epoch_engine_resync_start``,
+and the engine copies the chunk tables and reference counts and pulses
+``engine_epoch_resync_done``.
+
+8 Initialization
+================
+
+After reset every unit that owns a RAM writes each word with valid check
+bits and then raises its ``*_init_done`` output, which stays high until the
+next reset. Chunk-table entries point at vector ID 0 in both banks and every
+vector word is zero. Until every unit is done, the ingress keeps
+``s_axis_hdr_tready`` low and the engine stays idle.
+
+9 Error injection
+=================
+
+``regs_unit_inject`` names a table (and a tile for tile tables) and a check
+bit mask. The owner of that table inverts the given check bits on its next
+write to the table, then pulses its ``*_inject_done`` output, and the
+register block disarms the request.

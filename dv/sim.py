@@ -1,0 +1,67 @@
+# ============================================================================
+# sim.py : Verilator build and run helper for the cocotb tests
+# ============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+from cocotb_tools.check_results import get_results
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parent.parent
+RTL = ROOT / "rtl"
+BUILD = Path(os.environ.get("DACL_BUILD", ROOT / "build"))
+
+
+def file_list(name="dacl.f"):
+    """Sources of a .f list, relative to the repository root."""
+    lines = (RTL / name).read_text().split()
+    return [ROOT / line for line in lines if line and not line.startswith("//")]
+
+
+def run(toplevel, test_module, test_dir, sources=None, parameters=None,
+        build_name=None, testcase=None, extra_env=None, waves=False, seed=None):
+    """Build toplevel with assertions on, run one cocotb test module and
+    fail unless at least one test ran and none failed."""
+    test_dir = str(Path(test_dir).resolve())
+    for path in (str(ROOT / "dv"), test_dir):
+        if path not in sys.path:
+            sys.path.insert(0, path)
+    sources = sources if sources is not None else file_list()
+    parameters = parameters or {}
+    build_dir = BUILD / (build_name or toplevel)
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[str(s) for s in sources],
+        hdl_toplevel=toplevel,
+        build_dir=str(build_dir),
+        parameters=parameters,
+        build_args=[
+            "--assert",
+            "--x-assign", "unique",
+            "--x-initial", "unique",
+            "-Wno-fatal",
+            "-Wno-lint",
+            "-Wno-style",
+            "-Wno-MULTIDRIVEN",
+        ] + (["--trace-fst", "--trace-structs"] if waves else []),
+        timescale=("1ns", "1ps"),
+        waves=waves,
+    )
+    env = dict(extra_env or {})
+    results_xml = runner.test(
+        hdl_toplevel=toplevel,
+        test_module=test_module,
+        test_dir=str(build_dir),
+        build_dir=str(build_dir),
+        testcase=testcase,
+        plusargs=["+verilator+rand+reset+2"],
+        extra_env=env,
+        seed=seed,
+        waves=waves,
+    )
+    tests, failed = get_results(results_xml)
+    assert tests > 0, f"{test_module}: no test ran"
+    assert failed == 0, f"{test_module}: {failed} of {tests} tests failed"
+    return tests

@@ -1,0 +1,21 @@
+rtl/dacl_pkg.sv
+rtl/dacl_secded_enc.sv
+rtl/dacl_secded_dec.sv
+rtl/dacl_ram_sp.sv
+rtl/dacl_ram_1r1w.sv
+rtl/dacl_reset_sync.sv
+rtl/dacl_ingress.sv
+rtl/dacl_key_extract.sv
+rtl/dacl_port_range.sv
+rtl/dacl_chunk_table.sv
+rtl/dacl_tile.sv
+rtl/dacl_tcam.sv
+rtl/dacl_prio_resolve.sv
+rtl/dacl_action_format.sv
+rtl/dacl_counters.sv
+rtl/dacl_regs.sv
+rtl/dacl_cmd_queue.sv
+rtl/dacl_update_lane.sv
+rtl/dacl_update_engine.sv
+rtl/dacl_epoch_ctrl.sv
+rtl/dacl_top.sv
