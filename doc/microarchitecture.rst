@@ -100,9 +100,12 @@ below.
 
 Each chunk of a tile has a 256-bit candidate register. The operations are:
 
-* ``VEC_READ_FLIP``: the candidate is loaded with vector ``id``, with bit
-  ``flip_slot`` inverted when ``flip`` is set. The response reports an
-  uncorrectable read.
+* ``VEC_READ_SET``: the candidate is loaded with vector ``id``, with bit
+  ``slot`` forced to ``bit_value``. The response ``changed`` bit is set when
+  that bit of the stored vector differed from ``bit_value``, and
+  ``uncorrectable`` reports an uncorrectable read. A purge uses
+  ``bit_value = 0`` on every referenced vector, so it needs no copy of the
+  deleted rule.
 * ``VEC_COMPARE``: the response ``equal`` bit is set when vector ``id``
   equals the candidate.
 * ``VEC_WRITE``: vector ``id`` is written with the candidate and fresh check

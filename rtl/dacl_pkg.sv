@@ -143,10 +143,10 @@ package dacl_pkg;
   } status_e;
 
   typedef enum logic [1:0] {
-    VEC_NOP       = 2'd0,
-    VEC_READ_FLIP = 2'd1,
-    VEC_COMPARE   = 2'd2,
-    VEC_WRITE     = 2'd3
+    VEC_NOP      = 2'd0,
+    VEC_READ_SET = 2'd1,
+    VEC_COMPARE  = 2'd2,
+    VEC_WRITE    = 2'd3
   } vec_op_e;
 
   typedef enum logic [1:0] {
@@ -326,13 +326,14 @@ package dacl_pkg;
   typedef struct packed {
     vec_op_e           op;
     logic [VecIdW-1:0] id;
-    logic              flip;
-    logic [SlotW-1:0]  flip_slot;
+    logic              bit_value;
+    logic [SlotW-1:0]  slot;
   } vec_req_t;
 
   typedef struct packed {
     logic valid;
     logic equal;
+    logic changed;
     logic uncorrectable;
   } vec_rsp_t;
 
@@ -446,9 +447,9 @@ package dacl_pkg;
 
   typedef struct packed {
     logic               valid;
-    logic [5:0]         reserved_hi;
-    logic [2:0]         reserved_mid;
+    logic [2:0]         reserved_hi;
     logic [RuleIdW-1:0] rule_id;
+    logic [3:0]         reserved_mid;
     logic [3:0]         opcode;
     logic [2:0]         reserved_lo;
     status_e            status;
@@ -473,8 +474,6 @@ package dacl_pkg;
 
   localparam logic [AxilAddrW-1:0] RegId           = 12'h000;
   localparam logic [AxilAddrW-1:0] RegConfig       = 12'h004;
-  localparam logic [AxilAddrW-1:0] RegControl      = 12'h008;
-  localparam logic [AxilAddrW-1:0] RegScrub        = 12'h00C;
   localparam logic [AxilAddrW-1:0] RegStatus       = 12'h010;
   localparam logic [AxilAddrW-1:0] RegEpoch        = 12'h014;
   localparam logic [AxilAddrW-1:0] RegQueueLevel   = 12'h018;

@@ -1,0 +1,762 @@
+.. ===========================================================================
+.. interface.rst : ports, streams, registers and commands
+.. ===========================================================================
+
+=====================================
+Driffield-ACL Interface Specification
+=====================================
+
+1 Overview
+==========
+
+Driffield-ACL takes one packet header per clock on an AXI4-Stream input,
+classifies it against the committed rule set and returns one result per
+header, in order, on a valid/ready output. A host edits the rule set through
+an AXI4-Lite register block by staging commands, pushing them into a
+64-entry command queue and popping their completions. Edits go to a shadow
+copy of the rule set and become visible to lookups only at a commit.
+
+The block is built with two parameters, given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Default
+   * - ``NumTiles``
+     - 1, 3, 6, 9 or 12
+     - 12
+   * - ``TcamEntries``
+     - 1 to 64
+     - 64
+
+2 Ports
+=======
+
+The ports of ``dacl_top`` are listed in the following table. Every port is
+synchronous to ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 450 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``s_axis_hdr_tvalid``, ``s_axis_hdr_tready``
+     - in, out
+     - 1, 1
+     - Header stream handshake
+   * - ``s_axis_hdr_tdata``
+     - in
+     - 1024
+     - First 128 bytes of the frame
+   * - ``s_axis_hdr_tkeep``
+     - in
+     - 128
+     - Valid bytes of ``tdata``
+   * - ``s_axis_hdr_tlast``
+     - in
+     - 1
+     - Ignored, every beat is one header
+   * - ``s_axis_hdr_tuser``
+     - in
+     - 24
+     - Frame length and ingress port
+   * - ``m_axis_res_tvalid``, ``m_axis_res_tready``
+     - out, in
+     - 1, 1
+     - Result stream handshake
+   * - ``m_axis_res_tdata``
+     - out
+     - 64
+     - Result record
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 12-bit address, 32-bit data. ``awprot`` and
+       ``arprot`` are ignored.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active high, level
+
+3 Header Stream
+===============
+
+Each transfer carries one header. Byte ``i`` of the frame is
+``tdata[8i+7:8i]``, so byte 0 is the first byte of the destination MAC
+address. ``tkeep`` must be contiguous from bit 0, and the number of ones in
+it is the number of valid bytes. Bytes beyond the valid bytes are never
+used. ``tuser`` is laid out as in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - Frame length in bytes, added to the byte counter of the matching rule
+   * - 20:16
+     - Ingress port, carried into the key metadata
+   * - 23:21
+     - Reserved, ignored
+
+``s_axis_hdr_tready`` is low while the block is in reset, during table
+initialization after reset, while the pipeline is stalled by the result
+stream, and in a cycle in which a maintenance slot enters the pipeline.
+
+3.1 Fields extracted from a header
+----------------------------------
+
+The key extractor reads the fields of the following table. A header whose
+ethertype (after at most two VLAN tags of type 0x8100 or 0x88A8) is neither
+0x0800 nor 0x86DD, whose IP version field does not match, whose IPv4 IHL is
+below 5, or whose fixed IP header (20 or 40 bytes) is not within the valid
+bytes is non-IP. A non-IP header matches no rule, so it gets the default
+action, and it is counted in ``STAT_NONIP``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Source
+   * - Source and destination address
+     - 32 or 128
+     - IPv4 or IPv6 header, network order as an unsigned integer
+   * - Source and destination port
+     - 16 each
+     - TCP or UDP ports. For ICMP (IPv4 protocol 1) and ICMPv6 (IPv6 next
+       header 58) the type and code.
+   * - Protocol
+     - 8
+     - IPv4 protocol, or the IPv6 next header after the skipped extension
+       headers
+   * - DSCP
+     - 6
+     - Upper six bits of TOS or traffic class
+   * - SYN, ACK, FIN, RST
+     - 4
+     - TCP flags, zero for other protocols
+   * - Fragment
+     - 1
+     - Set for a non-first fragment (nonzero fragment offset)
+   * - Ingress port
+     - 5
+     - ``tuser[20:16]``
+
+IPv6 extension headers of types 0, 43, 60 (length ``8 * (len + 1)`` bytes)
+and 44 (8 bytes) are skipped, at most two of them. Ports and TCP flags are
+zero for a non-first fragment, for a protocol other than TCP, UDP, ICMP or
+ICMPv6, and when the transport header is not reachable. The transport header
+is not reachable when a third extension header follows two skipped ones,
+when an extension header is not entirely within the valid bytes (in both
+cases the protocol field holds the extension header type at which parsing
+stopped), or when the bytes that the transport fields need (14 for TCP, 4
+for UDP, 2 for ICMP) are not all within the valid bytes. Such a header is
+counted in ``STAT_TRUNC``.
+
+4 Result Stream
+===============
+
+One result leaves per accepted header, in acceptance order, 23 cycles after
+acceptance when the output is never stalled. ``m_axis_res_tdata`` holds the
+record of the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:0
+     - ``action``
+     - Action word of the winning rule, or the default action
+   * - 43:32
+     - ``rule_id``
+     - Winning rule ID, 4095 when no rule matched or on error
+   * - 44
+     - ``hit``
+     - A rule matched
+   * - 45
+     - ``error``
+     - An uncorrectable error affected this lookup
+   * - 47:46
+     - Reserved
+     - Zero
+   * - 55:48
+     - ``epoch``
+     - Epoch under which the header was classified
+   * - 63:56
+     - Reserved
+     - Zero
+
+The action word is carried through unchanged. Its customary layout is given
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - Deny (1) or permit (0)
+   * - 3:1
+     - Traffic class
+   * - 4
+     - Mirror
+   * - 5
+     - Redirect
+   * - 7:6
+     - Reserved
+   * - 15:8
+     - Redirect queue
+   * - 31:16
+     - User defined
+
+4.1 Classification
+------------------
+
+A header is classified against the rule set of the epoch current when it
+was accepted. The winner is the matching rule with the lowest 14-bit
+priority value, and on equal priority the lowest rule ID. Rule IDs are
+assigned as follows.
+
+* Tile ``t`` slot ``s`` is rule ``256 * t + s``. An IPv6 rule in the gang
+  led by tile ``3 * g`` uses the rule IDs of the lead tile.
+* TCAM entry ``i`` is rule ``3072 + i``.
+* Rule 4095 names the default action.
+
+A miss returns ``hit = 0``, ``rule_id = 4095`` and the default action of the
+header's epoch. An uncorrectable error on any table read that feeds the
+result returns ``hit = 0``, ``rule_id = 4095``, the default action and
+``error = 1``, and sets ``IRQ_STATUS.UNCORRECTABLE``.
+
+A tile rule matches a header when the header's family equals the tile's
+profile and every field matches. An address, protocol or metadata field
+matches when ``(header & mask) == (value & mask)``. A port matches when it
+lies in ``[lo, hi]``. A TCAM rule matches when the header's family equals
+the rule's and ``(key & mask) == (value & mask)`` over the 312-bit key
+``{metadata, protocol, dst_port, src_port, dst_addr, src_addr}``, with IPv4
+addresses in the low 32 bits of each address field. The 16-bit metadata word
+is ``{dscp[5:0], syn, ack, fin, rst, fragment, ingress_port[4:0]}``.
+
+5 Reset and Initialization
+==========================
+
+``rst_n`` clears every control register, the queues, the epoch (to 0), the
+header sequence number, the boundary lists, the slot records, the TCAM
+entries and the default action (to 0, permit). Tiles come out of reset with
+the IPv4 profile in both banks. The reset is released to the logic two
+clock edges after ``rst_n`` rises. Until then no port accepts a transfer
+(``s_axis_hdr_tready``, ``s_axil_awready``, ``s_axil_wready`` and
+``s_axil_arready`` are low) and no output is valid. A header or result in
+flight when reset is asserted is lost.
+
+After the release the block writes every RAM word with valid check bits.
+This takes at most 3,300 cycles. During initialization ``STATUS.INIT_BUSY``
+is set and the header input is not ready, but the register block answers
+every access and commands can be pushed. Pushed commands wait in the queue
+and run after initialization. ``IRQ_STATUS.INIT_DONE`` is set when
+initialization ends.
+
+6 Register Map
+==============
+
+The registers are listed in the following table. Offsets are in bytes.
+Reads of unlisted offsets return zero, and writes to them or to read-only
+registers are ignored, both with an OKAY response. Byte strobes apply to
+``STAGING`` and ``IRQ_MASK``. Other writable registers take the whole word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4441434C
+     - Block identifier
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - 
+     - [7:0] ``NumTiles``, [15:8] ``TcamEntries``, [23:16] lookup latency
+       (23)
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0x1
+     - [0] ``INIT_BUSY``, [1] ``ENGINE_BUSY`` (a command is executing),
+       [2] ``EPOCH_BUSY`` (a commit's drain or resync is in progress),
+       [3] ``OVERFLOW`` (copy of ``IRQ_STATUS.CMD_OVERFLOW``)
+   * - 0x014
+     - ``EPOCH``
+     - RO
+     - 0
+     - [7:0] active epoch
+   * - 0x018
+     - ``QUEUE_LEVEL``
+     - RO
+     - 0
+     - [6:0] command queue level, [22:16] completion queue level
+   * - 0x01C
+     - ``HDR_SEQ``
+     - RO
+     - 0
+     - Number of headers accepted since reset, modulo 2^32
+   * - 0x020
+     - ``IRQ_STATUS``
+     - RO
+     - 0
+     - Interrupt causes, table in section 6.2
+   * - 0x024
+     - ``IRQ_MASK``
+     - RW
+     - 0
+     - [4:0] enable per cause. ``irq`` is high while any enabled cause is
+       set.
+   * - 0x028
+     - ``IRQ_CLEAR``
+     - WO
+     - 
+     - Writing 1 to a bit clears that sticky cause
+   * - 0x030
+     - ``ERR_CORR_LOG``
+     - RO
+     - 0
+     - Last corrected error: [15:0] address, [19:16] table, [31] valid
+   * - 0x034
+     - ``ERR_UNCORR_LOG``
+     - RO
+     - 0
+     - Last uncorrectable error, same layout
+   * - 0x038
+     - ``ERR_COUNTS``
+     - RW
+     - 0
+     - [15:0] corrected errors, [31:16] uncorrectable errors, both
+       saturating. Any write clears both.
+   * - 0x040
+     - ``ERR_INJECT``
+     - RW
+     - 0
+     - [0] ``ARMED``, [7:4] table, [11:8] tile, [23:16] check-bit flip
+       mask. ``ARMED`` clears itself when the flip has been applied.
+   * - 0x050
+     - ``STAT_TRUNC``
+     - RW
+     - 0
+     - Headers whose transport header was not reachable, saturating. Any
+       write clears it.
+   * - 0x054
+     - ``STAT_NONIP``
+     - RW
+     - 0
+     - Non-IP headers, saturating. Any write clears it.
+   * - 0x080
+     - ``CMD_PUSH``
+     - WO
+     - 
+     - Any write pushes the staged command image into the command queue
+   * - 0x084
+     - ``CPL_POP``
+     - WO
+     - 
+     - Any write removes the head of the completion queue
+   * - 0x100 to 0x17C
+     - ``STAGING[0..31]``
+     - RW
+     - 0
+     - Command image, section 7
+   * - 0x180 to 0x19C
+     - ``COMPLETION[0..7]``
+     - RO
+     - 0
+     - Head of the completion queue, section 8. All zero when the queue is
+       empty.
+
+6.1 Error tables
+----------------
+
+The table field of ``ERR_*_LOG`` and ``ERR_INJECT`` is encoded as in the
+following table. The tile field of ``ERR_INJECT`` selects the tile for
+tables 0 to 2 and is ignored otherwise. An injection inverts the selected
+check bits of the next word written to that table, so a single set bit in
+the mask makes a correctable word and two set bits an uncorrectable one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Table
+   * - 0
+     - Chunk table, lookup copy
+   * - 1
+     - Chunk table, engine copy
+   * - 2
+     - Vector memory
+   * - 3
+     - Lane metadata
+   * - 4
+     - Slot records
+   * - 5
+     - TCAM entries
+   * - 6
+     - Port boundaries
+   * - 7
+     - Action RAM
+   * - 8
+     - Rule counters
+   * - 9
+     - Command queue
+   * - 10
+     - Completion queue
+   * - 11
+     - Tile profiles
+
+6.2 Interrupt causes
+--------------------
+
+The causes in ``IRQ_STATUS`` are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ``UNCORRECTABLE``
+     - An uncorrectable error anywhere, including an error result. Sticky.
+   * - 1
+     - ``CORRECTABLE``
+     - A corrected single-bit error. Sticky.
+   * - 2
+     - ``CMD_OVERFLOW``
+     - A push into a full queue, or any push while this bit is set. Sticky.
+   * - 3
+     - ``COMPLETION``
+     - Level: the completion queue is not empty. Not cleared by
+       ``IRQ_CLEAR``.
+   * - 4
+     - ``INIT_DONE``
+     - End of initialization. Sticky.
+
+7 Commands
+==========
+
+A command is written into ``STAGING`` and pushed by a write to
+``CMD_PUSH``. The staging words keep their values after a push, so a
+command that differs from the previous one in a few words needs only those
+words rewritten. Commands execute one at a time in push order, and each
+posts exactly one completion, in the same order.
+
+Word 0 of every command is laid out as in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 3:0
+     - Opcode
+   * - 4
+     - ``IPV6``: rule family of an insert
+   * - 5
+     - ``FIELD_DST``: boundary commands act on the destination port field
+       (0 selects the source port field)
+   * - 15:6
+     - Reserved, zero
+   * - 27:16
+     - Rule ID, or ``256 * tile`` for a profile command
+   * - 31:28
+     - Reserved, zero
+
+The opcodes and the further words each command uses are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Command
+     - Words used
+   * - 1
+     - Insert rule
+     - 0 to 6, 8 to 23
+   * - 2
+     - Delete rule
+     - 0
+   * - 3
+     - Modify action
+     - 0, 2
+   * - 4
+     - Add port boundary
+     - 0, 1 ([15:0] boundary value)
+   * - 5
+     - Remove port boundary
+     - 0, 1 ([15:0] boundary value)
+   * - 6
+     - Assign profile
+     - 0, 1 ([1:0] profile, [2] whole gang)
+   * - 7
+     - Commit
+     - 0
+   * - 8
+     - Read and clear counters
+     - 0
+
+Any other opcode completes with ``MALFORMED``.
+
+7.1 Rule image
+--------------
+
+An insert carries the rule in the words of the following table.
+Addresses are unsigned integers, least significant word first. An IPv4 rule
+uses words 8, 12, 16 and 20 only and the upper address words are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Tile rule
+     - TCAM rule
+   * - 1
+     - [13:0] priority
+     - [13:0] priority
+   * - 2
+     - Action word
+     - Action word
+   * - 3
+     - [15:0] source port low, [31:16] source port high
+     - [15:0] source port value, [31:16] source port mask
+   * - 4
+     - [15:0] destination port low, [31:16] destination port high
+     - [15:0] destination port value, [31:16] destination port mask
+   * - 5
+     - [7:0] protocol value, [15:8] protocol mask, [31:16] metadata value
+     - Same
+   * - 6
+     - [15:0] metadata mask
+     - Same
+   * - 8 to 11
+     - Source address value
+     - Same
+   * - 12 to 15
+     - Source address mask
+     - Same
+   * - 16 to 19
+     - Destination address value
+     - Same
+   * - 20 to 23
+     - Destination address mask
+     - Same
+
+A tile rule's port range must have both ends on the boundaries of its field
+in the shadow bank: ``lo`` is 0 or a boundary, and ``hi`` is 65535 or
+``hi + 1`` is a boundary. The interval index of a port is the number of
+boundaries at or below it, and each field holds at most 127 boundaries.
+
+7.2 Command semantics
+---------------------
+
+The statuses a command can return are listed in the order in which they are
+checked. The first that applies is returned, and a command that returns a
+status other than ``DONE`` or ``DONE_STALE`` changes nothing.
+
+* **Insert, tile rule** (rule ID below ``256 * NumTiles``). ``MALFORMED``
+  when the priority has bits above 13 set or a port range has ``lo > hi``.
+  ``PROFILE_MISMATCH`` when the tile's shadow profile is disabled, or is
+  IPv4 and ``IPV6`` is set, or is IPv6 and ``IPV6`` is clear or the tile is
+  not a gang lead. ``SLOT_OCCUPIED`` when the slot holds a live rule in the
+  shadow bank. ``RANGE_NOT_ON_BOUNDARIES``. ``UNCORRECTABLE`` when a table
+  read by the command is uncorrectable. ``NO_VECTOR_SPACE`` when the budget
+  rule of section 7.3 fails. Otherwise ``DONE``: the rule is live in the
+  shadow bank and its action is written. Its counter generation in the
+  shadow bank is the inverse of the slot's generation in the active bank,
+  and the counters of that generation are zero. The rule that the active
+  bank holds in the slot keeps counting into its own generation until the
+  commit's drain ends.
+* **Insert, TCAM rule** (rule ID ``3072`` to ``3072 + TcamEntries - 1``).
+  ``MALFORMED`` as above. ``SLOT_OCCUPIED`` when the entry is valid in the
+  shadow bank. ``TCAM_ENTRY_BUSY`` when it is valid in the active bank only
+  (deleted but not yet committed and resynchronized). Otherwise ``DONE``.
+  Replacing a TCAM rule within one batch therefore needs a free entry: the
+  new rule is inserted there and the old one deleted.
+* **Delete.** ``SLOT_EMPTY`` when the slot or entry is neither live nor
+  stale in the shadow bank. A tile rule is removed from the shadow bank at
+  once, so it leaves lookups at the next commit whatever follows. Its bit
+  is then purged from the vectors when the budget allows, with ``DONE``, or
+  left in place with ``DONE_STALE``. A stale slot matches nothing. A delete
+  of a stale slot retries the purge. An uncorrectable read during the purge
+  leaves the slot stale, returns ``DONE_STALE`` and raises
+  ``IRQ_STATUS.UNCORRECTABLE``. A TCAM delete returns ``DONE``.
+* **Modify action.** Rule 4095 sets the default action of the shadow bank.
+  Any other rule must be live in the shadow bank, else ``SLOT_EMPTY``. The
+  new action is visible from the next commit.
+* **Add boundary.** ``MALFORMED`` for value 0. ``BOUNDARY_PRESENT``.
+  ``BOUNDARY_LIST_FULL``. Otherwise ``DONE``: the interval that contains the
+  value is split in two, and every rule that covered it covers both halves.
+* **Remove boundary.** ``BOUNDARY_ABSENT``. ``BOUNDARY_IN_USE`` when any
+  tile's shadow rules treat the two intervals beside the boundary
+  differently. Otherwise ``DONE``.
+* **Assign profile.** The tile is ``rule_id / 256``. ``MALFORMED`` when the
+  tile does not exist or the profile is 3. ``GANG_NOT_ALIGNED`` when the
+  profile is IPv6 without the whole-gang bit, when the whole-gang bit is set
+  and the tile is not a multiple of 3 or its gang does not exist, or when a
+  single-tile command names a tile of an IPv6 gang of the shadow bank.
+  Otherwise ``DONE``: the named tile, or all three tiles of the gang, get
+  the new profile in the shadow bank and lose every rule of the shadow
+  bank.
+* **Commit.** Waits until the previous commit's drain and resynchronization
+  are over, then makes the shadow bank active. Always ``DONE``. The
+  completion carries the new epoch and the sequence number of the first
+  header classified under it.
+* **Read and clear counters.** ``MALFORMED`` for a rule ID that names no
+  slot, entry or the default. ``UNCORRECTABLE`` when a counter word is
+  uncorrectable (the counters are cleared). Otherwise ``DONE`` with both
+  generation columns of the rule, which are then zero.
+
+7.3 Vector budget
+-----------------
+
+Each chunk memory of a tile holds 64 vectors, and vector ID 0 always holds
+the all-zero vector. After an insert or a purge, for every chunk memory of
+the target tile or gang, the number of distinct vectors referenced by the
+active bank's chunk table together with the shadow bank's chunk table as it
+would be after the command (ID 0 included) must not exceed 64. A vector is
+the 256-bit set of slots whose rule, live or stale, covers that chunk value.
+An insert that fails this returns ``NO_VECTOR_SPACE``. A purge that fails it
+leaves the slot stale.
+
+8 Completions
+=============
+
+The head of the completion queue is shown in ``COMPLETION[0..7]`` with the
+layout of the following table, and removed by a write to ``CPL_POP``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Contents
+   * - 0
+     - [4:0] status, [11:8] opcode, [27:16] rule ID, [31] valid
+   * - 1
+     - Header sequence number, see below
+   * - 2
+     - [7:0] epoch (the new epoch for a commit, the active epoch otherwise),
+       [8] counter generation of the active bank, [9] counter generation of
+       the shadow bank (read and clear only)
+   * - 3
+     - Packets of generation 0
+   * - 4
+     - Bytes of generation 0, bits 31:0
+   * - 5
+     - [15:0] bytes of generation 0, bits 47:32, [31:16] bytes of
+       generation 1, bits 47:32
+   * - 6
+     - Packets of generation 1
+   * - 7
+     - Bytes of generation 1, bits 31:0
+
+Packet counts saturate at 2^32 - 1 and byte counts at 2^48 - 1. The default
+action counts every miss and every error result, in generation 0.
+
+The header sequence number of a commit is the number of the first header
+classified under the new epoch. Headers with a lower number were
+classified under the old one. The sequence number of a read and clear is
+the number of headers accepted before the counters were read, and the counts
+it returns include exactly the hits of those headers. For other commands it
+is the value of ``HDR_SEQ`` when the completion was posted.
+
+The status codes are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Status
+   * - 0
+     - ``DONE``
+   * - 1
+     - ``DONE_STALE``
+   * - 2
+     - ``SLOT_OCCUPIED``
+   * - 3
+     - ``SLOT_EMPTY``
+   * - 4
+     - ``NO_VECTOR_SPACE``
+   * - 5
+     - ``RANGE_NOT_ON_BOUNDARIES``
+   * - 6
+     - ``BOUNDARY_LIST_FULL``
+   * - 7
+     - ``BOUNDARY_PRESENT``
+   * - 8
+     - ``BOUNDARY_ABSENT``
+   * - 9
+     - ``BOUNDARY_IN_USE``
+   * - 10
+     - ``PROFILE_MISMATCH``
+   * - 11
+     - ``GANG_NOT_ALIGNED``
+   * - 12
+     - ``TCAM_ENTRY_BUSY``
+   * - 13
+     - ``UNCORRECTABLE``
+   * - 14
+     - ``MALFORMED``
+
+9 Concurrent Requests
+=====================
+
+The outcome wherever two requests meet on one address or resource is given
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Write and read of one register handled in the same cycle
+     - The read returns the value before the write
+   * - Push into a full command queue
+     - SLVERR response, nothing is queued, ``CMD_OVERFLOW`` is set and the
+       interrupt is raised
+   * - Push while ``CMD_OVERFLOW`` is set
+     - SLVERR response and nothing is queued, until software clears
+       ``CMD_OVERFLOW`` through ``IRQ_CLEAR``. A commit pushed after a lost
+       command is therefore never executed.
+   * - Pop of an empty completion queue
+     - SLVERR response, no effect
+   * - Read of ``COMPLETION`` and a pop in the same cycle
+     - The read returns the record before the pop
+   * - Commit flip in the same cycle as a header acceptance
+     - The header belongs to the old epoch. The commit's completion gives
+       the first header of the new epoch.
+   * - Commits pushed faster than the drain
+     - Each commit waits for the previous commit's drain and resync. No
+       command executes meanwhile. Lookups never wait.
+   * - Read and clear against hits on the same rule
+     - Ordered by the completion's sequence number, as in section 8
+   * - Command pushed during initialization
+     - Queued, and executed after initialization
+   * - Reset in mid-traffic
+     - Headers and results in flight are lost, every queue is emptied, and
+       the block initializes again
