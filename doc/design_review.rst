@@ -1,0 +1,164 @@
+.. ===========================================================================
+.. design_review.rst : faults found in the plan and their fixes
+.. ===========================================================================
+
+=========================
+Driffield-ACL Design Review
+=========================
+
+1 Findings
+==========
+
+The plan was reviewed against the requirements before design work, by
+working concrete cases through it: operations that meet on the same state,
+full queues, errors and resets in mid-operation, and the cycle budgets. A
+second reading of the plan added cases R-15 to R-19. Each finding is listed
+in the following table with the failing case, its severity, the fix taken
+into the specification (or the reason for none) and the test or run that
+covers it. A covering test named "not yet written" does not exist in the
+repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 30 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R-1
+     - The output is held back during a drain, the command queue fills, a
+       push is dropped silently, and a later commit publishes a batch
+       without that command.
+     - High
+     - A push into a full queue gets SLVERR and sets a sticky overflow. Every
+       push is refused until software clears it.
+     - ``test_host.py`` (unit). Top-level test not yet written.
+   * - R-2
+     - A double-bit error in the engine copy of a chunk-table word is read
+       by the resync or a walk, and the bad ID corrupts later updates and
+       counts.
+     - High
+     - The L and E copies back each other up, and only a word bad in both
+       is poisoned.
+     - Not yet written. The backup read is not built (known issues).
+   * - R-3
+     - Modify action on a TCAM rule is either visible before the commit or
+       lost.
+     - High
+     - TCAM entries carry a per-bank action column and counter generation.
+     - Not yet written.
+   * - R-4
+     - One tile of a live IPv6 gang is set to IPv4, so the gang AND mixes
+       profiles.
+     - High
+     - A command that would leave part of a gang IPv6 is refused with
+       ``GANG_NOT_ALIGNED``.
+     - Not yet written.
+   * - R-5
+     - A wildcard rule among 40 distinct vectors is deleted, and the purge
+       needs 81 vectors, so the delete is refused forever.
+     - High
+     - A delete clears the shadow record first, so the rule always leaves
+       at the commit, and leaves the slot stale when the purge fails.
+     - Not yet written.
+   * - R-6
+     - A slot is deleted and reinserted in one batch, and old-epoch hits
+       during the drain mix with the new rule's counts.
+     - Medium
+     - Two counter columns per rule, selected by a generation bit in each
+       bank's record.
+     - Not yet written.
+   * - R-7
+     - Scrubber slots were in neither budget, so they cost headers and push
+       the landing time past 1,200 cycles.
+     - High
+     - The scrubber uses idle cycles only, never asks for a slot while a
+       header waits, and has a starvation guard that is off after reset.
+     - Not yet written. The scrubber is not built.
+   * - R-8
+     - Flop tables had no check bits, so a flipped reference count frees a
+       referenced vector.
+     - Medium
+     - Check bits on every table. Engine reads check before use.
+     - Not yet written.
+   * - R-9
+     - An uncorrectable counter word is rewritten with fresh check bits by
+       the next hit, and read-and-clear returns wrong counts as good.
+     - Medium
+     - The word stays marked and its read-and-clear returns the
+       uncorrectable status.
+     - ``test_edge.py`` (counter unit). Top-level test not yet written.
+   * - R-10
+     - A command pushed in the first cycle after reset runs during
+       initialization and is overwritten by the initialization sweep.
+     - Medium
+     - The engine and the scrubber wait for initialization. Pushed commands
+       wait in the queue.
+     - Not yet written.
+   * - R-11
+     - A resync of per-bank counts in one-port RAM takes 512 cycles, past
+       the 300-cycle bound.
+     - Medium
+     - Lane metadata is one-read one-write and the counts, free list and
+       table copy are done in one pass.
+     - Not yet written.
+   * - R-12
+     - A signature match whose confirming compare fails still needs a write,
+       so an insert takes 768 cycles of vector phase, and measured from
+       before a commit it passed 1,200.
+     - Medium
+     - The budget counts three slots per touched ID, and the landing time is
+       measured from the command's start.
+     - Not yet written.
+   * - R-13
+     - The tile merge and the TCAM merge are five compare levels planned
+       into two stages.
+     - Low
+     - Three stages for the merges, latency 23.
+     - Synthesis timing run, not yet run.
+   * - R-14
+     - With all TCAM entries valid a TCAM rule cannot be replaced in one
+       batch.
+     - Medium
+     - None. Double-banking the 624-bit content doubles the TCAM flops. The
+       specification states that replacement needs one free entry.
+     - Not yet written.
+   * - R-15
+     - An IPv6 gang can never be returned to IPv4 or disabled, because only
+       single tiles can be named for those profiles.
+     - High
+     - A profile command with the whole-gang bit names an aligned gang for
+       any profile.
+     - Not yet written.
+   * - R-16
+     - A bit flips in a TCAM entry or slot record, and lookups use the
+       unchecked record until a sweep finds it, so a deny is missed with
+       the error flag clear.
+     - High
+     - Not yet fixed. Continuous decoding of every flop record, with an
+       uncorrectable record treated as a possible match, is still open.
+     - Not yet written.
+   * - R-17
+     - A purge over the budget is all or nothing, so with 40 live vectors a
+       deleted wildcard rule's slot stays stale for as long as those rules
+       remain.
+     - Medium
+     - Not yet fixed. A partial purge that cleans as many vectors as free
+       IDs allow is still open.
+     - Not yet written.
+   * - R-18
+     - A batch that writes one slot twice flips the shadow counter
+       generation back onto the live rule's column and clears its counts.
+     - Medium
+     - An insert sets the shadow generation to the inverse of the active
+       bank's generation.
+     - Not yet written.
+   * - R-19
+     - A delete whose purge reads an uncorrectable vector is both refused
+       and removed, depending on which rule is read.
+     - Medium
+     - The record stays cleared, the slot is left stale, the completion is
+       ``DONE_STALE`` and the interrupt is raised.
+     - Not yet written.

@@ -1,0 +1,477 @@
+.. ===========================================================================
+.. specification.rst : Driffield-ACL design specification
+.. ===========================================================================
+
+=================================
+Driffield-ACL Design Specification
+=================================
+
+1 Design
+========
+
+Driffield-ACL is a multi-field packet classifier for the ingress policy
+stage of a switch. It holds up to 3,072 IPv4 or 1,024 IPv6 five-tuple rules
+in 12 bit-vector tiles of 256 slots, and 64 further rules in a ternary
+overflow branch (the TCAM). It classifies one header per clock at a fixed
+latency of 23 cycles and returns the action of the best matching rule.
+
+The tiles use the chunked bit-vector method with incremental update
+described in the reference document *An Impulse-C Hardware Accelerator for
+Packet Classification Based on Fine/Coarse Grain Optimization* (section 4).
+The key of a header is cut into 8-bit chunks. Each chunk value indexes a
+chunk table that holds the ID of a deduplicated 256-bit vector, one bit per
+rule slot. The vectors of all chunks are ANDed and the winning slot is
+found by a priority encoder. Rules that would blow up a tile's vector
+memories are placed in the TCAM instead, and the two branches are merged by
+priority at the end, as proposed in the reference document *Reducing Memory
+in High-Speed Packet Classification* (sections 3 and 4).
+
+Rules are edited in a shadow copy of the rule set while lookups read the
+active copy. A commit makes the shadow copy active between two header
+acceptances. Every header is tagged at entry with the epoch current at that
+moment, and every table read selects the data of that epoch, so a header
+never sees a mix of two rule sets.
+
+The block has one clock and one asynchronous active-low reset. What is seen
+at the ports, the register map and the command formats are specified in the
+interface specification. The unit interfaces are given in the unit
+interface document.
+
+2 Keys
+======
+
+2.1 Chunk layout
+----------------
+
+An IPv4 key has 13 chunks and an IPv6 key 37, laid out as in the following
+table. Addresses are cut most significant byte first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Family
+     - Chunks
+     - Contents
+   * - IPv4
+     - 0-3, 4-7
+     - Source address, destination address
+   * - IPv4
+     - 8, 9
+     - Source-port interval, destination-port interval
+   * - IPv4
+     - 10, 11-12
+     - Protocol, metadata
+   * - IPv6
+     - 0-15, 16-31
+     - Source address, destination address
+   * - IPv6
+     - 32, 33
+     - Source-port interval, destination-port interval
+   * - IPv6
+     - 34, 35-36
+     - Next header, metadata
+
+A port chunk holds the 7-bit index of the elementary interval that contains
+the port, with a zero top bit. The metadata word is DSCP (6 bits), SYN,
+ACK, FIN, RST, the fragment flag and the 5-bit ingress port, 16 bits in all.
+
+An IPv6 gang is three aligned tiles (``3g``, ``3g+1``, ``3g+2``). Gang
+position ``p`` holds chunks ``13p`` to ``13p+12`` of the IPv6 key. Positions
+37 and 38 of the last tile do not exist in the key and are fed zero, and
+every rule covers every value there.
+
+2.2 TCAM key
+------------
+
+The TCAM matches the raw fields with 16-bit ports, as the 312-bit word
+``{metadata, protocol, dst_port, src_port, dst_addr, src_addr}``. IPv4
+addresses occupy the low 32 bits of each address field. An IPv4 entry only
+uses 120 of the bits, and its other mask bits are cleared by the engine.
+
+2.3 Port ranges
+---------------
+
+Each port field has a sorted list of up to 127 16-bit boundaries per bank.
+The interval index of a port is the number of boundaries at or below it, so
+the 128 elementary intervals are ``[0, b0)``, ``[b0, b1)`` and so on. A
+tile rule's port range must start and end on boundaries, so every range is
+held exactly as a set of whole intervals. Adding a boundary splits one
+interval. Every tile's port-chunk table is renumbered in the shadow bank,
+and the entry of the split interval is duplicated, so no vector changes.
+
+3 Lookup Pipeline
+=================
+
+3.1 Stages
+----------
+
+The pipeline has the stages of the following table. The latency from
+acceptance to the result register is 23 enabled cycles for every header, in
+both profiles and in every update state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stages
+     - Work
+   * - p0
+     - Header accept, maintenance slot insertion, epoch tag
+   * - p1-p4
+     - Layer 2, layer 3, extension headers, transport fields
+   * - p5-p6
+     - Port interval encode (127 comparators per field, then a count),
+       chunk assembly
+   * - p7-p8
+     - Chunk table read and correction
+   * - p9-p11
+     - Vector read, correction, 13-way AND
+   * - p12
+     - Gang AND, profile and family masking, slot-valid masking
+   * - p13-p16
+     - 256-way minimum over (priority, slot) per tile. TCAM match and
+       minimum run in parallel from p5.
+   * - p17-p19
+     - Tile merge, then merge with the TCAM winner
+   * - p20-p21
+     - Action read and correction, counter update
+   * - p22
+     - Result register
+
+3.2 Stalls
+----------
+
+Every stage advances on one enable, ``pipe_en``, which is a flop output of
+the result queue. The result queue has room for every result that can
+arrive after it asks for a stall. A RAM keeps its read data until its next
+read, and no read is issued while the pipeline is stalled, so a stall never
+loses or repeats a read. Results never drop or reorder.
+
+3.3 Maintenance slots
+---------------------
+
+A maintenance slot is a pipeline slot without a header. The update engine
+uses it for the one-port RAMs of the lookup path (vector memories, action
+RAM, counters). The operation a slot performs on a RAM is bound when the
+slot reaches that RAM, so an operation that depends on the result of the
+previous slot's read can use the next slot. While a header is waiting the
+ingress inserts at most one slot in any four consecutive cycles. That keeps
+at least 0.75 headers per cycle (337.5 million per second at 450 MHz) while
+updates run back to back. When no header is waiting a slot can be inserted
+every cycle.
+
+3.4 Priority
+------------
+
+Lower priority values win. On equal priority the lower rule ID wins, within
+a tile, between tiles and between the tiles and the TCAM. Tile ``t`` slot
+``s`` is rule ``256t + s``, the rules of an IPv6 gang use the IDs of its
+lead tile, and TCAM entry ``i`` is rule ``3072 + i``. A miss gives the
+default action of the header's epoch, which also stands for the universal
+rule, so no slot holds it.
+
+4 Storage
+=========
+
+Every table carries SECDED check bits (an extended Hamming code, so the
+all-zero word is valid). The tables are listed in the following table. The
+RAM wrappers map arrays over 4,096 bits onto the ASAP7 macros and keep
+smaller ones in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Shape per instance
+     - Instances at full size
+     - Access
+   * - Chunk table, lookup copy (L)
+     - 128 words of two entries (``v``, ``v + 128``), each entry one 6-bit
+       ID per bank with its own check bits
+     - 156
+     - Read by lookups, written by the engine
+   * - Chunk table, engine copy (E)
+     - As L
+     - 156
+     - Read and written by the engine
+   * - Vector memory
+     - 64 x (256 + 10 check bits)
+     - 156
+     - One port, lookups and maintenance slots
+   * - Lane metadata
+     - Per tile and ID: two per-bank reference counts and a signature
+     - 39 lanes
+     - Engine only
+   * - Slot records
+     - Valid, stale, priority, action column, counter generation per slot
+       and bank, in flops
+     - 12 x 256 x 2
+     - Lookups and engine
+   * - TCAM entries
+     - Value, mask, family, priority, and per bank valid, action column,
+       counter generation, in flops
+     - 64
+     - Lookups and engine
+   * - Port boundaries
+     - 127 per field and bank, in flops
+     - 2 x 2
+     - Lookups and engine
+   * - Action RAM
+     - Two columns of (rule count) x (32 + 7)
+     - 1
+     - One port, lookups and maintenance slots
+   * - Rule counters
+     - Two generation columns of 32-bit packets and 48-bit bytes per rule
+       and for the default action
+     - 1
+     - One read and one write port
+   * - Command and completion queues
+     - 64 command images and 64 completion records
+     - 1 each
+     - Register block and engine
+
+The L and E copies of a chunk table are always written together, so they
+hold the same data. E lets the engine walk a table at two entries per cycle
+without taking lookup cycles.
+
+5 Epochs and Commit
+===================
+
+5.1 Banks
+---------
+
+Every piece of committed state has two banks, selected by bit 0 of the
+epoch number, except the vector memories. A live vector is never edited.
+The engine allocates a new vector instead. Versioned state is listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Banks
+     - Resynchronization
+   * - Chunk-table entries
+     - Bank half of each entry
+     - Active half copied to the shadow half of every word, in L and E
+   * - Reference counts
+     - One per bank
+     - Shadow set to active, IDs with both counts zero freed
+   * - Slot records
+     - Two banks of flops
+     - Copied
+   * - Action words
+     - Two columns, chosen by each bank's record
+     - None
+   * - TCAM entries
+     - Per-bank valid, action column and counter generation
+     - Per-bank bits copied
+   * - Boundaries, tile profiles, default action
+     - Two banks
+     - Copied
+
+5.2 Commit
+----------
+
+A commit is a command, so it runs after every earlier command has landed.
+It waits until the previous commit's resynchronization has ended, then
+increments the epoch between two header acceptances. A header accepted in
+the cycle of the flip belongs to the old epoch. The controller counts the
+headers of each bank in flight, from acceptance to the result handshake,
+and output stalls extend the drain. When the old bank's count reaches zero
+the flop tables copy their active bank into the shadow bank, and the engine
+copies the chunk tables and reference counts in 128 cycles. The engine
+starts no command until the copy has ended, so lookups are never stalled by
+a commit and a second commit simply waits. Without output stall a commit's
+drain and resynchronization take at most 330 cycles.
+
+A vector ID is free when both its per-bank counts are zero. The counts of a
+vector held only by the old bank drop to zero only in the resync, which
+follows the drain, so a vector is never reused while a header of the epoch
+that could read it is in flight. A vector allocated and superseded within
+one batch was never visible and is reused at once.
+
+6 Update Engine
+===============
+
+6.1 Lanes
+---------
+
+The engine executes commands one at a time, in order, over 39 lanes, one
+per gang position ``p`` and chunk ``c``. Lane ``(p, c)`` serves chunk ``c``
+of tiles ``p``, ``p+3``, ``p+6`` and ``p+9``. An IPv4 command on tile ``t``
+uses the 13 lanes of position ``t mod 3``, and an IPv6 command uses all 39
+in lockstep, so both take the same time.
+
+Each chunk of a tile offers the lanes a table port (read E, masked write of
+L and E) and a vector port. The vector port runs one operation per
+maintenance slot: load a vector into the chunk's candidate register with
+the slot bit forced to a given value, compare a stored vector with the
+candidate, or write the candidate into an ID.
+
+Signatures are linear over GF(2), so the signature of a vector whose bit
+``s`` changes is the stored signature XOR a constant for ``s``. A lane
+compares the candidate's signature with the signature of every referenced
+ID at once and confirms a match by a compare in the vector memory, so
+deduplication is exact. ID 0 always holds the all-zero vector and is never
+freed.
+
+6.2 Slot states
+---------------
+
+A slot is free, live or stale. A stale slot is invalid in the shadow
+records, so no later epoch can match it, but its bit may still be set in
+vectors.
+
+6.3 Insert and purge
+--------------------
+
+An insert into a free or stale slot, and a purge, run in four phases on
+every lane of the target tile or gang.
+
+1. Walk. The shadow half of every entry is read from E, two entries per
+   cycle, and the touched IDs are recorded with their entry counts. An
+   entry is touched when it lies in the rule's affected set (value and mask,
+   or interval range), or when its vector may hold a stale bit of the slot.
+   A purge touches every vector the shadow bank references, so no stored
+   copy of the deleted rule is needed.
+2. Vectors. Each touched ID is loaded into the candidate with the slot bit
+   set (affected entries) or cleared (the others). The new signature is
+   looked up, and a match is confirmed by a compare. An unmatched candidate
+   is written into a free ID. No vector is written into an ID that a table
+   references.
+3. Budget. For every chunk memory of the target, the distinct vectors
+   referenced by the active bank and by the shadow bank after the command
+   (ID 0 included) must not exceed 64. Otherwise the command is refused,
+   tables, counts and records are left unchanged, and every ID taken is
+   returned.
+4. Rewrite. The remapped IDs are written into the shadow half of L and E,
+   two entries per cycle, with the shadow counts and signatures.
+
+An insert then writes the action into the column the active bank does not
+use, and the shadow record with the priority, that column and the counter
+generation inverse to the active bank's, and clears that counter column. A
+rule replaced in one batch therefore never mixes its counts with its
+predecessor's late hits, however often the slot is rewritten in the batch.
+
+A delete first clears the slot's shadow record, so the rule leaves the
+lookups at the next commit whatever follows. It then tries a purge. If the
+purge passes the budget the slot ends free, otherwise stale, and the
+completion says which. An uncorrectable read during the purge also leaves
+the slot stale, with the interrupt raised. A delete of a stale slot retries
+the purge, and an insert into a stale slot purges and sets in one pass under
+the same budget rule. No committed rule set ever depends on the budget for a
+delete.
+
+6.4 Landing time
+----------------
+
+An insert or delete lands in the shadow tables within 1,200 cycles of the
+command's start under full lookup load. The planned worst case is given in
+the following table, counting three slots per touched ID (read, a compare
+that may fail, write).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Load lane state and walk
+     - 140
+   * - Vector phase, 192 slot operations at one slot per four cycles
+     - 770
+   * - Budget decision
+     - 10
+   * - Rewrite with counts and signatures
+     - 150
+   * - Total
+     - 1,070
+
+6.5 Boundaries, profiles and actions
+------------------------------------
+
+A boundary command edits the shadow boundary list and shifts the port-chunk
+tables of every tile whose shadow profile is not disabled by one interval.
+A split duplicates the entry of the split interval. A removal is refused
+while any tile holds different IDs on the two sides. An insert's port range
+is translated against the shadow boundaries and refused unless both ends
+fall on boundaries.
+
+A profile command names one tile for IPv4 or disabled, or a whole aligned
+gang for IPv6, IPv4 or disabled. A command that would leave part of an IPv6
+gang of the shadow bank is refused, so the gang AND never combines tiles of
+different profiles. The command clears the shadow content and slot records
+of every tile it names, and the new profile becomes live with the next
+commit.
+
+Modify action writes the free action column and the shadow record. Rule
+4095 names the default action, which is held per bank in flops.
+
+6.6 TCAM
+--------
+
+The TCAM entries hold value, mask, family and priority once, and valid,
+action column and counter generation per bank. The content of an entry is
+written only when the entry is invalid in both banks. Replacing a TCAM rule
+in one batch therefore needs one free entry: the new rule is inserted there
+and the old one deleted.
+
+7 Counters
+==========
+
+Each rule, and the default action, has two counter columns. The record of
+each bank names the generation its rule counts into. A hit adds one packet
+and the frame length from ``tuser`` to the column of its header's epoch, and
+misses and error results count against the default action in generation 0.
+Counts saturate. Back-to-back hits on one rule are forwarded inside the
+read-modify-write window. Read-and-clear runs in a maintenance slot at the
+counter stage, so it is ordered against hits by header sequence number, and
+returns and clears both columns. An uncorrectable counter word stays
+marked, so its read-and-clear returns the uncorrectable status instead of a
+count rewritten by later hits.
+
+8 Initialization, Reset and Errors
+==================================
+
+After reset every RAM word is written with valid check bits, every chunk
+entry points at ID 0 in both banks and every vector is zero. This takes at
+most 3,300 cycles, during which the header input is not ready and the engine
+waits. The register block answers from the first cycle after the reset
+release, and pushed commands wait in the queue.
+
+A single-bit error on a lookup read is corrected in flight and reported. An
+uncorrectable error on any read that feeds a header's result turns that
+result into the default action with the error flag set and raises the
+interrupt. An uncorrectable error read by the engine refuses the command
+with the uncorrectable status and leaves every table unchanged, except in a
+delete's purge as described in section 6.3. A push into a full command
+queue gets an error response and sets a sticky overflow status, and every
+later push is refused until software clears it, so a commit pushed after a
+lost command can never publish part of a batch.
+
+9 Targets
+=========
+
+The targets of the block are listed in the following table. The known
+issues document lists each target not yet met with its best measured
+figure and the make target that measured it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Figure
+   * - Throughput, no update active
+     - 1 header per cycle
+   * - Throughput, update batches back to back
+     - At least 300 million headers per second (2/3 header per cycle at
+       450 MHz)
+   * - Latency
+     - Fixed, at most 28 cycles (23 by design)
+   * - Insert or delete landing in the shadow tables
+     - At most 1,200 cycles under full lookup load
+   * - Commit drain and resynchronization, no output stall
+     - At most 330 cycles
+   * - Clock
+     - 450 MHz on ASAP7
+   * - Layout size for ``make pnr``
+     - 3 tiles, 16 TCAM entries
