@@ -14,10 +14,17 @@ RTL = ROOT / "rtl"
 BUILD = Path(os.environ.get("DACL_BUILD", ROOT / "build"))
 
 
-def file_list(name="dacl.f"):
-    """Sources of a .f list, relative to the repository root."""
-    lines = (RTL / name).read_text().split()
-    return [ROOT / line for line in lines if line and not line.startswith("//")]
+def file_list(name="dacl_sim.f"):
+    """Sources of a .f list and the lists it includes with -f, relative to
+    the repository root."""
+    sources = []
+    words = iter((RTL / name).read_text().split())
+    for word in words:
+        if word == "-f":
+            sources += file_list(Path(next(words)).name)
+        elif not word.startswith("//"):
+            sources.append(ROOT / word)
+    return sources
 
 
 def run(toplevel, test_module, test_dir, sources=None, parameters=None,

@@ -1,0 +1,12 @@
+-f rtl/dacl.f
+rtl/dacl_action_format_checker.sv
+rtl/dacl_cmd_queue_checker.sv
+rtl/dacl_epoch_ctrl_checker.sv
+rtl/dacl_ingress_checker.sv
+rtl/dacl_key_extract_checker.sv
+rtl/dacl_port_range_checker.sv
+rtl/dacl_prio_resolve_checker.sv
+rtl/dacl_regs_checker.sv
+rtl/dacl_tcam_checker.sv
+rtl/dacl_tile_checker.sv
+rtl/dacl_update_engine_checker.sv
