@@ -2,18 +2,16 @@
 # elab.tcl : Yosys elaboration check of the whole design
 # ============================================================================
 
-yosys -import
-
 set tiles $::env(TILES)
 
 # Read and elaborate
-read_slang -f rtl/dacl.f --top dacl_top -G NumTiles=$tiles
-hierarchy -check -top dacl_top
-proc
-opt_clean
+yosys read_slang -f rtl/dacl.f --top dacl_top -G NumTiles=$tiles
+yosys hierarchy -check -top dacl_top
+yosys proc
+yosys opt_clean
 
 # No latch anywhere
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 
 # Undriven, multiply driven and combinational loops
-check -assert -noinit
+yosys check -assert -noinit

@@ -1,0 +1,81 @@
+// ============================================================================
+// dacl_tile_harness.sv : tile testbench wrapper with stall and p6 register
+// ============================================================================
+
+module dacl_tile_harness
+  import dacl_pkg::*;
+#(
+    parameter int unsigned TileIndex = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic stall,
+
+    // Slot offered to p6, taken on an enabled edge
+    input  lookup_key_t slot_key,
+    input  pipe_tag_t   slot_tag,
+    output logic        pipe_en,
+
+    input  profile_e  [      1:0] engine_tile_profile,
+    output logic      [Slots-1:0] tile_resolve_vector_p11,
+    output logic                  tile_resolve_error_p11,
+    output pipe_tag_t             tile_resolve_tag_p11,
+
+    input  chunk_req_t [TileChunks-1:0] engine_tile_chunk_req,
+    output chunk_rsp_t [TileChunks-1:0] tile_engine_chunk_rsp,
+    input  vec_req_t   [TileChunks-1:0] engine_tile_vec_req,
+    output logic                        tile_engine_vec_take,
+    output vec_rsp_t   [TileChunks-1:0] tile_engine_vec_rsp,
+
+    output logic        tile_top_init_done,
+    input  err_inject_t regs_unit_inject,
+    output logic        tile_regs_inject_done,
+    output err_report_t tile_regs_err
+);
+
+  lookup_key_t key_p6;
+  pipe_tag_t   tag_p6;
+
+  // The enable is a flop, as in the block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_en <= 1'b0;
+    end else begin
+      pipe_en <= !stall;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_p6 <= '0;
+      tag_p6 <= '0;
+    end else if (pipe_en) begin
+      key_p6 <= slot_key;
+      tag_p6 <= slot_tag;
+    end
+  end
+
+  dacl_tile #(
+      .TileIndex(TileIndex)
+  ) u_tile (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .pipe_en                (pipe_en),
+      .range_tile_key_p6      (key_p6),
+      .range_tile_tag_p6      (tag_p6),
+      .engine_tile_profile    (engine_tile_profile),
+      .tile_resolve_vector_p11(tile_resolve_vector_p11),
+      .tile_resolve_error_p11 (tile_resolve_error_p11),
+      .tile_resolve_tag_p11   (tile_resolve_tag_p11),
+      .engine_tile_chunk_req  (engine_tile_chunk_req),
+      .tile_engine_chunk_rsp  (tile_engine_chunk_rsp),
+      .engine_tile_vec_req    (engine_tile_vec_req),
+      .tile_engine_vec_take   (tile_engine_vec_take),
+      .tile_engine_vec_rsp    (tile_engine_vec_rsp),
+      .tile_top_init_done     (tile_top_init_done),
+      .regs_unit_inject       (regs_unit_inject),
+      .tile_regs_inject_done  (tile_regs_inject_done),
+      .tile_regs_err          (tile_regs_err)
+  );
+
+endmodule

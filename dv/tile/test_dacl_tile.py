@@ -1,0 +1,653 @@
+# ============================================================================
+# test_dacl_tile.py : tile lookups, stalls and engine ports against a model
+# ============================================================================
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+from dacl_structs import (CHUNK_REQ, CHUNK_RSP, ERR_INJECT, ERR_REPORT, GANG_CHUNKS,
+                          L3_IPV4, L3_IPV6, L3_NONE, PIPE_TAG, PROFILE_DISABLED,
+                          PROFILE_IPV4, PROFILE_IPV6, SLOTS, TBL_CHUNK_E, TBL_CHUNK_L,
+                          TBL_VECTOR, TILE_CHUNKS, VEC_COMPARE, VEC_NOP, VEC_READ_SET,
+                          VEC_REQ, VEC_RSP, VEC_WRITE, pack_array, pack_chunk_word,
+                          pack_lookup_key, unpack_array, unpack_chunk_word)
+
+TILE_INDEX = int(os.environ.get("DACL_TILE_INDEX", "1"))
+WORDS = 128
+STAGES = 6
+INIT_LIMIT = 400
+DRAIN_CYCLES = 40
+NOP_STEP = [(VEC_NOP, 0, 0, 0)] * TILE_CHUNKS
+
+
+# ==========================================================================
+# Reference model
+# ==========================================================================
+
+class TileModel:
+    """Chunk tables, vector memories and candidates of one tile."""
+
+    def __init__(self):
+        self.ids = [[[[0, 0], [0, 0]] for _ in range(WORDS)] for _ in range(TILE_CHUNKS)]
+        self.vectors = [[0] * 64 for _ in range(TILE_CHUNKS)]
+        self.candidate = [0] * TILE_CHUNKS
+
+    def chunk_values(self, profile, v6_chunks, v4_chunks):
+        if profile == PROFILE_IPV6:
+            base = TILE_CHUNKS * (TILE_INDEX % 3)
+            return [v6_chunks[base + c] for c in range(TILE_CHUNKS)]
+        return list(v4_chunks)
+
+    def lookup(self, values, bank):
+        result = (1 << SLOTS) - 1
+        for c, value in enumerate(values):
+            vec_id = self.ids[c][value & 0x7F][value >> 7][bank]
+            result &= self.vectors[c][vec_id]
+        return result
+
+    def referenced(self, chunk, bank):
+        return {self.ids[chunk][word][entry][bank] for word in range(WORDS) for entry in range(2)}
+
+    def execute(self, chunk, op, vec_id, bit_value, slot):
+        """Apply one vector-port operation and return its response fields."""
+        stored = self.vectors[chunk][vec_id]
+        if op == VEC_READ_SET:
+            changed = ((stored >> slot) & 1) != bit_value
+            self.candidate[chunk] = (stored & ~(1 << slot)) | (bit_value << slot)
+            return {"valid": 1, "equal": 0, "changed": int(changed), "uncorrectable": 0}
+        if op == VEC_COMPARE:
+            return {"valid": 1, "equal": int(stored == self.candidate[chunk]), "changed": 0,
+                    "uncorrectable": 0}
+        if op == VEC_WRITE:
+            self.vectors[chunk][vec_id] = self.candidate[chunk]
+            return {"valid": 1, "equal": 0, "changed": 0, "uncorrectable": 0}
+        return None
+
+
+# ==========================================================================
+# Bench
+# ==========================================================================
+
+class TileBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = TileModel()
+        self.failures = []
+        self.reports = []
+        self.inject_done = 0
+        self.headers_checked = 0
+        self.vec_steps_done = 0
+        self.chunk_reads_checked = 0
+        self.cycle_count = 0
+        self.pending = {}
+
+        # Slots in p6..p11 as seen by the model, p6 first
+        self.pipe = [{"kind": "empty", "tag": 0} for _ in range(STAGES)]
+        self.advanced = False
+        self.chunk_read_expect = [None] * TILE_CHUNKS
+        self.vec_program = []
+        self.vec_state = "idle"
+        self.vec_step = NOP_STEP
+        self.profile = [PROFILE_IPV4, PROFILE_IPV4]
+
+        # Traffic policy
+        self.active_bank = 0
+        self.header_prob = 0.0
+        self.maint_prob = 1.0
+        self.stall_prob = 0.0
+        self.chunk_read_prob = 0.0
+        self.chunk_write_prob = 0.0
+        self.chunk_write_banks = (0, 1)
+        self.chunk_id_limit = 12
+        self.known_vector_errors = {}
+
+    def fail(self, message):
+        if len(self.failures) < 20:
+            self.dut._log.error(message)
+        self.failures.append(message)
+
+    # ----------------------------------------------------------------------
+    # Reset and idle inputs
+    # ----------------------------------------------------------------------
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.stall.value = 1
+        dut.slot_key.value = 0
+        dut.slot_tag.value = 0
+        dut.engine_tile_profile.value = 0
+        dut.engine_tile_chunk_req.value = 0
+        dut.engine_tile_vec_req.value = 0
+        dut.regs_unit_inject.value = 0
+        await ClockCycles(dut.clk, 5)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.set_profile(PROFILE_IPV4, PROFILE_IPV4)
+        self.apply_pending()
+        for _ in range(INIT_LIMIT):
+            await FallingEdge(dut.clk)
+            if int(dut.tile_top_init_done.value):
+                return
+        raise AssertionError("tile_top_init_done did not rise")
+
+    def set_profile(self, bank0, bank1):
+        self.profile = [bank0, bank1]
+        self.later("engine_tile_profile", (bank1 << 2) | bank0)
+
+    def later(self, name, value):
+        """Drive an input at the next falling edge, outside the read-only phase."""
+        self.pending[name] = value
+
+    def apply_pending(self):
+        for name, value in self.pending.items():
+            getattr(self.dut, name).value = value
+        self.pending = {}
+
+    # ----------------------------------------------------------------------
+    # One clock cycle
+    # ----------------------------------------------------------------------
+
+    def check_outputs(self, pipe_en):
+        dut = self.dut
+
+        # Engine copy reads issued last cycle
+        responses = [CHUNK_RSP.unpack(word) for word in
+                     unpack_array(CHUNK_RSP.width, TILE_CHUNKS, dut.tile_engine_chunk_rsp.value)]
+        for c, rsp in enumerate(responses):
+            expect = self.chunk_read_expect[c]
+            if expect is None:
+                if rsp["rd_valid"]:
+                    self.fail(f"chunk {c}: rd_valid without a read")
+                continue
+            addr, ids, uncorrectable = expect
+            got = unpack_chunk_word(rsp["rd_data"])
+            if not rsp["rd_valid"]:
+                self.fail(f"chunk {c}: no rd_valid after read of word {addr}")
+            elif rsp["rd_uncorrectable"] != uncorrectable:
+                self.fail(f"chunk {c} word {addr}: uncorrectable {rsp['rd_uncorrectable']:04b}"
+                          f" expected {uncorrectable:04b}")
+            else:
+                for entry in range(2):
+                    for bank in range(2):
+                        bad = (uncorrectable >> (2 * entry + bank)) & 1
+                        if not bad and got[entry][bank] != ids[entry][bank]:
+                            self.fail(f"chunk {c} word {addr}: E read {got} expected {ids}")
+            self.chunk_reads_checked += 1
+
+        # Vector responses, due in the cycle after the slot entered p11
+        vec_responses = [VEC_RSP.unpack(word) for word in
+                         unpack_array(VEC_RSP.width, TILE_CHUNKS, dut.tile_engine_vec_rsp.value)]
+        due = self.pipe[STAGES - 1].get("vec") if self.advanced else None
+        for c, rsp in enumerate(vec_responses):
+            expect = due[c] if due is not None else None
+            if expect is None:
+                if rsp["valid"]:
+                    self.fail(f"chunk {c}: vector response without an operation")
+                continue
+            if rsp != expect:
+                self.fail(f"chunk {c}: vector response {rsp} expected {expect}")
+        if due is not None:
+            self.vec_state = "idle"
+            self.vec_steps_done += 1
+
+        # Slot leaving p11 on this edge
+        if pipe_en:
+            slot = self.pipe[STAGES - 1]
+            tag = int(dut.tile_resolve_tag_p11.value)
+            if tag != slot["tag"]:
+                self.fail(f"p11 tag {PIPE_TAG.unpack(tag)} expected {PIPE_TAG.unpack(slot['tag'])}")
+            if slot["kind"] == "hdr":
+                vector = int(dut.tile_resolve_vector_p11.value)
+                error = int(dut.tile_resolve_error_p11.value)
+                if error != slot["error"]:
+                    self.fail(f"header {slot['serial']}: error {error} expected {slot['error']}")
+                if not slot["error"] and vector != slot["vector"]:
+                    self.fail(f"header {slot['serial']}: vector {vector:064x} expected "
+                              f"{slot['vector']:064x}")
+                self.headers_checked += 1
+
+        # Error reports and injection
+        report = ERR_REPORT.unpack(dut.tile_regs_err.value)
+        if report["correctable"] or report["uncorrectable"]:
+            self.reports.append(report)
+        if int(dut.tile_regs_inject_done.value):
+            self.inject_done += 1
+
+    def make_slot(self):
+        rng = self.rng
+        draw = rng.random()
+        if draw < self.header_prob:
+            bank = self.active_bank
+            epoch = (rng.randrange(128) << 1) | bank
+            l3 = rng.choice([L3_NONE, L3_IPV4, L3_IPV6])
+            v6_chunks = [rng.randrange(256) for _ in range(GANG_CHUNKS)]
+            v4_chunks = [rng.randrange(256) for _ in range(TILE_CHUNKS)]
+            values = self.model.chunk_values(self.profile[bank], v6_chunks, v4_chunks)
+            tag = PIPE_TAG.pack(hdr_valid=1, epoch=epoch, l3=l3, frame_len=rng.randrange(65536))
+            slot = {"kind": "hdr", "tag": tag, "serial": self.cycle_count,
+                    "key": pack_lookup_key(l3, v6_chunks, v4_chunks),
+                    "vector": self.model.lookup(values, bank),
+                    "error": int(self.header_error(values, bank))}
+            return slot
+        if draw < self.header_prob + self.maint_prob * (1 - self.header_prob):
+            tag = PIPE_TAG.pack(maint_valid=1, epoch=self.active_bank)
+            return {"kind": "maint", "tag": tag, "key": 0}
+        return {"kind": "empty", "tag": 0, "key": 0}
+
+    def header_error(self, values, bank):
+        for c, value in enumerate(values):
+            vec_id = self.model.ids[c][value & 0x7F][value >> 7][bank]
+            if self.known_vector_errors.get((c, vec_id)) == "double":
+                return True
+            if self.known_chunk_errors.get((c, value, bank)) == "double":
+                return True
+        return False
+
+    known_chunk_errors = {}
+
+    def make_chunk_requests(self):
+        rng = self.rng
+        words = []
+        for c in range(TILE_CHUNKS):
+            fields = {}
+            self.chunk_read_expect[c] = None
+            if rng.random() < self.chunk_read_prob:
+                addr = rng.randrange(WORDS)
+                ids = [row[:] for row in self.model.ids[c][addr]]
+                fields.update(rd_en=1, rd_addr=addr)
+                self.chunk_read_expect[c] = (addr, ids, 0)
+            if rng.random() < self.chunk_write_prob:
+                addr = rng.randrange(WORDS)
+                mask = 0
+                ids = [[0, 0], [0, 0]]
+                for entry in range(2):
+                    for bank in self.chunk_write_banks:
+                        ids[entry][bank] = rng.randrange(self.chunk_id_limit)
+                        if rng.random() < 0.6:
+                            mask |= 1 << (2 * entry + bank)
+                            self.model.ids[c][addr][entry][bank] = ids[entry][bank]
+                fields.update(wr_en=1, wr_addr=addr, wr_mask=mask, wr_data=pack_chunk_word(ids))
+            words.append(CHUNK_REQ.pack(**fields))
+        self.dut.engine_tile_chunk_req.value = pack_array(CHUNK_REQ.width, words)
+
+    async def cycle(self):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.apply_pending()
+        self.cycle_count += 1
+        pipe_en = int(dut.pipe_en.value)
+        self.check_outputs(pipe_en)
+
+        # New slot, captured only on an enabled edge
+        new_slot = self.make_slot() if pipe_en else None
+        if new_slot is not None:
+            dut.slot_key.value = new_slot["key"]
+            dut.slot_tag.value = new_slot["tag"]
+        dut.stall.value = int(self.rng.random() < self.stall_prob)
+        self.make_chunk_requests()
+
+        # Vector request, held until taken
+        if self.vec_state == "idle" and self.vec_program:
+            self.vec_step = self.vec_program.pop(0)
+            self.vec_state = "wait_take"
+        step = self.vec_step if self.vec_state == "wait_take" else NOP_STEP
+        dut.engine_tile_vec_req.value = pack_array(
+            VEC_REQ.width,
+            [VEC_REQ.pack(op=op, id=vec_id, bit_value=bit, slot=slot)
+             for op, vec_id, bit, slot in step])
+
+        await ReadOnly()
+        take = int(dut.tile_engine_vec_take.value)
+        pending = any(op != VEC_NOP for op, _, _, _ in step)
+        expect_take = bool(pipe_en and self.pipe[2]["kind"] == "maint" and pending)
+        if take != expect_take:
+            self.fail(f"take {take} expected {int(expect_take)}")
+        if take and expect_take:
+            self.pipe[2] = dict(self.pipe[2])
+            self.pipe[2]["vec"] = [self.model.execute(c, *step[c]) for c in range(TILE_CHUNKS)]
+            self.vec_state = "wait_rsp"
+
+        if pipe_en:
+            self.pipe = [new_slot] + self.pipe[:-1]
+        self.advanced = bool(pipe_en)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.cycle()
+
+    async def run_program(self, limit):
+        for _ in range(limit):
+            if not self.vec_program and self.vec_state == "idle":
+                return
+            await self.cycle()
+        raise AssertionError("vector program did not finish")
+
+    async def drain(self):
+        header_prob, self.header_prob = self.header_prob, 0.0
+        read_prob, self.chunk_read_prob = self.chunk_read_prob, 0.0
+        write_prob, self.chunk_write_prob = self.chunk_write_prob, 0.0
+        stall_prob, self.stall_prob = self.stall_prob, 0.0
+        await self.run_program(20000)
+        await self.run(DRAIN_CYCLES)
+        self.header_prob, self.chunk_read_prob = header_prob, read_prob
+        self.chunk_write_prob, self.stall_prob = write_prob, stall_prob
+
+    # ----------------------------------------------------------------------
+    # Vector programs
+    # ----------------------------------------------------------------------
+
+    def build_program(self, targets, pool):
+        """Steps that build, in every chunk, the target IDs from pool bits."""
+        per_chunk = []
+        for c in range(TILE_CHUNKS):
+            ops = []
+            for vec_id in targets[c]:
+                bits = [s for s in pool if self.rng.random() < 0.93]
+                bits += [self.rng.randrange(SLOTS) for _ in range(2)]
+                self.rng.shuffle(bits)
+                ops.append((VEC_READ_SET, 0, 1, bits[0]))
+                ops.append((VEC_WRITE, vec_id, 0, 0))
+                for slot in bits[1:]:
+                    ops.append((VEC_READ_SET, vec_id, 1, slot))
+                    ops.append((VEC_WRITE, vec_id, 0, 0))
+                ops.append((VEC_COMPARE, vec_id, 0, 0))
+                ops.append((VEC_COMPARE, self.rng.randrange(16), 0, 0))
+            per_chunk.append(ops)
+        return self.lockstep(per_chunk)
+
+    def random_program(self, steps, free_ids):
+        per_chunk = []
+        for c in range(TILE_CHUNKS):
+            ops = []
+            while len(ops) < steps:
+                source = self.rng.randrange(16)
+                slot = self.rng.randrange(SLOTS)
+                ops.append((VEC_READ_SET, source, self.rng.randrange(2), slot))
+                kind = self.rng.random()
+                if kind < 0.5 and free_ids[c]:
+                    ops.append((VEC_WRITE, self.rng.choice(sorted(free_ids[c])), 0, 0))
+                elif kind < 0.8:
+                    ops.append((VEC_COMPARE, self.rng.choice([source, self.rng.randrange(16)]), 0, 0))
+                else:
+                    ops.append((VEC_NOP, 0, 0, 0))
+            per_chunk.append(ops)
+        return self.lockstep(per_chunk)
+
+    @staticmethod
+    def lockstep(per_chunk):
+        length = max(len(ops) for ops in per_chunk)
+        return [[ops[i] if i < len(ops) else (VEC_NOP, 0, 0, 0) for ops in per_chunk]
+                for i in range(length)]
+
+    def free_ids(self):
+        return [set(range(1, 16)) - self.model.referenced(c, self.active_bank)
+                for c in range(TILE_CHUNKS)]
+
+    # ----------------------------------------------------------------------
+    # Setup
+    # ----------------------------------------------------------------------
+
+    async def fill_tables(self):
+        """Write every word of every chunk table, both banks."""
+        dut = self.dut
+        for addr in range(WORDS):
+            await FallingEdge(dut.clk)
+            self.apply_pending()
+            self.check_outputs(int(dut.pipe_en.value))
+            words = []
+            for c in range(TILE_CHUNKS):
+                ids = [[self.rng.randrange(self.chunk_id_limit) for _ in range(2)] for _ in range(2)]
+                self.model.ids[c][addr] = ids
+                words.append(CHUNK_REQ.pack(wr_en=1, wr_addr=addr, wr_mask=0xF,
+                                            wr_data=pack_chunk_word(ids)))
+            self.chunk_read_expect = [None] * TILE_CHUNKS
+            dut.engine_tile_chunk_req.value = pack_array(CHUNK_REQ.width, words)
+            if int(dut.pipe_en.value):
+                self.pipe = [{"kind": "empty", "tag": 0}] + self.pipe[:-1]
+                dut.slot_tag.value = 0
+            self.advanced = bool(int(dut.pipe_en.value))
+            dut.stall.value = 0
+        await FallingEdge(dut.clk)
+        dut.engine_tile_chunk_req.value = 0
+        self.check_outputs(int(dut.pipe_en.value))
+        if int(dut.pipe_en.value):
+            self.pipe = [{"kind": "empty", "tag": 0}] + self.pipe[:-1]
+        self.advanced = bool(int(dut.pipe_en.value))
+
+    async def setup(self):
+        await self.reset()
+        await self.fill_tables()
+        pool = self.rng.sample(range(SLOTS), 24)
+        targets = [list(range(1, self.chunk_id_limit)) for _ in range(TILE_CHUNKS)]
+        self.vec_program = self.build_program(targets, pool)
+        self.maint_prob = 1.0
+        await self.run_program(40000)
+        await self.run(DRAIN_CYCLES)
+
+    def finish(self, name):
+        self.dut._log.info(f"{name}: {self.cycle_count} cycles, {self.headers_checked} headers,"
+                           f" {self.vec_steps_done} vector steps,"
+                           f" {self.chunk_reads_checked} engine reads checked")
+        assert not self.failures, f"{len(self.failures)} mismatches, first: {self.failures[0]}"
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+
+
+# ==========================================================================
+# Tests
+# ==========================================================================
+
+@cocotb.test()
+async def lookups_with_stalls_and_updates(dut):
+    """Random lookups under stalls while the engine edits the shadow bank."""
+    await start(dut)
+    bench = TileBench(dut, seed=0x71E)
+    await bench.setup()
+
+    profiles = [PROFILE_IPV4, PROFILE_IPV6, PROFILE_DISABLED]
+    for phase in range(6):
+        bench.set_profile(bench.rng.choice(profiles), bench.rng.choice(profiles))
+        bench.header_prob = [0.9, 0.6, 0.3][phase % 3]
+        bench.maint_prob = 0.5
+        bench.stall_prob = [0.0, 0.3, 0.6][(phase + 1) % 3]
+        bench.chunk_read_prob = 0.3
+        bench.chunk_write_prob = 0.2
+        bench.chunk_write_banks = (1 - bench.active_bank,)
+        bench.chunk_id_limit = 16
+        bench.vec_program = bench.random_program(40, bench.free_ids())
+        await bench.run(1500)
+        await bench.drain()
+        bench.active_bank ^= 1
+
+    if any(bench.reports):
+        bench.fail(f"unexpected error reports: {bench.reports[:4]}")
+    if bench.headers_checked < 3000:
+        bench.fail(f"only {bench.headers_checked} headers checked")
+    bench.finish("lookups_with_stalls_and_updates")
+
+
+@cocotb.test()
+async def injected_errors(dut):
+    """Check-bit flips in L, E and a vector: correction, flags and reports."""
+    await start(dut)
+    bench = TileBench(dut, seed=0xE44)
+    bench.chunk_id_limit = 8
+    await bench.setup()
+    bench.set_profile(PROFILE_IPV4, PROFILE_IPV4)
+    bank = bench.active_bank
+
+    async def inject(table, mask, writes):
+        """Arm an injection, issue the given engine writes one per cycle."""
+        bench.later("regs_unit_inject", ERR_INJECT.pack(armed=1, table_id=table, tile=TILE_INDEX,
+                                                        flip_mask=mask))
+        done_before = bench.inject_done
+        await writes()
+        for _ in range(10):
+            await bench.cycle()
+            if bench.inject_done > done_before:
+                break
+        bench.later("regs_unit_inject", 0)
+        if bench.inject_done != done_before + 1:
+            bench.fail(f"table {table}: inject_done pulses {bench.inject_done - done_before}")
+        await bench.run(4)
+
+    async def write_half(chunk, addr, entry, vec_id):
+        await FallingEdge(dut.clk)
+        bench.apply_pending()
+        bench.check_outputs(int(dut.pipe_en.value))
+        bench.model.ids[chunk][addr][entry][bank] = vec_id
+        words = [0] * TILE_CHUNKS
+        ids = [[0, 0], [0, 0]]
+        ids[entry][bank] = vec_id
+        words[chunk] = CHUNK_REQ.pack(wr_en=1, wr_addr=addr, wr_mask=1 << (2 * entry + bank),
+                                      wr_data=pack_chunk_word(ids))
+        dut.engine_tile_chunk_req.value = pack_array(CHUNK_REQ.width, words)
+        bench.chunk_read_expect = [None] * TILE_CHUNKS
+        if int(dut.pipe_en.value):
+            bench.pipe = [{"kind": "empty", "tag": 0}] + bench.pipe[:-1]
+            dut.slot_tag.value = 0
+        bench.advanced = bool(int(dut.pipe_en.value))
+
+    async def lookups(count):
+        bench.header_prob, bench.maint_prob, bench.stall_prob = 0.7, 0.0, 0.2
+        await bench.run(count)
+        bench.header_prob, bench.stall_prob = 0.0, 0.0
+        await bench.run(DRAIN_CYCLES)
+
+    def take_reports():
+        reports, bench.reports = bench.reports, []
+        return reports
+
+    # Single flip in the lookup copy: corrected, reported as correctable
+    value_single = 0x85
+    chunk_single = 3
+    await inject(TBL_CHUNK_L, 0x01, lambda: write_half(chunk_single, value_single & 0x7F,
+                                                       value_single >> 7, 5))
+    # Double flip in the lookup copy of another chunk: error flag
+    value_double = 0x21
+    chunk_double = 7
+    bench.known_chunk_errors = {(chunk_double, value_double, bank): "double"}
+    await inject(TBL_CHUNK_L, 0x03, lambda: write_half(chunk_double, value_double & 0x7F,
+                                                       value_double >> 7, 6))
+
+    # Headers that hit the flipped halves, and others that do not
+    base_v4 = [bench.rng.randrange(256) for _ in range(TILE_CHUNKS)]
+
+    def directed_slot(values):
+        tag = PIPE_TAG.pack(hdr_valid=1, epoch=bank, l3=L3_IPV4)
+        return {"kind": "hdr", "tag": tag, "serial": bench.cycle_count,
+                "key": pack_lookup_key(L3_IPV4, [0] * GANG_CHUNKS, values),
+                "vector": bench.model.lookup(values, bank),
+                "error": int(bench.header_error(values, bank))}
+
+    hit_single = list(base_v4)
+    hit_single[chunk_single] = value_single
+    hit_single[chunk_double] = (value_double + 1) & 0xFF
+    hit_double = list(base_v4)
+    hit_double[chunk_double] = value_double
+    hit_double[chunk_single] = (value_single + 1) & 0xFF
+    directed = [hit_single, hit_double, hit_single]
+    make_slot = bench.make_slot
+    bench.make_slot = lambda: directed_slot(directed.pop(0)) if directed else make_slot()
+    bench.header_prob = 0.0
+    await bench.run(8)
+    bench.make_slot = make_slot
+    await bench.run(DRAIN_CYCLES)
+    await lookups(300)
+
+    reports = take_reports()
+    single_address = (TILE_INDEX << 12) | (chunk_single << 8) | value_single
+    double_address = (TILE_INDEX << 12) | (chunk_double << 8) | value_double
+    kinds = {(r["table_id"], r["address"], r["correctable"], r["uncorrectable"]) for r in reports}
+    if (TBL_CHUNK_L, single_address, 1, 0) not in kinds:
+        bench.fail(f"no correctable report for L chunk {chunk_single}: {kinds}")
+    if (TBL_CHUNK_L, double_address, 0, 1) not in kinds:
+        bench.fail(f"no uncorrectable report for L chunk {chunk_double}: {kinds}")
+    if kinds - {(TBL_CHUNK_L, single_address, 1, 0), (TBL_CHUNK_L, double_address, 0, 1)}:
+        bench.fail(f"unexpected reports {kinds}")
+
+    # Double flip in the engine copy: the E read flags it, L is clean
+    addr_engine = 0x11
+    chunk_engine = 9
+    await inject(TBL_CHUNK_E, 0x06, lambda: write_half(chunk_engine, addr_engine, 1, 4))
+    await FallingEdge(dut.clk)
+    bench.apply_pending()
+    bench.check_outputs(int(dut.pipe_en.value))
+    words = [0] * TILE_CHUNKS
+    words[chunk_engine] = CHUNK_REQ.pack(rd_en=1, rd_addr=addr_engine)
+    dut.engine_tile_chunk_req.value = pack_array(CHUNK_REQ.width, words)
+    bench.chunk_read_expect = [None] * TILE_CHUNKS
+    bench.chunk_read_expect[chunk_engine] = (addr_engine,
+                                             [row[:] for row in bench.model.ids[chunk_engine][addr_engine]],
+                                             1 << (2 + bank))
+    if int(dut.pipe_en.value):
+        bench.pipe = [{"kind": "empty", "tag": 0}] + bench.pipe[:-1]
+        dut.slot_tag.value = 0
+    bench.advanced = bool(int(dut.pipe_en.value))
+    await bench.run(4)
+    reports = take_reports()
+    engine_address = (TILE_INDEX << 12) | (chunk_engine << 8) | addr_engine
+    kinds = {(r["table_id"], r["address"], r["correctable"], r["uncorrectable"]) for r in reports}
+    if kinds != {(TBL_CHUNK_E, engine_address, 0, 1)}:
+        bench.fail(f"engine copy reports {kinds}")
+
+    # Vector writes with flipped check bits: one single, one double
+    bench.maint_prob = 1.0
+    referenced = [bench.model.referenced(c, bank) for c in range(TILE_CHUNKS)]
+    vec_single, vec_double = 2, 3
+    if vec_single not in referenced[0] or vec_double not in referenced[1]:
+        bench.fail("directed vectors are not referenced by the tables")
+    for chunk, vec_id, mask in ((0, vec_single, 0x10), (1, vec_double, 0x81)):
+        step = [(VEC_NOP, 0, 0, 0)] * TILE_CHUNKS
+        step[chunk] = (VEC_READ_SET, vec_id, 0, 200)
+        bench.vec_program = [step]
+        await bench.run_program(100)
+        step = [(VEC_NOP, 0, 0, 0)] * TILE_CHUNKS
+        step[chunk] = (VEC_WRITE, vec_id, 0, 0)
+        bench.vec_program = [step]
+
+        async def run_write():
+            await bench.run_program(100)
+        await inject(TBL_VECTOR, mask, run_write)
+    bench.known_vector_errors = {(1, vec_double): "double"}
+    bench.maint_prob = 0.0
+
+    # READ_SET of the double-error vector reports uncorrectable
+    step = [(VEC_NOP, 0, 0, 0)] * TILE_CHUNKS
+    step[1] = (VEC_READ_SET, vec_double, 0, 7)
+    bench.vec_program = [step]
+    bench.maint_prob = 1.0
+    execute = bench.model.execute
+
+    # Only check bits were flipped, so the data and the changed bit are exact
+    def execute_flagged(chunk, op, vec_id, bit_value, slot):
+        result = execute(chunk, op, vec_id, bit_value, slot)
+        if result is not None and chunk == 1 and vec_id == vec_double and op != VEC_WRITE:
+            result["uncorrectable"] = 1
+        return result
+    bench.model.execute = execute_flagged
+    await bench.run_program(100)
+    bench.model.execute = execute
+    bench.maint_prob = 0.0
+    take_reports()
+
+    await lookups(400)
+    reports = take_reports()
+    kinds = {(r["table_id"], r["correctable"], r["uncorrectable"]) for r in reports}
+    vector_single_address = (TILE_INDEX << 12) | (0 << 8) | vec_single
+    vector_double_address = (TILE_INDEX << 12) | (1 << 8) | vec_double
+    addresses = {(r["table_id"], r["address"]) for r in reports}
+    if (TBL_VECTOR, vector_single_address) not in addresses:
+        bench.fail(f"no report for the corrected vector: {addresses}")
+    if (TBL_VECTOR, vector_double_address) not in addresses:
+        bench.fail(f"no report for the uncorrectable vector: {addresses}")
+    bench.dut._log.info(f"report kinds after vector injection: {sorted(kinds)}")
+    bench.finish("injected_errors")
