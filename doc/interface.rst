@@ -615,7 +615,8 @@ status other than ``DONE`` or ``DONE_STALE`` changes nothing.
 * **Remove boundary.** ``BOUNDARY_ABSENT``. ``BOUNDARY_IN_USE`` when any
   tile's shadow rules treat the two intervals beside the boundary
   differently. Otherwise ``DONE``.
-* **Assign profile.** The tile is ``rule_id / 256``. ``MALFORMED`` when the
+* **Assign profile.** The profile codes are 0 (disabled), 1 (IPv4) and 2
+  (IPv6). The tile is ``rule_id / 256``. ``MALFORMED`` when the
   tile does not exist or the profile is 3. ``GANG_NOT_ALIGNED`` when the
   profile is IPv6 without the whole-gang bit, when the whole-gang bit is set
   and the tile is not a multiple of 3 or its gang does not exist, or when a

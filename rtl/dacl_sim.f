@@ -1,6 +1,7 @@
 -f rtl/dacl.f
 rtl/dacl_action_format_checker.sv
 rtl/dacl_cmd_queue_checker.sv
+rtl/dacl_counters_checker.sv
 rtl/dacl_epoch_ctrl_checker.sv
 rtl/dacl_ingress_checker.sv
 rtl/dacl_key_extract_checker.sv
