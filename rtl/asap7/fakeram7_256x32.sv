@@ -1,0 +1,33 @@
+// ============================================================================
+// fakeram7_256x32.sv : simulation model of the ASAP7 fakeram7_256x32 macro
+// ============================================================================
+
+// A write cycle stores wd_in and leaves rd_out unknown. A cycle with ce_in
+// low also leaves rd_out unknown. Only a read cycle (ce_in high, we_in low)
+// gives defined data on the next edge, so the wrapper must hold it.
+module fakeram7_256x32 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [31:0] wd_in,
+    output logic [31:0] rd_out
+);
+
+  logic [31:0] mem[256];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule

@@ -1,0 +1,53 @@
+# ============================================================================
+# config.mk : ORFS flow settings for the reduced ASAP7 build
+# ============================================================================
+
+DACL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# ============================================================================
+# Design
+# ============================================================================
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = dacl_top
+export DESIGN_NICKNAME    = dacl
+
+export VERILOG_FILES      = $(addprefix $(DACL_ROOT)/,$(filter %.sv,$(shell cat $(DACL_ROOT)/rtl/dacl.f)))
+export VERILOG_TOP_PARAMS = NumTiles 3 TcamEntries 16
+export VERILOG_DEFINES    = -D DACL_ASAP7_MACROS
+export SDC_FILE           = $(DACL_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# ============================================================================
+# Macros
+# ============================================================================
+
+# Every shape the RAM wrappers can select, whether or not this build uses it
+DACL_MACROS = fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+              fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+              fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS    = $(foreach macro,$(DACL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS    = $(foreach macro,$(DACL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY    = fake.*
+export MACRO_PLACE_HALO   = 2 2
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE    :=
+
+# ============================================================================
+# Floorplan
+# ============================================================================
+
+export CORE_UTILIZATION   = 30
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
