@@ -1,0 +1,410 @@
+# ============================================================================
+# counters_tests.py : rule counter update, forwarding and read-clear tests
+# ============================================================================
+
+import os
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from records import (COUNTER_REQ, COUNTER_RSP, DEFAULT_RULE_ID, ERR_INJECT, ERR_REPORT, PIPE_TAG,
+                     TBL_COUNTER, TCAM_RULE_BASE, WINNER, reset, rule_address, seeded)
+
+NUM_TILES = int(os.environ.get("DACL_NUM_TILES", "12"))
+TCAM_ENTRIES = int(os.environ.get("DACL_TCAM_ENTRIES", "16"))
+COUNTER_WORDS = NUM_TILES * 256 + TCAM_ENTRIES + 1
+DEFAULT_ADDR = COUNTER_WORDS - 1
+PKT_MAX = (1 << 32) - 1
+BYTE_MAX = (1 << 48) - 1
+EMPTY = {"kind": "empty"}
+
+
+def counter_address(rule_id):
+    if rule_id == DEFAULT_RULE_ID:
+        return DEFAULT_ADDR
+    return rule_address(rule_id, NUM_TILES)
+
+# ============================================================================
+# Bench
+# ============================================================================
+
+
+class Bench:
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.counts = {}                # (address, column) -> [packets, bytes]
+        self.poisoned = set()
+        self.flipped = {}               # (address, column) -> "single" or "double"
+        self.expected_reports = []
+        self.requests = deque()
+        self.responses = deque()
+        self.slot = dict(EMPTY)
+        self.advance = 0
+        self.errors = []
+        self.responses_seen = 0
+        self.hits = 0
+        self.stall_rate = 0.0
+        self.inject = None
+        self.inject_done = 0
+
+    async def start(self, clock=True):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.pipe_en.value = 0
+        dut.resolve_counter_winner_p19.value = 0
+        dut.resolve_counter_tag_p19.value = 0
+        dut.engine_counter_req.value = 0
+        dut.regs_unit_inject.value = 0
+        dut.preload_en.value = 0
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        await reset(dut)
+        assert int(dut.counter_top_init_done.value) == 0
+        for cycle in range(COUNTER_WORDS + 8):
+            await FallingEdge(dut.clk)
+            if int(dut.counter_top_init_done.value):
+                break
+        assert int(dut.counter_top_init_done.value) == 1, "initialization did not finish"
+        assert cycle >= COUNTER_WORDS - 1, f"init_done after {cycle} cycles"
+
+    # ------------------------------------------------------------------------
+    # Reference counters
+    # ------------------------------------------------------------------------
+
+    def column(self, key):
+        return self.counts.setdefault(key, [0, 0])
+
+    def read_column(self, key):
+        """A read of one stored column, with the fate of injected check bits."""
+        fate = self.flipped.pop(key, None)
+        if fate == "double" and key not in self.poisoned:
+            self.poisoned.add(key)
+            self.expected_reports.append(("uncorrectable", key[0]))
+        if fate == "single":
+            self.expected_reports.append(("correctable", key[0]))
+
+    def hit(self, winner, frame_len):
+        if winner["hit"] and not winner["error"]:
+            key = (counter_address(winner["rule_id"]), winner["counter_gen"])
+        else:
+            key = (DEFAULT_ADDR, 0)
+        self.read_column(key)
+        if key not in self.poisoned:
+            counts = self.column(key)
+            counts[0] = min(counts[0] + 1, PKT_MAX)
+            counts[1] = min(counts[1] + frame_len, BYTE_MAX)
+        self.hits += 1
+
+    def engine(self, request):
+        address = counter_address(request["rule_id"])
+        keys = [(address, 0), (address, 1)]
+        if request["read_clear"]:
+            for key in keys:
+                self.read_column(key)
+        bad = any(key in self.poisoned for key in keys)
+        response = {"valid": 1, "uncorrectable": int(bad)}
+        for col, key in enumerate(keys):
+            counts = self.column(key)
+            response[f"packets{col}"] = None if key in self.poisoned else counts[0]
+            response[f"bytes{col}"] = None if key in self.poisoned else counts[1]
+        cleared = keys if request["read_clear"] else [keys[request["column"]]]
+        for key in cleared:
+            self.counts[key] = [0, 0]
+            self.poisoned.discard(key)
+            self.flipped.pop(key, None)
+        self.responses.append(response)
+
+    # ------------------------------------------------------------------------
+    # One clock
+    # ------------------------------------------------------------------------
+
+    async def cycle(self, source):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        report = ERR_REPORT.unpack(dut.counter_regs_err.value)
+        if report["correctable"] or report["uncorrectable"]:
+            self.errors.append(report)
+        response = COUNTER_RSP.unpack(dut.counter_engine_rsp.value)
+        if response["valid"]:
+            assert self.responses, f"unexpected response {response}"
+            want = self.responses.popleft()
+            got = {k: response[k] for k in want if want[k] is not None}
+            want = {k: v for k, v in want.items() if v is not None}
+            assert got == want, f"response {self.responses_seen}: {got} != {want}"
+            self.responses_seen += 1
+
+        if self.advance:
+            self.slot = source()
+        slot = self.slot
+        dut.resolve_counter_winner_p19.value = WINNER.pack(**slot.get("winner", {}))
+        dut.resolve_counter_tag_p19.value = PIPE_TAG.pack(**slot.get("tag", {}))
+        request = self.requests[0] if self.requests else None
+        dut.engine_counter_req.value = COUNTER_REQ.pack(valid=1, **request) if request else 0
+        dut.regs_unit_inject.value = (ERR_INJECT.pack(armed=1, table_id=TBL_COUNTER,
+                                                      flip_mask=self.inject[0])
+                                      if self.inject else 0)
+        pipe_en = int(self.rng.random() >= self.stall_rate)
+        dut.pipe_en.value = pipe_en
+        await Timer(1, unit="ps")
+
+        if int(dut.counter_regs_inject_done.value):
+            assert self.inject, "inject_done without an armed request"
+            self.flipped[self.inject[1]] = self.inject[2]
+            self.inject = None
+            self.inject_done += 1
+        if int(dut.counter_engine_req_take.value):
+            assert pipe_en and request
+            self.engine(self.requests.popleft())
+        if pipe_en and slot["kind"] == "header":
+            self.hit(slot["winner"], slot["tag"]["frame_len"])
+        self.advance = pipe_en
+
+    async def drain(self):
+        saved = self.stall_rate
+        self.stall_rate = 0.0
+        source = maint_source(0.5)
+        for _ in range(400):
+            if not self.requests and not self.responses:
+                break
+            await self.cycle(source)
+        for _ in range(8):
+            await self.cycle(lambda: dict(EMPTY))
+        self.stall_rate = saved
+        assert not self.requests and not self.responses, "engine requests never completed"
+
+    async def read_all(self):
+        """Read and clear every touched address, checking both columns."""
+        for address in sorted({key[0] for key in self.counts}):
+            rule = DEFAULT_RULE_ID if address == DEFAULT_ADDR else address_rule(address)
+            self.requests.append({"read_clear": 1, "rule_id": rule, "column": 0})
+        await self.drain()
+
+# ============================================================================
+# Stimulus
+# ============================================================================
+
+
+def address_rule(address):
+    if address >= NUM_TILES * 256:
+        return TCAM_RULE_BASE + address - NUM_TILES * 256
+    return address
+
+
+def header(rng, rule, hit=1, error=0, gen=None, frame_len=None):
+    winner = {"hit": hit, "error": error, "rule_id": rule, "prio": rng.getrandbits(14),
+              "action_col": rng.getrandbits(1),
+              "counter_gen": rng.getrandbits(1) if gen is None else gen}
+    tag = {"hdr_valid": 1, "epoch": rng.getrandbits(8), "l3": 1,
+           "frame_len": rng.getrandbits(16) if frame_len is None else frame_len}
+    return {"kind": "header", "winner": winner, "tag": tag}
+
+
+def maint_slot():
+    return {"kind": "maint", "tag": {"maint_valid": 1}}
+
+
+def maint_source(rate):
+    local = seeded("counters_drain")
+    return lambda: maint_slot() if local.random() < rate else dict(EMPTY)
+
+
+def random_source(rng, rules, maint_rate=0.1, empty_rate=0.1):
+    def source():
+        roll = rng.random()
+        if roll < maint_rate:
+            return maint_slot()
+        if roll < maint_rate + empty_rate:
+            return dict(EMPTY)
+        kind = rng.random()
+        if kind < 0.1:
+            return header(rng, rng.choice(rules), hit=0)
+        if kind < 0.15:
+            return header(rng, rng.choice(rules), error=1)
+        return header(rng, rng.choice(rules))
+    return source
+
+
+def random_rules(rng, count):
+    rules = []
+    for _ in range(count):
+        if rng.random() < 0.2:
+            rules.append(TCAM_RULE_BASE + rng.randrange(TCAM_ENTRIES))
+        else:
+            rules.append(rng.randrange(NUM_TILES * 256))
+    return rules
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+
+@cocotb.test()
+async def back_to_back(dut):
+    """Hits on one rule in consecutive slots, and at distances two and three."""
+    rng = seeded(f"counters_b2b_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    rule_a, rule_b, rule_c = 7, TCAM_RULE_BASE + 2, NUM_TILES * 256 - 1
+    patterns = [
+        [rule_a] * 40,
+        [rule_a, rule_b] * 20,
+        [rule_a, rule_b, rule_c] * 15,
+        [rule_a, rule_a, rule_b, rule_a, rule_c, rule_c, rule_a] * 6,
+    ]
+    for stall_rate in (0.0, 0.4):
+        bench.stall_rate = stall_rate
+        for pattern in patterns:
+            order = deque(pattern)
+            for gen in (0, 1, None):
+                order = deque(pattern)
+                source = (lambda o=order, g=gen: header(rng, o.popleft(), gen=g) if o
+                          else dict(EMPTY))
+                for _ in range(len(pattern) + 10):
+                    await bench.cycle(source)
+            await bench.read_all()
+    assert bench.responses_seen > 0
+    assert not bench.errors, bench.errors
+
+
+@cocotb.test()
+async def read_clear_ordering(dut):
+    """Read-and-clear and clear slots right between hits on the same rule."""
+    rng = seeded(f"counters_order_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    rules = [11, 12, TCAM_RULE_BASE]
+    for stall_rate in (0.0, 0.3):
+        bench.stall_rate = stall_rate
+        for _ in range(40):
+            rule = rng.choice(rules)
+            bench.requests.append({"read_clear": rng.getrandbits(1), "rule_id": rule,
+                                   "column": rng.getrandbits(1)})
+            sequence = deque([header(rng, rule) for _ in range(rng.randint(0, 3))] +
+                             [maint_slot()] +
+                             [header(rng, rule) for _ in range(rng.randint(0, 3))])
+            for _ in range(len(sequence) + 6):
+                await bench.cycle(lambda s=sequence: s.popleft() if s else dict(EMPTY))
+            await bench.drain()
+    await bench.read_all()
+    assert bench.responses_seen >= 80
+    assert not bench.errors, bench.errors
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random hits, misses, errors, stalls and engine requests against the model."""
+    rng = seeded(f"counters_random_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    rules = random_rules(rng, 12) + [DEFAULT_RULE_ID]
+    for stall_rate in (0.0, 0.3, 0.6):
+        bench.stall_rate = stall_rate
+        for _ in range(1500):
+            if rng.random() < 0.04 and len(bench.requests) < 2:
+                bench.requests.append({"read_clear": int(rng.random() < 0.7),
+                                       "rule_id": rng.choice(rules),
+                                       "column": rng.getrandbits(1)})
+            await bench.cycle(random_source(rng, [r for r in rules if r != DEFAULT_RULE_ID]))
+        await bench.drain()
+    await bench.read_all()
+    assert bench.hits > 2000 and bench.responses_seen > 100
+    assert not bench.errors, bench.errors
+
+
+@cocotb.test()
+async def saturation(dut):
+    """Packet and byte counts stop at their maximum."""
+    rng = seeded(f"counters_saturation_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    rule = 3
+    address = counter_address(rule)
+    presets = [(0, PKT_MAX - 2, 1000), (1, 5, BYTE_MAX - 70000)]
+    for column, packets, byte_count in presets:
+        await FallingEdge(dut.clk)
+        dut.preload_en.value = 1
+        dut.preload_addr.value = address
+        dut.preload_column.value = column
+        dut.preload_packets.value = packets
+        dut.preload_bytes.value = byte_count
+        await FallingEdge(dut.clk)
+        dut.preload_en.value = 0
+        bench.counts[(address, column)] = [packets, byte_count]
+    order = deque([header(rng, rule, gen=g, frame_len=0xFFFF) for g in (0, 1) for _ in range(5)])
+    for _ in range(20):
+        await bench.cycle(lambda: order.popleft() if order else dict(EMPTY))
+    assert bench.counts[(address, 0)][0] == PKT_MAX
+    assert bench.counts[(address, 1)][1] == BYTE_MAX
+    bench.requests.append({"read_clear": 1, "rule_id": rule, "column": 0})
+    await bench.drain()
+    assert not bench.errors, bench.errors
+
+
+@cocotb.test()
+async def uncorrectable_mark(dut):
+    """A double flip poisons the column until read-and-clear, a single flip is corrected."""
+    rng = seeded(f"counters_errors_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    rule_bad, rule_ok = 21, 22
+    bad, ok = (counter_address(rule_bad), 1), (counter_address(rule_ok), 0)
+
+    async def one_hit(rule, gen):
+        order = deque([header(rng, rule, gen=gen)])
+        for _ in range(8):
+            await bench.cycle(lambda: order.popleft() if order else dict(EMPTY))
+
+    await one_hit(rule_bad, 1)
+    bench.inject = (0x03, bad, "double")
+    await one_hit(rule_bad, 1)
+    assert bench.inject_done == 1
+    bench.inject = (0x10, ok, "single")
+    await one_hit(rule_ok, 0)
+    assert bench.inject_done == 2
+
+    # Later hits: the double-flipped column is reported once and frozen
+    for _ in range(3):
+        await one_hit(rule_bad, 1)
+        await one_hit(rule_ok, 0)
+    found = sorted((("uncorrectable" if e["uncorrectable"] else "correctable"), e["address"])
+                   for e in bench.errors)
+    assert found == sorted(bench.expected_reports), f"{found} != {bench.expected_reports}"
+    assert bad in bench.poisoned
+
+    # Read-and-clear reports it, clears the mark, and counting restarts from zero
+    bench.requests.append({"read_clear": 1, "rule_id": rule_bad, "column": 0})
+    await bench.drain()
+    await one_hit(rule_bad, 1)
+    await bench.read_all()
+    assert bad not in bench.poisoned
+    assert len(bench.errors) == len(bench.expected_reports) == 2
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset with updates in flight clears every counter and reruns initialization."""
+    rng = seeded(f"counters_reset_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    rules = random_rules(rng, 6)
+    bench.stall_rate = 0.2
+    for _ in range(200):
+        if rng.random() < 0.05 and len(bench.requests) < 2:
+            bench.requests.append({"read_clear": 1, "rule_id": rng.choice(rules), "column": 0})
+        await bench.cycle(random_source(rng, rules))
+    touched = sorted({key[0] for key in bench.counts})
+
+    # A fresh model starts from zero, and every address touched before reads zero
+    bench = Bench(dut, rng)
+    await bench.start(clock=False)
+    for address in touched:
+        bench.counts[(address, 0)] = [0, 0]
+    bench.stall_rate = 0.2
+    for _ in range(300):
+        await bench.cycle(random_source(rng, rules))
+    await bench.read_all()
+    assert bench.responses_seen >= len(touched)
+    assert not bench.errors, bench.errors

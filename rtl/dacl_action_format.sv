@@ -1,0 +1,411 @@
+// ============================================================================
+// dacl_action_format.sv : action RAM, result record and output queue
+// ============================================================================
+
+module dacl_action_format
+  import dacl_pkg::*;
+#(
+    parameter int unsigned NumTiles    = 12,
+    parameter int unsigned TcamEntries = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic pipe_en,
+
+    input winner_t   resolve_action_winner_p19,
+    input pipe_tag_t resolve_action_tag_p19,
+
+    output logic               m_axis_res_tvalid,
+    input  logic               m_axis_res_tready,
+    output logic [ResultW-1:0] m_axis_res_tdata,
+
+    output logic action_unit_pipe_en,
+    output logic action_epoch_retire,
+    output logic action_epoch_retire_bank,
+
+    input  action_wr_t engine_action_wr,
+    output logic       action_engine_wr_take,
+    input  logic       engine_action_default_wr,
+    input  action_t    engine_action_default,
+    input  logic       epoch_unit_resync,
+    input  logic       epoch_unit_shadow_bank,
+
+    output logic action_top_init_done,
+    output logic action_regs_lookup_error,
+
+    input  err_inject_t regs_unit_inject,
+    output logic        action_regs_inject_done,
+    output err_report_t action_regs_err
+);
+
+  localparam int unsigned Banks = 2;
+  localparam int unsigned Columns = 2;
+  localparam int unsigned ActionWords = NumTiles * Slots + TcamEntries;
+  localparam int unsigned ActionAddrW = $clog2(ActionWords);
+  localparam int unsigned ActionCheckW = secded_check_w(ActionW);
+  localparam int unsigned ActionWordW = ActionW + ActionCheckW;
+  localparam int unsigned QueueSlots = 4;
+  localparam int unsigned QueuePtrW = $clog2(QueueSlots);
+  localparam int unsigned QueueCountW = QueuePtrW + 1;
+
+  typedef struct packed {
+    logic [ActionCheckW-1:0] check;
+    action_t                 action;
+  } action_word_t;
+
+  // ==========================================================================
+  // Initialization
+  // ==========================================================================
+
+  logic                   init_active_q;
+  logic [ActionAddrW-1:0] init_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active_q        <= 1'b1;
+      init_addr_q          <= '0;
+      action_top_init_done <= 1'b0;
+    end else if (init_active_q) begin
+      init_addr_q <= init_addr_q + ActionAddrW'(1);
+      if (init_addr_q == ActionAddrW'(ActionWords - 1)) begin
+        init_active_q        <= 1'b0;
+        action_top_init_done <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Action RAM access (p19 to p20)
+  // ==========================================================================
+
+  logic                            lookup_read_p19;
+  logic                            write_take;
+  logic                            inject_armed;
+  logic                            inject_ram;
+  logic                            inject_default;
+  logic         [ActionCheckW-1:0] write_check;
+  action_word_t                    write_word;
+  logic         [ ActionAddrW-1:0] lookup_addr_p19;
+  logic         [ ActionAddrW-1:0] write_addr;
+
+  assign lookup_read_p19 = pipe_en && resolve_action_tag_p19.hdr_valid &&
+                           resolve_action_winner_p19.hit && !resolve_action_winner_p19.error;
+  assign write_take      = pipe_en && !init_active_q && resolve_action_tag_p19.maint_valid &&
+                           engine_action_wr.valid;
+  assign action_engine_wr_take = write_take;
+
+  assign lookup_addr_p19 = ActionAddrW'(rule_address(resolve_action_winner_p19.rule_id, NumTiles));
+  assign write_addr = ActionAddrW'(rule_address(engine_action_wr.rule_id, NumTiles));
+
+  // An armed injection goes to the first engine write into the table, RAM
+  // word or default, whichever comes first
+  assign inject_armed = regs_unit_inject.armed && regs_unit_inject.table_id == TBL_ACTION;
+  assign inject_ram = inject_armed && write_take;
+  assign inject_default = inject_armed && !write_take && engine_action_default_wr;
+  assign action_regs_inject_done = inject_ram || inject_default;
+
+  dacl_secded_enc #(
+      .DataW(ActionW)
+  ) u_write_enc (
+      .data (engine_action_wr.action),
+      .check(write_check)
+  );
+
+  assign write_word.action = engine_action_wr.action;
+  assign write_word.check  = write_check ^
+                             (inject_ram ? ActionCheckW'(regs_unit_inject.flip_mask) : '0);
+
+  action_word_t [Columns-1:0] ram_rdata;
+
+  for (genvar c = 0; c < Columns; c++) begin : g_column
+    logic                           ram_en;
+    logic                           ram_we;
+    logic         [ActionAddrW-1:0] ram_addr;
+    action_word_t                   ram_wdata;
+    logic                           column_write;
+
+    assign column_write = write_take && engine_action_wr.column == 1'(c);
+    assign ram_en       = init_active_q || lookup_read_p19 || column_write;
+    assign ram_we       = init_active_q || column_write;
+    assign ram_addr     = init_active_q ? init_addr_q : column_write ? write_addr : lookup_addr_p19;
+    assign ram_wdata    = init_active_q ? '0 : write_word;
+
+    dacl_ram_sp #(
+        .Width(ActionWordW),
+        .Depth(ActionWords)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en),
+        .we   (ram_we),
+        .addr (ram_addr),
+        .wdata(ram_wdata),
+        .rdata(ram_rdata[c])
+    );
+  end
+
+  // ==========================================================================
+  // Read correct (p20 to p21)
+  // ==========================================================================
+
+  winner_t      winner_p20;
+  pipe_tag_t    tag_p20;
+  logic         read_p20;
+  action_word_t read_word_p20;
+  action_t      read_action_p20;
+  logic         read_single_p20;
+  logic         read_double_p20;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_p20    <= '0;
+      read_p20   <= 1'b0;
+      winner_p20 <= '0;
+    end else if (pipe_en) begin
+      tag_p20    <= resolve_action_tag_p19;
+      read_p20   <= lookup_read_p19;
+      winner_p20 <= resolve_action_winner_p19;
+    end
+  end
+
+  assign read_word_p20 = ram_rdata[winner_p20.action_col];
+
+  dacl_secded_dec #(
+      .DataW(ActionW)
+  ) u_read_dec (
+      .data          (read_word_p20.action),
+      .check         (read_word_p20.check),
+      .data_corrected(read_action_p20),
+      .single_error  (read_single_p20),
+      .double_error  (read_double_p20)
+  );
+
+  pipe_tag_t               tag_p21;
+  logic                    hit_p21;
+  logic                    error_p21;
+  logic      [RuleIdW-1:0] rule_id_p21;
+  action_t                 action_p21;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_p21     <= '0;
+      hit_p21     <= 1'b0;
+      error_p21   <= 1'b0;
+      rule_id_p21 <= '0;
+      action_p21  <= '0;
+    end else if (pipe_en) begin
+      tag_p21     <= tag_p20;
+      hit_p21     <= winner_p20.hit && !winner_p20.error;
+      error_p21   <= winner_p20.error || (read_p20 && read_double_p20);
+      rule_id_p21 <= winner_p20.rule_id;
+      action_p21  <= read_action_p20;
+    end
+  end
+
+  // ==========================================================================
+  // Default action
+  // ==========================================================================
+
+  action_word_t [       Banks-1:0] default_q;
+  logic         [       Banks-1:0] default_poisoned_q;
+  logic         [ActionCheckW-1:0] default_check;
+  logic                            shadow_bank;
+  logic                            active_bank;
+
+  assign shadow_bank = epoch_unit_shadow_bank;
+  assign active_bank = !epoch_unit_shadow_bank;
+
+  dacl_secded_enc #(
+      .DataW(ActionW)
+  ) u_default_enc (
+      .data (engine_action_default),
+      .check(default_check)
+  );
+
+  // Sweep: one bank per cycle, repaired in the next
+  logic                            sweep_bank_q;
+  logic                            sweep_loaded_q;
+  logic                            default_written;
+  logic                            default_written_q;
+  action_word_t                    sweep_word_q;
+  action_t                         sweep_fixed;
+  logic         [ActionCheckW-1:0] sweep_recheck;
+  logic                            sweep_single;
+  logic                            sweep_double;
+  logic                            sweep_repair;
+  logic                            sweep_poison;
+  logic                            sweep_stale;
+  logic                            ram_single;
+  logic                            ram_double;
+  logic                            ram_report;
+
+  assign default_written = engine_action_default_wr || epoch_unit_resync;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_bank_q      <= 1'b0;
+      sweep_loaded_q    <= 1'b0;
+      default_written_q <= 1'b0;
+      sweep_word_q      <= '0;
+    end else begin
+      sweep_bank_q      <= !sweep_bank_q;
+      sweep_loaded_q    <= 1'b1;
+      default_written_q <= default_written;
+      sweep_word_q      <= default_q[sweep_bank_q];
+    end
+  end
+
+  dacl_secded_dec #(
+      .DataW(ActionW)
+  ) u_sweep_dec (
+      .data          (sweep_word_q.action),
+      .check         (sweep_word_q.check),
+      .data_corrected(sweep_fixed),
+      .single_error  (sweep_single),
+      .double_error  (sweep_double)
+  );
+
+  dacl_secded_enc #(
+      .DataW(ActionW)
+  ) u_sweep_enc (
+      .data (sweep_fixed),
+      .check(sweep_recheck)
+  );
+
+  // The word under repair is the bank read in the previous cycle
+  assign sweep_stale  = default_written || default_written_q;
+  assign sweep_repair = sweep_loaded_q && sweep_single && !sweep_stale && !ram_report;
+  assign sweep_poison = sweep_loaded_q && sweep_double && !sweep_stale && !ram_report;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      default_q          <= '0;
+      default_poisoned_q <= '0;
+    end else if (epoch_unit_resync) begin
+      default_q[shadow_bank]          <= default_q[active_bank];
+      default_poisoned_q[shadow_bank] <= default_poisoned_q[active_bank];
+    end else if (engine_action_default_wr) begin
+      default_q[shadow_bank].action <= engine_action_default;
+      default_q[shadow_bank].check  <= default_check ^
+          (inject_default ? ActionCheckW'(regs_unit_inject.flip_mask) : '0);
+      default_poisoned_q[shadow_bank] <= 1'b0;
+    end else if (sweep_repair) begin
+      default_q[!sweep_bank_q].action <= sweep_fixed;
+      default_q[!sweep_bank_q].check  <= sweep_recheck;
+    end else if (sweep_poison) begin
+      default_poisoned_q[!sweep_bank_q] <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Error reports
+  // ==========================================================================
+
+  assign ram_single = pipe_en && read_p20 && read_single_p20;
+  assign ram_double = pipe_en && read_p20 && read_double_p20;
+  assign ram_report = ram_single || ram_double;
+
+  // The RAM read wins the report port. The default sweep holds its repair
+  // in that cycle and finds the same error again two cycles later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      action_regs_err <= '0;
+    end else begin
+      action_regs_err.table_id <= TBL_ACTION;
+      if (ram_report) begin
+        action_regs_err.correctable <= ram_single;
+        action_regs_err.uncorrectable <= ram_double;
+        action_regs_err.address <= 16'({
+          winner_p20.action_col, rule_address(winner_p20.rule_id, NumTiles)
+        });
+      end else begin
+        action_regs_err.correctable   <= sweep_repair;
+        action_regs_err.uncorrectable <= sweep_poison && !default_poisoned_q[!sweep_bank_q];
+        action_regs_err.address       <= 16'({!sweep_bank_q, RuleIdW'(DefaultRuleId)});
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Result record (p22, held in the output queue)
+  // ==========================================================================
+
+  result_t result_p21;
+  logic    bank_p21;
+  logic    push;
+
+  assign bank_p21 = tag_p21.epoch[0];
+  assign push     = pipe_en && tag_p21.hdr_valid;
+
+  always_comb begin
+    result_p21       = '0;
+    result_p21.epoch = tag_p21.epoch;
+    if (hit_p21 && !error_p21) begin
+      result_p21.hit     = 1'b1;
+      result_p21.rule_id = rule_id_p21;
+      result_p21.action  = action_p21;
+    end else begin
+      result_p21.error   = error_p21 || default_poisoned_q[bank_p21];
+      result_p21.rule_id = RuleIdW'(DefaultRuleId);
+      result_p21.action  = default_q[bank_p21].action;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      action_regs_lookup_error <= 1'b0;
+    end else begin
+      action_regs_lookup_error <= push && result_p21.error;
+    end
+  end
+
+  // ==========================================================================
+  // Output queue and pipeline enable
+  // ==========================================================================
+
+  result_t [ QueueSlots-1:0] queue_q;
+  logic    [  QueuePtrW-1:0] queue_head_q;
+  logic    [  QueuePtrW-1:0] queue_tail_q;
+  logic    [QueueCountW-1:0] queue_count_q;
+  logic    [QueueCountW-1:0] queue_count_next;
+  logic                      pop;
+
+  assign m_axis_res_tvalid        = queue_count_q != '0;
+  assign m_axis_res_tdata         = queue_q[queue_head_q];
+  assign pop                      = m_axis_res_tvalid && m_axis_res_tready;
+  assign queue_count_next         = queue_count_q + QueueCountW'(push) - QueueCountW'(pop);
+
+  assign action_epoch_retire      = pop;
+  assign action_epoch_retire_bank = queue_q[queue_head_q].epoch[0];
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      queue_q[queue_tail_q] <= result_p21;
+    end
+  end
+
+  // pipe_en is a flop, so it is computed from the count after this cycle's
+  // push and pop. It stays high only while that count leaves a free entry
+  // for the push it allows in the next cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_head_q        <= '0;
+      queue_tail_q        <= '0;
+      queue_count_q       <= '0;
+      action_unit_pipe_en <= 1'b0;
+    end else begin
+      if (push) begin
+        queue_tail_q <= queue_tail_q + QueuePtrW'(1);
+      end
+      if (pop) begin
+        queue_head_q <= queue_head_q + QueuePtrW'(1);
+      end
+      queue_count_q       <= queue_count_next;
+      action_unit_pipe_en <= queue_count_next < QueueCountW'(QueueSlots);
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{regs_unit_inject.tile, winner_p20.prio, winner_p20.counter_gen,
+                           tag_p21.maint_valid, tag_p21.l3, tag_p21.frame_len};
+
+endmodule

@@ -1,0 +1,423 @@
+// ============================================================================
+// dacl_counters.sv : per-rule saturating packet and byte counters
+// ============================================================================
+
+module dacl_counters
+  import dacl_pkg::*;
+#(
+    parameter int unsigned NumTiles    = 12,
+    parameter int unsigned TcamEntries = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic pipe_en,
+
+    input winner_t   resolve_counter_winner_p19,
+    input pipe_tag_t resolve_counter_tag_p19,
+
+    input  counter_req_t engine_counter_req,
+    output logic         counter_engine_req_take,
+    output counter_rsp_t counter_engine_rsp,
+
+    output logic counter_top_init_done,
+
+    input  err_inject_t regs_unit_inject,
+    output logic        counter_regs_inject_done,
+    output err_report_t counter_regs_err
+);
+
+  localparam int unsigned Columns = 2;
+  localparam int unsigned CounterWords = NumTiles * Slots + TcamEntries + 1;
+  localparam int unsigned CounterAddrW = $clog2(CounterWords);
+  localparam int unsigned DefaultAddr = CounterWords - 1;
+
+  // A column marked poisoned keeps its mark through later hits until a
+  // read-and-clear or a clear rewrites it
+  typedef struct packed {
+    logic                  poisoned;
+    logic [ByteCountW-1:0] bytes;
+    logic [PktCountW-1:0]  packets;
+  } column_t;
+
+  localparam int unsigned ColumnW = $bits(column_t);
+  localparam int unsigned ColumnCheckW = secded_check_w(ColumnW);
+
+  typedef struct packed {
+    logic [ColumnCheckW-1:0] check;
+    column_t                 data;
+  } column_word_t;
+
+  localparam int unsigned WordW = Columns * $bits(column_word_t);
+
+  typedef enum logic [1:0] {
+    CNT_NONE       = 2'd0,
+    CNT_HIT        = 2'd1,
+    CNT_READ_CLEAR = 2'd2,
+    CNT_CLEAR      = 2'd3
+  } counter_op_e;
+
+  function automatic logic [CounterAddrW-1:0] counter_address(input logic [RuleIdW-1:0] rule_id);
+    if (rule_id == RuleIdW'(DefaultRuleId)) begin
+      return CounterAddrW'(DefaultAddr);
+    end
+    return CounterAddrW'(rule_address(rule_id, NumTiles));
+  endfunction
+
+  // ==========================================================================
+  // Initialization
+  // ==========================================================================
+
+  logic                    init_active_q;
+  logic [CounterAddrW-1:0] init_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active_q         <= 1'b1;
+      init_addr_q           <= '0;
+      counter_top_init_done <= 1'b0;
+    end else if (init_active_q) begin
+      init_addr_q <= init_addr_q + CounterAddrW'(1);
+      if (init_addr_q == CounterAddrW'(CounterWords - 1)) begin
+        init_active_q         <= 1'b0;
+        counter_top_init_done <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Hit address (p20)
+  // ==========================================================================
+
+  logic                    hit_p20;
+  logic                    maint_p20;
+  logic [CounterAddrW-1:0] addr_p20;
+  logic                    column_p20;
+  logic [   FrameLenW-1:0] frame_len_p20;
+  logic                    rule_hit_p19;
+
+  assign rule_hit_p19 = resolve_counter_winner_p19.hit && !resolve_counter_winner_p19.error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_p20       <= 1'b0;
+      maint_p20     <= 1'b0;
+      addr_p20      <= '0;
+      column_p20    <= 1'b0;
+      frame_len_p20 <= '0;
+    end else if (pipe_en) begin
+      hit_p20 <= resolve_counter_tag_p19.hdr_valid;
+      maint_p20 <= resolve_counter_tag_p19.maint_valid;
+      addr_p20 <= rule_hit_p19 ? counter_address(
+          resolve_counter_winner_p19.rule_id
+      ) : CounterAddrW'(DefaultAddr);
+      column_p20 <= rule_hit_p19 && resolve_counter_winner_p19.counter_gen;
+      frame_len_p20 <= resolve_counter_tag_p19.frame_len;
+    end
+  end
+
+  // ==========================================================================
+  // RAM read (p20 to p21)
+  // ==========================================================================
+
+  logic                           take;
+  logic                           read_en;
+  logic        [CounterAddrW-1:0] read_addr;
+  counter_op_e                    op_p20;
+
+  assign take = pipe_en && !init_active_q && maint_p20 && engine_counter_req.valid;
+  assign counter_engine_req_take = take;
+
+  always_comb begin
+    op_p20 = CNT_NONE;
+    if (hit_p20) begin
+      op_p20 = CNT_HIT;
+    end else if (take) begin
+      op_p20 = engine_counter_req.read_clear ? CNT_READ_CLEAR : CNT_CLEAR;
+    end
+  end
+
+  assign read_en   = pipe_en && op_p20 != CNT_NONE;
+  assign read_addr = take ? counter_address(engine_counter_req.rule_id) : addr_p20;
+
+  counter_op_e                    op_p21;
+  logic        [CounterAddrW-1:0] addr_p21;
+  logic                           column_p21;
+  logic        [   FrameLenW-1:0] frame_len_p21;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_p21        <= CNT_NONE;
+      addr_p21      <= '0;
+      column_p21    <= 1'b0;
+      frame_len_p21 <= '0;
+    end else if (pipe_en) begin
+      op_p21        <= op_p20;
+      addr_p21      <= read_addr;
+      column_p21    <= take ? engine_counter_req.column : column_p20;
+      frame_len_p21 <= frame_len_p20;
+    end
+  end
+
+  // ==========================================================================
+  // Read correct (p21 to p22)
+  // ==========================================================================
+
+  column_word_t [Columns-1:0] ram_rd_data;
+  column_t      [Columns-1:0] read_fixed_p21;
+  logic         [Columns-1:0] read_single_p21;
+  logic         [Columns-1:0] read_double_p21;
+
+  for (genvar c = 0; c < Columns; c++) begin : g_read_dec
+    dacl_secded_dec #(
+        .DataW(ColumnW)
+    ) u_read_dec (
+        .data          (ram_rd_data[c].data),
+        .check         (ram_rd_data[c].check),
+        .data_corrected(read_fixed_p21[c]),
+        .single_error  (read_single_p21[c]),
+        .double_error  (read_double_p21[c])
+    );
+  end
+
+  // Forwarding: the three slots ahead write after this slot's read was
+  // issued, the third in the same cycle as the read, which returns old data.
+  // Their address matches are found here, a stage before the add.
+  counter_op_e                    op_p22;
+  logic        [CounterAddrW-1:0] addr_p22;
+  logic                           column_p22;
+  logic        [   FrameLenW-1:0] frame_len_p22;
+  column_t     [     Columns-1:0] read_fixed_p22;
+  logic        [     Columns-1:0] read_single_p22;
+  logic        [     Columns-1:0] read_double_p22;
+  logic        [     Columns-1:0] forward_write_p22;
+  logic        [     Columns-1:0] forward_last_p22;
+  logic        [     Columns-1:0] forward_older_p22;
+
+  logic        [     Columns-1:0] write_mask_p22;
+  column_t     [     Columns-1:0] write_data_p22;
+  logic        [     Columns-1:0] write_mask_p23;
+  logic        [CounterAddrW-1:0] write_addr_p23;
+  column_t     [     Columns-1:0] write_data_p23;
+  logic        [     Columns-1:0] last_mask_q;
+  logic        [CounterAddrW-1:0] last_addr_q;
+  column_t     [     Columns-1:0] last_data_q;
+  column_t     [     Columns-1:0] older_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_p22            <= CNT_NONE;
+      addr_p22          <= '0;
+      column_p22        <= 1'b0;
+      frame_len_p22     <= '0;
+      read_single_p22   <= '0;
+      read_double_p22   <= '0;
+      forward_write_p22 <= '0;
+      forward_last_p22  <= '0;
+      forward_older_p22 <= '0;
+    end else if (pipe_en) begin
+      op_p22          <= op_p21;
+      addr_p22        <= addr_p21;
+      column_p22      <= column_p21;
+      frame_len_p22   <= frame_len_p21;
+      read_single_p22 <= op_p21 != CNT_NONE ? read_single_p21 : '0;
+      read_double_p22 <= op_p21 != CNT_NONE ? read_double_p21 : '0;
+      for (int unsigned c = 0; c < Columns; c++) begin
+        forward_write_p22[c] <= write_mask_p22[c] && addr_p22 == addr_p21;
+        forward_last_p22[c]  <= write_mask_p23[c] && write_addr_p23 == addr_p21;
+        forward_older_p22[c] <= last_mask_q[c] && last_addr_q == addr_p21;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      read_fixed_p22 <= read_fixed_p21;
+    end
+  end
+
+  // ==========================================================================
+  // Update (p22 to p23)
+  // ==========================================================================
+
+  column_t [Columns-1:0] base_p22;
+  logic    [Columns-1:0] poisoned_p22;
+  logic    [Columns-1:0] fresh_double_p22;
+  logic    [Columns-1:0] fresh_single_p22;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Columns; c++) begin
+      fresh_single_p22[c] = 1'b0;
+      fresh_double_p22[c] = 1'b0;
+      if (forward_write_p22[c]) begin
+        base_p22[c] = write_data_p23[c];
+      end else if (forward_last_p22[c]) begin
+        base_p22[c] = last_data_q[c];
+      end else if (forward_older_p22[c]) begin
+        base_p22[c] = older_data_q[c];
+      end else begin
+        base_p22[c]         = read_fixed_p22[c];
+        fresh_single_p22[c] = read_single_p22[c];
+        fresh_double_p22[c] = read_double_p22[c] && !read_fixed_p22[c].poisoned;
+      end
+      poisoned_p22[c] = base_p22[c].poisoned || fresh_double_p22[c];
+    end
+  end
+
+  logic    [ PktCountW:0] packets_sum;
+  logic    [ByteCountW:0] bytes_sum;
+  column_t                hit_column;
+
+  assign packets_sum = {1'b0, base_p22[column_p22].packets} + (PktCountW + 1)'(1);
+  assign bytes_sum   = {1'b0, base_p22[column_p22].bytes} + (ByteCountW + 1)'(frame_len_p22);
+
+  always_comb begin
+    hit_column = base_p22[column_p22];
+    if (poisoned_p22[column_p22]) begin
+      hit_column.poisoned = 1'b1;
+    end else begin
+      hit_column.packets = packets_sum[PktCountW] ? '1 : packets_sum[PktCountW-1:0];
+      hit_column.bytes   = bytes_sum[ByteCountW] ? '1 : bytes_sum[ByteCountW-1:0];
+    end
+  end
+
+  always_comb begin
+    write_mask_p22 = '0;
+    write_data_p22 = '0;
+    case (op_p22)
+      CNT_HIT: begin
+        write_mask_p22[column_p22] = 1'b1;
+        write_data_p22[column_p22] = hit_column;
+      end
+      CNT_READ_CLEAR: begin
+        write_mask_p22 = '1;
+      end
+      CNT_CLEAR: begin
+        write_mask_p22[column_p22] = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // The write stage and the two words written last shift together, so the
+  // forwarding matches above stay aligned through stalls
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_mask_p23 <= '0;
+      write_addr_p23 <= '0;
+      last_mask_q    <= '0;
+      last_addr_q    <= '0;
+    end else if (pipe_en) begin
+      write_mask_p23 <= write_mask_p22;
+      write_addr_p23 <= addr_p22;
+      last_mask_q    <= write_mask_p23;
+      last_addr_q    <= write_addr_p23;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      write_data_p23 <= write_data_p22;
+      last_data_q    <= write_data_p23;
+      older_data_q   <= last_data_q;
+    end
+  end
+
+  // ==========================================================================
+  // RAM write (p23 to p24), error injection
+  // ==========================================================================
+
+  logic                                         update_p22;
+  logic                                         write_en;
+  logic                                         inject_hit;
+  logic         [Columns-1:0]                   inject_column;
+  column_word_t [Columns-1:0]                   write_word;
+  column_word_t [Columns-1:0]                   ram_wr_data;
+  column_word_t [Columns-1:0]                   ram_wr_mask;
+  logic         [Columns-1:0][ColumnCheckW-1:0] write_check;
+
+  assign update_p22 = pipe_en && op_p22 != CNT_NONE;
+  assign write_en = pipe_en && write_mask_p23 != '0;
+  assign inject_hit = write_en && !init_active_q && regs_unit_inject.armed &&
+                      regs_unit_inject.table_id == TBL_COUNTER;
+  assign counter_regs_inject_done = inject_hit;
+
+  // The flip goes to the lowest written column
+  assign inject_column[0] = inject_hit && write_mask_p23[0];
+  assign inject_column[1] = inject_hit && write_mask_p23[1] && !write_mask_p23[0];
+
+  for (genvar c = 0; c < Columns; c++) begin : g_write_enc
+    dacl_secded_enc #(
+        .DataW(ColumnW)
+    ) u_write_enc (
+        .data (write_data_p23[c]),
+        .check(write_check[c])
+    );
+
+    assign write_word[c].data = write_data_p23[c];
+    assign write_word[c].check = write_check[c] ^
+        (inject_column[c] ? ColumnCheckW'(regs_unit_inject.flip_mask) : '0);
+    assign ram_wr_data[c] = init_active_q ? '0 : write_word[c];
+    assign ram_wr_mask[c] = (init_active_q || write_mask_p23[c]) ? '1 : '0;
+  end
+
+  dacl_ram_1r1w #(
+      .Width(WordW),
+      .Depth(CounterWords)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (init_active_q || write_en),
+      .wr_addr(init_active_q ? init_addr_q : write_addr_p23),
+      .wr_data(ram_wr_data),
+      .wr_mask(ram_wr_mask),
+      .rd_en  (read_en),
+      .rd_addr(read_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  // ==========================================================================
+  // Engine response and error reports
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_engine_rsp <= '0;
+    end else begin
+      counter_engine_rsp.valid <= update_p22 && op_p22 != CNT_HIT;
+      for (int unsigned c = 0; c < Columns; c++) begin
+        counter_engine_rsp.packets[c] <= base_p22[c].packets;
+        counter_engine_rsp.bytes[c]   <= base_p22[c].bytes;
+      end
+      counter_engine_rsp.uncorrectable <= |poisoned_p22;
+    end
+  end
+
+  logic [Columns-1:0] report_columns;
+
+  always_comb begin
+    report_columns = '0;
+    case (op_p22)
+      CNT_HIT:        report_columns[column_p22] = 1'b1;
+      CNT_READ_CLEAR: report_columns = '1;
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_regs_err <= '0;
+    end else begin
+      counter_regs_err.correctable   <= update_p22 && |(fresh_single_p22 & report_columns);
+      counter_regs_err.uncorrectable <= update_p22 && |(fresh_double_p22 & report_columns);
+      counter_regs_err.table_id      <= TBL_COUNTER;
+      counter_regs_err.address       <= 16'(addr_p22);
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{regs_unit_inject.tile, resolve_counter_winner_p19.prio,
+                           resolve_counter_winner_p19.action_col, resolve_counter_tag_p19.epoch,
+                           resolve_counter_tag_p19.l3};
+
+endmodule
