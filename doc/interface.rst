@@ -577,7 +577,10 @@ boundaries at or below it, and each field holds at most 127 boundaries.
 
 The statuses a command can return are listed in the order in which they are
 checked. The first that applies is returned, and a command that returns a
-status other than ``DONE`` or ``DONE_STALE`` changes nothing.
+status other than ``DONE`` or ``DONE_STALE`` changes nothing. A command that
+names a rule returns ``MALFORMED`` before any other check when the rule ID
+names no slot of an existing tile, no existing TCAM entry and, for modify
+action and read and clear, not the default (4095).
 
 * **Insert, tile rule** (rule ID below ``256 * NumTiles``). ``MALFORMED``
   when the priority has bits above 13 set or a port range has ``lo > hi``.
@@ -623,7 +626,8 @@ status other than ``DONE`` or ``DONE_STALE`` changes nothing.
   single-tile command names a tile of an IPv6 gang of the shadow bank.
   Otherwise ``DONE``: the named tile, or all three tiles of the gang, get
   the new profile in the shadow bank and lose every rule of the shadow
-  bank.
+  bank. Their shadow slot records become all zero, counter generation
+  included, and their slots become free.
 * **Commit.** Waits until the previous commit's drain and resynchronization
   are over, then makes the shadow bank active. Always ``DONE``. The
   completion carries the new epoch and the sequence number of the first
