@@ -32,6 +32,8 @@ module dacl_port_range
   localparam int unsigned SweepIdxW = BoundaryIdxW + 2;
 
   typedef logic [Boundaries-1:0] bound_vec_t;
+  typedef logic [Boundaries-1:0][PortW-1:0] bound_list_t;
+  typedef logic [Boundaries-1:0][BoundCheckW-1:0] check_list_t;
 
   // Count of ones in a vector whose ones form a run from bit 0
   function automatic logic [IntervalW-1:0] run_length(input bound_vec_t run);
@@ -57,22 +59,25 @@ module dacl_port_range
   // Boundary tables
   // ==========================================================================
 
-  logic        [ Banks-1:0][    Fields-1:0][  Boundaries-1:0][      PortW-1:0] bound_value_q;
-  logic        [ Banks-1:0][    Fields-1:0][  Boundaries-1:0][BoundCheckW-1:0] bound_check_q;
-  logic        [ Banks-1:0][    Fields-1:0][BoundaryIdxW-1:0]                  bound_count_q;
-  logic        [ Banks-1:0][    Fields-1:0][ CountCheckW-1:0]                  count_check_q;
-  logic        [ Banks-1:0][    Fields-1:0]                                    bound_poisoned_q;
+  // Views of the per-entry flops, which are placed in the table update loop
+  bound_list_t [ Banks-1:0][      Fields-1:0]                   bound_value_q;
+  check_list_t [ Banks-1:0][      Fields-1:0]                   bound_check_q;
+  logic        [ Banks-1:0][      Fields-1:0][BoundaryIdxW-1:0] bound_count_q;
+  logic        [ Banks-1:0][      Fields-1:0][ CountCheckW-1:0] count_check_q;
+  logic        [ Banks-1:0][      Fields-1:0]                   bound_poisoned_q;
 
   // ==========================================================================
   // Lookup compare (p5)
   // ==========================================================================
 
-  hdr_fields_t                                                                 fields_p5;
-  pipe_tag_t                                                                   tag_p5;
-  logic        [Fields-1:0][Boundaries-1:0]                                    at_or_below_p5;
-  logic        [Fields-1:0][     PortW-1:0]                                    lookup_port_p4;
-  logic                                                                        lookup_bank_p4;
-  bound_vec_t  [Fields-1:0]                                                    at_or_below_p4;
+  hdr_fields_t                                                  fields_p5;
+  pipe_tag_t                                                    tag_p5;
+  logic        [Fields-1:0][  Boundaries-1:0]                   at_or_below_p5;
+  logic        [Fields-1:0][       PortW-1:0]                   lookup_port_p4;
+  logic                                                         lookup_bank_p4;
+  bound_list_t [Fields-1:0]                                     lookup_value_p4;
+  logic        [Fields-1:0][BoundaryIdxW-1:0]                   lookup_count_p4;
+  bound_vec_t  [Fields-1:0]                                     at_or_below_p4;
 
   assign lookup_port_p4[PORT_FIELD_SRC] = extract_range_fields_p4.src_port;
   assign lookup_port_p4[PORT_FIELD_DST] = extract_range_fields_p4.dst_port;
@@ -80,10 +85,11 @@ module dacl_port_range
 
   always_comb begin
     for (int unsigned f = 0; f < Fields; f++) begin
-      at_or_below_p4[f] = used_mask(bound_count_q[lookup_bank_p4][f]);
+      lookup_value_p4[f] = lookup_bank_p4 ? bound_value_q[1][f] : bound_value_q[0][f];
+      lookup_count_p4[f] = lookup_bank_p4 ? bound_count_q[1][f] : bound_count_q[0][f];
+      at_or_below_p4[f]  = used_mask(lookup_count_p4[f]);
       for (int unsigned i = 0; i < Boundaries; i++) begin
-        at_or_below_p4[f][i] = at_or_below_p4[f][i] &&
-            (bound_value_q[lookup_bank_p4][f][i] <= lookup_port_p4[f]);
+        at_or_below_p4[f][i] = at_or_below_p4[f][i] && (lookup_value_p4[f][i] <= lookup_port_p4[f]);
       end
     end
   end
@@ -131,34 +137,55 @@ module dacl_port_range
   // Engine compare against the shadow bank
   // ==========================================================================
 
-  logic                          shadow_bank;
-  logic                          active_bank;
-  logic                          engine_field;
-  logic       [BoundaryIdxW-1:0] engine_count;
-  bound_vec_t                    engine_used;
-  bound_vec_t                    engine_below;
-  bound_vec_t                    engine_equal;
-  bound_vec_t                    engine_hi_at_or_below;
-  bound_vec_t                    engine_hi_next_equal;
-  logic       [       PortW-1:0] engine_hi_next;
-  logic                          engine_present;
-  logic                          engine_full;
-  logic                          engine_on_boundaries;
-  logic                          engine_uncorrectable;
-  logic                          unused_engine_count_single;
-  logic                          engine_count_double;
+  logic                                       shadow_bank;
+  logic                                       engine_field;
+  logic        [       Banks-1:0][Fields-1:0] engine_list_select;
+  bound_list_t                                engine_values;
+  logic        [BoundaryIdxW-1:0]             engine_count_raw;
+  logic        [ CountCheckW-1:0]             engine_count_check;
+  logic                                       engine_poisoned;
+  logic        [BoundaryIdxW-1:0]             engine_count;
+  bound_vec_t                                 engine_used;
+  bound_vec_t                                 engine_below;
+  bound_vec_t                                 engine_below_prev;
+  bound_vec_t                                 engine_equal;
+  bound_vec_t                                 engine_hi_at_or_below;
+  bound_vec_t                                 engine_hi_next_equal;
+  logic        [       PortW-1:0]             engine_hi_next;
+  logic                                       engine_present;
+  logic                                       engine_full;
+  logic                                       engine_on_boundaries;
+  logic                                       engine_uncorrectable;
+  logic                                       unused_engine_count_single;
+  logic                                       engine_count_double;
 
   assign shadow_bank    = epoch_unit_shadow_bank;
-  assign active_bank    = !epoch_unit_shadow_bank;
   assign engine_field   = engine_range_req.field == PORT_FIELD_DST;
   assign engine_used    = used_mask(engine_count);
   assign engine_hi_next = engine_range_req.value_hi + PortW'(1);
 
+  // Shadow list select
+  always_comb begin
+    engine_values      = '0;
+    engine_count_raw   = '0;
+    engine_count_check = '0;
+    engine_poisoned    = 1'b0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int unsigned f = 0; f < Fields; f++) begin
+        engine_list_select[b][f] = shadow_bank == 1'(b) && engine_field == 1'(f);
+        engine_values |= {$bits(bound_list_t) {engine_list_select[b][f]}} & bound_value_q[b][f];
+        engine_count_raw |= {BoundaryIdxW{engine_list_select[b][f]}} & bound_count_q[b][f];
+        engine_count_check |= {CountCheckW{engine_list_select[b][f]}} & count_check_q[b][f];
+        engine_poisoned |= engine_list_select[b][f] && bound_poisoned_q[b][f];
+      end
+    end
+  end
+
   dacl_secded_dec #(
       .DataW(BoundaryIdxW)
   ) u_engine_count_dec (
-      .data          (bound_count_q[shadow_bank][engine_field]),
-      .check         (count_check_q[shadow_bank][engine_field]),
+      .data          (engine_count_raw),
+      .check         (engine_count_check),
       .data_corrected(engine_count),
       .single_error  (unused_engine_count_single),
       .double_error  (engine_count_double)
@@ -166,20 +193,17 @@ module dacl_port_range
 
   always_comb begin
     for (int unsigned i = 0; i < Boundaries; i++) begin
-      engine_below[i] = engine_used[i] &&
-          (bound_value_q[shadow_bank][engine_field][i] < engine_range_req.value);
-      engine_equal[i] = engine_used[i] &&
-          (bound_value_q[shadow_bank][engine_field][i] == engine_range_req.value);
-      engine_hi_at_or_below[i] = engine_used[i] &&
-          (bound_value_q[shadow_bank][engine_field][i] <= engine_range_req.value_hi);
-      engine_hi_next_equal[i] = engine_used[i] &&
-          (bound_value_q[shadow_bank][engine_field][i] == engine_hi_next);
+      engine_below[i] = engine_used[i] && (engine_values[i] < engine_range_req.value);
+      engine_equal[i] = engine_used[i] && (engine_values[i] == engine_range_req.value);
+      engine_hi_at_or_below[i] = engine_used[i] && (engine_values[i] <= engine_range_req.value_hi);
+      engine_hi_next_equal[i] = engine_used[i] && (engine_values[i] == engine_hi_next);
     end
   end
 
+  assign engine_below_prev = {engine_below[Boundaries-2:0], 1'b1};
   assign engine_present = |engine_equal;
   assign engine_full = engine_count == BoundaryIdxW'(Boundaries);
-  assign engine_uncorrectable = bound_poisoned_q[shadow_bank][engine_field] || engine_count_double;
+  assign engine_uncorrectable = engine_poisoned || engine_count_double;
   assign engine_on_boundaries =
       (engine_range_req.value == '0 || engine_present) &&
       (engine_range_req.value_hi == '1 || |engine_hi_next_equal);
@@ -254,33 +278,42 @@ module dacl_port_range
   // Sweep
   // ==========================================================================
 
-  logic                    sweep_count_word;
-  logic [   SweepIdxW-1:0] sweep_index_q;
-  logic [   SweepIdxW-1:0] sweep_addr_q;
-  logic                    sweep_loaded_q;
-  logic                    table_written;
-  logic                    table_written_q;
-  logic [       PortW-1:0] sweep_value_q;
-  logic [ BoundCheckW-1:0] sweep_check_q;
-  logic                    sweep_bank;
-  logic                    sweep_field;
-  logic [BoundaryIdxW-1:0] sweep_entry;
-  logic                    sweep_bank_q;
-  logic                    sweep_field_q;
-  logic [BoundaryIdxW-1:0] sweep_entry_q;
-  logic [       PortW-1:0] sweep_value_fixed;
-  logic                    sweep_value_single;
-  logic                    sweep_value_double;
-  logic [BoundaryIdxW-1:0] sweep_count_fixed;
-  logic                    sweep_count_single;
-  logic                    sweep_count_double;
-  logic                    sweep_single;
-  logic                    sweep_double;
-  logic                    sweep_repair;
-  logic                    sweep_is_count_q;
-  logic                    sweep_poison;
-  logic [ BoundCheckW-1:0] sweep_value_recheck;
-  logic [ CountCheckW-1:0] sweep_count_recheck;
+  logic                                                       sweep_count_word;
+  logic       [   SweepIdxW-1:0]                              sweep_index_q;
+  logic       [   SweepIdxW-1:0]                              sweep_addr_q;
+  logic                                                       sweep_loaded_q;
+  logic                                                       table_written;
+  logic                                                       table_written_q;
+  logic       [       PortW-1:0]                              sweep_value_q;
+  logic       [ BoundCheckW-1:0]                              sweep_check_q;
+  logic                                                       sweep_bank;
+  logic                                                       sweep_field;
+  logic       [BoundaryIdxW-1:0]                              sweep_entry;
+  logic                                                       sweep_bank_q;
+  logic                                                       sweep_field_q;
+  logic       [BoundaryIdxW-1:0]                              sweep_entry_q;
+  bound_vec_t                                                 sweep_read_select;
+  bound_vec_t                                                 sweep_write_select;
+  logic       [       Banks-1:0][Fields-1:0]                  sweep_list_select;
+  logic       [       Banks-1:0][Fields-1:0]                  sweep_list_hit;
+  logic       [       Banks-1:0][Fields-1:0][      PortW-1:0] sweep_list_value;
+  logic       [       Banks-1:0][Fields-1:0][BoundCheckW-1:0] sweep_list_check;
+  logic       [       PortW-1:0]                              sweep_read_value;
+  logic       [ BoundCheckW-1:0]                              sweep_read_check;
+  logic       [       PortW-1:0]                              sweep_value_fixed;
+  logic                                                       sweep_value_single;
+  logic                                                       sweep_value_double;
+  logic       [BoundaryIdxW-1:0]                              sweep_count_fixed;
+  logic                                                       sweep_count_single;
+  logic                                                       sweep_count_double;
+  logic                                                       sweep_single;
+  logic                                                       sweep_double;
+  logic                                                       sweep_repair;
+  logic                                                       sweep_is_count_q;
+  logic                                                       sweep_poison;
+  logic                                                       sweep_poisoned_before;
+  logic       [ BoundCheckW-1:0]                              sweep_value_recheck;
+  logic       [ CountCheckW-1:0]                              sweep_count_recheck;
 
   assign {sweep_bank, sweep_field, sweep_entry} = sweep_index_q;
   assign {sweep_bank_q, sweep_field_q, sweep_entry_q} = sweep_addr_q;
@@ -303,15 +336,48 @@ module dacl_port_range
     end
   end
 
+  // Entry and list decodes
+  always_comb begin
+    for (int unsigned i = 0; i < Boundaries; i++) begin
+      sweep_read_select[i]  = sweep_entry == BoundaryIdxW'(i);
+      sweep_write_select[i] = sweep_entry_q == BoundaryIdxW'(i);
+    end
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int unsigned f = 0; f < Fields; f++) begin
+        sweep_list_select[b][f] = sweep_bank == 1'(b) && sweep_field == 1'(f);
+        sweep_list_hit[b][f]    = sweep_bank_q == 1'(b) && sweep_field_q == 1'(f);
+      end
+    end
+  end
+
+  // Word read, one entry of each list and then one list
+  always_comb begin
+    sweep_list_value      = '0;
+    sweep_list_check      = '0;
+    sweep_read_value      = '0;
+    sweep_read_check      = '0;
+    sweep_poisoned_before = 1'b0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int unsigned f = 0; f < Fields; f++) begin
+        for (int unsigned i = 0; i < Boundaries; i++) begin
+          sweep_list_value[b][f] |= {PortW{sweep_read_select[i]}} & bound_value_q[b][f][i];
+          sweep_list_check[b][f] |= {BoundCheckW{sweep_read_select[i]}} & bound_check_q[b][f][i];
+        end
+        if (sweep_count_word) begin
+          sweep_list_value[b][f] = PortW'(bound_count_q[b][f]);
+          sweep_list_check[b][f] = BoundCheckW'(count_check_q[b][f]);
+        end
+        sweep_read_value |= {PortW{sweep_list_select[b][f]}} & sweep_list_value[b][f];
+        sweep_read_check |= {BoundCheckW{sweep_list_select[b][f]}} & sweep_list_check[b][f];
+        sweep_poisoned_before |= sweep_list_hit[b][f] && bound_poisoned_q[b][f];
+      end
+    end
+  end
+
   // The count word rides in the low bits of the sweep register
   always_ff @(posedge clk) begin
-    if (sweep_count_word) begin
-      sweep_value_q <= PortW'(bound_count_q[sweep_bank][sweep_field]);
-      sweep_check_q <= BoundCheckW'(count_check_q[sweep_bank][sweep_field]);
-    end else begin
-      sweep_value_q <= bound_value_q[sweep_bank][sweep_field][sweep_entry];
-      sweep_check_q <= bound_check_q[sweep_bank][sweep_field][sweep_entry];
-    end
+    sweep_value_q <= sweep_read_value;
+    sweep_check_q <= sweep_read_check;
   end
 
   dacl_secded_dec #(
@@ -361,11 +427,10 @@ module dacl_port_range
     if (!rst_n) begin
       range_regs_err <= '0;
     end else begin
-      range_regs_err.correctable <= sweep_repair;
-      range_regs_err.uncorrectable <= sweep_poison &&
-                                      !bound_poisoned_q[sweep_bank_q][sweep_field_q];
-      range_regs_err.table_id <= TBL_BOUNDARY;
-      range_regs_err.address <= 16'(sweep_addr_q);
+      range_regs_err.correctable   <= sweep_repair;
+      range_regs_err.uncorrectable <= sweep_poison && !sweep_poisoned_before;
+      range_regs_err.table_id      <= TBL_BOUNDARY;
+      range_regs_err.address       <= 16'(sweep_addr_q);
     end
   end
 
@@ -373,58 +438,135 @@ module dacl_port_range
   // Table update
   // ==========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bound_value_q    <= '0;
-      bound_check_q    <= '0;
-      bound_count_q    <= '0;
-      count_check_q    <= '0;
-      bound_poisoned_q <= '0;
-    end else if (epoch_unit_resync) begin
-      bound_value_q[shadow_bank]    <= bound_value_q[active_bank];
-      bound_check_q[shadow_bank]    <= bound_check_q[active_bank];
-      bound_count_q[shadow_bank]    <= bound_count_q[active_bank];
-      count_check_q[shadow_bank]    <= count_check_q[active_bank];
-      bound_poisoned_q[shadow_bank] <= bound_poisoned_q[active_bank];
-    end else if (edit_go) begin
-      for (int unsigned i = 0; i < Boundaries; i++) begin
-        if (insert_go && !engine_below[i]) begin
-          if (i == 0 || engine_below[(i+Boundaries-1)%Boundaries]) begin
-            bound_value_q[shadow_bank][engine_field][i] <= engine_range_req.value;
-            bound_check_q[shadow_bank][engine_field][i] <= insert_check ^ insert_flip;
-          end else begin
-            bound_value_q[shadow_bank][engine_field][i] <=
-                bound_value_q[shadow_bank][engine_field][i-1];
-            bound_check_q[shadow_bank][engine_field][i] <=
-                bound_check_q[shadow_bank][engine_field][i-1];
+  // A resync copies the active bank into the shadow bank. Otherwise an edit
+  // shifts one shadow list, and with no edit the sweep repairs one word.
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    for (genvar f = 0; f < Fields; f++) begin : g_field
+      localparam int unsigned Other = Banks - 1 - b;
+
+      logic                           list_resync;
+      logic                           list_edit;
+      logic                           list_sweep;
+      logic                           count_repair;
+      logic                           word_repair;
+      logic                           count_en;
+      logic        [BoundaryIdxW-1:0] count_d;
+      logic        [ CountCheckW-1:0] count_check_d;
+      logic        [BoundaryIdxW-1:0] count_word_q;
+      logic        [ CountCheckW-1:0] count_word_check_q;
+      logic                           poisoned_en;
+      logic                           poisoned_q;
+      bound_list_t                    lower_value;
+      bound_list_t                    upper_value;
+      check_list_t                    lower_check;
+      check_list_t                    upper_check;
+
+      assign list_resync  = epoch_unit_resync && shadow_bank == 1'(b);
+      assign list_edit    = !epoch_unit_resync && edit_go && engine_list_select[b][f];
+      assign list_sweep   = !epoch_unit_resync && !edit_go && sweep_list_hit[b][f];
+      assign count_repair = list_sweep && sweep_repair && sweep_is_count_q;
+      assign word_repair  = list_sweep && sweep_repair && !sweep_is_count_q;
+
+      // Neighbours for the insert and remove shifts
+      assign lower_value = {bound_value_q[b][f][Boundaries-2:0], PortW'(0)};
+      assign upper_value = {PortW'(0), bound_value_q[b][f][Boundaries-1:1]};
+      assign lower_check = {bound_check_q[b][f][Boundaries-2:0], BoundCheckW'(0)};
+      assign upper_check = {BoundCheckW'(0), bound_check_q[b][f][Boundaries-1:1]};
+
+      // Count word
+      always_comb begin
+        count_en      = 1'b0;
+        count_d       = bound_count_q[Other][f];
+        count_check_d = count_check_q[Other][f];
+        if (list_resync) begin
+          count_en = 1'b1;
+        end else if (list_edit) begin
+          count_en      = 1'b1;
+          count_d       = edit_count;
+          count_check_d = edit_count_check ^ edit_count_flip;
+        end else if (count_repair) begin
+          count_en      = 1'b1;
+          count_d       = sweep_count_fixed;
+          count_check_d = sweep_count_recheck;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_word_q       <= '0;
+          count_word_check_q <= '0;
+        end else if (count_en) begin
+          count_word_q       <= count_d;
+          count_word_check_q <= count_check_d;
+        end
+      end
+
+      assign bound_count_q[b][f] = count_word_q;
+      assign count_check_q[b][f] = count_word_check_q;
+
+      // Poison flag
+      assign poisoned_en = list_resync || (list_sweep && sweep_poison);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          poisoned_q <= 1'b0;
+        end else if (poisoned_en) begin
+          poisoned_q <= list_resync ? bound_poisoned_q[Other][f] : 1'b1;
+        end
+      end
+
+      assign bound_poisoned_q[b][f] = poisoned_q;
+
+      // Boundary words
+      bound_vec_t  value_en;
+      bound_list_t value_d;
+      check_list_t check_d;
+      bound_list_t value_q;
+      check_list_t check_q;
+
+      always_comb begin
+        for (int unsigned i = 0; i < Boundaries; i++) begin
+          value_en[i] = 1'b0;
+          value_d[i]  = bound_value_q[Other][f][i];
+          check_d[i]  = bound_check_q[Other][f][i];
+          if (list_resync) begin
+            value_en[i] = 1'b1;
+          end else if (list_edit && !engine_below[i]) begin
+            value_en[i] = 1'b1;
+            if (remove_go) begin
+              value_d[i] = upper_value[i];
+              check_d[i] = upper_check[i];
+            end else if (engine_below_prev[i]) begin
+              value_d[i] = engine_range_req.value;
+              check_d[i] = insert_check ^ insert_flip;
+            end else begin
+              value_d[i] = lower_value[i];
+              check_d[i] = lower_check[i];
+            end
+          end else if (word_repair && sweep_write_select[i]) begin
+            value_en[i] = 1'b1;
+            value_d[i]  = sweep_value_fixed;
+            check_d[i]  = sweep_value_recheck;
           end
         end
-        if (remove_go && !engine_below[i]) begin
-          if (i == Boundaries - 1) begin
-            bound_value_q[shadow_bank][engine_field][i] <= '0;
-            bound_check_q[shadow_bank][engine_field][i] <= '0;
-          end else begin
-            bound_value_q[shadow_bank][engine_field][i] <=
-                bound_value_q[shadow_bank][engine_field][(i + 1) % Boundaries];
-            bound_check_q[shadow_bank][engine_field][i] <=
-                bound_check_q[shadow_bank][engine_field][(i + 1) % Boundaries];
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          value_q <= '0;
+          check_q <= '0;
+        end else begin
+          for (int unsigned i = 0; i < Boundaries; i++) begin
+            if (value_en[i]) begin
+              value_q[i] <= value_d[i];
+              check_q[i] <= check_d[i];
+            end
           end
         end
       end
-      bound_count_q[shadow_bank][engine_field] <= edit_count;
-      count_check_q[shadow_bank][engine_field] <= edit_count_check ^ edit_count_flip;
-    end else begin
-      if (sweep_repair && sweep_is_count_q) begin
-        bound_count_q[sweep_bank_q][sweep_field_q] <= sweep_count_fixed;
-        count_check_q[sweep_bank_q][sweep_field_q] <= sweep_count_recheck;
-      end
-      if (sweep_repair && !sweep_is_count_q) begin
-        bound_value_q[sweep_bank_q][sweep_field_q][sweep_entry_q] <= sweep_value_fixed;
-        bound_check_q[sweep_bank_q][sweep_field_q][sweep_entry_q] <= sweep_value_recheck;
-      end
-      if (sweep_poison) begin
-        bound_poisoned_q[sweep_bank_q][sweep_field_q] <= 1'b1;
-      end
+
+      assign bound_value_q[b][f] = value_q;
+      assign bound_check_q[b][f] = check_q;
     end
   end
 

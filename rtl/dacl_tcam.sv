@@ -234,7 +234,6 @@ module dacl_tcam
   // ==========================================================================
 
   logic                     shadow_bank;
-  logic                     active_bank;
   logic                     inject_armed;
   logic                     inject_content;
   logic                     inject_bank;
@@ -247,7 +246,6 @@ module dacl_tcam
   assign write_index = EntryIdxW'(engine_tcam_wr.entry);
   assign read_index = EntryIdxW'(engine_tcam_rd_entry);
   assign shadow_bank = epoch_unit_shadow_bank;
-  assign active_bank = !epoch_unit_shadow_bank;
   assign inject_armed = regs_unit_inject.armed && regs_unit_inject.table_id == TBL_TCAM;
   assign inject_content = inject_armed && engine_tcam_wr.content_wr;
   assign inject_bank = inject_armed && engine_tcam_wr.bank_wr && !engine_tcam_wr.content_wr;
@@ -276,16 +274,32 @@ module dacl_tcam
   // Engine read
   // ==========================================================================
 
-  tcam_bank_bits_t [Banks-1:0] read_bits;
-  logic            [Banks-1:0] read_single;
-  logic            [Banks-1:0] read_double;
+  logic            [TcamEntries-1:0]                 read_select;
+  tcam_bank_bits_t [      Banks-1:0]                 read_raw_bits;
+  logic            [      Banks-1:0][BankCheckW-1:0] read_raw_check;
+  logic                                              read_poisoned;
+  tcam_bank_bits_t [      Banks-1:0]                 read_bits;
+  logic            [      Banks-1:0]                 read_single;
+  logic            [      Banks-1:0]                 read_double;
+
+  always_comb begin
+    read_raw_bits  = '0;
+    read_raw_check = '0;
+    read_poisoned  = 1'b0;
+    for (int unsigned e = 0; e < TcamEntries; e++) begin
+      read_select[e] = read_index == EntryIdxW'(e);
+      read_raw_bits |= {Banks * BankBitsW{read_select[e]}} & bank_bits_q[e];
+      read_raw_check |= {Banks * BankCheckW{read_select[e]}} & bank_check_q[e];
+      read_poisoned |= read_select[e] && poisoned_q[e];
+    end
+  end
 
   for (genvar b = 0; b < Banks; b++) begin : g_read_dec
     dacl_secded_dec #(
         .DataW(BankBitsW)
     ) u_read_dec (
-        .data          (bank_bits_q[read_index][b]),
-        .check         (bank_check_q[read_index][b]),
+        .data          (read_raw_bits[b]),
+        .check         (read_raw_check[b]),
         .data_corrected(read_bits[b]),
         .single_error  (read_single[b]),
         .double_error  (read_double[b])
@@ -301,7 +315,7 @@ module dacl_tcam
     end else begin
       tcam_engine_rsp.valid         <= engine_tcam_rd_en;
       tcam_engine_rsp.bank          <= read_bits;
-      tcam_engine_rsp.uncorrectable <= poisoned_q[read_index] || |read_double;
+      tcam_engine_rsp.uncorrectable <= read_poisoned || |read_double;
     end
   end
 
@@ -334,6 +348,13 @@ module dacl_tcam
   logic            [ContentCheckW-1:0]                 sweep_content_recheck;
   logic            [        Banks-1:0][BankCheckW-1:0] sweep_bits_recheck;
   logic                                                sweep_stale;
+  logic            [  TcamEntries-1:0]                 sweep_read_select;
+  logic            [  TcamEntries-1:0]                 sweep_fix_select;
+  tcam_content_t                                       sweep_read_content;
+  logic            [ContentCheckW-1:0]                 sweep_read_check;
+  tcam_bank_bits_t [        Banks-1:0]                 sweep_read_bits;
+  logic            [        Banks-1:0][BankCheckW-1:0] sweep_read_bits_check;
+  logic                                                sweep_poisoned_before;
   logic                                                sweep_repair;
   logic                                                sweep_poison;
 
@@ -366,11 +387,29 @@ module dacl_tcam
     end
   end
 
+  // Entry decodes and word read
+  always_comb begin
+    sweep_read_content    = '0;
+    sweep_read_check      = '0;
+    sweep_read_bits       = '0;
+    sweep_read_bits_check = '0;
+    sweep_poisoned_before = 1'b0;
+    for (int unsigned e = 0; e < TcamEntries; e++) begin
+      sweep_read_select[e] = sweep_entry_q == EntryIdxW'(e);
+      sweep_fix_select[e]  = sweep_fix_addr_q == EntryIdxW'(e);
+      sweep_read_content |= {ContentW{sweep_read_select[e]}} & content_q[e];
+      sweep_read_check |= {ContentCheckW{sweep_read_select[e]}} & content_check_q[e];
+      sweep_read_bits |= {Banks * BankBitsW{sweep_read_select[e]}} & bank_bits_q[e];
+      sweep_read_bits_check |= {Banks * BankCheckW{sweep_read_select[e]}} & bank_check_q[e];
+      sweep_poisoned_before |= sweep_fix_select[e] && poisoned_q[e];
+    end
+  end
+
   always_ff @(posedge clk) begin
-    sweep_content_q       <= content_q[sweep_entry_q];
-    sweep_content_check_q <= content_check_q[sweep_entry_q];
-    sweep_bits_q          <= bank_bits_q[sweep_entry_q];
-    sweep_bits_check_q    <= bank_check_q[sweep_entry_q];
+    sweep_content_q       <= sweep_read_content;
+    sweep_content_check_q <= sweep_read_check;
+    sweep_bits_q          <= sweep_read_bits;
+    sweep_bits_check_q    <= sweep_read_bits_check;
     sweep_content_fixed_q <= sweep_content_fixed;
     sweep_bits_fixed_q    <= sweep_bits_fixed;
   end
@@ -422,7 +461,7 @@ module dacl_tcam
       tcam_regs_err <= '0;
     end else begin
       tcam_regs_err.correctable   <= sweep_repair;
-      tcam_regs_err.uncorrectable <= sweep_poison && !poisoned_q[sweep_fix_addr_q];
+      tcam_regs_err.uncorrectable <= sweep_poison && !sweep_poisoned_before;
       tcam_regs_err.table_id      <= TBL_TCAM;
       tcam_regs_err.address       <= 16'(sweep_fix_addr_q);
     end
@@ -431,6 +470,74 @@ module dacl_tcam
   // ==========================================================================
   // Table update
   // ==========================================================================
+
+  // A resync copies the active bank bits into the shadow bank. Otherwise an
+  // engine write goes to one entry, and with no write the sweep repairs or
+  // poisons one entry.
+  logic                                                           engine_write;
+  logic            [  TcamEntries-1:0]                            write_select;
+  logic            [  TcamEntries-1:0]                            content_en;
+  tcam_content_t                                                  content_d;
+  logic            [ContentCheckW-1:0]                            content_check_d;
+  logic            [  TcamEntries-1:0]                            poisoned_en;
+  logic            [  TcamEntries-1:0][Banks-1:0]                 bits_en;
+  tcam_bank_bits_t [  TcamEntries-1:0][Banks-1:0]                 bits_d;
+  logic            [  TcamEntries-1:0][Banks-1:0][BankCheckW-1:0] bits_check_d;
+  logic            [   BankCheckW-1:0]                            write_bank_word_check;
+  logic            [ContentCheckW-1:0]                            write_content_word_check;
+
+  assign engine_write = engine_tcam_wr.content_wr || engine_tcam_wr.bank_wr;
+  assign write_content_word_check = write_content_check ^
+      (inject_content ? ContentCheckW'(regs_unit_inject.flip_mask) : '0);
+  assign write_bank_word_check = write_bank_check ^
+      (inject_bank ? BankCheckW'(regs_unit_inject.flip_mask) : '0);
+
+  // Shared write data
+  always_comb begin
+    if (engine_write) begin
+      content_d       = engine_tcam_wr.content;
+      content_check_d = write_content_word_check;
+    end else begin
+      content_d       = sweep_content_fixed_q;
+      content_check_d = sweep_content_recheck;
+    end
+  end
+
+  // Entry enables and bank bits
+  always_comb begin
+    for (int unsigned e = 0; e < TcamEntries; e++) begin
+      write_select[e] = write_index == EntryIdxW'(e);
+      content_en[e]   = 1'b0;
+      poisoned_en[e]  = 1'b0;
+      if (!epoch_unit_resync) begin
+        if (engine_write) begin
+          content_en[e]  = write_select[e] && engine_tcam_wr.content_wr;
+          poisoned_en[e] = write_select[e] && engine_tcam_wr.content_wr;
+        end else if (sweep_repair) begin
+          content_en[e] = sweep_fix_select[e];
+        end else if (sweep_poison) begin
+          poisoned_en[e] = sweep_fix_select[e];
+        end
+      end
+
+      for (int unsigned b = 0; b < Banks; b++) begin
+        bits_en[e][b]      = 1'b0;
+        bits_d[e][b]       = engine_tcam_wr.bank_bits;
+        bits_check_d[e][b] = write_bank_word_check;
+        if (epoch_unit_resync) begin
+          bits_en[e][b]      = shadow_bank == 1'(b);
+          bits_d[e][b]       = bank_bits_q[e][Banks-1-b];
+          bits_check_d[e][b] = bank_check_q[e][Banks-1-b];
+        end else if (engine_write) begin
+          bits_en[e][b] = write_select[e] && engine_tcam_wr.bank_wr && shadow_bank == 1'(b);
+        end else if (sweep_repair) begin
+          bits_en[e][b]      = sweep_fix_select[e];
+          bits_d[e][b]       = sweep_bits_fixed_q[b];
+          bits_check_d[e][b] = sweep_bits_recheck[b];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,30 +548,23 @@ module dacl_tcam
         bank_check_q[e]    <= '0;
       end
       poisoned_q <= '0;
-    end else if (epoch_unit_resync) begin
+    end else begin
       for (int unsigned e = 0; e < TcamEntries; e++) begin
-        bank_bits_q[e][shadow_bank]  <= bank_bits_q[e][active_bank];
-        bank_check_q[e][shadow_bank] <= bank_check_q[e][active_bank];
+        if (content_en[e]) begin
+          content_q[e]       <= content_d;
+          content_check_q[e] <= content_check_d;
+        end
+        // A content write clears the flag and a sweep poison sets it
+        if (poisoned_en[e]) begin
+          poisoned_q[e] <= !engine_write;
+        end
+        for (int unsigned b = 0; b < Banks; b++) begin
+          if (bits_en[e][b]) begin
+            bank_bits_q[e][b]  <= bits_d[e][b];
+            bank_check_q[e][b] <= bits_check_d[e][b];
+          end
+        end
       end
-    end else if (engine_tcam_wr.content_wr || engine_tcam_wr.bank_wr) begin
-      if (engine_tcam_wr.content_wr) begin
-        content_q[write_index] <= engine_tcam_wr.content;
-        content_check_q[write_index] <= write_content_check ^
-            (inject_content ? ContentCheckW'(regs_unit_inject.flip_mask) : '0);
-        poisoned_q[write_index] <= 1'b0;
-      end
-      if (engine_tcam_wr.bank_wr) begin
-        bank_bits_q[write_index][shadow_bank] <= engine_tcam_wr.bank_bits;
-        bank_check_q[write_index][shadow_bank] <= write_bank_check ^
-            (inject_bank ? BankCheckW'(regs_unit_inject.flip_mask) : '0);
-      end
-    end else if (sweep_repair) begin
-      content_q[sweep_fix_addr_q]       <= sweep_content_fixed_q;
-      content_check_q[sweep_fix_addr_q] <= sweep_content_recheck;
-      bank_bits_q[sweep_fix_addr_q]     <= sweep_bits_fixed_q;
-      bank_check_q[sweep_fix_addr_q]    <= sweep_bits_recheck;
-    end else if (sweep_poison) begin
-      poisoned_q[sweep_fix_addr_q] <= 1'b1;
     end
   end
 
