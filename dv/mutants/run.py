@@ -1,0 +1,262 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : applies each mutant to a tree copy and runs its test
+# ============================================================================
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from dataclasses import dataclass
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
+NOT_COPIED = {"build", ".git"}
+MAX_WAIVERS = 2
+BUILD_FAILED = "build_failed"
+MESSAGE_WIDTH = 120
+
+# Runs pytest inside the copy. The build call is wrapped so that a Verilator
+# or C++ failure leaves a marker, because pytest reports it like any other
+# failing test and a build error must never count as a kill.
+PYTEST_WRAPPER = """
+import sys
+from pathlib import Path
+import cocotb_tools.runner as runner
+import pytest
+
+marker, jobs, node = sys.argv[1:4]
+runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
+build = runner.Runner.build
+
+def checked_build(self, *args, **kwargs):
+    try:
+        return build(self, *args, **kwargs)
+    except BaseException as error:
+        Path(marker).write_text(f"{type(error).__name__}: {error}\\n")
+        raise
+
+runner.Runner.build = checked_build
+sys.exit(pytest.main(["-q", "-x", "-p", "no:cacheprovider", node]))
+"""
+
+
+@dataclass
+class Mutant:
+    id: str
+    file: str
+    line: int
+    kind: str
+    old: str
+    new: str
+    test: str
+    waiver: str
+
+
+@dataclass
+class Outcome:
+    verdict: str
+    detail: str = ""
+
+    @property
+    def killed(self):
+        return self.verdict == "killed"
+
+
+# ============================================================================
+# Table
+# ============================================================================
+
+def read_table(path):
+    rows = [line for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("#")]
+    if not rows or rows[0].split("\t") != COLUMNS:
+        raise SystemExit(f"{path.name}: header must be {' '.join(COLUMNS)}")
+    mutants = []
+    for number, fields in enumerate(csv.reader(rows[1:], delimiter="\t",
+                                               quoting=csv.QUOTE_NONE), 2):
+        if len(fields) != len(COLUMNS) or not fields[2].isdigit():
+            raise SystemExit(f"{path.name}: row {number} cannot be parsed")
+        row = dict(zip(COLUMNS, fields))
+        row["line"] = int(row["line"])
+        row["waiver"] = "" if row["waiver"] == "-" else row["waiver"]
+        mutants.append(Mutant(**row))
+    ids = [mutant.id for mutant in mutants]
+    if len(set(ids)) != len(ids):
+        raise SystemExit(f"{path.name}: duplicate mutant id")
+    waived = [mutant.id for mutant in mutants if mutant.waiver]
+    if len(waived) > MAX_WAIVERS:
+        raise SystemExit(f"{path.name}: {len(waived)} waivers, at most {MAX_WAIVERS}")
+    return mutants
+
+
+# ============================================================================
+# Copy and mutate
+# ============================================================================
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    destination.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc", "sim_build")
+    for entry in ROOT.iterdir():
+        if entry.name in NOT_COPIED:
+            continue
+        if entry.is_dir():
+            shutil.copytree(entry, destination / entry.name, ignore=ignore)
+        else:
+            shutil.copy2(entry, destination / entry.name)
+
+
+def same_code(text, old):
+    return " ".join(text.split()) == " ".join(old.split())
+
+
+def apply(mutant, tree):
+    """Mutate the copy. Returns the line used, or None when the line is gone.
+    Whitespace is ignored, because realigned columns must not lose a row.
+    A line that moved is still taken when its text occurs exactly once."""
+    path = tree / mutant.file
+    if not path.is_file():
+        return None
+    lines = path.read_text().splitlines(keepends=True)
+    index = mutant.line - 1
+    if not (0 <= index < len(lines) and same_code(lines[index], mutant.old)):
+        matches = [i for i, text in enumerate(lines) if same_code(text, mutant.old)]
+        if len(matches) != 1:
+            return None
+        index = matches[0]
+    text = lines[index]
+    indent = text[:len(text) - len(text.lstrip())]
+    ending = text[len(text.rstrip("\r\n")):]
+    if text.strip() == mutant.old:
+        mutated = text.replace(mutant.old, mutant.new, 1)
+    else:
+        mutated = indent + mutant.new + ending
+    lines[index] = mutated
+    path.write_text("".join(lines))
+    return index + 1
+
+
+# ============================================================================
+# Run and classify
+# ============================================================================
+
+def failures(build):
+    """Type and first message line of each failed cocotb testcase in the
+    copy's results files."""
+    found = []
+    for result in sorted(build.rglob("*.result.xml")):
+        for case in ElementTree.parse(result).getroot().iter("testcase"):
+            for failure in list(case.iter("failure")) + list(case.iter("error")):
+                text = (failure.get("message") or failure.text or "").strip()
+                first = text.splitlines()[0] if text else ""
+                found.append((failure.get("type", ""), f"{case.get('name')}: {first}"))
+    return found
+
+
+def kill_reason(found, log):
+    """How the test caught the mutant, or None when it failed some other way.
+    Testbench checks and cycle watchdogs raise AssertionError. An assertion in
+    a bound checker stops Verilator, which cocotb reports as SimFailure."""
+    for kind, message in found:
+        if kind.endswith("AssertionError"):
+            return message[:MESSAGE_WIDTH]
+    if any(kind.endswith("SimFailure") for kind, _ in found):
+        fired = re.search(r"Assertion failed in (\S+)", log.read_text(errors="replace"))
+        if fired:
+            return f"checker {fired.group(1).rstrip(':')}"
+    return None
+
+
+def run_test(mutant, tree, timeout, jobs):
+    build = tree / "build"
+    marker = tree / BUILD_FAILED
+    log = tree / "run.log"
+    env = dict(os.environ, DACL_BUILD=str(build), PYTHONDONTWRITEBYTECODE="1")
+    command = [sys.executable, "-c", PYTEST_WRAPPER, str(marker), str(jobs), mutant.test]
+    with open(log, "w") as output:
+        process = subprocess.Popen(command, cwd=tree, env=env, stdout=output,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return Outcome("timeout", f"over {timeout} s wall clock")
+    if marker.exists():
+        return Outcome("build error", marker.read_text().strip())
+    if code == 0:
+        return Outcome("survived")
+    found = failures(build)
+    reason = kill_reason(found, log) if code == 1 else None
+    if reason:
+        return Outcome("killed", reason)
+    if found:
+        return Outcome("error", f"{found[0][0]} {found[0][1]}"[:MESSAGE_WIDTH])
+    return Outcome("error", f"pytest exit {code} without a failed testcase")
+
+
+def run_mutant(mutant, work, timeout, jobs):
+    tree = work / mutant.id
+    copy_tree(tree)
+    line = apply(mutant, tree)
+    if line is None:
+        return Outcome("line gone", f"{mutant.file}:{mutant.line}")
+    outcome = run_test(mutant, tree, timeout, jobs)
+    if line != mutant.line:
+        outcome.detail = f"moved to line {line}; {outcome.detail}"
+    return outcome
+
+
+# ============================================================================
+# Main
+# ============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the mutant table.")
+    parser.add_argument("ids", nargs="*", help="mutant ids, all rows when omitted")
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--work", type=Path,
+                        default=Path(os.environ.get("DACL_BUILD", ROOT / "build")) / "mutants")
+    parser.add_argument("--timeout", type=int, default=900, help="wall clock per mutant, s")
+    parser.add_argument("--jobs", type=int, default=2, help="C++ build jobs per mutant")
+    args = parser.parse_args()
+
+    mutants = read_table(args.table)
+    if args.ids:
+        unknown = set(args.ids) - {mutant.id for mutant in mutants}
+        if unknown:
+            raise SystemExit(f"unknown mutant ids: {' '.join(sorted(unknown))}")
+        mutants = [mutant for mutant in mutants if mutant.id in args.ids]
+    if not mutants:
+        raise SystemExit("no mutant to run")
+
+    killed = 0
+    blocking = 0
+    for mutant in mutants:
+        start = time.monotonic()
+        outcome = run_mutant(mutant, args.work, args.timeout, args.jobs)
+        seconds = time.monotonic() - start
+        note = f"  [waived: {mutant.waiver}]" if mutant.waiver and not outcome.killed else ""
+        print(f"{mutant.id}  {mutant.file}:{mutant.line}  {mutant.kind:<7}  "
+              f"{outcome.verdict:<11}  {seconds:5.0f} s  {outcome.detail}{note}", flush=True)
+        if outcome.killed:
+            killed += 1
+        elif not mutant.waiver:
+            blocking += 1
+
+    print(f"{killed} passed, {len(mutants) - killed} failed")
+    return 1 if blocking else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
