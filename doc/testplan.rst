@@ -1,0 +1,244 @@
+.. ===========================================================================
+.. testplan.rst : top-level verification plan and coverage map
+.. ===========================================================================
+
+=================================
+Driffield-ACL Top-Level Test Plan
+=================================
+
+1 Testbench
+===========
+
+The top-level testbench drives ``dacl_top`` through its ports only and
+checks every result and every completion against a transaction-level
+reference model. The model (``dv/env/model.py``) is written from the
+interface specification. It keeps the rule set of each bank as a rule list,
+finds the winner by linear search (lowest priority, then lowest rule ID),
+executes every command in queue order with the statuses of section 7.2 of
+the specification, and computes the vector budget of section 7.3 from the
+rule sets themselves.
+
+The testbench is built from cocotb and pyuvm. Its components are listed in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - File
+     - Function
+   * - Header driver
+     - ``dv/env/stream.py``
+     - One header per beat, idle gaps per item, records the acceptance cycle
+   * - Result monitor
+     - ``dv/env/stream.py``
+     - Takes results with random backpressure, records the cycle
+   * - Host
+     - ``dv/env/host.py``
+     - AXI4-Lite register access (cocotbext-axi), staging, push, pop
+   * - Scoreboard
+     - ``dv/env/scoreboard.py``
+     - Replays headers and commands in sequence order against the model
+   * - Stimulus
+     - ``dv/env/stimulus.py``
+     - Random rules, command batches and headers aimed at live rules
+   * - Cover points
+     - ``dv/env/coverage.py``
+     - cocotb-coverage points and crosses
+   * - Expected header fields
+     - ``dv/env/headers.py``
+     - scapy builders and the reference dissector
+
+The scoreboard orders its work by header sequence number. Headers below the
+sequence number of a commit completion are classified under the old bank,
+and headers below the sequence number of a read-and-clear completion are
+counted before the counters are compared. The commit sequence number must
+lie between the number of headers accepted before the push and the number
+accepted when the completion was read. A reset closes one replay segment
+and opens the next, in which the model starts from its reset state.
+
+Every test runs under a cycle watchdog and fails with the name of the test
+when it expires. Every wait for a completion, for initialization or for the
+last result is bounded in cycles as well.
+
+2 Checks
+========
+
+The checks applied to every test are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Check
+   * - Result record
+     - ``hit``, ``rule_id``, ``action``, ``epoch``, ``error`` and the
+       reserved bits equal the model, for every accepted header
+   * - Result count
+     - One result per accepted header, none extra
+   * - Completion
+     - Valid bit, status, opcode, rule ID and epoch equal the model
+   * - Commit completion
+     - Sequence number within the bounds of section 1 and monotonic
+   * - Read and clear
+     - Both generation bits and both counter columns equal the model
+   * - Other completions
+     - Sequence number not above the headers accepted when read
+
+3 Tests
+=======
+
+The tests are run by ``dv/tests/test_top.py`` (``make test``). The first
+test is built with one tile, and every other test with three tiles and 16
+TCAM entries. They are listed in the following table in order of priority.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Feature
+   * - ``FiveRuleTest``
+     - The five-rule classifier of Table 1 of "An Impulse-C Hardware
+       Accelerator for Packet Classification Based on Fine/Coarse Grain
+       Optimization". The destination boundaries 20, 21, 22 and 31 are
+       added, the rules are inserted in slots 1 to 5 with priorities 1 to
+       5, and headers at both ends of 0.83.4.0/22 and just outside it are
+       checked against winners worked out by hand, before and after the
+       commit.
+   * - ``RandomSeedAlder``, ``RandomSeedBirch``, ``RandomSeedCedar``
+     - Random rule sets in tiles, IPv6 gangs and the TCAM, random command
+       batches with commits under traffic, random output backpressure
+       (25 %, 50 % and none)
+   * - ``RandomBudgetTest``
+     - Inserts and deletes crowded into one tile under traffic, so that
+       ``NO_VECTOR_SPACE`` and ``DONE_STALE`` occur at random
+   * - ``CommitUnderTrafficTest``
+     - Commits against back-to-back headers. The headers on both sides of
+       each commit sequence number carry the old and the new epoch.
+   * - ``CommitsFasterThanDrainTest``
+     - Six commits queued behind a stalled output, epochs 1 to 6 in order
+   * - ``BoundarySplitTest``
+     - A source boundary splits an interval used by rules in three tiles,
+       removal refused while in use
+   * - ``BoundaryListFullTest``
+     - 127 destination boundaries, the next one refused with
+       ``BOUNDARY_LIST_FULL``, rules and headers across the full list
+   * - ``BudgetRefusalTest``
+     - 63 host rules fill a chunk memory, the next distinct vector is
+       refused with ``NO_VECTOR_SPACE`` and results do not change
+   * - ``BudgetReuseTest``
+     - Four wildcard inserts in one batch over 20 host rules, so vectors
+       superseded inside the batch must not count
+   * - ``BudgetChurnTest``
+     - A wildcard inserted and deleted 24 times with a commit after each
+       command, so freed vectors must return
+   * - ``StaleDeleteTest``
+     - A wildcard rule over 40 host rules is deleted with ``DONE_STALE``,
+       leaves lookups at the commit and is purged later
+   * - ``QueueOverflowTest``
+     - A push into a full queue is refused, ``OVERFLOW`` is set, and a
+       later commit is refused until the cause is cleared
+   * - ``ResetTest``
+     - Reset during traffic and during an IPv6 insert, then a push in the
+       first cycle after the release, executed after initialization
+   * - ``TileToGangTest``
+     - Three IPv4 tiles move to an IPv6 gang and back under traffic,
+       single-tile reassignment of a gang member refused
+   * - ``Ipv6BeyondWindowTest``
+     - IPv6 headers whose extension header or TCP header crosses byte 128
+       get zero ports and are counted in ``STAT_TRUNC``
+   * - ``RuleIdEdgesTest``
+     - Rule IDs that name no slot, TCAM replacement through a free entry
+       and ``TCAM_ENTRY_BUSY``
+   * - ``CounterGenerationTest``
+     - Counter generations and counts of a slot reused after a delete and
+       after an assign-profile command
+   * - ``LatencyTest``
+     - Fixed lookup latency, equal to ``CONFIG`` and to the specified 23
+       cycles
+   * - ``ThroughputIdleTest``
+     - One header per cycle with no update active
+   * - ``ThroughputUpdatesTest``
+     - Header rate with insert and delete commands back to back
+   * - ``LandingTimeTest``
+     - Cycles from the push to the completion interrupt for IPv4 and IPv6
+       inserts and deletes under full lookup load
+   * - ``CommitTimeTest``
+     - Duration of ``STATUS.EPOCH_BUSY`` after a commit without output
+       stall
+
+The model itself is checked by ``dv/tests/test_model.py``, which holds
+small cases worked out by hand (the five-rule winners, statuses in checking
+order, the budget with the zero vector, stale deletes, counter generations)
+and a brute-force count of the chunk vectors on one state of the dense
+budget stream.
+``dv/tests/test_scoreboard.py`` feeds the scoreboard short transcripts with
+one planted fault each (wrong rule, action, epoch, error bit, reserved bit,
+commit sequence number, counts, a missing result) and requires a mismatch
+for every one.
+
+4 Measured Targets
+==================
+
+The targets measured by the tests are given in the following table. The
+figures are printed by the tests with the prefix ``MEASURED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Limit
+     - Test
+   * - Lookup latency, every header
+     - 23 cycles as specified, at most 28
+     - ``LatencyTest``
+   * - Throughput without updates
+     - 1 header per cycle
+     - ``ThroughputIdleTest``
+   * - Throughput with back-to-back updates
+     - At least 2/3 header per cycle
+     - ``ThroughputUpdatesTest``
+   * - Insert or delete landing time
+     - At most 1,200 cycles
+     - ``LandingTimeTest``
+   * - Commit drain and resync
+     - At most 330 cycles
+     - ``CommitTimeTest``
+
+The landing time is counted from the cycle in which the write response of
+``CMD_PUSH`` is seen to the rise of ``irq`` with only the completion cause
+enabled. The commit time is sampled by back-to-back reads of ``STATUS``, so
+it has the resolution of one register read.
+
+5 Coverage
+==========
+
+The cover points are sampled by the scoreboard while it replays a test.
+They are listed in the following table. Each test writes its database to
+``coverage_<test>.xml`` in its build folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - ``top.command.opcode_x_status``
+     - Every opcode against every status
+   * - ``top.profile.profile_x_gang``
+     - Profile (disabled, IPv4, IPv6) against the whole-gang bit, for
+       executed profile commands
+   * - ``top.header.kind_x_result``
+     - IPv4, IPv6, fragments, truncated and non-IP headers against miss,
+       tile hit and TCAM hit
+   * - ``top.commit.under_traffic``
+     - Commit with and without headers accepted while it was pending
+
+6 Not Covered
+=============
+
+Error injection (``ERR_INJECT``), the error logs and the error result are
+not exercised by these tests, so the uncorrectable paths of the update
+engine, the counters and the flop tables are not checked at the top level.
+The scrubber is not observed. Counter saturation is modelled but not
+reached. Byte strobes on ``STAGING`` and ``IRQ_MASK`` and the register
+read-during-write case of section 9 of the specification are not tested.

@@ -1,0 +1,141 @@
+# ============================================================================
+# host.py : register access, command push and completion pop
+# ============================================================================
+
+import logging
+from dataclasses import dataclass, field
+
+from cocotb.utils import get_sim_time
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
+
+from env.commands import CMD_WORDS, CPL_WORDS, Completion, Reg, STATUS_INIT_BUSY
+
+INIT_CYCLES_MAX = 3300
+POLL_LIMIT = 4000
+
+
+@dataclass
+class CommandRecord:
+    """One pushed command with what the testbench saw around it."""
+    words: list
+    push_cycle: int
+    accepted_at_push: int
+    response: int
+    completion: Completion = None
+    pop_cycle: int = None
+    accepted_at_pop: int = None
+    expected: object = None
+    notes: list = field(default_factory=list)
+
+
+class Host:
+    """Host software view of the register block."""
+
+    def __init__(self, dut, clock, log):
+        self.dut = dut
+        self.clock = clock
+        self.log = log
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk)
+        self.axil.write_if.log.setLevel(logging.WARNING)
+        self.axil.read_if.log.setLevel(logging.WARNING)
+        self.staged = [0] * CMD_WORDS
+        self.commands = []
+        self.pending = []
+
+    def after_reset(self):
+        self.staged = [0] * CMD_WORDS
+        self.pending = []
+
+    # ------------------------------------------------------------------------
+    # Plain accesses
+    # ------------------------------------------------------------------------
+
+    async def read(self, address):
+        response = await self.axil.read(address, 4)
+        return int.from_bytes(response.data, "little")
+
+    async def write(self, address, value):
+        response = await self.axil.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little"))
+        return int(response.resp)
+
+    # ------------------------------------------------------------------------
+    # Commands
+    # ------------------------------------------------------------------------
+
+    async def stage(self, words):
+        for index, word in enumerate(words):
+            if self.staged[index] != word:
+                await self.write(Reg.STAGING + 4 * index, word)
+                self.staged[index] = word
+
+    async def push(self, words, accepted=0):
+        """Stage and push one command. Returns its record."""
+        await self.stage(words)
+        before = accepted() if callable(accepted) else accepted
+        response = await self.write(Reg.CMD_PUSH, 1)
+        record = CommandRecord(list(words), self.clock.cycle, before, response)
+        self.commands.append(record)
+        if response == AxiResp.OKAY:
+            self.pending.append(record)
+        return record
+
+    async def completion_level(self):
+        return (await self.read(Reg.QUEUE_LEVEL) >> 16) & 0x7F
+
+    async def wait_completion(self, limit=POLL_LIMIT):
+        start = self.clock.cycle
+        while self.clock.cycle - start < limit:
+            if await self.completion_level():
+                return True
+        return False
+
+    async def pop(self, accepted=None):
+        """Read the head of the completion queue and remove it."""
+        words = [await self.read(Reg.COMPLETION + 4 * i) for i in range(CPL_WORDS)]
+        response = await self.write(Reg.CPL_POP, 1)
+        completion = Completion.decode(words)
+        if self.pending:
+            record = self.pending.pop(0)
+            record.completion = completion
+            record.pop_cycle = self.clock.cycle
+            record.accepted_at_pop = accepted() if callable(accepted) else accepted
+        return completion, response
+
+    async def run(self, words, accepted=None, limit=POLL_LIMIT):
+        """Push one command and wait for its completion."""
+        record = await self.push(words, accepted)
+        if record.response != AxiResp.OKAY:
+            return record
+        if not await self.wait_completion(limit):
+            raise AssertionError(f"no completion within {limit} cycles for command "
+                                 f"pushed at cycle {record.push_cycle}")
+        await self.pop(accepted)
+        return record
+
+    async def drain(self, accepted=None, limit=POLL_LIMIT):
+        """Pop until every pushed command has completed."""
+        while self.pending:
+            if not await self.wait_completion(limit):
+                raise AssertionError(f"{len(self.pending)} commands still without "
+                                     f"completion after {limit} cycles")
+            await self.pop(accepted)
+
+    async def wait_init(self, limit=INIT_CYCLES_MAX + 500):
+        start = self.clock.cycle
+        while self.clock.cycle - start < limit:
+            if not await self.read(Reg.STATUS) & STATUS_INIT_BUSY:
+                return self.clock.cycle - start
+        raise AssertionError(f"STATUS.INIT_BUSY still set {limit} cycles after reset")
+
+
+class CycleClock:
+    """Cycle number of the block clock, taken from simulation time so that
+    every coroutine woken by one edge sees the same number."""
+
+    def __init__(self, dut, period_ns):
+        self.dut = dut
+        self.period_ns = period_ns
+
+    @property
+    def cycle(self):
+        return int(round(get_sim_time(unit="ns") / self.period_ns))

@@ -1,0 +1,555 @@
+# ============================================================================
+# model.py : transaction-level reference model of the classifier
+# ============================================================================
+
+import bisect
+import copy
+from dataclasses import dataclass, field
+
+from env.commands import (
+    BOUNDARIES, DEFAULT_RULE, FIELD_DST, FIELD_SRC, GANG_TILES, PORT_MAX,
+    PRIORITY_BITS, PROFILE_DISABLED, PROFILE_IPV4, PROFILE_IPV6, SLOTS,
+    TCAM_RULE_BASE, Op, Result, Rule, Status)
+
+# ============================================================================
+# Constants
+# ============================================================================
+
+L3_NONE = 0
+L3_IPV4 = 1
+L3_IPV6 = 2
+
+TILE_CHUNKS = 13
+CHUNKS_V6 = 37
+CHUNK_VALUES = 256
+VECTORS_PER_CHUNK = 64
+EPOCH_MODULO = 256
+PACKET_MAX = (1 << 32) - 1
+BYTE_MAX = (1 << 48) - 1
+
+FREE = "free"
+LIVE = "live"
+STALE = "stale"
+
+PORT_CHUNKS_V4 = {8: FIELD_SRC, 9: FIELD_DST}
+PORT_CHUNKS_V6 = {32: FIELD_SRC, 33: FIELD_DST}
+
+
+# ============================================================================
+# Bank state
+# ============================================================================
+
+@dataclass
+class SlotRecord:
+    state: str = FREE
+    rule: Rule = None
+    action: int = 0
+    gen: int = 0
+
+
+@dataclass
+class Bank:
+    """One bank of the rule set: what a header of that bank is matched against."""
+    profiles: list
+    slots: list
+    tcam: list
+    boundaries: list = field(default_factory=lambda: [[], []])
+    default_action: int = 0
+
+    @classmethod
+    def reset(cls, num_tiles, tcam_entries):
+        return cls(profiles=[PROFILE_IPV4] * num_tiles,
+                   slots=[[SlotRecord() for _ in range(SLOTS)] for _ in range(num_tiles)],
+                   tcam=[SlotRecord() for _ in range(tcam_entries)])
+
+    def copy(self):
+        return copy.deepcopy(self)
+
+    def interval(self, field_index, port):
+        """Interval index of a port: the number of boundaries at or below it."""
+        return bisect.bisect_right(self.boundaries[field_index], port)
+
+    def interval_count(self, field_index):
+        return len(self.boundaries[field_index]) + 1
+
+    def on_boundaries(self, field_index, lo, hi):
+        points = self.boundaries[field_index]
+        lo_ok = lo == 0 or lo in points
+        hi_ok = hi == PORT_MAX or (hi + 1) in points
+        return lo_ok and hi_ok
+
+    def is_gang_tile(self, tile):
+        return self.profiles[tile] == PROFILE_IPV6
+
+    def is_lead(self, tile):
+        return tile % GANG_TILES == 0
+
+
+# ============================================================================
+# Matching
+# ============================================================================
+
+def _masked_equal(header_value, rule_field):
+    value, mask = rule_field
+    return (header_value & mask) == (value & mask)
+
+
+def tile_rule_matches(rule, fields, bank):
+    """Tile rule against the header fields, ports through interval indexes."""
+    width_mask = (1 << rule.addr_width) - 1
+    if not _masked_equal(fields.src_addr, (rule.src_addr[0], rule.src_addr[1] & width_mask)):
+        return False
+    if not _masked_equal(fields.dst_addr, (rule.dst_addr[0], rule.dst_addr[1] & width_mask)):
+        return False
+    if not _masked_equal(fields.protocol, rule.protocol):
+        return False
+    if not _masked_equal(fields.meta, rule.meta):
+        return False
+    for field_index, port, (lo, hi) in ((FIELD_SRC, fields.src_port, rule.src_port),
+                                        (FIELD_DST, fields.dst_port, rule.dst_port)):
+        assert bank.on_boundaries(field_index, lo, hi), \
+            f"model invariant: rule range {lo}:{hi} off the boundaries"
+        index = bank.interval(field_index, port)
+        if not bank.interval(field_index, lo) <= index <= bank.interval(field_index, hi):
+            return False
+    return True
+
+
+def tcam_key(rule):
+    """(value, mask) of a TCAM rule over the 312-bit key."""
+    width_mask = (1 << rule.addr_width) - 1
+    parts = [
+        (rule.meta[0] & 0xFFFF, rule.meta[1] & 0xFFFF, 16),
+        (rule.protocol[0] & 0xFF, rule.protocol[1] & 0xFF, 8),
+        (rule.dst_port[0] & 0xFFFF, rule.dst_port[1] & 0xFFFF, 16),
+        (rule.src_port[0] & 0xFFFF, rule.src_port[1] & 0xFFFF, 16),
+        (rule.dst_addr[0] & width_mask, rule.dst_addr[1] & width_mask, 128),
+        (rule.src_addr[0] & width_mask, rule.src_addr[1] & width_mask, 128),
+    ]
+    value = mask = 0
+    for part_value, part_mask, width in parts:
+        value = (value << width) | part_value
+        mask = (mask << width) | part_mask
+    return value, mask
+
+
+def tcam_rule_matches(rule, fields):
+    value, mask = tcam_key(rule)
+    return (fields.tcam_key() & mask) == (value & mask)
+
+
+# ============================================================================
+# Chunk coverage
+# ============================================================================
+
+def _byte(value, position, width):
+    return (value >> (width - 8 - 8 * position)) & 0xFF
+
+
+def chunk_cover(rule, chunk, ipv6, bank):
+    """Coverage key of one chunk: ('mask', value, mask) or ('range', a, b)."""
+    width = 128 if ipv6 else 32
+    address_chunks = 16 if ipv6 else 4
+    ports = PORT_CHUNKS_V6 if ipv6 else PORT_CHUNKS_V4
+    base = 32 if ipv6 else 8
+    if chunk < address_chunks:
+        value, mask = rule.src_addr
+        return ("mask", _byte(value, chunk, width) & _byte(mask, chunk, width),
+                _byte(mask, chunk, width))
+    if chunk < 2 * address_chunks:
+        value, mask = rule.dst_addr
+        position = chunk - address_chunks
+        return ("mask", _byte(value, position, width) & _byte(mask, position, width),
+                _byte(mask, position, width))
+    if chunk in ports:
+        field_index = ports[chunk]
+        lo, hi = rule.src_port if field_index == FIELD_SRC else rule.dst_port
+        return ("range", bank.interval(field_index, lo), bank.interval(field_index, hi))
+    if chunk == base + 2:
+        value, mask = rule.protocol
+        return ("mask", value & mask & 0xFF, mask & 0xFF)
+    value, mask = rule.meta
+    shift = 8 if chunk == base + 3 else 0
+    return ("mask", (value >> shift) & (mask >> shift) & 0xFF, (mask >> shift) & 0xFF)
+
+
+def _covers(key, chunk_value):
+    kind, first, second = key
+    if kind == "mask":
+        return (chunk_value & second) == first
+    return first <= chunk_value <= second
+
+
+def chunk_vectors(bank, tile, local_chunk):
+    """Distinct 256-bit slot vectors held by one chunk memory in one bank."""
+    profile = bank.profiles[tile]
+    if profile == PROFILE_DISABLED:
+        return {0}
+    if profile == PROFILE_IPV4:
+        lead, chunk, ipv6 = tile, local_chunk, False
+        ports = PORT_CHUNKS_V4
+    else:
+        lead = tile - tile % GANG_TILES
+        chunk = (tile % GANG_TILES) * TILE_CHUNKS + local_chunk
+        ipv6 = True
+        ports = PORT_CHUNKS_V6
+        if chunk >= CHUNKS_V6:
+            return {0}
+    groups = {}
+    for slot, record in enumerate(bank.slots[lead]):
+        if record.state == FREE:
+            continue
+        key = chunk_cover(record.rule, chunk, ipv6, bank)
+        groups[key] = groups.get(key, 0) | (1 << slot)
+    if chunk in ports:
+        values = range(bank.interval_count(ports[chunk]))
+    else:
+        values = range(CHUNK_VALUES)
+    vectors = {0}
+    items = list(groups.items())
+    for chunk_value in values:
+        vector = 0
+        for key, slot_mask in items:
+            if _covers(key, chunk_value):
+                vector |= slot_mask
+        vectors.add(vector)
+    return vectors
+
+
+# ============================================================================
+# Reference model
+# ============================================================================
+
+@dataclass
+class Expected:
+    """Expected completion of one command, independent of header traffic."""
+    status: int
+    opcode: int
+    rule_id: int
+    epoch: int
+    gen_active: int = 0
+    gen_shadow: int = 0
+    counts: tuple = None
+
+
+class Model:
+    """Rule list with linear search, banks, epochs, commands and counters."""
+
+    def __init__(self, num_tiles=12, tcam_entries=64):
+        self.num_tiles = num_tiles
+        self.tcam_entries = tcam_entries
+        self.reset()
+
+    def reset(self):
+        self.active = Bank.reset(self.num_tiles, self.tcam_entries)
+        self.shadow = self.active.copy()
+        self.epoch = 0
+        self.commits = 0
+        self.counters = {}
+        self._active_vectors = {}
+
+    # ------------------------------------------------------------------------
+    # Rule IDs
+    # ------------------------------------------------------------------------
+
+    def is_tile_rule(self, rule_id):
+        return rule_id < SLOTS * self.num_tiles
+
+    def is_tcam_rule(self, rule_id):
+        return TCAM_RULE_BASE <= rule_id < TCAM_RULE_BASE + self.tcam_entries
+
+    def record(self, bank, rule_id):
+        if self.is_tile_rule(rule_id):
+            return bank.slots[rule_id // SLOTS][rule_id % SLOTS]
+        if self.is_tcam_rule(rule_id):
+            return bank.tcam[rule_id - TCAM_RULE_BASE]
+        return None
+
+    def gang_tiles(self, tile):
+        lead = tile - tile % GANG_TILES
+        return [lead + position for position in range(GANG_TILES)]
+
+    def target_tiles(self, bank, tile):
+        return self.gang_tiles(tile) if bank.profiles[tile] == PROFILE_IPV6 else [tile]
+
+    # ------------------------------------------------------------------------
+    # Classification
+    # ------------------------------------------------------------------------
+
+    def classify(self, fields, bank=None, epoch=None):
+        """Winner over one bank: lowest priority, then lowest rule ID."""
+        bank = self.active if bank is None else bank
+        epoch = self.epoch if epoch is None else epoch
+        best = None
+        if fields.l3 in (L3_IPV4, L3_IPV6):
+            ipv6 = fields.l3 == L3_IPV6
+            wanted = PROFILE_IPV6 if ipv6 else PROFILE_IPV4
+            for tile in range(self.num_tiles):
+                if bank.profiles[tile] != wanted or (ipv6 and tile % GANG_TILES):
+                    continue
+                for slot, record in enumerate(bank.slots[tile]):
+                    if record.state != LIVE or record.rule.ipv6 != ipv6:
+                        continue
+                    candidate = (record.rule.priority, SLOTS * tile + slot)
+                    if best is not None and candidate >= best[0]:
+                        continue
+                    if tile_rule_matches(record.rule, fields, bank):
+                        best = (candidate, record)
+            for entry, record in enumerate(bank.tcam):
+                if record.state != LIVE or record.rule.ipv6 != ipv6:
+                    continue
+                candidate = (record.rule.priority, TCAM_RULE_BASE + entry)
+                if best is not None and candidate >= best[0]:
+                    continue
+                if tcam_rule_matches(record.rule, fields):
+                    best = (candidate, record)
+        if best is None:
+            return Result(hit=0, rule_id=DEFAULT_RULE, action=bank.default_action,
+                          epoch=epoch)
+        return Result(hit=1, rule_id=best[0][1], action=best[1].action, epoch=epoch)
+
+    # ------------------------------------------------------------------------
+    # Counters
+    # ------------------------------------------------------------------------
+
+    def _column(self, rule_id, gen):
+        columns = self.counters.setdefault(rule_id, [[0, 0], [0, 0]])
+        return columns[gen]
+
+    def count(self, result, frame_len, bank=None):
+        """Add one header to the counter of its result."""
+        bank = self.active if bank is None else bank
+        if result.hit and not result.error:
+            gen = self.record(bank, result.rule_id).gen
+            column = self._column(result.rule_id, gen)
+        else:
+            column = self._column(DEFAULT_RULE, 0)
+        column[0] = min(column[0] + 1, PACKET_MAX)
+        column[1] = min(column[1] + frame_len, BYTE_MAX)
+
+    def observe(self, fields, frame_len):
+        """Classify one accepted header against the active bank and count it."""
+        result = self.classify(fields)
+        self.count(result, frame_len)
+        return result
+
+    # ------------------------------------------------------------------------
+    # Vector budget
+    # ------------------------------------------------------------------------
+
+    def active_vectors(self, tile, chunk):
+        key = (tile, chunk)
+        if key not in self._active_vectors:
+            self._active_vectors[key] = chunk_vectors(self.active, tile, chunk)
+        return self._active_vectors[key]
+
+    def budget_ok(self, bank_after, tiles):
+        for tile in tiles:
+            for chunk in range(TILE_CHUNKS):
+                union = self.active_vectors(tile, chunk) | chunk_vectors(bank_after, tile, chunk)
+                if len(union) > VECTORS_PER_CHUNK:
+                    return False
+        return True
+
+    def budget_usage(self, tile):
+        """Largest union of vectors over the chunk memories of one tile."""
+        return max(len(self.active_vectors(tile, chunk) |
+                       chunk_vectors(self.shadow, tile, chunk))
+                   for chunk in range(TILE_CHUNKS))
+
+    # ------------------------------------------------------------------------
+    # Commands
+    # ------------------------------------------------------------------------
+
+    def execute(self, words):
+        """Run one command image against the shadow bank, in queue order."""
+        opcode = words[0] & 0xF
+        rule_id = (words[0] >> 16) & 0xFFF
+        handler = {
+            Op.INSERT: self._insert,
+            Op.DELETE: self._delete,
+            Op.MODIFY_ACTION: self._modify,
+            Op.ADD_BOUNDARY: self._add_boundary,
+            Op.REMOVE_BOUNDARY: self._remove_boundary,
+            Op.ASSIGN_PROFILE: self._assign_profile,
+            Op.COMMIT: self._commit,
+            Op.READ_COUNTERS: self._read_counters,
+        }.get(opcode)
+        expected = Expected(Status.MALFORMED, opcode, rule_id, self.epoch)
+        if handler is not None:
+            outcome = handler(words, rule_id)
+            if isinstance(outcome, Expected):
+                expected = outcome
+            else:
+                expected.status = outcome
+        expected.epoch = self.epoch
+        return expected
+
+    def _decode_rule(self, words):
+        ipv6 = bool(words[0] >> 4 & 1)
+        width = 4 if ipv6 else 1
+
+        def address(first):
+            return sum(words[first + i] << (32 * i) for i in range(width))
+
+        return Rule(
+            priority=words[1] & ((1 << PRIORITY_BITS) - 1),
+            action=words[2],
+            ipv6=ipv6,
+            src_addr=(address(8), address(12)),
+            dst_addr=(address(16), address(20)),
+            src_port=(words[3] & 0xFFFF, words[3] >> 16),
+            dst_port=(words[4] & 0xFFFF, words[4] >> 16),
+            protocol=(words[5] & 0xFF, (words[5] >> 8) & 0xFF),
+            meta=(words[5] >> 16, words[6] & 0xFFFF))
+
+    def _insert(self, words, rule_id):
+        rule = self._decode_rule(words)
+        priority_bad = words[1] >> PRIORITY_BITS != 0
+        if self.is_tile_rule(rule_id):
+            if priority_bad or rule.src_port[0] > rule.src_port[1] or \
+                    rule.dst_port[0] > rule.dst_port[1]:
+                return Status.MALFORMED
+            return self._insert_tile(rule_id, rule)
+        if self.is_tcam_rule(rule_id):
+            if priority_bad:
+                return Status.MALFORMED
+            return self._insert_tcam(rule_id, rule)
+        return Status.MALFORMED
+
+    def _insert_tile(self, rule_id, rule):
+        tile, slot = divmod(rule_id, SLOTS)
+        profile = self.shadow.profiles[tile]
+        if profile == PROFILE_DISABLED:
+            return Status.PROFILE_MISMATCH
+        if profile == PROFILE_IPV4 and rule.ipv6:
+            return Status.PROFILE_MISMATCH
+        if profile == PROFILE_IPV6 and (not rule.ipv6 or tile % GANG_TILES):
+            return Status.PROFILE_MISMATCH
+        record = self.shadow.slots[tile][slot]
+        if record.state == LIVE:
+            return Status.SLOT_OCCUPIED
+        if not (self.shadow.on_boundaries(FIELD_SRC, *rule.src_port) and
+                self.shadow.on_boundaries(FIELD_DST, *rule.dst_port)):
+            return Status.RANGE_NOT_ON_BOUNDARIES
+        after = self.shadow.copy()
+        gen = 1 - self.active.slots[tile][slot].gen
+        after.slots[tile][slot] = SlotRecord(LIVE, rule, rule.action, gen)
+        if not self.budget_ok(after, self.target_tiles(self.shadow, tile)):
+            return Status.NO_VECTOR_SPACE
+        self.shadow = after
+        self.counters.setdefault(rule_id, [[0, 0], [0, 0]])[gen] = [0, 0]
+        return Status.DONE
+
+    def _insert_tcam(self, rule_id, rule):
+        entry = rule_id - TCAM_RULE_BASE
+        if self.shadow.tcam[entry].state == LIVE:
+            return Status.SLOT_OCCUPIED
+        if self.active.tcam[entry].state == LIVE:
+            return Status.TCAM_ENTRY_BUSY
+        gen = 1 - self.active.tcam[entry].gen
+        self.shadow.tcam[entry] = SlotRecord(LIVE, rule, rule.action, gen)
+        self.counters.setdefault(rule_id, [[0, 0], [0, 0]])[gen] = [0, 0]
+        return Status.DONE
+
+    def _delete(self, words, rule_id):
+        record = self.record(self.shadow, rule_id)
+        if record is None or record.state == FREE:
+            return Status.SLOT_EMPTY
+        if self.is_tcam_rule(rule_id):
+            record.state = FREE
+            return Status.DONE
+        tile, slot = divmod(rule_id, SLOTS)
+        record.state = STALE
+        after = self.shadow.copy()
+        after.slots[tile][slot].state = FREE
+        if not self.budget_ok(after, self.target_tiles(self.shadow, tile)):
+            return Status.DONE_STALE
+        self.shadow = after
+        return Status.DONE
+
+    def _modify(self, words, rule_id):
+        if rule_id == DEFAULT_RULE:
+            self.shadow.default_action = words[2]
+            return Status.DONE
+        record = self.record(self.shadow, rule_id)
+        if record is None or record.state != LIVE:
+            return Status.SLOT_EMPTY
+        record.action = words[2]
+        return Status.DONE
+
+    def _add_boundary(self, words, rule_id):
+        field_index = FIELD_DST if words[0] >> 5 & 1 else FIELD_SRC
+        value = words[1] & 0xFFFF
+        points = self.shadow.boundaries[field_index]
+        if value == 0:
+            return Status.MALFORMED
+        if value in points:
+            return Status.BOUNDARY_PRESENT
+        if len(points) >= BOUNDARIES:
+            return Status.BOUNDARY_LIST_FULL
+        bisect.insort(points, value)
+        return Status.DONE
+
+    def boundary_in_use(self, bank, field_index, value):
+        """A shadow rule, live or stale, ends on either side of the boundary."""
+        for tile in range(self.num_tiles):
+            for record in bank.slots[tile]:
+                if record.state == FREE:
+                    continue
+                lo, hi = record.rule.src_port if field_index == FIELD_SRC \
+                    else record.rule.dst_port
+                if (lo <= value - 1 <= hi) != (lo <= value <= hi):
+                    return True
+        return False
+
+    def _remove_boundary(self, words, rule_id):
+        field_index = FIELD_DST if words[0] >> 5 & 1 else FIELD_SRC
+        value = words[1] & 0xFFFF
+        points = self.shadow.boundaries[field_index]
+        if value not in points:
+            return Status.BOUNDARY_ABSENT
+        if self.boundary_in_use(self.shadow, field_index, value):
+            return Status.BOUNDARY_IN_USE
+        points.remove(value)
+        return Status.DONE
+
+    def _assign_profile(self, words, rule_id):
+        tile = rule_id // SLOTS
+        profile = words[1] & 3
+        whole_gang = bool(words[1] >> 2 & 1)
+        if tile >= self.num_tiles or profile == 3:
+            return Status.MALFORMED
+        if profile == PROFILE_IPV6 and not whole_gang:
+            return Status.GANG_NOT_ALIGNED
+        if whole_gang and (tile % GANG_TILES or tile + GANG_TILES > self.num_tiles):
+            return Status.GANG_NOT_ALIGNED
+        if not whole_gang and self.shadow.profiles[tile] == PROFILE_IPV6:
+            return Status.GANG_NOT_ALIGNED
+        tiles = self.gang_tiles(tile) if whole_gang else [tile]
+        for member in tiles:
+            self.shadow.profiles[member] = profile
+            for record in self.shadow.slots[member]:
+                record.state = FREE
+                record.rule = None
+        return Status.DONE
+
+    def _commit(self, words, rule_id):
+        self.active = self.shadow.copy()
+        self.epoch = (self.epoch + 1) % EPOCH_MODULO
+        self.commits += 1
+        self._active_vectors = {}
+        return Status.DONE
+
+    def _read_counters(self, words, rule_id):
+        if rule_id != DEFAULT_RULE and not self.is_tile_rule(rule_id) and \
+                not self.is_tcam_rule(rule_id):
+            return Status.MALFORMED
+        columns = self.counters.pop(rule_id, [[0, 0], [0, 0]])
+        gen_active = gen_shadow = 0
+        if rule_id != DEFAULT_RULE:
+            gen_active = self.record(self.active, rule_id).gen
+            gen_shadow = self.record(self.shadow, rule_id).gen
+        return Expected(Status.DONE, Op.READ_COUNTERS, rule_id, self.epoch,
+                        gen_active, gen_shadow,
+                        counts=((columns[0][0], columns[0][1]), (columns[1][0], columns[1][1])))

@@ -1,0 +1,747 @@
+# ============================================================================
+# top_tests.py : cocotb and pyuvm tests of dacl_top
+# ============================================================================
+
+import ipaddress
+import random
+
+import pyuvm
+from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiResp
+
+from env import headers
+from env.commands import (
+    DEFAULT_RULE, IRQ_CMD_OVERFLOW, IRQ_UNCORRECTABLE, LATENCY_LIMIT, LOOKUP_LATENCY,
+    PROFILE_IPV4, PROFILE_IPV6, STATUS_ENGINE_BUSY, STATUS_EPOCH_BUSY, STATUS_INIT_BUSY,
+    STATUS_OVERFLOW, Reg, Rule, Status, add_boundary_image, commit_image, counters_image,
+    delete_image, insert_image, ipv4_address, modify_image, prefix, profile_image,
+    remove_boundary_image, status_name, tcam_rule)
+from env.five_rule import FIVE_RULE_BOUNDARIES, FIVE_RULE_CASES, five_rules
+from env.stimulus import BatchPlanner, BudgetPlanner, aimed_headers, header_for_rule
+from env.tb import TopTest
+
+UPDATE_THROUGHPUT_MIN = 2 / 3
+LANDING_LIMIT = 1200
+COMMIT_LIMIT = 330
+
+
+def expect_status(record, status):
+    got = record.completion.status if record.completion else None
+    assert got == status, (f"{record.words[0]:#010x}: status "
+                           f"{status_name(got) if got is not None else 'none'}, "
+                           f"expected {status.name}")
+
+
+def host_rule(first_byte, priority=10):
+    return Rule(priority=priority, action=0x1000 + first_byte,
+                src_addr=(first_byte << 24, 0xFF << 24))
+
+
+def v6(text):
+    return int(ipaddress.IPv6Address(text))
+
+
+# ============================================================================
+# Five-rule classifier
+# ============================================================================
+
+@pyuvm.test()
+class FiveRuleTest(TopTest):
+    """Table 1 rules through the ports, every result against the worked winners."""
+
+    async def body(self):
+        await self.init()
+        for value in FIVE_RULE_BOUNDARIES:
+            expect_status(await self.run(add_boundary_image(value, field_dst=True)), Status.DONE)
+        for rule_id, rule in five_rules():
+            expect_status(await self.run(insert_image(rule_id, rule)), Status.DONE)
+
+        before = [case.header for case in FIVE_RULE_CASES]
+        await self.send(before)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        rng = random.Random("five_rule_garbage")
+        after = [case.header.with_garbage(rng) for case in FIVE_RULE_CASES] * 2
+        await self.send(after)
+        await self.settle()
+
+        observed = self.monitor.observed
+        assert len(observed) == len(before) + len(after), "result count"
+        for index, case in enumerate(FIVE_RULE_CASES):
+            result = observed[index].result
+            assert (result.hit, result.rule_id, result.epoch) == (0, DEFAULT_RULE, 0), \
+                f"{case.name} before the commit: {result.describe()}"
+        rules = dict(five_rules())
+        for index, header in enumerate(after):
+            case = FIVE_RULE_CASES[index % len(FIVE_RULE_CASES)]
+            result = observed[len(before) + index].result
+            action = rules[case.winner].action if case.winner in rules else 0
+            wanted = (int(case.winner != DEFAULT_RULE), case.winner, action, 1, 0)
+            seen = (result.hit, result.rule_id, result.action, result.epoch, result.error)
+            assert seen == wanted, f"{case.name}: expected {wanted}, observed {seen}"
+
+
+# ============================================================================
+# Random rule sets and traffic
+# ============================================================================
+
+class RandomTraffic(TopTest):
+    seed_name = "random_rules_base"
+    rounds = 10
+    stall_chance = 0.25
+    headers_per_round = 120
+    watchdog_cycles = 400000
+
+    async def body(self):
+        await self.init()
+        rng = random.Random(self.seed_name)
+        planner = BatchPlanner(rng, self.num_tiles, self.tcam_entries, ipv6_gangs=True)
+        for _ in range(3):
+            for image in planner.batch(rng.randint(4, 10)):
+                await self.push(image)
+            await self.drain_commands()
+        for round_index in range(self.rounds):
+            batch = planner.batch(rng.randint(2, 12))
+            traffic = aimed_headers(rng, planner.model, self.headers_per_round)
+            gap_rng = random.Random(f"{self.seed_name}_gaps_{round_index}")
+            task = await self.send(traffic, gaps=lambda _: gap_rng.choice((0, 0, 0, 1, 3)),
+                                   wait=False)
+            for image in batch:
+                await self.push(image)
+                if rng.random() < 0.3:
+                    await self.cycles(rng.randrange(40))
+            await self.drain_commands()
+            await task
+        await self.settle()
+
+
+@pyuvm.test()
+class RandomSeedAlder(RandomTraffic):
+    seed_name = "random_rules_alder"
+
+
+@pyuvm.test()
+class RandomSeedBirch(RandomTraffic):
+    seed_name = "random_rules_birch"
+    stall_chance = 0.5
+
+
+@pyuvm.test()
+class RandomSeedCedar(RandomTraffic):
+    seed_name = "random_rules_cedar"
+    stall_chance = 0.0
+    rounds = 6
+
+
+@pyuvm.test()
+class RandomBudgetTest(TopTest):
+    """Crowded tile: refusals and stale deletes at random, under traffic."""
+
+    stall_chance = 0.2
+    watchdog_cycles = 400000
+
+    async def body(self):
+        await self.init()
+        rng = random.Random("random_budget_dense")
+        planner = BudgetPlanner(rng)
+        for round_index in range(16):
+            batch = planner.batch(rng.randint(10, 20))
+            traffic = aimed_headers(rng, planner.model, 150, random_share=0.1)
+            task = await self.send(traffic, wait=False)
+            for image in batch:
+                await self.push(image)
+            await self.drain_commands(limit=20000)
+            await task
+        await self.settle()
+
+
+# ============================================================================
+# Corner cases
+# ============================================================================
+
+@pyuvm.test()
+class CommitUnderTrafficTest(TopTest):
+    """Back-to-back headers, every commit flips between two of them."""
+
+    async def body(self):
+        await self.init()
+        rule = Rule(priority=3, action=0xA0, protocol=(17, 0xFF))
+        expect_status(await self.run(insert_image(7, rule)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        rng = random.Random("commit_under_traffic")
+        pool = [headers.ipv4(src=f"10.0.0.{i}", l4="udp", dport=i) for i in range(8)]
+        traffic = [rng.choice(pool) for _ in range(1500)]
+        task = await self.send(traffic, wait=False)
+        commits = []
+        for index in range(8):
+            await self.run(modify_image(7, 0xA1 + index))
+            commits.append(await self.run(commit_image()))
+            await self.cycles(rng.randrange(5, 60))
+        await task
+        await self.settle()
+
+        observed = self.monitor.observed
+        for record in commits:
+            expect_status(record, Status.DONE)
+            seq, epoch = record.completion.seq, record.completion.epoch
+            if 0 < seq < len(observed):
+                assert observed[seq - 1].result.epoch == (epoch - 1) % 256, \
+                    f"header {seq - 1} before commit to epoch {epoch}"
+                assert observed[seq].result.epoch == epoch, \
+                    f"header {seq}, first of epoch {epoch}"
+
+
+@pyuvm.test()
+class CommitsFasterThanDrainTest(TopTest):
+    """Commits queued back to back behind a stalled output."""
+
+    stall_chance = 0.7
+
+    async def body(self):
+        await self.init()
+        expect_status(await self.run(insert_image(3, Rule(priority=1, action=0x11))), Status.DONE)
+        pool = [headers.ipv4(src=f"10.1.0.{i}") for i in range(4)]
+        task = await self.send(pool * 150, wait=False)
+        await self.cycles(50)
+        records = []
+        for index in range(6):
+            records.append(await self.push(modify_image(3, 0x20 + index)))
+            records.append(await self.push(commit_image()))
+        await self.drain_commands(limit=20000)
+        await task
+        self.monitor.stall_chance = 0.0
+        await self.settle()
+        epochs = [r.completion.epoch for r in records[1::2]]
+        seqs = [r.completion.seq for r in records[1::2]]
+        assert epochs == list(range(1, 7)), f"commit epochs {epochs}"
+        assert seqs == sorted(seqs), f"commit sequence numbers {seqs}"
+
+
+@pyuvm.test()
+class BoundarySplitTest(TopTest):
+    """A boundary splits an interval that rules in three tiles use."""
+
+    async def body(self):
+        await self.init()
+        for value in (100, 201):
+            expect_status(await self.run(add_boundary_image(value, field_dst=False)), Status.DONE)
+        for tile in range(3):
+            rule = Rule(priority=5 - tile, action=0x300 + tile, src_port=(100, 200),
+                        src_addr=prefix(ipv4_address(f"10.{tile}.0.0"), 16))
+            expect_status(await self.run(insert_image(256 * tile + 9, rule)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        rng = random.Random("boundary_split")
+        ports = (99, 100, 149, 150, 151, 200, 201)
+
+        def traffic(count):
+            return [headers.ipv4(src=f"10.{rng.randrange(4)}.1.1", l4="tcp",
+                                 sport=rng.choice(ports), dport=80) for _ in range(count)]
+
+        task = await self.send(traffic(300), wait=False)
+        expect_status(await self.run(add_boundary_image(150, field_dst=False)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        expect_status(await self.run(remove_boundary_image(100, field_dst=False)),
+                      Status.BOUNDARY_IN_USE)
+        expect_status(await self.run(remove_boundary_image(150, field_dst=False)), Status.DONE)
+        expect_status(await self.run(add_boundary_image(150, field_dst=False)), Status.DONE)
+        rule = Rule(priority=1, action=0x3FF, src_port=(150, 200),
+                    src_addr=prefix(ipv4_address("10.1.0.0"), 16))
+        expect_status(await self.run(insert_image(256 + 10, rule)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await task
+        await self.send(traffic(200))
+
+
+@pyuvm.test()
+class BoundaryListFullTest(TopTest):
+    """The 128th boundary of a field is refused, the other field still takes one."""
+
+    async def body(self):
+        await self.init()
+        for value in range(1000, 1127):
+            await self.run(add_boundary_image(value, field_dst=True))
+        await self.run(add_boundary_image(2000, field_dst=True))
+        await self.run(add_boundary_image(2000, field_dst=False))
+        rule = Rule(priority=1, action=0x55, dst_port=(1050, 1099), protocol=(17, 0xFF))
+        await self.run(insert_image(3, rule))
+        await self.run(commit_image())
+        ports = (999, 1000, 1049, 1050, 1099, 1100, 1126, 1127, 2000)
+        await self.send([headers.ipv4(l4="udp", dport=port) for port in ports])
+
+
+@pyuvm.test()
+class BudgetRefusalTest(TopTest):
+    """The 65th distinct vector of a chunk is refused and changes nothing."""
+
+    async def body(self):
+        await self.init()
+        for value in range(63):
+            expect_status(await self.run(insert_image(256 + value, host_rule(value))), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        rng = random.Random("budget_refusal")
+        traffic = [headers.ipv4(src=f"{rng.choice((0, 5, 62, 63, 64))}.9.9.9")
+                   for _ in range(200)]
+        task = await self.send(traffic, wait=False)
+        expect_status(await self.run(insert_image(256 + 63, host_rule(63))),
+                      Status.NO_VECTOR_SPACE)
+        expect_status(await self.run(insert_image(256 + 64, host_rule(64, priority=1))),
+                      Status.NO_VECTOR_SPACE)
+        expect_status(await self.run(insert_image(256 + 63, host_rule(5, priority=1))),
+                      Status.NO_VECTOR_SPACE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+
+        # Freeing one vector in the live bank makes room for one more
+        expect_status(await self.run(delete_image(256 + 62)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        expect_status(await self.run(insert_image(256 + 63, host_rule(5, priority=1))),
+                      Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await task
+        await self.send(traffic)
+
+
+@pyuvm.test()
+class BudgetReuseTest(TopTest):
+    """Vectors superseded inside one batch are referenced by neither bank, so
+    four wildcard inserts over 20 host rules stay at 42 vectors."""
+
+    async def body(self):
+        await self.init()
+        for value in range(20):
+            rule = Rule(priority=10, action=value,
+                        src_addr=((10 << 24) | (value << 16), 0xFFFF0000))
+            expect_status(await self.run(insert_image(value, rule)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        for index in range(4):
+            await self.run(insert_image(100 + index, Rule(priority=50 + index, action=index)))
+        await self.run(commit_image())
+        await self.send([headers.ipv4(src=f"10.{value}.1.1") for value in range(24)])
+
+
+@pyuvm.test()
+class BudgetChurnTest(TopTest):
+    """A wildcard inserted and deleted over 20 host rules, one commit each,
+    for many rounds. The live vector count never passes 42."""
+
+    async def body(self):
+        await self.init()
+        for value in range(20):
+            rule = Rule(priority=10, action=value,
+                        src_addr=((10 << 24) | (value << 16), 0xFFFF0000))
+            expect_status(await self.run(insert_image(value, rule)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        for index in range(24):
+            await self.run(insert_image(100, Rule(priority=50, action=index)))
+            await self.run(commit_image())
+            await self.run(delete_image(100))
+            await self.run(commit_image())
+        await self.send([headers.ipv4(src=f"10.{value}.1.1") for value in range(24)])
+
+
+@pyuvm.test()
+class StaleDeleteTest(TopTest):
+    """A wildcard rule over 40 host rules is deleted and left stale, then purged."""
+
+    async def body(self):
+        await self.init()
+        wildcard = Rule(priority=1, action=0xDD)
+        expect_status(await self.run(insert_image(200, wildcard)), Status.DONE)
+        for value in range(40):
+            expect_status(await self.run(insert_image(value, host_rule(value))), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        rng = random.Random("stale_delete")
+        traffic = [headers.ipv4(src=f"{rng.randrange(50)}.1.2.3") for _ in range(150)]
+        task = await self.send(traffic, wait=False)
+        expect_status(await self.run(delete_image(200)), Status.DONE_STALE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        expect_status(await self.run(delete_image(200)), Status.DONE_STALE)
+        for value in range(20):
+            expect_status(await self.run(delete_image(value)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await task
+        expect_status(await self.run(delete_image(200)), Status.DONE)
+        expect_status(await self.run(insert_image(200, host_rule(45, priority=0))), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await self.send(traffic)
+
+
+@pyuvm.test()
+class QueueOverflowTest(TopTest):
+    """A push into a full queue is refused until the overflow is cleared."""
+
+    watchdog_cycles = 150000
+
+    async def body(self):
+        await self.init()
+        expect_status(await self.run(insert_image(1, Rule(priority=1, action=1))), Status.DONE)
+        pool = [headers.ipv4(src=f"10.2.0.{i}") for i in range(4)]
+        task = await self.send(pool * 20, wait=False)
+        await self.cycles(40)
+        self.monitor.stall_chance = 1.0
+        await self.cycles(40)
+        first = await self.push(commit_image())
+        assert first.response == AxiResp.OKAY, "first commit refused"
+        refused = None
+        for index in range(80):
+            level = await self.host.read(Reg.QUEUE_LEVEL) & 0x7F
+            record = await self.push(modify_image(1, 0x100 + index))
+            if record.response != AxiResp.OKAY:
+                refused = (index, level)
+                break
+        assert refused is not None, "no push was refused with the output held"
+        assert refused[1] == 64, f"push refused at queue level {refused[1]}"
+        status = await self.host.read(Reg.STATUS)
+        irq_status = await self.host.read(Reg.IRQ_STATUS)
+        assert status & STATUS_OVERFLOW, "STATUS.OVERFLOW clear after refused push"
+        assert irq_status & IRQ_CMD_OVERFLOW, "IRQ_STATUS.CMD_OVERFLOW clear"
+
+        self.monitor.stall_chance = 0.0
+        await task
+        await self.drain_commands(limit=20000)
+        late = await self.push(commit_image())
+        assert late.response != AxiResp.OKAY, "commit accepted while CMD_OVERFLOW set"
+        await self.host.write(Reg.IRQ_CLEAR, IRQ_CMD_OVERFLOW)
+        assert not await self.host.read(Reg.STATUS) & STATUS_OVERFLOW, "overflow not cleared"
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await self.send(pool * 4)
+
+
+@pyuvm.test()
+class ResetTest(TopTest):
+    """Reset in mid-traffic and mid-command, then an access in the first cycle."""
+
+    watchdog_cycles = 150000
+
+    async def body(self):
+        await self.init()
+        expect_status(await self.run(profile_image(0, PROFILE_IPV6, whole_gang=True)),
+                      Status.DONE)
+        expect_status(await self.run(insert_image(5, Rule(priority=1, action=5, ipv6=True))),
+                      Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        pool = [headers.ipv4(src=f"10.3.0.{i}") for i in range(4)] + \
+            [headers.ipv6(src=f"2001:db8::{i}") for i in range(4)]
+        task = await self.send(pool * 60, wait=False)
+        await self.cycles(100)
+
+        # Reset while an IPv6 insert is running and headers are in flight
+        v6_rule = Rule(priority=2, action=0x66, ipv6=True,
+                       dst_addr=(v6("2001:db8:83:4::"), ((1 << 64) - 1) << 64))
+        await self.push(insert_image(3, v6_rule))
+        busy_seen = False
+        for _ in range(50):
+            if await self.host.read(Reg.STATUS) & STATUS_ENGINE_BUSY:
+                busy_seen = True
+                break
+        assert busy_seen, "ENGINE_BUSY never seen for the IPv6 insert"
+        await self.apply_reset(mid_test=True)
+
+        # First cycle after release: push straight away
+        record = await self.push(insert_image(6, Rule(priority=1, action=0x77,
+                                                      protocol=(17, 0xFF))))
+        assert record.response == AxiResp.OKAY, "push during initialization refused"
+        status = await self.host.read(Reg.STATUS)
+        assert status & STATUS_INIT_BUSY, f"INIT_BUSY clear right after reset ({status:#x})"
+        await self.init()
+        await self.drain_commands()
+        expect_status(record, Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await task
+        await self.send(pool * 4)
+        errors = await self.host.read(Reg.ERR_COUNTS)
+        irq_status = await self.host.read(Reg.IRQ_STATUS)
+        assert errors == 0, f"ERR_COUNTS {errors:#x} after reset"
+        assert not irq_status & IRQ_UNCORRECTABLE, "uncorrectable error logged after reset"
+
+
+@pyuvm.test()
+class TileToGangTest(TopTest):
+    """Three IPv4 tiles become an IPv6 gang under traffic, and back."""
+
+    async def body(self):
+        await self.init()
+        rng = random.Random("tile_to_gang")
+        for tile in range(3):
+            rule = Rule(priority=10 + tile, action=0x400 + tile,
+                        src_addr=prefix(ipv4_address(f"10.{tile}.0.0"), 16))
+            expect_status(await self.run(insert_image(256 * tile + 1, rule)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+
+        v6_rules = [Rule(priority=5 + i, action=0x600 + i, ipv6=True,
+                         src_addr=(v6(f"2001:db8:{i}::"), ((1 << 48) - 1) << 80))
+                    for i in range(3)]
+        traffic = []
+        for _ in range(400):
+            if rng.random() < 0.5:
+                traffic.append(headers.ipv4(src=f"10.{rng.randrange(4)}.7.7"))
+            else:
+                traffic.append(header_for_rule(rng, rng.choice(v6_rules)))
+        task = await self.send(traffic, gaps=lambda _: rng.choice((0, 0, 2)), wait=False)
+        expect_status(await self.run(profile_image(0, PROFILE_IPV6, whole_gang=True)),
+                      Status.DONE)
+        for index, rule in enumerate(v6_rules):
+            expect_status(await self.run(insert_image(index * 7, rule)), Status.DONE)
+        expect_status(await self.run(insert_image(256 + 7, v6_rules[0])),
+                      Status.PROFILE_MISMATCH)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        expect_status(await self.run(profile_image(1, PROFILE_IPV4)), Status.GANG_NOT_ALIGNED)
+        expect_status(await self.run(profile_image(0, PROFILE_IPV6)), Status.GANG_NOT_ALIGNED)
+        await self.cycles(300)
+        expect_status(await self.run(profile_image(0, PROFILE_IPV4, whole_gang=True)),
+                      Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await task
+
+
+@pyuvm.test()
+class Ipv6BeyondWindowTest(TopTest):
+    """IPv6 transport header past byte 128: zero ports, counted as truncated."""
+
+    async def body(self):
+        await self.init()
+        expect_status(await self.run(profile_image(0, PROFILE_IPV6, whole_gang=True)),
+                      Status.DONE)
+        for value in (80, 81):
+            expect_status(await self.run(add_boundary_image(value, field_dst=True)), Status.DONE)
+        expect_status(await self.run(add_boundary_image(1, field_dst=True)), Status.DONE)
+        dst = (v6("2001:db8:83:4::"), ((1 << 64) - 1) << 64)
+        expect_status(await self.run(insert_image(1, Rule(
+            priority=1, action=0x80, ipv6=True, dst_addr=dst, dst_port=(80, 80)))), Status.DONE)
+        expect_status(await self.run(insert_image(2, Rule(
+            priority=2, action=0x00, ipv6=True, dst_addr=dst, dst_port=(0, 0)))), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await self.host.write(Reg.STAT_TRUNC, 0)
+
+        # Either the second extension header or the TCP header crosses byte 128
+        beyond = []
+        for dest_length in (40, 32, 40, 32, 40, 32):
+            ext = [headers.ext_header("hbh", length=40),
+                   headers.ext_header("dest", length=dest_length)]
+            beyond.append(headers.ipv6(ext=ext, l4="tcp", dport=80, name="v6_beyond_window"))
+        inside = [headers.ipv6(l4="tcp", dport=80, name="v6_inside") for _ in range(6)]
+        await self.send([h for pair in zip(beyond, inside) for h in pair])
+        await self.settle()
+        trunc = await self.host.read(Reg.STAT_TRUNC)
+        assert trunc == len(beyond), f"STAT_TRUNC {trunc}, expected {len(beyond)}"
+        for index, observed in enumerate(self.monitor.observed):
+            wanted = 2 if index % 2 == 0 else 1
+            assert observed.result.rule_id == wanted, \
+                f"header {index}: rule {observed.result.rule_id}, expected {wanted}"
+
+
+@pyuvm.test()
+class RuleIdEdgesTest(TopTest):
+    """Rule IDs that name no slot, and TCAM replacement through a free entry.
+    Statuses are left to the scoreboard so that every case is reported."""
+
+    async def body(self):
+        await self.init()
+        rule = tcam_rule(4, 0x44, protocol=(17, 0xFF))
+        images = [
+            counters_image(3 * 256),
+            counters_image(3072 + self.tcam_entries),
+            modify_image(3 * 256, 1),
+            delete_image(3 * 256),
+            insert_image(3 * 256, Rule(priority=1, action=1)),
+            insert_image(3072, rule),
+            commit_image(),
+            delete_image(3072),
+            insert_image(3072, rule),
+            insert_image(3073, rule),
+            commit_image(),
+        ]
+        for image in images:
+            await self.run(image)
+        await self.send([headers.ipv4(l4="udp") for _ in range(10)])
+        await self.settle()
+        await self.run(counters_image(3073))
+        await self.run(counters_image(DEFAULT_RULE))
+
+
+@pyuvm.test()
+class CounterGenerationTest(TopTest):
+    """Counter generations of a slot reused after a delete and after a profile command."""
+
+    async def body(self):
+        await self.init()
+        rules = {rule_id: Rule(priority=1, action=0x90 + tile, protocol=(17, 0xFF),
+                               src_addr=prefix(ipv4_address(f"10.9.{tile}.0"), 24))
+                 for tile, rule_id in enumerate((0, 256))}
+        traffic = {rule_id: [headers.ipv4(src=f"10.9.{tile}.1", l4="udp", frame_len=100)] * 5
+                   for tile, rule_id in enumerate((0, 256))}
+        for rule_id, rule in rules.items():
+            expect_status(await self.run(insert_image(rule_id, rule)), Status.DONE)
+            expect_status(await self.run(commit_image()), Status.DONE)
+            await self.send(traffic[rule_id])
+            await self.settle()
+            expect_status(await self.run(counters_image(rule_id)), Status.DONE)
+        expect_status(await self.run(delete_image(0)), Status.DONE)
+        expect_status(await self.run(profile_image(1, PROFILE_IPV4)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        for rule_id, rule in rules.items():
+            expect_status(await self.run(insert_image(rule_id, rule)), Status.DONE)
+            expect_status(await self.run(commit_image()), Status.DONE)
+            await self.send(traffic[rule_id])
+            await self.settle()
+            expect_status(await self.run(counters_image(rule_id)), Status.DONE)
+
+
+# ============================================================================
+# Measured targets
+# ============================================================================
+
+def _repeat(pool, count):
+    return [pool[i % len(pool)] for i in range(count)]
+
+
+@pyuvm.test()
+class LatencyTest(TopTest):
+    """Every result leaves a fixed number of cycles after acceptance."""
+
+    async def body(self):
+        await self.init()
+        config = await self.host.read(Reg.CONFIG)
+        expect_status(await self.run(insert_image(2, Rule(priority=1, action=2,
+                                                          protocol=(6, 0xFF)))), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        rng = random.Random("latency")
+        pool = [headers.random_header(rng) for _ in range(32)]
+        await self.send(_repeat(pool, 400), gaps=lambda i: rng.choice((0, 0, 0, 1, 7)))
+        await self.settle()
+        latencies = {result.cycle - accepted.cycle
+                     for accepted, result in zip(self.driver.log_accepted, self.monitor.observed)}
+        self.logger.info(f"MEASURED lookup latency: {sorted(latencies)} cycles "
+                         f"(CONFIG reports {(config >> 16) & 0xFF}, limit {LATENCY_LIMIT})")
+        assert len(latencies) == 1, f"latency varies: {sorted(latencies)}"
+        latency = latencies.pop()
+        assert latency <= LATENCY_LIMIT, f"latency {latency} above {LATENCY_LIMIT}"
+        assert latency == (config >> 16) & 0xFF, "latency differs from CONFIG"
+        assert latency == LOOKUP_LATENCY, f"latency {latency}, specified {LOOKUP_LATENCY}"
+
+
+@pyuvm.test()
+class ThroughputIdleTest(TopTest):
+    """One header per cycle with no update running."""
+
+    async def body(self):
+        await self.init()
+        rng = random.Random("throughput_idle")
+        pool = [headers.random_header(rng) for _ in range(16)]
+        await self.send(_repeat(pool, 2000))
+        await self.settle()
+        log = self.driver.log_accepted
+        cycles = log[-1].cycle - log[0].cycle + 1
+        rate = len(log) / cycles
+        self.logger.info(f"MEASURED throughput without updates: {len(log)} headers in "
+                         f"{cycles} cycles = {rate:.4f} per cycle")
+        assert len(log) == cycles, f"input not ready every cycle ({rate:.4f} per cycle)"
+
+
+@pyuvm.test()
+class ThroughputUpdatesTest(TopTest):
+    """Header rate while insert and delete batches run back to back."""
+
+    watchdog_cycles = 400000
+
+    async def body(self):
+        await self.init()
+        rng = random.Random("throughput_updates")
+        pool = [headers.random_header(rng) for _ in range(16)]
+        task = await self.send(_repeat(pool, 30000), wait=False)
+        await self.cycles(100)
+        first = self.driver.accepted
+        start = self.clock.cycle
+        for index in range(12):
+            slot = 16 + index % 4
+            rule = Rule(priority=20 + index, action=index,
+                        src_addr=prefix(rng.getrandbits(32), 8), protocol=(6, 0xFF))
+            await self.push(insert_image(slot, rule))
+            await self.push(delete_image(slot))
+        await self.drain_commands(limit=40000)
+        end = self.clock.cycle
+        rate = (self.driver.accepted - first) / (end - start)
+        self.logger.info(f"MEASURED throughput with back-to-back updates: {rate:.4f} headers "
+                         f"per cycle over {end - start} cycles (target {UPDATE_THROUGHPUT_MIN:.4f})")
+        await task
+        assert rate >= UPDATE_THROUGHPUT_MIN, f"update throughput {rate:.4f}"
+
+
+@pyuvm.test()
+class LandingTimeTest(TopTest):
+    """Insert and delete landing under full lookup load, IPv4 and IPv6."""
+
+    watchdog_cycles = 200000
+
+    async def measure(self, image):
+        await self.host.write(Reg.IRQ_CLEAR, 0x1F)
+        record = await self.push(image)
+        limit = record.push_cycle + 4 * LANDING_LIMIT
+        while not [c for c in self.irq.rises if c >= record.push_cycle - 2]:
+            assert self.clock.cycle < limit, "no completion interrupt"
+            await RisingEdge(self.dut.clk)
+        rise = [c for c in self.irq.rises if c >= record.push_cycle - 2][0]
+        await self.drain_commands()
+        return rise - record.push_cycle, record
+
+    async def body(self):
+        await self.init()
+        rng = random.Random("landing_time")
+        pool = [headers.random_header(rng) for _ in range(16)]
+        task = await self.send(_repeat(pool, 14000), wait=False)
+        await self.cycles(50)
+        figures = []
+        for index in range(6):
+            rule = Rule(priority=index, action=index, src_addr=prefix(rng.getrandbits(32), 4),
+                        dst_addr=prefix(rng.getrandbits(32), 2))
+            figures.append(("ipv4 insert",) + await self.measure(insert_image(256 + index, rule)))
+        figures.append(("ipv4 delete",) + await self.measure(delete_image(256)))
+        expect_status(await self.run(profile_image(0, PROFILE_IPV6, whole_gang=True)),
+                      Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        for index in range(3):
+            rule = Rule(priority=index, action=index, ipv6=True,
+                        src_addr=(rng.getrandbits(128), ((1 << 8) - 1) << 120))
+            figures.append(("ipv6 insert",) + await self.measure(insert_image(index, rule)))
+        figures.append(("ipv6 delete",) + await self.measure(delete_image(0)))
+        await task
+        for name, cycles, record in figures:
+            self.logger.info(f"MEASURED landing time {name}: {cycles} cycles "
+                             f"({status_name(record.completion.status)})")
+        worst = max(cycles for _, cycles, _ in figures)
+        self.logger.info(f"MEASURED worst landing time: {worst} cycles (limit {LANDING_LIMIT})")
+        assert worst <= LANDING_LIMIT, f"landing time {worst} cycles"
+
+
+@pyuvm.test()
+class CommitTimeTest(TopTest):
+    """Drain and resync of a commit, seen through STATUS.EPOCH_BUSY."""
+
+    async def body(self):
+        await self.init()
+        rng = random.Random("commit_time")
+        pool = [headers.random_header(rng) for _ in range(16)]
+        task = await self.send(_repeat(pool, 6000), wait=False)
+        await self.cycles(50)
+        durations = []
+        for index in range(4):
+            expect_status(await self.run(modify_image(DEFAULT_RULE, index)), Status.DONE)
+            record = await self.push(commit_image())
+            first_busy = last_busy = None
+            start = self.clock.cycle
+            while self.clock.cycle - start < 4 * COMMIT_LIMIT:
+                status = await self.host.read(Reg.STATUS)
+                if status & STATUS_EPOCH_BUSY:
+                    first_busy = first_busy if first_busy is not None else self.clock.cycle
+                    last_busy = self.clock.cycle
+                elif first_busy is not None:
+                    break
+            assert first_busy is not None, "EPOCH_BUSY never seen after a commit"
+            durations.append((record.push_cycle, first_busy, last_busy, self.clock.cycle))
+            await self.drain_commands()
+        await task
+        for push, first, last, clear in durations:
+            self.logger.info(f"MEASURED commit: EPOCH_BUSY from cycle {first - push} to "
+                             f"{last - push}..{clear - push} after the push")
+        worst = max(clear - push for push, _, _, clear in durations)
+        self.logger.info(f"MEASURED worst commit drain and resync: at most {worst} cycles "
+                         f"from the push (limit {COMMIT_LIMIT})")
+        assert worst <= COMMIT_LIMIT, f"commit drain and resync {worst} cycles"
