@@ -454,7 +454,9 @@ class Model:
 
     def _delete(self, words, rule_id):
         record = self.record(self.shadow, rule_id)
-        if record is None or record.state == FREE:
+        if record is None:
+            return Status.MALFORMED
+        if record.state == FREE:
             return Status.SLOT_EMPTY
         if self.is_tcam_rule(rule_id):
             record.state = FREE
@@ -473,7 +475,9 @@ class Model:
             self.shadow.default_action = words[2]
             return Status.DONE
         record = self.record(self.shadow, rule_id)
-        if record is None or record.state != LIVE:
+        if record is None:
+            return Status.MALFORMED
+        if record.state != LIVE:
             return Status.SLOT_EMPTY
         record.action = words[2]
         return Status.DONE
@@ -532,6 +536,7 @@ class Model:
             for record in self.shadow.slots[member]:
                 record.state = FREE
                 record.rule = None
+                record.gen = 0
         return Status.DONE
 
     def _commit(self, words, rule_id):
