@@ -4,6 +4,7 @@
 
 import os
 import sys
+import zlib
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
@@ -25,6 +26,12 @@ def file_list(name="dacl_sim.f"):
         elif not word.startswith("//"):
             sources.append(ROOT / word)
     return sources
+
+
+def reset_seed(test_module, testcase):
+    """Fixed seed of the random initial state, named after the test."""
+    name = f"{test_module}:{testcase or 'all'}"
+    return zlib.crc32(name.encode()) % 0x7FFFFFFF + 1
 
 
 def run(toplevel, test_module, test_dir, sources=None, parameters=None,
@@ -63,9 +70,10 @@ def run(toplevel, test_module, test_dir, sources=None, parameters=None,
         test_dir=str(build_dir),
         build_dir=str(build_dir),
         testcase=testcase,
-        plusargs=["+verilator+rand+reset+2"],
+        plusargs=["+verilator+rand+reset+2",
+                  f"+verilator+seed+{reset_seed(test_module, testcase)}"],
         extra_env=env,
-        seed=seed,
+        seed=seed if seed is not None else reset_seed(test_module, testcase),
         waves=waves,
     )
     tests, failed = get_results(results_xml)
