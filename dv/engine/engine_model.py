@@ -1,0 +1,287 @@
+# ============================================================================
+# engine_model.py : reference vector sets, counts and budget for the engine
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+SLOTS        = 256
+TILE_CHUNKS  = 13
+GANG_TILES   = 3
+VEC_IDS      = 64
+TABLE_WORDS  = 128
+MAX_BOUNDS   = 127
+
+PROFILE_DISABLED = 0
+PROFILE_IPV4     = 1
+PROFILE_IPV6     = 2
+
+# Statuses
+DONE                    = 0
+DONE_STALE              = 1
+SLOT_OCCUPIED           = 2
+SLOT_EMPTY              = 3
+NO_VECTOR_SPACE         = 4
+RANGE_NOT_ON_BOUNDARIES = 5
+BOUNDARY_LIST_FULL      = 6
+BOUNDARY_PRESENT        = 7
+BOUNDARY_ABSENT         = 8
+BOUNDARY_IN_USE         = 9
+PROFILE_MISMATCH        = 10
+GANG_NOT_ALIGNED        = 11
+TCAM_ENTRY_BUSY         = 12
+UNCORRECTABLE           = 13
+MALFORMED               = 14
+
+# Opcodes
+OP_INSERT          = 1
+OP_DELETE          = 2
+OP_MODIFY_ACTION   = 3
+OP_ADD_BOUNDARY    = 4
+OP_REMOVE_BOUNDARY = 5
+OP_ASSIGN_PROFILE  = 6
+OP_COMMIT          = 7
+OP_READ_COUNTERS   = 8
+
+
+@dataclass
+class Rule:
+    """A tile rule with byte-wise ternary fields and inclusive port ranges."""
+    ipv6: bool = False
+    prio: int = 0
+    action: int = 0
+    src_value: int = 0
+    src_mask: int = 0
+    dst_value: int = 0
+    dst_mask: int = 0
+    src_ports: tuple = (0, 0xFFFF)
+    dst_ports: tuple = (0, 0xFFFF)
+    proto_value: int = 0
+    proto_mask: int = 0
+    meta_value: int = 0
+    meta_mask: int = 0
+
+    def words(self, opcode, rule_id):
+        """Command image words of an insert."""
+        w = [0] * 32
+        w[0] = opcode | (int(self.ipv6) << 4) | (rule_id << 16)
+        w[1] = self.prio
+        w[2] = self.action
+        w[3] = self.src_ports[0] | (self.src_ports[1] << 16)
+        w[4] = self.dst_ports[0] | (self.dst_ports[1] << 16)
+        w[5] = self.proto_value | (self.proto_mask << 8) | (self.meta_value << 16)
+        w[6] = self.meta_mask
+        for i in range(4):
+            w[8 + i]  = (self.src_value >> (32 * i)) & 0xFFFFFFFF
+            w[12 + i] = (self.src_mask >> (32 * i)) & 0xFFFFFFFF
+            w[16 + i] = (self.dst_value >> (32 * i)) & 0xFFFFFFFF
+            w[20 + i] = (self.dst_mask >> (32 * i)) & 0xFFFFFFFF
+        return w
+
+
+def interval_index(bounds, port):
+    return sum(1 for b in bounds if b <= port)
+
+
+def chunk_cover(rule, chunk, bounds):
+    """Set of chunk values (0..255) that a rule covers in key chunk `chunk`
+    (IPv4 chunk 0-12 or IPv6 chunk 0-38)."""
+    def ternary(value, mask):
+        return {v for v in range(256) if (v ^ value) & mask == 0}
+
+    def ports(field_name, rng):
+        lo = interval_index(bounds[field_name], rng[0])
+        hi = interval_index(bounds[field_name], rng[1])
+        return set(range(lo, hi + 1))
+
+    if not rule.ipv6:
+        if chunk < 4:
+            sh = 24 - 8 * chunk
+            return ternary((rule.src_value >> sh) & 0xFF, (rule.src_mask >> sh) & 0xFF)
+        if chunk < 8:
+            sh = 24 - 8 * (chunk - 4)
+            return ternary((rule.dst_value >> sh) & 0xFF, (rule.dst_mask >> sh) & 0xFF)
+        if chunk == 8:
+            return ports("src", rule.src_ports)
+        if chunk == 9:
+            return ports("dst", rule.dst_ports)
+        if chunk == 10:
+            return ternary(rule.proto_value, rule.proto_mask)
+        if chunk == 11:
+            return ternary(rule.meta_value >> 8, rule.meta_mask >> 8)
+        return ternary(rule.meta_value & 0xFF, rule.meta_mask & 0xFF)
+    if chunk < 16:
+        sh = 120 - 8 * chunk
+        return ternary((rule.src_value >> sh) & 0xFF, (rule.src_mask >> sh) & 0xFF)
+    if chunk < 32:
+        sh = 120 - 8 * (chunk - 16)
+        return ternary((rule.dst_value >> sh) & 0xFF, (rule.dst_mask >> sh) & 0xFF)
+    if chunk == 32:
+        return ports("src", rule.src_ports)
+    if chunk == 33:
+        return ports("dst", rule.dst_ports)
+    if chunk == 34:
+        return ternary(rule.proto_value, rule.proto_mask)
+    if chunk == 35:
+        return ternary(rule.meta_value >> 8, rule.meta_mask >> 8)
+    if chunk == 36:
+        return ternary(rule.meta_value & 0xFF, rule.meta_mask & 0xFF)
+    return set(range(256))
+
+
+@dataclass
+class Bank:
+    """Rule state of one bank: per tile, slot -> (rule, live)."""
+    profile: list
+    slots: dict = field(default_factory=dict)
+    bounds: dict = field(default_factory=lambda: {"src": [], "dst": []})
+
+    def copy(self):
+        b = Bank(list(self.profile))
+        b.slots = {k: dict(v) for k, v in self.slots.items()}
+        b.bounds = {"src": list(self.bounds["src"]), "dst": list(self.bounds["dst"])}
+        return b
+
+
+class EngineModel:
+    """Independent model of what the shadow and active chunk tables must
+    hold: for every (tile, chunk, value) the set of slots whose rule, live or
+    stale, covers that value."""
+
+    def __init__(self, num_tiles):
+        self.num_tiles = num_tiles
+        self.shadow = Bank([PROFILE_IPV4] * num_tiles)
+        for t in range(num_tiles):
+            self.shadow.slots[t] = {}
+        self.active = self.shadow.copy()
+
+    # ------------------------------------------------------------------
+    # Vector sets
+    # ------------------------------------------------------------------
+    def tile_chunk_key(self, bank, tile, chunk):
+        """(family, key chunk) a tile chunk holds, or None when unused."""
+        prof = bank.profile[tile]
+        if prof == PROFILE_IPV4:
+            return (False, chunk)
+        if prof == PROFILE_IPV6:
+            return (True, (tile % GANG_TILES) * TILE_CHUNKS + chunk)
+        return None
+
+    def owner_tile(self, bank, tile):
+        """Tile whose slots feed this tile's vectors (gang lead for IPv6)."""
+        if bank.profile[tile] == PROFILE_IPV6:
+            return tile - tile % GANG_TILES
+        return tile
+
+    def vectors(self, bank, tile, chunk):
+        """List of 256 slot sets, one per chunk value."""
+        sets = [0] * 256
+        if self.tile_chunk_key(bank, tile, chunk) is None:
+            return sets
+        _, key_chunk = self.tile_chunk_key(bank, tile, chunk)
+        owner = self.owner_tile(bank, tile)
+        for slot, (rule, _live) in bank.slots[owner].items():
+            for v in chunk_cover(rule, key_chunk, bank.bounds):
+                sets[v] |= 1 << slot
+        return sets
+
+    def budget_ok(self, tile, chunk, after_bank):
+        """Vector budget of section 7.3 for one chunk memory."""
+        act = set(self.vectors(self.active, tile, chunk))
+        aft = set(self.vectors(after_bank, tile, chunk))
+        return len(act | aft | {0}) <= VEC_IDS
+
+    def target_tiles(self, tile, ipv6):
+        return [tile + i for i in range(GANG_TILES)] if ipv6 else [tile]
+
+    # ------------------------------------------------------------------
+    # Commands
+    # ------------------------------------------------------------------
+    def insert(self, tile, slot, rule):
+        """Expected status of a tile insert, applied when DONE."""
+        prof = self.shadow.profile[tile]
+        if (prof == PROFILE_DISABLED or (prof == PROFILE_IPV4 and rule.ipv6) or
+                (prof == PROFILE_IPV6 and (not rule.ipv6 or tile % GANG_TILES))):
+            return PROFILE_MISMATCH
+        cur = self.shadow.slots[tile].get(slot)
+        if cur is not None and cur[1]:
+            return SLOT_OCCUPIED
+        for name, rng in (("src", rule.src_ports), ("dst", rule.dst_ports)):
+            b = self.shadow.bounds[name]
+            if not ((rng[0] == 0 or rng[0] in b) and (rng[1] == 0xFFFF or rng[1] + 1 in b)):
+                return RANGE_NOT_ON_BOUNDARIES
+        after = self.shadow.copy()
+        after.slots[tile][slot] = (rule, True)
+        for t in self.target_tiles(tile, rule.ipv6):
+            for c in range(TILE_CHUNKS):
+                if not self.budget_ok(t, c, after):
+                    return NO_VECTOR_SPACE
+        self.shadow = after
+        return DONE
+
+    def delete(self, tile, slot):
+        cur = self.shadow.slots[tile].get(slot)
+        if cur is None:
+            return SLOT_EMPTY
+        rule = cur[0]
+        after = self.shadow.copy()
+        del after.slots[tile][slot]
+        ok = all(self.budget_ok(t, c, after)
+                 for t in self.target_tiles(tile, rule.ipv6) for c in range(TILE_CHUNKS))
+        if ok:
+            self.shadow = after
+            return DONE
+        self.shadow.slots[tile][slot] = (rule, False)
+        return DONE_STALE
+
+    def port_tables(self, bank):
+        """(tile, chunk) of every port-interval table for a field pair."""
+        out = []
+        for t in range(self.num_tiles):
+            if bank.profile[t] == PROFILE_IPV4:
+                out.append((t, 8, 9))
+            elif bank.profile[t] == PROFILE_IPV6 and t % GANG_TILES == 2:
+                out.append((t, 6, 7))
+        return out
+
+    def add_boundary(self, dst, value):
+        name = "dst" if dst else "src"
+        b = self.shadow.bounds[name]
+        if value == 0:
+            return MALFORMED
+        if value in b:
+            return BOUNDARY_PRESENT
+        if len(b) >= MAX_BOUNDS:
+            return BOUNDARY_LIST_FULL
+        b.append(value)
+        b.sort()
+        return DONE
+
+    def remove_boundary(self, dst, value):
+        name = "dst" if dst else "src"
+        b = self.shadow.bounds[name]
+        if value not in b:
+            return BOUNDARY_ABSENT
+        k = b.index(value)
+        for t, src_chunk, dst_chunk in self.port_tables(self.shadow):
+            sets = self.vectors(self.shadow, t, dst_chunk if dst else src_chunk)
+            if sets[k] != sets[k + 1]:
+                return BOUNDARY_IN_USE
+        b.remove(value)
+        return DONE
+
+    def assign_profile(self, tile, profile, gang):
+        if tile >= self.num_tiles or profile == 3:
+            return MALFORMED
+        if ((profile == PROFILE_IPV6 and not gang) or
+                (gang and (tile % GANG_TILES or tile + GANG_TILES > self.num_tiles)) or
+                (not gang and self.shadow.profile[tile] == PROFILE_IPV6)):
+            return GANG_NOT_ALIGNED
+        tiles = range(tile, tile + GANG_TILES) if gang else [tile]
+        for t in tiles:
+            self.shadow.profile[t] = profile
+            self.shadow.slots[t] = {}
+        return DONE
+
+    def commit(self):
+        self.active = self.shadow.copy()
+        return DONE

@@ -1,0 +1,648 @@
+# ============================================================================
+# engine_tb.py : command-level tests of the update engine
+# ============================================================================
+
+import ipaddress
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from env.headers import ipv4
+from engine_model import (
+    BOUNDARY_IN_USE,
+    DONE,
+    MALFORMED,
+    NO_VECTOR_SPACE,
+    OP_ADD_BOUNDARY,
+    OP_ASSIGN_PROFILE,
+    OP_COMMIT,
+    OP_DELETE,
+    OP_INSERT,
+    OP_MODIFY_ACTION,
+    OP_READ_COUNTERS,
+    OP_REMOVE_BOUNDARY,
+    PROFILE_IPV4,
+    PROFILE_IPV6,
+    SLOT_EMPTY,
+    SLOT_OCCUPIED,
+    TCAM_ENTRY_BUSY,
+    TABLE_WORDS,
+    TILE_CHUNKS,
+    VEC_IDS,
+    EngineModel,
+    Rule,
+    chunk_cover,
+)
+
+NUM_TILES      = 3
+HALF_W         = 11
+ID_MASK        = 0x3F
+REF_W          = 9
+LANDING_LIMIT  = 1200
+WATCHDOG       = 20000
+HDR_BYTES      = 128
+FRAME_LEN      = 64
+STATUS_NAMES   = {
+    0: "DONE", 1: "DONE_STALE", 2: "SLOT_OCCUPIED", 3: "SLOT_EMPTY",
+    4: "NO_VECTOR_SPACE", 5: "RANGE_NOT_ON_BOUNDARIES", 6: "BOUNDARY_LIST_FULL",
+    7: "BOUNDARY_PRESENT", 8: "BOUNDARY_ABSENT", 9: "BOUNDARY_IN_USE",
+    10: "PROFILE_MISMATCH", 11: "GANG_NOT_ALIGNED", 12: "TCAM_ENTRY_BUSY",
+    13: "UNCORRECTABLE", 14: "MALFORMED",
+}
+
+
+# ============================================================================
+# Bench
+# ============================================================================
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = EngineModel(NUM_TILES)
+        self.cycle = 0
+        self.grants = []
+
+    async def start(self, load=False):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.cmd_valid.value = 0
+        dut.cmd_image.value = 0
+        dut.cmd_uncorrectable.value = 0
+        dut.cpl_full.value = 0
+        dut.inject.value = 0
+        dut.s_axis_hdr_tdata.value = 0
+        dut.s_axis_hdr_tkeep.value = (1 << HDR_BYTES) - 1
+        dut.s_axis_hdr_tlast.value = 1
+        dut.s_axis_hdr_tuser.value = FRAME_LEN
+        dut.m_axis_res_tready.value = 1
+        for name in ("awvalid", "wvalid", "bready", "arvalid", "rready"):
+            getattr(dut, "s_axil_" + name).value = 0
+        dut.s_axil_awaddr.value = 0
+        dut.s_axil_awprot.value = 0
+        dut.s_axil_wdata.value = 0
+        dut.s_axil_wstrb.value = 0
+        dut.s_axil_araddr.value = 0
+        dut.s_axil_arprot.value = 0
+        self.set_load(load)
+        await ClockCycles(dut.clk, 5)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.count_cycles())
+        for _ in range(10000):
+            await RisingEdge(dut.clk)
+            if int(dut.ready.value):
+                break
+        else:
+            raise AssertionError("initialization did not finish in 10000 cycles")
+
+    def set_load(self, load):
+        """Full lookup load keeps a non-IP header waiting in every cycle."""
+        self.dut.s_axis_hdr_tvalid.value = int(load)
+
+    async def count_cycles(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+            if int(self.dut.slot_grant.value):
+                self.grants.append(self.cycle)
+
+    async def command(self, words):
+        """Issue one command image, return (status, completion words, cycles
+        from the cycle the engine took the command to its completion)."""
+        dut = self.dut
+        image = 0
+        for i, w in enumerate(words):
+            image |= (w & 0xFFFFFFFF) << (32 * i)
+        dut.cmd_image.value = image
+        dut.cmd_valid.value = 1
+        start = None
+        for _ in range(WATCHDOG):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.cmd_pop.value):
+                # The engine latches the command one cycle before the pop
+                start = self.cycle - 1
+                break
+        else:
+            raise AssertionError("watchdog: command not taken")
+        await RisingEdge(dut.clk)
+        dut.cmd_valid.value = 0
+        for _ in range(WATCHDOG):
+            await ReadOnly()
+            if int(dut.cpl_push.value):
+                cpl = int(dut.cpl_image.value)
+                words_out = [(cpl >> (32 * i)) & 0xFFFFFFFF for i in range(8)]
+                cycles = self.cycle - start
+                await RisingEdge(dut.clk)
+                head = words_out[0]
+                assert head >> 31 == 1, "completion valid bit clear"
+                assert (head >> 8) & 0xF == words[0] & 0xF, "completion opcode"
+                assert (head >> 16) & 0xFFF == (words[0] >> 16) & 0xFFF, "completion rule ID"
+                return head & 0x1F, words_out, cycles
+            await RisingEdge(dut.clk)
+        raise AssertionError("watchdog: no completion within %d cycles" % WATCHDOG)
+
+    # ------------------------------------------------------------------
+    # Commands with model expectations
+    # ------------------------------------------------------------------
+    async def expect(self, words, expected, what):
+        status, cpl, cycles = await self.command(words)
+        assert status == expected, "%s: status %s, model %s" % (
+            what, STATUS_NAMES.get(status, status), STATUS_NAMES.get(expected, expected))
+        return cpl, cycles
+
+    async def insert(self, tile, slot, rule):
+        expected = self.model.insert(tile, slot, rule)
+        return await self.expect(rule.words(OP_INSERT, 256 * tile + slot), expected,
+                                 "insert %d.%d" % (tile, slot))
+
+    async def delete(self, tile, slot):
+        expected = self.model.delete(tile, slot)
+        words = [0] * 32
+        words[0] = OP_DELETE | ((256 * tile + slot) << 16)
+        return await self.expect(words, expected, "delete %d.%d" % (tile, slot))
+
+    async def boundary(self, add, dst, value):
+        if add:
+            expected = self.model.add_boundary(dst, value)
+        else:
+            expected = self.model.remove_boundary(dst, value)
+        words = [0] * 32
+        words[0] = (OP_ADD_BOUNDARY if add else OP_REMOVE_BOUNDARY) | (int(dst) << 5)
+        words[1] = value
+        return await self.expect(words, expected, "boundary %s %d" % ("add" if add else "remove", value))
+
+    async def profile(self, tile, profile, gang):
+        expected = self.model.assign_profile(tile, profile, gang)
+        words = [0] * 32
+        words[0] = OP_ASSIGN_PROFILE | ((256 * tile) << 16)
+        words[1] = profile | (int(gang) << 2)
+        return await self.expect(words, expected, "profile %d" % tile)
+
+    async def commit(self):
+        self.model.commit()
+        words = [0] * 32
+        words[0] = OP_COMMIT
+        cpl, cycles = await self.expect(words, DONE, "commit")
+        # The resync runs after the completion; wait until the engine idles
+        for _ in range(WATCHDOG):
+            await RisingEdge(self.dut.clk)
+            if not int(self.dut.engine_busy.value):
+                return cpl
+        raise AssertionError("watchdog: resync did not end")
+
+    # ------------------------------------------------------------------
+    # Table, vector and count inspection
+    # ------------------------------------------------------------------
+    def tile_handle(self, tile):
+        return self.dut.g_tile[tile].u_tile
+
+    def table_entries(self, tile, chunk):
+        """Both banks' IDs of the 256 entries, read from the E copy."""
+        mem = self.tile_handle(tile).g_chunk[chunk].u_chunk_table.u_engine_copy.g_flops.mem
+        ids = [[0, 0] for _ in range(256)]
+        for a in range(TABLE_WORDS):
+            word = int(mem[a].value)
+            for entry in range(2):
+                for bank in range(2):
+                    half = (word >> (HALF_W * (2 * entry + bank))) & ((1 << HALF_W) - 1)
+                    ids[a + 128 * entry][bank] = half & ID_MASK
+        return ids
+
+    def vector(self, tile, chunk, vec_id):
+        mem = self.tile_handle(tile).g_vector[chunk].u_vector_mem.g_flops.mem
+        return int(mem[vec_id].value) & ((1 << 256) - 1)
+
+    def lane_counts(self, tile, chunk):
+        """Per-bank counts and signatures of the 64 IDs from the lane RAMs."""
+        lane = self.dut.u_update_engine.g_position[tile % 3].g_chunk[chunk].g_lane.u_lane
+        counts = [[0, 0] for _ in range(VEC_IDS)]
+        sigs = [0] * VEC_IDS
+        for half in range(2):
+            mem = lane.g_meta_ram[half].u_meta_ram.g_flops.mem
+            for j in range(32):
+                word = int(mem[(tile // 3) * 32 + j].value)
+                vid = 2 * j + half
+                counts[vid] = [word & 0x1FF, (word >> REF_W) & 0x1FF]
+                sigs[vid] = (word >> (2 * REF_W)) & 0xFFFF
+        return counts, sigs
+
+    def shadow_bank(self):
+        return int(self.dut.epoch_unit_shadow_bank.value)
+
+    def check_tile(self, tile, banks=None):
+        """Tables against the model's vector sets, counts against tables."""
+        shadow = self.shadow_bank()
+        banks = banks or [(shadow, self.model.shadow), (1 - shadow, self.model.active)]
+        for chunk in range(TILE_CHUNKS):
+            ids = self.table_entries(tile, chunk)
+            counts, _ = self.lane_counts(tile, chunk)
+            cache = {}
+            for bank, model_bank in banks:
+                expected = self.model.vectors(model_bank, tile, chunk)
+                for v in range(256):
+                    vid = ids[v][bank]
+                    if vid not in cache:
+                        cache[vid] = self.vector(tile, chunk, vid)
+                    assert cache[vid] == expected[v], (
+                        "tile %d chunk %d value %d bank %d: ID %d holds %x, model %x" % (
+                            tile, chunk, v, bank, vid, cache[vid], expected[v]))
+            for bank in range(2):
+                table_count = [0] * VEC_IDS
+                for v in range(256):
+                    table_count[ids[v][bank]] += 1
+                for vid in range(VEC_IDS):
+                    assert counts[vid][bank] == table_count[vid], (
+                        "tile %d chunk %d ID %d bank %d: count %d, table %d" % (
+                            tile, chunk, vid, bank, counts[vid][bank], table_count[vid]))
+            # Exact deduplication: referenced IDs hold distinct vectors
+            referenced = {ids[v][b] for v in range(256) for b in range(2)}
+            contents = [self.vector(tile, chunk, vid) for vid in referenced]
+            assert len(set(contents)) == len(contents), (
+                "tile %d chunk %d: duplicate vectors among referenced IDs" % (tile, chunk))
+            assert self.vector(tile, chunk, 0) == 0, "ID 0 is not the empty vector"
+
+    def snapshot(self, tiles):
+        snap = {}
+        for tile in tiles:
+            for chunk in range(TILE_CHUNKS):
+                snap[(tile, chunk)] = (self.table_entries(tile, chunk),
+                                       self.lane_counts(tile, chunk)[0])
+        return snap
+
+
+def host_rule(last_byte, prio=100, action=0):
+    return Rule(src_value=0x0A000000 | last_byte, src_mask=0xFFFFFFFF, prio=prio, action=action)
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+@cocotb.test()
+async def ipv4_inserts_and_purge(dut):
+    """Inserts in IPv4 tiles, a delete that purges, commit and resync."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(0x1A4)
+    await bench.boundary(True, False, 1024)
+    await bench.boundary(True, True, 80)
+    await bench.boundary(True, True, 81)
+    rules = []
+    for slot in range(6):
+        rule = Rule(src_value=rng.getrandbits(32), src_mask=0xFFFFFF00 << rng.randrange(3) & 0xFFFFFFFF,
+                    dst_value=rng.getrandbits(32), dst_mask=rng.choice([0, 0xFF000000, 0xFFFFFFFF]),
+                    src_ports=rng.choice([(0, 0xFFFF), (0, 1023), (1024, 0xFFFF)]),
+                    dst_ports=rng.choice([(0, 0xFFFF), (80, 80)]),
+                    proto_value=6, proto_mask=rng.choice([0, 0xFF]), prio=slot)
+        rules.append(rule)
+        await bench.insert(slot % 2, slot, rule)
+    bench.check_tile(0)
+    bench.check_tile(1)
+    await bench.commit()
+    bench.check_tile(0)
+    await bench.delete(0, 2)
+    await bench.delete(0, 2)
+    bench.check_tile(0)
+    await bench.commit()
+    bench.check_tile(0)
+    bench.check_tile(1)
+
+
+@cocotb.test()
+async def ipv6_gang_insert(dut):
+    """Whole-gang IPv6 profile, one IPv6 rule over all 39 lanes."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.profile(0, PROFILE_IPV6, False)
+    await bench.profile(1, PROFILE_IPV6, True)
+    await bench.profile(0, 3, False)
+    await bench.profile(5, PROFILE_IPV4, False)
+    await bench.profile(0, PROFILE_IPV6, True)
+    await bench.profile(1, PROFILE_IPV4, False)
+    await bench.commit()
+    rule = Rule(ipv6=True, src_value=0x20010DB8 << 96, src_mask=((1 << 48) - 1) << 80,
+                dst_value=(0xFE80 << 112) | 0x1234, dst_mask=(1 << 128) - 1,
+                proto_value=17, proto_mask=0xFF, prio=7)
+    await bench.insert(0, 9, rule)
+    await bench.insert(1, 9, Rule(ipv6=True))
+    for tile in range(3):
+        bench.check_tile(tile)
+    await bench.commit()
+    for tile in range(3):
+        bench.check_tile(tile)
+    await bench.delete(0, 9)
+    for tile in range(3):
+        bench.check_tile(tile)
+
+    # The whole gang goes back to IPv4 and loses its rules
+    await bench.profile(0, PROFILE_IPV4, True)
+    for tile in range(3):
+        bench.check_tile(tile)
+    await bench.commit()
+    for tile in range(3):
+        bench.check_tile(tile)
+
+
+@cocotb.test()
+async def wildcard_among_exact_rules(dut):
+    """Wildcard rules among 40 exact rules: their deletes leave them stale,
+    one is purged once most exact rules are gone and the other slot takes a
+    new rule, purging the old bits and setting the new ones in one pass."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.insert(0, 200, Rule(prio=1))
+    await bench.insert(0, 201, Rule(prio=2, proto_value=6, proto_mask=0xFF))
+    for i in range(40):
+        await bench.insert(0, i, host_rule(i + 1))
+    await bench.commit()
+    bench.check_tile(0)
+    await bench.delete(0, 200)
+    await bench.delete(0, 201)
+    assert bench.model.shadow.slots[0][200][1] is False
+    assert bench.model.shadow.slots[0][201][1] is False
+    bench.check_tile(0)
+    await bench.commit()
+    replacement = Rule(prio=3, dst_value=0x0B000000, dst_mask=0xFF000000)
+    await bench.insert(0, 201, replacement)
+    for i in range(30):
+        await bench.delete(0, i)
+    await bench.commit()
+    bench.check_tile(0)
+    await bench.delete(0, 200)
+    assert 200 not in bench.model.shadow.slots[0]
+    await bench.insert(0, 201, replacement)
+    assert bench.model.shadow.slots[0][201][1] is True
+    bench.check_tile(0)
+    await bench.commit()
+    bench.check_tile(0)
+
+
+@cocotb.test()
+async def purge_landing_many_vectors(dut):
+    """A delete whose purge reads 63 referenced vectors of one chunk memory
+    lands within 1,200 cycles under full lookup load."""
+    bench = Bench(dut)
+    await bench.start()
+    for i in range(63):
+        await bench.insert(0, i, host_rule(i + 1))
+    await bench.commit()
+    bench.set_load(True)
+    _, cycles = await bench.delete(0, 17)
+    dut._log.info("purge over 63 vectors landed in %d cycles", cycles)
+    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+    bench.set_load(False)
+    bench.check_tile(0)
+
+
+@cocotb.test()
+async def budget_refusal_changes_nothing(dut):
+    """An insert that needs more vectors than the budget allows is refused
+    and leaves tables and counts as they were."""
+    bench = Bench(dut)
+    await bench.start()
+    for i in range(32):
+        await bench.insert(0, i, host_rule(i + 1))
+    await bench.commit()
+    before = bench.snapshot([0])
+    expected = bench.model.insert(0, 100, Rule(prio=5))
+    assert expected == NO_VECTOR_SPACE, "model does not refuse the wildcard insert"
+    status, _, _ = await bench.command(Rule(prio=5).words(OP_INSERT, 100))
+    assert status == NO_VECTOR_SPACE, "status %s" % STATUS_NAMES.get(status)
+    after = bench.snapshot([0])
+    assert before == after, "a refused insert changed tables or counts"
+    bench.check_tile(0)
+
+
+@cocotb.test()
+async def boundary_split_across_tiles(dut):
+    """A boundary split duplicates the interval entry in every IPv4 tile;
+    a removal is refused while any tile tells the two sides apart."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.boundary(True, False, 1000)
+    await bench.boundary(True, False, 3000)
+    await bench.insert(0, 1, Rule(src_ports=(1000, 2999), prio=1))
+    await bench.insert(1, 2, Rule(src_ports=(0, 999), prio=2))
+    await bench.insert(2, 3, Rule(src_ports=(3000, 0xFFFF), prio=3))
+    await bench.commit()
+    await bench.boundary(True, False, 2000)
+    for tile in range(3):
+        bench.check_tile(tile)
+    assert bench.model.remove_boundary(False, 1000) == BOUNDARY_IN_USE
+    status, _, _ = await bench.command([OP_REMOVE_BOUNDARY, 1000] + [0] * 30)
+    assert status == BOUNDARY_IN_USE, "status %s" % STATUS_NAMES.get(status)
+    await bench.boundary(False, False, 2000)
+    for tile in range(3):
+        bench.check_tile(tile)
+    await bench.commit()
+    for tile in range(3):
+        bench.check_tile(tile)
+
+
+@cocotb.test()
+async def landing_under_full_load(dut):
+    """Insert and delete land within 1,200 cycles of their start while a
+    header waits in every cycle (one slot per four cycles)."""
+    bench = Bench(dut)
+    await bench.start(load=True)
+    worst = 0
+    for i in range(31):
+        _, cycles = await bench.insert(0, i, host_rule(i + 1))
+        worst = max(worst, cycles)
+    await bench.commit()
+    # A wildcard insert touches every referenced vector of chunk 3
+    _, cycles = await bench.insert(0, 150, Rule(prio=9, dst_value=0x0C000000, dst_mask=0xFF000000))
+    dut._log.info("wildcard insert landed in %d cycles", cycles)
+    worst = max(worst, cycles)
+    _, cycles = await bench.delete(0, 150)
+    dut._log.info("wildcard delete landed in %d cycles", cycles)
+    worst = max(worst, cycles)
+    await bench.profile(0, PROFILE_IPV6, True)
+    await bench.commit()
+    _, cycles = await bench.insert(0, 5, Rule(ipv6=True, src_value=1, src_mask=0xFF))
+    dut._log.info("IPv6 insert landed in %d cycles", cycles)
+    worst = max(worst, cycles)
+    spacing = [b - a for a, b in zip(bench.grants, bench.grants[1:])]
+    assert spacing and min(spacing) >= 4, "slot spacing under load below four cycles"
+    dut._log.info("worst landing %d cycles, limit %d", worst, LANDING_LIMIT)
+    assert worst <= LANDING_LIMIT, "landing %d cycles over %d" % (worst, LANDING_LIMIT)
+    for tile in range(3):
+        bench.check_tile(tile)
+
+
+# ============================================================================
+# Lookups through the real pipeline
+# ============================================================================
+
+def header_fields(src, dst, sport, dport, proto):
+    return {"src": src, "dst": dst, "sport": sport, "dport": dport, "proto": proto}
+
+
+def rule_matches(rule, hdr, bounds):
+    """IPv4 tile rule against header fields, by key chunks."""
+    chunks = [(hdr["src"] >> (24 - 8 * i)) & 0xFF for i in range(4)]
+    chunks += [(hdr["dst"] >> (24 - 8 * i)) & 0xFF for i in range(4)]
+    chunks += [interval_of(bounds["src"], hdr["sport"]), interval_of(bounds["dst"], hdr["dport"])]
+    chunks += [hdr["proto"], hdr["meta"] >> 8, hdr["meta"] & 0xFF]
+    return all(chunks[c] in chunk_cover(rule, c, bounds) for c in range(TILE_CHUNKS))
+
+
+def interval_of(bounds, port):
+    return sum(1 for b in bounds if b <= port)
+
+
+async def lookup(bench, hdrs):
+    """Send headers one by one and return their result words."""
+    dut = bench.dut
+    results = []
+    for hdr in hdrs:
+        pkt = ipv4(src=str(ipaddress.IPv4Address(hdr["src"])),
+                   dst=str(ipaddress.IPv4Address(hdr["dst"])),
+                   l4="udp", sport=hdr["sport"], dport=hdr["dport"], frame_len=FRAME_LEN)
+        dut.s_axis_hdr_tdata.value = pkt.tdata
+        dut.s_axis_hdr_tkeep.value = pkt.tkeep
+        dut.s_axis_hdr_tuser.value = pkt.tuser
+        dut.s_axis_hdr_tvalid.value = 1
+        for _ in range(WATCHDOG):
+            await ReadOnly()
+            accepted = int(dut.s_axis_hdr_tready.value)
+            await RisingEdge(dut.clk)
+            if accepted:
+                break
+        else:
+            raise AssertionError("watchdog: header not accepted")
+        dut.s_axis_hdr_tvalid.value = 0
+        for _ in range(WATCHDOG):
+            await ReadOnly()
+            if int(dut.m_axis_res_tvalid.value):
+                results.append(int(dut.m_axis_res_tdata.value))
+                await RisingEdge(dut.clk)
+                break
+            await RisingEdge(dut.clk)
+        else:
+            raise AssertionError("watchdog: no result")
+    return results
+
+
+def expected_winner(model_bank, hdr, num_tiles):
+    best = None
+    for tile in range(num_tiles):
+        for slot, (rule, live) in model_bank.slots[tile].items():
+            if live and not rule.ipv6 and rule_matches(rule, hdr, model_bank.bounds):
+                key = (rule.prio, 256 * tile + slot)
+                if best is None or key < best[0]:
+                    best = (key, rule)
+    return best
+
+
+@cocotb.test()
+async def lookups_follow_commit(dut):
+    """Rules inserted by the engine classify headers only after the commit,
+    with the winner and action that the rule list gives."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.boundary(True, True, 53)
+    await bench.boundary(True, True, 54)
+    rules = {
+        (0, 4): Rule(dst_value=0x0A000001, dst_mask=0xFFFFFFFF, prio=10, action=0x1111_0001),
+        (1, 7): Rule(src_value=0x0A010000, src_mask=0xFFFF0000, prio=5, action=0x2222_0002),
+        (2, 1): Rule(dst_ports=(53, 53), proto_value=17, proto_mask=0xFF, prio=20,
+                     action=0x3333_0003),
+    }
+    for (tile, slot), rule in rules.items():
+        await bench.insert(tile, slot, rule)
+    hdrs = [
+        header_fields(0x0A010203, 0x0A000001, 1000, 53, 17),
+        header_fields(0x0B000001, 0x0A000001, 1000, 80, 17),
+        header_fields(0x0B000001, 0x0C000001, 1000, 53, 17),
+        header_fields(0x0B000001, 0x0C000001, 1000, 80, 17),
+    ]
+    for hdr in hdrs:
+        hdr["meta"] = 0
+    before = await lookup(bench, hdrs)
+    for word in before:
+        assert (word >> 44) & 1 == 0, "hit before the commit: %x" % word
+    await bench.commit()
+    after = await lookup(bench, hdrs)
+    for hdr, word in zip(hdrs, after):
+        best = expected_winner(bench.model.active, hdr, NUM_TILES)
+        hit = (word >> 44) & 1
+        assert (word >> 45) & 1 == 0, "error result %x" % word
+        if best is None:
+            assert hit == 0, "unexpected hit %x" % word
+        else:
+            assert hit == 1, "miss, model expects rule %d" % best[0][1]
+            assert (word >> 32) & 0xFFF == best[0][1], "rule %d, model %d" % (
+                (word >> 32) & 0xFFF, best[0][1])
+            assert word & 0xFFFFFFFF == best[1].action, "action %x" % (word & 0xFFFFFFFF)
+
+
+def simple_words(opcode, rule_id, arg=0, action=0):
+    words = [0] * 32
+    words[0] = opcode | (rule_id << 16)
+    words[1] = arg
+    words[2] = action
+    return words
+
+
+@cocotb.test()
+async def tcam_modify_and_counters(dut):
+    """TCAM insert and delete, action changes that wait for the commit, and
+    read-and-clear of a rule's counters with its sequence number."""
+    bench = Bench(dut)
+    await bench.start()
+    hdr = header_fields(0x0A020304, 0x0A090909, 1000, 80, 17)
+    hdr["meta"] = 0
+    # TCAM rules carry port value and mask, here both zero
+    tcam_rule = Rule(dst_value=0x0A090909, dst_mask=0xFFFFFFFF, prio=1, action=0xAAAA_0001,
+                     src_ports=(0, 0), dst_ports=(0, 0))
+    status, _, _ = await bench.command(tcam_rule.words(OP_INSERT, 3072))
+    assert status == DONE, "TCAM insert %s" % STATUS_NAMES.get(status)
+    status, _, _ = await bench.command(tcam_rule.words(OP_INSERT, 3072))
+    assert status == SLOT_OCCUPIED, "TCAM re-insert %s" % STATUS_NAMES.get(status)
+    await bench.insert(0, 3, Rule(dst_value=0x0A090900, dst_mask=0xFFFFFF00, prio=50,
+                                  action=0xBBBB_0002))
+    await bench.commit()
+    (word,) = await lookup(bench, [hdr])
+    assert (word >> 32) & 0xFFF == 3072 and word & 0xFFFFFFFF == 0xAAAA_0001, "%x" % word
+
+    # New actions wait for the commit
+    status, _, _ = await bench.command(simple_words(OP_MODIFY_ACTION, 3, action=0xCCCC_0003))
+    assert status == DONE
+    status, _, _ = await bench.command(simple_words(OP_MODIFY_ACTION, 3072, action=0xDDDD_0004))
+    assert status == DONE
+    status, _, _ = await bench.command(simple_words(OP_MODIFY_ACTION, 9, action=1))
+    assert status == SLOT_EMPTY
+    (word,) = await lookup(bench, [hdr])
+    assert word & 0xFFFFFFFF == 0xAAAA_0001, "action changed before the commit: %x" % word
+    await bench.commit()
+    (word,) = await lookup(bench, [hdr])
+    assert word & 0xFFFFFFFF == 0xDDDD_0004, "TCAM action after the commit: %x" % word
+
+    # Deleted entry stays busy until the commit
+    status, _, _ = await bench.command(simple_words(OP_DELETE, 3072))
+    assert status == DONE
+    status, _, _ = await bench.command(tcam_rule.words(OP_INSERT, 3072))
+    assert status == TCAM_ENTRY_BUSY, "insert into deleted entry %s" % STATUS_NAMES.get(status)
+    await bench.commit()
+    results = await lookup(bench, [hdr, hdr, hdr])
+    for word in results:
+        assert (word >> 32) & 0xFFF == 3 and word & 0xFFFFFFFF == 0xCCCC_0003, "%x" % word
+
+    # Read and clear: the three hits above, then zero
+    seq_before = int(dut.hdr_seq.value)
+    status, cpl, _ = await bench.command(simple_words(OP_READ_COUNTERS, 3))
+    assert status == DONE, "read counters %s" % STATUS_NAMES.get(status)
+    assert cpl[1] == seq_before, "sequence %d, headers accepted %d" % (cpl[1], seq_before)
+    active_gen = (cpl[2] >> 8) & 1
+    packets = [cpl[3], cpl[6]]
+    octets = [cpl[4] | ((cpl[5] & 0xFFFF) << 32), cpl[7] | ((cpl[5] >> 16) << 32)]
+    assert packets[active_gen] == 3 and packets[1 - active_gen] == 0, "packets %s" % packets
+    assert octets[active_gen] == 3 * FRAME_LEN, "bytes %s" % octets
+    status, cpl, _ = await bench.command(simple_words(OP_READ_COUNTERS, 3))
+    assert status == DONE and cpl[3] == 0 and cpl[6] == 0, "counters not cleared"
+    status, _, _ = await bench.command(simple_words(OP_READ_COUNTERS, 2000))
+    assert status == MALFORMED
