@@ -34,7 +34,7 @@ repository.
      - High
      - A push into a full queue gets SLVERR and sets a sticky overflow. Every
        push is refused until software clears it.
-     - ``test_host.py`` (unit). Top-level test not yet written.
+     - ``QueueOverflowTest`` (top level) and ``test_host.py`` (unit)
    * - R-2
      - A double-bit error in the engine copy of a chunk-table word is read
        by the resync or a walk, and the bad ID corrupts later updates and
@@ -48,28 +48,29 @@ repository.
        lost.
      - High
      - TCAM entries carry a per-bank action column and counter generation.
-     - Not yet written.
+     - ``test_engine.py`` runs a TCAM modify action. A top-level test under
+       traffic is not yet written.
    * - R-4
      - One tile of a live IPv6 gang is set to IPv4, so the gang AND mixes
        profiles.
      - High
      - A command that would leave part of a gang IPv6 is refused with
        ``GANG_NOT_ALIGNED``.
-     - Not yet written.
+     - ``TileToGangTest`` (top level)
    * - R-5
      - A wildcard rule among 40 distinct vectors is deleted, and the purge
        needs 81 vectors, so the delete is refused forever.
      - High
      - A delete clears the shadow record first, so the rule always leaves
        at the commit, and leaves the slot stale when the purge fails.
-     - Not yet written.
+     - ``StaleDeleteTest`` (top level) and ``test_engine.py``
    * - R-6
      - A slot is deleted and reinserted in one batch, and old-epoch hits
        during the drain mix with the new rule's counts.
      - Medium
      - Two counter columns per rule, selected by a generation bit in each
        bank's record.
-     - Not yet written.
+     - ``CounterGenerationTest`` (top level)
    * - R-7
      - Scrubber slots were in neither budget, so they cost headers and push
        the landing time past 1,200 cycles.
@@ -82,7 +83,9 @@ repository.
        referenced vector.
      - Medium
      - Check bits on every table. Engine reads check before use.
-     - Not yet written.
+     - Unit tests with injected errors in ``test_tile.py`` (slot records)
+       and ``test_edge.py`` (TCAM, boundaries). Top-level test not yet
+       written.
    * - R-9
      - An uncorrectable counter word is rewritten with fresh check bits by
        the next hit, and read-and-clear returns wrong counts as good.
@@ -96,14 +99,14 @@ repository.
      - Medium
      - The engine and the scrubber wait for initialization. Pushed commands
        wait in the queue.
-     - Not yet written.
+     - ``ResetTest`` (top level)
    * - R-11
      - A resync of per-bank counts in one-port RAM takes 512 cycles, past
        the 300-cycle bound.
      - Medium
      - Lane metadata is one-read one-write and the counts, free list and
        table copy are done in one pass.
-     - Not yet written.
+     - ``CommitTimeTest`` (top level) measures drain and resync
    * - R-12
      - A signature match whose confirming compare fails still needs a write,
        so an insert takes 768 cycles of vector phase, and measured from
@@ -111,27 +114,28 @@ repository.
      - Medium
      - The budget counts three slots per touched ID, and the landing time is
        measured from the command's start.
-     - Not yet written.
+     - ``LandingTimeTest`` (top level) measures landing under full load. A
+       rule set that forces signature collisions is not yet written.
    * - R-13
      - The tile merge and the TCAM merge are five compare levels planned
        into two stages.
      - Low
      - Three stages for the merges, latency 23.
-     - Synthesis timing run, not yet run.
+     - ``make synth-unit`` timing of ``dacl_prio_resolve`` (``doc/timing.rst``)
    * - R-14
      - With all TCAM entries valid a TCAM rule cannot be replaced in one
        batch.
      - Medium
      - None. Double-banking the 624-bit content doubles the TCAM flops. The
        specification states that replacement needs one free entry.
-     - Not yet written.
+     - ``RuleIdEdgesTest`` (top level)
    * - R-15
      - An IPv6 gang can never be returned to IPv4 or disabled, because only
        single tiles can be named for those profiles.
      - High
      - A profile command with the whole-gang bit names an aligned gang for
        any profile.
-     - Not yet written.
+     - ``TileToGangTest`` (top level)
    * - R-16
      - A bit flips in a TCAM entry or slot record, and lookups use the
        unchecked record until a sweep finds it, so a deny is missed with
@@ -154,11 +158,11 @@ repository.
      - Medium
      - An insert sets the shadow generation to the inverse of the active
        bank's generation.
-     - Not yet written.
+     - Not yet written. The model and the engine follow the rule.
    * - R-19
      - A delete whose purge reads an uncorrectable vector is both refused
        and removed, depending on which rule is read.
      - Medium
      - The record stays cleared, the slot is left stale, the completion is
        ``DONE_STALE`` and the interrupt is raised.
-     - Not yet written.
+     - Not yet written. The engine and the model follow the rule.
