@@ -1,46 +1,61 @@
 # ============================================================================
-# Makefile : lint, test and elaboration of Driffield-ACL
+# Makefile : lint, test, elaboration and checks of Driffield-ACL
 # ============================================================================
 
-SHELL      := /bin/bash
-BUILDS     := 1 3 12
-FILELIST   := rtl/dacl.f
-TOP        := dacl_top
-BUILD_DIR  ?= build
-PYTEST     ?= python3 -m pytest
+SHELL        := /bin/bash
+BUILDS       := 1 3 12
+FILELIST     := rtl/dacl.f
+SIMLIST      := rtl/dacl_sim.f
+TOP          := dacl_top
+BUILD_DIR    ?= build
+PYTEST       ?= python3 -m pytest
+TEST_JOBS    ?= 4
+MUTANT_JOBS  ?= 4
 
-.PHONY: all lint lint-verilator lint-slang test elab clean
+.PHONY: all lint test elab mutants clean
 
 all: lint test elab
 
+# ============================================================================
 # Lint
-lint: lint-verilator lint-slang
+# ============================================================================
 
-lint-verilator:
-	@for tiles in $(BUILDS); do \
-	  echo "verilator lint, $$tiles tiles"; \
-	  verilator --lint-only -Wall rtl/lint.vlt -f $(FILELIST) \
-	    --top-module $(TOP) -GNumTiles=$$tiles || exit 1; \
-	done
+lint: $(addprefix lint-verilator-,$(BUILDS)) lint-slang
+
+lint-verilator-%:
+	verilator --lint-only -Wall rtl/lint.vlt -f $(SIMLIST) \
+	  --top-module $(TOP) -GNumTiles=$*
 
 lint-slang:
 	@for tiles in $(BUILDS); do \
-	  echo "slang lint, $$tiles tiles"; \
+	  echo "slang, $$tiles tiles"; \
 	  slang -q --top $(TOP) -G NumTiles=$$tiles -f $(FILELIST) || exit 1; \
 	done
 
+# ============================================================================
 # Tests
-test:
-	$(PYTEST) -q -rxX dv/tests
+# ============================================================================
 
+# Each test file runs on one worker, so its builds never collide
+test:
+	$(PYTEST) -q -rxX -n $(TEST_JOBS) --dist loadfile dv/tests
+
+# ============================================================================
 # Elaboration
-elab:
+# ============================================================================
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	@for tiles in $(BUILDS); do \
-	  echo "yosys elaboration, $$tiles tiles"; \
-	  TILES=$$tiles yosys -q -l $(BUILD_DIR)/elab/elab_$$tiles.log \
-	    -c syn/elab.tcl || exit 1; \
-	done
+	TILES=$* yosys -q -l $(BUILD_DIR)/elab/elab_$*.log -c syn/elab.tcl
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+mutants:
+	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)
