@@ -9,9 +9,8 @@ Driffield-ACL Known Issues
 1 Failing Tests
 ===============
 
-The top-level tests in the following table fail and are kept in the suite.
-Each failure is given as the stimulus, the expected outcome and the
-observed outcome.
+The tests in the following table fail and are kept in the suite. They are
+marked as expected failures in pytest, so they do not stop ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -19,43 +18,24 @@ observed outcome.
    * - Test
      - Failure
      - Reason
-   * - ``CounterGenerationTest``, ``RandomSeedBirch``, ``RandomSeedCedar``
-     - Slot 256 holds a rule (generation 1), is read and cleared, and tile 1
-       is assigned the IPv4 profile. After the commit the same rule is
-       inserted again, committed and hit by five headers of 100 bytes. The
-       read and clear is expected to give generations (0, 0) and counts
-       (5, 500) in generation 0. It gives generations (1, 1) and the counts
-       in generation 1.
-     - The specification does not say whether an assign-profile command
-       keeps the counter generation of the slot records it clears. The
-       model keeps it, as a delete does (the block agrees for a delete).
-       The block resets it to 0. Open until the specification states the
-       rule.
-   * - ``RandomBudgetTest``
-     - Seed ``random_budget_dense``, round 7, command 110 of the stream:
-       insert of a wildcard rule (priority 28) into tile 0 slot 114. Before
-       it, chunk memory 1 of tile 0 holds 22 vectors in the active bank and
-       25 in the shadow bank, 46 distinct in all, and 46 after the insert.
-       ``DONE`` is expected and ``NO_VECTOR_SPACE`` is returned. Later
-       commands of the stream diverge in turn (16 more completions).
-     - Every status before this command agrees, and no result differs. The
-       model figures are confirmed by a brute-force count in
-       ``test_budget_matches_brute_force_on_dense_stream``. The
-       shorter cases ``BudgetReuseTest`` and ``BudgetChurnTest`` pass, so
-       the cause is not yet isolated.
-   * - ``RuleIdEdgesTest``
-     - With three tiles, modify action and delete of rule 768 (no slot)
-       are expected to return ``SLOT_EMPTY``. Both return ``MALFORMED``.
-     - Section 7.2 gives ``SLOT_EMPTY`` for a modify of any rule that is
-       not live, and lists no ``MALFORMED`` for modify or delete. The
-       specification does not name the status of a rule ID that names no
-       slot, so either the block or the specification must change.
+   * - ``RandomBudgetTest`` (``dv/tests/test_top.py``, seed
+       ``random_budget_dense``)
+     - At command 110 a wildcard rule (priority 28) is inserted into tile 0
+       slot 114. Chunk memory 1 of tile 0 holds 22 vectors in the active
+       bank and 25 in the shadow bank, 46 distinct, and 46 after the insert,
+       so ``DONE`` is expected. The block returns ``NO_VECTOR_SPACE`` and the
+       later completions differ.
+     - A lane refuses when the new vectors it needs exceed the free IDs at
+       the command's start. That is stricter than the budget rule of the
+       interface specification (section 7.3) when the command replaces
+       vectors that only the shadow bank uses. It is never more permissive.
 
-2 Missed Targets
-================
+2 Targets
+=========
 
-No measured target is missed. The figures of the last run are given in the
-following table, printed by ``make test``.
+No measured target is missed. The figures are printed by the top-level
+tests of ``make test`` and by ``make synth-unit``, and are given in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -64,71 +44,121 @@ following table, printed by ``make test``.
      - Limit
      - Measured
    * - Lookup latency
-     - 23 cycles, at most 28
-     - 23 cycles for every header
+     - Fixed, at most 28 cycles
+     - 23 cycles for every header (``LatencyTest``)
    * - Throughput without updates
      - 1 header per cycle
-     - 1.000 (2,000 headers in 2,000 cycles)
+     - 1.000 (``ThroughputIdleTest``)
    * - Throughput with back-to-back updates
-     - At least 0.667 header per cycle
-     - 0.984
-   * - Insert or delete landing time
+     - At least 2/3 header per cycle
+     - 0.984 (``ThroughputUpdatesTest``)
+   * - Insert or delete landing time under full load
      - At most 1,200 cycles
-     - 418 cycles worst (IPv6 insert), 340 to 347 for IPv4
-   * - Commit drain and resync
+     - 418 cycles worst, an IPv6 insert (``LandingTimeTest``). The engine
+       testbench measures 585 cycles for its worst IPv4 case.
+   * - Commit drain and resynchronization
      - At most 330 cycles
-     - At most 168 cycles from the push
+     - At most 168 cycles from the push (``CommitTimeTest``)
+   * - Clock
+     - 450 MHz on ASAP7
+     - Met by every lookup unit timed alone before placement
+       (``doc/timing.rst``). The full design has not been synthesized
+       (``make synth`` does not exist yet) and no layout has been run
+       (``make pnr`` does not exist yet).
 
-3 Open Points in the Specification
+3 Features Not Yet Built
+========================
+
+The features in the following table are specified but not yet built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - State
+   * - Background scrubber and its starvation guard
+     - Not built. Single-bit errors are corrected in flight but not written
+       back, except by the flop-table sweeps of the port range encoder and
+       the TCAM.
+   * - Backup read between the L and E copies of a chunk table
+     - Not built. The engine reads only E. An uncorrectable E word is
+       copied as decoded by the resync, and left as it was by a rewrite.
+   * - Continuous decoding of flop records
+     - Not built. Slot records, TCAM entries and boundaries are used by
+       lookups without a check, so an upset is visible until a sweep finds
+       it, and the slot records have no sweep yet.
+   * - Partial purge
+     - Not built. A purge over the budget leaves the slot stale as a whole.
+   * - Correction of lane metadata
+     - Not built. After an uncorrectable metadata word, commands on that
+       tile return ``UNCORRECTABLE`` (or ``DONE_STALE`` for a delete) until
+       reset.
+   * - Coverage, formal and synthesis targets
+     - ``make coverage``, ``make formal``, ``make synth`` and ``make pnr``
+       are not part of the build yet.
+
+4 Weaknesses
+============
+
+The weaknesses in the following table were found by reasoning or by the
+unit designers and are not covered by a failing test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weakness
+     - Effect
+   * - Read-and-clear sequence number
+     - The engine takes a maintenance slot as gone 46 cycles after its
+       grant, because it does not see the stage enable. If the output is
+       stalled longer, an earlier slot can carry the counter request and the
+       completion's sequence number is then wrong.
+   * - One error report per unit and cycle
+     - Errors that coincide in one tile or unit are reported once, so the
+       error counts can come out low.
+   * - Engine file size
+     - ``dacl_update_engine.sv`` has about 1,770 lines, past the split limit
+       of the house style.
+   * - Uncorrectable boundary word
+     - It cannot mark a header's result as an error, because the key carries
+       no error flag. It shows in the error log and in the engine's response.
+   * - Tile candidate register
+     - A vector compare or write that depends on a read must wait for that
+       read's response. Only the tile checker assumes this, and nothing in
+       the tile enforces it.
+
+5 Open Points in the Specification
 ==================================
 
 The model takes the readings in the following table where the
-specification is silent. The tests that depend on a reading are named.
+specification is silent.
 
 .. list-table::
    :header-rows: 1
 
    * - Point
      - Reading of the model
-     - Test
-   * - Insert with a rule ID that names neither a tile slot nor a TCAM
-       entry
-     - ``MALFORMED``
-     - ``RuleIdEdgesTest``
-   * - Modify action or delete with such a rule ID
-     - ``SLOT_EMPTY``, as the slot is neither live nor stale
-     - ``RuleIdEdgesTest``
-   * - ``MALFORMED`` for a TCAM insert ("as above")
+   * - ``MALFORMED`` for a TCAM insert
      - Priority only. The port words of a TCAM rule are value and mask, so
-       ``lo > hi`` does not apply. Random TCAM rules keep the value within
-       the mask, so both readings agree in the tests.
-     - None
+       ``lo > hi`` does not apply.
    * - Stale slots and ``BOUNDARY_IN_USE``
      - A stale slot counts as a rule of the shadow bank, because its bits
-       are still in the port chunk tables
-     - ``RandomSeed*``
-   * - Counter generation after an assign-profile command
-     - Kept (see section 1)
-     - ``CounterGenerationTest``
+       are still in the port chunk tables.
    * - Generation bits of the default rule in a read-and-clear completion
-     - Both zero
-     - ``RuleIdEdgesTest``
+     - Both zero.
    * - Completion word 2 bits 8 and 9 and words 3 to 7 for commands other
        than read and clear
-     - Not checked
-     - None
-   * - Port chunk entries beyond the last interval in the vector budget
-     - They hold the zero vector or a copy of the last interval, so they
-       add no distinct vector
-     - ``RandomSeed*``, ``RandomBudgetTest``
+     - Not checked.
    * - Queue level at which a push is refused
-     - 64, the level read just before the refused push
-     - ``QueueOverflowTest``
+     - 64, the level read just before the refused push.
 
-4 Not Yet Tested
+6 Not Yet Tested
 ================
 
-Error injection and the error paths (error results, ``UNCORRECTABLE``
-statuses, error logs and counts, the scrubber) have no top-level test yet.
-Counter saturation, byte strobes and the read-during-write cases of
-section 9 of the specification are not tested either.
+Error injection and the error paths at the top level (error results,
+``UNCORRECTABLE`` statuses, error logs and counts) have no top-level test
+yet. Counter saturation, byte strobes and the read-during-write cases of
+section 9 of the interface specification are tested only in the unit
+testbenches. The signature-collision worst case of the landing time is not
+tested. Builds of 1 and 12 tiles are linted and elaborated, and only the
+five-rule test runs at 1 tile.

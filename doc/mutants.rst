@@ -187,9 +187,12 @@ of IDs can be given to run part of it. For each mutant the script copies the
 tree without ``build/``, checks that the old text is still on its line,
 applies the change to the copy and runs the named test there with its own
 ``DACL_BUILD``. Whitespace is ignored in the comparison, and a line that has
-moved is still used when its old text occurs exactly once in the file. Each run is one Verilator build per test case, with
-two compile jobs, and a wall-clock limit of 900 s. The verdicts are listed in
-the following table.
+moved is still used when its old text occurs exactly once in the file. Each
+run is one Verilator build per test case, with two compile jobs
+(``--build-jobs``), and a wall-clock limit of 900 s (``--timeout``). With
+``--jobs N`` the script runs N mutants at a time, each in its own copy and
+build folder, and still prints the results in table order. The verdicts are
+listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -230,7 +233,8 @@ The results below were measured with ``python3 dv/mutants/run.py``, the
 command behind ``make mutants``, in batches of IDs that together cover all 30
 rows. The engine mutants (M27 to M30) ran with ``--timeout 3000``, because
 on a loaded machine the engine build alone can take longer than the default
-limit. The table lists every mutant with its operator, the verdict and the
+limit. M18, M23 and M24 were run again with ``--jobs 2 --build-jobs 1``
+after their tests were extended, and their rows give that run. The table lists every mutant with its operator, the verdict and the
 check that caught it. A line number in parentheses is the line on which the
 old text was found at run time, because the engine and lane files changed
 between the draw and the run.
@@ -292,7 +296,7 @@ between the draw and the run.
      - control
      - ``<`` to ``<=``
      - survived
-     - None
+     - None (proved equivalent, see 6)
    * - M09
      - ``dacl_secded_dec.sv:62``
      - data
@@ -351,8 +355,8 @@ between the draw and the run.
      - ``dacl_regs.sv:205``
      - data
      - ``1'b0`` to ``1'b1``
-     - timeout
-     - None (see below)
+     - killed
+     - Test ``test_staging_strobes``
    * - M19
      - ``dacl_regs.sv:533``
      - control
@@ -381,14 +385,14 @@ between the draw and the run.
      - ``dacl_tile.sv:152``
      - data
      - ``1'b1`` to ``1'b0``
-     - survived
-     - None
+     - killed
+     - Checker ``assert_inject_done_pulse``
    * - M24
      - ``dacl_chunk_table.sv:57``
      - data
      - ``+ 1`` to ``- 1``
-     - survived
-     - None
+     - killed
+     - Test ``tables_clear_after_init``
    * - M25
      - ``dacl_prio_resolve.sv:226``
      - control
@@ -426,9 +430,9 @@ between the draw and the run.
      - survived
      - None
 
-The last run gives 23 passed and 7 failed. Every mutant that was not
-killed is listed with its cause in the following table. No row carries a
-waiver.
+Together the batches give 26 passed and 4 failed. Every mutant that was
+not killed is listed with its cause in the following table. No row carries
+a waiver.
 
 .. list-table::
    :header-rows: 1
@@ -438,22 +442,10 @@ waiver.
      - Cause
    * - M08
      - With ``<=`` a later macro arrangement of equal cost replaces the
-       earlier one. With ``DACL_ASAP7_MACROS`` defined, the 1-tile build
-       elaborates to the same macros, and the 3-tile and 12-tile builds
-       place each action RAM macro in ``g_group[0]`` instead of
-       ``g_group[1]`` (Yosys module list). Neither an equivalence proof nor
-       a test that fixes the arrangement exists yet.
-   * - M18
-     - A rerun of the copy with its log shown found the testbench checks
-       failing in 11 of the first 13 cases, but
-       ``test_push_beside_fetch`` then waits without a cycle watchdog and the
-       run ends at the wall-clock limit, which does not count as a kill.
-   * - M23
-     - The test passed with the change applied. A test that fails on it
-       has not been written yet.
-   * - M24
-     - The test passed with the change applied. A test that fails on it
-       has not been written yet.
+       earlier one. The action RAM then places its ``fakeram7_2048x39``
+       macros in ``g_group[0]`` instead of ``g_group[1]``. The change was
+       proved equivalent with eqy (section 6), but ``run.py`` still reports
+       the row as survived.
    * - M28
      - The test passed with the change applied. A test that fails on it
        has not been written yet.
@@ -463,3 +455,46 @@ waiver.
    * - M30
      - The test passed with the change applied. A test that fails on it
        has not been written yet.
+
+In the M18 run 12 of the 14 cases of ``test_host_regs`` failed and none
+hung. ``test_push_beside_fetch`` now ends on its cycle watchdog. Every wait
+in the host testbench that could hang (bus transfers, the reset release and
+the helper tasks) is bounded at 2,000 cycles and fails with
+``AssertionError`` when the bound is reached. In the M23 run the bound
+checker stopped ``injection_takes_one_write``, which keeps one injection
+armed over four writes and expects exactly one ``tile_regs_inject_done``
+pulse and a flagged read of the first word only. In the M24 run
+``tables_clear_after_init`` read stale IDs from the engine copy. That case
+reads every engine-copy word of every chunk and looks up all 256 values of
+every chunk in both banks, with no table writes after reset.
+
+6 Equivalent Mutants
+====================
+
+M08 only changes the tie-break in ``main_shape()`` of ``dacl_ram_sp``. The
+two cost functions were evaluated for the vector memory (266x16), for the
+action RAM (39 bits wide, NumTiles times 256 plus TcamEntries words) at
+NumTiles 1 to 12 with TcamEntries 16 and 64, and for the ``test_ram``
+shapes. Only the action RAM at NumTiles 2 and above changes arrangement. It
+keeps the same number and shape of macros, and only the column group that
+holds them changes.
+
+``dv/mutants/prove_m08.py`` proves this with eqy. For each build it copies
+``rtl/dacl_ram_sp.sv`` as gold, applies the M08 row to a second copy as gate,
+reads both with ``read_slang`` and the macro models from ``rtl/asap7/``, and
+flattens them with the memories kept whole. Because the macro instances sit
+under different group names, the gold names below ``g_group[1]`` are paired
+with the gate names below ``g_group[0]``. Every partition is then proved with
+the ``sby`` strategy (smtbmc with bitwuzla, depth 3). The script works in
+``eqy_m08/`` of the build folder and exits non-zero unless every build is
+proved. The results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 20 50
+
+   * - NumTiles
+     - TcamEntries
+     - Action RAM
+     - Result
+

@@ -13,6 +13,7 @@ from env.headers import ipv4
 from engine_model import (
     BOUNDARY_IN_USE,
     DONE,
+    DONE_STALE,
     MALFORMED,
     NO_VECTOR_SPACE,
     OP_ADD_BOUNDARY,
@@ -30,6 +31,7 @@ from engine_model import (
     TCAM_ENTRY_BUSY,
     TABLE_WORDS,
     TILE_CHUNKS,
+    UNCORRECTABLE,
     VEC_IDS,
     EngineModel,
     Rule,
@@ -44,6 +46,9 @@ LANDING_LIMIT  = 1200
 WATCHDOG       = 20000
 HDR_BYTES      = 128
 FRAME_LEN      = 64
+TBL_VECTOR     = 2
+TBL_LANE_META  = 3
+INJECT_TILE_W  = 4
 STATUS_NAMES   = {
     0: "DONE", 1: "DONE_STALE", 2: "SLOT_OCCUPIED", 3: "SLOT_EMPTY",
     4: "NO_VECTOR_SPACE", 5: "RANGE_NOT_ON_BOUNDARIES", 6: "BOUNDARY_LIST_FULL",
@@ -228,6 +233,38 @@ class Bench:
                 counts[vid] = [word & 0x1FF, (word >> REF_W) & 0x1FF]
                 sigs[vid] = (word >> (2 * REF_W)) & 0xFFFF
         return counts, sigs
+
+    # ------------------------------------------------------------------
+    # Error injection and reports
+    # ------------------------------------------------------------------
+    def arm_injection(self, table, tile, flip_mask):
+        """Arm one injection and disarm it on the owner's done pulse, as the
+        register block does."""
+        self.inject_applied = None
+        self.dut.inject.value = ((1 << (12 + INJECT_TILE_W)) | (table << (8 + INJECT_TILE_W)) |
+                                 (tile << 8) | flip_mask)
+        cocotb.start_soon(self.watch_injection())
+
+    async def watch_injection(self):
+        while True:
+            await ReadOnly()
+            if int(self.dut.unit_regs_inject_done.value):
+                self.inject_applied = self.cycle
+                await RisingEdge(self.dut.clk)
+                self.dut.inject.value = 0
+                return
+            await RisingEdge(self.dut.clk)
+
+    async def watch_errors(self):
+        """Collect the engine's uncorrectable error reports by table."""
+        self.uncorrectable_tables = []
+        report = self.dut.u_update_engine.engine_regs_err
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            word = int(report.value)
+            if (word >> 20) & 1:
+                self.uncorrectable_tables.append((word >> 16) & 0xF)
 
     def shadow_bank(self):
         return int(self.dut.epoch_unit_shadow_bank.value)
@@ -646,3 +683,158 @@ async def tcam_modify_and_counters(dut):
     assert status == DONE and cpl[3] == 0 and cpl[6] == 0, "counters not cleared"
     status, _, _ = await bench.command(simple_words(OP_READ_COUNTERS, 2000))
     assert status == MALFORMED
+
+
+# ============================================================================
+# Read errors and signature collisions
+# ============================================================================
+
+@cocotb.test()
+async def lane_metadata_double_error(dut):
+    """A double-bit flip in the lane metadata of tile 0 refuses the next
+    insert there with UNCORRECTABLE and leaves a delete's slot stale, while
+    tile 1 keeps working."""
+    bench = Bench(dut)
+    await bench.start()
+    cocotb.start_soon(bench.watch_errors())
+    await bench.insert(0, 5, host_rule(1))
+    await bench.insert(1, 5, host_rule(2))
+    await bench.commit()
+
+    # Flip lands in the metadata written by the next tile 0 insert
+    bench.arm_injection(TBL_LANE_META, 0, 0x03)
+    await bench.insert(0, 6, host_rule(3))
+    assert bench.inject_applied is not None, "lane metadata injection not applied"
+    bench.check_tile(0)
+    assert TBL_LANE_META not in bench.uncorrectable_tables, "error reported before the read"
+
+    # Refused insert changes nothing
+    before = bench.snapshot([0, 1])
+    status, _, _ = await bench.command(host_rule(4).words(OP_INSERT, 7))
+    assert status == UNCORRECTABLE, "insert over a bad word: %s" % STATUS_NAMES.get(status)
+    assert TBL_LANE_META in bench.uncorrectable_tables, "no uncorrectable lane metadata report"
+    assert bench.snapshot([0, 1]) == before, "a refused insert changed tables or counts"
+    bench.check_tile(0)
+
+    # Purge reads the bad word, so the slot stays stale
+    words = [0] * 32
+    words[0] = OP_DELETE | (5 << 16)
+    status, _, _ = await bench.command(words)
+    assert status == DONE_STALE, "delete over a bad word: %s" % STATUS_NAMES.get(status)
+    bench.model.shadow.slots[0][5] = (bench.model.shadow.slots[0][5][0], False)
+    assert bench.snapshot([0, 1]) == before, "a failed purge changed tables or counts"
+    bench.check_tile(0)
+
+    # Other tiles are unaffected
+    await bench.insert(1, 6, host_rule(5))
+    bench.check_tile(1)
+
+
+@cocotb.test()
+async def vector_double_error(dut):
+    """A double-bit flip in a vector written by a tile 0 insert refuses a
+    wildcard insert that reads it and leaves a delete's slot stale."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.insert(0, 5, host_rule(1))
+    await bench.commit()
+
+    # Flip lands in a vector that the next insert writes
+    bench.arm_injection(TBL_VECTOR, 0, 0x03)
+    await bench.insert(0, 6, host_rule(2))
+    assert bench.inject_applied is not None, "vector injection not applied"
+    bench.check_tile(0)
+
+    # A wildcard insert reads every referenced vector
+    before = bench.snapshot([0, 1])
+    status, _, _ = await bench.command(Rule(prio=3).words(OP_INSERT, 7))
+    assert status == UNCORRECTABLE, "insert over a bad vector: %s" % STATUS_NAMES.get(status)
+    assert bench.snapshot([0, 1]) == before, "a refused insert changed tables or counts"
+    bench.check_tile(0)
+
+    # Purge reads every referenced vector too
+    words = [0] * 32
+    words[0] = OP_DELETE | (6 << 16)
+    status, _, _ = await bench.command(words)
+    assert status == DONE_STALE, "delete over a bad vector: %s" % STATUS_NAMES.get(status)
+    bench.model.shadow.slots[0][6] = (bench.model.shadow.slots[0][6][0], False)
+    assert bench.snapshot([0, 1]) == before, "a failed purge changed tables or counts"
+    bench.check_tile(0)
+
+    await bench.insert(1, 6, host_rule(3))
+    bench.check_tile(1)
+
+
+@cocotb.test(expect_fail=True)
+async def lane_metadata_injection_ignores_tile(dut):
+    """Known issue, expected to fail. The tile field of an injection is
+    ignored for the lane metadata table, so the flip lands in the next
+    metadata word written, here by a tile 1 insert. The block applies the
+    flip only to the tile named by the field (tile 0)."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.insert(1, 5, host_rule(1))
+    await bench.commit()
+    bench.arm_injection(TBL_LANE_META, 0, 0x03)
+    await bench.insert(1, 6, host_rule(2))
+    assert bench.inject_applied is not None, "injection not applied by the tile 1 insert"
+    status, _, _ = await bench.command(host_rule(3).words(OP_INSERT, 256 + 7))
+    assert status == UNCORRECTABLE, "tile 1 insert over a bad word: %s" % STATUS_NAMES.get(status)
+
+
+def slot_signature(slot):
+    """Signature constant of a slot, as the engine builds its table. Used
+    only to pick slots whose signatures collide."""
+    mix = ((slot + 1) * 0x9E3779B1) & 0xFFFFFFFF
+    mix ^= mix >> 15
+    mix = (mix * 0x85EBCA6B) & 0xFFFFFFFF
+    sig = (mix >> 16) ^ (mix & 0xFFFF)
+    return sig or 1
+
+
+def colliding_slots():
+    """Slots x, a, b with sig(x) == sig(a) ^ sig(b), smallest first."""
+    sigs = [slot_signature(s) for s in range(256)]
+    for top in range(256):
+        for x in range(top + 1):
+            for a in range(top + 1):
+                b = top
+                if len({x, a, b}) == 3 and sigs[x] == sigs[a] ^ sigs[b]:
+                    return x, a, b
+    raise AssertionError("no colliding slot triple")
+
+
+@cocotb.test()
+async def signature_collision_compare(dut):
+    """Vectors {x} and {a, b} of chunk 0 share a signature. The insert that
+    builds {a, b} must not take {x}, and the purge that rebuilds {a, b} must
+    go past {x} to the equal vector."""
+    bench = Bench(dut)
+    await bench.start()
+    x, a, b = colliding_slots()
+    z = next(s for s in range(256) if s not in (x, a, b))
+    dut._log.info("colliding slots x=%d a=%d b=%d, extra slot %d", x, a, b, z)
+
+    # Value 1 holds {x}, values 2 and 3 hold {a, b}
+    await bench.insert(0, x, Rule(src_value=0x01000000, src_mask=0xFF000000, prio=1))
+    await bench.insert(0, a, Rule(src_value=0x02000000, src_mask=0xFE000000, prio=2))
+    await bench.insert(0, b, Rule(src_value=0x02000000, src_mask=0xFE000000, prio=3))
+    bench.check_tile(0)
+    shadow = bench.shadow_bank()
+    ids = bench.table_entries(0, 0)
+    _, sigs = bench.lane_counts(0, 0)
+    id_x, id_ab = ids[1][shadow], ids[2][shadow]
+    assert id_x != id_ab, "{x} and {a, b} share ID %d" % id_x
+    assert sigs[id_x] == sigs[id_ab], "signatures of IDs %d and %d differ, no collision" % (
+        id_x, id_ab)
+
+    # Value 3 gets {a, b, z}, then the purge of z must map it back
+    await bench.insert(0, z, Rule(src_value=0x03000000, src_mask=0xFF000000, prio=4))
+    bench.check_tile(0)
+    await bench.delete(0, z)
+    bench.check_tile(0)
+    ids = bench.table_entries(0, 0)
+    assert ids[3][shadow] == ids[2][shadow], "value 3 ID %d, value 2 ID %d" % (
+        ids[3][shadow], ids[2][shadow])
+    await bench.commit()
+    bench.check_tile(0)

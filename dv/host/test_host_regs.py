@@ -6,7 +6,8 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.task import Task
+from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 import host_model as hm
@@ -28,6 +29,21 @@ UNLISTED = [0x008, 0x00C, 0x02C, 0x03C, 0x044, 0x058, 0x088, 0x0FC, 0x1A0, 0x200
 
 def random_words(rng, count):
     return [rng.getrandbits(32) for _ in range(count)]
+
+
+async def awaited(work):
+    return await work
+
+
+async def bounded(dut, work, what, cycles=WATCHDOG_CYCLES):
+    """Await a coroutine, task or trigger for at most a number of clock cycles."""
+    task = work if isinstance(work, Task) else cocotb.start_soon(awaited(work))
+    if not task.done():
+        await First(task.complete, ClockCycles(dut.clk, cycles))
+    if not task.done():
+        task.cancel()
+        raise AssertionError(f"watchdog: {what} not done within {cycles} cycles")
+    return task.result()
 
 
 def report_vector(reports):
@@ -86,7 +102,7 @@ class Bench:
         await ClockCycles(self.dut.clk, 4)
         self.model.reset()
         self.dut.rst_n.value = 1
-        await RisingEdge(self.dut.rst_n_sync)
+        await bounded(self.dut, RisingEdge(self.dut.rst_n_sync), "reset release")
         await ClockCycles(self.dut.clk, 2)
 
     async def settle(self, cycles=8):
@@ -97,7 +113,9 @@ class Bench:
     # ------------------------------------------------------------------------
 
     async def write(self, address, data, expect=None):
-        response = await self.axil.write(address, (data & hm.MASK32).to_bytes(4, "little"))
+        response = await bounded(
+            self.dut, self.axil.write(address, (data & hm.MASK32).to_bytes(4, "little")),
+            f"write 0x{address:03x}")
         expected = self.model.write(address, data)
         got = int(response.resp)
         assert got == expected, f"write 0x{address:03x}: resp {got}, expected {expected}"
@@ -107,7 +125,8 @@ class Bench:
 
     async def write_bytes(self, address, data):
         """Write len(data) bytes from address, so the strobes cover just them."""
-        response = await self.axil.write(address, data)
+        response = await bounded(self.dut, self.axil.write(address, data),
+                                 f"write 0x{address:03x}")
         word = address & ~3
         shift = address & 3
         strobe = ((1 << len(data)) - 1) << shift
@@ -116,7 +135,7 @@ class Bench:
         assert int(response.resp) == expected
 
     async def read(self, address):
-        response = await self.axil.read(address, 4)
+        response = await bounded(self.dut, self.axil.read(address, 4), f"read 0x{address:03x}")
         assert int(response.resp) == hm.OKAY, f"read 0x{address:03x}: resp {response.resp}"
         return int.from_bytes(response.data, "little")
 
@@ -635,8 +654,8 @@ async def write_and_read(bench, write_address, write_data, read_address):
     await RisingEdge(dut.clk)
     write_event = bench.axil.init_write(write_address, write_data.to_bytes(4, "little"))
     read_event = bench.axil.init_read(read_address, 4)
-    await write_event.wait()
-    await read_event.wait()
+    await bounded(dut, write_event.wait(), "same-cycle write")
+    await bounded(dut, read_event.wait(), "same-cycle read")
     await watcher
     cycles = {name: cycle for name, cycle in handshakes}
     assert len(cycles) == 3 and len(set(cycles.values())) == 1, \
@@ -777,7 +796,7 @@ async def test_reset_mid_traffic(dut):
 
     bench.model.reset()
     dut.rst_n.value = 1
-    await RisingEdge(dut.rst_n_sync)
+    await bounded(dut, RisingEdge(dut.rst_n_sync), "reset release")
     await ClockCycles(dut.clk, 2)
     await bench.check_all("after mid-traffic reset")
 
@@ -831,8 +850,12 @@ async def test_queue_stress(dut):
     async def engine_pushes():
         for _ in range(completions):
             await ClockCycles(dut.clk, rng.choice([0, 0, 1, 3, 6]))
-            while int(dut.queue_engine_cpl_full.value):
+            for _ in range(WATCHDOG_CYCLES):
+                if not int(dut.queue_engine_cpl_full.value):
+                    break
                 await FallingEdge(dut.clk)
+            else:
+                raise AssertionError("watchdog: completion queue stays full")
             await bench.engine_push(random_words(rng, hm.COMPLETION_WORDS))
 
     watcher = cocotb.start_soon(watch_boundary())
@@ -929,7 +952,7 @@ async def test_push_beside_fetch(dut):
     await bench.write(hm.STAGING, rng.getrandbits(32))
     helper = cocotb.start_soon(pop_before_push_fires())
     await bench.write(hm.CMD_PUSH, 0, expect=hm.OKAY)
-    await helper
+    await bounded(dut, helper, "pop ahead of CMD_PUSH")
     while model.cmd_queue:
         words, _ = await bench.engine_pop()
         assert words == model.engine_pop(), "command order or content differs"
@@ -940,7 +963,7 @@ async def test_push_beside_fetch(dut):
     await bench.settle()
     helper = cocotb.start_soon(push_after_pop())
     await bench.write(hm.CPL_POP, 0, expect=hm.OKAY)
-    await helper
+    await bounded(dut, helper, "push after CPL_POP")
     while model.cpl_queue:
         await bench.settle(4)
         for word in range(hm.COMPLETION_WORDS):

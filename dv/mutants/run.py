@@ -13,6 +13,7 @@ import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
 from dataclasses import dataclass
 from pathlib import Path
 
@@ -177,12 +178,12 @@ def kill_reason(found, log):
     return None
 
 
-def run_test(mutant, tree, timeout, jobs):
+def run_test(mutant, tree, timeout, build_jobs):
     build = tree / "build"
     marker = tree / BUILD_FAILED
     log = tree / "run.log"
     env = dict(os.environ, DACL_BUILD=str(build), PYTHONDONTWRITEBYTECODE="1")
-    command = [sys.executable, "-c", PYTEST_WRAPPER, str(marker), str(jobs), mutant.test]
+    command = [sys.executable, "-c", PYTEST_WRAPPER, str(marker), str(build_jobs), mutant.test]
     with open(log, "w") as output:
         process = subprocess.Popen(command, cwd=tree, env=env, stdout=output,
                                    stderr=subprocess.STDOUT, start_new_session=True)
@@ -205,16 +206,22 @@ def run_test(mutant, tree, timeout, jobs):
     return Outcome("error", f"pytest exit {code} without a failed testcase")
 
 
-def run_mutant(mutant, work, timeout, jobs):
+def run_mutant(mutant, work, timeout, build_jobs):
     tree = work / mutant.id
     copy_tree(tree)
     line = apply(mutant, tree)
     if line is None:
         return Outcome("line gone", f"{mutant.file}:{mutant.line}")
-    outcome = run_test(mutant, tree, timeout, jobs)
+    outcome = run_test(mutant, tree, timeout, build_jobs)
     if line != mutant.line:
         outcome.detail = f"moved to line {line}; {outcome.detail}"
     return outcome
+
+
+def timed_run(mutant, work, timeout, build_jobs):
+    start = time.monotonic()
+    outcome = run_mutant(mutant, work, timeout, build_jobs)
+    return outcome, time.monotonic() - start
 
 
 # ============================================================================
@@ -228,8 +235,11 @@ def main():
     parser.add_argument("--work", type=Path,
                         default=Path(os.environ.get("DACL_BUILD", ROOT / "build")) / "mutants")
     parser.add_argument("--timeout", type=int, default=900, help="wall clock per mutant, s")
-    parser.add_argument("--jobs", type=int, default=2, help="C++ build jobs per mutant")
+    parser.add_argument("--jobs", type=int, default=1, help="mutants run at a time")
+    parser.add_argument("--build-jobs", type=int, default=2, help="C++ build jobs per mutant")
     args = parser.parse_args()
+    if args.jobs < 1 or args.build_jobs < 1:
+        raise SystemExit("--jobs and --build-jobs must be at least 1")
 
     mutants = read_table(args.table)
     if args.ids:
@@ -240,12 +250,15 @@ def main():
     if not mutants:
         raise SystemExit("no mutant to run")
 
+    # Each mutant has its own copy and build folder, so runs are independent.
+    # Results are printed in table order as they become available.
     killed = 0
     blocking = 0
-    for mutant in mutants:
-        start = time.monotonic()
-        outcome = run_mutant(mutant, args.work, args.timeout, args.jobs)
-        seconds = time.monotonic() - start
+    pool = ThreadPoolExecutor(max_workers=args.jobs)
+    runs = [pool.submit(timed_run, mutant, args.work, args.timeout, args.build_jobs)
+            for mutant in mutants]
+    for mutant, result in zip(mutants, runs):
+        outcome, seconds = result.result()
         note = f"  [waived: {mutant.waiver}]" if mutant.waiver and not outcome.killed else ""
         print(f"{mutant.id}  {mutant.file}:{mutant.line}  {mutant.kind:<7}  "
               f"{outcome.verdict:<11}  {seconds:5.0f} s  {outcome.detail}{note}", flush=True)
@@ -254,6 +267,7 @@ def main():
         elif not mutant.waiver:
             blocking += 1
 
+    pool.shutdown()
     print(f"{killed} passed, {len(mutants) - killed} failed")
     return 1 if blocking else 0
 

@@ -420,6 +420,28 @@ class TileBench:
             self.pipe = [{"kind": "empty", "tag": 0}] + self.pipe[:-1]
         self.advanced = bool(int(dut.pipe_en.value))
 
+    async def chunk_port_cycle(self, words, expect=None):
+        """One cycle of directed engine chunk requests with no new slot."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.apply_pending()
+        pipe_en = int(dut.pipe_en.value)
+        self.check_outputs(pipe_en)
+        dut.engine_tile_chunk_req.value = pack_array(CHUNK_REQ.width, words)
+        dut.stall.value = 0
+        self.chunk_read_expect = list(expect) if expect else [None] * TILE_CHUNKS
+        if pipe_en:
+            self.pipe = [{"kind": "empty", "tag": 0}] + self.pipe[:-1]
+            dut.slot_tag.value = 0
+        self.advanced = bool(pipe_en)
+
+    def directed_lookup(self, values, bank):
+        tag = PIPE_TAG.pack(hdr_valid=1, epoch=bank, l3=L3_IPV4)
+        return {"kind": "hdr", "tag": tag, "serial": self.cycle_count,
+                "key": pack_lookup_key(L3_IPV4, [0] * GANG_CHUNKS, values),
+                "vector": self.model.lookup(values, bank),
+                "error": int(self.header_error(values, bank))}
+
     async def setup(self):
         await self.reset()
         await self.fill_tables()
@@ -651,3 +673,87 @@ async def injected_errors(dut):
         bench.fail(f"no report for the uncorrectable vector: {addresses}")
     bench.dut._log.info(f"report kinds after vector injection: {sorted(kinds)}")
     bench.finish("injected_errors")
+
+
+@cocotb.test()
+async def tables_clear_after_init(dut):
+    """Every word of both chunk-table copies holds ID 0 after initialization."""
+    await start(dut)
+    bench = TileBench(dut, seed=0x1417)
+    await bench.reset()
+    bench.set_profile(PROFILE_IPV4, PROFILE_IPV4)
+    bench.maint_prob = 0.0
+    await bench.run(4)
+
+    # Engine copy, one word of every chunk per cycle
+    clear = [[0, 0], [0, 0]]
+    for addr in range(WORDS):
+        await bench.chunk_port_cycle([CHUNK_REQ.pack(rd_en=1, rd_addr=addr)] * TILE_CHUNKS,
+                                     [(addr, clear, 0)] * TILE_CHUNKS)
+    await bench.chunk_port_cycle([0] * TILE_CHUNKS)
+    await bench.run(4)
+    if bench.chunk_reads_checked != WORDS * TILE_CHUNKS:
+        bench.fail(f"{bench.chunk_reads_checked} engine reads checked")
+
+    # Lookup copy, every chunk value in both banks
+    directed = [([(value + c) % 256 for c in range(TILE_CHUNKS)], bank)
+                for bank in range(2) for value in range(256)]
+    make_slot = bench.make_slot
+    bench.make_slot = lambda: bench.directed_lookup(*directed.pop(0)) if directed else make_slot()
+    await bench.run(len(directed) + DRAIN_CYCLES)
+    bench.make_slot = make_slot
+    if directed or bench.headers_checked != 2 * 256:
+        bench.fail(f"{bench.headers_checked} lookups checked, {len(directed)} not issued")
+
+    if bench.reports:
+        bench.fail(f"error reports after initialization: {bench.reports[:4]}")
+    bench.finish("tables_clear_after_init")
+
+
+@cocotb.test()
+async def injection_takes_one_write(dut):
+    """An injection held armed over several writes flips the first word only."""
+    await start(dut)
+    bench = TileBench(dut, seed=0x1F1)
+    await bench.reset()
+    bench.maint_prob = 0.0
+    await bench.run(4)
+    chunk = 5
+    addresses = [0x20 + step for step in range(4)]
+
+    # Back-to-back writes to the engine copy with a double flip armed
+    bench.later("regs_unit_inject", ERR_INJECT.pack(armed=1, table_id=TBL_CHUNK_E,
+                                                    tile=TILE_INDEX, flip_mask=0x03))
+    for addr in addresses:
+        ids = [[bench.rng.randrange(1, 16) for _ in range(2)] for _ in range(2)]
+        bench.model.ids[chunk][addr] = ids
+        words = [0] * TILE_CHUNKS
+        words[chunk] = CHUNK_REQ.pack(wr_en=1, wr_addr=addr, wr_mask=0xF,
+                                      wr_data=pack_chunk_word(ids))
+        await bench.chunk_port_cycle(words)
+    await bench.chunk_port_cycle([0] * TILE_CHUNKS)
+
+    # The request stays armed for a while, as it does until the block disarms it
+    await bench.run(8)
+    bench.later("regs_unit_inject", 0)
+    await bench.run(4)
+    if bench.inject_done != 1:
+        bench.fail(f"inject_done pulses {bench.inject_done}, expected 1")
+
+    # Only the first word carries the flipped check bits
+    for index, addr in enumerate(addresses):
+        words = [0] * TILE_CHUNKS
+        words[chunk] = CHUNK_REQ.pack(rd_en=1, rd_addr=addr)
+        expect = [None] * TILE_CHUNKS
+        expect[chunk] = (addr, [row[:] for row in bench.model.ids[chunk][addr]],
+                         0xF if index == 0 else 0)
+        await bench.chunk_port_cycle(words, expect)
+    await bench.chunk_port_cycle([0] * TILE_CHUNKS)
+    await bench.run(4)
+
+    flagged = (TILE_INDEX << 12) | (chunk << 8) | addresses[0]
+    kinds = {(r["table_id"], r["address"], r["correctable"], r["uncorrectable"])
+             for r in bench.reports}
+    if kinds != {(TBL_CHUNK_E, flagged, 0, 1)}:
+        bench.fail(f"reports after one injection: {kinds}")
+    bench.finish("injection_takes_one_write")
