@@ -12,7 +12,7 @@ PYTEST       ?= python3 -m pytest
 TEST_JOBS    ?= 4
 MUTANT_JOBS  ?= 4
 
-.PHONY: all lint test elab mutants clean
+.PHONY: all lint test elab formal mutants clean
 
 all: lint test elab
 
@@ -49,6 +49,13 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	TILES=$* yosys -q -l $(BUILD_DIR)/elab/elab_$*.log -c syn/elab.tcl
+
+# ============================================================================
+# Formal proofs
+# ============================================================================
+
+formal:
+	python3 dv/formal/run_formal.py --build $(BUILD_DIR)/formal
 
 # ============================================================================
 # Mutants

@@ -1,0 +1,490 @@
+// ============================================================================
+// dacl_update_lane_formal.sv : vector free list and count proof harness
+// ============================================================================
+
+module dacl_update_lane_formal
+  import dacl_pkg::*;
+#(
+    parameter int unsigned LaneTiles = 1,
+    parameter bit          Counts    = 1'b1,
+    parameter bit          Vectors   = 1'b1
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic       [           1:0] engine_lane_target,
+    input logic                        engine_lane_shadow_bank,
+    input logic       [     SlotW-1:0] engine_lane_slot,
+    input logic       [      SigW-1:0] engine_lane_slot_sig,
+    input logic                        engine_lane_match_en,
+    input logic                        engine_lane_purge_en,
+    input logic                        engine_lane_range_mode,
+    input logic       [    ChunkW-1:0] engine_lane_value,
+    input logic       [    ChunkW-1:0] engine_lane_mask,
+    input logic       [ IntervalW-1:0] engine_lane_range_lo,
+    input logic       [ IntervalW-1:0] engine_lane_range_hi,
+    input logic                        engine_lane_load,
+    input logic                        engine_lane_walk_rsp,
+    input logic                        engine_lane_rewrite_rsp,
+    input logic       [TableAddrW-1:0] engine_lane_rsp_addr,
+    input logic                        engine_lane_vec_start,
+    input logic                        engine_lane_discard,
+    input logic                        engine_lane_writeback,
+    input logic                        engine_lane_clear_shadow,
+    input logic                        engine_lane_adjust,
+    input logic       [    VecIdW-1:0] engine_lane_adjust_inc,
+    input logic       [    VecIdW-1:0] engine_lane_adjust_dec,
+    input logic                        engine_lane_resync,
+    input chunk_rsp_t                  tile_lane_chunk_rsp,
+    input logic                        take_pick,
+    input vec_rsp_t                    free_vec_rsp,
+    input logic                        engine_lane_inject,
+    input logic       [           1:0] engine_lane_inject_tile,
+    input logic       [           7:0] engine_lane_inject_mask
+);
+
+  localparam int unsigned SumW = RefCountW + VecIdW;
+  localparam logic [RefCountW-1:0] FullCount = RefCountW'(ChunkValues);
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+
+  logic                              lane_init_done;
+  logic                              lane_tile_wr_en;
+  logic        [TableAddrW-1:0]      lane_tile_wr_addr;
+  logic        [           1:0][1:0] lane_tile_wr_mask;
+  chunk_word_t                       lane_tile_wr_data;
+  vec_req_t                          lane_tile_vec_req;
+  logic                              tile_lane_vec_take;
+  vec_rsp_t                          tile_lane_vec_rsp;
+  logic                              lane_engine_busy;
+  logic                              lane_engine_vec_done;
+  logic                              lane_engine_vec_fail;
+  logic                              lane_engine_error;
+  logic                              lane_engine_inject_done;
+  logic                              lane_engine_corrected;
+  logic                              lane_engine_uncorrectable;
+
+  dacl_update_lane #(
+      .LaneTiles(LaneTiles)
+  ) dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .lane_init_done           (lane_init_done),
+      .engine_lane_target       (engine_lane_target),
+      .engine_lane_shadow_bank  (engine_lane_shadow_bank),
+      .engine_lane_slot         (engine_lane_slot),
+      .engine_lane_slot_sig     (engine_lane_slot_sig),
+      .engine_lane_match_en     (engine_lane_match_en),
+      .engine_lane_purge_en     (engine_lane_purge_en),
+      .engine_lane_range_mode   (engine_lane_range_mode),
+      .engine_lane_value        (engine_lane_value),
+      .engine_lane_mask         (engine_lane_mask),
+      .engine_lane_range_lo     (engine_lane_range_lo),
+      .engine_lane_range_hi     (engine_lane_range_hi),
+      .engine_lane_load         (engine_lane_load),
+      .engine_lane_walk_rsp     (engine_lane_walk_rsp),
+      .engine_lane_rewrite_rsp  (engine_lane_rewrite_rsp),
+      .engine_lane_rsp_addr     (engine_lane_rsp_addr),
+      .engine_lane_vec_start    (engine_lane_vec_start),
+      .engine_lane_discard      (engine_lane_discard),
+      .engine_lane_writeback    (engine_lane_writeback),
+      .engine_lane_clear_shadow (engine_lane_clear_shadow),
+      .engine_lane_adjust       (engine_lane_adjust),
+      .engine_lane_adjust_inc   (engine_lane_adjust_inc),
+      .engine_lane_adjust_dec   (engine_lane_adjust_dec),
+      .engine_lane_resync       (engine_lane_resync),
+      .tile_lane_chunk_rsp      (tile_lane_chunk_rsp),
+      .lane_tile_wr_en          (lane_tile_wr_en),
+      .lane_tile_wr_addr        (lane_tile_wr_addr),
+      .lane_tile_wr_mask        (lane_tile_wr_mask),
+      .lane_tile_wr_data        (lane_tile_wr_data),
+      .lane_tile_vec_req        (lane_tile_vec_req),
+      .tile_lane_vec_take       (tile_lane_vec_take),
+      .tile_lane_vec_rsp        (tile_lane_vec_rsp),
+      .lane_engine_busy         (lane_engine_busy),
+      .lane_engine_vec_done     (lane_engine_vec_done),
+      .lane_engine_vec_fail     (lane_engine_vec_fail),
+      .lane_engine_error        (lane_engine_error),
+      .engine_lane_inject       (engine_lane_inject),
+      .engine_lane_inject_tile  (engine_lane_inject_tile),
+      .engine_lane_inject_mask  (engine_lane_inject_mask),
+      .lane_engine_inject_done  (lane_engine_inject_done),
+      .lane_engine_corrected    (lane_engine_corrected),
+      .lane_engine_uncorrectable(lane_engine_uncorrectable)
+  );
+
+  // ==========================================================================
+  // Reset at the first cycle
+  // ==========================================================================
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+  end
+
+  logic check;
+  assign check = started_q && rst_n;
+
+  // ==========================================================================
+  // Engine phases
+  // ==========================================================================
+
+  // One command at a time: a load, then a walk and the vector phase, a
+  // boundary adjust or a profile clear, then a write-back or a discard. A
+  // resync runs on its own. Context inputs hold from load to the end of the
+  // write-back.
+  typedef enum logic [2:0] {
+    PHASE_IDLE,
+    PHASE_LOADED,
+    PHASE_VECTOR,
+    PHASE_VECTOR_DONE,
+    PHASE_REWRITE
+  } phase_e;
+
+  phase_e             phase_q;
+  logic               held_bank_q;
+  logic   [      1:0] held_target_q;
+  logic   [SlotW-1:0] held_slot_q;
+  logic   [ SigW-1:0] held_sig_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q       <= PHASE_IDLE;
+      held_bank_q   <= 1'b0;
+      held_target_q <= '0;
+      held_slot_q   <= '0;
+      held_sig_q    <= '0;
+    end else begin
+      held_bank_q   <= engine_lane_shadow_bank;
+      held_target_q <= engine_lane_target;
+      held_slot_q   <= engine_lane_slot;
+      held_sig_q    <= engine_lane_slot_sig;
+      unique case (phase_q)
+        PHASE_IDLE: begin
+          if (engine_lane_load) begin
+            phase_q <= PHASE_LOADED;
+          end
+        end
+        PHASE_LOADED: begin
+          if (engine_lane_writeback) begin
+            phase_q <= PHASE_IDLE;
+          end else if (engine_lane_vec_start) begin
+            phase_q <= PHASE_VECTOR;
+          end
+        end
+        PHASE_VECTOR: begin
+          if (lane_engine_vec_done) begin
+            phase_q <= PHASE_VECTOR_DONE;
+          end
+        end
+        PHASE_VECTOR_DONE: begin
+          if (engine_lane_discard) begin
+            phase_q <= PHASE_IDLE;
+          end else if (engine_lane_rewrite_rsp) begin
+            phase_q <= PHASE_REWRITE;
+          end else if (engine_lane_writeback) begin
+            phase_q <= PHASE_IDLE;
+          end
+        end
+        PHASE_REWRITE: begin
+          if (engine_lane_writeback) begin
+            phase_q <= PHASE_IDLE;
+          end
+        end
+        default: begin
+          phase_q <= PHASE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // At most one strobe per cycle, except that a profile clear comes with its
+  // write-back
+  logic [7:0] strobes;
+
+  assign strobes = {
+    engine_lane_load,
+    engine_lane_walk_rsp,
+    engine_lane_rewrite_rsp,
+    engine_lane_vec_start,
+    engine_lane_discard,
+    engine_lane_writeback,
+    engine_lane_adjust,
+    engine_lane_resync
+  };
+
+  always_comb begin
+    if (check) begin
+      assume ((strobes & (strobes - 8'd1)) == '0);
+      assume (!engine_lane_load || phase_q == PHASE_IDLE && !lane_engine_busy);
+      assume (!engine_lane_resync || phase_q == PHASE_IDLE && !lane_engine_busy);
+      assume (!engine_lane_walk_rsp || phase_q == PHASE_LOADED);
+      assume (!engine_lane_vec_start || phase_q == PHASE_LOADED && !lane_engine_busy);
+      assume (!engine_lane_adjust || phase_q == PHASE_LOADED && !lane_engine_busy);
+      assume (!engine_lane_clear_shadow || engine_lane_writeback);
+      assume (!engine_lane_writeback || !lane_engine_busy &&
+              (phase_q == PHASE_LOADED || phase_q == PHASE_VECTOR_DONE ||
+               phase_q == PHASE_REWRITE));
+      assume (!engine_lane_discard || phase_q == PHASE_VECTOR_DONE);
+      assume (!engine_lane_rewrite_rsp || phase_q == PHASE_VECTOR_DONE || phase_q == PHASE_REWRITE);
+      if (phase_q != PHASE_IDLE || lane_engine_busy) begin
+        assume (engine_lane_shadow_bank == held_bank_q);
+        assume (engine_lane_target == held_target_q);
+        assume (engine_lane_slot == held_slot_q);
+        assume (engine_lane_slot_sig == held_sig_q);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Vector port
+  // ==========================================================================
+
+  // A taken operation is answered once, at least two cycles later, as the
+  // maintenance slot moves from p9 into p11
+  logic       vec_outstanding_q;
+  logic [1:0] vec_age_q;
+  logic       vec_answer;
+
+  assign vec_answer = vec_outstanding_q && vec_age_q == 2'd2 && free_vec_rsp.valid;
+  assign tile_lane_vec_take = take_pick && lane_tile_vec_req.op != VEC_NOP &&
+                              (!vec_outstanding_q || vec_answer);
+
+  always_comb begin
+    tile_lane_vec_rsp       = free_vec_rsp;
+    tile_lane_vec_rsp.valid = vec_answer;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_outstanding_q <= 1'b0;
+      vec_age_q         <= '0;
+    end else if (tile_lane_vec_take) begin
+      vec_outstanding_q <= 1'b1;
+      vec_age_q         <= 2'd1;
+    end else if (vec_answer) begin
+      vec_outstanding_q <= 1'b0;
+      vec_age_q         <= '0;
+    end else if (vec_outstanding_q && vec_age_q != 2'd2) begin
+      vec_age_q <= vec_age_q + 2'd1;
+    end
+  end
+
+  // ==========================================================================
+  // Expected counts
+  // ==========================================================================
+
+  // The old ID of every rewritten entry is taken from the table response,
+  // two cycles ahead of the lane's table write
+  chunk_word_t            rewrite_word_q;
+  chunk_word_t            rewrite_word_2q;
+  logic                   rewrite_valid_q;
+  logic                   rewrite_valid_2q;
+  logic        [1:0][1:0] rewrite_bad_q;
+  logic        [1:0][1:0] rewrite_bad_2q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewrite_word_q   <= '0;
+      rewrite_word_2q  <= '0;
+      rewrite_valid_q  <= 1'b0;
+      rewrite_valid_2q <= 1'b0;
+      rewrite_bad_q    <= '0;
+      rewrite_bad_2q   <= '0;
+    end else begin
+      rewrite_word_q   <= tile_lane_chunk_rsp.rd_data;
+      rewrite_valid_q  <= engine_lane_rewrite_rsp && tile_lane_chunk_rsp.rd_valid;
+      rewrite_bad_q    <= tile_lane_chunk_rsp.rd_uncorrectable;
+      rewrite_word_2q  <= rewrite_word_q;
+      rewrite_valid_2q <= rewrite_valid_q;
+      rewrite_bad_2q   <= rewrite_bad_q;
+    end
+  end
+
+  logic [VecIds-1:0][2:0] rewrite_up;
+  logic [VecIds-1:0][2:0] rewrite_down;
+  logic [       1:0]      entry_written;
+
+  always_comb begin
+    for (int entry = 0; entry < 2; entry++) begin
+      entry_written[entry] = lane_tile_wr_en && lane_tile_wr_mask[entry][engine_lane_shadow_bank];
+    end
+    for (int id = 0; id < VecIds; id++) begin
+      rewrite_up[id]   = '0;
+      rewrite_down[id] = '0;
+      for (int entry = 0; entry < 2; entry++) begin
+        if (entry_written[entry] &&
+            lane_tile_wr_data[entry][engine_lane_shadow_bank] == VecIdW'(id)) begin
+          rewrite_up[id] = rewrite_up[id] + 3'd1;
+        end
+        if (entry_written[entry] &&
+            rewrite_word_2q[entry][engine_lane_shadow_bank] == VecIdW'(id)) begin
+          rewrite_down[id] = rewrite_down[id] + 3'd1;
+        end
+      end
+    end
+  end
+
+  // Every count equals the number of the tile's 256 table entries that hold
+  // the ID, and the tile keeps those entries outside this unit. What that
+  // gives the lane is assumed here: no count drops below zero or rises past
+  // 256.
+  always_comb begin
+    if (check) begin
+      for (int id = 0; id < VecIds; id++) begin
+        assume (RefCountW'(rewrite_down[id]) <= dut.count_q[engine_lane_shadow_bank][id]);
+        assume (SumW'(dut.count_q[engine_lane_shadow_bank][id]) + SumW'(rewrite_up[id]) <=
+                SumW'(FullCount) + SumW'(rewrite_down[id]));
+      end
+      if (engine_lane_adjust && engine_lane_adjust_inc != engine_lane_adjust_dec) begin
+        assume (dut.count_q[engine_lane_shadow_bank][engine_lane_adjust_dec] != '0);
+        assume (dut.count_q[engine_lane_shadow_bank][engine_lane_adjust_inc] != FullCount);
+      end
+    end
+  end
+
+  // Next counts: one reference moves from the old to the new ID of every
+  // written entry, and an adjust moves one from its dec ID to its inc ID
+  logic [1:0][VecIds-1:0][RefCountW-1:0] count_expected;
+  logic [1:0][VecIds-1:0][RefCountW-1:0] count_expected_q;
+  logic                                  count_known_q;
+
+  always_comb begin
+    count_expected = dut.count_q;
+    for (int id = 0; id < VecIds; id++) begin
+      count_expected[engine_lane_shadow_bank][id] =
+          dut.count_q[engine_lane_shadow_bank][id] + RefCountW'(rewrite_up[id]) -
+          RefCountW'(rewrite_down[id]);
+    end
+    if (engine_lane_adjust && engine_lane_adjust_inc != engine_lane_adjust_dec) begin
+      count_expected[engine_lane_shadow_bank][engine_lane_adjust_inc] =
+          count_expected[engine_lane_shadow_bank][engine_lane_adjust_inc] + 1'b1;
+      count_expected[engine_lane_shadow_bank][engine_lane_adjust_dec] =
+          count_expected[engine_lane_shadow_bank][engine_lane_adjust_dec] - 1'b1;
+    end
+  end
+
+  // A metadata load or a profile clear sets the counts outright
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_expected_q <= '0;
+      count_known_q    <= 1'b0;
+    end else begin
+      count_expected_q <= count_expected;
+      count_known_q    <= !dut.meta_load_valid_q && !engine_lane_clear_shadow;
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  logic write_take;
+  logic [VecIdW-1:0] write_id;
+
+  assign write_take = tile_lane_vec_take && lane_tile_vec_req.op == VEC_WRITE;
+  assign write_id   = lane_tile_vec_req.id;
+
+  // A new vector goes only into an ID that no bank references and no
+  // earlier allocation of the batch holds
+  always_comb begin
+    if (check && Vectors) begin
+      a_write_free_id :
+      assert (!write_take || (write_id != '0 &&
+          dut.count_q[0][write_id] == '0 && dut.count_q[1][write_id] == '0 &&
+          !dut.alloc_q[write_id]));
+    end
+  end
+
+  // Counts change only by the references that the lane's own table writes
+  // and adjusts move
+  always_comb begin
+    if (check && Counts && count_known_q) begin
+      a_count_moves : assert (dut.count_q == count_expected_q);
+    end
+  end
+
+  // A table entry is written only with a new ID, from a clean rewrite read,
+  // and the count update uses the same two IDs
+  for (genvar entry = 0; entry < 2; entry++) begin : g_entry
+    always_comb begin
+      if (check && Counts) begin
+        a_change_agrees : assert (dut.count_change_q[entry] == entry_written[entry]);
+        a_old_agrees :
+        assert (!entry_written[entry] ||
+            dut.count_old_q[entry] == rewrite_word_2q[entry][engine_lane_shadow_bank]);
+        a_new_agrees :
+        assert (!entry_written[entry] ||
+            dut.count_new_q[entry] == lane_tile_wr_data[entry][engine_lane_shadow_bank]);
+        a_write_from_rewrite :
+        assert (!entry_written[entry] || rewrite_valid_2q &&
+            !rewrite_bad_2q[entry][engine_lane_shadow_bank] &&
+            lane_tile_wr_data[entry][engine_lane_shadow_bank] !=
+            rewrite_word_2q[entry][engine_lane_shadow_bank]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Step lemmas
+  // ==========================================================================
+
+  // Lane vector states
+  localparam logic [3:0] VecIdle = 4'd0;
+  localparam logic [3:0] VecReadWait = 4'd3;
+  localparam logic [3:0] VecCompareWait = 4'd4;
+  localparam logic [3:0] VecWriteWait = 4'd5;
+  localparam logic [3:0] VecDone = 4'd6;
+  localparam logic [3:0] VecFail = 4'd7;
+
+  logic in_vector;
+  logic vec_waiting;
+  logic vec_busy;
+
+  assign vec_waiting = dut.vec_state_q == VecReadWait || dut.vec_state_q == VecCompareWait ||
+                       dut.vec_state_q == VecWriteWait;
+  assign in_vector = phase_q == PHASE_VECTOR || phase_q == PHASE_VECTOR_DONE ||
+                     phase_q == PHASE_REWRITE;
+  assign vec_busy  = dut.vec_state_q != VecIdle && dut.vec_state_q != VecDone &&
+                     dut.vec_state_q != VecFail;
+
+  always_comb begin
+    if (check) begin
+      a_meta_quiet : assert (!in_vector || !lane_engine_busy);
+      a_counts_still :
+      assert (!(dut.rewrite_q || dut.count_change_q != '0) ||
+          phase_q == PHASE_REWRITE || phase_q == PHASE_IDLE && lane_engine_busy);
+    end
+  end
+
+  always_comb begin
+    if (check && Vectors) begin
+      a_wait_agrees : assert (vec_outstanding_q == dut.vec_wait_q);
+      a_one_request : assert (lane_tile_vec_req.op == VEC_NOP || !dut.vec_wait_q);
+      a_request_waits : assert (lane_tile_vec_req.op == VEC_NOP && !dut.vec_wait_q || vec_waiting);
+      a_write_pending :
+      assert (lane_tile_vec_req.op != VEC_WRITE ||
+          dut.vec_state_q == VecWriteWait && lane_tile_vec_req.id == dut.write_id_q);
+      a_write_id_free :
+      assert (lane_tile_vec_req.op != VEC_WRITE || write_id != '0 &&
+          dut.count_q[0][write_id] == '0 && dut.count_q[1][write_id] == '0 &&
+          !dut.alloc_q[write_id]);
+      a_vec_in_phase : assert (!vec_busy || phase_q == PHASE_VECTOR);
+      a_alloc_in_phase : assert (dut.alloc_q == '0 || in_vector);
+      a_free_fresh :
+      assert (!(dut.vec_state_q == VecReadWait ||
+          dut.vec_state_q == VecCompareWait) ||
+          dut.free_any_q == (dut.free_ids != '0) &&
+          (!dut.free_any_q || dut.free_ids[dut.free_first_q]));
+    end
+  end
+
+endmodule

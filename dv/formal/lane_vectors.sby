@@ -1,0 +1,31 @@
+# ============================================================================
+# lane_vectors.sby : vector allocation and reference count totals
+# ============================================================================
+
+[tasks]
+counts
+vectors
+
+[options]
+timeout 900
+counts: mode prove
+counts: depth 3
+vectors: mode prove
+vectors: depth 6
+
+[engines]
+counts: smtbmc bitwuzla
+vectors: smtbmc bitwuzla
+
+[script]
+counts: read_slang --top dacl_update_lane_formal -G Counts=1 -G Vectors=0 dacl_pkg.sv dacl_secded_enc.sv dacl_secded_dec.sv dacl_ram_1r1w_free.sv dacl_update_lane.sv dacl_update_lane_formal.sv
+vectors: read_slang --top dacl_update_lane_formal -G Counts=0 -G Vectors=1 dacl_pkg.sv dacl_secded_enc.sv dacl_secded_dec.sv dacl_ram_1r1w_free.sv dacl_update_lane.sv dacl_update_lane_formal.sv
+prep -top dacl_update_lane_formal
+
+[files]
+../../rtl/dacl_pkg.sv
+../../rtl/dacl_secded_enc.sv
+../../rtl/dacl_secded_dec.sv
+../../rtl/dacl_update_lane.sv
+dacl_ram_1r1w_free.sv
+dacl_update_lane_formal.sv

@@ -1,0 +1,148 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_formal.py : run the SymbiYosys proofs and planted-bug checks
+# ============================================================================
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+RTL = ROOT / "rtl"
+
+# ============================================================================
+# Proof tasks
+# ============================================================================
+
+TASKS = [
+    ("action_order.sby", "prove"),
+    ("action_order.sby", "cover"),
+    ("epoch_drain.sby", "drain"),
+    ("epoch_drain.sby", "progress"),
+    ("epoch_drain.sby", "cover"),
+    ("lane_vectors.sby", "counts"),
+    ("lane_vectors.sby", "vectors"),
+]
+
+# ============================================================================
+# Planted bugs
+# ============================================================================
+
+# Deliberate test bugs, each applied to a copy of one RTL file. Every proof
+# task named must fail on the copy, or the properties are too weak.
+MUTANTS = [
+    ("queue_overfill", "dacl_action_format.sv",
+     "action_unit_pipe_en <= queue_count_next < QueueCountW'(QueueSlots);",
+     "action_unit_pipe_en <= queue_count_next <= QueueCountW'(QueueSlots);",
+     "action_order.sby", "prove"),
+    ("head_skip", "dacl_action_format.sv",
+     "queue_head_q <= queue_head_q + QueuePtrW'(1);",
+     "queue_head_q <= queue_head_q + QueuePtrW'(2);",
+     "action_order.sby", "prove"),
+    ("push_while_stalled", "dacl_action_format.sv",
+     "assign push     = pipe_en && tag_p21.hdr_valid;",
+     "assign push     = tag_p21.hdr_valid;",
+     "action_order.sby", "prove"),
+    ("resync_wrong_bank", "dacl_epoch_ctrl.sv",
+     "assign old_bank         = ~active_q[0];",
+     "assign old_bank         = active_q[0];",
+     "epoch_drain.sby", "drain"),
+    ("resync_not_awaited", "dacl_epoch_ctrl.sv",
+     "if (engine_epoch_resync_done) begin",
+     "if (1'b1) begin",
+     "epoch_drain.sby", "drain"),
+    ("drain_stuck", "dacl_epoch_ctrl.sv",
+     "if (old_bank_drained) begin",
+     "if (old_bank_drained && flip_q) begin",
+     "epoch_drain.sby", "progress"),
+]
+
+
+# Deliberate test bugs in the update lane. Its metadata initialization takes
+# 128 cycles, so these show up as a failed induction step (UNKNOWN) rather
+# than as a trace from reset.
+LANE_MUTANTS = [
+    ("free_ignores_alloc", "dacl_update_lane.sv",
+     "assign free_ids[id]   = !referenced[id] && !alloc_q[id];",
+     "assign free_ids[id]   = !referenced[id];",
+     "lane_vectors.sby", "vectors"),
+    ("count_keeps_old", "dacl_update_lane.sv",
+     "3'(count_change_q[1] && count_old_q[1] == Id) +",
+     "3'(1'b0) +",
+     "lane_vectors.sby", "counts"),
+]
+
+
+def run_sby(sby_file, task, workdir, cwd):
+    """Run one sby task and return its status word and failed properties."""
+    log = Path(f"{workdir}_{task}") / "logfile.txt"
+    result = subprocess.run(
+        ["sby", "-f", "-j", "1", "--prefix", str(workdir), str(sby_file), task],
+        cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    text = log.read_text() if log.exists() else result.stdout
+    done = re.search(r"DONE \((\w+), rc=(\d+)\)", text)
+    status = done.group(1) if done else "ERROR"
+    failed = re.findall(r"failed assertion \S+\.(\w+) ", text)
+    return status, sorted(set(failed))
+
+
+def mutant_sby(sby_text, rtl_name, mutant_path):
+    """Point the [files] entry of one RTL file at the mutated copy."""
+    lines = []
+    for line in sby_text.splitlines():
+        if line.strip() == f"../../rtl/{rtl_name}":
+            line = f"{rtl_name} {mutant_path}"
+        lines.append(line)
+    return "\n".join(lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=os.environ.get(
+        "DACL_BUILD", str(ROOT / "build")) + "/formal")
+    parser.add_argument("--no-mutants", action="store_true")
+    args = parser.parse_args()
+    build = Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    errors = 0
+
+    # Proofs and covers
+    for sby_file, task in TASKS:
+        workdir = build / Path(sby_file).stem
+        status, failed = run_sby(sby_file, task, workdir, HERE)
+        print(f"{sby_file:18} {task:9} {status:8} {' '.join(failed)}")
+        errors += status != "PASS"
+
+    # Planted bugs
+    if not args.no_mutants:
+        for name, rtl_name, old, new, sby_file, task in MUTANTS + LANE_MUTANTS:
+            source = (RTL / rtl_name).read_text()
+            if source.count(old) != 1:
+                print(f"mutant {name:20} line not found once in {rtl_name}")
+                errors += 1
+                continue
+            folder = build / "mutants" / name
+            shutil.rmtree(folder, ignore_errors=True)
+            folder.mkdir(parents=True)
+            mutant_path = folder / rtl_name
+            mutant_path.write_text(source.replace(old, new))
+            sby_copy = folder / sby_file
+            sby_copy.write_text(mutant_sby((HERE / sby_file).read_text(), rtl_name,
+                                           mutant_path))
+            status, failed = run_sby(sby_copy, task, folder / "run", HERE)
+            expected = ("FAIL", "UNKNOWN") if sby_file == "lane_vectors.sby" else ("FAIL",)
+            caught = status in expected and failed
+            print(f"mutant {name:20} {task:9} {status:8} {' '.join(failed)}")
+            errors += not caught
+
+    print("formal: " + ("PASS" if errors == 0 else f"FAIL ({errors})"))
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
