@@ -234,10 +234,12 @@ command behind ``make mutants``, in batches of IDs that together cover all 30
 rows. The engine mutants (M27 to M30) ran with ``--timeout 3000``, because
 on a loaded machine the engine build alone can take longer than the default
 limit. M18, M23 and M24 were run again with ``--jobs 2 --build-jobs 1``
-after their tests were extended, and their rows give that run. The table lists every mutant with its operator, the verdict and the
-check that caught it. A line number in parentheses is the line on which the
-old text was found at run time, because the engine and lane files changed
-between the draw and the run.
+after their tests were extended, and M18 once more with the default options
+after a last edit of its testbench. Their rows give these runs. The table
+lists every mutant with its operator, the verdict and the check that caught
+it. A line number in parentheses is the line on which the old text was found
+at run time, because the engine and lane files changed between the draw and
+the run.
 
 .. list-table::
    :header-rows: 1
@@ -444,8 +446,8 @@ a waiver.
      - With ``<=`` a later macro arrangement of equal cost replaces the
        earlier one. The action RAM then places its ``fakeram7_2048x39``
        macros in ``g_group[0]`` instead of ``g_group[1]``. The change was
-       proved equivalent with eqy (section 6), but ``run.py`` still reports
-       the row as survived.
+       proved equivalent with eqy for four builds (section 6), but
+       ``run.py`` still reports the row as survived.
    * - M28
      - The test passed with the change applied. A test that fails on it
        has not been written yet.
@@ -479,10 +481,10 @@ shapes. Only the action RAM at NumTiles 2 and above changes arrangement. It
 keeps the same number and shape of macros, and only the column group that
 holds them changes.
 
-``dv/mutants/prove_m08.py`` proves this with eqy. For each build it copies
-``rtl/dacl_ram_sp.sv`` as gold, applies the M08 row to a second copy as gate,
-reads both with ``read_slang`` and the macro models from ``rtl/asap7/``, and
-flattens them with the memories kept whole. Because the macro instances sit
+``python3 dv/mutants/prove_m08.py`` proves this with eqy. For each build it
+copies ``rtl/dacl_ram_sp.sv`` as gold, applies the M08 row to a second copy
+as gate, reads both with ``read_slang`` and the macro models from
+``rtl/asap7/``, and flattens them with the memories kept whole. Because the macro instances sit
 under different group names, the gold names below ``g_group[1]`` are paired
 with the gate names below ``g_group[0]``. Every partition is then proved with
 the ``sby`` strategy (smtbmc with bitwuzla, depth 3). The script works in
@@ -497,4 +499,25 @@ proved. The results are given in the following table.
      - TcamEntries
      - Action RAM
      - Result
+   * - 3
+     - 16
+     - 39x784
+     - Proved equivalent
+   * - 3
+     - 64
+     - 39x832
+     - Proved equivalent
+   * - 12
+     - 16
+     - 39x3088
+     - Proved equivalent
+   * - 12
+     - 64
+     - 39x3136
+     - Proved equivalent
+
+The proof covers only these four builds. The action RAM of the other
+NumTiles values from 2 to 11 takes the same arrangement change but was not
+proved. ``run.py`` has no mark for an equivalent mutant, so it still reports
+M08 as survived and exits non-zero on it while the row carries no waiver.
 
