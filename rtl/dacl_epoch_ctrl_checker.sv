@@ -30,7 +30,13 @@ module dacl_epoch_ctrl_checker
 
   // Checks are gated by a flop released after reset, because Verilator
   // rejects rst_n used both asynchronously and in a disable clause.
-  always_ff @(posedge clk or negedge rst_n) begin
+  // The initial value covers a clock edge seen at time zero, when random
+  // initial state can hold this flop set before any reset
+  initial begin
+    check_en_q = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_en_q <= 1'b0;
     end else begin

@@ -32,7 +32,13 @@ module dacl_regs_checker
 
   // Checks start one cycle after reset, because Verilator rejects rst_n in
   // both an asynchronous reset and a disable clause
-  always_ff @(posedge clk or negedge rst_n) begin
+  // The initial value covers a clock edge seen at time zero, when random
+  // initial state can hold this flop set before any reset
+  initial begin
+    check_en_q = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_en_q <= 1'b0;
     end else begin

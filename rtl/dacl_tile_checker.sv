@@ -27,7 +27,13 @@ module dacl_tile_checker
 
   // Properties are gated by a flop so that rst_n stays a pure asynchronous
   // reset. The first cycle after reset goes unchecked.
-  always_ff @(posedge clk or negedge rst_n) begin
+  // The initial value covers a clock edge seen at time zero, when random
+  // initial state can hold this flop set before any reset
+  initial begin
+    checks_on = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checks_on <= 1'b0;
     end else begin

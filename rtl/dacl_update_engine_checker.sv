@@ -21,6 +21,26 @@ module dacl_update_engine_checker
 );
 
   // ==========================================================================
+  // Check enable
+  // ==========================================================================
+
+  // Checks start one cycle after reset. The initial value covers a clock edge
+  // seen at time zero, when random initial state can hold this flop set
+  logic check_en_q;
+
+  initial begin
+    check_en_q = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_en_q <= 1'b0;
+    end else begin
+      check_en_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Count sums
   // ==========================================================================
 
@@ -41,7 +61,7 @@ module dacl_update_engine_checker
 
   // Every bank of a loaded working set points its 256 entries at some ID
   property p_counts_cover_table;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!check_en_q)
       writeback |-> count_sum[0] == (RefCountW + VecIdW)'(ChunkValues) &&
                     count_sum[1] == (RefCountW + VecIdW)'(ChunkValues);
   endproperty
@@ -50,7 +70,7 @@ module dacl_update_engine_checker
 
   // A vector is only written into an ID that no table references
   property p_write_free_only;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!check_en_q)
       vec_take && vec_req.op == VEC_WRITE |->
           free_ids[vec_req.id] && count_q[0][vec_req.id] == '0 && count_q[1][vec_req.id] == '0;
   endproperty
@@ -59,7 +79,7 @@ module dacl_update_engine_checker
 
   // The free list never hands out ID 0
   property p_zero_never_free;
-    @(posedge clk) disable iff (!rst_n) !free_ids[0];
+    @(posedge clk) disable iff (!check_en_q) !free_ids[0];
   endproperty
   a_zero_never_free :
   assert property (p_zero_never_free);
@@ -67,13 +87,13 @@ module dacl_update_engine_checker
   // A rewrite points entries only at referenced or newly written IDs
   for (genvar entry = 0; entry < 2; entry++) begin : g_entry
     property p_rewrite_target_taken;
-      @(posedge clk) disable iff (!rst_n) count_change[entry] |-> !free_ids[count_new[entry]];
+      @(posedge clk) disable iff (!check_en_q) count_change[entry] |-> !free_ids[count_new[entry]];
     endproperty
     a_rewrite_target_taken :
     assert property (p_rewrite_target_taken);
 
     property p_no_count_underflow;
-      @(posedge clk) disable iff (!rst_n)
+      @(posedge clk) disable iff (!check_en_q)
         count_change[entry] |-> count_q[shadow_bank][count_old[entry]] != '0;
     endproperty
     a_no_count_underflow :
@@ -82,7 +102,7 @@ module dacl_update_engine_checker
 
   // A written ID stays taken until the command ends
   property p_write_marks_alloc;
-    @(posedge clk) disable iff (!rst_n) vec_take && vec_req.op == VEC_WRITE |=> alloc_q[$past(
+    @(posedge clk) disable iff (!check_en_q) vec_take && vec_req.op == VEC_WRITE |=> alloc_q[$past(
         vec_req.id
     )];
   endproperty
@@ -91,7 +111,7 @@ module dacl_update_engine_checker
 
   // Vector request held until taken
   property p_vec_req_stable;
-    @(posedge clk) disable iff (!rst_n) vec_req.op != VEC_NOP && !vec_take |=> $stable(
+    @(posedge clk) disable iff (!check_en_q) vec_req.op != VEC_NOP && !vec_take |=> $stable(
         vec_req
     );
   endproperty
@@ -99,7 +119,7 @@ module dacl_update_engine_checker
   assert property (p_vec_req_stable);
 
   property p_idle_until_init;
-    @(posedge clk) disable iff (!rst_n) !lane_init_done |-> vec_req.op == VEC_NOP && !writeback;
+    @(posedge clk) disable iff (!check_en_q) !lane_init_done |-> vec_req.op == VEC_NOP && !writeback;
   endproperty
   a_idle_until_init :
   assert property (p_idle_until_init);
