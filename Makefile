@@ -11,8 +11,13 @@ BUILD_DIR    ?= build
 PYTEST       ?= python3 -m pytest
 TEST_JOBS    ?= 4
 MUTANT_JOBS  ?= 4
+SYN_DIR      := $(BUILD_DIR)/synth
+UNIT         ?= dacl_top
+PARAMS       ?=
+NAME         ?= $(UNIT)
+FULL_PARAMS  := NumTiles=12 TcamEntries=64
 
-.PHONY: all lint test elab formal mutants clean
+.PHONY: all lint test elab formal mutants synth synth-unit clean
 
 all: lint test elab
 
@@ -63,6 +68,22 @@ formal:
 
 mutants:
 	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS)
+
+# ============================================================================
+# Synthesis and timing at the slow corner
+# ============================================================================
+
+synth:
+	@$(MAKE) --no-print-directory synth-unit UNIT=dacl_top PARAMS="$(FULL_PARAMS)"
+
+synth-unit:
+	@mkdir -p $(SYN_DIR)/$(NAME)
+	TMPDIR=/tmp SYN_TOP=$(UNIT) SYN_PARAMS="$(PARAMS)" SYN_OUT=$(SYN_DIR)/$(NAME) \
+	  yosys -q -l $(SYN_DIR)/$(NAME)/yosys.log -c syn/synth.tcl
+	STA_TOP=$(UNIT) STA_NETLIST=$(SYN_DIR)/$(NAME)/$(UNIT).v \
+	  openroad -no_init -no_splash -threads 1 -exit syn/sta.tcl \
+	  > $(SYN_DIR)/$(NAME)/sta.txt 2>&1; status=$$?; \
+	  sed -n '/^worst setup paths/,$$p' $(SYN_DIR)/$(NAME)/sta.txt; exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)
