@@ -67,7 +67,8 @@ formal:
 # ============================================================================
 
 mutants:
-	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) \
+	  --build-jobs 2 --timeout 2400
 
 # ============================================================================
 # Synthesis and timing at the slow corner

@@ -61,10 +61,13 @@ following table.
      - At most 168 cycles from the push (``CommitTimeTest``)
    * - Clock
      - 450 MHz on ASAP7
-     - Met by every lookup unit timed alone before placement
-       (``doc/timing.rst``). The full design has not been synthesized
-       (``make synth`` does not exist yet) and no layout has been run
-       (``make pnr`` does not exist yet).
+     - Met by the seven lookup units timed alone before placement, with at
+       least 679 ps of slack (``make synth-unit``, ``doc/timing.rst``). The
+       port range encoder does not finish synthesis (ABC ran for over 45
+       minutes), the resolver at 12 tiles and the TCAM at 64 entries are
+       synthesized or estimated but not timed, and the update engine, the
+       full design (``make synth``) and the layout (``make pnr`` does not
+       exist yet) have not been run.
 
 3 Features Not Yet Built
 ========================
@@ -93,9 +96,9 @@ The features in the following table are specified but not yet built.
      - Not built. After an uncorrectable metadata word, commands on that
        tile return ``UNCORRECTABLE`` (or ``DONE_STALE`` for a delete) until
        reset.
-   * - Coverage, formal and synthesis targets
-     - ``make coverage``, ``make formal``, ``make synth`` and ``make pnr``
-       are not part of the build yet.
+   * - Coverage and layout targets
+     - ``make coverage`` and ``make pnr`` do not exist yet. ``make formal``
+       and ``make synth-unit`` exist and are not part of CI.
 
 4 Weaknesses
 ============
@@ -122,6 +125,14 @@ unit designers and are not covered by a failing test.
    * - Uncorrectable boundary word
      - It cannot mark a header's result as an error, because the key carries
        no error flag. It shows in the error log and in the engine's response.
+   * - Resolver size
+     - At 12 tiles the slot records alone are 147,735 flops with
+       asynchronous reset, and the resolver synthesizes to about 1.4 million
+       cells, which makes full-size synthesis take hours.
+   * - Counter write mask
+     - One register drives the write mask of every counter macro (2,225
+       pins). Fanout buffering meets timing, but the register is not
+       duplicated.
    * - Tile candidate register
      - A vector compare or write that depends on a read must wait for that
        read's response. Only the tile checker assumes this, and nothing in

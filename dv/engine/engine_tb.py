@@ -49,6 +49,8 @@ FRAME_LEN      = 64
 TBL_VECTOR     = 2
 TBL_LANE_META  = 3
 INJECT_TILE_W  = 4
+DONE_TILES     = 0
+DONE_ENGINE    = NUM_TILES + 5
 STATUS_NAMES   = {
     0: "DONE", 1: "DONE_STALE", 2: "SLOT_OCCUPIED", 3: "SLOT_EMPTY",
     4: "NO_VECTOR_SPACE", 5: "RANGE_NOT_ON_BOUNDARIES", 6: "BOUNDARY_LIST_FULL",
@@ -241,15 +243,17 @@ class Bench:
         """Arm one injection and disarm it on the owner's done pulse, as the
         register block does."""
         self.inject_applied = None
+        owner = DONE_ENGINE if table == TBL_LANE_META else DONE_TILES + tile
         self.dut.inject.value = ((1 << (12 + INJECT_TILE_W)) | (table << (8 + INJECT_TILE_W)) |
                                  (tile << 8) | flip_mask)
-        cocotb.start_soon(self.watch_injection())
+        cocotb.start_soon(self.watch_injection(owner))
 
-    async def watch_injection(self):
+    async def watch_injection(self, owner):
         while True:
             await ReadOnly()
-            if int(self.dut.unit_regs_inject_done.value):
+            if (int(self.dut.unit_regs_inject_done.value) >> owner) & 1:
                 self.inject_applied = self.cycle
+                self.dut._log.info("injection applied in cycle %d", self.cycle)
                 await RisingEdge(self.dut.clk)
                 self.dut.inject.value = 0
                 return

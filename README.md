@@ -78,7 +78,27 @@ which installs them and runs the same three targets.
 | `make test` | Unit and top-level cocotb tests under pytest |
 | `make elab` | Yosys elaboration of each build, failing on latches, loops and undriven or multiply driven nets |
 
+Further targets, run outside `make test`:
+
+| Target | What it runs |
+|---|---|
+| `make formal` | SymbiYosys proofs of result order, epoch drain and lane vector accounting (`doc/formal.rst`) |
+| `make mutants` | The 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv` against their tests (`doc/mutants.rst`) |
+| `make synth-unit UNIT=... PARAMS=...` | Yosys synthesis of one unit on the ASAP7 cells and slow-corner timing at 450 MHz (`doc/timing.rst`) |
+
 ## Measured results
 
-Figures are filled in as the tests that measure them pass. The open items are
+The figures below were measured by the top-level tests of `make test` at 3
+tiles and 16 TCAM entries, and by `make synth-unit` for the clock.
+
+| Target | Limit | Measured |
+|---|---|---|
+| Lookup latency | Fixed, at most 28 cycles | 23 cycles for every header |
+| Throughput, no update | 1 header per cycle | 1.000 |
+| Throughput, back-to-back updates | At least 2/3 header per cycle | 0.984 |
+| Insert or delete landing, full load | At most 1,200 cycles | 418 cycles worst |
+| Commit drain and resync | At most 330 cycles | At most 168 cycles |
+| Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | 679 ps or more for seven lookup units timed alone before placement |
+
+The full design has not been synthesized or laid out. The open items are
 listed in `doc/known_issues.rst`.
