@@ -395,7 +395,7 @@ registers are ignored, both with an OKAY response. Byte strobes apply to
 
 The table field of ``ERR_*_LOG`` and ``ERR_INJECT`` is encoded as in the
 following table. The tile field of ``ERR_INJECT`` selects the tile for
-tables 0 to 2 and is ignored otherwise. An injection inverts the selected
+tables 0 to 3 and is ignored otherwise. An injection inverts the selected
 check bits of the next word written to that table, so a single set bit in
 the mask makes a correctable word and two set bits an uncorrectable one.
 

@@ -769,21 +769,20 @@ async def vector_double_error(dut):
     bench.check_tile(1)
 
 
-@cocotb.test(expect_fail=True)
-async def lane_metadata_injection_ignores_tile(dut):
-    """Known issue, expected to fail. The tile field of an injection is
-    ignored for the lane metadata table, so the flip lands in the next
-    metadata word written, here by a tile 1 insert. The block applies the
-    flip only to the tile named by the field (tile 0)."""
+@cocotb.test()
+async def lane_metadata_injection_selects_tile(dut):
+    """An injection into the lane metadata takes the tile field, so a flip
+    armed for tile 0 is not applied by the metadata writes of tile 1."""
     bench = Bench(dut)
     await bench.start()
     await bench.insert(1, 5, host_rule(1))
     await bench.commit()
     bench.arm_injection(TBL_LANE_META, 0, 0x03)
     await bench.insert(1, 6, host_rule(2))
-    assert bench.inject_applied is not None, "injection not applied by the tile 1 insert"
-    status, _, _ = await bench.command(host_rule(3).words(OP_INSERT, 256 + 7))
-    assert status == UNCORRECTABLE, "tile 1 insert over a bad word: %s" % STATUS_NAMES.get(status)
+    assert bench.inject_applied is None, "tile 0 injection applied by a tile 1 insert"
+    await bench.insert(1, 7, host_rule(3))
+    await bench.insert(0, 6, host_rule(4))
+    assert bench.inject_applied is not None, "injection not applied by the tile 0 insert"
 
 
 def slot_signature(slot):
