@@ -33,6 +33,7 @@ TESTS = [
     ("Ipv6BeyondWindowTest", 3, 16),
     ("RuleIdEdgesTest", 3, 16),
     ("CounterGenerationTest", 3, 16),
+    ("SlotRewriteTest", 3, 16),
     ("LatencyTest", 3, 16),
     ("ThroughputIdleTest", 3, 16),
     ("ThroughputUpdatesTest", 3, 16),

@@ -585,6 +585,33 @@ class CounterGenerationTest(TopTest):
             expect_status(await self.run(counters_image(rule_id)), Status.DONE)
 
 
+@pyuvm.test()
+class SlotRewriteTest(TopTest):
+    """One slot deleted and written twice in a batch while its live rule counts."""
+
+    async def body(self):
+        await self.init()
+        slot = 5
+        match = dict(protocol=(17, 0xFF), src_addr=prefix(ipv4_address("10.7.0.0"), 24))
+        live, first, second = (Rule(priority=2, action=action, **match)
+                               for action in (0xA1, 0xB2, 0xC3))
+        traffic = [headers.ipv4(src="10.7.0.9", l4="udp", frame_len=100)]
+        expect_status(await self.run(insert_image(slot, live)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await self.send(traffic * 5)
+        await self.settle()
+        for rule in (first, second):
+            expect_status(await self.run(delete_image(slot)), Status.DONE)
+            expect_status(await self.run(insert_image(slot, rule)), Status.DONE)
+        await self.send(traffic * 3)
+        await self.settle()
+        expect_status(await self.run(counters_image(slot)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await self.send(traffic * 4)
+        await self.settle()
+        expect_status(await self.run(counters_image(slot)), Status.DONE)
+
+
 # ============================================================================
 # Measured targets
 # ============================================================================
