@@ -158,11 +158,12 @@ repository.
      - Medium
      - An insert sets the shadow generation to the inverse of the active
        bank's generation.
-     - Not yet written. The model and the engine follow the rule.
+     - ``SlotRewriteTest`` (top level)
    * - R-19
      - A delete whose purge reads an uncorrectable vector is both refused
        and removed, depending on which rule is read.
      - Medium
      - The record stays cleared, the slot is left stale, the completion is
        ``DONE_STALE`` and the interrupt is raised.
-     - Not yet written. The engine and the model follow the rule.
+     - ``vector_double_error`` and ``lane_metadata_double_error`` in
+       ``test_engine.py``. Top-level test not yet written.
