@@ -98,7 +98,11 @@ The features in the following table are specified but not yet built.
        reset.
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` do not exist yet. ``make formal``
-       and ``make synth-unit`` exist and are not part of CI.
+       and ``make mutants`` run in CI. ``make synth-unit`` runs outside CI.
+   * - Short CI
+     - CI runs lint, test, elab, formal and mutants in about an hour on this
+       machine, past the aims of ten minutes and half an hour. The
+       top-level suite runs on one worker because its tests share a build.
 
 4 Weaknesses
 ============
@@ -119,6 +123,9 @@ unit designers and are not covered by a failing test.
    * - One error report per unit and cycle
      - Errors that coincide in one tile or unit are reported once, so the
        error counts can come out low.
+   * - Macro selection
+     - The two RAM wrappers carry the same macro selection functions. A
+       shared function would serve both.
    * - Engine file size
      - ``dacl_update_engine.sv`` has about 1,770 lines, past the split limit
        of the house style.
