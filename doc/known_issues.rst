@@ -99,7 +99,7 @@ The features in the following table are specified but not yet built.
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` do not exist yet. ``make formal``
        and ``make mutants`` run in CI. ``make synth-unit`` runs outside CI.
-   * - Short CI
+   * - CI duration
      - CI runs lint, test, elab, formal and mutants in about an hour on this
        machine, past the aims of ten minutes and half an hour. The
        top-level suite runs on one worker because its tests share a build.
