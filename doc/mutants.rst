@@ -221,9 +221,10 @@ listed in the following table.
      - The test failed in any other way
      - failed
 
-The script prints one line per mutant and ends with ``N passed, M failed``.
-It exits non-zero when a mutant is not killed, unless the row carries a
-waiver with its reason. The table allows at most two waivers. A row leaves
+The script prints one line per mutant and ends with ``N passed, M failed,
+K skipped``, where passed counts the killed mutants, skipped the survivors
+whose row carries a waiver with its reason, and failed every other mutant.
+It exits non-zero when any mutant is failed. The table allows at most two waivers. A row leaves
 the table only when it does not build or its line is gone.
 
 5 Results
@@ -387,6 +388,11 @@ following table.
      - control
      - killed
      - signature_collision_compare: watchdog: no completion within 20000 cycles
+   * - M30
+     - ``dacl_update_lane.sv:632``
+     - data
+     - killed
+     - lane_metadata_double_error: insert over a bad word: DONE
    * - M31
      - ``dacl_tcam.sv:524``
      - control

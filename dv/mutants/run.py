@@ -253,6 +253,7 @@ def main():
     # Each mutant has its own copy and build folder, so runs are independent.
     # Results are printed in table order as they become available.
     killed = 0
+    waived = 0
     blocking = 0
     pool = ThreadPoolExecutor(max_workers=args.jobs)
     runs = [pool.submit(timed_run, mutant, args.work, args.timeout, args.build_jobs)
@@ -264,11 +265,14 @@ def main():
               f"{outcome.verdict:<11}  {seconds:5.0f} s  {outcome.detail}{note}", flush=True)
         if outcome.killed:
             killed += 1
-        elif not mutant.waiver:
+        elif mutant.waiver and outcome.verdict == "survived":
+            waived += 1
+        else:
             blocking += 1
 
+    # A waived survivor is counted as skipped, never as passed
     pool.shutdown()
-    print(f"{killed} passed, {len(mutants) - killed} failed")
+    print(f"{killed} passed, {blocking} failed, {waived} skipped")
     return 1 if blocking else 0
 
 
