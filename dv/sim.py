@@ -64,16 +64,16 @@ def run(toplevel, test_module, test_dir, sources=None, parameters=None,
         waves=waves,
     )
     env = dict(extra_env or {})
+    state_seed = reset_seed(test_module, testcase)
     results_xml = runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
         test_dir=str(build_dir),
         build_dir=str(build_dir),
         testcase=testcase,
-        plusargs=["+verilator+rand+reset+2",
-                  f"+verilator+seed+{reset_seed(test_module, testcase)}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{state_seed}"],
         extra_env=env,
-        seed=seed if seed is not None else reset_seed(test_module, testcase),
+        seed=seed if seed is not None else state_seed,
         waves=waves,
     )
     tests, failed = get_results(results_xml)
