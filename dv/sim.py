@@ -8,11 +8,14 @@ import zlib
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parent.parent
 RTL = ROOT / "rtl"
 BUILD = Path(os.environ.get("DACL_BUILD", ROOT / "build"))
+
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("DACL_BUILD_JOBS", "4"))
 
 
 def file_list(name="dacl_sim.f"):

@@ -314,13 +314,17 @@ module dacl_action_format
       if (ram_report) begin
         action_regs_err.correctable <= ram_single;
         action_regs_err.uncorrectable <= ram_double;
+        action_regs_err.corrected_count <= ErrReportCountW'(ram_single);
+        action_regs_err.uncorrectable_count <= ErrReportCountW'(ram_double);
         action_regs_err.address <= 16'({
           winner_p20.action_col, rule_address(winner_p20.rule_id, NumTiles)
         });
       end else begin
-        action_regs_err.correctable   <= sweep_repair;
+        action_regs_err.correctable <= sweep_repair;
         action_regs_err.uncorrectable <= sweep_poison && !default_poisoned_q[!sweep_bank_q];
-        action_regs_err.address       <= 16'({!sweep_bank_q, RuleIdW'(DefaultRuleId)});
+        action_regs_err.corrected_count <= ErrReportCountW'(sweep_repair);
+        action_regs_err.uncorrectable_count <= ErrReportCountW'(sweep_poison && !default_poisoned_q[!sweep_bank_q]);
+        action_regs_err.address <= 16'({!sweep_bank_q, RuleIdW'(DefaultRuleId)});
       end
     end
   end
@@ -405,7 +409,7 @@ module dacl_action_format
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{regs_unit_inject.tile, winner_p20.prio, winner_p20.counter_gen,
-                           tag_p21.maint_valid, tag_p21.l3, tag_p21.frame_len};
+  assign unused_inputs = ^{regs_unit_inject.tile, regs_unit_inject.data, winner_p20.prio, winner_p20.counter_gen,
+                           tag_p21.maint_valid, tag_p21.l3, tag_p21.frame_len, tag_p21.error};
 
 endmodule

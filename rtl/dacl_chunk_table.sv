@@ -166,7 +166,8 @@ module dacl_chunk_table
     );
   end
 
-  assign chunk_engine_rsp.rd_valid = engine_rd_valid_q;
+  assign chunk_engine_rsp.rd_valid    = engine_rd_valid_q;
+  assign chunk_engine_rsp.repair_busy = 1'b0;
 
   // ==========================================================================
   // Lookup select and decode

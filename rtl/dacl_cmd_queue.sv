@@ -71,7 +71,7 @@ module dacl_cmd_queue
   // The queues are not tile tables
   logic                                      unused_inject_tile;
 
-  assign unused_inject_tile = ^regs_unit_inject.tile;
+  assign unused_inject_tile = ^{regs_unit_inject.tile, regs_unit_inject.data};
 
   assign queue_push_req[QueueCmd] = regs_queue_push;
   assign queue_push_req[QueueCpl] = engine_queue_cpl_push;
@@ -312,6 +312,8 @@ module dacl_cmd_queue
       queue_report[q].uncorrectable = pop && buffer_double_q[buffer_head_q];
       queue_report[q].correctable   = pop && buffer_single_q[buffer_head_q] &&
                                       !buffer_double_q[buffer_head_q];
+      queue_report[q].corrected_count     = ErrReportCountW'(queue_report[q].correctable);
+      queue_report[q].uncorrectable_count = ErrReportCountW'(queue_report[q].uncorrectable);
     end
 
     if (q == QueueCmd) begin : g_cmd_head

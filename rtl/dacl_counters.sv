@@ -408,16 +408,22 @@ module dacl_counters
     if (!rst_n) begin
       counter_regs_err <= '0;
     end else begin
-      counter_regs_err.correctable   <= update_p22 && |(fresh_single_p22 & report_columns);
+      counter_regs_err.correctable <= update_p22 && |(fresh_single_p22 & report_columns);
       counter_regs_err.uncorrectable <= update_p22 && |(fresh_double_p22 & report_columns);
-      counter_regs_err.table_id      <= TBL_COUNTER;
-      counter_regs_err.address       <= 16'(addr_p22);
+      counter_regs_err.corrected_count <= update_p22 ? ErrReportCountW'($countones(
+          fresh_single_p22 & report_columns
+      )) : '0;
+      counter_regs_err.uncorrectable_count <= update_p22 ? ErrReportCountW'($countones(
+          fresh_double_p22 & report_columns
+      )) : '0;
+      counter_regs_err.table_id <= TBL_COUNTER;
+      counter_regs_err.address <= 16'(addr_p22);
     end
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{regs_unit_inject.tile, resolve_counter_winner_p19.prio,
+  assign unused_inputs = ^{regs_unit_inject.tile, regs_unit_inject.data, resolve_counter_winner_p19.prio,
                            resolve_counter_winner_p19.action_col, resolve_counter_tag_p19.epoch,
-                           resolve_counter_tag_p19.l3};
+                           resolve_counter_tag_p19.l3, resolve_counter_tag_p19.error};
 
 endmodule

@@ -174,10 +174,12 @@ package dacl_pkg;
     TBL_COUNTER      = 4'd8,
     TBL_CMD_QUEUE    = 4'd9,
     TBL_CPL_QUEUE    = 4'd10,
-    TBL_PROFILE      = 4'd11
+    TBL_PROFILE      = 4'd11,
+    TBL_SLOT_LOOKUP  = 4'd12,
+    TBL_DEFAULT      = 4'd13
   } table_e;
 
-  localparam int unsigned TableKinds = 12;
+  localparam int unsigned TableKinds = 14;
 
   // ==========================================================================
   // Action word
@@ -243,7 +245,9 @@ package dacl_pkg;
   // Pipeline slot tag
   // ==========================================================================
 
+  // error marks a header whose result must be the error result
   typedef struct packed {
+    logic                 error;
     logic                 hdr_valid;
     logic                 maint_valid;
     logic [EpochW-1:0]    epoch;
@@ -317,7 +321,11 @@ package dacl_pkg;
     chunk_word_t           wr_data;
   } chunk_req_t;
 
+  // repair_busy: the tile is rebuilding an engine-copy word from the lookup
+  // copy. A read answered uncorrectable while it is high is read again once
+  // it falls, and counts as uncorrectable only if it still is.
   typedef struct packed {
+    logic            repair_busy;
     logic            rd_valid;
     chunk_word_t     rd_data;
     logic [1:0][1:0] rd_uncorrectable;
@@ -487,6 +495,10 @@ package dacl_pkg;
   localparam logic [AxilAddrW-1:0] RegErrInject    = 12'h040;
   localparam logic [AxilAddrW-1:0] RegStatTrunc    = 12'h050;
   localparam logic [AxilAddrW-1:0] RegStatNonIp    = 12'h054;
+  localparam logic [AxilAddrW-1:0] RegScrubControl = 12'h060;
+  localparam logic [AxilAddrW-1:0] RegScrubGuard   = 12'h064;
+  localparam logic [AxilAddrW-1:0] RegScrubPasses  = 12'h068;
+  localparam logic [AxilAddrW-1:0] RegScrubErrors  = 12'h06C;
   localparam logic [AxilAddrW-1:0] RegCmdPush      = 12'h080;
   localparam logic [AxilAddrW-1:0] RegCplPop       = 12'h084;
   localparam logic [AxilAddrW-1:0] RegStaging      = 12'h100;
@@ -502,8 +514,14 @@ package dacl_pkg;
   localparam int unsigned IrqInitDone      = 4;
   localparam int unsigned IrqCauses        = 5;
 
-  // Error report from a unit to the register block
+  // Error report from a unit to the register block. The flags say that at
+  // least one error of each kind was found in the cycle, the counts say how
+  // many, and the table and address name one of them.
+  localparam int unsigned ErrReportCountW = 6;
+
   typedef struct packed {
+    logic [ErrReportCountW-1:0] corrected_count;
+    logic [ErrReportCountW-1:0] uncorrectable_count;
     logic         correctable;
     logic         uncorrectable;
     table_e       table_id;
@@ -512,12 +530,35 @@ package dacl_pkg;
 
   // Error injection request: flip check bits on the next write to a table
   // Tile tables are chosen by tile; other tables ignore the tile field
+  // data set: the mask flips the low data bits of the word instead of its
+  // check bits
   typedef struct packed {
+    logic               data;
     logic               armed;
     table_e             table_id;
     logic [TileIdW-1:0] tile;
     logic [7:0]         flip_mask;
   } err_inject_t;
+
+  // ==========================================================================
+  // Scrubber ports
+  // ==========================================================================
+
+  // The scrubber holds a request until the owner of the table answers with
+  // done. The owner checks the word (for a tile, that word of all 13 chunks),
+  // writes back a corrected or rebuilt word unless the word was written after
+  // the read, reports each error to the register block and gives the counts.
+  typedef struct packed {
+    logic         valid;
+    table_e       table_id;
+    logic [15:0]  address;
+  } scrub_req_t;
+
+  typedef struct packed {
+    logic                       done;
+    logic [ErrReportCountW-1:0] corrected;
+    logic [ErrReportCountW-1:0] uncorrectable;
+  } scrub_rsp_t;
 
   // ==========================================================================
   // Helpers

@@ -256,7 +256,7 @@ module dacl_port_range
   assign range_regs_inject_done = inject_hit;
 
   logic unused_inject_tile;
-  assign unused_inject_tile = ^regs_unit_inject.tile;
+  assign unused_inject_tile = ^{regs_unit_inject.tile, regs_unit_inject.data};
 
   assign edit_count = insert_go ? engine_count + BoundaryIdxW'(1) : engine_count - BoundaryIdxW'(1);
 
@@ -429,6 +429,8 @@ module dacl_port_range
     end else begin
       range_regs_err.correctable   <= sweep_repair;
       range_regs_err.uncorrectable <= sweep_poison && !sweep_poisoned_before;
+      range_regs_err.corrected_count     <= ErrReportCountW'(sweep_repair);
+      range_regs_err.uncorrectable_count <= ErrReportCountW'(sweep_poison && !sweep_poisoned_before);
       range_regs_err.table_id      <= TBL_BOUNDARY;
       range_regs_err.address       <= 16'(sweep_addr_q);
     end

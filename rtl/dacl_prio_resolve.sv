@@ -226,6 +226,9 @@ module dacl_prio_resolve
       resolve_regs_err.correctable   <= read_valid_q && (read_single_error != '0) &&
                                         (read_double_error == '0);
       resolve_regs_err.uncorrectable <= read_valid_q && (read_double_error != '0);
+      resolve_regs_err.corrected_count <=
+          ErrReportCountW'(read_valid_q && (read_single_error != '0) && (read_double_error == '0));
+      resolve_regs_err.uncorrectable_count <= ErrReportCountW'(read_valid_q && (read_double_error != '0));
       resolve_regs_err.table_id <= TBL_SLOT_RECORD;
       resolve_regs_err.address <= {4'b0000, read_tile_q, read_slot_q};
     end

@@ -442,6 +442,7 @@ module dacl_regs
       inject_q <= '0;
     end else if (write_err_inject) begin
       inject_q <= '{
+          data: write_data_q[1],
           armed: write_data_q[0],
           table_id: table_e'(write_data_q[7:4]),
           tile: write_data_q[11:8],
@@ -554,7 +555,14 @@ module dacl_regs
         WordErrCounts: read_data = {uncorr_count_q, corr_count_q};
         WordErrInject:
         read_data = {
-          8'd0, inject_q.flip_mask, 4'd0, inject_q.tile, inject_q.table_id, 3'd0, inject_q.armed
+          8'd0,
+          inject_q.flip_mask,
+          4'd0,
+          inject_q.tile,
+          inject_q.table_id,
+          2'd0,
+          inject_q.data,
+          inject_q.armed
         };
         WordStatTrunc: read_data = trunc_count_q;
         WordStatNonIp: read_data = nonip_count_q;

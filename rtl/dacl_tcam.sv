@@ -252,7 +252,8 @@ module dacl_tcam
   assign tcam_regs_inject_done = inject_content || inject_bank;
 
   logic unused_inputs;
-  assign unused_inputs = ^{regs_unit_inject.tile, extract_tcam_tag_p4.maint_valid,
+  assign unused_inputs = ^{regs_unit_inject.tile, regs_unit_inject.data, extract_tcam_tag_p4.error,
+                           extract_tcam_tag_p4.maint_valid,
                            extract_tcam_tag_p4.epoch[EpochW-1:1], extract_tcam_tag_p4.l3,
                            extract_tcam_tag_p4.frame_len};
 
@@ -460,10 +461,12 @@ module dacl_tcam
     if (!rst_n) begin
       tcam_regs_err <= '0;
     end else begin
-      tcam_regs_err.correctable   <= sweep_repair;
+      tcam_regs_err.correctable <= sweep_repair;
       tcam_regs_err.uncorrectable <= sweep_poison && !sweep_poisoned_before;
-      tcam_regs_err.table_id      <= TBL_TCAM;
-      tcam_regs_err.address       <= 16'(sweep_fix_addr_q);
+      tcam_regs_err.corrected_count <= ErrReportCountW'(sweep_repair);
+      tcam_regs_err.uncorrectable_count <= ErrReportCountW'(sweep_poison && !sweep_poisoned_before);
+      tcam_regs_err.table_id <= TBL_TCAM;
+      tcam_regs_err.address <= 16'(sweep_fix_addr_q);
     end
   end
 

@@ -461,6 +461,8 @@ module dacl_tile
       source_single[c] = lookup_fresh_p8 && chunk_single_error_p8[c];
       source_double[c] = lookup_fresh_p8 && chunk_double_error_p8[c];
       source_report[c] = '{
+          corrected_count: '0,
+          uncorrectable_count: '0,
           correctable: 1'b0,
           uncorrectable: 1'b0,
           table_id: TBL_CHUNK_L,
@@ -470,6 +472,8 @@ module dacl_tile
       source_single[TileChunks+c] = vector_fresh_p10 && vec_single_error_p10[c];
       source_double[TileChunks+c] = vector_fresh_p10 && vec_double_error_p10[c];
       source_report[TileChunks+c] = '{
+          corrected_count: '0,
+          uncorrectable_count: '0,
           correctable: 1'b0,
           uncorrectable: 1'b0,
           table_id: TBL_VECTOR,
@@ -481,6 +485,8 @@ module dacl_tile
       source_double[2*TileChunks+c] = tile_engine_chunk_rsp[c].rd_valid &&
                                       (tile_engine_chunk_rsp[c].rd_uncorrectable != '0);
       source_report[2*TileChunks+c] = '{
+          corrected_count: '0,
+          uncorrectable_count: '0,
           correctable: 1'b0,
           uncorrectable: 1'b0,
           table_id: TBL_CHUNK_E,
@@ -503,6 +509,8 @@ module dacl_tile
         report_next.uncorrectable = 1'b1;
       end
     end
+    report_next.corrected_count     = ErrReportCountW'($countones(source_single & ~source_double));
+    report_next.uncorrectable_count = ErrReportCountW'($countones(source_double));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -512,5 +520,8 @@ module dacl_tile
       tile_regs_err <= report_next;
     end
   end
+
+  logic unused_inject_data;
+  assign unused_inject_data = regs_unit_inject.data;
 
 endmodule

@@ -564,6 +564,8 @@ module dacl_update_engine
     end
     engine_regs_err.correctable   = |lane_corrected;
     engine_regs_err.uncorrectable = |lane_uncorrectable;
+    engine_regs_err.corrected_count     = ErrReportCountW'($countones(lane_corrected));
+    engine_regs_err.uncorrectable_count = ErrReportCountW'($countones(lane_uncorrectable));
   end
 
   // ==========================================================================
@@ -1758,7 +1760,8 @@ module dacl_update_engine
   assign engine_action_default_wr = default_wr_q;
   assign engine_regs_busy         = state_q != S_IDLE && state_q != S_INIT;
   logic unused_bits;
-  assign unused_bits = ^{tile_engine_chunk_rsp, lane_config, head.reserved_hi, head.reserved_lo, record_active_q.valid,
+  assign unused_bits = ^{regs_unit_inject.data,
+                         tile_engine_chunk_rsp, lane_config, head.reserved_hi, head.reserved_lo, record_active_q.valid,
                          record_active_q.stale, record_active_q.prio, tcam_shadow_q.counter_gen};
 
   assign engine_ingress_slot_req  = (lane_mode_q && state_q == S_VECTOR) ||

@@ -785,6 +785,7 @@ module dacl_update_lane
   assign lane_engine_busy     = meta_state_q != META_IDLE || meta_load_valid_q;
 
   logic unused_tiles;
-  assign unused_tiles = (LaneTiles == 0) ^ ^engine_lane_inject_mask[7:MetaCheckW];
+  assign unused_tiles = (LaneTiles == 0) ^ ^engine_lane_inject_mask[7:MetaCheckW] ^
+                        tile_lane_chunk_rsp.repair_busy;
 
 endmodule
