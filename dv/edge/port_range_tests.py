@@ -172,7 +172,7 @@ class Bench:
                 if port_pool and rng.random() < 0.5:
                     fields["src_port"] = rng.choice(port_pool)
                     fields["dst_port"] = rng.choice(port_pool)
-                tag = {"hdr_valid": 1, "maint_valid": 0,
+                tag = {"error": 0, "hdr_valid": 1, "maint_valid": 0,
                        "epoch": (rng.getrandbits(7) << 1) | bank,
                        "l3": fields["l3"], "frame_len": rng.getrandbits(16)}
                 src = self.interval(bank, FIELD_SRC, fields["src_port"])
@@ -182,7 +182,7 @@ class Bench:
                 if pipe_en:
                     sent += 1
             else:
-                tag = {"hdr_valid": 0, "maint_valid": rng.getrandbits(1), "epoch": 0,
+                tag = {"error": 0, "hdr_valid": 0, "maint_valid": rng.getrandbits(1), "epoch": 0,
                        "l3": 0, "frame_len": 0}
                 pending = {"tag": tag}
             dut.extract_range_fields_p4.value = HDR_FIELDS.pack(**pending.get("fields", {}))

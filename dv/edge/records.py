@@ -48,13 +48,14 @@ FIELD_SRC, FIELD_DST = 0, 1
 
 HDR_FIELDS = Record(("l3", 2), ("src_addr", 128), ("dst_addr", 128), ("src_port", 16),
                     ("dst_port", 16), ("protocol", 8), ("meta", 16))
-PIPE_TAG = Record(("hdr_valid", 1), ("maint_valid", 1), ("epoch", 8), ("l3", 2),
+PIPE_TAG = Record(("error", 1), ("hdr_valid", 1), ("maint_valid", 1), ("epoch", 8), ("l3", 2),
                   ("frame_len", 16))
 BOUND_REQ = Record(("valid", 1), ("op", 2), ("field", 2), ("value", 16), ("value_hi", 16))
 BOUND_RSP = Record(("valid", 1), ("on_boundaries", 1), ("lo_index", 7), ("hi_index", 7),
                    ("present", 1), ("full", 1), ("position", 7), ("uncorrectable", 1))
-ERR_INJECT = Record(("armed", 1), ("table_id", 4), ("tile", 4), ("flip_mask", 8))
-ERR_REPORT = Record(("correctable", 1), ("uncorrectable", 1), ("table_id", 4), ("address", 16))
+ERR_INJECT = Record(("data", 1), ("armed", 1), ("table_id", 4), ("tile", 4), ("flip_mask", 8))
+ERR_REPORT = Record(("corrected_count", 6), ("uncorrectable_count", 6),
+                    ("correctable", 1), ("uncorrectable", 1), ("table_id", 4), ("address", 16))
 TCAM_CONTENT = Record(("l3", 2), ("prio", 14), ("value", 312), ("mask", 312))
 TCAM_BANK_BITS = Record(("valid", 1), ("action_col", 1), ("counter_gen", 1))
 TCAM_WR = Record(("content_wr", 1), ("bank_wr", 1), ("entry", 6), ("content", 640),

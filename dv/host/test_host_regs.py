@@ -16,7 +16,7 @@ from host_model import ErrorReport, HostModel
 NUM_TILES = 12
 ERR_SOURCES = NUM_TILES + 7
 ERR_SRC_QUEUE = NUM_TILES + 6
-ERR_REPORT_W = 22
+ERR_REPORT_W = 34
 CPL_W = 256
 WATCHDOG_CYCLES = 2000
 
@@ -49,7 +49,8 @@ async def bounded(dut, work, what, cycles=WATCHDOG_CYCLES):
 def report_vector(reports):
     value = 0
     for report in reports:
-        field = (int(report.correctable) << 21 | int(report.uncorrectable) << 20
+        field = (int(report.correctable) << 28 | int(report.uncorrectable) << 22
+                 | int(report.correctable) << 21 | int(report.uncorrectable) << 20
                  | (report.table & 0xF) << 16 | (report.address & 0xFFFF))
         value |= field << (ERR_REPORT_W * report.source)
     return value

@@ -53,15 +53,15 @@ TBL_CHUNK_L, TBL_CHUNK_E, TBL_VECTOR, TBL_SLOT_RECORD = 0, 1, 2, 4
 TCAM_RULE_BASE = 3072
 DEFAULT_RULE_ID = 4095
 
-PIPE_TAG = Struct(("hdr_valid", 1), ("maint_valid", 1), ("epoch", 8), ("l3", 2),
+PIPE_TAG = Struct(("error", 1), ("hdr_valid", 1), ("maint_valid", 1), ("epoch", 8), ("l3", 2),
                   ("frame_len", 16))
 CHUNK_REQ = Struct(("rd_en", 1), ("rd_addr", 7), ("wr_en", 1), ("wr_addr", 7),
                    ("wr_mask", 4), ("wr_data", 24))
-CHUNK_RSP = Struct(("rd_valid", 1), ("rd_data", 24), ("rd_uncorrectable", 4))
+CHUNK_RSP = Struct(("repair_busy", 1), ("rd_valid", 1), ("rd_data", 24), ("rd_uncorrectable", 4))
 VEC_REQ = Struct(("op", 2), ("id", 6), ("bit_value", 1), ("slot", 8))
 VEC_RSP = Struct(("valid", 1), ("equal", 1), ("changed", 1), ("uncorrectable", 1))
-ERR_INJECT = Struct(("armed", 1), ("table_id", 4), ("tile", 4), ("flip_mask", 8))
-ERR_REPORT = Struct(("correctable", 1), ("uncorrectable", 1), ("table_id", 4),
+ERR_INJECT = Struct(("data", 1), ("armed", 1), ("table_id", 4), ("tile", 4), ("flip_mask", 8))
+ERR_REPORT = Struct(("corrected_count", 6), ("uncorrectable_count", 6), ("correctable", 1), ("uncorrectable", 1), ("table_id", 4),
                     ("address", 16))
 SLOT_RECORD = Struct(("valid", 1), ("stale", 1), ("prio", 14), ("action_col", 1),
                      ("counter_gen", 1))
