@@ -399,6 +399,15 @@ tables 0 to 3 and is ignored otherwise. An injection inverts the selected
 check bits of the next word written to that table, so a single set bit in
 the mask makes a correctable word and two set bits an uncorrectable one.
 
+For the chunk tables (0 and 1) the mask reaches check bits 4:0 of every
+entry and bank half written by the engine, and with the data bit set it
+reaches bits 5:0 of the vector ID of those halves instead. For the vector
+memories (2) the mask reaches check bits 7:0, and with the data bit set it
+reaches slot bits 7:0. Only a word written by the update engine takes the
+flip. Error addresses of the tile tables are ``{tile, chunk, value}`` for
+table 0, ``{tile, chunk, 0, word}`` for table 1 and
+``{tile, chunk, 00, vector ID}`` for table 2, in fields of 4, 4 and 8 bits.
+
 .. list-table::
    :header-rows: 1
 

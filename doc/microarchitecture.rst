@@ -112,6 +112,13 @@ Each chunk of a tile has a 256-bit candidate register. The operations are:
   bits.
 * ``VEC_NOP``: nothing is done and no response is given.
 
+The candidate is loaded as the ``VEC_READ_SET`` slot moves into p11. The
+tile does not take a request in which any chunk asks for ``VEC_COMPARE`` or
+``VEC_WRITE`` while a ``VEC_READ_SET`` of that chunk is at p9 or p10. The
+request stays pending and is taken by a later maintenance slot, so a
+compare or write always uses the loaded candidate. The bound checker asserts
+this rule (``assert_candidate_ready`` in ``dacl_tile_checker``).
+
 5 Chunk-table engine port
 =========================
 
@@ -125,6 +132,73 @@ port never waits for ``pipe_en``.
 
 Word ``a`` holds entry ``a`` in ``[0]`` and entry ``a + 128`` in ``[1]``.
 Each entry holds one vector ID for bank 0 in ``[0]`` and bank 1 in ``[1]``.
+Each of the four halves is one SECDED codeword, and every error count of
+the tile counts halves.
+
+5.1 Rebuild of the engine copy
+------------------------------
+
+When an engine read returns an uncorrectable half, the chunk rebuilds the
+word of E from L. ``repair_busy`` is high in the response cycle and stays
+high until the rebuilt word has been written or the rebuild has been
+dropped. The engine reads the word again once ``repair_busy`` is low, and
+requests maintenance slots while it waits, because L is read only in a slot
+that carries no header into p7. The rebuild reads L, takes each half that L
+can correct, and writes those halves into E together with the halves that
+E could correct itself.
+
+``repair_busy`` is high whenever the chunk's repair sequence is busy,
+including a scrub of that chunk, and an uncorrectable answer given while it
+is high must be read again. No rebuild starts while
+``epoch_unit_resync_busy`` is high, so an uncorrectable read during a
+resync is final. A half that is uncorrectable in both copies is poisoned.
+The chunk remembers the last poisoned word, so the engine's second read of
+it returns the uncorrectable flag with ``repair_busy`` low. An engine write
+to that word clears the mark.
+
+5.2 Scrub port
+--------------
+
+The scrubber names a table and a word on ``scrub_tile_req`` and holds the
+request until ``tile_scrub_rsp.done`` is pulsed. The tile takes a request
+one cycle after the previous ``done`` at the earliest. The address is
+decoded as in the following table, and the tile and chunk fields are
+ignored because a request covers all 13 chunks of the tile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Address bits used
+     - Read taken in
+   * - ``TBL_CHUNK_L``
+     - [6:0] word
+     - A slot without a header moving from p6 to p7
+   * - ``TBL_CHUNK_E``
+     - [6:0] word
+     - A cycle in which the engine does not read E of that chunk
+   * - ``TBL_VECTOR``
+     - [5:0] vector ID
+     - A slot moving from p8 to p9 with no header and no vector request
+       taken
+
+Any other table is answered with ``done`` and zero counts. A chunk-table
+word is decoded in every chunk. Halves that the scrubbed copy cannot
+correct are read from the other copy, and the scrubbed copy is rewritten
+with every half that either copy could correct. A vector with a single
+error is rewritten with fresh check bits, and one vector is rewritten at a
+time, so each further chunk is read again before its write. A vector with
+an uncorrectable error is left for the engine to rewrite.
+
+A write-back uses the write port only when the engine does not write that
+chunk. It is dropped when the engine wrote the same word (or vector ID of
+that chunk) at any time from the scrub read to the write, or when
+``epoch_unit_resync_busy`` was high in that time. The same rule holds for
+the rebuild of section 5.1.
+
+Every error found is reported on ``tile_regs_err``, and ``done`` carries the
+corrected and uncorrectable counts of the request, which include the errors
+found in the other copy. The counts of one report saturate at 63.
 
 6 Record, TCAM and boundary ports
 =================================

@@ -231,7 +231,14 @@ smaller ones in flops.
 
 The L and E copies of a chunk table are always written together, so they
 hold the same data. E lets the engine walk a table at two entries per cycle
-without taking lookup cycles.
+without taking lookup cycles. The two copies also back each other up. A
+read of E by the engine or the scrubber that finds a half uncorrectable
+takes that half from L, read in a slot without a header, and rewrites E. A
+scrub read of L that finds a half uncorrectable takes it from E and
+rewrites L. A half bad in both copies is poisoned: every header that reads
+it gets the error result, and an engine read of it stays uncorrectable
+until the engine rewrites the word. No rewrite is made while a resync runs,
+and a rewrite is dropped when the word was written after its read.
 
 5 Epochs and Commit
 ===================

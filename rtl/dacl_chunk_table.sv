@@ -22,10 +22,24 @@ module dacl_chunk_table
     output chunk_rsp_t            chunk_engine_rsp,
     output logic       [1:0][1:0] engine_single_error,
 
-    // Check-bit flips for the next write of each copy
-    input logic       inject_lookup_copy,
-    input logic       inject_engine_copy,
-    input logic [4:0] inject_flip_mask,
+    // Scrub and repair
+    input  logic                  lookup_read_free,
+    input  logic                  epoch_unit_resync_busy,
+    input  logic                  scrub_valid,
+    input  logic                  scrub_engine_copy,
+    input  logic [TableAddrW-1:0] scrub_addr,
+    output logic                  scrub_done,
+    output logic [           2:0] report_single_count,
+    output logic [           2:0] report_double_count,
+    output logic                  report_engine_copy,
+    output logic [    ChunkW-1:0] report_address,
+    output logic                  report_scrub,
+
+    // Flips for the next engine write of each copy
+    input logic              inject_lookup_copy,
+    input logic              inject_engine_copy,
+    input logic              inject_data,
+    input logic [VecIdW-1:0] inject_flip_mask,
 
     output logic init_done
 );
@@ -41,6 +55,19 @@ module dacl_chunk_table
 
   // Half h = 2 * entry + bank holds {check, id}
   typedef logic [Halves-1:0][HalfW-1:0] table_word_t;
+  typedef logic [Halves-1:0][VecIdW-1:0] half_ids_t;
+
+  typedef enum logic [3:0] {
+    REPAIR_IDLE,
+    REPAIR_READ_FIRST,
+    REPAIR_CAPTURE_FIRST,
+    REPAIR_DECIDE_FIRST,
+    REPAIR_READ_OTHER,
+    REPAIR_CAPTURE_OTHER,
+    REPAIR_DECIDE_OTHER,
+    REPAIR_WRITE,
+    REPAIR_FINISH
+  } repair_state_e;
 
   // ==========================================================================
   // Initialization
@@ -64,41 +91,90 @@ module dacl_chunk_table
   assign init_done = !init_busy_q;
 
   // ==========================================================================
+  // Repair state
+  // ==========================================================================
+
+  repair_state_e                                  repair_state_q;
+  logic                                           repair_engine_copy_q;
+  logic                                           repair_scrub_q;
+  logic                                           repair_stale_q;
+  logic          [TableAddrW-1:0]                 repair_addr_q;
+  half_ids_t                                      first_ids_q;
+  logic          [    Halves-1:0]                 first_single_q;
+  logic          [    Halves-1:0]                 first_double_q;
+  half_ids_t                                      other_ids_q;
+  logic          [    Halves-1:0]                 other_single_q;
+  logic          [    Halves-1:0]                 other_double_q;
+  logic          [    Halves-1:0]                 write_halves_q;
+  logic                                           poison_valid_q;
+  logic          [TableAddrW-1:0]                 poison_addr_q;
+  logic          [TableAddrW-1:0]                 engine_rd_addr_q;
+  logic                                           engine_rd_written_q;
+
+  logic                                           repair_idle;
+  logic                                           repair_read;
+  logic                                           repair_read_engine_copy;
+  logic                                           repair_read_lookup;
+  logic                                           repair_read_engine;
+  logic                                           repair_write;
+  logic                                           repair_write_drop;
+  logic                                           engine_write_hit;
+  logic                                           engine_trigger;
+  logic                                           scrub_accept;
+  logic          [    Halves-1:0]                 fixed_halves;
+  logic          [    Halves-1:0]                 poisoned_halves;
+
+  // ==========================================================================
   // Write encode
   // ==========================================================================
 
-  logic        [    Halves-1:0][HalfCheckW-1:0] write_check;
-  table_word_t                                  write_word_clean;
-  table_word_t                                  write_word_lookup;
-  table_word_t                                  write_word_engine;
-  table_word_t                                  write_half_mask;
-  logic                                         write_en;
-  logic        [TableAddrW-1:0]                 write_addr;
-  logic        [     WordW-1:0]                 write_mask;
-  logic        [HalfCheckW-1:0]                 lookup_flip;
-  logic        [HalfCheckW-1:0]                 engine_flip;
+  logic          [    Halves-1:0][HalfCheckW-1:0] write_check;
+  half_ids_t                                      write_ids;
+  table_word_t                                    write_word_clean;
+  table_word_t                                    write_word_lookup;
+  table_word_t                                    write_word_engine;
+  table_word_t                                    write_half_mask;
+  logic                                           lookup_write_en;
+  logic                                           engine_write_en;
+  logic          [TableAddrW-1:0]                 write_addr;
+  logic          [     WordW-1:0]                 write_mask;
+  logic          [     HalfW-1:0]                 lookup_flip;
+  logic          [     HalfW-1:0]                 engine_flip;
+  logic          [     HalfW-1:0]                 inject_flip;
 
-  assign lookup_flip = inject_lookup_copy ? inject_flip_mask : '0;
-  assign engine_flip = inject_engine_copy ? inject_flip_mask : '0;
+  // Data flips reach ID bits 5:0, check flips reach check bits 4:0
+  assign inject_flip = inject_data ? HalfW'(inject_flip_mask) :
+                                     {inject_flip_mask[HalfCheckW-1:0], {VecIdW{1'b0}}};
+  assign lookup_flip = inject_lookup_copy ? inject_flip : '0;
+  assign engine_flip = inject_engine_copy ? inject_flip : '0;
 
   for (genvar half = 0; half < Halves; half++) begin : g_encode
+    assign write_ids[half] = repair_write ? first_ids_q[half] :
+                                            engine_chunk_req.wr_data[half/2][half%2];
+
     dacl_secded_enc #(
         .DataW(VecIdW)
     ) u_encode (
-        .data (engine_chunk_req.wr_data[half/2][half%2]),
+        .data (write_ids[half]),
         .check(write_check[half])
     );
 
-    assign write_word_clean[half]  = {write_check[half], engine_chunk_req.wr_data[half/2][half%2]};
-    assign write_word_lookup[half] = write_word_clean[half] ^ {lookup_flip, {VecIdW{1'b0}}};
-    assign write_word_engine[half] = write_word_clean[half] ^ {engine_flip, {VecIdW{1'b0}}};
-    assign write_half_mask[half]   = {HalfW{engine_chunk_req.wr_mask[half/2][half%2]}};
+    assign write_word_clean[half] = {write_check[half], write_ids[half]};
+    assign write_word_lookup[half] = write_word_clean[half] ^ lookup_flip;
+    assign write_word_engine[half] = write_word_clean[half] ^ engine_flip;
+    assign write_half_mask[half]   = repair_write ?
+                                     {HalfW{write_halves_q[half]}} :
+                                     {HalfW{engine_chunk_req.wr_mask[half/2][half%2]}};
   end
 
   // Initialization owns the write port. Zero data with zero check bits is a
   // valid codeword, so the whole word is written as zero.
-  assign write_en   = init_busy_q || engine_chunk_req.wr_en;
-  assign write_addr = init_busy_q ? init_addr_q : engine_chunk_req.wr_addr;
+  assign lookup_write_en = init_busy_q || engine_chunk_req.wr_en ||
+                           (repair_write && !repair_engine_copy_q);
+  assign engine_write_en = init_busy_q || engine_chunk_req.wr_en ||
+                           (repair_write && repair_engine_copy_q);
+  assign write_addr = init_busy_q ? init_addr_q :
+                      repair_write ? repair_addr_q : engine_chunk_req.wr_addr;
   assign write_mask = init_busy_q ? '1 : WordW'(write_half_mask);
 
   // ==========================================================================
@@ -112,12 +188,12 @@ module dacl_chunk_table
       .Depth(TableWords)
   ) u_lookup_copy (
       .clk    (clk),
-      .wr_en  (write_en),
+      .wr_en  (lookup_write_en),
       .wr_addr(write_addr),
       .wr_data(init_busy_q ? '0 : WordW'(write_word_lookup)),
       .wr_mask(write_mask),
-      .rd_en  (lookup_read_p6 && pipe_en),
-      .rd_addr(lookup_value_p6[TableAddrW-1:0]),
+      .rd_en  ((lookup_read_p6 && pipe_en) || repair_read_lookup),
+      .rd_addr(repair_read_lookup ? repair_addr_q : lookup_value_p6[TableAddrW-1:0]),
       .rd_data(lookup_word_p7)
   );
 
@@ -133,12 +209,12 @@ module dacl_chunk_table
       .Depth(TableWords)
   ) u_engine_copy (
       .clk    (clk),
-      .wr_en  (write_en),
+      .wr_en  (engine_write_en),
       .wr_addr(write_addr),
       .wr_data(init_busy_q ? '0 : WordW'(write_word_engine)),
       .wr_mask(write_mask),
-      .rd_en  (engine_chunk_req.rd_en),
-      .rd_addr(engine_chunk_req.rd_addr),
+      .rd_en  (engine_chunk_req.rd_en || repair_read_engine),
+      .rd_addr(repair_read_engine ? repair_addr_q : engine_chunk_req.rd_addr),
       .rd_data(engine_word)
   );
 
@@ -150,9 +226,22 @@ module dacl_chunk_table
     end
   end
 
+  // A write in the read cycle makes the read data stale for a repair
+  always_ff @(posedge clk) begin
+    if (engine_chunk_req.rd_en) begin
+      engine_rd_addr_q <= engine_chunk_req.rd_addr;
+      engine_rd_written_q <= engine_chunk_req.wr_en &&
+                             (engine_chunk_req.wr_addr == engine_chunk_req.rd_addr);
+    end
+  end
+
   // ==========================================================================
-  // Engine read decode
+  // Engine copy decode
   // ==========================================================================
+
+  half_ids_t              engine_ids;
+  logic      [Halves-1:0] engine_single;
+  logic      [Halves-1:0] engine_double;
 
   for (genvar half = 0; half < Halves; half++) begin : g_engine_decode
     dacl_secded_dec #(
@@ -160,25 +249,40 @@ module dacl_chunk_table
     ) u_decode (
         .data          (engine_word[half][VecIdW-1:0]),
         .check         (engine_word[half][HalfW-1:VecIdW]),
-        .data_corrected(chunk_engine_rsp.rd_data[half/2][half%2]),
-        .single_error  (engine_single_error[half/2][half%2]),
-        .double_error  (chunk_engine_rsp.rd_uncorrectable[half/2][half%2])
+        .data_corrected(engine_ids[half]),
+        .single_error  (engine_single[half]),
+        .double_error  (engine_double[half])
     );
+
+    assign chunk_engine_rsp.rd_data[half/2][half%2]          = engine_ids[half];
+    assign chunk_engine_rsp.rd_uncorrectable[half/2][half%2] = engine_double[half];
+    assign engine_single_error[half/2][half%2]               = engine_single[half];
   end
 
   assign chunk_engine_rsp.rd_valid    = engine_rd_valid_q;
-  assign chunk_engine_rsp.repair_busy = 1'b0;
+  assign chunk_engine_rsp.repair_busy = !repair_idle || engine_trigger;
 
   // ==========================================================================
-  // Lookup select and decode
+  // Lookup copy decode
   // ==========================================================================
 
-  logic              lookup_entry_p7;
-  logic              lookup_bank_p7;
-  logic [ HalfW-1:0] lookup_half_p7;
-  logic [VecIdW-1:0] lookup_id_corrected;
-  logic              lookup_single_error;
-  logic              lookup_double_error;
+  half_ids_t              lookup_ids;
+  logic      [Halves-1:0] lookup_single;
+  logic      [Halves-1:0] lookup_double;
+  logic                   lookup_entry_p7;
+  logic                   lookup_bank_p7;
+
+  for (genvar half = 0; half < Halves; half++) begin : g_lookup_decode
+    dacl_secded_dec #(
+        .DataW(VecIdW)
+    ) u_decode (
+        .data          (lookup_word_p7[half][VecIdW-1:0]),
+        .check         (lookup_word_p7[half][HalfW-1:VecIdW]),
+        .data_corrected(lookup_ids[half]),
+        .single_error  (lookup_single[half]),
+        .double_error  (lookup_double[half])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
@@ -187,24 +291,191 @@ module dacl_chunk_table
     end
   end
 
-  assign lookup_half_p7 = lookup_word_p7[{lookup_entry_p7, lookup_bank_p7}];
-
-  dacl_secded_dec #(
-      .DataW(VecIdW)
-  ) u_lookup_decode (
-      .data          (lookup_half_p7[VecIdW-1:0]),
-      .check         (lookup_half_p7[HalfW-1:VecIdW]),
-      .data_corrected(lookup_id_corrected),
-      .single_error  (lookup_single_error),
-      .double_error  (lookup_double_error)
-  );
-
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      lookup_id_p8           <= lookup_id_corrected;
-      lookup_single_error_p8 <= lookup_single_error;
-      lookup_double_error_p8 <= lookup_double_error;
+      lookup_id_p8           <= lookup_ids[{lookup_entry_p7, lookup_bank_p7}];
+      lookup_single_error_p8 <= lookup_single[{lookup_entry_p7, lookup_bank_p7}];
+      lookup_double_error_p8 <= lookup_double[{lookup_entry_p7, lookup_bank_p7}];
     end
   end
+
+  // ==========================================================================
+  // Repair control
+  // ==========================================================================
+
+  // A word is first read from the copy being checked. Halves that copy cannot
+  // correct are taken from the other copy, and the checked copy is rewritten.
+  assign repair_idle = repair_state_q == REPAIR_IDLE;
+  assign repair_read_engine_copy = repair_engine_copy_q ^ (repair_state_q == REPAIR_READ_OTHER);
+  assign repair_read = (repair_state_q == REPAIR_READ_FIRST) ||
+                       (repair_state_q == REPAIR_READ_OTHER);
+  assign repair_read_lookup = repair_read && !repair_read_engine_copy && lookup_read_free;
+  assign repair_read_engine = repair_read && repair_read_engine_copy && !engine_chunk_req.rd_en;
+
+  assign engine_write_hit = engine_chunk_req.wr_en && (engine_chunk_req.wr_addr == repair_addr_q);
+  assign repair_write_drop = (repair_state_q == REPAIR_WRITE) &&
+                             (repair_stale_q || engine_write_hit || epoch_unit_resync_busy);
+  assign repair_write = (repair_state_q == REPAIR_WRITE) && !repair_write_drop &&
+                        !engine_chunk_req.wr_en;
+
+  // An engine read that finds E uncorrectable starts a rebuild from L, once
+  // per poisoned word and never during a resync
+  assign engine_trigger = repair_idle && engine_rd_valid_q && (engine_double != '0) &&
+                          !epoch_unit_resync_busy &&
+                          !(poison_valid_q && (poison_addr_q == engine_rd_addr_q));
+  assign scrub_accept = repair_idle && scrub_valid && !engine_trigger;
+
+  assign fixed_halves = first_double_q & ~other_double_q;
+  assign poisoned_halves = first_double_q & other_double_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_state_q <= REPAIR_IDLE;
+    end else begin
+      unique case (repair_state_q)
+        REPAIR_IDLE: begin
+          if (engine_trigger) begin
+            repair_state_q <= REPAIR_DECIDE_FIRST;
+          end else if (scrub_accept) begin
+            repair_state_q <= REPAIR_READ_FIRST;
+          end
+        end
+        REPAIR_READ_FIRST: begin
+          if (repair_read_lookup || repair_read_engine) begin
+            repair_state_q <= REPAIR_CAPTURE_FIRST;
+          end
+        end
+        REPAIR_CAPTURE_FIRST: repair_state_q <= REPAIR_DECIDE_FIRST;
+        REPAIR_DECIDE_FIRST: begin
+          if (first_double_q != '0) begin
+            repair_state_q <= REPAIR_READ_OTHER;
+          end else if (first_single_q != '0) begin
+            repair_state_q <= REPAIR_WRITE;
+          end else begin
+            repair_state_q <= REPAIR_FINISH;
+          end
+        end
+        REPAIR_READ_OTHER: begin
+          if (repair_read_lookup || repair_read_engine) begin
+            repair_state_q <= REPAIR_CAPTURE_OTHER;
+          end
+        end
+        REPAIR_CAPTURE_OTHER: repair_state_q <= REPAIR_DECIDE_OTHER;
+        REPAIR_DECIDE_OTHER: begin
+          if ((first_single_q | fixed_halves) != '0) begin
+            repair_state_q <= REPAIR_WRITE;
+          end else begin
+            repair_state_q <= REPAIR_FINISH;
+          end
+        end
+        REPAIR_WRITE: begin
+          if (repair_write || repair_write_drop) begin
+            repair_state_q <= REPAIR_FINISH;
+          end
+        end
+        REPAIR_FINISH: repair_state_q <= REPAIR_IDLE;
+        default: repair_state_q <= REPAIR_IDLE;
+      endcase
+    end
+  end
+
+  // Request and read data
+  always_ff @(posedge clk) begin
+    if (engine_trigger) begin
+      repair_engine_copy_q <= 1'b1;
+      repair_scrub_q       <= 1'b0;
+      repair_addr_q        <= engine_rd_addr_q;
+      first_ids_q          <= engine_ids;
+      first_single_q       <= engine_single;
+      first_double_q       <= engine_double;
+    end else if (scrub_accept) begin
+      repair_engine_copy_q <= scrub_engine_copy;
+      repair_scrub_q       <= 1'b1;
+      repair_addr_q        <= scrub_addr;
+    end
+
+    if (repair_state_q == REPAIR_CAPTURE_FIRST) begin
+      first_ids_q    <= repair_engine_copy_q ? engine_ids : lookup_ids;
+      first_single_q <= repair_engine_copy_q ? engine_single : lookup_single;
+      first_double_q <= repair_engine_copy_q ? engine_double : lookup_double;
+    end
+
+    if (repair_state_q == REPAIR_CAPTURE_OTHER) begin
+      other_ids_q    <= repair_engine_copy_q ? lookup_ids : engine_ids;
+      other_single_q <= repair_engine_copy_q ? lookup_single : engine_single;
+      other_double_q <= repair_engine_copy_q ? lookup_double : engine_double;
+    end
+
+    if (repair_state_q == REPAIR_DECIDE_FIRST) begin
+      write_halves_q <= first_single_q;
+    end
+
+    // Halves bad in both copies keep their bad data and are not written
+    if (repair_state_q == REPAIR_DECIDE_OTHER) begin
+      write_halves_q <= first_single_q | fixed_halves;
+      for (int half = 0; half < Halves; half++) begin
+        if (fixed_halves[half]) begin
+          first_ids_q[half] <= other_ids_q[half];
+        end
+      end
+    end
+  end
+
+  // Any engine write to the word, and any resync, after the read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_stale_q <= 1'b0;
+    end else if (engine_trigger) begin
+      repair_stale_q <= engine_rd_written_q ||
+                        (engine_chunk_req.wr_en && (engine_chunk_req.wr_addr == engine_rd_addr_q));
+    end else if (scrub_accept) begin
+      repair_stale_q <= epoch_unit_resync_busy;
+    end else if (!repair_idle && (engine_write_hit || epoch_unit_resync_busy)) begin
+      repair_stale_q <= 1'b1;
+    end
+  end
+
+  // Last word found bad in both copies, so that the engine's second read of
+  // it gets its uncorrectable answer instead of another rebuild
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_valid_q <= 1'b0;
+      poison_addr_q  <= '0;
+    end else if ((repair_state_q == REPAIR_DECIDE_OTHER) && (poisoned_halves != '0) &&
+                 !repair_stale_q && !engine_write_hit) begin
+      poison_valid_q <= 1'b1;
+      poison_addr_q  <= repair_addr_q;
+    end else if (engine_chunk_req.wr_en && (engine_chunk_req.wr_addr == poison_addr_q)) begin
+      poison_valid_q <= 1'b0;
+    end
+  end
+
+  assign scrub_done = (repair_state_q == REPAIR_FINISH) && repair_scrub_q;
+
+  // ==========================================================================
+  // Repair error report
+  // ==========================================================================
+
+  // The engine's own read of E is reported by the tile, so a rebuild it
+  // starts reports only what it finds in L
+  logic              report_first;
+  logic              report_other;
+  logic [Halves-1:0] report_single;
+  logic [Halves-1:0] report_double;
+  logic              report_entry;
+
+  assign report_first = (repair_state_q == REPAIR_DECIDE_FIRST) && repair_scrub_q;
+  assign report_other = repair_state_q == REPAIR_DECIDE_OTHER;
+  assign report_single = report_first ? first_single_q : report_other ? other_single_q : '0;
+  assign report_double = report_first ? first_double_q : report_other ? other_double_q : '0;
+  // Entry of the lowest bad half, the entry bit of the L address
+  assign report_entry = (report_double != '0) ? (report_double[1:0] == '0) :
+                                                (report_single[1:0] == '0);
+
+  assign report_single_count = 3'($countones(report_single));
+  assign report_double_count = 3'($countones(report_double));
+  assign report_engine_copy = repair_engine_copy_q ^ report_other;
+  assign report_address = {report_engine_copy ? 1'b0 : report_entry, repair_addr_q};
+  assign report_scrub = repair_scrub_q;
 
 endmodule

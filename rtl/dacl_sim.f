@@ -1,5 +1,6 @@
 -f rtl/dacl.f
 rtl/dacl_action_format_checker.sv
+rtl/dacl_chunk_table_checker.sv
 rtl/dacl_cmd_queue_checker.sv
 rtl/dacl_counters_checker.sv
 rtl/dacl_epoch_ctrl_checker.sv

@@ -1,26 +1,30 @@
 // ============================================================================
-// dacl_tile_checker.sv : tile vector port and initialization assertions
+// dacl_tile_checker.sv : tile port, scrub and initialization assertions
 // ============================================================================
 
 module dacl_tile_checker
   import dacl_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        pipe_en,
-    input logic                        tag_p8_maint_valid,
-    input logic                        tag_p8_hdr_valid,
-    input chunk_req_t [TileChunks-1:0] engine_tile_chunk_req,
-    input vec_req_t   [TileChunks-1:0] engine_tile_vec_req,
-    input logic                        tile_engine_vec_take,
-    input vec_rsp_t   [TileChunks-1:0] tile_engine_vec_rsp,
-    input vec_op_e    [TileChunks-1:0] vec_op_p9,
-    input vec_op_e    [TileChunks-1:0] vec_op_p10,
-    input logic                        vec_pending,
-    input logic                        tile_top_init_done,
-    input logic                        tile_regs_inject_done,
-    input logic                        report_correctable,
-    input logic                        report_uncorrectable
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             pipe_en,
+    input logic                             tag_p8_maint_valid,
+    input logic                             tag_p8_hdr_valid,
+    input chunk_req_t [     TileChunks-1:0] engine_tile_chunk_req,
+    input vec_req_t   [     TileChunks-1:0] engine_tile_vec_req,
+    input logic                             tile_engine_vec_take,
+    input vec_rsp_t   [     TileChunks-1:0] tile_engine_vec_rsp,
+    input vec_op_e    [     TileChunks-1:0] vec_op_p9,
+    input vec_op_e    [     TileChunks-1:0] vec_op_p10,
+    input logic                             vec_pending,
+    input logic                             tile_top_init_done,
+    input logic                             tile_regs_inject_done,
+    input logic                             report_correctable,
+    input logic                             report_uncorrectable,
+    input logic       [ErrReportCountW-1:0] report_corrected_count,
+    input logic       [ErrReportCountW-1:0] report_uncorrectable_count,
+    input scrub_req_t                       scrub_tile_req,
+    input logic                             scrub_done
 );
 
   logic checks_on;
@@ -59,10 +63,10 @@ module dacl_tile_checker
     assume property (@(posedge clk) disable iff (!checks_on)
       !tile_top_init_done |-> !engine_tile_chunk_req[c].wr_en && !engine_tile_chunk_req[c].rd_en);
 
-    // A WRITE or COMPARE issued while a READ_SET of the same chunk is still
+    // A WRITE or COMPARE taken while a READ_SET of the same chunk is still
     // before p11 would use the old candidate
-    assume_candidate_ready :
-    assume property (@(posedge clk) disable iff (!checks_on)
+    assert_candidate_ready :
+    assert property (@(posedge clk) disable iff (!checks_on)
       tile_engine_vec_take &&
       (engine_tile_vec_req[c].op inside {VEC_WRITE, VEC_COMPARE}) |->
         (vec_op_p9[c] != VEC_READ_SET) && (vec_op_p10[c] != VEC_READ_SET));
@@ -89,27 +93,50 @@ module dacl_tile_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     tile_regs_inject_done |=> !tile_regs_inject_done);
 
-  assert_report_one_kind :
+  assert_report_counted :
   assert property (@(posedge clk) disable iff (!checks_on)
-    !(report_correctable && report_uncorrectable));
+    (report_correctable == (report_corrected_count != '0)) &&
+    (report_uncorrectable == (report_uncorrectable_count != '0)));
+
+  // ==========================================================================
+  // Scrub port
+  // ==========================================================================
+
+  assume_scrub_req_held :
+  assume property (@(posedge clk) disable iff (!checks_on)
+    scrub_tile_req.valid && !scrub_done |=> scrub_tile_req.valid && $stable(
+      scrub_tile_req
+  ));
+
+  assert_scrub_done_pulse :
+  assert property (@(posedge clk) disable iff (!checks_on) scrub_done |=> !scrub_done);
+
+  assert_scrub_done_requested :
+  assert property (@(posedge clk) disable iff (!checks_on) scrub_done |-> $past(
+      scrub_tile_req.valid
+  ));
 
 endmodule
 
 bind dacl_tile dacl_tile_checker u_tile_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .pipe_en              (pipe_en),
-    .tag_p8_maint_valid   (tag_p8.maint_valid),
-    .tag_p8_hdr_valid     (tag_p8.hdr_valid),
-    .engine_tile_chunk_req(engine_tile_chunk_req),
-    .engine_tile_vec_req  (engine_tile_vec_req),
-    .tile_engine_vec_take (tile_engine_vec_take),
-    .tile_engine_vec_rsp  (tile_engine_vec_rsp),
-    .vec_op_p9            (vec_op_p9),
-    .vec_op_p10           (vec_op_p10),
-    .vec_pending          (vec_pending),
-    .tile_top_init_done   (tile_top_init_done),
-    .tile_regs_inject_done(tile_regs_inject_done),
-    .report_correctable   (tile_regs_err.correctable),
-    .report_uncorrectable (tile_regs_err.uncorrectable)
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .pipe_en                   (pipe_en),
+    .tag_p8_maint_valid        (tag_p8.maint_valid),
+    .tag_p8_hdr_valid          (tag_p8.hdr_valid),
+    .engine_tile_chunk_req     (engine_tile_chunk_req),
+    .engine_tile_vec_req       (engine_tile_vec_req),
+    .tile_engine_vec_take      (tile_engine_vec_take),
+    .tile_engine_vec_rsp       (tile_engine_vec_rsp),
+    .vec_op_p9                 (vec_op_p9),
+    .vec_op_p10                (vec_op_p10),
+    .vec_pending               (vec_pending),
+    .tile_top_init_done        (tile_top_init_done),
+    .tile_regs_inject_done     (tile_regs_inject_done),
+    .report_correctable        (tile_regs_err.correctable),
+    .report_uncorrectable      (tile_regs_err.uncorrectable),
+    .report_corrected_count    (tile_regs_err.corrected_count),
+    .report_uncorrectable_count(tile_regs_err.uncorrectable_count),
+    .scrub_tile_req            (scrub_tile_req),
+    .scrub_done                (tile_scrub_rsp.done)
 );

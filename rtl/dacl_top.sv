@@ -234,13 +234,24 @@ module dacl_top
     .range_regs_err          (unit_regs_err[ErrSrcRange])
   );
 
+  // Scrub requests and the resync status are tied off here, and the scrub
+  // responses are left open, until the scrubber and its nets are wired
+  scrub_req_t [NumTiles-1:0] scrub_tile_req;
+  scrub_rsp_t [NumTiles-1:0] tile_scrub_rsp;
+  logic                      epoch_unit_resync_busy;
+
+  logic                      unused_tile_scrub_rsp;
+
+  assign scrub_tile_req         = '0;
+  assign epoch_unit_resync_busy = 1'b0;
+  assign unused_tile_scrub_rsp  = ^tile_scrub_rsp;
+
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_tile
-    dacl_tile #(
-      .TileIndex (tile)
-    ) u_tile (
+    dacl_tile u_tile (
       .clk                     (clk),
       .rst_n                   (rst_n_sync),
       .pipe_en                 (pipe_en),
+      .tile_index              (TileIdW'(tile)),
       .range_tile_key_p6       (range_tile_key_p6),
       .range_tile_tag_p6       (range_tile_tag_p6),
       .engine_tile_profile     ({engine_unit_profile[1][tile],
@@ -254,6 +265,9 @@ module dacl_top
       .tile_engine_vec_take    (tile_engine_vec_take[tile]),
       .tile_engine_vec_rsp     (tile_engine_vec_rsp[tile]),
       .tile_top_init_done      (tile_top_init_done[tile]),
+      .scrub_tile_req          (scrub_tile_req[tile]),
+      .tile_scrub_rsp          (tile_scrub_rsp[tile]),
+      .epoch_unit_resync_busy  (epoch_unit_resync_busy),
       .regs_unit_inject        (regs_unit_inject),
       .tile_regs_inject_done   (unit_regs_inject_done[ErrSrcTiles + tile]),
       .tile_regs_err           (unit_regs_err[ErrSrcTiles + tile])

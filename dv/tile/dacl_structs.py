@@ -63,6 +63,8 @@ VEC_RSP = Struct(("valid", 1), ("equal", 1), ("changed", 1), ("uncorrectable", 1
 ERR_INJECT = Struct(("data", 1), ("armed", 1), ("table_id", 4), ("tile", 4), ("flip_mask", 8))
 ERR_REPORT = Struct(("corrected_count", 6), ("uncorrectable_count", 6), ("correctable", 1), ("uncorrectable", 1), ("table_id", 4),
                     ("address", 16))
+SCRUB_REQ = Struct(("valid", 1), ("table_id", 4), ("address", 16))
+SCRUB_RSP = Struct(("done", 1), ("corrected", 6), ("uncorrectable", 6))
 SLOT_RECORD = Struct(("valid", 1), ("stale", 1), ("prio", 14), ("action_col", 1),
                      ("counter_gen", 1))
 WINNER = Struct(("hit", 1), ("error", 1), ("rule_id", 12), ("prio", 14),

@@ -28,6 +28,9 @@ module dacl_tile_harness
     output vec_rsp_t   [TileChunks-1:0] tile_engine_vec_rsp,
 
     output logic        tile_top_init_done,
+    input  scrub_req_t  scrub_tile_req,
+    output scrub_rsp_t  tile_scrub_rsp,
+    input  logic        epoch_unit_resync_busy,
     input  err_inject_t regs_unit_inject,
     output logic        tile_regs_inject_done,
     output err_report_t tile_regs_err
@@ -55,12 +58,11 @@ module dacl_tile_harness
     end
   end
 
-  dacl_tile #(
-      .TileIndex(TileIndex)
-  ) u_tile (
+  dacl_tile u_tile (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .pipe_en                (pipe_en),
+      .tile_index             (TileIdW'(TileIndex)),
       .range_tile_key_p6      (key_p6),
       .range_tile_tag_p6      (tag_p6),
       .engine_tile_profile    (engine_tile_profile),
@@ -73,6 +75,9 @@ module dacl_tile_harness
       .tile_engine_vec_take   (tile_engine_vec_take),
       .tile_engine_vec_rsp    (tile_engine_vec_rsp),
       .tile_top_init_done     (tile_top_init_done),
+      .scrub_tile_req         (scrub_tile_req),
+      .tile_scrub_rsp         (tile_scrub_rsp),
+      .epoch_unit_resync_busy (epoch_unit_resync_busy),
       .regs_unit_inject       (regs_unit_inject),
       .tile_regs_inject_done  (tile_regs_inject_done),
       .tile_regs_err          (tile_regs_err)

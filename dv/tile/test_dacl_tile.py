@@ -11,7 +11,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from dacl_structs import (CHUNK_REQ, CHUNK_RSP, ERR_INJECT, ERR_REPORT, GANG_CHUNKS,
                           L3_IPV4, L3_IPV6, L3_NONE, PIPE_TAG, PROFILE_DISABLED,
-                          PROFILE_IPV4, PROFILE_IPV6, SLOTS, TBL_CHUNK_E, TBL_CHUNK_L,
+                          PROFILE_IPV4, PROFILE_IPV6, SCRUB_REQ, SCRUB_RSP, SLOTS,
+                          TBL_CHUNK_E, TBL_CHUNK_L,
                           TBL_VECTOR, TILE_CHUNKS, VEC_COMPARE, VEC_NOP, VEC_READ_SET,
                           VEC_REQ, VEC_RSP, VEC_WRITE, pack_array, pack_chunk_word,
                           pack_lookup_key, unpack_array, unpack_chunk_word)
@@ -105,6 +106,9 @@ class TileBench:
         self.chunk_write_banks = (0, 1)
         self.chunk_id_limit = 12
         self.known_vector_errors = {}
+        self.busy_trace = []
+        self.last_responses = []
+        self.expected_counts = [0, 0]
 
     def fail(self, message):
         if len(self.failures) < 20:
@@ -125,6 +129,8 @@ class TileBench:
         dut.engine_tile_chunk_req.value = 0
         dut.engine_tile_vec_req.value = 0
         dut.regs_unit_inject.value = 0
+        dut.scrub_tile_req.value = 0
+        dut.epoch_unit_resync_busy.value = 0
         await ClockCycles(dut.clk, 5)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -146,7 +152,10 @@ class TileBench:
 
     def apply_pending(self):
         for name, value in self.pending.items():
-            getattr(self.dut, name).value = value
+            if callable(value):
+                value()
+            else:
+                getattr(self.dut, name).value = value
         self.pending = {}
 
     # ----------------------------------------------------------------------
@@ -159,6 +168,8 @@ class TileBench:
         # Engine copy reads issued last cycle
         responses = [CHUNK_RSP.unpack(word) for word in
                      unpack_array(CHUNK_RSP.width, TILE_CHUNKS, dut.tile_engine_chunk_rsp.value)]
+        self.busy_trace.append(sum(rsp["repair_busy"] << c for c, rsp in enumerate(responses)))
+        self.last_responses = responses
         for c, rsp in enumerate(responses):
             expect = self.chunk_read_expect[c]
             if expect is None:
@@ -234,6 +245,7 @@ class TileBench:
                     "key": pack_lookup_key(l3, v6_chunks, v4_chunks),
                     "vector": self.model.lookup(values, bank),
                     "error": int(self.header_error(values, bank))}
+            self.count_header_errors(values, bank)
             return slot
         if draw < self.header_prob + self.maint_prob * (1 - self.header_prob):
             tag = PIPE_TAG.pack(maint_valid=1, epoch=self.active_bank)
@@ -250,6 +262,18 @@ class TileBench:
         return False
 
     known_chunk_errors = {}
+
+    def count_header_errors(self, values, bank):
+        """Errors a header will report, singles and doubles, from the known lists."""
+        kinds = {"single": 0, "double": 1}
+        for c, value in enumerate(values):
+            chunk_kind = self.known_chunk_errors.get((c, value, bank))
+            if chunk_kind in kinds:
+                self.expected_counts[kinds[chunk_kind]] += 1
+            vec_id = self.model.ids[c][value & 0x7F][value >> 7][bank]
+            vector_kind = self.known_vector_errors.get((c, vec_id))
+            if vector_kind in kinds:
+                self.expected_counts[kinds[vector_kind]] += 1
 
     def make_chunk_requests(self):
         rng = self.rng
@@ -757,3 +781,693 @@ async def injection_takes_one_write(dut):
     if kinds != {(TBL_CHUNK_E, flagged, 0, 1)}:
         bench.fail(f"reports after one injection: {kinds}")
     bench.finish("injection_takes_one_write")
+
+
+# ==========================================================================
+# Scrub, repair and injection helpers
+# ==========================================================================
+
+HALF_W = 11
+ID_BITS = 6
+L_COPY, E_COPY = "L", "E"
+KIND_BY_FLIPS = {0: None, 1: "single", 2: "double"}
+
+
+class ErrorMap:
+    """Known upsets per copy, chunk, word and half, and per vector."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.halves = {}
+        self.vectors = {}
+
+    def set_half(self, copy, chunk, word, half, kind):
+        key = (copy, chunk, word, half)
+        if kind is None:
+            self.halves.pop(key, None)
+        else:
+            self.halves[key] = kind
+        self.publish()
+
+    def clear_word(self, copy, chunk, word, mask):
+        for half in range(4):
+            if (mask >> half) & 1:
+                self.halves.pop((copy, chunk, word, half), None)
+        self.publish()
+
+    def word_kinds(self, copy, chunk, word):
+        return [self.halves.get((copy, chunk, word, half)) for half in range(4)]
+
+    def publish(self):
+        """Lookup-visible errors in the form the header model uses."""
+        known = {}
+        for (copy, chunk, word, half), kind in self.halves.items():
+            if copy == L_COPY:
+                entry, bank = half // 2, half % 2
+                known[(chunk, word | (entry << 7), bank)] = kind
+        self.bench.known_chunk_errors = known
+        self.bench.known_vector_errors = dict(self.vectors)
+
+
+def chunk_mem(dut, chunk, copy):
+    table = dut.u_tile.g_chunk[chunk].u_chunk_table
+    ram = table.u_lookup_copy if copy == L_COPY else table.u_engine_copy
+    return ram.g_flops.mem
+
+
+def flip_stored_check(bench, copy, chunk, word, half, bits):
+    """Invert check bits of one stored half at the next falling edge."""
+    def poke():
+        mem = chunk_mem(bench.dut, chunk, copy)
+        mem[word].value = int(mem[word].value) ^ (bits << (HALF_W * half + ID_BITS))
+    bench.pending[f"poke_{copy}_{chunk}_{word}_{half}"] = poke
+
+
+async def idle(bench, cycles):
+    header_prob, maint_prob = bench.header_prob, bench.maint_prob
+    bench.header_prob, bench.maint_prob = 0.0, 0.0
+    await bench.run(cycles)
+    bench.header_prob, bench.maint_prob = header_prob, maint_prob
+
+
+async def engine_write(bench, chunk, word, ids, mask, inject=None):
+    """One engine write, with an injection armed for it when given."""
+    if inject is not None:
+        table, flip, data = inject
+        bench.later("regs_unit_inject", ERR_INJECT.pack(armed=1, data=data, table_id=table,
+                                                        tile=TILE_INDEX, flip_mask=flip))
+    words = [0] * TILE_CHUNKS
+    words[chunk] = CHUNK_REQ.pack(wr_en=1, wr_addr=word, wr_mask=mask, wr_data=pack_chunk_word(ids))
+    for half in range(4):
+        if (mask >> half) & 1:
+            bench.model.ids[chunk][word][half // 2][half % 2] = ids[half // 2][half % 2]
+    for copy in (L_COPY, E_COPY):
+        bench.errors.clear_word(copy, chunk, word, mask)
+    done_before = bench.inject_done
+    await bench.chunk_port_cycle(words)
+    await bench.chunk_port_cycle([0] * TILE_CHUNKS)
+    if inject is not None:
+        table, flip, data = inject
+        bench.later("regs_unit_inject", 0)
+        await bench.chunk_port_cycle([0] * TILE_CHUNKS)
+        await bench.chunk_port_cycle([0] * TILE_CHUNKS)
+        if bench.inject_done != done_before + 1:
+            bench.fail(f"injection into table {table}: {bench.inject_done - done_before} pulses")
+        reach = 0x3F if data else 0x1F
+        kind = KIND_BY_FLIPS[bin(flip & reach).count("1")]
+        copy = L_COPY if table == TBL_CHUNK_L else E_COPY
+        for half in range(4):
+            if (mask >> half) & 1:
+                bench.errors.set_half(copy, chunk, word, half, kind)
+
+
+def random_ids(bench):
+    return [[bench.rng.randrange(bench.chunk_id_limit) for _ in range(2)] for _ in range(2)]
+
+
+async def engine_read(bench, chunk, word, uncorrectable):
+    """One engine read of E, checked against the model, and the response."""
+    words = [0] * TILE_CHUNKS
+    words[chunk] = CHUNK_REQ.pack(rd_en=1, rd_addr=word)
+    expect = [None] * TILE_CHUNKS
+    expect[chunk] = (word, [row[:] for row in bench.model.ids[chunk][word]], uncorrectable)
+    await bench.chunk_port_cycle(words, expect)
+    await bench.chunk_port_cycle([0] * TILE_CHUNKS)
+    return bench.last_responses[chunk]
+
+
+async def traffic_cycle(bench, chunk, fields, expect_uncorrectable=None):
+    """One ordinary bench cycle, slots included, with one engine request."""
+    def one_request():
+        words = [0] * TILE_CHUNKS
+        words[chunk] = CHUNK_REQ.pack(**fields)
+        bench.chunk_read_expect = [None] * TILE_CHUNKS
+        if fields.get("rd_en"):
+            word = fields["rd_addr"]
+            bench.chunk_read_expect[chunk] = (
+                word, [row[:] for row in bench.model.ids[chunk][word]], expect_uncorrectable)
+        bench.dut.engine_tile_chunk_req.value = pack_array(CHUNK_REQ.width, words)
+        del bench.make_chunk_requests
+    bench.make_chunk_requests = one_request
+    await bench.cycle()
+    await bench.cycle()
+    return bench.last_responses[chunk]
+
+
+def expected_uncorrectable(bench, chunk, word):
+    kinds = bench.errors.word_kinds(E_COPY, chunk, word)
+    return sum(1 << half for half, kind in enumerate(kinds) if kind == "double")
+
+
+async def scrub(bench, table, address, limit=3000):
+    """Hold one scrub request until done and return the response."""
+    bench.later("scrub_tile_req", SCRUB_REQ.pack(valid=1, table_id=table, address=address))
+    for _ in range(limit):
+        await bench.cycle()
+        rsp = SCRUB_RSP.unpack(bench.dut.tile_scrub_rsp.value)
+        if rsp["done"]:
+            bench.later("scrub_tile_req", 0)
+            await bench.cycle()
+            if SCRUB_RSP.unpack(bench.dut.tile_scrub_rsp.value)["done"]:
+                bench.fail("scrub done held for two cycles")
+            return rsp
+    raise AssertionError(f"scrub of table {table} address {address:#x} did not finish")
+
+
+def expect_scrub(bench, rsp, corrected, uncorrectable, what):
+    if (rsp["corrected"], rsp["uncorrectable"]) != (corrected, uncorrectable):
+        bench.fail(f"{what}: scrub counts {rsp['corrected']}, {rsp['uncorrectable']}"
+                   f" expected {corrected}, {uncorrectable}")
+
+
+def take_reports(bench):
+    reports, bench.reports = bench.reports, []
+    return reports
+
+
+def report_totals(reports):
+    return (sum(r["corrected_count"] for r in reports),
+            sum(r["uncorrectable_count"] for r in reports))
+
+
+def scrub_chunk_counts(bench, copy, word):
+    """Counts a scrub of one word must give: the copy, then the other copy
+    when the first holds an uncorrectable half."""
+    other = E_COPY if copy == L_COPY else L_COPY
+    corrected = uncorrectable = 0
+    for chunk in range(TILE_CHUNKS):
+        kinds = bench.errors.word_kinds(copy, chunk, word)
+        corrected += kinds.count("single")
+        uncorrectable += kinds.count("double")
+        if "double" in kinds:
+            other_kinds = bench.errors.word_kinds(other, chunk, word)
+            corrected += other_kinds.count("single")
+            uncorrectable += other_kinds.count("double")
+    return corrected, uncorrectable
+
+
+def apply_scrub_to_model(bench, copy, word, written):
+    """A completed write-back leaves the scrubbed copy clean except where both
+    copies were uncorrectable."""
+    if not written:
+        return
+    other = E_COPY if copy == L_COPY else L_COPY
+    for chunk in range(TILE_CHUNKS):
+        kinds = bench.errors.word_kinds(copy, chunk, word)
+        other_kinds = bench.errors.word_kinds(other, chunk, word)
+        for half in range(4):
+            if kinds[half] == "single" or (kinds[half] == "double" and other_kinds[half] != "double"):
+                bench.errors.set_half(copy, chunk, word, half, None)
+
+
+async def directed_headers(bench, values_list, bank):
+    """Headers with the given chunk values, one per slot, then a drain."""
+    directed = list(values_list)
+    make_slot = bench.make_slot
+
+    def next_slot():
+        if not directed:
+            return make_slot()
+        values = directed.pop(0)
+        bench.count_header_errors(values, bank)
+        return bench.directed_lookup(values, bank)
+    bench.make_slot = next_slot
+    header_prob = bench.header_prob
+    bench.header_prob = 0.0
+    await bench.run(len(values_list) + 2)
+    bench.make_slot = make_slot
+    await bench.run(DRAIN_CYCLES)
+    bench.header_prob = header_prob
+
+
+def header_values(bench, chunk, word, entry):
+    values = [bench.rng.randrange(256) for _ in range(TILE_CHUNKS)]
+    values[chunk] = word | (entry << 7)
+    return values
+
+
+async def prepared_bench(dut, seed, vectors=False):
+    await start(dut)
+    bench = TileBench(dut, seed=seed)
+    bench.chunk_id_limit = 8
+    bench.errors = ErrorMap(bench)
+    if vectors:
+        await bench.setup()
+    else:
+        await bench.reset()
+        await bench.fill_tables()
+    bench.set_profile(PROFILE_IPV4, PROFILE_IPV4)
+    bench.header_prob, bench.maint_prob, bench.stall_prob = 0.0, 0.0, 0.0
+    await bench.run(4)
+    return bench
+
+
+# ==========================================================================
+# Scrub and repair tests
+# ==========================================================================
+
+@cocotb.test()
+async def scrub_chunk_tables(dut):
+    """Scrub of L and E words with single and double errors, write-backs
+    checked by a second scrub and by lookups."""
+    bench = await prepared_bench(dut, 0x5C2)
+    bank = 0
+
+    # Single errors in L, corrected and written back
+    await engine_write(bench, 3, 0x10, random_ids(bench), 0xF, (TBL_CHUNK_L, 0x01, 0))
+    await engine_write(bench, 8, 0x10, random_ids(bench), 0x5, (TBL_CHUNK_L, 0x04, 0))
+    expected = scrub_chunk_counts(bench, L_COPY, 0x10)
+    if expected != (6, 0):
+        bench.fail(f"model expects {expected} for the first scrub")
+    take_reports(bench)
+    rsp = await scrub(bench, TBL_CHUNK_L, (TILE_INDEX << 12) | 0x10)
+    expect_scrub(bench, rsp, *expected, "L single")
+    totals = report_totals(take_reports(bench))
+    if totals != expected:
+        bench.fail(f"L single: reported {totals} expected {expected}")
+    apply_scrub_to_model(bench, L_COPY, 0x10, True)
+    rsp = await scrub(bench, TBL_CHUNK_L, 0x10)
+    expect_scrub(bench, rsp, 0, 0, "L single, second scrub")
+
+    # Double errors in L, rebuilt from E
+    await engine_write(bench, 5, 0x22, random_ids(bench), 0xF, (TBL_CHUNK_L, 0x03, 0))
+    await engine_write(bench, 6, 0x22, random_ids(bench), 0x2, (TBL_CHUNK_E, 0x01, 0))
+    expected = scrub_chunk_counts(bench, L_COPY, 0x22)
+    if expected != (0, 4):
+        bench.fail(f"model expects {expected} for the L double scrub")
+    await directed_headers(bench, [header_values(bench, 5, 0x22, entry) for entry in (0, 1)], bank)
+    take_reports(bench)
+    rsp = await scrub(bench, TBL_CHUNK_L, 0x22)
+    expect_scrub(bench, rsp, *expected, "L double")
+    apply_scrub_to_model(bench, L_COPY, 0x22, True)
+    rsp = await scrub(bench, TBL_CHUNK_L, 0x22)
+    expect_scrub(bench, rsp, 0, 0, "L double, second scrub")
+    await directed_headers(bench, [header_values(bench, 5, 0x22, entry) for entry in (0, 1)], bank)
+
+    # E of chunk 6 still holds its single error; a scrub of E fixes it
+    expected = scrub_chunk_counts(bench, E_COPY, 0x22)
+    rsp = await scrub(bench, TBL_CHUNK_E, 0x22)
+    expect_scrub(bench, rsp, *expected, "E single")
+    apply_scrub_to_model(bench, E_COPY, 0x22, True)
+    rsp = await scrub(bench, TBL_CHUNK_E, 0x22)
+    expect_scrub(bench, rsp, 0, 0, "E single, second scrub")
+
+    # Double errors in E, rebuilt from L, then read clean by the engine
+    await engine_write(bench, 9, 0x31, random_ids(bench), 0xF, (TBL_CHUNK_E, 0x06, 0))
+    expected = scrub_chunk_counts(bench, E_COPY, 0x31)
+    rsp = await scrub(bench, TBL_CHUNK_E, 0x31)
+    expect_scrub(bench, rsp, *expected, "E double")
+    apply_scrub_to_model(bench, E_COPY, 0x31, True)
+    take_reports(bench)
+    await engine_read(bench, 9, 0x31, 0)
+    await idle(bench, 4)
+    if take_reports(bench):
+        bench.fail("engine read after the E rebuild reported an error")
+
+    # Other tables are answered at once with no errors
+    rsp = await scrub(bench, 7, 0x31)
+    expect_scrub(bench, rsp, 0, 0, "action table on the tile port")
+
+    bench.finish("scrub_chunk_tables")
+
+
+@cocotb.test()
+async def scrub_write_back_rules(dut):
+    """A write-back is dropped after a newer engine write and during a resync."""
+    bench = await prepared_bench(dut, 0xD21)
+    chunk, word = 2, 0x45
+
+    # Newer write to half 0 while the write port is busy with other words
+    await engine_write(bench, chunk, word, random_ids(bench), 0xF, (TBL_CHUNK_L, 0x01, 0))
+    bench.later("scrub_tile_req", SCRUB_REQ.pack(valid=1, table_id=TBL_CHUNK_L, address=word))
+    busy_word = CHUNK_REQ.pack(wr_en=1, wr_addr=word + 1, wr_mask=0xF,
+                               wr_data=pack_chunk_word(bench.model.ids[chunk][word + 1]))
+    for _ in range(12):
+        words = [0] * TILE_CHUNKS
+        words[chunk] = busy_word
+        await bench.chunk_port_cycle(words)
+    new_ids = [[(bench.model.ids[chunk][word][0][0] + 1) % 8, 0], [0, 0]]
+    words = [0] * TILE_CHUNKS
+    words[chunk] = CHUNK_REQ.pack(wr_en=1, wr_addr=word, wr_mask=0x1,
+                                  wr_data=pack_chunk_word(new_ids))
+    bench.model.ids[chunk][word][0][0] = new_ids[0][0]
+    await bench.chunk_port_cycle(words)
+    for copy in (L_COPY, E_COPY):
+        bench.errors.clear_word(copy, chunk, word, 0x1)
+    rsp = None
+    for _ in range(50):
+        await bench.chunk_port_cycle([0] * TILE_CHUNKS)
+        rsp = SCRUB_RSP.unpack(dut.tile_scrub_rsp.value)
+        if rsp["done"]:
+            break
+    bench.later("scrub_tile_req", 0)
+    await bench.chunk_port_cycle([0] * TILE_CHUNKS)
+    if not rsp["done"]:
+        bench.fail("scrub with a newer write did not finish")
+    expect_scrub(bench, rsp, 4, 0, "scrub read before the newer write")
+
+    # The dropped write-back leaves halves 1 to 3 bad and half 0 new
+    await directed_headers(bench, [header_values(bench, chunk, word, 0)], 0)
+    rsp = await scrub(bench, TBL_CHUNK_L, word)
+    expect_scrub(bench, rsp, 3, 0, "after the dropped write-back")
+    apply_scrub_to_model(bench, L_COPY, word, True)
+
+    # No write-back while a resync runs
+    word = 0x52
+    await engine_write(bench, 11, word, random_ids(bench), 0xF, (TBL_CHUNK_L, 0x02, 0))
+    await engine_write(bench, 12, word, random_ids(bench), 0xF, (TBL_CHUNK_E, 0x0C, 0))
+    bench.later("epoch_unit_resync_busy", 1)
+    await idle(bench, 2)
+    expected_l = scrub_chunk_counts(bench, L_COPY, word)
+    rsp = await scrub(bench, TBL_CHUNK_L, word)
+    expect_scrub(bench, rsp, *expected_l, "L during resync")
+    expected_e = scrub_chunk_counts(bench, E_COPY, word)
+    rsp = await scrub(bench, TBL_CHUNK_E, word)
+    expect_scrub(bench, rsp, *expected_e, "E during resync")
+    bench.later("epoch_unit_resync_busy", 0)
+    await idle(bench, 2)
+    rsp = await scrub(bench, TBL_CHUNK_L, word)
+    expect_scrub(bench, rsp, *expected_l, "L after resync")
+    apply_scrub_to_model(bench, L_COPY, word, True)
+    rsp = await scrub(bench, TBL_CHUNK_E, word)
+    expect_scrub(bench, rsp, *expected_e, "E after resync")
+    apply_scrub_to_model(bench, E_COPY, word, True)
+    for table in (TBL_CHUNK_L, TBL_CHUNK_E):
+        rsp = await scrub(bench, table, word)
+        expect_scrub(bench, rsp, 0, 0, f"table {table} after the write-backs")
+    bench.finish("scrub_write_back_rules")
+
+
+@cocotb.test()
+async def engine_read_rebuilds_engine_copy(dut):
+    """An uncorrectable E read holds repair_busy until E is rebuilt from L
+    through a slot without a header, and a word bad in both copies stays
+    uncorrectable until the engine rewrites it."""
+    bench = await prepared_bench(dut, 0xEB1)
+    chunk, word = 9, 0x17
+
+    # Headers in every slot hold the rebuild, an empty slot lets it finish
+    await engine_write(bench, chunk, word, random_ids(bench), 0xF, (TBL_CHUNK_E, 0x03, 0))
+    take_reports(bench)
+    bench.header_prob = 1.0
+    await bench.run(8)
+    bench.busy_trace = []
+    rsp = await traffic_cycle(bench, chunk, {"rd_en": 1, "rd_addr": word}, 0xF)
+    if not rsp["repair_busy"]:
+        bench.fail("repair_busy low in the uncorrectable response")
+    await bench.run(30)
+    held = [(mask >> chunk) & 1 for mask in bench.busy_trace[1:]]
+    if 0 in held:
+        bench.fail(f"repair_busy fell while every slot held a header: {held}")
+    bench.header_prob = 0.0
+    bench.busy_trace = []
+    for _ in range(40):
+        await bench.cycle()
+        if not (bench.busy_trace[-1] >> chunk) & 1:
+            break
+    held = [(mask >> chunk) & 1 for mask in bench.busy_trace]
+    if held[-1] or len(held) > 16:
+        bench.fail(f"repair_busy after the headers stopped: {held}")
+    for half in range(4):
+        bench.errors.set_half(E_COPY, chunk, word, half, None)
+    await idle(bench, DRAIN_CYCLES)
+    reports = take_reports(bench)
+    if report_totals(reports) != (0, 4):
+        bench.fail(f"rebuild reports {report_totals(reports)}, expected (0, 4) from the E read")
+    rsp = await engine_read(bench, chunk, word, 0)
+    if rsp["repair_busy"]:
+        bench.fail("repair_busy high on the clean read")
+
+    # Both copies bad in half 2: poisoned
+    word = 0x3A
+    flip_stored_check(bench, L_COPY, chunk, word, 2, 0x05)
+    flip_stored_check(bench, E_COPY, chunk, word, 2, 0x09)
+    await idle(bench, 2)
+    bench.errors.set_half(L_COPY, chunk, word, 2, "double")
+    bench.errors.set_half(E_COPY, chunk, word, 2, "double")
+    rsp = await engine_read(bench, chunk, word, 0x4)
+    if not rsp["repair_busy"]:
+        bench.fail("no rebuild attempt on the first read of the poisoned word")
+    for _ in range(40):
+        if not (bench.busy_trace[-1] >> chunk) & 1:
+            break
+        await idle(bench, 1)
+    rsp = await engine_read(bench, chunk, word, 0x4)
+    if rsp["repair_busy"]:
+        bench.fail("repair_busy on the second read of the poisoned word")
+    values = header_values(bench, chunk, word, 1)
+    if not bench.header_error(values, 0):
+        bench.fail("model does not flag the poisoned entry")
+    await directed_headers(bench, [values], 0)
+    await engine_write(bench, chunk, word, random_ids(bench), 0x4)
+    rsp = await engine_read(bench, chunk, word, 0)
+    await directed_headers(bench, [header_values(bench, chunk, word, 1)], 0)
+
+    # No rebuild during a resync, then a rebuild after it
+    word = 0x60
+    await engine_write(bench, chunk, word, random_ids(bench), 0x3, (TBL_CHUNK_E, 0x11, 0))
+    bench.later("epoch_unit_resync_busy", 1)
+    await idle(bench, 2)
+    rsp = await engine_read(bench, chunk, word, 0x3)
+    await idle(bench, 12)
+    if rsp["repair_busy"] or any((mask >> chunk) & 1 for mask in bench.busy_trace[-12:]):
+        bench.fail("repair_busy during a resync")
+    rsp = await engine_read(bench, chunk, word, 0x3)
+    bench.later("epoch_unit_resync_busy", 0)
+    await idle(bench, 2)
+    rsp = await engine_read(bench, chunk, word, 0x3)
+    if not rsp["repair_busy"]:
+        bench.fail("no rebuild after the resync")
+    await idle(bench, 16)
+    for half in range(2):
+        bench.errors.set_half(E_COPY, chunk, word, half, None)
+    await engine_read(bench, chunk, word, 0)
+
+    # A write to the word during the rebuild drops the rewrite
+    word = 0x61
+    await engine_write(bench, chunk, word, random_ids(bench), 0xF, (TBL_CHUNK_E, 0x03, 0))
+    bench.header_prob = 1.0
+    await bench.run(8)
+    rsp = await traffic_cycle(bench, chunk, {"rd_en": 1, "rd_addr": word}, 0xF)
+    if not rsp["repair_busy"]:
+        bench.fail("no rebuild for the word written during it")
+    new_ids = random_ids(bench)
+    bench.model.ids[chunk][word][0][0] = new_ids[0][0]
+    await traffic_cycle(bench, chunk, {"wr_en": 1, "wr_addr": word, "wr_mask": 0x1,
+                                       "wr_data": pack_chunk_word(new_ids)})
+    bench.errors.clear_word(E_COPY, chunk, word, 0x1)
+    bench.header_prob = 0.0
+    await idle(bench, 20)
+    await engine_read(bench, chunk, word, expected_uncorrectable(bench, chunk, word))
+    bench.finish("engine_read_rebuilds_engine_copy")
+
+
+@cocotb.test()
+async def scrub_vectors(dut):
+    """Scrub of a vector ID: single errors written back, in several chunks
+    at once, a double error left in place, no write-back during a resync."""
+    bench = await prepared_bench(dut, 0x7EC, vectors=True)
+    bench.maint_prob = 0.0
+
+    async def corrupt(chunk, vec_id, mask, data=0):
+        step = [(VEC_NOP, 0, 0, 0)] * TILE_CHUNKS
+        step[chunk] = (VEC_READ_SET, vec_id, (bench.model.vectors[chunk][vec_id] >> 9) & 1, 9)
+        bench.maint_prob = 1.0
+        bench.vec_program = [step]
+        await bench.run_program(200)
+        step = [(VEC_NOP, 0, 0, 0)] * TILE_CHUNKS
+        step[chunk] = (VEC_WRITE, vec_id, 0, 0)
+        bench.vec_program = [step]
+        bench.later("regs_unit_inject", ERR_INJECT.pack(armed=1, data=data, table_id=TBL_VECTOR,
+                                                        tile=TILE_INDEX, flip_mask=mask))
+        done_before = bench.inject_done
+        await bench.run_program(200)
+        await bench.run(4)
+        bench.later("regs_unit_inject", 0)
+        await bench.run(2)
+        bench.maint_prob = 0.0
+        if bench.inject_done != done_before + 1:
+            bench.fail(f"vector injection into chunk {chunk}: no done pulse")
+        kind = KIND_BY_FLIPS[bin(mask).count("1")]
+        bench.errors.vectors[(chunk, vec_id)] = kind
+        bench.errors.publish()
+
+    vec_id = 3
+    for chunk in (2, 5, 11):
+        await corrupt(chunk, vec_id, 0x08)
+    await corrupt(7, vec_id, 0x30)
+    await bench.run(DRAIN_CYCLES)
+    take_reports(bench)
+    rsp = await scrub(bench, TBL_VECTOR, vec_id)
+    expect_scrub(bench, rsp, 3, 1, "vector singles and one double")
+    if report_totals(take_reports(bench)) != (3, 1):
+        bench.fail("vector scrub reports do not match its counts")
+    for chunk in (2, 5, 11):
+        bench.errors.vectors.pop((chunk, vec_id))
+    bench.errors.publish()
+    rsp = await scrub(bench, TBL_VECTOR, vec_id)
+    expect_scrub(bench, rsp, 0, 1, "vector second scrub")
+
+    # Lookups still see the stored data, with the error on the double
+    bench.header_prob = 0.8
+    await bench.run(300)
+    bench.header_prob = 0.0
+    await bench.run(DRAIN_CYCLES)
+
+    # Resync holds the write-back
+    await corrupt(4, 5, 0x01)
+    bench.later("epoch_unit_resync_busy", 1)
+    await bench.run(2)
+    rsp = await scrub(bench, TBL_VECTOR, 5)
+    expect_scrub(bench, rsp, 1, 0, "vector during resync")
+    bench.later("epoch_unit_resync_busy", 0)
+    await bench.run(2)
+    rsp = await scrub(bench, TBL_VECTOR, 5)
+    expect_scrub(bench, rsp, 1, 0, "vector after resync")
+    bench.errors.vectors.pop((4, 5))
+    bench.errors.publish()
+    rsp = await scrub(bench, TBL_VECTOR, 5)
+    expect_scrub(bench, rsp, 0, 0, "vector after the write-back")
+    bench.finish("scrub_vectors")
+
+
+@cocotb.test()
+async def data_bit_injection(dut):
+    """Injection with the data bit flips the low data bits of the written word."""
+    bench = await prepared_bench(dut, 0xDA7, vectors=True)
+    bench.maint_prob = 0.0
+    chunk, word = 4, 0x0B
+    ids = random_ids(bench)
+
+    for table, copy in ((TBL_CHUNK_L, L_COPY), (TBL_CHUNK_E, E_COPY)):
+        await engine_write(bench, chunk, word, ids, 0xF, (table, 0x21, 1))
+        stored = int(chunk_mem(dut, chunk, copy)[word].value)
+        for half in range(4):
+            data = (stored >> (HALF_W * half)) & 0x3F
+            if data != ids[half // 2][half % 2] ^ 0x21:
+                bench.fail(f"{copy} half {half}: stored ID {data:#x} expected "
+                           f"{ids[half // 2][half % 2] ^ 0x21:#x}")
+    # Both copies now hold a double in every half of the word; rewrite clean
+    await engine_write(bench, chunk, word, ids, 0xF)
+
+    # Single data flip in L is corrected for lookups and reported
+    await engine_write(bench, chunk, word, ids, 0xF, (TBL_CHUNK_L, 0x04, 1))
+    take_reports(bench)
+    await directed_headers(bench, [header_values(bench, chunk, word, entry) for entry in (0, 1)], 0)
+    if report_totals(take_reports(bench)) != (2, 0):
+        bench.fail("single data flip in L not reported once per header")
+
+    # Vector data flip
+    vec_id = 2
+    step = [(VEC_NOP, 0, 0, 0)] * TILE_CHUNKS
+    step[1] = (VEC_READ_SET, vec_id, (bench.model.vectors[1][vec_id] >> 9) & 1, 9)
+    bench.maint_prob = 1.0
+    bench.vec_program = [step]
+    await bench.run_program(200)
+    step = [(VEC_NOP, 0, 0, 0)] * TILE_CHUNKS
+    step[1] = (VEC_WRITE, vec_id, 0, 0)
+    bench.vec_program = [step]
+    bench.later("regs_unit_inject", ERR_INJECT.pack(armed=1, data=1, table_id=TBL_VECTOR,
+                                                    tile=TILE_INDEX, flip_mask=0x80))
+    await bench.run_program(200)
+    await bench.run(4)
+    bench.later("regs_unit_inject", 0)
+    await bench.run(2)
+    bench.maint_prob = 0.0
+    stored = int(dut.u_tile.g_vector[1].u_vector_mem.g_flops.mem[vec_id].value)
+    expect = bench.model.vectors[1][vec_id] ^ 0x80
+    if stored & ((1 << SLOTS) - 1) != expect:
+        bench.fail(f"vector data after injection {stored & 0xFF:#x}, expected low byte "
+                   f"{expect & 0xFF:#x}")
+    rsp = await scrub(bench, TBL_VECTOR, vec_id)
+    expect_scrub(bench, rsp, 1, 0, "vector data flip")
+    stored = int(dut.u_tile.g_vector[1].u_vector_mem.g_flops.mem[vec_id].value)
+    if stored & ((1 << SLOTS) - 1) != bench.model.vectors[1][vec_id]:
+        bench.fail("vector data not restored by the scrub write-back")
+    bench.finish("data_bit_injection")
+
+
+@cocotb.test()
+async def coincident_error_counts(dut):
+    """Lookup L, vector and E read errors of the same cycles are all counted."""
+    bench = await prepared_bench(dut, 0xC0C, vectors=True)
+    bench.maint_prob = 0.0
+    words = range(4)
+
+    # Single upsets in L for chunks 0 to 3 on words 0 to 3, one double in chunk 6
+    for chunk in range(4):
+        for word in words:
+            await engine_write(bench, chunk, word, random_ids(bench), 0xF, (TBL_CHUNK_L, 0x02, 0))
+    await engine_write(bench, 6, 1, random_ids(bench), 0x1, (TBL_CHUNK_L, 0x18, 0))
+
+    # Single upsets in E for chunks 7 and 8
+    for chunk in (7, 8):
+        await engine_write(bench, chunk, 0x40, random_ids(bench), 0xF, (TBL_CHUNK_E, 0x01, 0))
+
+    # A single upset in every vector of chunk 10
+    for vec_id in range(bench.chunk_id_limit):
+        step = [(VEC_NOP, 0, 0, 0)] * TILE_CHUNKS
+        step[10] = (VEC_READ_SET, vec_id, (bench.model.vectors[10][vec_id] >> 9) & 1, 9)
+        bench.maint_prob = 1.0
+        bench.vec_program = [step]
+        await bench.run_program(200)
+        step = [(VEC_NOP, 0, 0, 0)] * TILE_CHUNKS
+        step[10] = (VEC_WRITE, vec_id, 0, 0)
+        bench.vec_program = [step]
+        bench.later("regs_unit_inject", ERR_INJECT.pack(armed=1, table_id=TBL_VECTOR,
+                                                        tile=TILE_INDEX, flip_mask=0x04))
+        await bench.run_program(200)
+        await bench.run(4)
+        bench.later("regs_unit_inject", 0)
+        await bench.run(2)
+        bench.errors.vectors[(10, vec_id)] = "single"
+    bench.maint_prob = 0.0
+    bench.errors.publish()
+    await bench.run(DRAIN_CYCLES)
+    take_reports(bench)
+    bench.expected_counts = [0, 0]
+
+    # Every slot a header on the bad words, every cycle an E read
+    headers = []
+    for _ in range(200):
+        values = [bench.rng.randrange(256) for _ in range(TILE_CHUNKS)]
+        for chunk in list(range(4)) + [6]:
+            values[chunk] = bench.rng.choice(list(words)) | (bench.rng.randrange(2) << 7)
+        headers.append(values)
+    directed = list(headers)
+    make_slot = bench.make_slot
+
+    def next_slot():
+        if not directed:
+            return make_slot()
+        values = directed.pop(0)
+        bench.count_header_errors(values, 0)
+        return bench.directed_lookup(values, 0)
+    bench.make_slot = next_slot
+    reads_issued = [0]
+
+    def engine_reads():
+        words = [0] * TILE_CHUNKS
+        bench.chunk_read_expect = [None] * TILE_CHUNKS
+        if reads_issued[0] < len(headers):
+            for chunk in (7, 8):
+                words[chunk] = CHUNK_REQ.pack(rd_en=1, rd_addr=0x40)
+                bench.chunk_read_expect[chunk] = (
+                    0x40, [row[:] for row in bench.model.ids[chunk][0x40]], 0)
+            reads_issued[0] += 1
+        dut.engine_tile_chunk_req.value = pack_array(CHUNK_REQ.width, words)
+    bench.make_chunk_requests = engine_reads
+    await bench.run(len(headers) + 4)
+    e_expected = 8 * reads_issued[0]
+    bench.make_slot = make_slot
+    await bench.run(DRAIN_CYCLES)
+    reports = take_reports(bench)
+    totals = report_totals(reports)
+    expected = (bench.expected_counts[0] + e_expected, bench.expected_counts[1])
+    if totals != expected:
+        bench.fail(f"counted {totals}, expected {expected}")
+    busiest = max(r["corrected_count"] for r in reports)
+    if busiest < 6:
+        bench.fail(f"at most {busiest} corrected errors counted in one cycle")
+    bench.dut._log.info(f"coincident errors: {totals}, most in one cycle {busiest}")
+    bench.finish("coincident_error_counts")
