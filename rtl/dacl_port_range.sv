@@ -18,6 +18,7 @@ module dacl_port_range
     output bound_rsp_t range_engine_rsp,
 
     input logic epoch_unit_resync,
+    input logic epoch_unit_resync_busy,
     input logic epoch_unit_shadow_bank,
 
     input  err_inject_t regs_unit_inject,
@@ -27,21 +28,36 @@ module dacl_port_range
 
   localparam int unsigned Fields = 2;
   localparam int unsigned Banks = 2;
+  localparam int unsigned Records = Boundaries + 1;
+  localparam int unsigned CountRecord = Boundaries;
   localparam int unsigned BoundCheckW = secded_check_w(PortW);
   localparam int unsigned CountCheckW = secded_check_w(BoundaryIdxW);
-  localparam int unsigned SweepIdxW = BoundaryIdxW + 2;
+  localparam int unsigned RecordAddrW = BoundaryIdxW + 2;
+  localparam int unsigned SweepAddrW = RecordAddrW;
+  localparam int unsigned RepairHold = 3;
+  localparam int unsigned HoldW = 2;
 
   typedef logic [Boundaries-1:0] bound_vec_t;
+  typedef logic [Records-1:0] record_vec_t;
   typedef logic [Boundaries-1:0][PortW-1:0] bound_list_t;
   typedef logic [Boundaries-1:0][BoundCheckW-1:0] check_list_t;
 
-  // Count of ones in a vector whose ones form a run from bit 0
+  typedef struct packed {
+    logic                    bank;
+    logic                    field;
+    logic [BoundaryIdxW-1:0] entry;
+  } record_addr_t;
+
+  // Number of ones in a run that starts at bit 0. Bit j of the count is set
+  // when the run ends inside an odd multiple of 2**j.
   function automatic logic [IntervalW-1:0] run_length(input bound_vec_t run);
     logic [IntervalW-1:0] length;
     length = '0;
-    for (int unsigned k = 1; k <= Boundaries; k++) begin
-      if (run[k-1] && (k == Boundaries || !run[k%Boundaries])) begin
-        length |= IntervalW'(k);
+    for (int unsigned j = 0; j < IntervalW; j++) begin
+      for (int unsigned m = 1; (m << j) <= Boundaries; m += 2) begin
+        if (run[(m<<j)-1] && (((m + 1) << j) > Boundaries || !run[((m+1)<<j)-1])) begin
+          length[j] = 1'b1;
+        end
       end
     end
     return length;
@@ -59,46 +75,85 @@ module dacl_port_range
   // Boundary tables
   // ==========================================================================
 
-  // Views of the per-entry flops, which are placed in the table update loop
-  bound_list_t [ Banks-1:0][      Fields-1:0]                   bound_value_q;
-  check_list_t [ Banks-1:0][      Fields-1:0]                   bound_check_q;
-  logic        [ Banks-1:0][      Fields-1:0][BoundaryIdxW-1:0] bound_count_q;
-  logic        [ Banks-1:0][      Fields-1:0][ CountCheckW-1:0] count_check_q;
-  logic        [ Banks-1:0][      Fields-1:0]                   bound_poisoned_q;
+  // Records 0 to 126 of a list are its boundaries and record 127 its count
+  bound_list_t [Banks-1:0][Fields-1:0]                   bound_value_q;
+  check_list_t [Banks-1:0][Fields-1:0]                   bound_check_q;
+  logic        [Banks-1:0][Fields-1:0][BoundaryIdxW-1:0] bound_count_q;
+  logic        [Banks-1:0][Fields-1:0][ CountCheckW-1:0] count_check_q;
+  record_vec_t [Banks-1:0][Fields-1:0]                   record_odd;
+  record_vec_t [Banks-1:0][Fields-1:0]                   record_bad_q;
+  record_vec_t [Banks-1:0][Fields-1:0]                   record_poisoned_q;
+  logic        [Banks-1:0][Fields-1:0]                   list_error;
+  logic        [Banks-1:0][Fields-1:0]                   list_written;
 
-  // ==========================================================================
-  // Lookup compare (p5)
-  // ==========================================================================
-
-  hdr_fields_t                                                  fields_p5;
-  pipe_tag_t                                                    tag_p5;
-  logic        [Fields-1:0][  Boundaries-1:0]                   at_or_below_p5;
-  logic        [Fields-1:0][       PortW-1:0]                   lookup_port_p4;
-  logic                                                         lookup_bank_p4;
-  bound_list_t [Fields-1:0]                                     lookup_value_p4;
-  logic        [Fields-1:0][BoundaryIdxW-1:0]                   lookup_count_p4;
-  bound_vec_t  [Fields-1:0]                                     at_or_below_p4;
-
-  assign lookup_port_p4[PORT_FIELD_SRC] = extract_range_fields_p4.src_port;
-  assign lookup_port_p4[PORT_FIELD_DST] = extract_range_fields_p4.dst_port;
-  assign lookup_bank_p4                 = extract_range_tag_p4.epoch[0];
-
+  // Parity of every record, and the lists a lookup or an edit must not trust
   always_comb begin
-    for (int unsigned f = 0; f < Fields; f++) begin
-      lookup_value_p4[f] = lookup_bank_p4 ? bound_value_q[1][f] : bound_value_q[0][f];
-      lookup_count_p4[f] = lookup_bank_p4 ? bound_count_q[1][f] : bound_count_q[0][f];
-      at_or_below_p4[f]  = used_mask(lookup_count_p4[f]);
-      for (int unsigned i = 0; i < Boundaries; i++) begin
-        at_or_below_p4[f][i] = at_or_below_p4[f][i] && (lookup_value_p4[f][i] <= lookup_port_p4[f]);
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int unsigned f = 0; f < Fields; f++) begin
+        for (int unsigned i = 0; i < Boundaries; i++) begin
+          record_odd[b][f][i] = ^{bound_value_q[b][f][i], bound_check_q[b][f][i]};
+        end
+        record_odd[b][f][CountRecord] = ^{bound_count_q[b][f], count_check_q[b][f]};
+        list_error[b][f] = |(record_odd[b][f] | record_poisoned_q[b][f]);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      record_bad_q <= '0;
+    end else begin
+      record_bad_q <= record_odd;
+    end
+  end
+
+  // ==========================================================================
+  // Lookup compare (p5)
+  // ==========================================================================
+
+  hdr_fields_t                                fields_p5;
+  pipe_tag_t                                  tag_p5;
+  bound_vec_t  [Fields-1:0]                   at_or_below_p5;
+  logic        [Fields-1:0][       PortW-1:0] lookup_port_p4;
+  logic                                       lookup_bank_p4;
+  logic                                       lookup_header_p4;
+  logic                                       lookup_error_p4;
+  bound_list_t [Fields-1:0]                   lookup_value_p4;
+  logic        [Fields-1:0][BoundaryIdxW-1:0] lookup_count_p4;
+  bound_vec_t  [Fields-1:0]                   lookup_used_p4;
+  bound_vec_t  [Fields-1:0]                   at_or_below_p4;
+  pipe_tag_t                                  tag_p4;
+
+  assign lookup_port_p4[PORT_FIELD_SRC] = extract_range_fields_p4.src_port;
+  assign lookup_port_p4[PORT_FIELD_DST] = extract_range_fields_p4.dst_port;
+  assign lookup_bank_p4 = extract_range_tag_p4.epoch[0];
+  assign lookup_header_p4 = extract_range_tag_p4.hdr_valid && extract_range_tag_p4.l3 != L3_NONE;
+
+  always_comb begin
+    for (int unsigned f = 0; f < Fields; f++) begin
+      lookup_value_p4[f] = lookup_bank_p4 ? bound_value_q[1][f] : bound_value_q[0][f];
+      lookup_count_p4[f] = lookup_bank_p4 ? bound_count_q[1][f] : bound_count_q[0][f];
+      lookup_used_p4[f]  = used_mask(lookup_count_p4[f]);
+      for (int unsigned i = 0; i < Boundaries; i++) begin
+        at_or_below_p4[f][i] = lookup_used_p4[f][i] && lookup_value_p4[f][i] <= lookup_port_p4[f];
+      end
+    end
+  end
+
+  // The parity is taken in the cycle of the compare, so an upset seen by
+  // the compare is also seen by the error bit.
+  assign lookup_error_p4 = lookup_header_p4 && (lookup_bank_p4 ? |list_error[1] : |list_error[0]);
+
+  always_comb begin
+    tag_p4       = extract_range_tag_p4;
+    tag_p4.error = extract_range_tag_p4.error || lookup_error_p4;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tag_p5 <= '0;
     end else if (pipe_en) begin
-      tag_p5 <= extract_range_tag_p4;
+      tag_p5 <= tag_p4;
     end
   end
 
@@ -137,59 +192,33 @@ module dacl_port_range
   // Engine compare against the shadow bank
   // ==========================================================================
 
-  logic                                       shadow_bank;
-  logic                                       engine_field;
-  logic        [       Banks-1:0][Fields-1:0] engine_list_select;
-  bound_list_t                                engine_values;
-  logic        [BoundaryIdxW-1:0]             engine_count_raw;
-  logic        [ CountCheckW-1:0]             engine_count_check;
-  logic                                       engine_poisoned;
-  logic        [BoundaryIdxW-1:0]             engine_count;
-  bound_vec_t                                 engine_used;
-  bound_vec_t                                 engine_below;
-  bound_vec_t                                 engine_below_prev;
-  bound_vec_t                                 engine_equal;
-  bound_vec_t                                 engine_hi_at_or_below;
-  bound_vec_t                                 engine_hi_next_equal;
-  logic        [       PortW-1:0]             engine_hi_next;
-  logic                                       engine_present;
-  logic                                       engine_full;
-  logic                                       engine_on_boundaries;
-  logic                                       engine_uncorrectable;
-  logic                                       unused_engine_count_single;
-  logic                                       engine_count_double;
+  logic                           shadow_bank;
+  logic                           engine_field;
+  bound_list_t                    engine_values;
+  logic        [BoundaryIdxW-1:0] engine_count;
+  logic                           engine_uncorrectable;
+  bound_vec_t                     engine_used;
+  bound_vec_t                     engine_below;
+  bound_vec_t                     engine_equal;
+  bound_vec_t                     engine_hi_at_or_below;
+  bound_vec_t                     engine_hi_next_equal;
+  logic        [       PortW-1:0] engine_hi_next;
+  logic                           engine_present;
+  logic                           engine_full;
+  logic                           engine_on_boundaries;
+  logic        [BoundaryIdxW-1:0] engine_position;
 
   assign shadow_bank    = epoch_unit_shadow_bank;
   assign engine_field   = engine_range_req.field == PORT_FIELD_DST;
-  assign engine_used    = used_mask(engine_count);
   assign engine_hi_next = engine_range_req.value_hi + PortW'(1);
 
   // Shadow list select
   always_comb begin
-    engine_values      = '0;
-    engine_count_raw   = '0;
-    engine_count_check = '0;
-    engine_poisoned    = 1'b0;
-    for (int unsigned b = 0; b < Banks; b++) begin
-      for (int unsigned f = 0; f < Fields; f++) begin
-        engine_list_select[b][f] = shadow_bank == 1'(b) && engine_field == 1'(f);
-        engine_values |= {$bits(bound_list_t) {engine_list_select[b][f]}} & bound_value_q[b][f];
-        engine_count_raw |= {BoundaryIdxW{engine_list_select[b][f]}} & bound_count_q[b][f];
-        engine_count_check |= {CountCheckW{engine_list_select[b][f]}} & count_check_q[b][f];
-        engine_poisoned |= engine_list_select[b][f] && bound_poisoned_q[b][f];
-      end
-    end
+    engine_values        = bound_value_q[shadow_bank][engine_field];
+    engine_count         = bound_count_q[shadow_bank][engine_field];
+    engine_uncorrectable = list_error[shadow_bank][engine_field];
+    engine_used          = used_mask(engine_count);
   end
-
-  dacl_secded_dec #(
-      .DataW(BoundaryIdxW)
-  ) u_engine_count_dec (
-      .data          (engine_count_raw),
-      .check         (engine_count_check),
-      .data_corrected(engine_count),
-      .single_error  (unused_engine_count_single),
-      .double_error  (engine_count_double)
-  );
 
   always_comb begin
     for (int unsigned i = 0; i < Boundaries; i++) begin
@@ -200,10 +229,9 @@ module dacl_port_range
     end
   end
 
-  assign engine_below_prev = {engine_below[Boundaries-2:0], 1'b1};
   assign engine_present = |engine_equal;
   assign engine_full = engine_count == BoundaryIdxW'(Boundaries);
-  assign engine_uncorrectable = engine_poisoned || engine_count_double;
+  assign engine_position = run_length(engine_below);
   assign engine_on_boundaries =
       (engine_range_req.value == '0 || engine_present) &&
       (engine_range_req.value_hi == '1 || |engine_hi_next_equal);
@@ -218,24 +246,27 @@ module dacl_port_range
       range_engine_rsp.hi_index      <= run_length(engine_hi_at_or_below);
       range_engine_rsp.present       <= engine_present;
       range_engine_rsp.full          <= engine_full;
-      range_engine_rsp.position      <= run_length(engine_below);
+      range_engine_rsp.position      <= engine_position;
       range_engine_rsp.uncorrectable <= engine_uncorrectable;
     end
   end
 
   // ==========================================================================
-  // Edits and error injection
+  // Edit decision and error injection
   // ==========================================================================
 
   logic                    insert_go;
   logic                    remove_go;
   logic                    edit_go;
   logic                    inject_hit;
+  logic                    inject_data;
+  logic [       PortW-1:0] insert_data_flip;
   logic [ BoundCheckW-1:0] insert_check;
-  logic [ BoundCheckW-1:0] insert_flip;
-  logic [BoundaryIdxW-1:0] edit_count;
-  logic [ CountCheckW-1:0] edit_count_check;
-  logic [ CountCheckW-1:0] edit_count_flip;
+  logic [ BoundCheckW-1:0] insert_check_flip;
+  logic [BoundaryIdxW-1:0] new_count;
+  logic [BoundaryIdxW-1:0] count_data_flip;
+  logic [ CountCheckW-1:0] new_count_check;
+  logic [ CountCheckW-1:0] count_check_flip;
 
   assign insert_go = engine_range_req.valid && !epoch_unit_resync &&
                      engine_range_req.op == BOUND_INSERT &&
@@ -248,17 +279,23 @@ module dacl_port_range
 
   // An insert takes the flip on the new boundary word and a removal on the
   // count word, because a removal writes no new boundary.
-  assign inject_hit  = edit_go && regs_unit_inject.armed &&
-                       regs_unit_inject.table_id == TBL_BOUNDARY;
-  assign insert_flip = (inject_hit && insert_go) ? BoundCheckW'(regs_unit_inject.flip_mask) : '0;
-  assign edit_count_flip = (inject_hit && remove_go) ?
-                           CountCheckW'(regs_unit_inject.flip_mask) : '0;
+  assign inject_hit = edit_go && regs_unit_inject.armed &&
+                      regs_unit_inject.table_id == TBL_BOUNDARY;
+  assign inject_data = inject_hit && regs_unit_inject.data;
   assign range_regs_inject_done = inject_hit;
 
-  logic unused_inject_tile;
-  assign unused_inject_tile = ^{regs_unit_inject.tile, regs_unit_inject.data};
+  assign insert_data_flip = (inject_data && insert_go) ? PortW'(regs_unit_inject.flip_mask) : '0;
+  assign insert_check_flip = (inject_hit && !inject_data && insert_go) ?
+                             BoundCheckW'(regs_unit_inject.flip_mask) : '0;
+  assign count_data_flip = (inject_data && remove_go) ?
+                           BoundaryIdxW'(regs_unit_inject.flip_mask) : '0;
+  assign count_check_flip = (inject_hit && !inject_data && remove_go) ?
+                            CountCheckW'(regs_unit_inject.flip_mask) : '0;
 
-  assign edit_count = insert_go ? engine_count + BoundaryIdxW'(1) : engine_count - BoundaryIdxW'(1);
+  logic unused_inject_tile;
+  assign unused_inject_tile = ^regs_unit_inject.tile;
+
+  assign new_count = insert_go ? engine_count + BoundaryIdxW'(1) : engine_count - BoundaryIdxW'(1);
 
   dacl_secded_enc #(
       .DataW(PortW)
@@ -270,169 +307,249 @@ module dacl_port_range
   dacl_secded_enc #(
       .DataW(BoundaryIdxW)
   ) u_count_enc (
-      .data (edit_count),
-      .check(edit_count_check)
+      .data (new_count),
+      .check(new_count_check)
   );
 
   // ==========================================================================
-  // Sweep
+  // Edit apply (cycle after the request)
   // ==========================================================================
 
-  logic                                                       sweep_count_word;
-  logic       [   SweepIdxW-1:0]                              sweep_index_q;
-  logic       [   SweepIdxW-1:0]                              sweep_addr_q;
-  logic                                                       sweep_loaded_q;
-  logic                                                       table_written;
-  logic                                                       table_written_q;
-  logic       [       PortW-1:0]                              sweep_value_q;
-  logic       [ BoundCheckW-1:0]                              sweep_check_q;
-  logic                                                       sweep_bank;
-  logic                                                       sweep_field;
-  logic       [BoundaryIdxW-1:0]                              sweep_entry;
-  logic                                                       sweep_bank_q;
-  logic                                                       sweep_field_q;
-  logic       [BoundaryIdxW-1:0]                              sweep_entry_q;
-  bound_vec_t                                                 sweep_read_select;
-  bound_vec_t                                                 sweep_write_select;
-  logic       [       Banks-1:0][Fields-1:0]                  sweep_list_select;
-  logic       [       Banks-1:0][Fields-1:0]                  sweep_list_hit;
-  logic       [       Banks-1:0][Fields-1:0][      PortW-1:0] sweep_list_value;
-  logic       [       Banks-1:0][Fields-1:0][BoundCheckW-1:0] sweep_list_check;
-  logic       [       PortW-1:0]                              sweep_read_value;
-  logic       [ BoundCheckW-1:0]                              sweep_read_check;
-  logic       [       PortW-1:0]                              sweep_value_fixed;
-  logic                                                       sweep_value_single;
-  logic                                                       sweep_value_double;
-  logic       [BoundaryIdxW-1:0]                              sweep_count_fixed;
-  logic                                                       sweep_count_single;
-  logic                                                       sweep_count_double;
-  logic                                                       sweep_single;
-  logic                                                       sweep_double;
-  logic                                                       sweep_repair;
-  logic                                                       sweep_is_count_q;
-  logic                                                       sweep_poison;
-  logic                                                       sweep_poisoned_before;
-  logic       [ BoundCheckW-1:0]                              sweep_value_recheck;
-  logic       [ CountCheckW-1:0]                              sweep_count_recheck;
-
-  assign {sweep_bank, sweep_field, sweep_entry} = sweep_index_q;
-  assign {sweep_bank_q, sweep_field_q, sweep_entry_q} = sweep_addr_q;
-  assign sweep_count_word = sweep_entry == BoundaryIdxW'(Boundaries);
-  assign table_written    = edit_go || epoch_unit_resync;
+  logic                    edit_valid_q;
+  logic                    edit_insert_q;
+  logic                    edit_bank_q;
+  logic                    edit_field_q;
+  logic [BoundaryIdxW-1:0] edit_position_q;
+  logic [       PortW-1:0] edit_value_q;
+  logic [ BoundCheckW-1:0] edit_check_q;
+  logic [BoundaryIdxW-1:0] edit_count_q;
+  logic [ CountCheckW-1:0] edit_count_check_q;
+  logic                    edit_apply;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_index_q    <= '0;
-      sweep_addr_q     <= '0;
-      sweep_loaded_q   <= 1'b0;
-      table_written_q  <= 1'b0;
-      sweep_is_count_q <= 1'b0;
+      edit_valid_q       <= 1'b0;
+      edit_insert_q      <= 1'b0;
+      edit_bank_q        <= 1'b0;
+      edit_field_q       <= 1'b0;
+      edit_position_q    <= '0;
+      edit_value_q       <= '0;
+      edit_check_q       <= '0;
+      edit_count_q       <= '0;
+      edit_count_check_q <= '0;
     end else begin
-      sweep_index_q    <= sweep_index_q + SweepIdxW'(1);
-      sweep_addr_q     <= sweep_index_q;
-      sweep_loaded_q   <= 1'b1;
-      table_written_q  <= table_written;
-      sweep_is_count_q <= sweep_count_word;
-    end
-  end
-
-  // Entry and list decodes
-  always_comb begin
-    for (int unsigned i = 0; i < Boundaries; i++) begin
-      sweep_read_select[i]  = sweep_entry == BoundaryIdxW'(i);
-      sweep_write_select[i] = sweep_entry_q == BoundaryIdxW'(i);
-    end
-    for (int unsigned b = 0; b < Banks; b++) begin
-      for (int unsigned f = 0; f < Fields; f++) begin
-        sweep_list_select[b][f] = sweep_bank == 1'(b) && sweep_field == 1'(f);
-        sweep_list_hit[b][f]    = sweep_bank_q == 1'(b) && sweep_field_q == 1'(f);
+      edit_valid_q <= edit_go;
+      if (edit_go) begin
+        edit_insert_q      <= insert_go;
+        edit_bank_q        <= shadow_bank;
+        edit_field_q       <= engine_field;
+        edit_position_q    <= engine_position;
+        edit_value_q       <= engine_range_req.value ^ insert_data_flip;
+        edit_check_q       <= insert_check ^ insert_check_flip;
+        edit_count_q       <= new_count ^ count_data_flip;
+        edit_count_check_q <= new_count_check ^ count_check_flip;
       end
     end
   end
 
-  // Word read, one entry of each list and then one list
+  // A resync in the same cycle wins. The engine never overlaps the two.
+  assign edit_apply = edit_valid_q && !epoch_unit_resync;
+
+  // ==========================================================================
+  // Repair port and sweep
+  // ==========================================================================
+
+  // Select (s0), read (s1), decode and write back (s2). A bad flag wins over
+  // the sweep. After a repair is issued the next repair waits until the
+  // written record's flag has been registered again, so that one upset is
+  // decoded and counted once.
+  record_vec_t  [     Banks-1:0][Fields-1:0]                   repair_candidate;
+  logic         [     Banks-1:0][Fields-1:0]                   list_candidate;
+  logic         [     Banks-1:0][Fields-1:0][BoundaryIdxW-1:0] list_lowest;
+  logic                                                        repair_want;
+  record_addr_t                                                repair_addr;
+  logic                                                        scan_allowed;
+  logic                                                        repair_issue;
+  logic                                                        sweep_issue;
+  logic         [     HoldW-1:0]                               repair_hold_q;
+  logic         [SweepAddrW-1:0]                               sweep_addr_q;
+
   always_comb begin
-    sweep_list_value      = '0;
-    sweep_list_check      = '0;
-    sweep_read_value      = '0;
-    sweep_read_check      = '0;
-    sweep_poisoned_before = 1'b0;
-    for (int unsigned b = 0; b < Banks; b++) begin
-      for (int unsigned f = 0; f < Fields; f++) begin
-        for (int unsigned i = 0; i < Boundaries; i++) begin
-          sweep_list_value[b][f] |= {PortW{sweep_read_select[i]}} & bound_value_q[b][f][i];
-          sweep_list_check[b][f] |= {BoundCheckW{sweep_read_select[i]}} & bound_check_q[b][f][i];
+    repair_want = 1'b0;
+    repair_addr = '0;
+    for (int b = Banks - 1; b >= 0; b--) begin
+      for (int f = Fields - 1; f >= 0; f--) begin
+        repair_candidate[b][f] = record_bad_q[b][f] & ~record_poisoned_q[b][f];
+        list_candidate[b][f]   = |repair_candidate[b][f];
+        list_lowest[b][f]      = '0;
+        for (int r = Records - 1; r >= 0; r--) begin
+          if (repair_candidate[b][f][r]) begin
+            list_lowest[b][f] = BoundaryIdxW'(r);
+          end
         end
-        if (sweep_count_word) begin
-          sweep_list_value[b][f] = PortW'(bound_count_q[b][f]);
-          sweep_list_check[b][f] = BoundCheckW'(count_check_q[b][f]);
+        if (list_candidate[b][f]) begin
+          repair_want = 1'b1;
+          repair_addr = '{bank: 1'(b), field: 1'(f), entry: list_lowest[b][f]};
         end
-        sweep_read_value |= {PortW{sweep_list_select[b][f]}} & sweep_list_value[b][f];
-        sweep_read_check |= {BoundCheckW{sweep_list_select[b][f]}} & sweep_list_check[b][f];
-        sweep_poisoned_before |= sweep_list_hit[b][f] && bound_poisoned_q[b][f];
       end
     end
   end
 
-  // The count word rides in the low bits of the sweep register
-  always_ff @(posedge clk) begin
-    sweep_value_q <= sweep_read_value;
-    sweep_check_q <= sweep_read_check;
+  assign scan_allowed = !epoch_unit_resync_busy && !epoch_unit_resync;
+  assign repair_issue = scan_allowed && repair_want && repair_hold_q == '0;
+  assign sweep_issue  = scan_allowed && !repair_issue;
+
+  logic         read_valid_q;
+  record_addr_t read_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_hold_q <= '0;
+      sweep_addr_q  <= '0;
+      read_valid_q  <= 1'b0;
+      read_addr_q   <= '0;
+    end else begin
+      read_valid_q <= repair_issue || sweep_issue;
+      if (repair_issue) begin
+        repair_hold_q <= HoldW'(RepairHold);
+        read_addr_q   <= repair_addr;
+      end else begin
+        if (repair_hold_q != '0) begin
+          repair_hold_q <= repair_hold_q - HoldW'(1);
+        end
+        if (sweep_issue) begin
+          sweep_addr_q <= sweep_addr_q + SweepAddrW'(1);
+          read_addr_q  <= record_addr_t'(sweep_addr_q);
+        end
+      end
+    end
   end
 
+  // Read (s1)
+  logic [      PortW-1:0] read_value;
+  logic [BoundCheckW-1:0] read_check;
+  logic                   read_is_count;
+
+  assign read_is_count = read_addr_q.entry == BoundaryIdxW'(CountRecord);
+
+  always_comb begin
+    if (read_is_count) begin
+      read_value = PortW'(bound_count_q[read_addr_q.bank][read_addr_q.field]);
+      read_check = BoundCheckW'(count_check_q[read_addr_q.bank][read_addr_q.field]);
+    end else begin
+      read_value = bound_value_q[read_addr_q.bank][read_addr_q.field][read_addr_q.entry];
+      read_check = bound_check_q[read_addr_q.bank][read_addr_q.field][read_addr_q.entry];
+    end
+  end
+
+  logic                           check_valid_q;
+  record_addr_t                   check_addr_q;
+  logic                           check_is_count_q;
+  logic                           check_stale_q;
+  logic         [      PortW-1:0] check_value_q;
+  logic         [BoundCheckW-1:0] check_check_q;
+  logic                           read_stale;
+  logic                           write_back;
+  record_addr_t                   write_addr;
+
+  // A read in a cycle that writes its list, or its record by the previous
+  // write-back, has seen a word that is about to change
+  assign read_stale = list_written[read_addr_q.bank][read_addr_q.field] ||
+                      (write_back && write_addr == read_addr_q) || epoch_unit_resync_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q    <= 1'b0;
+      check_addr_q     <= '0;
+      check_is_count_q <= 1'b0;
+      check_stale_q    <= 1'b0;
+      check_value_q    <= '0;
+      check_check_q    <= '0;
+    end else begin
+      check_valid_q <= read_valid_q;
+      if (read_valid_q) begin
+        check_addr_q     <= read_addr_q;
+        check_is_count_q <= read_is_count;
+        check_stale_q    <= read_stale;
+        check_value_q    <= read_value;
+        check_check_q    <= read_check;
+      end
+    end
+  end
+
+  // Decode and write back (s2)
+  logic [       PortW-1:0] fixed_value;
+  logic                    value_single;
+  logic                    value_double;
+  logic [BoundaryIdxW-1:0] fixed_count;
+  logic                    count_single;
+  logic                    count_double;
+  logic [ BoundCheckW-1:0] fixed_value_check;
+  logic [ CountCheckW-1:0] fixed_count_check;
+  logic                    check_single;
+  logic                    check_double;
+  logic                    check_stale;
+  logic                    poison;
+  logic                    poisoned_before;
+
   dacl_secded_dec #(
       .DataW(PortW)
-  ) u_sweep_value_dec (
-      .data          (sweep_value_q),
-      .check         (sweep_check_q),
-      .data_corrected(sweep_value_fixed),
-      .single_error  (sweep_value_single),
-      .double_error  (sweep_value_double)
+  ) u_value_dec (
+      .data          (check_value_q),
+      .check         (check_check_q),
+      .data_corrected(fixed_value),
+      .single_error  (value_single),
+      .double_error  (value_double)
   );
 
   dacl_secded_dec #(
       .DataW(BoundaryIdxW)
-  ) u_sweep_count_dec (
-      .data          (sweep_value_q[BoundaryIdxW-1:0]),
-      .check         (sweep_check_q[CountCheckW-1:0]),
-      .data_corrected(sweep_count_fixed),
-      .single_error  (sweep_count_single),
-      .double_error  (sweep_count_double)
+  ) u_count_dec (
+      .data          (check_value_q[BoundaryIdxW-1:0]),
+      .check         (check_check_q[CountCheckW-1:0]),
+      .data_corrected(fixed_count),
+      .single_error  (count_single),
+      .double_error  (count_double)
   );
-
-  // A word captured before or during an edit may have moved, so its repair
-  // is skipped and left to the next pass.
-  assign sweep_single = sweep_loaded_q &&
-                        (sweep_is_count_q ? sweep_count_single : sweep_value_single);
-  assign sweep_double = sweep_loaded_q &&
-                        (sweep_is_count_q ? sweep_count_double : sweep_value_double);
-  assign sweep_repair = sweep_single && !table_written && !table_written_q;
-  assign sweep_poison = sweep_double && !table_written && !table_written_q;
 
   dacl_secded_enc #(
       .DataW(PortW)
-  ) u_sweep_value_enc (
-      .data (sweep_value_fixed),
-      .check(sweep_value_recheck)
+  ) u_value_enc (
+      .data (fixed_value),
+      .check(fixed_value_check)
   );
 
   dacl_secded_enc #(
       .DataW(BoundaryIdxW)
-  ) u_sweep_count_enc (
-      .data (sweep_count_fixed),
-      .check(sweep_count_recheck)
+  ) u_fixed_count_enc (
+      .data (fixed_count),
+      .check(fixed_count_check)
   );
+
+  logic unused_count_high;
+  assign unused_count_high = ^{check_value_q[PortW-1:BoundaryIdxW],
+                               check_check_q[BoundCheckW-1:CountCheckW]};
+
+  assign check_single = check_is_count_q ? count_single : value_single;
+  assign check_double = check_is_count_q ? count_double : value_double;
+  assign check_stale = check_stale_q || list_written[check_addr_q.bank][check_addr_q.field] ||
+                       epoch_unit_resync_busy;
+  assign write_back = check_valid_q && check_single && !check_stale;
+  assign poison = check_valid_q && check_double && !check_stale;
+  assign write_addr = check_addr_q;
+  assign poisoned_before =
+      record_poisoned_q[check_addr_q.bank][check_addr_q.field][check_addr_q.entry];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       range_regs_err <= '0;
     end else begin
-      range_regs_err.correctable   <= sweep_repair;
-      range_regs_err.uncorrectable <= sweep_poison && !sweep_poisoned_before;
-      range_regs_err.corrected_count     <= ErrReportCountW'(sweep_repair);
-      range_regs_err.uncorrectable_count <= ErrReportCountW'(sweep_poison && !sweep_poisoned_before);
-      range_regs_err.table_id      <= TBL_BOUNDARY;
-      range_regs_err.address       <= 16'(sweep_addr_q);
+      range_regs_err.correctable         <= write_back;
+      range_regs_err.uncorrectable       <= poison && !poisoned_before;
+      range_regs_err.corrected_count     <= ErrReportCountW'(write_back);
+      range_regs_err.uncorrectable_count <= ErrReportCountW'(poison && !poisoned_before);
+      range_regs_err.table_id            <= TBL_BOUNDARY;
+      range_regs_err.address             <= 16'(check_addr_q);
     end
   end
 
@@ -441,33 +558,29 @@ module dacl_port_range
   // ==========================================================================
 
   // A resync copies the active bank into the shadow bank. Otherwise an edit
-  // shifts one shadow list, and with no edit the sweep repairs one word.
+  // shifts one shadow list, and a write-back or a poison mark goes to one
+  // record of a list that no edit writes in that cycle.
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar f = 0; f < Fields; f++) begin : g_field
       localparam int unsigned Other = Banks - 1 - b;
 
-      logic                           list_resync;
-      logic                           list_edit;
-      logic                           list_sweep;
-      logic                           count_repair;
-      logic                           word_repair;
-      logic                           count_en;
-      logic        [BoundaryIdxW-1:0] count_d;
-      logic        [ CountCheckW-1:0] count_check_d;
-      logic        [BoundaryIdxW-1:0] count_word_q;
-      logic        [ CountCheckW-1:0] count_word_check_q;
-      logic                           poisoned_en;
-      logic                           poisoned_q;
-      bound_list_t                    lower_value;
-      bound_list_t                    upper_value;
-      check_list_t                    lower_check;
-      check_list_t                    upper_check;
+      logic        list_resync;
+      logic        list_edit;
+      logic        list_repair;
+      logic        list_poison;
+      bound_vec_t  entry_repair;
+      bound_vec_t  entry_from;
+      bound_vec_t  entry_at;
+      bound_list_t lower_value;
+      bound_list_t upper_value;
+      check_list_t lower_check;
+      check_list_t upper_check;
 
-      assign list_resync  = epoch_unit_resync && shadow_bank == 1'(b);
-      assign list_edit    = !epoch_unit_resync && edit_go && engine_list_select[b][f];
-      assign list_sweep   = !epoch_unit_resync && !edit_go && sweep_list_hit[b][f];
-      assign count_repair = list_sweep && sweep_repair && sweep_is_count_q;
-      assign word_repair  = list_sweep && sweep_repair && !sweep_is_count_q;
+      assign list_resync = epoch_unit_resync && shadow_bank == 1'(b);
+      assign list_edit = edit_apply && edit_bank_q == 1'(b) && edit_field_q == 1'(f);
+      assign list_repair = write_back && write_addr.bank == 1'(b) && write_addr.field == 1'(f);
+      assign list_poison = poison && write_addr.bank == 1'(b) && write_addr.field == 1'(f);
+      assign list_written[b][f] = list_resync || list_edit;
 
       // Neighbours for the insert and remove shifts
       assign lower_value = {bound_value_q[b][f][Boundaries-2:0], PortW'(0)};
@@ -475,7 +588,21 @@ module dacl_port_range
       assign lower_check = {bound_check_q[b][f][Boundaries-2:0], BoundCheckW'(0)};
       assign upper_check = {BoundCheckW'(0), bound_check_q[b][f][Boundaries-1:1]};
 
+      always_comb begin
+        for (int unsigned i = 0; i < Boundaries; i++) begin
+          entry_from[i]   = BoundaryIdxW'(i) >= edit_position_q;
+          entry_at[i]     = BoundaryIdxW'(i) == edit_position_q;
+          entry_repair[i] = list_repair && write_addr.entry == BoundaryIdxW'(i);
+        end
+      end
+
       // Count word
+      logic                    count_en;
+      logic [BoundaryIdxW-1:0] count_d;
+      logic [ CountCheckW-1:0] count_check_d;
+      logic [BoundaryIdxW-1:0] count_word_q;
+      logic [ CountCheckW-1:0] count_word_check_q;
+
       always_comb begin
         count_en      = 1'b0;
         count_d       = bound_count_q[Other][f];
@@ -484,12 +611,12 @@ module dacl_port_range
           count_en = 1'b1;
         end else if (list_edit) begin
           count_en      = 1'b1;
-          count_d       = edit_count;
-          count_check_d = edit_count_check ^ edit_count_flip;
-        end else if (count_repair) begin
+          count_d       = edit_count_q;
+          count_check_d = edit_count_check_q;
+        end else if (list_repair && write_addr.entry == BoundaryIdxW'(CountRecord)) begin
           count_en      = 1'b1;
-          count_d       = sweep_count_fixed;
-          count_check_d = sweep_count_recheck;
+          count_d       = fixed_count;
+          count_check_d = fixed_count_check;
         end
       end
 
@@ -506,18 +633,21 @@ module dacl_port_range
       assign bound_count_q[b][f] = count_word_q;
       assign count_check_q[b][f] = count_word_check_q;
 
-      // Poison flag
-      assign poisoned_en = list_resync || (list_sweep && sweep_poison);
+      // Poison marks, moved only by a resync. An edit never runs on a list
+      // that holds one.
+      record_vec_t poisoned_q;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          poisoned_q <= 1'b0;
-        end else if (poisoned_en) begin
-          poisoned_q <= list_resync ? bound_poisoned_q[Other][f] : 1'b1;
+          poisoned_q <= '0;
+        end else if (list_resync) begin
+          poisoned_q <= record_poisoned_q[Other][f];
+        end else if (list_poison) begin
+          poisoned_q[write_addr.entry] <= 1'b1;
         end
       end
 
-      assign bound_poisoned_q[b][f] = poisoned_q;
+      assign record_poisoned_q[b][f] = poisoned_q;
 
       // Boundary words
       bound_vec_t  value_en;
@@ -533,22 +663,22 @@ module dacl_port_range
           check_d[i]  = bound_check_q[Other][f][i];
           if (list_resync) begin
             value_en[i] = 1'b1;
-          end else if (list_edit && !engine_below[i]) begin
+          end else if (list_edit && entry_from[i]) begin
             value_en[i] = 1'b1;
-            if (remove_go) begin
+            if (!edit_insert_q) begin
               value_d[i] = upper_value[i];
               check_d[i] = upper_check[i];
-            end else if (engine_below_prev[i]) begin
-              value_d[i] = engine_range_req.value;
-              check_d[i] = insert_check ^ insert_flip;
+            end else if (entry_at[i]) begin
+              value_d[i] = edit_value_q;
+              check_d[i] = edit_check_q;
             end else begin
               value_d[i] = lower_value[i];
               check_d[i] = lower_check[i];
             end
-          end else if (word_repair && sweep_write_select[i]) begin
+          end else if (entry_repair[i]) begin
             value_en[i] = 1'b1;
-            value_d[i]  = sweep_value_fixed;
-            check_d[i]  = sweep_value_recheck;
+            value_d[i]  = fixed_value;
+            check_d[i]  = fixed_value_check;
           end
         end
       end

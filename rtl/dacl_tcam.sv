@@ -21,6 +21,7 @@ module dacl_tcam
     output tcam_rsp_t                tcam_engine_rsp,
 
     input logic epoch_unit_resync,
+    input logic epoch_unit_resync_busy,
     input logic epoch_unit_shadow_bank,
 
     input  err_inject_t regs_unit_inject,
@@ -33,10 +34,8 @@ module dacl_tcam
   localparam int unsigned ContentCheckW = secded_check_w(ContentW);
   localparam int unsigned BankBitsW = $bits(tcam_bank_bits_t);
   localparam int unsigned BankCheckW = secded_check_w(BankBitsW);
-  localparam int unsigned KeyGroups = 8;
-  localparam int unsigned GroupW = TcamKeyW / KeyGroups;
   localparam int unsigned TreeLeaves = MaxTcamEntries;
-  localparam int unsigned DelayStages = StageTcamWin - 9;
+  localparam int unsigned DelayStages = StageTcamWin - 8;
   localparam int unsigned EntryIdxW = (TcamEntries > 1) ? $clog2(TcamEntries) : 1;
 
   typedef struct packed {
@@ -46,6 +45,13 @@ module dacl_tcam
     logic                action_col;
     logic                counter_gen;
   } candidate_t;
+
+  typedef struct packed {
+    logic             hit;
+    logic [PrioW-1:0] prio;
+    logic             action_col;
+    logic             counter_gen;
+  } leaf_t;
 
   // Lower priority wins. On a tie the left (lower) entry is kept.
   function automatic candidate_t pick(input candidate_t left, input candidate_t right);
@@ -63,164 +69,163 @@ module dacl_tcam
   logic            [TcamEntries-1:0][ContentCheckW-1:0]                 content_check_q;
   tcam_bank_bits_t [TcamEntries-1:0][        Banks-1:0]                 bank_bits_q;
   logic            [TcamEntries-1:0][        Banks-1:0][BankCheckW-1:0] bank_check_q;
-  logic            [TcamEntries-1:0]                                    poisoned_q;
+  logic            [TcamEntries-1:0]                                    content_poisoned_q;
+  logic            [TcamEntries-1:0][        Banks-1:0]                 bits_poisoned_q;
+  logic            [TcamEntries-1:0]                                    content_odd;
+  logic            [TcamEntries-1:0][        Banks-1:0]                 bits_odd;
+  logic            [TcamEntries-1:0]                                    content_bad_q;
+  logic            [TcamEntries-1:0][        Banks-1:0]                 bits_bad_q;
+
+  always_comb begin
+    for (int unsigned e = 0; e < TcamEntries; e++) begin
+      content_odd[e] = ^{content_q[e], content_check_q[e]};
+      for (int unsigned b = 0; b < Banks; b++) begin
+        bits_odd[e][b] = ^{bank_bits_q[e][b], bank_check_q[e][b]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      content_bad_q <= '0;
+      bits_bad_q    <= '0;
+    end else begin
+      content_bad_q <= content_odd;
+      bits_bad_q    <= bits_odd;
+    end
+  end
 
   // ==========================================================================
-  // Match (p5, p6)
+  // Match (p5)
   // ==========================================================================
 
-  logic            [   TcamKeyW-1:0]                                    key_p4;
-  logic                                                                 bank_p4;
-  logic                                                                 header_p4;
-  logic            [TcamEntries-1:0][    KeyGroups-1:0]                 group_match_p4;
-  logic            [TcamEntries-1:0]                                    family_p4;
-  logic            [TcamEntries-1:0]                                    eligible_p4;
-  logic            [TcamEntries-1:0][    KeyGroups-1:0]                 group_match_p5;
-  logic            [TcamEntries-1:0]                                    family_p5;
-  logic            [TcamEntries-1:0]                                    eligible_p5;
-  logic                                                                 bank_p5;
+  logic  [   TcamKeyW-1:0] key_p4;
+  logic                    bank_p4;
+  logic                    header_p4;
+  logic  [TcamEntries-1:0] entry_bad_p4;
+  logic                    error_p4;
+  leaf_t [TcamEntries-1:0] leaf_p4;
+  leaf_t [TcamEntries-1:0] leaf_p5;
+  logic                    error_p5;
 
   assign key_p4    = make_tcam_key(extract_tcam_fields_p4);
   assign bank_p4   = extract_tcam_tag_p4.epoch[0];
   assign header_p4 = extract_tcam_tag_p4.hdr_valid &&
                      extract_tcam_fields_p4.l3 != L3_NONE;
 
+  // Every part of an entry that a header uses is read in this one cycle,
+  // and the parity of the same cycle decides its error bit. The bad flag of
+  // an entry counts whatever its valid and family bits say.
   always_comb begin
     for (int unsigned e = 0; e < TcamEntries; e++) begin
-      for (int unsigned g = 0; g < KeyGroups; g++) begin
-        group_match_p4[e][g] = ((key_p4[g*GroupW+:GroupW] ^ content_q[e].value[g*GroupW+:GroupW]) &
-                                content_q[e].mask[g*GroupW+:GroupW]) == '0;
-      end
-      family_p4[e]   = header_p4 && content_q[e].l3 == extract_tcam_fields_p4.l3;
-      eligible_p4[e] = family_p4[e] && bank_bits_q[e][bank_p4].valid;
+      leaf_p4[e].hit = header_p4 && content_q[e].l3 == extract_tcam_fields_p4.l3 &&
+                       ((key_p4 ^ content_q[e].value) & content_q[e].mask) == '0 &&
+                       bank_bits_q[e][bank_p4].valid;
+      leaf_p4[e].prio = content_q[e].prio;
+      leaf_p4[e].action_col = bank_bits_q[e][bank_p4].action_col;
+      leaf_p4[e].counter_gen = bank_bits_q[e][bank_p4].counter_gen;
+      entry_bad_p4[e] = content_odd[e] || content_poisoned_q[e] ||
+                        bits_odd[e][bank_p4] || bits_poisoned_q[e][bank_p4];
     end
   end
+
+  assign error_p4 = header_p4 && |entry_bad_p4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      family_p5   <= '0;
-      eligible_p5 <= '0;
-      bank_p5     <= 1'b0;
+      leaf_p5  <= '0;
+      error_p5 <= 1'b0;
     end else if (pipe_en) begin
-      family_p5   <= family_p4;
-      eligible_p5 <= eligible_p4;
-      bank_p5     <= bank_p4;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      group_match_p5 <= group_match_p4;
-    end
-  end
-
-  // Priority and bank bits are read one stage after the match. The engine
-  // rewrites content only in entries invalid in both banks and bank bits
-  // only in the shadow bank, so neither moves under a header that uses it.
-  candidate_t [ TreeLeaves-1:0] leaf_p5;
-  logic       [TcamEntries-1:0] poison_match_p5;
-
-  always_comb begin
-    leaf_p5 = '0;
-    for (int unsigned e = 0; e < TcamEntries; e++) begin
-      leaf_p5[e].hit         = eligible_p5[e] && &group_match_p5[e];
-      leaf_p5[e].prio        = content_q[e].prio;
-      leaf_p5[e].entry       = TcamIdxW'(e);
-      leaf_p5[e].action_col  = bank_bits_q[e][bank_p5].action_col;
-      leaf_p5[e].counter_gen = bank_bits_q[e][bank_p5].counter_gen;
-      poison_match_p5[e]     = poisoned_q[e] && family_p5[e] && &group_match_p5[e];
-    end
-  end
-
-  candidate_t [TreeLeaves-1:0] leaf_p6;
-  logic                        error_p6;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      leaf_p6  <= '0;
-      error_p6 <= 1'b0;
-    end else if (pipe_en) begin
-      leaf_p6  <= leaf_p5;
-      error_p6 <= |poison_match_p5;
+      leaf_p5  <= leaf_p4;
+      error_p5 <= error_p4;
     end
   end
 
   // ==========================================================================
-  // Minimum tree (p7 to p9, two levels per stage)
+  // Minimum tree (p6 to p8, two levels per stage)
   // ==========================================================================
 
-  candidate_t [ TreeLeaves/2-1:0] level1_p6;
+  candidate_t [   TreeLeaves-1:0] candidate_p5;
+  candidate_t [ TreeLeaves/2-1:0] level1_p5;
+  candidate_t [ TreeLeaves/4-1:0] level2_p5;
   candidate_t [ TreeLeaves/4-1:0] level2_p6;
-  candidate_t [ TreeLeaves/4-1:0] level2_p7;
-  candidate_t [ TreeLeaves/8-1:0] level3_p7;
+  candidate_t [ TreeLeaves/8-1:0] level3_p6;
+  candidate_t [TreeLeaves/16-1:0] level4_p6;
   candidate_t [TreeLeaves/16-1:0] level4_p7;
-  candidate_t [TreeLeaves/16-1:0] level4_p8;
-  candidate_t [TreeLeaves/32-1:0] level5_p8;
-  candidate_t                     level6_p8;
-  candidate_t                     best_p9;
+  candidate_t [TreeLeaves/32-1:0] level5_p7;
+  candidate_t                     level6_p7;
+  candidate_t                     best_p8;
+  logic                           error_p6;
   logic                           error_p7;
   logic                           error_p8;
-  logic                           error_p9;
 
   always_comb begin
+    candidate_p5 = '0;
+    for (int unsigned e = 0; e < TcamEntries; e++) begin
+      candidate_p5[e].hit         = leaf_p5[e].hit;
+      candidate_p5[e].prio        = leaf_p5[e].prio;
+      candidate_p5[e].entry       = TcamIdxW'(e);
+      candidate_p5[e].action_col  = leaf_p5[e].action_col;
+      candidate_p5[e].counter_gen = leaf_p5[e].counter_gen;
+    end
     for (int unsigned i = 0; i < TreeLeaves / 2; i++) begin
-      level1_p6[i] = pick(leaf_p6[2*i], leaf_p6[2*i+1]);
+      level1_p5[i] = pick(candidate_p5[2*i], candidate_p5[2*i+1]);
     end
     for (int unsigned i = 0; i < TreeLeaves / 4; i++) begin
-      level2_p6[i] = pick(level1_p6[2*i], level1_p6[2*i+1]);
+      level2_p5[i] = pick(level1_p5[2*i], level1_p5[2*i+1]);
     end
     for (int unsigned i = 0; i < TreeLeaves / 8; i++) begin
-      level3_p7[i] = pick(level2_p7[2*i], level2_p7[2*i+1]);
+      level3_p6[i] = pick(level2_p6[2*i], level2_p6[2*i+1]);
     end
     for (int unsigned i = 0; i < TreeLeaves / 16; i++) begin
-      level4_p7[i] = pick(level3_p7[2*i], level3_p7[2*i+1]);
+      level4_p6[i] = pick(level3_p6[2*i], level3_p6[2*i+1]);
     end
     for (int unsigned i = 0; i < TreeLeaves / 32; i++) begin
-      level5_p8[i] = pick(level4_p8[2*i], level4_p8[2*i+1]);
+      level5_p7[i] = pick(level4_p7[2*i], level4_p7[2*i+1]);
     end
-    level6_p8 = pick(level5_p8[0], level5_p8[1]);
+    level6_p7 = pick(level5_p7[0], level5_p7[1]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level2_p7 <= '0;
-      level4_p8 <= '0;
-      best_p9   <= '0;
+      level2_p6 <= '0;
+      level4_p7 <= '0;
+      best_p8   <= '0;
+      error_p6  <= 1'b0;
       error_p7  <= 1'b0;
       error_p8  <= 1'b0;
-      error_p9  <= 1'b0;
     end else if (pipe_en) begin
-      level2_p7 <= level2_p6;
-      level4_p8 <= level4_p7;
-      best_p9   <= level6_p8;
+      level2_p6 <= level2_p5;
+      level4_p7 <= level4_p6;
+      best_p8   <= level6_p7;
+      error_p6  <= error_p5;
       error_p7  <= error_p6;
       error_p8  <= error_p7;
-      error_p9  <= error_p8;
     end
   end
 
   // ==========================================================================
-  // Winner delay (p10 to p16)
+  // Winner delay (p9 to p16)
   // ==========================================================================
 
-  winner_t                   winner_p9;
+  winner_t                   winner_p8;
   winner_t [DelayStages-1:0] winner_delay_q;
 
   always_comb begin
-    winner_p9             = '0;
-    winner_p9.hit         = best_p9.hit;
-    winner_p9.error       = error_p9;
-    winner_p9.rule_id     = RuleIdW'(TcamRuleBase) + RuleIdW'(best_p9.entry);
-    winner_p9.prio        = best_p9.prio;
-    winner_p9.action_col  = best_p9.action_col;
-    winner_p9.counter_gen = best_p9.counter_gen;
+    winner_p8             = '0;
+    winner_p8.hit         = best_p8.hit;
+    winner_p8.error       = error_p8;
+    winner_p8.rule_id     = RuleIdW'(TcamRuleBase) + RuleIdW'(best_p8.entry);
+    winner_p8.prio        = best_p8.prio;
+    winner_p8.action_col  = best_p8.action_col;
+    winner_p8.counter_gen = best_p8.counter_gen;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       winner_delay_q <= '0;
     end else if (pipe_en) begin
-      winner_delay_q[0] <= winner_p9;
+      winner_delay_q[0] <= winner_p8;
       for (int unsigned s = 1; s < DelayStages; s++) begin
         winner_delay_q[s] <= winner_delay_q[s-1];
       end
@@ -233,26 +238,35 @@ module dacl_tcam
   // Engine writes and error injection
   // ==========================================================================
 
-  logic                     shadow_bank;
-  logic                     inject_armed;
-  logic                     inject_content;
-  logic                     inject_bank;
-  logic [ContentCheckW-1:0] write_content_check;
-  logic [   BankCheckW-1:0] write_bank_check;
-
-  logic [    EntryIdxW-1:0] write_index;
-  logic [    EntryIdxW-1:0] read_index;
+  logic                                shadow_bank;
+  logic                                engine_write;
+  logic                                inject_armed;
+  logic                                inject_content;
+  logic                                inject_bank;
+  logic                                inject_data;
+  tcam_content_t                       write_content;
+  tcam_bank_bits_t                     write_bits;
+  logic            [ContentCheckW-1:0] write_content_check;
+  logic            [   BankCheckW-1:0] write_bank_check;
+  logic            [ContentCheckW-1:0] write_content_word_check;
+  logic            [   BankCheckW-1:0] write_bank_word_check;
+  logic            [    EntryIdxW-1:0] write_index;
+  logic            [    EntryIdxW-1:0] read_index;
 
   assign write_index = EntryIdxW'(engine_tcam_wr.entry);
   assign read_index = EntryIdxW'(engine_tcam_rd_entry);
   assign shadow_bank = epoch_unit_shadow_bank;
+  assign engine_write = engine_tcam_wr.content_wr || engine_tcam_wr.bank_wr;
+
+  // A content write takes the flip when both parts are written
   assign inject_armed = regs_unit_inject.armed && regs_unit_inject.table_id == TBL_TCAM;
   assign inject_content = inject_armed && engine_tcam_wr.content_wr;
   assign inject_bank = inject_armed && engine_tcam_wr.bank_wr && !engine_tcam_wr.content_wr;
+  assign inject_data = regs_unit_inject.data;
   assign tcam_regs_inject_done = inject_content || inject_bank;
 
   logic unused_inputs;
-  assign unused_inputs = ^{regs_unit_inject.tile, regs_unit_inject.data, extract_tcam_tag_p4.error,
+  assign unused_inputs = ^{regs_unit_inject.tile, extract_tcam_tag_p4.error,
                            extract_tcam_tag_p4.maint_valid,
                            extract_tcam_tag_p4.epoch[EpochW-1:1], extract_tcam_tag_p4.l3,
                            extract_tcam_tag_p4.frame_len};
@@ -271,29 +285,29 @@ module dacl_tcam
       .check(write_bank_check)
   );
 
+  assign write_content = engine_tcam_wr.content ^
+      ((inject_content && inject_data) ? ContentW'(regs_unit_inject.flip_mask) : '0);
+  assign write_bits = engine_tcam_wr.bank_bits ^
+      ((inject_bank && inject_data) ? BankBitsW'(regs_unit_inject.flip_mask) : '0);
+  assign write_content_word_check = write_content_check ^
+      ((inject_content && !inject_data) ? ContentCheckW'(regs_unit_inject.flip_mask) : '0);
+  assign write_bank_word_check = write_bank_check ^
+      ((inject_bank && !inject_data) ? BankCheckW'(regs_unit_inject.flip_mask) : '0);
+
   // ==========================================================================
   // Engine read
   // ==========================================================================
 
-  logic            [TcamEntries-1:0]                 read_select;
-  tcam_bank_bits_t [      Banks-1:0]                 read_raw_bits;
-  logic            [      Banks-1:0][BankCheckW-1:0] read_raw_check;
-  logic                                              read_poisoned;
-  tcam_bank_bits_t [      Banks-1:0]                 read_bits;
-  logic            [      Banks-1:0]                 read_single;
-  logic            [      Banks-1:0]                 read_double;
+  tcam_bank_bits_t [Banks-1:0]                 read_raw_bits;
+  logic            [Banks-1:0][BankCheckW-1:0] read_raw_check;
+  logic            [Banks-1:0]                 read_poisoned;
+  tcam_bank_bits_t [Banks-1:0]                 read_bits;
+  logic            [Banks-1:0]                 read_single;
+  logic            [Banks-1:0]                 read_double;
 
-  always_comb begin
-    read_raw_bits  = '0;
-    read_raw_check = '0;
-    read_poisoned  = 1'b0;
-    for (int unsigned e = 0; e < TcamEntries; e++) begin
-      read_select[e] = read_index == EntryIdxW'(e);
-      read_raw_bits |= {Banks * BankBitsW{read_select[e]}} & bank_bits_q[e];
-      read_raw_check |= {Banks * BankCheckW{read_select[e]}} & bank_check_q[e];
-      read_poisoned |= read_select[e] && poisoned_q[e];
-    end
-  end
+  assign read_raw_bits  = bank_bits_q[read_index];
+  assign read_raw_check = bank_check_q[read_index];
+  assign read_poisoned  = bits_poisoned_q[read_index];
 
   for (genvar b = 0; b < Banks; b++) begin : g_read_dec
     dacl_secded_dec #(
@@ -316,157 +330,199 @@ module dacl_tcam
     end else begin
       tcam_engine_rsp.valid         <= engine_tcam_rd_en;
       tcam_engine_rsp.bank          <= read_bits;
-      tcam_engine_rsp.uncorrectable <= read_poisoned || |read_double;
+      tcam_engine_rsp.uncorrectable <= |read_poisoned || |read_double;
     end
   end
 
   // ==========================================================================
-  // Sweep
+  // Repair port and sweep
   // ==========================================================================
 
-  logic            [    EntryIdxW-1:0]                 sweep_entry_q;
-  logic            [    EntryIdxW-1:0]                 sweep_addr_q;
-  logic            [    EntryIdxW-1:0]                 sweep_fix_addr_q;
-  logic                                                sweep_loaded_q;
-  logic                                                sweep_checked_q;
-  logic                                                table_written;
-  logic                                                table_written_q;
-  logic                                                table_written_2q;
-  tcam_content_t                                       sweep_content_q;
-  logic            [ContentCheckW-1:0]                 sweep_content_check_q;
-  tcam_bank_bits_t [        Banks-1:0]                 sweep_bits_q;
-  logic            [        Banks-1:0][BankCheckW-1:0] sweep_bits_check_q;
-  tcam_content_t                                       sweep_content_fixed;
-  logic                                                sweep_content_single;
-  logic                                                sweep_content_double;
-  tcam_bank_bits_t [        Banks-1:0]                 sweep_bits_fixed;
-  logic            [        Banks-1:0]                 sweep_bits_single;
-  logic            [        Banks-1:0]                 sweep_bits_double;
-  tcam_content_t                                       sweep_content_fixed_q;
-  tcam_bank_bits_t [        Banks-1:0]                 sweep_bits_fixed_q;
-  logic                                                sweep_single_q;
-  logic                                                sweep_double_q;
-  logic            [ContentCheckW-1:0]                 sweep_content_recheck;
-  logic            [        Banks-1:0][BankCheckW-1:0] sweep_bits_recheck;
-  logic                                                sweep_stale;
-  logic            [  TcamEntries-1:0]                 sweep_read_select;
-  logic            [  TcamEntries-1:0]                 sweep_fix_select;
-  tcam_content_t                                       sweep_read_content;
-  logic            [ContentCheckW-1:0]                 sweep_read_check;
-  tcam_bank_bits_t [        Banks-1:0]                 sweep_read_bits;
-  logic            [        Banks-1:0][BankCheckW-1:0] sweep_read_bits_check;
-  logic                                                sweep_poisoned_before;
-  logic                                                sweep_repair;
-  logic                                                sweep_poison;
+  // One entry at a time: select, read, decode, then re-encode and write
+  // back. A bad flag wins over the sweep. The decode and the re-encode of
+  // the content word each take a whole cycle.
+  typedef enum logic [1:0] {
+    PHASE_SELECT = 2'd0,
+    PHASE_READ   = 2'd1,
+    PHASE_DECODE = 2'd2,
+    PHASE_WRITE  = 2'd3
+  } phase_e;
 
-  assign table_written = engine_tcam_wr.content_wr || engine_tcam_wr.bank_wr || epoch_unit_resync;
+  phase_e                   phase_q;
+  logic   [  EntryIdxW-1:0] op_entry_q;
+  logic   [  EntryIdxW-1:0] sweep_entry_q;
+  logic                     op_stale_q;
+  logic                     wrote_q;
+  logic   [TcamEntries-1:0] repair_candidate;
+  logic                     repair_want;
+  logic   [  EntryIdxW-1:0] repair_entry;
+  logic                     scan_allowed;
+  logic                     entry_written;
 
-  // Read, decode and repair take one cycle each, because the 640-bit decode
-  // and the re-encode do not fit in one stage together
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_entry_q    <= '0;
-      sweep_addr_q     <= '0;
-      sweep_fix_addr_q <= '0;
-      sweep_loaded_q   <= 1'b0;
-      sweep_checked_q  <= 1'b0;
-      sweep_single_q   <= 1'b0;
-      sweep_double_q   <= 1'b0;
-      table_written_q  <= 1'b0;
-      table_written_2q <= 1'b0;
-    end else begin
-      sweep_entry_q    <= (sweep_entry_q == EntryIdxW'(TcamEntries - 1)) ? '0 :
-                          sweep_entry_q + EntryIdxW'(1);
-      sweep_addr_q <= sweep_entry_q;
-      sweep_fix_addr_q <= sweep_addr_q;
-      sweep_loaded_q <= 1'b1;
-      sweep_checked_q <= sweep_loaded_q;
-      sweep_single_q <= sweep_content_single || |sweep_bits_single;
-      sweep_double_q <= sweep_content_double || |sweep_bits_double;
-      table_written_q <= table_written;
-      table_written_2q <= table_written_q;
-    end
-  end
-
-  // Entry decodes and word read
+  // The entry just written keeps a stale flag for one more cycle
   always_comb begin
-    sweep_read_content    = '0;
-    sweep_read_check      = '0;
-    sweep_read_bits       = '0;
-    sweep_read_bits_check = '0;
-    sweep_poisoned_before = 1'b0;
-    for (int unsigned e = 0; e < TcamEntries; e++) begin
-      sweep_read_select[e] = sweep_entry_q == EntryIdxW'(e);
-      sweep_fix_select[e]  = sweep_fix_addr_q == EntryIdxW'(e);
-      sweep_read_content |= {ContentW{sweep_read_select[e]}} & content_q[e];
-      sweep_read_check |= {ContentCheckW{sweep_read_select[e]}} & content_check_q[e];
-      sweep_read_bits |= {Banks * BankBitsW{sweep_read_select[e]}} & bank_bits_q[e];
-      sweep_read_bits_check |= {Banks * BankCheckW{sweep_read_select[e]}} & bank_check_q[e];
-      sweep_poisoned_before |= sweep_fix_select[e] && poisoned_q[e];
+    repair_want  = 1'b0;
+    repair_entry = '0;
+    for (int e = TcamEntries - 1; e >= 0; e--) begin
+      repair_candidate[e] = (content_bad_q[e] && !content_poisoned_q[e]) ||
+                            (bits_bad_q[e][0] && !bits_poisoned_q[e][0]) ||
+                            (bits_bad_q[e][1] && !bits_poisoned_q[e][1]);
+      if (wrote_q && op_entry_q == EntryIdxW'(e)) begin
+        repair_candidate[e] = 1'b0;
+      end
+      if (repair_candidate[e]) begin
+        repair_want  = 1'b1;
+        repair_entry = EntryIdxW'(e);
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    sweep_content_q       <= sweep_read_content;
-    sweep_content_check_q <= sweep_read_check;
-    sweep_bits_q          <= sweep_read_bits;
-    sweep_bits_check_q    <= sweep_read_bits_check;
-    sweep_content_fixed_q <= sweep_content_fixed;
-    sweep_bits_fixed_q    <= sweep_bits_fixed;
-  end
+  assign scan_allowed = !epoch_unit_resync_busy && !epoch_unit_resync;
+  assign entry_written = (engine_write && write_index == op_entry_q) || epoch_unit_resync ||
+                         epoch_unit_resync_busy;
+
+  tcam_content_t                                       word_content_q;
+  logic            [ContentCheckW-1:0]                 word_content_check_q;
+  tcam_bank_bits_t [        Banks-1:0]                 word_bits_q;
+  logic            [        Banks-1:0][BankCheckW-1:0] word_bits_check_q;
+  tcam_content_t                                       fixed_content;
+  logic                                                content_single;
+  logic                                                content_double;
+  tcam_bank_bits_t [        Banks-1:0]                 fixed_bits;
+  logic            [        Banks-1:0]                 bits_single;
+  logic            [        Banks-1:0]                 bits_double;
+  logic                                                content_single_q;
+  logic                                                content_double_q;
+  logic            [        Banks-1:0]                 bits_single_q;
+  logic            [        Banks-1:0]                 bits_double_q;
+  logic            [ContentCheckW-1:0]                 fixed_content_check;
+  logic            [        Banks-1:0][BankCheckW-1:0] fixed_bits_check;
 
   dacl_secded_dec #(
       .DataW(ContentW)
-  ) u_sweep_content_dec (
-      .data          (sweep_content_q),
-      .check         (sweep_content_check_q),
-      .data_corrected(sweep_content_fixed),
-      .single_error  (sweep_content_single),
-      .double_error  (sweep_content_double)
+  ) u_content_dec (
+      .data          (word_content_q),
+      .check         (word_content_check_q),
+      .data_corrected(fixed_content),
+      .single_error  (content_single),
+      .double_error  (content_double)
   );
 
   dacl_secded_enc #(
       .DataW(ContentW)
-  ) u_sweep_content_enc (
-      .data (sweep_content_fixed_q),
-      .check(sweep_content_recheck)
+  ) u_fixed_content_enc (
+      .data (word_content_q),
+      .check(fixed_content_check)
   );
 
-  for (genvar b = 0; b < Banks; b++) begin : g_sweep_bank
+  for (genvar b = 0; b < Banks; b++) begin : g_repair_bank
     dacl_secded_dec #(
         .DataW(BankBitsW)
-    ) u_sweep_bits_dec (
-        .data          (sweep_bits_q[b]),
-        .check         (sweep_bits_check_q[b]),
-        .data_corrected(sweep_bits_fixed[b]),
-        .single_error  (sweep_bits_single[b]),
-        .double_error  (sweep_bits_double[b])
+    ) u_bits_dec (
+        .data          (word_bits_q[b]),
+        .check         (word_bits_check_q[b]),
+        .data_corrected(fixed_bits[b]),
+        .single_error  (bits_single[b]),
+        .double_error  (bits_double[b])
     );
 
     dacl_secded_enc #(
         .DataW(BankBitsW)
-    ) u_sweep_bits_enc (
-        .data (sweep_bits_fixed_q[b]),
-        .check(sweep_bits_recheck[b])
+    ) u_fixed_bits_enc (
+        .data (word_bits_q[b]),
+        .check(fixed_bits_check[b])
     );
   end
 
-  // A word captured around an engine write or a resync may be stale, so
-  // its repair is skipped and left to the next pass.
-  assign sweep_stale  = table_written || table_written_q || table_written_2q;
-  assign sweep_repair = sweep_checked_q && !sweep_stale && sweep_single_q && !sweep_double_q;
-  assign sweep_poison = sweep_checked_q && !sweep_stale && sweep_double_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q              <= PHASE_SELECT;
+      op_entry_q           <= '0;
+      sweep_entry_q        <= '0;
+      op_stale_q           <= 1'b0;
+      wrote_q              <= 1'b0;
+      word_content_q       <= '0;
+      word_content_check_q <= '0;
+      word_bits_q          <= '0;
+      word_bits_check_q    <= '0;
+      content_single_q     <= 1'b0;
+      content_double_q     <= 1'b0;
+      bits_single_q        <= '0;
+      bits_double_q        <= '0;
+    end else begin
+      wrote_q <= fix_content || |fix_bits;
+      unique case (phase_q)
+        PHASE_SELECT: begin
+          if (scan_allowed) begin
+            phase_q    <= PHASE_READ;
+            op_stale_q <= 1'b0;
+            if (repair_want) begin
+              op_entry_q <= repair_entry;
+            end else begin
+              op_entry_q <= sweep_entry_q;
+              sweep_entry_q <= (sweep_entry_q == EntryIdxW'(TcamEntries - 1)) ? '0 :
+                               sweep_entry_q + EntryIdxW'(1);
+            end
+          end
+        end
+        PHASE_READ: begin
+          phase_q              <= PHASE_DECODE;
+          op_stale_q           <= entry_written;
+          word_content_q       <= content_q[op_entry_q];
+          word_content_check_q <= content_check_q[op_entry_q];
+          word_bits_q          <= bank_bits_q[op_entry_q];
+          word_bits_check_q    <= bank_check_q[op_entry_q];
+        end
+        PHASE_DECODE: begin
+          phase_q          <= PHASE_WRITE;
+          op_stale_q       <= op_stale_q || entry_written;
+          word_content_q   <= fixed_content;
+          word_bits_q      <= fixed_bits;
+          content_single_q <= content_single;
+          content_double_q <= content_double;
+          bits_single_q    <= bits_single;
+          bits_double_q    <= bits_double;
+        end
+        default: begin
+          phase_q <= PHASE_SELECT;
+        end
+      endcase
+    end
+  end
+
+  // Write back (PHASE_WRITE)
+  logic             op_write;
+  logic             fix_content;
+  logic             poison_content;
+  logic [Banks-1:0] fix_bits;
+  logic [Banks-1:0] poison_bits;
+  logic [Banks-1:0] new_bits_poison;
+  logic             new_content_poison;
+
+  // The content write port is shared, so any engine write drops the
+  // write-back and the flag brings the entry back later
+  assign op_write = phase_q == PHASE_WRITE && !op_stale_q && !entry_written && !engine_write;
+  assign fix_content = op_write && content_single_q;
+  assign poison_content = op_write && content_double_q;
+  assign fix_bits = {Banks{op_write}} & bits_single_q;
+  assign poison_bits = {Banks{op_write}} & bits_double_q;
+  assign new_content_poison = poison_content && !content_poisoned_q[op_entry_q];
+  assign new_bits_poison = poison_bits & ~bits_poisoned_q[op_entry_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tcam_regs_err <= '0;
     end else begin
-      tcam_regs_err.correctable <= sweep_repair;
-      tcam_regs_err.uncorrectable <= sweep_poison && !sweep_poisoned_before;
-      tcam_regs_err.corrected_count <= ErrReportCountW'(sweep_repair);
-      tcam_regs_err.uncorrectable_count <= ErrReportCountW'(sweep_poison && !sweep_poisoned_before);
+      tcam_regs_err.correctable <= fix_content || |fix_bits;
+      tcam_regs_err.uncorrectable <= new_content_poison || |new_bits_poison;
+      tcam_regs_err.corrected_count <= ErrReportCountW'(fix_content) +
+                                       ErrReportCountW'(fix_bits[0]) +
+                                       ErrReportCountW'(fix_bits[1]);
+      tcam_regs_err.uncorrectable_count <= ErrReportCountW'(new_content_poison) +
+                                           ErrReportCountW'(new_bits_poison[0]) +
+                                           ErrReportCountW'(new_bits_poison[1]);
       tcam_regs_err.table_id <= TBL_TCAM;
-      tcam_regs_err.address <= 16'(sweep_fix_addr_q);
+      tcam_regs_err.address <= 16'(op_entry_q);
     end
   end
 
@@ -474,69 +530,49 @@ module dacl_tcam
   // Table update
   // ==========================================================================
 
-  // A resync copies the active bank bits into the shadow bank. Otherwise an
-  // engine write goes to one entry, and with no write the sweep repairs or
-  // poisons one entry.
-  logic                                                           engine_write;
+  // A resync copies the active bank bits into the shadow bank. An engine
+  // write goes to one entry, and a write-back to the entry of the repair
+  // port, which never coincides with an engine write or a resync there.
   logic            [  TcamEntries-1:0]                            write_select;
+  logic            [  TcamEntries-1:0]                            fix_select;
   logic            [  TcamEntries-1:0]                            content_en;
   tcam_content_t                                                  content_d;
   logic            [ContentCheckW-1:0]                            content_check_d;
-  logic            [  TcamEntries-1:0]                            poisoned_en;
   logic            [  TcamEntries-1:0][Banks-1:0]                 bits_en;
   tcam_bank_bits_t [  TcamEntries-1:0][Banks-1:0]                 bits_d;
   logic            [  TcamEntries-1:0][Banks-1:0][BankCheckW-1:0] bits_check_d;
-  logic            [   BankCheckW-1:0]                            write_bank_word_check;
-  logic            [ContentCheckW-1:0]                            write_content_word_check;
 
-  assign engine_write = engine_tcam_wr.content_wr || engine_tcam_wr.bank_wr;
-  assign write_content_word_check = write_content_check ^
-      (inject_content ? ContentCheckW'(regs_unit_inject.flip_mask) : '0);
-  assign write_bank_word_check = write_bank_check ^
-      (inject_bank ? BankCheckW'(regs_unit_inject.flip_mask) : '0);
-
-  // Shared write data
+  // Shared content write data
   always_comb begin
-    if (engine_write) begin
-      content_d       = engine_tcam_wr.content;
+    if (engine_tcam_wr.content_wr) begin
+      content_d       = write_content;
       content_check_d = write_content_word_check;
     end else begin
-      content_d       = sweep_content_fixed_q;
-      content_check_d = sweep_content_recheck;
+      content_d       = word_content_q;
+      content_check_d = fixed_content_check;
     end
   end
 
-  // Entry enables and bank bits
   always_comb begin
     for (int unsigned e = 0; e < TcamEntries; e++) begin
       write_select[e] = write_index == EntryIdxW'(e);
-      content_en[e]   = 1'b0;
-      poisoned_en[e]  = 1'b0;
-      if (!epoch_unit_resync) begin
-        if (engine_write) begin
-          content_en[e]  = write_select[e] && engine_tcam_wr.content_wr;
-          poisoned_en[e] = write_select[e] && engine_tcam_wr.content_wr;
-        end else if (sweep_repair) begin
-          content_en[e] = sweep_fix_select[e];
-        end else if (sweep_poison) begin
-          poisoned_en[e] = sweep_fix_select[e];
-        end
-      end
-
+      fix_select[e] = op_entry_q == EntryIdxW'(e);
+      content_en[e]   = (write_select[e] && engine_tcam_wr.content_wr) ||
+                        (fix_select[e] && fix_content);
       for (int unsigned b = 0; b < Banks; b++) begin
         bits_en[e][b]      = 1'b0;
-        bits_d[e][b]       = engine_tcam_wr.bank_bits;
+        bits_d[e][b]       = write_bits;
         bits_check_d[e][b] = write_bank_word_check;
         if (epoch_unit_resync) begin
           bits_en[e][b]      = shadow_bank == 1'(b);
           bits_d[e][b]       = bank_bits_q[e][Banks-1-b];
           bits_check_d[e][b] = bank_check_q[e][Banks-1-b];
-        end else if (engine_write) begin
-          bits_en[e][b] = write_select[e] && engine_tcam_wr.bank_wr && shadow_bank == 1'(b);
-        end else if (sweep_repair) begin
-          bits_en[e][b]      = sweep_fix_select[e];
-          bits_d[e][b]       = sweep_bits_fixed_q[b];
-          bits_check_d[e][b] = sweep_bits_recheck[b];
+        end else if (write_select[e] && engine_tcam_wr.bank_wr && shadow_bank == 1'(b)) begin
+          bits_en[e][b] = 1'b1;
+        end else if (fix_select[e] && fix_bits[b]) begin
+          bits_en[e][b]      = 1'b1;
+          bits_d[e][b]       = word_bits_q[b];
+          bits_check_d[e][b] = fixed_bits_check[b];
         end
       end
     end
@@ -550,21 +586,44 @@ module dacl_tcam
         bank_bits_q[e]     <= '0;
         bank_check_q[e]    <= '0;
       end
-      poisoned_q <= '0;
     end else begin
       for (int unsigned e = 0; e < TcamEntries; e++) begin
         if (content_en[e]) begin
           content_q[e]       <= content_d;
           content_check_q[e] <= content_check_d;
         end
-        // A content write clears the flag and a sweep poison sets it
-        if (poisoned_en[e]) begin
-          poisoned_q[e] <= !engine_write;
-        end
         for (int unsigned b = 0; b < Banks; b++) begin
           if (bits_en[e][b]) begin
             bank_bits_q[e][b]  <= bits_d[e][b];
             bank_check_q[e][b] <= bits_check_d[e][b];
+          end
+        end
+      end
+    end
+  end
+
+  // Poison marks. An engine write of a record clears its mark and a resync
+  // copies the active bank's marks with the bits.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      content_poisoned_q <= '0;
+      bits_poisoned_q    <= '0;
+    end else begin
+      for (int unsigned e = 0; e < TcamEntries; e++) begin
+        if (write_select[e] && engine_tcam_wr.content_wr) begin
+          content_poisoned_q[e] <= 1'b0;
+        end else if (fix_select[e] && poison_content) begin
+          content_poisoned_q[e] <= 1'b1;
+        end
+        for (int unsigned b = 0; b < Banks; b++) begin
+          if (epoch_unit_resync) begin
+            if (shadow_bank == 1'(b)) begin
+              bits_poisoned_q[e][b] <= bits_poisoned_q[e][Banks-1-b];
+            end
+          end else if (write_select[e] && engine_tcam_wr.bank_wr && shadow_bank == 1'(b)) begin
+            bits_poisoned_q[e][b] <= 1'b0;
+          end else if (fix_select[e] && poison_bits[b]) begin
+            bits_poisoned_q[e][b] <= 1'b1;
           end
         end
       end

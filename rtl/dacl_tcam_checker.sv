@@ -18,7 +18,9 @@ module dacl_tcam_checker
     input logic                                   engine_tcam_rd_en,
     input logic            [   TcamIdxW-1:0]      engine_tcam_rd_entry,
     input logic                                   rsp_valid,
-    input logic                                   epoch_unit_resync
+    input logic                                   epoch_unit_resync,
+    input logic                                   epoch_unit_resync_busy,
+    input logic                                   op_write
 );
 
   // Properties start one cycle after reset, where $past is defined. Gating
@@ -63,6 +65,17 @@ module dacl_tcam_checker
   assert property (@(posedge clk) past_valid_q |-> !(epoch_unit_resync && (content_wr || bank_wr)));
 
   // ==========================================================================
+  // Repair port
+  // ==========================================================================
+
+  assert_repair_not_in_resync :
+  assert property (@(posedge clk)
+    past_valid_q && op_write |-> !epoch_unit_resync_busy && !epoch_unit_resync);
+
+  assert_repair_not_with_engine :
+  assert property (@(posedge clk) past_valid_q && op_write |-> !content_wr && !bank_wr);
+
+  // ==========================================================================
   // Winner
   // ==========================================================================
 
@@ -93,5 +106,7 @@ bind dacl_tcam dacl_tcam_checker #(
     .engine_tcam_rd_en      (engine_tcam_rd_en),
     .engine_tcam_rd_entry   (engine_tcam_rd_entry),
     .rsp_valid              (tcam_engine_rsp.valid),
-    .epoch_unit_resync      (epoch_unit_resync)
+    .epoch_unit_resync      (epoch_unit_resync),
+    .epoch_unit_resync_busy (epoch_unit_resync_busy),
+    .op_write               (op_write)
 );

@@ -10,11 +10,22 @@ from cocotb.triggers import FallingEdge, Timer
 
 from records import (BOUND_INSERT, BOUND_PROBE, BOUND_REMOVE, BOUND_REQ, BOUND_RSP,
                      BOUND_TRANSLATE, BOUNDARIES, ERR_INJECT, ERR_REPORT, FIELD_DST, FIELD_SRC,
-                     HDR_FIELDS, PIPE_TAG, PORT_MAX, TBL_BOUNDARY, lookup_key, random_fields,
-                     reset, seeded)
+                     HDR_FIELDS, L3_IPV4, L3_IPV6, L3_NONE, PIPE_TAG, PORT_MAX, TBL_BOUNDARY,
+                     lookup_key, random_fields, reset, secded_check, secded_decode,
+                     seeded)
 
 LATENCY = 2
-SWEEP_CYCLES = 2 * 2 * 128 + 8
+RECORDS = BOUNDARIES + 1
+COUNT_RECORD = BOUNDARIES
+VALUE_W, VALUE_CHECK_W = 16, 6
+COUNT_W, COUNT_CHECK_W = 7, 5
+
+# Figures of the specification: an upset record is good again at most
+# REPAIR_WINDOW cycles after it appears, and the sweep decodes every record
+# once per SWEEP_PERIOD cycles with no bad record in the table.
+REPAIR_WINDOW = 4
+SWEEP_PERIOD = 512
+SWEEP_REPORT = SWEEP_PERIOD + 3
 
 # ============================================================================
 # Bench
@@ -27,6 +38,8 @@ class Bench:
         self.lists = [[[], []], [[], []]]   # [bank][field]
         self.shadow = 1
         self.errors = []
+        self.cycle = 0
+        self.deposits = {}
 
     async def start(self):
         dut = self.dut
@@ -36,6 +49,7 @@ class Bench:
         dut.extract_range_tag_p4.value = 0
         dut.engine_range_req.value = 0
         dut.epoch_unit_resync.value = 0
+        dut.epoch_unit_resync_busy.value = 0
         dut.epoch_unit_shadow_bank.value = self.shadow
         dut.regs_unit_inject.value = 0
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
@@ -45,8 +59,11 @@ class Bench:
     async def tick(self):
         """One clock, sampling the error report after the edge."""
         await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        self.deposits = {}
         report = ERR_REPORT.unpack(self.dut.range_regs_err.value)
         if report["correctable"] or report["uncorrectable"]:
+            report["cycle"] = self.cycle
             self.errors.append(report)
 
     def set_shadow(self, bank):
@@ -80,14 +97,16 @@ class Bench:
         if op == BOUND_REMOVE and value in bounds:
             bounds.remove(value)
 
-    async def request(self, op, field, value, value_hi=0, check=True, inject=None):
+    async def request(self, op, field, value, value_hi=0, check=True, inject=None,
+                      inject_data=0):
         dut = self.dut
         dut.engine_range_req.value = BOUND_REQ.pack(valid=1, op=op, field=field, value=value,
                                                     value_hi=value_hi)
         expected = self.expect(op, field, value, value_hi)
         done = None
         if inject is not None:
-            dut.regs_unit_inject.value = ERR_INJECT.pack(armed=1, table_id=TBL_BOUNDARY,
+            dut.regs_unit_inject.value = ERR_INJECT.pack(data=inject_data, armed=1,
+                                                         table_id=TBL_BOUNDARY,
                                                          flip_mask=inject)
             await Timer(1, unit="ps")
             done = int(dut.range_regs_inject_done.value)
@@ -114,6 +133,65 @@ class Bench:
         self.dut.epoch_unit_resync.value = 0
         active = 1 - self.shadow
         self.lists[self.shadow] = [list(b) for b in self.lists[active]]
+
+    # ------------------------------------------------------------------------
+    # Upsets, written straight into the record flops
+    # ------------------------------------------------------------------------
+
+    def record_handles(self, bank, field, record):
+        block = self.dut.g_bank[bank].g_field[field]
+        if record == COUNT_RECORD:
+            return block.count_word_q, block.count_word_check_q, None
+        return block.value_q, block.check_q, record
+
+    def flip(self, bank, field, record, bits):
+        """Invert codeword bits of one record: data bits first, then check bits."""
+        data_h, check_h, index = self.record_handles(bank, field, record)
+        data_w = COUNT_W if index is None else VALUE_W
+        check_w = COUNT_CHECK_W if index is None else VALUE_CHECK_W
+        data_mask = check_mask = 0
+        for bit in bits:
+            if bit < data_w:
+                data_mask |= 1 << bit
+            else:
+                check_mask |= 1 << (bit - data_w)
+        shift_d = 0 if index is None else index * data_w
+        shift_c = 0 if index is None else index * check_w
+        self.deposit(data_h, data_mask << shift_d)
+        self.deposit(check_h, check_mask << shift_c)
+
+    def deposit(self, handle, mask):
+        """XOR mask into a flop. Writes land at the next edge, so flips of one
+        handle in one cycle are gathered here."""
+        if not mask:
+            return
+        name = handle._path
+        value = self.deposits.get(name, int(handle.value)) ^ mask
+        self.deposits[name] = value
+        handle.value = value
+
+    def record_word(self, bank, field, record):
+        data_h, check_h, index = self.record_handles(bank, field, record)
+        if index is None:
+            return int(data_h.value), int(check_h.value)
+        return ((int(data_h.value) >> (index * VALUE_W)) & 0xFFFF,
+                (int(check_h.value) >> (index * VALUE_CHECK_W)) & 0x3F)
+
+    def model_word(self, bank, field, record):
+        """Codeword the model expects in a record."""
+        bounds = self.lists[bank][field]
+        if record == COUNT_RECORD:
+            return len(bounds), secded_check(len(bounds), COUNT_W)
+        value = bounds[record] if record < len(bounds) else 0
+        return value, secded_check(value, VALUE_W)
+
+    def check_tables(self):
+        for bank in (0, 1):
+            for field in (FIELD_SRC, FIELD_DST):
+                for record in range(RECORDS):
+                    got = self.record_word(bank, field, record)
+                    want = self.model_word(bank, field, record)
+                    assert got == want, f"bank {bank} field {field} record {record}: {got} != {want}"
 
     # ------------------------------------------------------------------------
     # Lookup stream
@@ -301,55 +379,364 @@ async def resync_copies_active(dut):
     assert not bench.errors, bench.errors
 
 
+# ============================================================================
+# Record checks
+# ============================================================================
+
+
+def record_address(bank, field, record):
+    return (bank << 8) | (field << 7) | record
+
+
+async def watch(bench, rng, cycles, events=None, banks=(0, 1)):
+    """Drive one header per cycle with no stall for cycles cycles. events maps
+    a cycle offset to a function called before that cycle's header is driven.
+    Returns, per header, the cycle of its compare, its bank and family, the
+    error bit and whether the key matched the model."""
+    dut = bench.dut
+    events = events or {}
+    sent = {}
+    seen = []
+    dut.pipe_en.value = 1
+    for step in range(cycles + LATENCY):
+        now = bench.cycle
+        if step in events:
+            events[step](now)
+        header = sent.pop(now - LATENCY, None)
+        if header is not None:
+            tag = PIPE_TAG.unpack(dut.range_tile_tag_p6.value)
+            error = tag.pop("error")
+            want_tag = dict(header["tag"])
+            want_tag.pop("error")
+            assert tag == want_tag, f"tag {tag} != {want_tag}"
+            seen.append({"cycle": now - LATENCY, "bank": header["bank"], "l3": header["l3"],
+                         "error": error,
+                         "key_ok": int(dut.range_tile_key_p6.value) == header["key"]})
+        if step < cycles:
+            fields = random_fields(rng, rng.choice([L3_IPV4, L3_IPV6, L3_IPV4, L3_NONE]))
+            bank = rng.choice(banks)
+            tag = {"error": 0, "hdr_valid": 1, "maint_valid": 0,
+                   "epoch": (rng.getrandbits(7) << 1) | bank, "l3": fields["l3"],
+                   "frame_len": rng.getrandbits(16)}
+            key = lookup_key(fields, bench.interval(bank, FIELD_SRC, fields["src_port"]),
+                             bench.interval(bank, FIELD_DST, fields["dst_port"]))
+            sent[now] = {"tag": tag, "bank": bank, "l3": fields["l3"], "key": key}
+            dut.extract_range_fields_p4.value = HDR_FIELDS.pack(**fields)
+            dut.extract_range_tag_p4.value = PIPE_TAG.pack(**tag)
+        else:
+            dut.extract_range_tag_p4.value = 0
+        await bench.tick()
+    dut.pipe_en.value = 0
+    return seen
+
+
+def check_errors(seen, bad_spans):
+    """bad_spans maps a bank to (first, last) cycles in which one of its
+    records was bad. An IP header of that bank compared in such a cycle must
+    carry the error bit, every other header must not, and must carry the
+    model's key."""
+    for header in seen:
+        spans = bad_spans.get(header["bank"], [])
+        during = any(a <= header["cycle"] <= b for a, b in spans)
+        bad = header["l3"] != L3_NONE and during
+        assert header["error"] == int(bad), f"header {header}, bad spans {bad_spans}"
+        if not during:
+            assert header["key_ok"], f"wrong key outside the error window: {header}"
+
+
+def reports_for(bench, address, kind):
+    return [e for e in bench.errors if e["address"] == address and e[kind]]
+
+
+async def build_both_banks(bench, rng, count):
+    for bank in (1, 0):
+        bench.set_shadow(bank)
+        for field in (FIELD_SRC, FIELD_DST):
+            await build_random(bench, rng, count, field=field)
+    bench.set_shadow(1)
+
+# ============================================================================
+# Record check tests
+# ============================================================================
+
+
 @cocotb.test()
-async def error_injection(dut):
-    """Injected check-bit flips are found by the sweep, corrected or poisoned."""
-    rng = seeded("port_range_errors")
+async def upset_every_record(dut):
+    """A single-bit upset in each of the 512 records: error results for the
+    headers of its bank while it is bad, one corrected report, repair within
+    the window, under a header every cycle."""
+    rng = seeded("port_range_upset_every")
+    bench = Bench(dut)
+    await bench.start()
+    await build_both_banks(bench, rng, 100)
+
+    windows = []
+    for bank in (0, 1):
+        for field in (FIELD_SRC, FIELD_DST):
+            for record in range(RECORDS):
+                data_w = COUNT_W if record == COUNT_RECORD else VALUE_W
+                check_w = COUNT_CHECK_W if record == COUNT_RECORD else VALUE_CHECK_W
+                bit = rng.randrange(data_w + check_w)
+                upset = {}
+                bench.errors.clear()
+
+                def hit(now, bank=bank, field=field, record=record, bit=bit):
+                    upset["cycle"] = now
+                    bench.flip(bank, field, record, [bit])
+
+                seen = await watch(bench, rng, 12, events={2: hit})
+                address = record_address(bank, field, record)
+                fixed = reports_for(bench, address, "correctable")
+                assert len(fixed) == 1 and len(bench.errors) == 1, \
+                    f"record {address:#x} bit {bit}: reports {bench.errors}"
+                assert fixed[0]["corrected_count"] == 1 and fixed[0]["uncorrectable_count"] == 0
+                window = fixed[0]["cycle"] - upset["cycle"]
+                assert 0 < window <= REPAIR_WINDOW, f"record {address:#x} repaired after {window}"
+                windows.append(window)
+                check_errors(seen, {bank: [(upset["cycle"], fixed[0]["cycle"] - 1)]})
+    bench.check_tables()
+    dut._log.info(f"repair window {min(windows)} to {max(windows)} cycles")
+
+
+@cocotb.test()
+async def poisoned_until_rewrite(dut):
+    """An even-weight upset is found by the sweep, poisons its record, and
+    the record keeps giving error results and refusing edits until a resync
+    rewrites it. A three-bit upset is poisoned by the repair port."""
+    rng = seeded("port_range_poison")
+    bench = Bench(dut)
+    await bench.start()
+    await build_both_banks(bench, rng, 60)
+
+    # Two flips in an active record, bank 0 field SRC
+    record = 17
+    upset = {}
+
+    def hit(now):
+        upset["cycle"] = now
+        bench.flip(0, FIELD_SRC, record, [3, 19])
+
+    address = record_address(0, FIELD_SRC, record)
+    seen = await watch(bench, rng, SWEEP_REPORT + 4, events={1: hit})
+    found = reports_for(bench, address, "uncorrectable")
+    assert len(found) == 1 and len(bench.errors) == 1, bench.errors
+    assert found[0]["uncorrectable_count"] == 1
+    delay = found[0]["cycle"] - upset["cycle"]
+    assert delay <= SWEEP_REPORT, f"found after {delay} cycles"
+    dut._log.info(f"even-weight upset found after {delay} cycles")
+
+    # From the poison mark on, every IP header of bank 0 gets the error result
+    marked = found[0]["cycle"]
+    after = [h for h in seen if h["cycle"] >= marked]
+    check_errors(after, {0: [(marked, 10**9)]})
+    for _ in range(1500):
+        await bench.tick()
+    seen = await watch(bench, rng, 200)
+    check_errors(seen, {0: [(0, 10**9)]})
+    assert len(bench.errors) == 1, f"poisoned record reported again: {bench.errors}"
+
+    # The engine sees the poisoned list as uncorrectable and cannot edit it
+    bench.set_shadow(0)
+    response, _ = await bench.request(BOUND_PROBE, FIELD_SRC, 1, check=False)
+    assert response["uncorrectable"] == 1
+    response, _ = await bench.request(BOUND_INSERT, FIELD_SRC, 7, check=False)
+    assert response["uncorrectable"] == 1
+    response, _ = await bench.request(BOUND_PROBE, FIELD_DST, 1)
+    assert response["uncorrectable"] == 0
+
+    # A resync from the clean bank rewrites it
+    await bench.resync()
+    seen = await watch(bench, rng, 100)
+    check_errors(seen, {})
+    bench.check_tables()
+    assert len(bench.errors) == 1
+
+    # Three flips that the code reports as uncorrectable: odd parity, so the
+    # repair port finds them at once
+    bench.errors.clear()
+    bench.set_shadow(1)
+    record = COUNT_RECORD
+    count, check = bench.model_word(1, FIELD_DST, record)
+    while True:
+        bits = rng.sample(range(COUNT_W + COUNT_CHECK_W), 3)
+        data_flip = sum(1 << b for b in bits if b < COUNT_W)
+        check_flip = sum(1 << (b - COUNT_W) for b in bits if b >= COUNT_W)
+        if secded_decode(count ^ data_flip, check ^ check_flip, COUNT_W)[2]:
+            break
+    upset = {}
+
+    def hit3(now):
+        upset["cycle"] = now
+        bench.flip(1, FIELD_DST, record, bits)
+
+    seen = await watch(bench, rng, 40, events={1: hit3})
+    address = record_address(1, FIELD_DST, record)
+    found = reports_for(bench, address, "uncorrectable")
+    assert len(found) == 1 and len(bench.errors) == 1, bench.errors
+    assert found[0]["cycle"] - upset["cycle"] <= REPAIR_WINDOW
+    check_errors(seen, {1: [(upset["cycle"], 10**9)]})
+
+
+@cocotb.test()
+async def sweep_period(dut):
+    """Even-weight upsets in one record of each list at once: each is found
+    within the sweep period, and the finds are spaced by the sweep order."""
+    rng = seeded("port_range_sweep")
+    bench = Bench(dut)
+    await bench.start()
+    await build_both_banks(bench, rng, 30)
+
+    targets = []
+    for bank in (0, 1):
+        for field in (FIELD_SRC, FIELD_DST):
+            record = rng.randrange(RECORDS)
+            data_w = COUNT_W if record == COUNT_RECORD else VALUE_W
+            check_w = COUNT_CHECK_W if record == COUNT_RECORD else VALUE_CHECK_W
+            bits = rng.sample(range(data_w + check_w), 2)
+            targets.append((bank, field, record, bits))
+    for _ in range(rng.randrange(SWEEP_PERIOD)):
+        await bench.tick()
+    start = bench.cycle
+    for bank, field, record, bits in targets:
+        bench.flip(bank, field, record, bits)
+    for _ in range(SWEEP_REPORT + 2):
+        await bench.tick()
+
+    finds = []
+    for bank, field, record, _ in targets:
+        address = record_address(bank, field, record)
+        found = reports_for(bench, address, "uncorrectable")
+        assert len(found) == 1, f"record {address:#x}: {bench.errors}"
+        assert found[0]["cycle"] - start <= SWEEP_REPORT
+        finds.append((address, found[0]["cycle"]))
+    assert len(bench.errors) == len(targets)
+    for address, cycle in finds[1:]:
+        spacing = (cycle - finds[0][1]) % SWEEP_PERIOD
+        assert spacing == (address - finds[0][0]) % SWEEP_PERIOD, finds
+    dut._log.info(f"finds {[(hex(a), c - start) for a, c in finds]}")
+
+
+@cocotb.test()
+async def no_repair_while_resync_busy(dut):
+    """While a resync is running the record stays bad and unreported, and it
+    is repaired within the window once the resync ends."""
+    rng = seeded("port_range_busy")
+    bench = Bench(dut)
+    await bench.start()
+    await build_both_banks(bench, rng, 40)
+
+    marks = {}
+
+    def begin(now):
+        dut.epoch_unit_resync_busy.value = 1
+        marks["upset"] = now
+        bench.flip(0, FIELD_DST, 5, [20])
+
+    def end(now):
+        dut.epoch_unit_resync_busy.value = 0
+        marks["end"] = now
+
+    seen = await watch(bench, rng, 80, events={1: begin, 60: end})
+    address = record_address(0, FIELD_DST, 5)
+    fixed = reports_for(bench, address, "correctable")
+    assert len(fixed) == 1 and len(bench.errors) == 1, bench.errors
+    assert fixed[0]["cycle"] > marks["end"]
+    assert fixed[0]["cycle"] - marks["end"] <= REPAIR_WINDOW
+    check_errors(seen, {0: [(marks["upset"], fixed[0]["cycle"] - 1)]})
+    bench.check_tables()
+
+
+@cocotb.test()
+async def dropped_write_back(dut):
+    """A resync that writes the record between the repair read and the
+    write-back drops the write-back, so the copy survives."""
+    rng = seeded("port_range_dropped")
+    bench = Bench(dut)
+    await bench.start()
+    await build_both_banks(bench, rng, 50)
+
+    for delay in (2, 3):
+        # Make the shadow record differ from the active one
+        field, record = FIELD_SRC, 9
+        assert bench.lists[0][field][record] != bench.lists[1][field][record]
+        bench.errors.clear()
+
+        def upset(now):
+            bench.flip(1, field, record, [4])
+
+        def resync_on(now):
+            dut.epoch_unit_resync.value = 1
+
+        def resync_off(now):
+            dut.epoch_unit_resync.value = 0
+
+        await watch(bench, rng, 20, events={1: upset, 1 + delay: resync_on,
+                                            2 + delay: resync_off})
+        bench.lists[1] = [list(b) for b in bench.lists[0]]
+        assert not bench.errors, f"delay {delay}: {bench.errors}"
+        bench.check_tables()
+
+        # Give the shadow bank its own lists again for the next case
+        await build_random(bench, rng, 20, field=FIELD_SRC)
+
+
+@cocotb.test()
+async def data_bit_injection(dut):
+    """ERR_INJECT with the data bit flips the low data bits of the written
+    record: the boundary value on an insert, the count on a removal."""
+    rng = seeded("port_range_data_inject")
     bench = Bench(dut)
     await bench.start()
     bench.set_shadow(1)
     await build_random(bench, rng, 20, field=FIELD_SRC)
 
-    # Single flip on an inserted word: corrected and reported once
-    value = 40000 if 40000 not in bench.lists[1][FIELD_SRC] else 40001
-    _, done = await bench.request(BOUND_INSERT, FIELD_SRC, value, inject=0x01)
-    assert done == 1, "inject_done did not pulse with the write"
-    for _ in range(SWEEP_CYCLES):
-        await bench.tick()
-    correctable = [e for e in bench.errors if e["correctable"]]
-    assert len(correctable) == 1, bench.errors
-    assert correctable[0]["table_id"] == TBL_BOUNDARY
-    index = bench.lists[1][FIELD_SRC].index(value)
-    assert correctable[0]["address"] == (1 << 8) | (FIELD_SRC << 7) | index
-    bench.errors.clear()
-    for _ in range(SWEEP_CYCLES):
-        await bench.tick()
-    assert not bench.errors, f"repaired word reported again: {bench.errors}"
+    # Insert with bit 0 of the value flipped, then repaired to the model value
+    value = 40000 if 40000 not in bench.lists[1][FIELD_SRC] else 40002
+    stored = {}
 
-    # No injection without an armed request
-    response, _ = await bench.request(BOUND_PROBE, FIELD_SRC, value)
-    assert response["uncorrectable"] == 0
+    def probe_value():
+        index = bench.lists[1][FIELD_SRC].index(value)
+        stored["word"] = bench.record_word(1, FIELD_SRC, index)
 
-    # Double flip: poisoned, reported once, edits refused
-    value2 = 50000 if 50000 not in bench.lists[1][FIELD_SRC] else 50001
-    _, done = await bench.request(BOUND_INSERT, FIELD_SRC, value2, inject=0x03)
+    _, done = await bench.request(BOUND_INSERT, FIELD_SRC, value, inject=0x01, inject_data=1)
     assert done == 1
-    for _ in range(SWEEP_CYCLES):
+    probe_value()
+    assert stored["word"] == (value ^ 1, secded_check(value, VALUE_W)), stored
+    for _ in range(SWEEP_PERIOD):
         await bench.tick()
-    uncorrectable = [e for e in bench.errors if e["uncorrectable"]]
-    assert len(uncorrectable) == 1, bench.errors
-    response, _ = await bench.request(BOUND_PROBE, FIELD_SRC, value2, check=False)
-    assert response["uncorrectable"] == 1
-    before = list(bench.lists[1][FIELD_SRC])
-    response, _ = await bench.request(BOUND_INSERT, FIELD_SRC, 7, check=False)
-    assert response["uncorrectable"] == 1
-    response, _ = await bench.request(BOUND_PROBE, FIELD_SRC, 7, check=False)
-    assert response["present"] == 0, "an edit was applied to a poisoned list"
-    assert bench.lists[1][FIELD_SRC] == before
+    index = bench.lists[1][FIELD_SRC].index(value)
+    fixed = [e for e in bench.errors if e["correctable"]]
+    assert [e["address"] for e in fixed] == [record_address(1, FIELD_SRC, index)], bench.errors
+    bench.check_tables()
 
-    # The other field is unaffected, and a resync from the clean bank clears it
-    response, _ = await bench.request(BOUND_PROBE, FIELD_DST, 7)
-    assert response["uncorrectable"] == 0
-    await bench.resync()
-    response, _ = await bench.request(BOUND_PROBE, FIELD_SRC, 7)
-    assert response["uncorrectable"] == 0
+    # Removal with bit 1 of the new count flipped
+    bench.errors.clear()
+    victim = bench.lists[1][FIELD_SRC][3]
+    _, done = await bench.request(BOUND_REMOVE, FIELD_SRC, victim, inject=0x02, inject_data=1)
+    assert done == 1
+    count = len(bench.lists[1][FIELD_SRC])
+    assert bench.record_word(1, FIELD_SRC, COUNT_RECORD) == (count ^ 2,
+                                                            secded_check(count, COUNT_W))
+    for _ in range(20):
+        await bench.tick()
+    fixed = [e for e in bench.errors if e["correctable"]]
+    assert [e["address"] for e in fixed] == [record_address(1, FIELD_SRC, COUNT_RECORD)]
+    bench.check_tables()
+
+    # Two data bits: even weight, poisoned by the sweep
+    bench.errors.clear()
+    value = 50001 if 50001 not in bench.lists[1][FIELD_SRC] else 50003
+    await bench.request(BOUND_INSERT, FIELD_SRC, value, inject=0x30, inject_data=1)
+    index = bench.lists[1][FIELD_SRC].index(value)
+    assert bench.record_word(1, FIELD_SRC, index)[0] == value ^ 0x30
+    for _ in range(SWEEP_REPORT + 2):
+        await bench.tick()
+    assert [e["address"] for e in bench.errors if e["uncorrectable"]] == \
+        [record_address(1, FIELD_SRC, index)], bench.errors
+    response, _ = await bench.request(BOUND_PROBE, FIELD_SRC, value, check=False)
+    assert response["uncorrectable"] == 1
+
+    # Check-bit injection still works with the data bit clear
+    response, done = await bench.request(BOUND_INSERT, FIELD_DST, 1234, inject=0x01)
+    assert done == 1
+    assert bench.record_word(1, FIELD_DST, 0) == (1234, secded_check(1234, VALUE_W) ^ 1)

@@ -6,6 +6,9 @@ import random
 
 from cocotb.triggers import FallingEdge, Timer
 
+from common.secded_model import decode as secded_decode  # noqa: F401
+from common.secded_model import encode as secded_check  # noqa: F401
+
 # ============================================================================
 # Record packing
 # ============================================================================

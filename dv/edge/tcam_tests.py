@@ -10,12 +10,22 @@ from cocotb.triggers import FallingEdge, Timer
 
 from records import (ERR_INJECT, ERR_REPORT, HDR_FIELDS, L3_IPV4, L3_IPV6, L3_NONE, PIPE_TAG,
                      TBL_TCAM, TCAM_BANK_BITS, TCAM_CONTENT, TCAM_RSP, TCAM_RULE_BASE, TCAM_WR,
-                     WINNER, random_fields, reset, seeded, tcam_key)
+                     WINNER, random_fields, reset, secded_check, secded_decode, seeded, tcam_key)
 
 ENTRIES = int(os.environ.get("DACL_TCAM_ENTRIES", "64"))
 LATENCY = 12
 KEY_W = 312
 PRIO_MAX = (1 << 14) - 1
+CONTENT_W, CONTENT_CHECK_W = 640, 11
+BITS_W, BITS_CHECK_W = 3, 4
+VALID_BIT = 2
+
+# Figures of the specification: an upset entry is good again at most
+# REPAIR_WINDOW cycles after it appears, and the sweep decodes every entry
+# once per SWEEP_PERIOD cycles with no bad entry in the table.
+REPAIR_WINDOW = 8
+SWEEP_PERIOD = 4 * ENTRIES
+SWEEP_REPORT = SWEEP_PERIOD + 4
 
 # ============================================================================
 # Bench
@@ -31,6 +41,8 @@ class Bench:
         self.shadow = 1
         self.errors = []
         self.pipe_en = 0
+        self.cycle = 0
+        self.deposits = {}
 
     async def start(self):
         dut = self.dut
@@ -42,6 +54,7 @@ class Bench:
         dut.engine_tcam_rd_en.value = 0
         dut.engine_tcam_rd_entry.value = 0
         dut.epoch_unit_resync.value = 0
+        dut.epoch_unit_resync_busy.value = 0
         dut.epoch_unit_shadow_bank.value = self.shadow
         dut.regs_unit_inject.value = 0
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
@@ -50,8 +63,11 @@ class Bench:
 
     async def tick(self):
         await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        self.deposits = {}
         report = ERR_REPORT.unpack(self.dut.tcam_regs_err.value)
         if report["correctable"] or report["uncorrectable"]:
+            report["cycle"] = self.cycle
             self.errors.append(report)
 
     def set_shadow(self, bank):
@@ -62,7 +78,7 @@ class Bench:
     # Engine port
     # ------------------------------------------------------------------------
 
-    def drive_write(self, entry, content=None, bits=None, inject=None):
+    def drive_write(self, entry, content=None, bits=None, inject=None, inject_data=0):
         """Present one engine write for the coming edge and update the model."""
         dut = self.dut
         dut.engine_tcam_wr.value = TCAM_WR.pack(
@@ -70,15 +86,15 @@ class Bench:
             content=TCAM_CONTENT.pack(**content) if content else 0,
             bank_bits=TCAM_BANK_BITS.pack(**bits) if bits else 0)
         if inject is not None:
-            dut.regs_unit_inject.value = ERR_INJECT.pack(armed=1, table_id=TBL_TCAM,
-                                                         flip_mask=inject)
+            dut.regs_unit_inject.value = ERR_INJECT.pack(data=inject_data, armed=1,
+                                                         table_id=TBL_TCAM, flip_mask=inject)
         if content is not None:
             self.content[entry] = dict(content)
         if bits is not None:
             self.bits[entry][self.shadow] = dict(bits)
 
-    async def write(self, entry, content=None, bits=None, inject=None):
-        self.drive_write(entry, content, bits, inject)
+    async def write(self, entry, content=None, bits=None, inject=None, inject_data=0):
+        self.drive_write(entry, content, bits, inject, inject_data)
         done = None
         if inject is not None:
             await Timer(1, unit="ps")
@@ -88,13 +104,14 @@ class Bench:
         self.dut.regs_unit_inject.value = 0
         return done
 
-    async def replace(self, entry, content, bits=None, inject=None):
+    async def replace(self, entry, content, bits=None, inject=None, inject_data=0):
         """Invalidate an entry in both banks, then rewrite its content."""
         shadow = self.shadow
         for bank in (1 - shadow, shadow):
             self.set_shadow(bank)
             await self.write(entry, bits={"valid": 0, "action_col": 0, "counter_gen": 0})
-        return await self.write(entry, content=content, bits=bits, inject=inject)
+        return await self.write(entry, content=content, bits=bits, inject=inject,
+                                inject_data=inject_data)
 
     async def read(self, entry):
         dut = self.dut
@@ -117,21 +134,71 @@ class Bench:
             self.bits[entry][self.shadow] = dict(self.bits[entry][active])
 
     # ------------------------------------------------------------------------
+    # Upsets, written straight into the entry flops
+    # ------------------------------------------------------------------------
+
+    def part(self, entry, bank):
+        """Data and check handles, widths and offsets of the content record
+        (bank None) or of one bank's bits."""
+        dut = self.dut
+        if bank is None:
+            return (dut.content_q, CONTENT_W, entry * CONTENT_W,
+                    dut.content_check_q, CONTENT_CHECK_W, entry * CONTENT_CHECK_W)
+        slot = entry * 2 + bank
+        return (dut.bank_bits_q, BITS_W, slot * BITS_W,
+                dut.bank_check_q, BITS_CHECK_W, slot * BITS_CHECK_W)
+
+    def flip(self, entry, bank, bits):
+        """Invert codeword bits of one record, data bits first, then check bits."""
+        data_h, data_w, data_at, check_h, check_w, check_at = self.part(entry, bank)
+        data_mask = sum(1 << b for b in bits if b < data_w)
+        check_mask = sum(1 << (b - data_w) for b in bits if b >= data_w)
+        self.deposit(data_h, data_mask << data_at)
+        self.deposit(check_h, check_mask << check_at)
+
+    def deposit(self, handle, mask):
+        """XOR mask into a flop. Writes land at the next edge, so flips of one
+        handle in one cycle are gathered here."""
+        if not mask:
+            return
+        name = handle._path
+        value = self.deposits.get(name, int(handle.value)) ^ mask
+        self.deposits[name] = value
+        handle.value = value
+
+    def stored(self, entry, bank):
+        data_h, data_w, data_at, check_h, check_w, check_at = self.part(entry, bank)
+        return ((int(data_h.value) >> data_at) & ((1 << data_w) - 1),
+                (int(check_h.value) >> check_at) & ((1 << check_w) - 1))
+
+    def expected(self, entry, bank):
+        if bank is None:
+            data = TCAM_CONTENT.pack(**self.content[entry])
+            return data, secded_check(data, CONTENT_W)
+        data = TCAM_BANK_BITS.pack(**self.bits[entry][bank])
+        return data, secded_check(data, BITS_W)
+
+    def check_tables(self):
+        for entry in range(ENTRIES):
+            for bank in (None, 0, 1):
+                assert self.stored(entry, bank) == self.expected(entry, bank), \
+                    f"entry {entry} part {bank}"
+
+    # ------------------------------------------------------------------------
     # Reference search
     # ------------------------------------------------------------------------
 
-    def winner(self, fields, bank, poisoned=()):
+    def winner(self, fields, bank, bad_banks=()):
+        """Linear search. A header of a bank in bad_banks gets the error bit."""
         key = tcam_key(fields)
         best = None
-        error = 0
+        error = int(fields["l3"] != L3_NONE and bank in bad_banks)
         for entry in range(ENTRIES):
             content = self.content[entry]
             if fields["l3"] == L3_NONE or content["l3"] != fields["l3"]:
                 continue
             if (key & content["mask"]) != (content["value"] & content["mask"]):
                 continue
-            if entry in poisoned:
-                error = 1
             if not self.bits[entry][bank]["valid"]:
                 continue
             if best is None or content["prio"] < self.content[best]["prio"]:
@@ -147,7 +214,7 @@ class Bench:
     # Lookup stream
     # ------------------------------------------------------------------------
 
-    async def stream(self, rng, count, make_fields, stall_rate=0.3, banks=(0, 1), poisoned=(),
+    async def stream(self, rng, count, make_fields, stall_rate=0.3, banks=(0, 1), bad_banks=(),
                      side_writes=None):
         """Drive count headers through the 12 stages and check every winner."""
         dut = self.dut
@@ -178,7 +245,7 @@ class Bench:
                 tag = {"hdr_valid": 1, "epoch": (rng.getrandbits(7) << 1) | bank,
                        "l3": fields["l3"]}
                 pending = {"header": 1, "index": sent, "fields": fields, "tag": tag,
-                           "winner": self.winner(fields, bank, poisoned)}
+                           "winner": self.winner(fields, bank, bad_banks)}
                 if pipe_en:
                     sent += 1
             else:
@@ -320,51 +387,372 @@ async def engine_port(dut):
     assert not bench.errors, bench.errors
 
 
+# ============================================================================
+# Record checks
+# ============================================================================
+
+
+async def watch(bench, rng, cycles, events=None, banks=(0, 1)):
+    """Drive one header per cycle with no stall. events maps a cycle offset
+    to a function called before that cycle's header is driven. Returns, per
+    header, the cycle of its match, its bank and family, the error bit and
+    whether the rest of the winner matched the model."""
+    dut = bench.dut
+    events = events or {}
+    sent = {}
+    seen = []
+    dut.pipe_en.value = 1
+    for step in range(cycles + LATENCY):
+        now = bench.cycle
+        header = sent.pop(now - LATENCY, None)
+        if header is not None:
+            got = WINNER.unpack(dut.tcam_resolve_winner_p16.value)
+            error = got.pop("error")
+            want = header["winner"]
+            seen.append({"cycle": now - LATENCY, "bank": header["bank"], "l3": header["l3"],
+                         "error": error,
+                         "winner_ok": {k: got[k] for k in want if k != "error"} ==
+                         {k: v for k, v in want.items() if k != "error"}})
+        if step < cycles:
+            fields = header_near(bench, rng)
+            bank = rng.choice(banks)
+            tag = {"hdr_valid": 1, "epoch": (rng.getrandbits(7) << 1) | bank,
+                   "l3": fields["l3"]}
+            sent[now] = {"bank": bank, "l3": fields["l3"], "winner": bench.winner(fields, bank)}
+            dut.extract_tcam_fields_p4.value = HDR_FIELDS.pack(**fields)
+            dut.extract_tcam_tag_p4.value = PIPE_TAG.pack(**tag)
+        else:
+            dut.extract_tcam_tag_p4.value = 0
+        # Engine writes land at the coming edge, after this header's match
+        if step in events:
+            events[step](now)
+        await bench.tick()
+    dut.pipe_en.value = 0
+    return seen
+
+
+def check_errors(seen, bad_spans):
+    """bad_spans maps a bank to (first, last) cycles in which a record its
+    headers depend on was bad. An IP header of that bank matched in such a
+    cycle must carry the error bit, every other header must not, and must
+    carry the model's winner."""
+    for header in seen:
+        spans = bad_spans.get(header["bank"], [])
+        during = any(a <= header["cycle"] <= b for a, b in spans)
+        bad = header["l3"] != L3_NONE and during
+        assert header["error"] == int(bad), f"header {header}, bad spans {bad_spans}"
+        if not during:
+            assert header["winner_ok"], f"wrong winner outside the error window: {header}"
+
+
+def odd_flips(rng, data_w, check_w, count):
+    return rng.sample(range(data_w + check_w), count)
+
+
+def uncorrectable_triple(rng, bench, entry, bank, data_w, check_w):
+    """Three bit positions that the code reports as uncorrectable."""
+    data, check = bench.expected(entry, bank)
+    while True:
+        bits = rng.sample(range(data_w + check_w), 3)
+        data_flip = sum(1 << b for b in bits if b < data_w)
+        check_flip = sum(1 << (b - data_w) for b in bits if b >= data_w)
+        if secded_decode(data ^ data_flip, check ^ check_flip, data_w)[2]:
+            return bits
+
+# ============================================================================
+# Record check tests
+# ============================================================================
+
+
 @cocotb.test()
-async def error_injection(dut):
-    """Check-bit flips: single corrected by the sweep, double poisons the entry."""
-    rng = seeded(f"tcam_errors_{ENTRIES}")
+async def upset_every_entry(dut):
+    """A single-bit upset in the content or in one bank's bits of every
+    entry, valid or not: error results for the headers that depend on it
+    while it is bad, one corrected report, repair within the window."""
+    rng = seeded(f"tcam_upset_every_{ENTRIES}")
     bench = Bench(dut)
     await bench.start()
     await load_random(bench, rng)
-    sweep = 2 * ENTRIES + 8
+    # Some entries invalid in both banks
+    for entry in rng.sample(range(ENTRIES), ENTRIES // 4):
+        await bench.replace(entry, random_entry(rng))
 
-    entry = 1
-    content = dict(bench.content[entry])
-    done = await bench.replace(entry, content, inject=0x01)
-    assert done == 1
-    for _ in range(sweep):
-        await bench.tick()
-    assert [e["address"] for e in bench.errors if e["correctable"]] == [entry], bench.errors
-    assert not [e for e in bench.errors if e["uncorrectable"]]
-    bench.errors.clear()
-    for _ in range(sweep):
-        await bench.tick()
-    assert not bench.errors, f"repaired entry reported again: {bench.errors}"
+    windows = []
+    for entry in range(ENTRIES):
+        for bank in (None, 0, 1):
+            width = CONTENT_W + CONTENT_CHECK_W if bank is None else BITS_W + BITS_CHECK_W
+            bit = rng.randrange(width)
+            upset = {}
+            bench.errors.clear()
 
-    # Bank-bit flip through a bank write
-    entry = 2
-    done = await bench.write(entry, bits=dict(bench.bits[entry][bench.shadow]), inject=0x02)
-    assert done == 1
-    for _ in range(sweep):
-        await bench.tick()
-    assert [e["address"] for e in bench.errors if e["correctable"]] == [entry], bench.errors
-    bench.errors.clear()
+            def hit(now, entry=entry, bank=bank, bit=bit):
+                upset["cycle"] = now
+                bench.flip(entry, bank, [bit])
 
-    # Double flip poisons: read reports it, a matching header gets the error flag
+            seen = await watch(bench, rng, REPAIR_WINDOW + 4, events={rng.randrange(4): hit})
+            fixed = [e for e in bench.errors if e["correctable"]]
+            assert len(bench.errors) == 1 and len(fixed) == 1, \
+                f"entry {entry} part {bank} bit {bit}: {bench.errors}"
+            assert fixed[0]["address"] == entry and fixed[0]["corrected_count"] == 1
+            window = fixed[0]["cycle"] - upset["cycle"]
+            assert 0 < window <= REPAIR_WINDOW, f"entry {entry} repaired after {window}"
+            windows.append(window)
+            span = (upset["cycle"], fixed[0]["cycle"] - 1)
+            banks = (0, 1) if bank is None else (bank,)
+            check_errors(seen, {b: [span] for b in banks})
+    bench.check_tables()
+    dut._log.info(f"repair window {min(windows)} to {max(windows)} cycles")
+
+
+@cocotb.test()
+async def poisoned_until_rewrite(dut):
+    """An even-weight content upset is found by the sweep and poisons the
+    entry until the engine rewrites its content. Poisoned bank bits are
+    reported to the engine and cleared by a resync from the clean bank."""
+    rng = seeded(f"tcam_poison_{ENTRIES}")
+    bench = Bench(dut)
+    await bench.start()
+    await load_random(bench, rng)
+
     entry = ENTRIES - 2
-    content = {"l3": L3_IPV6, "prio": 1, "value": 0, "mask": 0}
-    await bench.replace(entry, content, bits={"valid": 1, "action_col": 0, "counter_gen": 1},
-                        inject=0x03)
-    for _ in range(sweep):
-        await bench.tick()
-    assert [e["address"] for e in bench.errors if e["uncorrectable"]] == [entry], bench.errors
-    response = await bench.read(entry)
-    assert response["uncorrectable"] == 1
-    await bench.stream(rng, 200, lambda r: random_fields(r), poisoned=(entry,), stall_rate=0.2)
+    upset = {}
 
-    # A fresh content write clears the mark
-    await bench.replace(entry, random_entry(rng, L3_IPV4))
+    def hit(now):
+        upset["cycle"] = now
+        bench.flip(entry, None, odd_flips(rng, CONTENT_W, CONTENT_CHECK_W, 2))
+
+    seen = await watch(bench, rng, SWEEP_REPORT + 2, events={1: hit})
+    found = [e for e in bench.errors if e["uncorrectable"]]
+    assert len(found) == 1 and len(bench.errors) == 1, bench.errors
+    assert found[0]["address"] == entry and found[0]["uncorrectable_count"] == 1
+    delay = found[0]["cycle"] - upset["cycle"]
+    assert delay <= SWEEP_REPORT
+    dut._log.info(f"even-weight upset found after {delay} cycles")
+    marked = found[0]["cycle"]
+    check_errors([h for h in seen if h["cycle"] >= marked], {0: [(marked, 10**9)],
+                                                             1: [(marked, 10**9)]})
+    for _ in range(3 * SWEEP_PERIOD):
+        await bench.tick()
+    seen = await watch(bench, rng, 100)
+    check_errors(seen, {0: [(0, 10**9)], 1: [(0, 10**9)]})
+    assert len(bench.errors) == 1, f"poisoned entry reported again: {bench.errors}"
+
+    # Content poison is not a bank-bit error, so the engine can rewrite it
     response = await bench.read(entry)
     assert response["uncorrectable"] == 0
-    await bench.stream(rng, 200, lambda r: header_near(bench, r), stall_rate=0.2)
+    await bench.replace(entry, random_entry(rng, L3_IPV4))
+    seen = await watch(bench, rng, 200)
+    check_errors(seen, {})
+
+    # A three-bit upset in the shadow bank bits: poisoned by the repair port,
+    # refused to the engine, cleared by the resync
+    bench.errors.clear()
+    bench.set_shadow(1)
+    entry = 3
+    bits = uncorrectable_triple(rng, bench, entry, 1, BITS_W, BITS_CHECK_W)
+    upset = {}
+
+    def hit3(now):
+        upset["cycle"] = now
+        bench.flip(entry, 1, bits)
+
+    seen = await watch(bench, rng, 40, events={1: hit3})
+    found = [e for e in bench.errors if e["uncorrectable"]]
+    assert len(found) == 1 and found[0]["address"] == entry, bench.errors
+    assert found[0]["cycle"] - upset["cycle"] <= REPAIR_WINDOW
+    check_errors(seen, {1: [(upset["cycle"], 10**9)]})
+    response = await bench.read(entry)
+    assert response["uncorrectable"] == 1
+    await bench.resync()
+    response = await bench.read(entry)
+    assert response["uncorrectable"] == 0
+    seen = await watch(bench, rng, 100)
+    check_errors(seen, {})
+    bench.check_tables()
+
+
+@cocotb.test()
+async def sweep_period(dut):
+    """Even-weight upsets in several entries at once: each is found within
+    the sweep period, spaced by the sweep order."""
+    rng = seeded(f"tcam_sweep_{ENTRIES}")
+    bench = Bench(dut)
+    await bench.start()
+    await load_random(bench, rng)
+    for _ in range(rng.randrange(SWEEP_PERIOD)):
+        await bench.tick()
+
+    targets = sorted(rng.sample(range(ENTRIES), 4))
+    assert not bench.errors, bench.errors
+    start = bench.cycle
+    for entry in targets:
+        bench.flip(entry, rng.choice([None, 0, 1]),
+                   odd_flips(rng, BITS_W, BITS_CHECK_W, 2))
+    for _ in range(SWEEP_REPORT + 2):
+        await bench.tick()
+    finds = []
+    for entry in targets:
+        found = [e for e in bench.errors if e["address"] == entry and e["uncorrectable"]]
+        assert len(found) == 1, f"entry {entry}: {bench.errors}"
+        assert found[0]["cycle"] - start <= SWEEP_REPORT
+        finds.append((entry, found[0]["cycle"]))
+    assert len(bench.errors) == len(targets)
+    for entry, cycle in finds[1:]:
+        spacing = (cycle - finds[0][1]) % SWEEP_PERIOD
+        assert spacing == 4 * ((entry - finds[0][0]) % ENTRIES), finds
+    dut._log.info(f"finds {[(e, c - start) for e, c in finds]}")
+
+
+@cocotb.test()
+async def no_repair_while_resync_busy(dut):
+    """While a resync runs the entry stays bad and unreported, and it is
+    repaired within the window once the resync ends."""
+    rng = seeded(f"tcam_busy_{ENTRIES}")
+    bench = Bench(dut)
+    await bench.start()
+    await load_random(bench, rng)
+    marks = {}
+    entry = ENTRIES // 2
+
+    def begin(now):
+        dut.epoch_unit_resync_busy.value = 1
+        marks["upset"] = now
+        bench.flip(entry, 0, [1])
+
+    def end(now):
+        dut.epoch_unit_resync_busy.value = 0
+        marks["end"] = now
+
+    seen = await watch(bench, rng, 80, events={1: begin, 60: end})
+    fixed = [e for e in bench.errors if e["correctable"]]
+    assert len(fixed) == 1 and len(bench.errors) == 1, bench.errors
+    assert fixed[0]["address"] == entry
+    assert marks["end"] < fixed[0]["cycle"] <= marks["end"] + REPAIR_WINDOW
+    check_errors(seen, {0: [(marks["upset"], fixed[0]["cycle"] - 1)]})
+    bench.check_tables()
+
+
+@cocotb.test()
+async def dropped_write_back(dut):
+    """An engine write of the entry between the repair read and the
+    write-back drops the write-back, so the engine's word survives."""
+    rng = seeded(f"tcam_dropped_{ENTRIES}")
+    bench = Bench(dut)
+    await bench.start()
+    await load_random(bench, rng)
+    bench.set_shadow(1)
+
+    drops = 0
+    for delay in range(1, REPAIR_WINDOW):
+        entry = rng.randrange(ENTRIES)
+        bench.errors.clear()
+        new_bits = dict(bench.bits[entry][1])
+        new_bits["action_col"] ^= 1
+        state = {}
+
+        def upset(now, entry=entry):
+            state["upset"] = now
+            bench.flip(entry, 1, [0])
+
+        def engine(now, entry=entry, new_bits=new_bits):
+            bench.drive_write(entry, bits=new_bits)
+
+        def quiet(now):
+            dut.engine_tcam_wr.value = 0
+
+        await watch(bench, rng, 2 * REPAIR_WINDOW, events={1: upset, 1 + delay: engine,
+                                                            2 + delay: quiet})
+        # Either the repair landed first (one report) or it was dropped
+        # (none). Both leave the engine's word.
+        assert len(bench.errors) <= 1, bench.errors
+        drops += not bench.errors
+        bench.check_tables()
+    assert drops > 0, "no engine write fell between a repair read and its write-back"
+
+
+@cocotb.test()
+async def coincident_errors(dut):
+    """Errors found in one entry in the same cycle are all counted."""
+    rng = seeded(f"tcam_coincident_{ENTRIES}")
+    bench = Bench(dut)
+    await bench.start()
+    await load_random(bench, rng)
+
+    # Three single-bit upsets in one entry
+    entry = 1
+    bench.flip(entry, None, [rng.randrange(CONTENT_W + CONTENT_CHECK_W)])
+    bench.flip(entry, 0, [rng.randrange(BITS_W + BITS_CHECK_W)])
+    bench.flip(entry, 1, [rng.randrange(BITS_W + BITS_CHECK_W)])
+    for _ in range(2 * REPAIR_WINDOW):
+        await bench.tick()
+    assert len(bench.errors) == 1, bench.errors
+    report = bench.errors[0]
+    assert report["correctable"] and report["corrected_count"] == 3
+    assert not report["uncorrectable"] and report["uncorrectable_count"] == 0
+    bench.check_tables()
+
+    # A single content upset and a two-bit upset of bank bits, found together
+    bench.errors.clear()
+    entry = ENTRIES - 1
+    bench.flip(entry, None, [5])
+    bench.flip(entry, 1, odd_flips(rng, BITS_W, BITS_CHECK_W, 2))
+    for _ in range(2 * REPAIR_WINDOW):
+        await bench.tick()
+    assert len(bench.errors) == 1, bench.errors
+    report = bench.errors[0]
+    assert report["correctable"] and report["corrected_count"] == 1
+    assert report["uncorrectable"] and report["uncorrectable_count"] == 1
+    assert report["address"] == entry
+
+
+@cocotb.test()
+async def data_bit_injection(dut):
+    """ERR_INJECT with the data bit: a flip of the valid bit of a deny entry's
+    bank bits gives error results until the repair, then the hit."""
+    rng = seeded(f"tcam_data_inject_{ENTRIES}")
+    bench = Bench(dut)
+    await bench.start()
+    await load_random(bench, rng)
+
+    # A catch-all IPv4 entry at the best priority, valid in both banks
+    entry = ENTRIES // 3
+    bench.set_shadow(0)
+    await bench.replace(entry, {"l3": L3_IPV4, "prio": 0, "value": 0, "mask": 0},
+                        bits={"valid": 1, "action_col": 1, "counter_gen": 0})
+    bench.set_shadow(1)
+    await bench.resync()
+    bench.set_shadow(0)
+    bench.errors.clear()
+
+    # Rewrite bank 0's bits with the valid bit flipped on the way in
+    bits = {"valid": 1, "action_col": 1, "counter_gen": 0}
+    state = {}
+
+    def inject(now):
+        state["write"] = now
+        bench.drive_write(entry, bits=bits, inject=1 << VALID_BIT, inject_data=1)
+
+    def quiet(now):
+        state["done"] = int(dut.tcam_regs_inject_done.value)
+        dut.engine_tcam_wr.value = 0
+        dut.regs_unit_inject.value = 0
+
+    seen = await watch(bench, rng, 30, events={1: inject, 2: quiet}, banks=(0,))
+    fixed = [e for e in bench.errors if e["correctable"]]
+    assert len(fixed) == 1 and fixed[0]["address"] == entry, bench.errors
+    assert fixed[0]["cycle"] - (state["write"] + 1) <= REPAIR_WINDOW
+    check_errors(seen, {0: [(state["write"] + 1, fixed[0]["cycle"] - 1)]})
+    bench.check_tables()
+
+    # Content data flip: bit 0 of the mask field
+    bench.errors.clear()
+    entry = 5
+    content = random_entry(rng, L3_IPV6)
+    await bench.replace(entry, content, inject=0x01, inject_data=1)
+    data, check = bench.stored(entry, None)
+    assert data == TCAM_CONTENT.pack(**content) ^ 1
+    assert check == secded_check(TCAM_CONTENT.pack(**content), CONTENT_W)
+    for _ in range(2 * REPAIR_WINDOW):
+        await bench.tick()
+    assert [e["address"] for e in bench.errors if e["correctable"]] == [entry], bench.errors
+    bench.check_tables()
