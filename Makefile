@@ -15,6 +15,7 @@ SYN_DIR      := $(BUILD_DIR)/synth
 UNIT         ?= dacl_top
 PARAMS       ?=
 NAME         ?= $(UNIT)
+FLATTEN      ?= 1
 FULL_PARAMS  := NumTiles=12 TcamEntries=64
 
 .PHONY: all lint test elab formal mutants synth synth-unit clean
@@ -75,11 +76,11 @@ mutants:
 # ============================================================================
 
 synth:
-	@$(MAKE) --no-print-directory synth-unit UNIT=dacl_top PARAMS="$(FULL_PARAMS)"
+	@$(MAKE) --no-print-directory synth-unit UNIT=dacl_top PARAMS="$(FULL_PARAMS)" FLATTEN=0
 
 synth-unit:
 	@mkdir -p $(SYN_DIR)/$(NAME)
-	TMPDIR=/tmp SYN_TOP=$(UNIT) SYN_PARAMS="$(PARAMS)" SYN_OUT=$(SYN_DIR)/$(NAME) \
+	TMPDIR=/tmp SYN_TOP=$(UNIT) SYN_PARAMS="$(PARAMS)" SYN_OUT=$(SYN_DIR)/$(NAME) SYN_FLATTEN=$(FLATTEN) \
 	  yosys -q -l $(SYN_DIR)/$(NAME)/yosys.log -c syn/synth.tcl
 	STA_TOP=$(UNIT) STA_NETLIST=$(SYN_DIR)/$(NAME)/$(UNIT).v \
 	  openroad -no_init -no_splash -threads 1 -exit syn/sta.tcl \

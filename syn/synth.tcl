@@ -20,6 +20,7 @@ set params       [env_or SYN_PARAMS  ""]
 set use_macros   [env_or SYN_MACROS  1]
 set out_dir      [env_or SYN_OUT     build/synth/$top]
 set clock_period [env_or SYN_PERIOD  2222]
+set flatten      [env_or SYN_FLATTEN 1]
 
 set platform_dir $::env(FLOW_HOME)/platforms/asap7
 set lib_dir      $platform_dir/lib/NLDM
@@ -82,7 +83,13 @@ hierarchy -check -top $top
 # Generic synthesis
 # ============================================================================
 
-synth -top $top -flatten -noabc
+# The full design keeps its hierarchy, so that a module shared by several
+# instances (the tile) is mapped once
+if {$flatten} {
+  synth -top $top -flatten -noabc
+} else {
+  synth -top $top -noabc
+}
 chformal -remove
 delete t:\$print
 opt -purge
@@ -116,5 +123,5 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 # ============================================================================
 
 tee -o $out_dir/check.txt check -assert -mapped
-tee -o $out_dir/stat.txt stat {*}$lib_args
+tee -o $out_dir/stat.txt stat -top $top {*}$lib_args
 write_verilog -noattr -noexpr -nohex -nodec $out_dir/$top.v
