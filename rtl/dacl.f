@@ -10,6 +10,7 @@ rtl/dacl_port_range.sv
 rtl/dacl_chunk_table.sv
 rtl/dacl_tile.sv
 rtl/dacl_tcam.sv
+rtl/dacl_slot_records.sv
 rtl/dacl_prio_resolve.sv
 rtl/dacl_action_format.sv
 rtl/dacl_counters.sv

@@ -21,7 +21,9 @@ module dacl_epoch_ctrl
     input  logic              action_epoch_retire_bank,
     output logic              epoch_engine_resync_start,
     input  logic              engine_epoch_resync_done,
+    input  logic              resolve_epoch_resync_busy,
     output logic              epoch_unit_resync,
+    output logic              epoch_unit_resync_busy,
     output logic              epoch_unit_shadow_bank,
     output logic              epoch_regs_busy
 );
@@ -40,6 +42,7 @@ module dacl_epoch_ctrl
   logic         [EpochW-1:0]             active_q;
   logic                                  flip_q;
   logic                                  resync_q;
+  logic                                  engine_resync_done_q;
   logic         [       1:0][CountW-1:0] bank_count_q;
   logic                                  old_bank;
   logic                                  old_bank_drained;
@@ -91,7 +94,8 @@ module dacl_epoch_ctrl
         end
       end
       EPOCH_RESYNC: begin
-        if (engine_epoch_resync_done) begin
+        if ((engine_epoch_resync_done || engine_resync_done_q) && !resync_q &&
+            !resolve_epoch_resync_busy) begin
           state_d = EPOCH_IDLE;
         end
       end
@@ -113,6 +117,17 @@ module dacl_epoch_ctrl
     end
   end
 
+  // The engine and the resolver end their resyncs independently
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_resync_done_q <= 1'b0;
+    end else if (state_q != EPOCH_RESYNC) begin
+      engine_resync_done_q <= 1'b0;
+    end else if (engine_epoch_resync_done) begin
+      engine_resync_done_q <= 1'b1;
+    end
+  end
+
   // The new epoch takes effect at the end of the flip cycle, so a header
   // accepted during the flip is still tagged with the old epoch.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -131,6 +146,7 @@ module dacl_epoch_ctrl
   assign epoch_ingress_flip        = flip_q;
   assign epoch_unit_shadow_bank    = ~active_q[0];
   assign epoch_unit_resync         = resync_q;
+  assign epoch_unit_resync_busy    = state_q == EPOCH_RESYNC;
   assign epoch_engine_resync_start = resync_q;
   assign epoch_regs_busy           = state_q != EPOCH_IDLE;
 

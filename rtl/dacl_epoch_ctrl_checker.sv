@@ -21,6 +21,7 @@ module dacl_epoch_ctrl_checker
     input logic                          epoch_engine_resync_start,
     input logic                          engine_epoch_resync_done,
     input logic                          epoch_unit_resync,
+    input logic                          epoch_unit_resync_busy,
     input logic                          epoch_unit_shadow_bank,
     input logic                          epoch_regs_busy,
     input logic [       1:0][CountW-1:0] bank_count_q
@@ -127,6 +128,14 @@ module dacl_epoch_ctrl_checker
   assert property (@(posedge clk) disable iff (!check_en_q)
     epoch_engine_resync_start |-> epoch_regs_busy);
 
+  a_resync_busy_from_pulse :
+  assert property (@(posedge clk) disable iff (!check_en_q)
+    epoch_unit_resync |-> epoch_unit_resync_busy);
+
+  a_resync_busy_in_commit :
+  assert property (@(posedge clk) disable iff (!check_en_q)
+    epoch_unit_resync_busy |-> epoch_regs_busy);
+
   a_resync_done_when_busy :
   assert property (@(posedge clk) disable iff (!check_en_q)
     engine_epoch_resync_done |-> epoch_regs_busy);
@@ -154,6 +163,7 @@ bind dacl_epoch_ctrl dacl_epoch_ctrl_checker #(
     .epoch_engine_resync_start(epoch_engine_resync_start),
     .engine_epoch_resync_done (engine_epoch_resync_done),
     .epoch_unit_resync        (epoch_unit_resync),
+    .epoch_unit_resync_busy   (epoch_unit_resync_busy),
     .epoch_unit_shadow_bank   (epoch_unit_shadow_bank),
     .epoch_regs_busy          (epoch_regs_busy),
     .bank_count_q             (bank_count_q)

@@ -1,5 +1,5 @@
 // ============================================================================
-// dacl_prio_resolve.sv : slot records, per-tile minimum, tile and TCAM merge
+// dacl_prio_resolve.sv : per-tile minimum, tile and TCAM merge
 // ============================================================================
 
 module dacl_prio_resolve
@@ -16,6 +16,7 @@ module dacl_prio_resolve
     input  logic      [NumTiles-1:0]               tile_resolve_error_p11,
     input  pipe_tag_t                              tile_resolve_tag_p11,
     input  profile_e  [         1:0][NumTiles-1:0] engine_unit_profile,
+    input  logic      [         1:0]               engine_resolve_profile_bad,
     input  winner_t                                tcam_resolve_winner_p16,
     output winner_t                                resolve_action_winner_p19,
     output pipe_tag_t                              resolve_action_tag_p19,
@@ -25,9 +26,12 @@ module dacl_prio_resolve
     input  record_rd_t  engine_resolve_record_rd,
     output record_rsp_t resolve_engine_record_rsp,
 
-    // Epochs
-    input logic epoch_unit_resync,
-    input logic epoch_unit_shadow_bank,
+    // Epochs and initialization
+    input  logic epoch_unit_resync,
+    input  logic epoch_unit_shadow_bank,
+    input  logic epoch_unit_resync_busy,
+    output logic resolve_epoch_resync_busy,
+    output logic resolve_top_init_done,
 
     // Error injection and reporting
     input  err_inject_t regs_unit_inject,
@@ -39,13 +43,32 @@ module dacl_prio_resolve
   // Sizes and types
   // ==========================================================================
 
-  localparam int unsigned RecordCheckW = secded_check_w(SlotRecordW);
+  localparam int unsigned MasterCheckW = secded_check_w(SlotRecordW);
+  localparam int unsigned CodeW = SlotRecordW + MasterCheckW;
+  localparam int unsigned LookupW = PrioW + 4;
+  localparam int unsigned WordSlots = 4;
+  localparam int unsigned Lanes = 2 * WordSlots;
+  localparam int unsigned MasterW = Lanes * CodeW;
   localparam int unsigned MergeTiles = 16;
 
   typedef struct packed {
-    logic [RecordCheckW-1:0] check;
+    logic [MasterCheckW-1:0] check;
     slot_record_t            data;
-  } record_code_t;
+  } master_code_t;
+
+  typedef struct packed {
+    logic             parity;
+    logic             valid;
+    logic [PrioW-1:0] prio;
+    logic             action_col;
+    logic             counter_gen;
+  } lookup_record_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [PrioW-1:0] prio;
+    logic [SlotW-1:0] slot;
+  } leaf_t;
 
   typedef struct packed {
     logic               valid;
@@ -57,6 +80,17 @@ module dacl_prio_resolve
 
   // Lower priority value wins, and the first of the pair wins a tie. Every
   // tree below keeps lower rule IDs first, so ties go to the lower rule ID.
+  function automatic leaf_t pick_leaf_pair(input leaf_t first, input leaf_t second);
+    if (second.valid && (!first.valid || (second.prio < first.prio))) begin
+      return second;
+    end
+    return first;
+  endfunction
+
+  function automatic leaf_t pick_leaf_four(input leaf_t [3:0] group);
+    return pick_leaf_pair(pick_leaf_pair(group[0], group[1]), pick_leaf_pair(group[2], group[3]));
+  endfunction
+
   function automatic candidate_t pick_pair(input candidate_t first, input candidate_t second);
     if (second.valid && (!first.valid || (second.prio < first.prio))) begin
       return second;
@@ -72,12 +106,15 @@ module dacl_prio_resolve
   // Record writes and injection
   // ==========================================================================
 
-  record_wr_t                      record_wr;
-  logic         [RecordCheckW-1:0] record_wr_check;
-  logic         [RecordCheckW-1:0] record_wr_flip;
-  record_code_t                    record_wr_code;
-  logic                            inject_used_q;
-  logic                            inject_applied;
+  record_wr_t                        record_wr;
+  logic           [MasterCheckW-1:0] record_wr_check;
+  master_code_t                      record_wr_code;
+  lookup_record_t                    record_wr_lookup;
+  logic                              inject_used_q;
+  logic                              inject_tile;
+  logic                              inject_master;
+  logic                              inject_lookup;
+  logic                              inject_applied;
 
   assign record_wr = engine_resolve_record_wr;
 
@@ -88,11 +125,43 @@ module dacl_prio_resolve
       .check(record_wr_check)
   );
 
-  assign inject_applied = regs_unit_inject.armed && !inject_used_q &&
-                          (regs_unit_inject.table_id == TBL_SLOT_RECORD) && record_wr.wr_en &&
-                          (32'(record_wr.tile) < NumTiles);
-  assign record_wr_flip = inject_applied ? regs_unit_inject.flip_mask[RecordCheckW-1:0] : '0;
-  assign record_wr_code = '{check: record_wr_check ^ record_wr_flip, data: record_wr.record};
+  assign inject_tile = regs_unit_inject.armed && !inject_used_q && record_wr.wr_en &&
+                       (record_wr.tile == regs_unit_inject.tile) &&
+                       (32'(record_wr.tile) < NumTiles);
+  assign inject_master = inject_tile && (regs_unit_inject.table_id == TBL_SLOT_RECORD);
+  assign inject_lookup = inject_tile && (regs_unit_inject.table_id == TBL_SLOT_LOOKUP);
+  assign inject_applied = inject_master || inject_lookup;
+
+  // Data injection reaches the low record bits of either copy
+  always_comb begin
+    record_wr_code = '{check: record_wr_check, data: record_wr.record};
+    record_wr_lookup = '{
+        parity:
+        ^{
+        record_wr.record.valid
+        ,
+        record_wr.record.prio
+        ,
+        record_wr.record.action_col
+        ,
+        record_wr.record.counter_gen
+        },
+        valid: record_wr.record.valid,
+        prio: record_wr.record.prio,
+        action_col: record_wr.record.action_col,
+        counter_gen: record_wr.record.counter_gen
+    };
+    if (inject_master && regs_unit_inject.data) begin
+      record_wr_code.data[7:0] = record_wr_code.data[7:0] ^ regs_unit_inject.flip_mask;
+    end else if (inject_master) begin
+      record_wr_code.check = record_wr_code.check ^ regs_unit_inject.flip_mask[MasterCheckW-1:0];
+    end
+    if (inject_lookup && regs_unit_inject.data) begin
+      record_wr_lookup[7:0] = record_wr_lookup[7:0] ^ regs_unit_inject.flip_mask;
+    end else if (inject_lookup) begin
+      record_wr_lookup.parity = record_wr_lookup.parity ^ regs_unit_inject.flip_mask[0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,78 +178,74 @@ module dacl_prio_resolve
   end
 
   // ==========================================================================
-  // Record storage
+  // Slot records per tile
   // ==========================================================================
 
-  logic         [NumTiles-1:0][1:0][Slots-1:0]            record_valid;
-  record_code_t [NumTiles-1:0][1:0]                       tile_read_code;
-  logic         [   Slots-1:0]                            record_wr_slot_sel;
-  logic         [NumTiles-1:0][1:0][Slots-1:0][PrioW-1:0] record_prio;
-  logic         [NumTiles-1:0][1:0][Slots-1:0]            record_action_col;
-  logic         [NumTiles-1:0][1:0][Slots-1:0]            record_counter_gen;
-
-  assign record_wr_slot_sel = Slots'(1) << record_wr.slot;
+  logic      [  NumTiles-1:0][        1:0][Slots-1:0]            record_valid;
+  logic      [  NumTiles-1:0][        1:0][Slots-1:0][PrioW-1:0] record_prio;
+  logic      [  NumTiles-1:0][        1:0][Slots-1:0]            record_bad;
+  logic      [  NumTiles-1:0][MasterW-1:0]                       tile_rd_word;
+  logic      [  NumTiles-1:0]                                    tile_resync_busy;
+  logic      [  NumTiles-1:0]                                    tile_init_done;
+  logic      [  NumTiles-1:0][        1:0]                       tile_corrected;
+  logic      [  NumTiles-1:0][        1:0]                       tile_uncorrectable;
+  logic      [  NumTiles-1:0]                                    tile_report_lookup;
+  logic      [  NumTiles-1:0][  SlotW-1:0]                       tile_report_slot;
+  logic      [  NumTiles-1:0]                                    tile_report_bank;
+  logic      [  NumTiles-1:0]                                    select_action_col;
+  logic      [  NumTiles-1:0]                                    select_counter_gen;
+  leaf_t     [MergeTiles-1:0]                                    tile_winner_p16;
+  pipe_tag_t                                                     tag_p16;
 
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_records
-    record_code_t [1:0][Slots-1:0] record_q;
-    logic         [1:0][Slots-1:0] record_load;
-    record_code_t [1:0][Slots-1:0] record_next;
-    logic                          tile_write;
-
-    assign tile_write = record_wr.wr_en && (record_wr.tile == TileIdW'(tile));
-
-    // A resync copies the active bank whole. A write lands on top of it.
-    always_comb begin
-      for (int bank = 0; bank < 2; bank++) begin
-        for (int s = 0; s < Slots; s++) begin
-          record_load[bank][s] = (epoch_unit_shadow_bank == bank[0]) &&
-                                 (epoch_unit_resync ||
-                                  (tile_write && record_wr_slot_sel[s]));
-          record_next[bank][s] = (tile_write && record_wr_slot_sel[s]) ?
-                                 record_wr_code : record_q[1-bank][s];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int bank = 0; bank < 2; bank++) begin
-          for (int s = 0; s < Slots; s++) begin
-            record_q[bank][s] <= '0;
-          end
-        end
-      end else begin
-        for (int bank = 0; bank < 2; bank++) begin
-          for (int s = 0; s < Slots; s++) begin
-            if (record_load[bank][s]) begin
-              record_q[bank][s] <= record_next[bank][s];
-            end
-          end
-        end
-      end
-    end
-
-    always_comb begin
-      for (int bank = 0; bank < 2; bank++) begin
-        for (int s = 0; s < Slots; s++) begin
-          record_valid[tile][bank][s] = record_q[bank][s].data.valid;
-          record_prio[tile][bank][s] = record_q[bank][s].data.prio;
-          record_action_col[tile][bank][s] = record_q[bank][s].data.action_col;
-          record_counter_gen[tile][bank][s] = record_q[bank][s].data.counter_gen;
-        end
-        tile_read_code[tile][bank] = record_q[bank][engine_resolve_record_rd.slot];
-      end
-    end
+    dacl_slot_records #(
+        .MasterCheckW(MasterCheckW),
+        .LookupW     (LookupW),
+        .WordSlots   (WordSlots),
+        .MasterW     (MasterW)
+    ) u_records (
+        .clk(clk),
+        .rst_n(rst_n),
+        .records_valid(record_valid[tile]),
+        .records_prio(record_prio[tile]),
+        .records_bad(record_bad[tile]),
+        .select_slot(tile_winner_p16[tile].slot),
+        .select_bank(tag_p16.epoch[0]),
+        .select_action_col(select_action_col[tile]),
+        .select_counter_gen(select_counter_gen[tile]),
+        .engine_wr_en(record_wr.wr_en && (record_wr.tile == TileIdW'(tile))),
+        .engine_wr_slot(record_wr.slot),
+        .engine_wr_code(record_wr_code),
+        .engine_wr_lookup(record_wr_lookup),
+        .engine_rd_en          (engine_resolve_record_rd.rd_en &&
+                                (engine_resolve_record_rd.tile == TileIdW'(tile))),
+        .engine_rd_word(engine_resolve_record_rd.slot[SlotW-1:$clog2(WordSlots)]),
+        .master_rd_word(tile_rd_word[tile]),
+        .epoch_unit_resync(epoch_unit_resync),
+        .epoch_unit_shadow_bank(epoch_unit_shadow_bank),
+        .epoch_unit_resync_busy(epoch_unit_resync_busy),
+        .records_resync_busy(tile_resync_busy[tile]),
+        .records_init_done(tile_init_done[tile]),
+        .report_corrected(tile_corrected[tile]),
+        .report_uncorrectable(tile_uncorrectable[tile]),
+        .report_lookup(tile_report_lookup[tile]),
+        .report_slot(tile_report_slot[tile]),
+        .report_bank(tile_report_bank[tile])
+    );
   end
+
+  assign resolve_epoch_resync_busy = |tile_resync_busy;
+  assign resolve_top_init_done     = &tile_init_done;
 
   // ==========================================================================
   // Engine read
   // ==========================================================================
 
-  record_code_t [        1:0] read_code_q;
   logic                       read_valid_q;
   logic         [TileIdW-1:0] read_tile_q;
   logic         [  SlotW-1:0] read_slot_q;
+  master_code_t [  Lanes-1:0] read_word;
+  master_code_t [        1:0] read_code;
   logic         [        1:0] read_single_error;
   logic         [        1:0] read_double_error;
 
@@ -196,20 +261,19 @@ module dacl_prio_resolve
     if (engine_resolve_record_rd.rd_en) begin
       read_tile_q <= engine_resolve_record_rd.tile;
       read_slot_q <= engine_resolve_record_rd.slot;
-      if (32'(engine_resolve_record_rd.tile) < NumTiles) begin
-        read_code_q <= tile_read_code[engine_resolve_record_rd.tile];
-      end else begin
-        read_code_q <= '0;
-      end
     end
   end
 
+  assign read_word = (32'(read_tile_q) < NumTiles) ? tile_rd_word[read_tile_q] : '0;
+
   for (genvar bank = 0; bank < 2; bank++) begin : g_read_decode
+    assign read_code[bank] = read_word[{read_slot_q[1:0], 1'(bank)}];
+
     dacl_secded_dec #(
         .DataW(SlotRecordW)
     ) u_record_decode (
-        .data          (read_code_q[bank].data),
-        .check         (read_code_q[bank].check),
+        .data          (read_code[bank].data),
+        .check         (read_code[bank].check),
         .data_corrected(resolve_engine_record_rsp.bank[bank]),
         .single_error  (read_single_error[bank]),
         .double_error  (read_double_error[bank])
@@ -219,18 +283,59 @@ module dacl_prio_resolve
   assign resolve_engine_record_rsp.valid         = read_valid_q;
   assign resolve_engine_record_rsp.uncorrectable = read_valid_q && (read_double_error != '0);
 
+  // ==========================================================================
+  // Error reports
+  // ==========================================================================
+
+  logic   [ErrReportCountW-1:0] corrected_sum;
+  logic   [ErrReportCountW-1:0] uncorrectable_sum;
+  logic   [ErrReportCountW-1:0] read_corrected;
+  logic   [ErrReportCountW-1:0] read_uncorrectable;
+  table_e                       report_table;
+  logic   [               15:0] report_address;
+
+  always_comb begin
+    read_corrected    = '0;
+    read_uncorrectable = '0;
+    for (int bank = 0; bank < 2; bank++) begin
+      if (read_valid_q && read_single_error[bank] && !read_double_error[bank]) begin
+        read_corrected = read_corrected + 1'b1;
+      end
+      if (read_valid_q && read_double_error[bank]) begin
+        read_uncorrectable = read_uncorrectable + 1'b1;
+      end
+    end
+  end
+
+  // The log names the engine read first, then the lowest reporting tile
+  always_comb begin
+    corrected_sum = read_corrected;
+    uncorrectable_sum = read_uncorrectable;
+    report_table = TBL_SLOT_RECORD;
+    report_address = {
+      3'b000, !(read_single_error[0] || read_double_error[0]), read_tile_q, read_slot_q
+    };
+    for (int tile = NumTiles - 1; tile >= 0; tile--) begin
+      corrected_sum     = corrected_sum + ErrReportCountW'(tile_corrected[tile]);
+      uncorrectable_sum = uncorrectable_sum + ErrReportCountW'(tile_uncorrectable[tile]);
+      if ((read_corrected == '0) && (read_uncorrectable == '0) &&
+          ((tile_corrected[tile] != '0) || (tile_uncorrectable[tile] != '0))) begin
+        report_table   = tile_report_lookup[tile] ? TBL_SLOT_LOOKUP : TBL_SLOT_RECORD;
+        report_address = {3'b000, tile_report_bank[tile], TileIdW'(tile), tile_report_slot[tile]};
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resolve_regs_err <= '0;
     end else begin
-      resolve_regs_err.correctable   <= read_valid_q && (read_single_error != '0) &&
-                                        (read_double_error == '0);
-      resolve_regs_err.uncorrectable <= read_valid_q && (read_double_error != '0);
-      resolve_regs_err.corrected_count <=
-          ErrReportCountW'(read_valid_q && (read_single_error != '0) && (read_double_error == '0));
-      resolve_regs_err.uncorrectable_count <= ErrReportCountW'(read_valid_q && (read_double_error != '0));
-      resolve_regs_err.table_id <= TBL_SLOT_RECORD;
-      resolve_regs_err.address <= {4'b0000, read_tile_q, read_slot_q};
+      resolve_regs_err.correctable         <= corrected_sum != '0;
+      resolve_regs_err.uncorrectable       <= uncorrectable_sum != '0;
+      resolve_regs_err.corrected_count     <= corrected_sum;
+      resolve_regs_err.uncorrectable_count <= uncorrectable_sum;
+      resolve_regs_err.table_id            <= report_table;
+      resolve_regs_err.address             <= report_address;
     end
   end
 
@@ -272,7 +377,6 @@ module dacl_prio_resolve
           end
         end
       end
-      match_p11[t] &= bank_p11 ? record_valid[t][1] : record_valid[t][0];
     end
   end
 
@@ -286,7 +390,9 @@ module dacl_prio_resolve
     if (!rst_n) begin
       error_p12 <= 1'b0;
     end else if (pipe_en) begin
-      error_p12 <= tile_resolve_tag_p11.hdr_valid && ((tile_resolve_error_p11 & tile_feeds) != '0);
+      error_p12 <= tile_resolve_tag_p11.hdr_valid &&
+                   (((tile_resolve_error_p11 & tile_feeds) != '0) ||
+                    tile_resolve_tag_p11.error || engine_resolve_profile_bad[bank_p11]);
     end
   end
 
@@ -294,19 +400,19 @@ module dacl_prio_resolve
   // Tag and error pipeline
   // ==========================================================================
 
-  pipe_tag_t tag_p12;
-  pipe_tag_t tag_p13;
-  pipe_tag_t tag_p14;
-  pipe_tag_t tag_p15;
-  pipe_tag_t tag_p16;
-  pipe_tag_t tag_p17;
-  pipe_tag_t tag_p18;
-  logic      error_p13;
-  logic      error_p14;
-  logic      error_p15;
-  logic      error_p16;
-  logic      error_p17;
-  logic      error_p18;
+  pipe_tag_t                tag_p12;
+  pipe_tag_t                tag_p13;
+  pipe_tag_t                tag_p14;
+  pipe_tag_t                tag_p15;
+  pipe_tag_t                tag_p17;
+  pipe_tag_t                tag_p18;
+  logic                     error_p13;
+  logic                     error_p14;
+  logic                     error_p15;
+  logic                     error_p16;
+  logic                     error_p17;
+  logic                     error_p18;
+  logic      [NumTiles-1:0] record_error_p12;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,7 +439,7 @@ module dacl_prio_resolve
       tag_p17                <= tag_p16;
       tag_p18                <= tag_p17;
       resolve_action_tag_p19 <= tag_p18;
-      error_p13              <= error_p12;
+      error_p13              <= error_p12 || (tag_p12.hdr_valid && (record_error_p12 != '0));
       error_p14              <= error_p13;
       error_p15              <= error_p14;
       error_p16              <= error_p15;
@@ -346,47 +452,43 @@ module dacl_prio_resolve
   // Per-tile minimum, p12 to p16
   // ==========================================================================
 
-  candidate_t [MergeTiles-1:0] tile_winner_p16;
-
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_minimum
-    candidate_t [   Slots-1:0] leaf_p12;
-    candidate_t [ Slots/4-1:0] level2_p13;
-    candidate_t [Slots/16-1:0] level4_p14;
-    candidate_t [Slots/64-1:0] level6_p15;
-    logic                      leaf_bank;
+    leaf_t [   Slots-1:0] leaf_p12;
+    leaf_t [ Slots/4-1:0] level2_p13;
+    leaf_t [Slots/16-1:0] level4_p14;
+    leaf_t [Slots/64-1:0] level6_p15;
+    logic                 leaf_bank;
+    logic  [   Slots-1:0] leaf_bad;
 
-    // Records of the header's bank are stable while the header is in flight
+    // Records of the header's bank are stable while the header is in flight.
+    // The parity is taken live, so the check sees the records the leaves see.
     assign leaf_bank = tag_p12.epoch[0];
 
     always_comb begin
       for (int s = 0; s < Slots; s++) begin
         leaf_p12[s] = '{
-            valid: match_p12[tile][s],
-            prio: leaf_bank ? record_prio[tile][1][s] : record_prio[tile][0][s],
-            rule_id: RuleIdW'(tile * Slots + s),
-            action_col: leaf_bank ? record_action_col[tile][1][s] : record_action_col[tile][0][s],
-            counter_gen:
-            leaf_bank
-            ?
-            record_counter_gen[tile][1][s]
-            :
-            record_counter_gen[tile][0][s]
+            valid: match_p12[tile][s] && record_valid[tile][leaf_bank][s],
+            prio: record_prio[tile][leaf_bank][s],
+            slot: SlotW'(s)
         };
+        leaf_bad[s] = record_bad[tile][leaf_bank][s];
       end
     end
+
+    assign record_error_p12[tile] = (match_p12[tile] & leaf_bad) != '0;
 
     always_ff @(posedge clk) begin
       if (pipe_en) begin
         for (int n = 0; n < Slots / 4; n++) begin
-          level2_p13[n] <= pick_four(leaf_p12[4*n+:4]);
+          level2_p13[n] <= pick_leaf_four(leaf_p12[4*n+:4]);
         end
         for (int n = 0; n < Slots / 16; n++) begin
-          level4_p14[n] <= pick_four(level2_p13[4*n+:4]);
+          level4_p14[n] <= pick_leaf_four(level2_p13[4*n+:4]);
         end
         for (int n = 0; n < Slots / 64; n++) begin
-          level6_p15[n] <= pick_four(level4_p14[4*n+:4]);
+          level6_p15[n] <= pick_leaf_four(level4_p14[4*n+:4]);
         end
-        tile_winner_p16[tile] <= pick_four(level6_p15);
+        tile_winner_p16[tile] <= pick_leaf_four(level6_p15);
       end
     end
   end
@@ -399,15 +501,32 @@ module dacl_prio_resolve
   // Tile merge, p16 to p18
   // ==========================================================================
 
-  candidate_t [3:0] group_winner_p17;
-  candidate_t       tile_best_p18;
-  winner_t          tcam_winner_p17;
-  winner_t          tcam_winner_p18;
+  candidate_t [MergeTiles-1:0] tile_candidate_p16;
+  candidate_t [           3:0] group_winner_p17;
+  candidate_t                  tile_best_p18;
+  winner_t                     tcam_winner_p17;
+  winner_t                     tcam_winner_p18;
+
+  // Rule bits of each tile winner come from its lookup copy by slot index
+  always_comb begin
+    for (int t = 0; t < MergeTiles; t++) begin
+      tile_candidate_p16[t] = '0;
+    end
+    for (int t = 0; t < NumTiles; t++) begin
+      tile_candidate_p16[t] = '{
+          valid: tile_winner_p16[t].valid,
+          prio: tile_winner_p16[t].prio,
+          rule_id: RuleIdW'(t * Slots) + RuleIdW'(tile_winner_p16[t].slot),
+          action_col: select_action_col[t],
+          counter_gen: select_counter_gen[t]
+      };
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
       for (int g = 0; g < 4; g++) begin
-        group_winner_p17[g] <= pick_four(tile_winner_p16[4*g+:4]);
+        group_winner_p17[g] <= pick_four(tile_candidate_p16[4*g+:4]);
       end
       tile_best_p18   <= pick_four(group_winner_p17);
       tcam_winner_p17 <= tcam_resolve_winner_p16;

@@ -15,6 +15,8 @@ module dacl_prio_resolve_checker
     input logic [TileIdW-1:0] record_rd_tile,
     input logic               record_rsp_valid,
     input logic               epoch_unit_resync,
+    input logic               records_resync_busy,
+    input logic               init_done,
     input logic               winner_hit,
     input logic               winner_error,
     input logic [RuleIdW-1:0] winner_rule_id,
@@ -56,6 +58,11 @@ module dacl_prio_resolve_checker
   assume_no_write_in_resync :
   assume property (@(posedge clk) disable iff (!checks_on) epoch_unit_resync |-> !record_wr_en);
 
+  // The master copy is being resynced or initialized
+  assume_no_access_in_master_resync :
+  assume property (@(posedge clk) disable iff (!checks_on)
+    (records_resync_busy || !init_done) |-> !record_wr_en && !record_rd_en);
+
   // ==========================================================================
   // Resolver side
   // ==========================================================================
@@ -96,6 +103,8 @@ bind dacl_prio_resolve dacl_prio_resolve_checker #(
     .record_rd_tile          (engine_resolve_record_rd.tile),
     .record_rsp_valid        (resolve_engine_record_rsp.valid),
     .epoch_unit_resync       (epoch_unit_resync),
+    .records_resync_busy     (resolve_epoch_resync_busy),
+    .init_done               (resolve_top_init_done),
     .winner_hit              (resolve_action_winner_p19.hit),
     .winner_error            (resolve_action_winner_p19.error),
     .winner_rule_id          (resolve_action_winner_p19.rule_id),

@@ -75,6 +75,7 @@ module dacl_top
   logic                      engine_top_init_done;
   logic                      action_top_init_done;
   logic                      counter_top_init_done;
+  logic                      resolve_top_init_done;
 
   // Lookup path
   hdr_beat_t                 ingress_extract_beat_p0;
@@ -114,6 +115,9 @@ module dacl_top
   logic                      engine_epoch_resync_done;
   logic                      epoch_unit_resync;
   logic                      epoch_unit_shadow_bank;
+  logic                      epoch_unit_resync_busy;
+  logic                      resolve_epoch_resync_busy;
+  logic [1:0]                engine_resolve_profile_bad;
   logic                      epoch_regs_busy;
 
   // Engine ports into the lookup units
@@ -174,8 +178,12 @@ module dacl_top
     .rst_n_sync (rst_n_sync)
   );
 
+  // Profile errors come from the engine once it reports them
+  assign engine_resolve_profile_bad = '0;
+
   assign init_busy = !(&tile_top_init_done && engine_top_init_done &&
-                       action_top_init_done && counter_top_init_done);
+                       action_top_init_done && counter_top_init_done &&
+                       resolve_top_init_done);
 
   // ==========================================================================
   // Lookup path
@@ -290,6 +298,7 @@ module dacl_top
     .tile_resolve_error_p11    (tile_resolve_error_p11),
     .tile_resolve_tag_p11      (tile_resolve_tag_p11[0]),
     .engine_unit_profile       (engine_unit_profile),
+    .engine_resolve_profile_bad(engine_resolve_profile_bad),
     .tcam_resolve_winner_p16   (tcam_resolve_winner_p16),
     .resolve_action_winner_p19 (resolve_action_winner_p19),
     .resolve_action_tag_p19    (resolve_action_tag_p19),
@@ -298,6 +307,9 @@ module dacl_top
     .resolve_engine_record_rsp (resolve_engine_record_rsp),
     .epoch_unit_resync         (epoch_unit_resync),
     .epoch_unit_shadow_bank    (epoch_unit_shadow_bank),
+    .epoch_unit_resync_busy    (epoch_unit_resync_busy),
+    .resolve_epoch_resync_busy (resolve_epoch_resync_busy),
+    .resolve_top_init_done     (resolve_top_init_done),
     .regs_unit_inject          (regs_unit_inject),
     .resolve_regs_inject_done  (unit_regs_inject_done[ErrSrcResolve]),
     .resolve_regs_err          (unit_regs_err[ErrSrcResolve])
@@ -494,7 +506,9 @@ module dacl_top
     .action_epoch_retire_bank  (action_epoch_retire_bank),
     .epoch_engine_resync_start (epoch_engine_resync_start),
     .engine_epoch_resync_done  (engine_epoch_resync_done),
+    .resolve_epoch_resync_busy (resolve_epoch_resync_busy),
     .epoch_unit_resync         (epoch_unit_resync),
+    .epoch_unit_resync_busy    (epoch_unit_resync_busy),
     .epoch_unit_shadow_bank    (epoch_unit_shadow_bank),
     .epoch_regs_busy           (epoch_regs_busy)
   );

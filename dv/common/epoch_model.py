@@ -18,6 +18,7 @@ class EpochInputs:
     retire: int = 0
     retire_bank: int = 0
     resync_done: int = 0
+    resolve_busy: int = 0
 
 
 class EpochModel:
@@ -25,13 +26,15 @@ class EpochModel:
     epoch steps at the end of the flip cycle. Completion is reported in the
     cycle the ingress answers the flip. The resync pulse comes in the cycle
     after the old bank is seen empty, and the controller is busy from the
-    flip until the engine reports the resync done."""
+    flip until the engine has reported its resync done and the resolver's
+    master resync has ended, which is the resync busy window."""
 
     def __init__(self):
         self.active = 0
         self.phase = "idle"
         self.flip = 0
         self.resync = 0
+        self.engine_done = 0
         self.count = [0, 0]
 
     def outputs(self, inputs):
@@ -41,6 +44,7 @@ class EpochModel:
             "shadow_bank": (self.active & 1) ^ 1,
             "resync": self.resync,
             "busy": int(self.phase != "idle"),
+            "resync_busy": int(self.phase == "resync"),
             "commit_done": int(self.phase == "flip" and not self.flip and bool(inputs.flip_done)),
         }
 
@@ -49,6 +53,7 @@ class EpochModel:
         old_empty = self.count[old_bank] == 0
         flip_next = 0
         resync_next = 0
+        old_phase = self.phase
 
         if self.phase == "idle":
             if inputs.commit_req:
@@ -61,8 +66,12 @@ class EpochModel:
             if old_empty:
                 self.phase = "resync"
                 resync_next = 1
-        elif inputs.resync_done:
-            self.phase = "idle"
+        else:
+            engine_done = inputs.resync_done or self.engine_done
+            if engine_done and not self.resync and not inputs.resolve_busy:
+                self.phase = "idle"
+        self.engine_done = int(old_phase == "resync" and
+                               bool(inputs.resync_done or self.engine_done))
 
         for bank in (0, 1):
             up = inputs.accept and inputs.accept_bank == bank

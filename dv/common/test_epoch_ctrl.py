@@ -42,6 +42,10 @@ class EpochBench:
         self.resync_delay = (1, 1)
         self.resync_due = None
 
+        # Resolver master resync, busy from the cycle after the pulse
+        self.resolve_delay = (0, 0)
+        self.resolve_until = None
+
         # Log of (cycle, name) events
         self.events = []
 
@@ -53,7 +57,8 @@ class EpochBench:
         dut.rst_n.value = 0
         for name in ("engine_epoch_commit_req", "ingress_epoch_flip_done", "ingress_epoch_flip_seq",
                      "ingress_epoch_accept", "ingress_epoch_accept_bank", "action_epoch_retire",
-                     "action_epoch_retire_bank", "engine_epoch_resync_done"):
+                     "action_epoch_retire_bank", "engine_epoch_resync_done",
+                     "resolve_epoch_resync_busy"):
             getattr(dut, name).value = 0
         await Timer(2, unit="ns")
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
@@ -97,6 +102,8 @@ class EpochBench:
             self.want_commit -= 1
         inputs.commit_req = self.commit_req
         inputs.resync_done = int(self.resync_due == self.cycle_count)
+        inputs.resolve_busy = int(self.resolve_until is not None and
+                                  self.cycle_count <= self.resolve_until)
 
         dut.engine_epoch_commit_req.value = inputs.commit_req
         dut.ingress_epoch_flip_done.value = inputs.flip_done
@@ -106,6 +113,7 @@ class EpochBench:
         dut.action_epoch_retire.value = inputs.retire
         dut.action_epoch_retire_bank.value = inputs.retire_bank
         dut.engine_epoch_resync_done.value = inputs.resync_done
+        dut.resolve_epoch_resync_busy.value = inputs.resolve_busy
         await Timer(1, unit="ns")
 
         # Compare
@@ -116,6 +124,7 @@ class EpochBench:
             "shadow_bank": int(dut.epoch_unit_shadow_bank.value),
             "resync": int(dut.epoch_unit_resync.value),
             "busy": int(dut.epoch_regs_busy.value),
+            "resync_busy": int(dut.epoch_unit_resync_busy.value),
             "commit_done": int(dut.epoch_engine_commit_done.value),
         }
         assert got == expected, f"cycle {self.cycle_count}: got {got}, expected {expected}"
@@ -130,6 +139,8 @@ class EpochBench:
                 self.log(name)
         if inputs.resync_done:
             self.log("resync_done")
+        if expected["resync_busy"]:
+            self.log("resync_busy")
         if inputs.retire:
             self.log(f"retire{inputs.retire_bank}")
         self.flip_seen = expected["flip"]
@@ -138,6 +149,9 @@ class EpochBench:
         if expected["resync"]:
             low, high = self.resync_delay
             self.resync_due = self.cycle_count + rng.randint(low, high)
+            low, high = self.resolve_delay
+            length = rng.randint(low, high)
+            self.resolve_until = self.cycle_count + length if length else None
 
         self.model.clock(inputs)
         self.cycle_count += 1
@@ -222,6 +236,28 @@ async def resync_sequencing(dut):
 
 
 @cocotb.test()
+async def resync_waits_for_both(dut):
+    """The resync window lasts until the later of the engine and the resolver."""
+    bench = await start(dut, "resync-both")
+    for engine, resolver in ((40, 66), (66, 40), (50, 50), (3, 120)):
+        bench.events = []
+        bench.resync_delay = (engine, engine)
+        bench.resolve_delay = (resolver, resolver)
+        bench.want_commit = 1
+        await bench.run_until_idle()
+        await bench.run(4)
+        resync = bench.cycles_of("resync")
+        window = bench.cycles_of("resync_busy")
+        assert len(resync) == 1, f"resync pulses {resync}"
+        # The resolver is busy from the cycle after the pulse for its length
+        expected_end = resync[0] + max(engine, resolver + 1)
+        assert window == list(range(resync[0], expected_end + 1)), \
+            f"engine {engine}, resolver {resolver}: busy {window[0]}..{window[-1]}, " \
+            f"pulse {resync[0]}"
+        assert int(dut.epoch_regs_busy.value) == 0
+
+
+@cocotb.test()
 async def back_to_back_commits_wait(dut):
     bench = await start(dut, "back-to-back")
     bench.resync_delay = (25, 25)
@@ -257,6 +293,7 @@ async def random_traffic(dut):
         bench.accept_rate = rng.choice([0.0, 0.3, 0.9, 1.0])
         bench.retire_rate = rng.choice([0.2, 0.8, 1.0])
         bench.resync_delay = rng.choice([(1, 3), (10, 150), (128, 300)])
+        bench.resolve_delay = rng.choice([(0, 0), (65, 65), (1, 200)])
         if rng.random() < 0.6:
             bench.want_commit += rng.randint(1, 2)
         await bench.run(rng.randint(50, 500))

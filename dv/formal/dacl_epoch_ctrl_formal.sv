@@ -64,7 +64,9 @@ module dacl_epoch_ctrl_formal
       .action_epoch_retire_bank (action_epoch_retire_bank),
       .epoch_engine_resync_start(epoch_engine_resync_start),
       .engine_epoch_resync_done (engine_epoch_resync_done),
+      .resolve_epoch_resync_busy(1'b0),
       .epoch_unit_resync        (epoch_unit_resync),
+      .epoch_unit_resync_busy   (),
       .epoch_unit_shadow_bank   (epoch_unit_shadow_bank),
       .epoch_regs_busy          (epoch_regs_busy)
   );

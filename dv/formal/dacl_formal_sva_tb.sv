@@ -106,7 +106,9 @@ module dacl_formal_sva_tb
       .action_epoch_retire_bank (retire_bank),
       .epoch_engine_resync_start(resync_start),
       .engine_epoch_resync_done (resync_done),
+      .resolve_epoch_resync_busy(1'b0),
       .epoch_unit_resync        (unit_resync),
+      .epoch_unit_resync_busy   (),
       .epoch_unit_shadow_bank   (shadow_bank),
       .epoch_regs_busy          (busy)
   );

@@ -1,9 +1,11 @@
 # ============================================================================
-# test_dacl_prio_resolve.py : priority resolver against a linear search
+# test_dacl_prio_resolve.py : priority resolver and slot record copies
 # ============================================================================
 
 import os
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -12,25 +14,49 @@ from cocotb.triggers import ClockCycles, FallingEdge
 from dacl_structs import (DEFAULT_RULE_ID, ERR_INJECT, ERR_REPORT, L3_IPV4, L3_IPV6, L3_NONE,
                           PIPE_TAG, PROFILE_DISABLED, PROFILE_IPV4, PROFILE_IPV6, RECORD_RD,
                           RECORD_RSP, RECORD_WR, SLOT_RECORD, SLOTS, TBL_SLOT_RECORD,
-                          TCAM_RULE_BASE, WINNER)
+                          TCAM_RULE_BASE, WINNER, Struct)
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
+import secded_model  # noqa: E402
 
 NUM_TILES = int(os.environ.get("DACL_NUM_TILES", "6"))
 STAGES = 9          # p11 input, then p12 to p19
 TCAM_STAGE = 5      # p16
 GANG = 3
+TBL_SLOT_LOOKUP = 12
+
+# Storage layout of one tile
+RECORD_W = 18
+CHECK_W = secded_model.check_width(RECORD_W)
+CODE_W = RECORD_W + CHECK_W
+WORD_SLOTS = 4
+LOOKUP = Struct(("parity", 1), ("valid", 1), ("prio", 14), ("action_col", 1), ("counter_gen", 1))
+LOOKUP_W = LOOKUP.width
+
+# Limits the tests hold the design to
+REPAIR_WINDOW = 8
+SWEEP_LIMIT = 1024
+INIT_LIMIT = 80
 
 
 # ==========================================================================
 # Reference model
 # ==========================================================================
 
-def expected_winner(records, profile, slot):
+def lookup_word(record):
+    """Lookup copy of a slot record, with its parity bit."""
+    fields = {name: record[name] for name in ("valid", "prio", "action_col", "counter_gen")}
+    ones = bin(LOOKUP.pack(**fields)).count("1")
+    return LOOKUP.pack(parity=ones & 1, **fields)
+
+
+def expected_winner(records, profile, slot, bad=frozenset(), profile_bad=(0, 0)):
     """Linear search over every tile slot and the TCAM winner."""
     bank = slot["epoch"] & 1
     l3 = slot["l3"]
     vectors = slot["vectors"]
     best = None
-    error = False
+    error = bool(slot["tag_error"]) or bool(profile_bad[bank])
     feeds = [False] * NUM_TILES
     for tile in range(NUM_TILES):
         kind = profile[bank][tile]
@@ -45,6 +71,8 @@ def expected_winner(records, profile, slot):
         for s in range(SLOTS):
             if not (match >> s) & 1:
                 continue
+            if (bank, tile, s) in bad:
+                error = True
             record = records[bank][tile][s]
             if not record["valid"]:
                 continue
@@ -102,11 +130,19 @@ class ResolveBench:
         self.error_prob = 0.0
         self.inject = 0
         self.write_override = None
+        self.read_override = None
+        self.hold = 0
+        self.epoch_busy = True
+        self.resync_wait = 0
+        self.bad = set()
+        self.profile_bad = [0, 0]
+        self.fixed_vectors = None
 
     @staticmethod
     def empty_slot():
         return {"kind": "empty", "tag": 0, "epoch": 0, "l3": L3_NONE, "vectors": [0] * NUM_TILES,
-                "errors": [0] * NUM_TILES, "tcam": WINNER.unpack(0), "expect": None}
+                "errors": [0] * NUM_TILES, "tag_error": 0, "tcam": WINNER.unpack(0),
+                "expect": None}
 
     def fail(self, message):
         if len(self.failures) < 20:
@@ -121,15 +157,44 @@ class ResolveBench:
         dut.tile_resolve_error_p11.value = 0
         dut.tile_resolve_tag_p11.value = 0
         dut.engine_unit_profile.value = 0
+        dut.engine_resolve_profile_bad.value = 0
         dut.tcam_resolve_winner_p16.value = 0
         dut.engine_resolve_record_wr.value = 0
         dut.engine_resolve_record_rd.value = 0
         dut.epoch_unit_resync.value = 0
+        dut.epoch_unit_resync_busy.value = 0
         dut.epoch_unit_shadow_bank.value = 1
         dut.regs_unit_inject.value = 0
         await ClockCycles(dut.clk, 4)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
+        for cycle in range(INIT_LIMIT):
+            await FallingEdge(dut.clk)
+            if int(dut.resolve_top_init_done.value):
+                self.init_cycles = cycle + 1
+                return
+        raise AssertionError(f"initialization not done within {INIT_LIMIT} cycles")
+
+    # ----------------------------------------------------------------------
+    # Storage access, for upsets and checks
+    # ----------------------------------------------------------------------
+
+    def tile_records(self, tile):
+        return self.dut.g_records[tile].u_records
+
+    def lookup_get(self, tile, bank, slot):
+        word = int(self.tile_records(tile).lookup_q.value)
+        return (word >> ((bank * SLOTS + slot) * LOOKUP_W)) & ((1 << LOOKUP_W) - 1)
+
+    def lookup_flip(self, tile, bank, slot, mask):
+        signal = self.tile_records(tile).lookup_q
+        signal.value = int(signal.value) ^ (mask << ((bank * SLOTS + slot) * LOOKUP_W))
+
+    def master_flip(self, tile, bank, slot, mask):
+        """Flip bits of a master code, mask over {check, data}."""
+        word = self.tile_records(tile).u_master.g_flops.mem[slot // WORD_SLOTS]
+        lane = (slot % WORD_SLOTS) * 2 + bank
+        word.value = int(word.value) ^ (mask << (lane * CODE_W))
 
     # ----------------------------------------------------------------------
     # Stimulus
@@ -161,18 +226,26 @@ class ResolveBench:
             return slot
         epoch = (rng.randrange(128) << 1) | self.active_bank
         l3 = rng.choice([L3_NONE, L3_IPV4, L3_IPV4, L3_IPV6, L3_IPV6])
+        if self.fixed_vectors is not None:
+            l3 = L3_IPV4
         tcam_hit = int(rng.random() < 0.4)
         tcam = {"hit": tcam_hit, "error": int(rng.random() < self.error_prob),
                 "rule_id": TCAM_RULE_BASE + rng.randrange(64),
                 "prio": rng.randrange(self.prio_limit) if rng.random() < 0.9 else rng.randrange(1 << 14),
                 "action_col": rng.randrange(2), "counter_gen": rng.randrange(2)}
+        tag_error = int(rng.random() < self.error_prob)
+        vectors = (list(self.fixed_vectors) if self.fixed_vectors is not None
+                   else [self.random_vector() for _ in range(NUM_TILES)])
         slot = {"kind": "hdr", "epoch": epoch, "l3": l3,
-                "tag": PIPE_TAG.pack(hdr_valid=1, epoch=epoch, l3=l3,
+                "tag": PIPE_TAG.pack(error=tag_error, hdr_valid=1, epoch=epoch, l3=l3,
                                      frame_len=rng.randrange(1 << 16)),
-                "vectors": [self.random_vector() for _ in range(NUM_TILES)],
+                "vectors": vectors,
                 "errors": [int(rng.random() < self.error_prob) for _ in range(NUM_TILES)],
+                "tag_error": tag_error,
+                "profile_bad": tuple(self.profile_bad),
                 "tcam": tcam}
-        slot["expect"] = expected_winner(self.records, self.profile, slot)
+        slot["expect"] = expected_winner(self.records, self.profile, slot, frozenset(self.bad),
+                                         tuple(self.profile_bad))
         return slot
 
     def drive_profile(self):
@@ -206,7 +279,7 @@ class ResolveBench:
         if slot["kind"] == "hdr" and not slot.get("checked"):
             winner = WINNER.unpack(dut.resolve_action_winner_p19.value)
             if winner != slot["expect"]:
-                self.fail(f"winner {winner} expected {slot['expect']}")
+                self.fail(f"cycle {self.cycle_count}: winner {winner} expected {slot['expect']}")
             slot["checked"] = True
             self.headers_checked += 1
             expect = slot["expect"]
@@ -224,22 +297,21 @@ class ResolveBench:
             if rsp["valid"]:
                 self.fail("record response without a read")
         else:
-            tile, slot_index, bank0, bank1, uncorrectable, corrupt = self.read_expect
+            tile, slot_index, bank0, bank1 = self.read_expect
             if not rsp["valid"]:
                 self.fail("no record response")
-            elif rsp["uncorrectable"] != uncorrectable:
-                self.fail(f"record {tile}/{slot_index}: uncorrectable {rsp['uncorrectable']}")
+            elif rsp["uncorrectable"]:
+                self.fail(f"record {tile}/{slot_index}: uncorrectable")
             else:
                 got = [SLOT_RECORD.unpack(rsp["bank0"]), SLOT_RECORD.unpack(rsp["bank1"])]
                 for bank, want in ((0, bank0), (1, bank1)):
-                    if bank in corrupt:
-                        continue
                     if got[bank] != want:
                         self.fail(f"record {tile}/{slot_index} bank {bank}: {got[bank]} "
                                   f"expected {want}")
 
         report = ERR_REPORT.unpack(dut.resolve_regs_err.value)
         if report["correctable"] or report["uncorrectable"]:
+            report["cycle"] = self.cycle_count
             self.reports.append(report)
         if int(dut.resolve_regs_inject_done.value):
             self.inject_done += 1
@@ -256,25 +328,37 @@ class ResolveBench:
         self.drive_slot(self.stages[0])
         tcam = self.stages[TCAM_STAGE]["tcam"]
         dut.tcam_resolve_winner_p16.value = WINNER.pack(**tcam)
+        profile_bad = self.stages[0].get("profile_bad", (0, 0))
+        dut.engine_resolve_profile_bad.value = profile_bad[0] | (profile_bad[1] << 1)
+
+        # The epoch controller holds its busy flag until the master resync ends
+        resolver_busy = int(dut.resolve_epoch_resync_busy.value)
+        if self.resync_wait and not resolver_busy:
+            self.resync_wait -= 1
+        quiet = self.resync_wait > 0 or resolver_busy
+        dut.epoch_unit_resync_busy.value = int(bool(self.hold or (quiet and self.epoch_busy)))
 
         # Engine read sees the records before this cycle's write or resync
         shadow = 1 - self.active_bank
         self.read_expect = None
         read = {}
-        if rng.random() < self.read_prob:
-            tile = rng.randrange(NUM_TILES)
-            slot_index = rng.randrange(SLOTS)
-            read = {"rd_en": 1, "tile": tile, "slot": slot_index}
-            self.read_expect = (tile, slot_index, dict(self.records[0][tile][slot_index]),
-                                dict(self.records[1][tile][slot_index]), 0, ())
+        if self.read_override is not None:
+            read = self.read_override
+            self.read_override = None
+        elif not quiet and rng.random() < self.read_prob:
+            read = {"rd_en": 1, "tile": rng.randrange(NUM_TILES), "slot": rng.randrange(SLOTS)}
+        if read:
+            self.read_expect = (read["tile"], read["slot"],
+                                dict(self.records[0][read["tile"]][read["slot"]]),
+                                dict(self.records[1][read["tile"]][read["slot"]]))
         dut.engine_resolve_record_rd.value = RECORD_RD.pack(**read)
 
-        resync = int(rng.random() < self.resync_prob)
+        resync = int(not quiet and not read and rng.random() < self.resync_prob)
         write = {}
         if self.write_override is not None:
             write = self.write_override
             self.write_override = None
-        elif not resync and rng.random() < self.write_prob:
+        elif not resync and not quiet and rng.random() < self.write_prob:
             write = {"wr_en": 1, "tile": rng.randrange(NUM_TILES), "slot": rng.randrange(SLOTS),
                      "record": SLOT_RECORD.pack(**self.random_record())}
         dut.engine_resolve_record_wr.value = RECORD_WR.pack(**write)
@@ -283,10 +367,14 @@ class ResolveBench:
         dut.regs_unit_inject.value = self.inject
 
         if resync:
+            self.resync_wait = 2
             self.records[shadow] = [[dict(r) for r in tile_records]
                                     for tile_records in self.records[self.active_bank]]
+            self.bad = {(b, t, s) for (b, t, s) in self.bad if b != shadow} | \
+                       {(shadow, t, s) for (b, t, s) in self.bad if b == self.active_bank}
         if write:
             self.records[shadow][write["tile"]][write["slot"]] = SLOT_RECORD.unpack(write["record"])
+            self.bad.discard((shadow, write["tile"], write["slot"]))
 
         if pipe_en:
             self.stages = [self.new_slot()] + self.stages[:-1]
@@ -301,6 +389,14 @@ class ResolveBench:
         await self.run(STAGES + 4)
         self.header_prob, self.stall_prob = header_prob, stall_prob
 
+    async def write(self, tile, slot, record, inject=0):
+        """One engine write to the shadow bank, the rest of the bench idle."""
+        self.inject = inject
+        self.write_override = {"wr_en": 1, "tile": tile, "slot": slot,
+                               "record": SLOT_RECORD.pack(**record)}
+        await self.run(1)
+        self.inject = 0
+
     def random_profiles(self):
         choices = [PROFILE_IPV4, PROFILE_IPV6, PROFILE_DISABLED]
         for bank in range(2):
@@ -313,6 +409,22 @@ class ResolveBench:
                     for tile in members:
                         self.profile[bank][tile] = self.rng.choice(choices)
 
+    def check_lookup_copies(self, banks=(0, 1)):
+        """Every lookup record against the model."""
+        mismatches = 0
+        for tile in range(NUM_TILES):
+            word = int(self.tile_records(tile).lookup_q.value)
+            for bank in banks:
+                for s in range(SLOTS):
+                    got = (word >> ((bank * SLOTS + s) * LOOKUP_W)) & ((1 << LOOKUP_W) - 1)
+                    want = lookup_word(self.records[bank][tile][s])
+                    if got != want:
+                        mismatches += 1
+                        if mismatches <= 4:
+                            self.fail(f"lookup copy {tile}/{bank}/{s}: {LOOKUP.unpack(got)} "
+                                      f"expected {LOOKUP.unpack(want)}")
+        return mismatches
+
     def finish(self, name):
         self.dut._log.info(f"{name}: {self.cycle_count} cycles, {self.headers_checked} headers,"
                            f" outcomes {self.hits}")
@@ -323,24 +435,35 @@ async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
 
 
+async def filled_bench(dut, seed, prio_limit=16):
+    """Bench with random records in both banks."""
+    await start(dut)
+    bench = ResolveBench(dut, seed=seed)
+    await bench.reset()
+    bench.drive_profile()
+    bench.prio_limit = prio_limit
+    for bank in (1, 0):
+        bench.active_bank = 1 - bank
+        for tile in range(NUM_TILES):
+            for s in range(SLOTS):
+                bench.write_override = {"wr_en": 1, "tile": tile, "slot": s,
+                                        "record": SLOT_RECORD.pack(**bench.random_record())}
+                await bench.run(1)
+    bench.active_bank = 0
+    await bench.run(2)
+    return bench
+
+
 # ==========================================================================
 # Tests
 # ==========================================================================
 
 @cocotb.test()
 async def random_lookups_against_linear_search(dut):
-    """Random vectors, records, profiles, l3 and TCAM winners with stalls."""
-    await start(dut)
-    bench = ResolveBench(dut, seed=0x9E5)
-    await bench.reset()
-    bench.drive_profile()
-
-    # Fill both banks through the shadow write port
-    bench.write_prob = 1.0
-    await bench.run(NUM_TILES * SLOTS)
-    bench.active_bank = 1
-    await bench.run(NUM_TILES * SLOTS)
-    bench.active_bank = 0
+    """Random vectors, records, profiles, l3, tag errors and TCAM winners with stalls."""
+    bench = await filled_bench(dut, seed=0x9E5)
+    if bench.check_lookup_copies():
+        bench.fail("lookup copies differ from the model after the fill")
 
     for phase in range(8):
         bench.random_profiles()
@@ -350,14 +473,20 @@ async def random_lookups_against_linear_search(dut):
         bench.stall_prob = [0.0, 0.3, 0.5][phase % 3]
         bench.write_prob = 0.4
         bench.read_prob = 0.3
-        bench.resync_prob = 0.01
+        bench.resync_prob = 0.005
         bench.error_prob = 0.0 if phase < 4 else 0.02
+        bench.profile_bad = [0, 0] if phase != 6 else [bench.active_bank ^ 1, bench.active_bank]
         await bench.run(800)
+        bench.profile_bad = [0, 0]
         await bench.drain()
         bench.active_bank ^= 1
 
+    bench.write_prob = bench.read_prob = bench.resync_prob = 0.0
+    await bench.run(4)
     if bench.reports:
         bench.fail(f"unexpected error reports {bench.reports[:4]}")
+    if bench.check_lookup_copies():
+        bench.fail("lookup copies differ from the model at the end")
     for outcome, count in bench.hits.items():
         if count < 50:
             bench.fail(f"only {count} results of kind {outcome}")
@@ -365,22 +494,73 @@ async def random_lookups_against_linear_search(dut):
 
 
 @cocotb.test()
+async def rule_bits_on_ties(dut):
+    """Action column and counter generation of the winner on equal priorities."""
+    await start(dut)
+    bench = ResolveBench(dut, seed=0x71E)
+    await bench.reset()
+    bench.drive_profile()
+    rng = bench.rng
+    bench.active_bank = 1
+    slots = [3, 4, 130, 255]
+    for trial in range(24):
+        # Equal priorities in two slots of one tile and in the same slots of
+        # other tiles, with rule bits that differ everywhere
+        prio = rng.randrange(1 << 14)
+        for tile in range(NUM_TILES):
+            for s in slots:
+                record = {"valid": 1, "stale": 0, "prio": prio,
+                          "action_col": rng.randrange(2), "counter_gen": rng.randrange(2)}
+                await bench.write(tile, s, record)
+        bench.active_bank = 0
+        tiles = rng.sample(range(NUM_TILES), rng.randrange(1, NUM_TILES + 1))
+        chosen = rng.sample(slots, rng.randrange(1, len(slots) + 1))
+        vector = sum(1 << s for s in chosen)
+        bench.fixed_vectors = [vector if tile in tiles else 0 for tile in range(NUM_TILES)]
+        bench.header_prob = 1.0
+        bench.error_prob = 0.0
+        await bench.run(6)
+        bench.header_prob = 0.0
+        await bench.drain()
+        bench.active_bank = 1
+    bench.fixed_vectors = None
+    if bench.hits["tile"] + bench.hits["tcam"] < 100:
+        bench.fail(f"too few hits {bench.hits}")
+    bench.finish("rule_bits_on_ties")
+
+
+@cocotb.test()
 async def record_injection(dut):
-    """Check-bit flips on record writes: corrected and flagged engine reads."""
+    """Master check-bit and data-bit flips: corrected and flagged engine reads."""
     await start(dut)
     bench = ResolveBench(dut, seed=0x1A7)
     await bench.reset()
     bench.drive_profile()
+    bench.hold = 1
     shadow = 1 - bench.active_bank
-    cases = [(0x01, 0, "correctable"), (0x06, 0, "uncorrectable"), (0x20, 0, "correctable")]
-    for index, (mask, _, kind) in enumerate(cases):
+    cases = [(0x01, 0, "correctable"), (0x06, 0, "uncorrectable"), (0x20, 0, "correctable"),
+             (0x04, 1, "correctable"), (0x81, 1, "uncorrectable")]
+    for index, (mask, data, kind) in enumerate(cases):
         tile = (2 * index + 1) % NUM_TILES
         slot_index = 17 + 40 * index
         record = {"valid": 1, "stale": 0, "prio": 100 + index, "action_col": 1, "counter_gen": 0}
-        bench.inject = ERR_INJECT.pack(armed=1, table_id=TBL_SLOT_RECORD, flip_mask=mask)
+
+        # An armed injection for another tile leaves this write alone
+        other = (tile + 1) % NUM_TILES
+        bench.inject = ERR_INJECT.pack(armed=1, data=data, table_id=TBL_SLOT_RECORD, tile=other,
+                                       flip_mask=mask)
+        done_before = bench.inject_done
+        await bench.write(tile, slot_index - 1, record, inject=bench.inject)
+        await bench.run(2)
+        if bench.inject_done != done_before:
+            bench.fail(f"mask {mask:#x}: injection applied to tile {tile}, armed for {other}")
+
+        inject = ERR_INJECT.pack(armed=1, data=data, table_id=TBL_SLOT_RECORD, tile=tile,
+                                 flip_mask=mask)
+        done_before = bench.inject_done
+        bench.inject = inject
         bench.write_override = {"wr_en": 1, "tile": tile, "slot": slot_index,
                                 "record": SLOT_RECORD.pack(**record)}
-        done_before = bench.inject_done
         await bench.run(3)
         bench.inject = 0
         await bench.run(3)
@@ -389,12 +569,11 @@ async def record_injection(dut):
 
         # A write after the disarm gets clean check bits
         clean_slot = slot_index + 1
-        bench.write_override = {"wr_en": 1, "tile": tile, "slot": clean_slot,
-                                "record": SLOT_RECORD.pack(**record)}
+        await bench.write(tile, clean_slot, record)
         await bench.run(2)
 
         bench.reports = []
-        for target, flagged in ((slot_index, kind), (clean_slot, None)):
+        for target, flagged in ((slot_index, kind), (clean_slot, None), (slot_index - 1, None)):
             await FallingEdge(dut.clk)
             bench.check_outputs()
             dut.pipe_en.value = 0
@@ -416,13 +595,303 @@ async def record_injection(dut):
                     bench.fail(f"slot {target}: read {got} expected {record}")
             await FallingEdge(dut.clk)
             report = ERR_REPORT.unpack(dut.resolve_regs_err.value)
-            want = {"correctable": int(flagged == "correctable"),
-                    "uncorrectable": int(flagged == "uncorrectable")}
-            if (report["correctable"], report["uncorrectable"]) != (want["correctable"],
-                                                                      want["uncorrectable"]):
+            want = (int(flagged == "correctable"), int(flagged == "uncorrectable"))
+            if (report["correctable"], report["uncorrectable"]) != want:
                 bench.fail(f"slot {target}: report {report} expected {want}")
-            if flagged and report["address"] != (tile << 8) | target:
+            if (report["corrected_count"], report["uncorrectable_count"]) != want:
+                bench.fail(f"slot {target}: report counts {report} expected {want}")
+            if flagged and report["address"] != (shadow << 12) | (tile << 8) | target:
                 bench.fail(f"slot {target}: report address {report['address']:#x}")
             if flagged and report["table_id"] != TBL_SLOT_RECORD:
                 bench.fail(f"slot {target}: report table {report['table_id']}")
     bench.finish("record_injection")
+
+
+@cocotb.test()
+async def lookup_parity_error_and_repair(dut):
+    """A bad lookup record gives error results to dependent headers until the repair."""
+    bench = await filled_bench(dut, seed=0x3B1)
+    rng = bench.rng
+    bench.active_bank = 1
+    shadow = 0
+    windows = []
+    for trial in range(6):
+        tile = rng.randrange(NUM_TILES)
+        target = rng.randrange(SLOTS)
+        record = {"valid": int(trial % 3 != 2), "stale": 0, "prio": rng.randrange(16),
+                  "action_col": rng.randrange(2), "counter_gen": rng.randrange(2)}
+        data = trial % 2
+        mask = (1 << rng.randrange(8)) if data else 1
+
+        # Repair held off while the injected record is looked up
+        bench.hold = 1
+        await bench.run(2)
+        bench.reports = []
+        await bench.write(tile, target, record,
+                          inject=ERR_INJECT.pack(armed=1, data=data, table_id=TBL_SLOT_LOOKUP,
+                                                 tile=tile, flip_mask=mask))
+        bench.bad.add((shadow, tile, target))
+        await bench.run(2)
+        if bench.lookup_get(tile, shadow, target) != lookup_word(record) ^ (mask if data else 1 << 17):
+            bench.fail(f"trial {trial}: injected lookup record "
+                       f"{LOOKUP.unpack(bench.lookup_get(tile, shadow, target))}")
+
+        # Headers of the shadow bank, half of them on the bad slot
+        bench.active_bank = shadow
+        bench.header_prob = 1.0
+        for _ in range(40):
+            vectors = [0] * NUM_TILES
+            vectors[tile] = rng.choice([1 << target, (1 << SLOTS) - 1, rng.getrandbits(SLOTS),
+                                        ((1 << SLOTS) - 1) ^ (1 << target)])
+            for other in range(NUM_TILES):
+                if other != tile and rng.random() < 0.3:
+                    vectors[other] = rng.getrandbits(SLOTS)
+            bench.fixed_vectors = vectors
+            await bench.run(1)
+        bench.header_prob = 0.0
+        await bench.drain()
+        if bench.hits["error"] == 0:
+            bench.fail(f"trial {trial}: no error result")
+        if bench.reports:
+            bench.fail(f"trial {trial}: report while the repair was held {bench.reports[0]}")
+
+        # Repair once released
+        bench.hold = 0
+        release = bench.cycle_count
+        repaired = None
+        for _ in range(40):
+            await bench.run(1)
+            if repaired is None and bench.lookup_get(tile, shadow, target) == lookup_word(record):
+                repaired = bench.cycle_count - release
+        bench.bad.discard((shadow, tile, target))
+        lookup_reports = [r for r in bench.reports if r["table_id"] == TBL_SLOT_LOOKUP]
+        if repaired is None or repaired > REPAIR_WINDOW:
+            bench.fail(f"trial {trial}: repaired after {repaired} cycles")
+        else:
+            windows.append(repaired)
+        if len(lookup_reports) != 1 or lookup_reports[0]["corrected_count"] != 1 or \
+                lookup_reports[0]["address"] != (shadow << 12) | (tile << 8) | target:
+            bench.fail(f"trial {trial}: reports {bench.reports}")
+        bench.header_prob = 1.0
+        await bench.run(20)
+        bench.header_prob = 0.0
+        await bench.drain()
+        bench.active_bank = 1
+    bench.fixed_vectors = None
+    dut._log.info(f"repair after release: {windows} cycles")
+    bench.finish("lookup_parity_error_and_repair")
+
+
+@cocotb.test()
+async def upset_repair_window(dut):
+    """Single-bit upsets in either copy, corrected within the repair window."""
+    bench = await filled_bench(dut, seed=0x5E7)
+    rng = bench.rng
+    windows = []
+    for trial in range(12):
+        tile = rng.randrange(NUM_TILES)
+        bank = rng.randrange(2)
+        target = rng.randrange(SLOTS)
+        want = lookup_word(bench.records[bank][tile][target])
+        await bench.run(3)
+        bench.reports = []
+        bench.lookup_flip(tile, bank, target, 1 << rng.randrange(LOOKUP_W))
+        start_cycle = bench.cycle_count
+        repaired = None
+        for _ in range(30):
+            await bench.run(1)
+            if repaired is None and bench.lookup_get(tile, bank, target) == want:
+                repaired = bench.cycle_count - start_cycle
+        if repaired is None or repaired > REPAIR_WINDOW:
+            bench.fail(f"trial {trial}: lookup upset repaired after {repaired} cycles")
+        else:
+            windows.append(repaired)
+        corrected = sum(r["corrected_count"] for r in bench.reports)
+        if corrected != 1 or bench.reports[0]["table_id"] != TBL_SLOT_LOOKUP:
+            bench.fail(f"trial {trial}: reports {bench.reports}")
+
+    # Single-bit master upsets are found by the sweep and written back
+    for trial in range(4):
+        tile = rng.randrange(NUM_TILES)
+        bank = rng.randrange(2)
+        target = rng.randrange(SLOTS)
+        await bench.run(1)
+        bench.master_flip(tile, bank, target, 1 << rng.randrange(CODE_W))
+        bench.reports = []
+        await bench.run(SWEEP_LIMIT)
+        master = [r for r in bench.reports if r["table_id"] == TBL_SLOT_RECORD]
+        if sum(r["corrected_count"] for r in master) != 1:
+            bench.fail(f"master trial {trial}: reports {bench.reports}")
+        bench.read_override = {"rd_en": 1, "tile": tile, "slot": target}
+        bench.reports = []
+        await bench.run(3)
+        if bench.reports:
+            bench.fail(f"master trial {trial}: master word not written back {bench.reports}")
+    dut._log.info(f"lookup upset repaired after {windows} cycles")
+    bench.finish("upset_repair_window")
+
+
+@cocotb.test()
+async def sweep_period(dut):
+    """Even-weight lookup upsets, invisible to the parity, are rewritten by the sweep."""
+    bench = await filled_bench(dut, seed=0x5A3)
+    rng = bench.rng
+    periods = []
+    for trial in range(6):
+        upsets = []
+        await bench.run(1)
+        for _ in range(4):
+            tile = rng.randrange(NUM_TILES)
+            bank = rng.randrange(2)
+            target = rng.randrange(SLOTS)
+            if any((tile, bank, target) == u[:3] for u in upsets):
+                continue
+            first, second = rng.sample(range(LOOKUP_W), 2)
+            bench.lookup_flip(tile, bank, target, (1 << first) | (1 << second))
+            upsets.append((tile, bank, target, lookup_word(bench.records[bank][tile][target])))
+        start_cycle = bench.cycle_count
+        pending = list(upsets)
+        while pending and bench.cycle_count - start_cycle <= 2 * SWEEP_LIMIT:
+            await bench.run(1)
+            for upset in list(pending):
+                tile, bank, target, want = upset
+                if bench.lookup_get(tile, bank, target) == want:
+                    periods.append(bench.cycle_count - start_cycle)
+                    pending.remove(upset)
+        if pending:
+            bench.fail(f"trial {trial}: not rewritten {pending}")
+    worst = max(periods) if periods else None
+    dut._log.info(f"sweep rewrote even-weight upsets after at most {worst} cycles: {periods}")
+    if worst is None or worst > SWEEP_LIMIT:
+        bench.fail(f"sweep period {worst} cycles")
+    if bench.reports:
+        bench.fail(f"reports for silent upsets {bench.reports[:4]}")
+    bench.finish("sweep_period")
+
+
+@cocotb.test()
+async def record_bad_in_both_copies(dut):
+    """A record bad in both copies stays poisoned until the engine rewrites it."""
+    bench = await filled_bench(dut, seed=0x90B)
+    rng = bench.rng
+    tile = rng.randrange(NUM_TILES)
+    bank = 1
+    target = rng.randrange(SLOTS)
+    bench.hold = 1
+    await bench.run(2)
+    bench.master_flip(tile, bank, target, 0b11 << rng.randrange(CODE_W - 1))
+    bench.lookup_flip(tile, bank, target, 1 << 17)
+    bench.bad.add((bank, tile, target))
+    bench.reports = []
+    bench.hold = 0
+    await bench.run(60)
+    uncorrectable = sum(r["uncorrectable_count"] for r in bench.reports)
+    if uncorrectable != 2 or any(r["corrected_count"] for r in bench.reports):
+        bench.fail(f"reports {bench.reports}")
+    bench.reports = []
+
+    # Dependent headers get error results, others are unaffected
+    bench.active_bank = bank
+    bench.header_prob = 1.0
+    for _ in range(60):
+        vectors = [0] * NUM_TILES
+        vectors[tile] = rng.choice([1 << target, rng.getrandbits(SLOTS),
+                                    ((1 << SLOTS) - 1) ^ (1 << target)])
+        bench.fixed_vectors = vectors
+        await bench.run(1)
+    bench.header_prob = 0.0
+    await bench.drain()
+    if bench.hits["error"] == 0:
+        bench.fail("no error result from the poisoned record")
+    await bench.run(2 * SWEEP_LIMIT)
+    if sum(r["uncorrectable_count"] for r in bench.reports) > 2:
+        bench.fail(f"poisoned record reported again and again: {len(bench.reports)} reports")
+
+    # An engine write clears it
+    bench.active_bank = 1 - bank
+    record = {"valid": 1, "stale": 0, "prio": 5, "action_col": 1, "counter_gen": 1}
+    await bench.write(tile, target, record)
+    bench.bad.discard((bank, tile, target))
+    bench.reports = []
+    await bench.run(20)
+    if bench.reports:
+        bench.fail(f"reports after the rewrite {bench.reports}")
+    if bench.lookup_get(tile, bank, target) != lookup_word(record):
+        bench.fail("lookup record not rewritten")
+    bench.active_bank = bank
+    bench.header_prob = 1.0
+    await bench.run(40)
+    bench.header_prob = 0.0
+    await bench.drain()
+    bench.fixed_vectors = None
+    bench.finish("record_bad_in_both_copies")
+
+
+@cocotb.test()
+async def write_back_dropped_after_newer_write(dut):
+    """A repair whose record the engine rewrites after the master read writes nothing."""
+    bench = await filled_bench(dut, seed=0xD40)
+    rng = bench.rng
+    shadow = 1 - bench.active_bank
+    for offset in range(8):
+        for trial in range(3):
+            tile = rng.randrange(NUM_TILES)
+            target = rng.randrange(SLOTS)
+            await bench.run(4)
+            bench.lookup_flip(tile, shadow, target, 1 << rng.randrange(LOOKUP_W))
+            if offset:
+                await bench.run(offset)
+            record = {"valid": 1, "stale": rng.randrange(2), "prio": rng.randrange(1 << 14),
+                      "action_col": rng.randrange(2), "counter_gen": rng.randrange(2)}
+            await bench.write(tile, target, record)
+            await bench.run(12)
+            if bench.lookup_get(tile, shadow, target) != lookup_word(record):
+                bench.fail(f"offset {offset}: lookup {tile}/{target} holds "
+                           f"{LOOKUP.unpack(bench.lookup_get(tile, shadow, target))} after the "
+                           f"write of {record}")
+            bench.read_override = {"rd_en": 1, "tile": tile, "slot": target}
+            await bench.run(2)
+    bench.finish("write_back_dropped_after_newer_write")
+
+
+@cocotb.test()
+async def resync_under_sweep_and_repair(dut):
+    """Rules of the last batch survive a resync with the sweep and repair running."""
+    bench = await filled_bench(dut, seed=0x2C9)
+    rng = bench.rng
+
+    # The epoch busy flag stays low, so the resolver's own hold is tested
+    bench.epoch_busy = False
+    for commit in range(4):
+        # A batch into the shadow bank, then the commit flips and resyncs
+        shadow = 1 - bench.active_bank
+        batch = []
+        for _ in range(24):
+            tile = rng.randrange(NUM_TILES)
+            target = rng.randrange(SLOTS)
+            record = bench.random_record()
+            await bench.write(tile, target, record)
+            batch.append((tile, target))
+        bench.active_bank = shadow
+        new_shadow = 1 - bench.active_bank
+        bench.resync_prob = 1.0
+        await bench.run(1)
+        bench.resync_prob = 0.0
+
+        # Upsets in the new shadow bank while its master copy is resynced
+        for tile, target in batch[:6]:
+            bench.lookup_flip(tile, new_shadow, target, 1 << rng.randrange(LOOKUP_W))
+            bench.bad.add((new_shadow, tile, target))
+            await bench.run(3)
+        while int(dut.resolve_epoch_resync_busy.value):
+            await bench.run(1)
+        for tile, target in batch[:6]:
+            bench.bad.discard((new_shadow, tile, target))
+        await bench.run(40)
+        bench.check_lookup_copies()
+        for tile, target in batch:
+            bench.read_override = {"rd_en": 1, "tile": tile, "slot": target}
+            await bench.run(1)
+    if bench.reports and any(r["uncorrectable_count"] for r in bench.reports):
+        bench.fail(f"uncorrectable reports {bench.reports[:4]}")
+    bench.finish("resync_under_sweep_and_repair")

@@ -1,0 +1,521 @@
+// ============================================================================
+// dacl_slot_records.sv : slot records of one tile, lookup and master copies
+// ============================================================================
+
+module dacl_slot_records
+  import dacl_pkg::*;
+#(
+    parameter int unsigned MasterCheckW = secded_check_w(SlotRecordW),
+    parameter int unsigned LookupW      = PrioW + 4,
+    parameter int unsigned WordSlots    = 4,
+    parameter int unsigned MasterW      = WordSlots * 2 * (SlotRecordW + MasterCheckW)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Lookup copy
+    output logic [      1:0][Slots-1:0]            records_valid,
+    output logic [      1:0][Slots-1:0][PrioW-1:0] records_prio,
+    output logic [      1:0][Slots-1:0]            records_bad,
+    input  logic [SlotW-1:0]                       select_slot,
+    input  logic                                   select_bank,
+    output logic                                   select_action_col,
+    output logic                                   select_counter_gen,
+
+    // Engine write, both copies of the shadow bank
+    input logic                                engine_wr_en,
+    input logic [                   SlotW-1:0] engine_wr_slot,
+    input logic [SlotRecordW+MasterCheckW-1:0] engine_wr_code,
+    input logic [                 LookupW-1:0] engine_wr_lookup,
+
+    // Engine read of the master copy
+    input  logic                               engine_rd_en,
+    input  logic [SlotW-$clog2(WordSlots)-1:0] engine_rd_word,
+    output logic [                MasterW-1:0] master_rd_word,
+
+    // Epochs
+    input  logic epoch_unit_resync,
+    input  logic epoch_unit_shadow_bank,
+    input  logic epoch_unit_resync_busy,
+    output logic records_resync_busy,
+    output logic records_init_done,
+
+    // Repair and sweep reports
+    output logic [      1:0] report_corrected,
+    output logic [      1:0] report_uncorrectable,
+    output logic             report_lookup,
+    output logic [SlotW-1:0] report_slot,
+    output logic             report_bank
+);
+
+  // ==========================================================================
+  // Sizes and types
+  // ==========================================================================
+
+  localparam int unsigned Lanes = WordSlots * 2;
+  localparam int unsigned MasterWords = Slots / WordSlots;
+  localparam int unsigned MasterAddrW = $clog2(MasterWords);
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned RecordIdxW = SlotW + 1;
+  localparam int unsigned Records = 2 * Slots;
+  localparam int unsigned RepairCool = 3;
+
+  typedef struct packed {
+    logic             parity;
+    logic             valid;
+    logic [PrioW-1:0] prio;
+    logic             action_col;
+    logic             counter_gen;
+  } lookup_record_t;
+
+  typedef struct packed {
+    logic [MasterCheckW-1:0] check;
+    slot_record_t            data;
+  } master_code_t;
+
+  typedef master_code_t [Lanes-1:0] master_word_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic             repair;
+    logic [SlotW-1:0] slot;
+    logic             bank;
+    logic             dropped;
+  } job_t;
+
+  localparam int unsigned WordLsb = LaneW - 1;
+
+  // ==========================================================================
+  // Initialization
+  // ==========================================================================
+
+  logic                   init_q;
+  logic [MasterAddrW-1:0] init_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q      <= 1'b1;
+      init_addr_q <= '0;
+    end else if (init_q) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (init_addr_q == MasterAddrW'(MasterWords - 1)) begin
+        init_q <= 1'b0;
+      end
+    end
+  end
+
+  assign records_init_done = !init_q;
+
+  // ==========================================================================
+  // Master resync
+  // ==========================================================================
+
+  logic                   resync_read_q;
+  logic                   resync_write_q;
+  logic [MasterAddrW-1:0] resync_read_addr_q;
+  logic [MasterAddrW-1:0] resync_write_addr_q;
+  logic                   resync_bank_q;
+  logic                   hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resync_read_q       <= 1'b0;
+      resync_write_q      <= 1'b0;
+      resync_read_addr_q  <= '0;
+      resync_write_addr_q <= '0;
+      resync_bank_q       <= 1'b0;
+    end else begin
+      resync_write_q      <= resync_read_q;
+      resync_write_addr_q <= resync_read_addr_q;
+      if (epoch_unit_resync) begin
+        resync_read_q      <= 1'b1;
+        resync_read_addr_q <= '0;
+        resync_bank_q      <= epoch_unit_shadow_bank;
+      end else if (resync_read_q) begin
+        resync_read_addr_q <= resync_read_addr_q + 1'b1;
+        if (resync_read_addr_q == MasterAddrW'(MasterWords - 1)) begin
+          resync_read_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign records_resync_busy = resync_read_q || resync_write_q;
+  assign hold = init_q || epoch_unit_resync || epoch_unit_resync_busy || records_resync_busy;
+
+  // ==========================================================================
+  // Lookup copy
+  // ==========================================================================
+
+  lookup_record_t [      1:0][Slots-1:0] lookup_q;
+  logic           [      1:0][Slots-1:0] bad_q;
+  logic           [      1:0][Slots-1:0] poison_q;
+  logic                                  port_wr_en;
+  logic           [SlotW-1:0]            port_wr_slot;
+  logic                                  port_wr_bank;
+  lookup_record_t                        port_wr_record;
+  logic                                  repair_wr_en;
+  logic           [SlotW-1:0]            repair_wr_slot;
+  logic                                  repair_wr_bank;
+  lookup_record_t                        repair_wr_record;
+  logic                                  poison_set;
+
+  // The engine owns the port in the cycles it writes
+  assign port_wr_en     = engine_wr_en || repair_wr_en;
+  assign port_wr_slot   = engine_wr_en ? engine_wr_slot : repair_wr_slot;
+  assign port_wr_bank   = engine_wr_en ? epoch_unit_shadow_bank : repair_wr_bank;
+  assign port_wr_record = engine_wr_en ? lookup_record_t'(engine_wr_lookup) : repair_wr_record;
+
+  // Data flops have no reset. Initialization clears them.
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int s = 0; s < Slots; s++) begin
+        if (init_q) begin
+          lookup_q[bank][s] <= '0;
+        end else if (epoch_unit_resync && (epoch_unit_shadow_bank == 1'(bank))) begin
+          lookup_q[bank][s] <= lookup_q[1-bank][s];
+        end else if (port_wr_en && (port_wr_bank == 1'(bank)) && (port_wr_slot == SlotW'(s))) begin
+          lookup_q[bank][s] <= port_wr_record;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int s = 0; s < Slots; s++) begin
+        records_valid[bank][s] = lookup_q[bank][s].valid;
+        records_prio[bank][s]  = lookup_q[bank][s].prio;
+        records_bad[bank][s]   = ^lookup_q[bank][s];
+      end
+    end
+  end
+
+  // Bad flags for the repair port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_q <= '0;
+    end else begin
+      bad_q <= init_q ? '0 : records_bad;
+    end
+  end
+
+  // A record bad in both copies stays poisoned until it is written again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_q <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int s = 0; s < Slots; s++) begin
+          if (init_q || (epoch_unit_resync && (epoch_unit_shadow_bank == 1'(bank))) ||
+              (port_wr_en && (port_wr_bank == 1'(bank)) && (port_wr_slot == SlotW'(s)))) begin
+            poison_q[bank][s] <= 1'b0;
+          end else if (poison_set && (repair_wr_bank == 1'(bank)) &&
+                       (repair_wr_slot == SlotW'(s))) begin
+            poison_q[bank][s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Winner's rule bits by slot index
+  logic [Slots-1:0] select_column;
+  logic [Slots-1:0] select_generation;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      select_column[s]     = lookup_q[select_bank][s].action_col;
+      select_generation[s] = lookup_q[select_bank][s].counter_gen;
+    end
+  end
+
+  assign select_action_col  = select_column[select_slot];
+  assign select_counter_gen = select_generation[select_slot];
+
+  // ==========================================================================
+  // Repair pick
+  // ==========================================================================
+
+  logic [   Records-1:0] candidate;
+  logic                  candidate_any;
+  logic [RecordIdxW-1:0] candidate_index;
+  logic                  pick_q;
+  logic [RecordIdxW-1:0] pick_index_q;
+  logic [           1:0] cool_q;
+  logic                  issue_repair;
+
+  // The live parity keeps a record that was just rewritten out of the pick
+  assign candidate = bad_q & records_bad & ~poison_q;
+
+  // Lowest record first, through a tree of pairs
+  always_comb begin
+    logic [Records-1:0][RecordIdxW-1:0] index_level;
+    logic [Records-1:0]                 found_level;
+    for (int r = 0; r < Records; r++) begin
+      found_level[r] = candidate[r];
+      index_level[r] = RecordIdxW'(r);
+    end
+    for (int width = Records / 2; width >= 1; width = width / 2) begin
+      for (int n = 0; n < width; n++) begin
+        index_level[n] = found_level[2*n] ? index_level[2*n] : index_level[2*n+1];
+        found_level[n] = found_level[2*n] || found_level[2*n+1];
+      end
+    end
+    candidate_any   = found_level[0];
+    candidate_index = index_level[0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_q       <= 1'b0;
+      pick_index_q <= '0;
+      cool_q       <= '0;
+    end else begin
+      if (cool_q != '0) begin
+        cool_q <= cool_q - 1'b1;
+      end
+      if (hold) begin
+        pick_q <= 1'b0;
+      end else if (issue_repair) begin
+        pick_q <= 1'b0;
+        cool_q <= 2'(RepairCool);
+      end else if (!pick_q && (cool_q == '0) && candidate_any) begin
+        pick_q       <= 1'b1;
+        pick_index_q <= candidate_index;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Master read port
+  // ==========================================================================
+
+  logic                   issue_free;
+  logic                   issue_sweep;
+  logic [ RecordIdxW-1:0] sweep_index_q;
+  logic [MasterAddrW-1:0] ram_rd_addr;
+  logic                   ram_rd_en;
+  job_t                   job_a;
+  logic [ RecordIdxW-1:0] issue_index;
+
+  assign issue_free   = !hold && !engine_rd_en;
+  assign issue_repair = issue_free && pick_q;
+  assign issue_sweep  = issue_free && !pick_q;
+  assign issue_index  = issue_repair ? pick_index_q : sweep_index_q;
+
+  // Record index is {bank, slot}
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_index_q <= '0;
+    end else if (issue_sweep) begin
+      sweep_index_q <= sweep_index_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    ram_rd_en   = 1'b1;
+    ram_rd_addr = issue_index[SlotW-1:WordLsb];
+    if (resync_read_q) begin
+      ram_rd_addr = resync_read_addr_q;
+    end else if (engine_rd_en) begin
+      ram_rd_addr = engine_rd_word;
+    end else if (hold) begin
+      ram_rd_en = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Repair and sweep pipeline
+  // ==========================================================================
+
+  // A job is dropped when either copy of its record is written between the
+  // master read and the write-back, or when a resync starts.
+  function automatic logic job_hit(input logic [SlotW-1:0] slot, input logic bank);
+    return engine_wr_en && (engine_wr_slot == slot) && (epoch_unit_shadow_bank == bank);
+  endfunction
+
+  job_t         job_b_q;
+  job_t         job_c_q;
+  master_word_t ram_rd_word;
+  master_code_t job_b_code;
+  slot_record_t job_b_data;
+  logic         job_b_single;
+  logic         job_b_double;
+  slot_record_t job_c_data_q;
+  logic         job_c_single_q;
+  logic         job_c_double_q;
+  logic         job_c_drop;
+  logic         job_c_poisoned;
+
+  always_comb begin
+    job_a = '{
+        valid: issue_repair || issue_sweep,
+        repair: issue_repair,
+        slot: issue_index[SlotW-1:0],
+        bank: issue_index[SlotW],
+        dropped: 1'b0
+    };
+    job_a.dropped = job_hit(job_a.slot, job_a.bank);
+  end
+
+  assign job_b_code = ram_rd_word[{job_b_q.slot[WordLsb-1:0], job_b_q.bank}];
+
+  dacl_secded_dec #(
+      .DataW(SlotRecordW)
+  ) u_job_decode (
+      .data          (job_b_code.data),
+      .check         (job_b_code.check),
+      .data_corrected(job_b_data),
+      .single_error  (job_b_single),
+      .double_error  (job_b_double)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_b_q        <= '0;
+      job_c_q        <= '0;
+      job_c_single_q <= 1'b0;
+      job_c_double_q <= 1'b0;
+    end else begin
+      job_b_q         <= job_a;
+      job_c_q         <= job_b_q;
+      job_c_q.dropped <= job_b_q.dropped || job_hit(job_b_q.slot, job_b_q.bank) || hold;
+      job_c_single_q  <= job_b_single;
+      job_c_double_q  <= job_b_double;
+      if (hold) begin
+        job_b_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_b_q.valid) begin
+      job_c_data_q <= job_b_data;
+    end
+  end
+
+  // The lookup port is the engine's in the cycles it writes this tile
+  assign job_c_drop = !job_c_q.valid || job_c_q.dropped || job_hit(
+      job_c_q.slot, job_c_q.bank
+  ) || hold || engine_wr_en;
+  assign repair_wr_en = !job_c_drop && !job_c_double_q;
+  assign repair_wr_slot = job_c_q.slot;
+  assign repair_wr_bank = job_c_q.bank;
+  assign repair_wr_record = '{
+          parity:
+          ^{
+          job_c_data_q.valid
+          ,
+          job_c_data_q.prio
+          ,
+          job_c_data_q.action_col
+          ,
+          job_c_data_q.counter_gen
+          },
+          valid: job_c_data_q.valid,
+          prio: job_c_data_q.prio,
+          action_col: job_c_data_q.action_col,
+          counter_gen: job_c_data_q.counter_gen
+      };
+  assign poison_set = !job_c_drop && job_c_double_q && job_c_q.repair;
+
+  // The sweep does not report a poisoned record again
+  assign job_c_poisoned = poison_q[job_c_q.bank][job_c_q.slot];
+
+  // ==========================================================================
+  // Master RAM
+  // ==========================================================================
+
+  logic                            ram_wr_en;
+  logic         [ MasterAddrW-1:0] ram_wr_addr;
+  master_word_t                    ram_wr_word;
+  master_word_t                    ram_wr_mask;
+  master_code_t                    fix_code;
+  logic         [MasterCheckW-1:0] fix_check;
+  logic                            fix_wr_en;
+
+  dacl_secded_enc #(
+      .DataW(SlotRecordW)
+  ) u_fix_encode (
+      .data (job_c_data_q),
+      .check(fix_check)
+  );
+
+  assign fix_code  = '{check: fix_check, data: job_c_data_q};
+  assign fix_wr_en = repair_wr_en && job_c_single_q;
+
+  always_comb begin
+    ram_wr_en   = 1'b0;
+    ram_wr_addr = job_c_q.slot[SlotW-1:WordLsb];
+    ram_wr_word = '0;
+    ram_wr_mask = '0;
+    if (init_q) begin
+      ram_wr_en   = 1'b1;
+      ram_wr_addr = init_addr_q;
+      ram_wr_mask = '1;
+    end else if (resync_write_q) begin
+      ram_wr_en   = 1'b1;
+      ram_wr_addr = resync_write_addr_q;
+      for (int slot = 0; slot < WordSlots; slot++) begin
+        ram_wr_word[2*slot+resync_bank_q] = ram_rd_word[2*slot+(1-resync_bank_q)];
+        ram_wr_mask[2*slot+resync_bank_q] = '1;
+      end
+    end else if (engine_wr_en) begin
+      ram_wr_en = 1'b1;
+      ram_wr_addr = engine_wr_slot[SlotW-1:WordLsb];
+      ram_wr_word[{engine_wr_slot[WordLsb-1:0], epoch_unit_shadow_bank}] = engine_wr_code;
+      ram_wr_mask[{engine_wr_slot[WordLsb-1:0], epoch_unit_shadow_bank}] = '1;
+    end else if (fix_wr_en) begin
+      ram_wr_en = 1'b1;
+      ram_wr_word[{job_c_q.slot[WordLsb-1:0], job_c_q.bank}] = fix_code;
+      ram_wr_mask[{job_c_q.slot[WordLsb-1:0], job_c_q.bank}] = '1;
+    end
+  end
+
+  dacl_ram_1r1w #(
+      .Width(MasterW),
+      .Depth(MasterWords)
+  ) u_master (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_word),
+      .wr_mask(ram_wr_mask),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_word)
+  );
+
+  assign master_rd_word = ram_rd_word;
+
+  // ==========================================================================
+  // Reports
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_corrected     <= '0;
+      report_uncorrectable <= '0;
+      report_lookup        <= 1'b0;
+      report_slot          <= '0;
+      report_bank          <= 1'b0;
+    end else begin
+      report_corrected     <= '0;
+      report_uncorrectable <= '0;
+      report_lookup        <= job_c_q.repair;
+      report_slot          <= job_c_q.slot;
+      report_bank          <= job_c_q.bank;
+      if (!job_c_drop && !(job_c_double_q && !job_c_q.repair && job_c_poisoned)) begin
+        if (job_c_double_q) begin
+          report_uncorrectable <= job_c_q.repair ? 2'd2 : 2'd1;
+          report_lookup        <= 1'b0;
+        end else begin
+          report_corrected <= 2'(job_c_q.repair) + 2'(job_c_single_q);
+          report_lookup    <= !job_c_single_q;
+        end
+      end
+    end
+  end
+
+endmodule
