@@ -191,10 +191,13 @@ time, so each further chunk is read again before its write. A vector with
 an uncorrectable error is left for the engine to rewrite.
 
 A write-back uses the write port only when the engine does not write that
-chunk. It is dropped when the engine wrote the same word (or vector ID of
-that chunk) at any time from the scrub read to the write, or when
-``epoch_unit_resync_busy`` was high in that time. The same rule holds for
-the rebuild of section 5.1.
+chunk. It is dropped when the engine wrote the same word (or the same
+vector ID of that chunk) at any time from the start of the request to the
+write, so every write after the scrub read is covered. A chunk-table
+write-back is also dropped when ``epoch_unit_resync_busy`` was high in that
+time, and no write-back of either kind is made while it is high. The same
+rules hold for the rebuild of section 5.1, whose window starts with the
+engine's read.
 
 Every error found is reported on ``tile_regs_err``, and ``done`` carries the
 corrected and uncorrectable counts of the request, which include the errors

@@ -241,12 +241,11 @@ module engine_harness
   );
 
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_tile
-    dacl_tile #(
-      .TileIndex (tile)
-    ) u_tile (
+    dacl_tile u_tile (
       .clk                     (clk),
       .rst_n                   (rst_n_sync),
       .pipe_en                 (pipe_en),
+      .tile_index              (TileIdW'(tile)),
       .range_tile_key_p6       (range_tile_key_p6),
       .range_tile_tag_p6       (range_tile_tag_p6),
       .engine_tile_profile     ({engine_unit_profile[1][tile],
@@ -260,6 +259,9 @@ module engine_harness
       .tile_engine_vec_take    (tile_engine_vec_take[tile]),
       .tile_engine_vec_rsp     (tile_engine_vec_rsp[tile]),
       .tile_top_init_done      (tile_top_init_done[tile]),
+      .scrub_tile_req          ('0),
+      .tile_scrub_rsp          (),
+      .epoch_unit_resync_busy  (1'b0),
       .regs_unit_inject        (regs_unit_inject),
       .tile_regs_inject_done   (unit_regs_inject_done[ErrSrcTiles + tile]),
       .tile_regs_err           (unit_regs_err[ErrSrcTiles + tile])

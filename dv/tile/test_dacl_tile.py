@@ -791,6 +791,8 @@ HALF_W = 11
 ID_BITS = 6
 L_COPY, E_COPY = "L", "E"
 KIND_BY_FLIPS = {0: None, 1: "single", 2: "double"}
+REPAIR_CAPTURE_FIRST = 2
+REPAIR_DECIDE_FIRST = 3
 
 
 class ErrorMap:
@@ -1097,6 +1099,27 @@ async def scrub_write_back_rules(dut):
     bench = await prepared_bench(dut, 0xD21)
     chunk, word = 2, 0x45
 
+    seen = []
+
+    async def watched_cycle(words):
+        await bench.chunk_port_cycle(words)
+        rsp = SCRUB_RSP.unpack(dut.tile_scrub_rsp.value)
+        if rsp["done"]:
+            bench.later("scrub_tile_req", 0)
+            seen.append(rsp)
+
+    async def finish_scrub(what):
+        for _ in range(50):
+            if seen:
+                break
+            await watched_cycle([0] * TILE_CHUNKS)
+        await watched_cycle([0] * TILE_CHUNKS)
+        if len(seen) != 1:
+            bench.fail(f"{what}: {len(seen)} done pulses")
+            return {"corrected": -1, "uncorrectable": -1}
+        rsp = seen.pop()
+        return rsp
+
     # Newer write to half 0 while the write port is busy with other words
     await engine_write(bench, chunk, word, random_ids(bench), 0xF, (TBL_CHUNK_L, 0x01, 0))
     bench.later("scrub_tile_req", SCRUB_REQ.pack(valid=1, table_id=TBL_CHUNK_L, address=word))
@@ -1105,31 +1128,55 @@ async def scrub_write_back_rules(dut):
     for _ in range(12):
         words = [0] * TILE_CHUNKS
         words[chunk] = busy_word
-        await bench.chunk_port_cycle(words)
+        await watched_cycle(words)
     new_ids = [[(bench.model.ids[chunk][word][0][0] + 1) % 8, 0], [0, 0]]
     words = [0] * TILE_CHUNKS
     words[chunk] = CHUNK_REQ.pack(wr_en=1, wr_addr=word, wr_mask=0x1,
                                   wr_data=pack_chunk_word(new_ids))
     bench.model.ids[chunk][word][0][0] = new_ids[0][0]
-    await bench.chunk_port_cycle(words)
+    await watched_cycle(words)
     for copy in (L_COPY, E_COPY):
         bench.errors.clear_word(copy, chunk, word, 0x1)
-    rsp = None
-    for _ in range(50):
-        await bench.chunk_port_cycle([0] * TILE_CHUNKS)
-        rsp = SCRUB_RSP.unpack(dut.tile_scrub_rsp.value)
-        if rsp["done"]:
-            break
-    bench.later("scrub_tile_req", 0)
-    await bench.chunk_port_cycle([0] * TILE_CHUNKS)
-    if not rsp["done"]:
-        bench.fail("scrub with a newer write did not finish")
+    for _ in range(3):
+        words = [0] * TILE_CHUNKS
+        words[chunk] = busy_word
+        await watched_cycle(words)
+    rsp = await finish_scrub("scrub with a newer write")
     expect_scrub(bench, rsp, 4, 0, "scrub read before the newer write")
 
     # The dropped write-back leaves halves 1 to 3 bad and half 0 new
     await directed_headers(bench, [header_values(bench, chunk, word, 0)], 0)
     rsp = await scrub(bench, TBL_CHUNK_L, word)
     expect_scrub(bench, rsp, 3, 0, "after the dropped write-back")
+    apply_scrub_to_model(bench, L_COPY, word, True)
+
+    # Newer write while the read is being checked, with the port free after
+    # it, so the drop rests on the remembered write
+    word = 0x48
+    await engine_write(bench, chunk, word, random_ids(bench), 0xF, (TBL_CHUNK_L, 0x01, 0))
+    bench.later("scrub_tile_req", SCRUB_REQ.pack(valid=1, table_id=TBL_CHUNK_L, address=word))
+    repair_state = dut.u_tile.g_chunk[chunk].u_chunk_table.repair_state_q
+    for _ in range(20):
+        await watched_cycle([0] * TILE_CHUNKS)
+        if int(repair_state.value) == REPAIR_CAPTURE_FIRST:
+            break
+    else:
+        bench.fail("repair sequence never reached the capture state")
+    new_ids = [[0, (bench.model.ids[chunk][word][0][1] + 3) % 8], [0, 0]]
+    words = [0] * TILE_CHUNKS
+    words[chunk] = CHUNK_REQ.pack(wr_en=1, wr_addr=word, wr_mask=0x2,
+                                  wr_data=pack_chunk_word(new_ids))
+    bench.model.ids[chunk][word][0][1] = new_ids[0][1]
+    await watched_cycle(words)
+    if int(repair_state.value) != REPAIR_DECIDE_FIRST:
+        bench.fail(f"newer write not in the decide cycle: state {int(repair_state.value)}")
+    for copy in (L_COPY, E_COPY):
+        bench.errors.clear_word(copy, chunk, word, 0x2)
+    rsp = await finish_scrub("scrub with a remembered write")
+    expect_scrub(bench, rsp, 4, 0, "scrub checked before the newer write")
+    await directed_headers(bench, [header_values(bench, chunk, word, 0)], 1)
+    rsp = await scrub(bench, TBL_CHUNK_L, word)
+    expect_scrub(bench, rsp, 3, 0, "after the write-back dropped by the remembered write")
     apply_scrub_to_model(bench, L_COPY, word, True)
 
     # No write-back while a resync runs
