@@ -108,6 +108,8 @@ class TileBench:
         self.known_vector_errors = {}
         self.busy_trace = []
         self.last_responses = []
+        self.back_to_back = False
+        self.candidate_waits = 0
         self.expected_counts = [0, 0]
 
     def fail(self, message):
@@ -204,7 +206,8 @@ class TileBench:
             if rsp != expect:
                 self.fail(f"chunk {c}: vector response {rsp} expected {expect}")
         if due is not None:
-            self.vec_state = "idle"
+            if self.vec_state == "wait_rsp":
+                self.vec_state = "idle"
             self.vec_steps_done += 1
 
         # Slot leaving p11 on this edge
@@ -329,17 +332,32 @@ class TileBench:
         await ReadOnly()
         take = int(dut.tile_engine_vec_take.value)
         pending = any(op != VEC_NOP for op, _, _, _ in step)
-        expect_take = bool(pipe_en and self.pipe[2]["kind"] == "maint" and pending)
+        waits = self.candidate_wait(step)
+        expect_take = bool(pipe_en and self.pipe[2]["kind"] == "maint" and pending and not waits)
+        if pipe_en and self.pipe[2]["kind"] == "maint" and pending and waits:
+            self.candidate_waits += 1
         if take != expect_take:
             self.fail(f"take {take} expected {int(expect_take)}")
         if take and expect_take:
             self.pipe[2] = dict(self.pipe[2])
+            self.pipe[2]["ops"] = [op for op, _, _, _ in step]
             self.pipe[2]["vec"] = [self.model.execute(c, *step[c]) for c in range(TILE_CHUNKS)]
-            self.vec_state = "wait_rsp"
+            self.vec_state = "idle" if self.back_to_back else "wait_rsp"
 
         if pipe_en:
             self.pipe = [new_slot] + self.pipe[:-1]
         self.advanced = bool(pipe_en)
+
+    def candidate_wait(self, step):
+        """A compare or write waits while a READ_SET of its chunk is at p9 or p10."""
+        for c, (op, _, _, _) in enumerate(step):
+            if op not in (VEC_WRITE, VEC_COMPARE):
+                continue
+            for stage in (3, 4):
+                ops = self.pipe[stage].get("ops")
+                if ops and ops[c] == VEC_READ_SET:
+                    return True
+        return False
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -1518,3 +1536,35 @@ async def coincident_error_counts(dut):
         bench.fail(f"at most {busiest} corrected errors counted in one cycle")
     bench.dut._log.info(f"coincident errors: {totals}, most in one cycle {busiest}")
     bench.finish("coincident_error_counts")
+
+
+@cocotb.test()
+async def candidate_wait_for_read(dut):
+    """Back-to-back vector requests: a compare or write is taken only after
+    the READ_SET that loads its candidate has answered."""
+    bench = await prepared_bench(dut, 0xCA4, vectors=True)
+    bench.back_to_back = True
+    bench.maint_prob = 1.0
+    bench.header_prob = 0.3
+    bench.stall_prob = 0.2
+    free = bench.free_ids()
+    per_chunk = []
+    for c in range(TILE_CHUNKS):
+        ops = []
+        for _ in range(12):
+            source = bench.rng.randrange(bench.chunk_id_limit)
+            target = bench.rng.choice(sorted(free[c]))
+            ops.append((VEC_READ_SET, source, 1, bench.rng.randrange(SLOTS)))
+            ops.append((VEC_WRITE, target, 0, 0))
+            ops.append((VEC_COMPARE, target, 0, 0))
+            ops.append((VEC_READ_SET, target, 0, bench.rng.randrange(SLOTS)))
+            ops.append((VEC_COMPARE, source, 0, 0))
+        per_chunk.append(ops)
+    bench.vec_program = bench.lockstep(per_chunk)
+    await bench.run_program(20000)
+    bench.back_to_back = False
+    await bench.run(DRAIN_CYCLES)
+    if bench.candidate_waits == 0:
+        bench.fail("no request waited for its candidate")
+    bench.dut._log.info(f"requests held for the candidate in {bench.candidate_waits} cycles")
+    bench.finish("candidate_wait_for_read")
