@@ -212,13 +212,42 @@ module dacl_port_range
   assign engine_field   = engine_range_req.field == PORT_FIELD_DST;
   assign engine_hi_next = engine_range_req.value_hi + PortW'(1);
 
-  // Shadow list select
+  // One list port serves the edit in the cycle after its request, else the
+  // engine request, else the repair read, which is dropped when it loses
+  logic                           edit_valid_q;
+  logic                           edit_bank_q;
+  logic                           edit_field_q;
+  logic                           port_bank;
+  logic                           port_field;
+  logic                           port_taken;
+  bound_list_t                    port_values;
+  check_list_t                    port_checks;
+  logic        [BoundaryIdxW-1:0] port_count;
+  logic        [ CountCheckW-1:0] port_count_check;
+
+  assign port_taken = edit_valid_q || engine_range_req.valid;
+
   always_comb begin
-    engine_values        = bound_value_q[shadow_bank][engine_field];
-    engine_count         = bound_count_q[shadow_bank][engine_field];
-    engine_uncorrectable = list_error[shadow_bank][engine_field];
-    engine_used          = used_mask(engine_count);
+    if (edit_valid_q) begin
+      port_bank  = edit_bank_q;
+      port_field = edit_field_q;
+    end else if (engine_range_req.valid) begin
+      port_bank  = shadow_bank;
+      port_field = engine_field;
+    end else begin
+      port_bank  = read_addr_q.bank;
+      port_field = read_addr_q.field;
+    end
+    port_values      = bound_value_q[port_bank][port_field];
+    port_checks      = bound_check_q[port_bank][port_field];
+    port_count       = bound_count_q[port_bank][port_field];
+    port_count_check = count_check_q[port_bank][port_field];
   end
+
+  assign engine_values        = port_values;
+  assign engine_count         = port_count;
+  assign engine_uncorrectable = list_error[shadow_bank][engine_field];
+  assign engine_used          = used_mask(engine_count);
 
   always_comb begin
     for (int unsigned i = 0; i < Boundaries; i++) begin
@@ -315,10 +344,7 @@ module dacl_port_range
   // Edit apply (cycle after the request)
   // ==========================================================================
 
-  logic                    edit_valid_q;
   logic                    edit_insert_q;
-  logic                    edit_bank_q;
-  logic                    edit_field_q;
   logic [BoundaryIdxW-1:0] edit_position_q;
   logic [       PortW-1:0] edit_value_q;
   logic [ BoundCheckW-1:0] edit_check_q;
@@ -434,11 +460,11 @@ module dacl_port_range
 
   always_comb begin
     if (read_is_count) begin
-      read_value = PortW'(bound_count_q[read_addr_q.bank][read_addr_q.field]);
-      read_check = BoundCheckW'(count_check_q[read_addr_q.bank][read_addr_q.field]);
+      read_value = PortW'(port_count);
+      read_check = BoundCheckW'(port_count_check);
     end else begin
-      read_value = bound_value_q[read_addr_q.bank][read_addr_q.field][read_addr_q.entry];
-      read_check = bound_check_q[read_addr_q.bank][read_addr_q.field][read_addr_q.entry];
+      read_value = port_values[read_addr_q.entry];
+      read_check = port_checks[read_addr_q.entry];
     end
   end
 
@@ -452,9 +478,10 @@ module dacl_port_range
   logic                           write_back;
   record_addr_t                   write_addr;
 
-  // A read in a cycle that writes its list, or its record by the previous
-  // write-back, has seen a word that is about to change
-  assign read_stale = list_written[read_addr_q.bank][read_addr_q.field] ||
+  // A read that lost the list port, or in a cycle that writes its list or
+  // its record by the previous write-back, has seen a word that is wrong or
+  // about to change
+  assign read_stale = port_taken || list_written[read_addr_q.bank][read_addr_q.field] ||
                       (write_back && write_addr == read_addr_q) || epoch_unit_resync_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -532,8 +559,9 @@ module dacl_port_range
 
   assign check_single = check_is_count_q ? count_single : value_single;
   assign check_double = check_is_count_q ? count_double : value_double;
+  // An edit takes the shared write data, so it drops any write-back
   assign check_stale = check_stale_q || list_written[check_addr_q.bank][check_addr_q.field] ||
-                       epoch_unit_resync_busy;
+                       edit_apply || epoch_unit_resync_busy;
   assign write_back = check_valid_q && check_single && !check_stale;
   assign poison = check_valid_q && check_double && !check_stale;
   assign write_addr = check_addr_q;
@@ -557,76 +585,73 @@ module dacl_port_range
   // Table update
   // ==========================================================================
 
-  // A resync copies the active bank into the shadow bank. Otherwise an edit
-  // shifts one shadow list, and a write-back or a poison mark goes to one
-  // record of a list that no edit writes in that cycle.
+  // Shared write data. An edit shifts the list on the port, and otherwise a
+  // write-back replaces one record.
+  bound_list_t                    write_value;
+  check_list_t                    write_check;
+  bound_vec_t                     entry_write;
+  logic                           count_write;
+  logic        [BoundaryIdxW-1:0] write_count;
+  logic        [ CountCheckW-1:0] write_count_check;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Boundaries; i++) begin
+      if (!edit_apply) begin
+        entry_write[i] = write_back && write_addr.entry == BoundaryIdxW'(i);
+        write_value[i] = fixed_value;
+        write_check[i] = fixed_value_check;
+      end else begin
+        entry_write[i] = BoundaryIdxW'(i) >= edit_position_q;
+        if (!edit_insert_q) begin
+          write_value[i] = (i + 1 < Boundaries) ? port_values[(i+1)%Boundaries] : '0;
+          write_check[i] = (i + 1 < Boundaries) ? port_checks[(i+1)%Boundaries] : '0;
+        end else if (BoundaryIdxW'(i) == edit_position_q) begin
+          write_value[i] = edit_value_q;
+          write_check[i] = edit_check_q;
+        end else begin
+          write_value[i] = (i > 0) ? port_values[(i+Boundaries-1)%Boundaries] : '0;
+          write_check[i] = (i > 0) ? port_checks[(i+Boundaries-1)%Boundaries] : '0;
+        end
+      end
+    end
+    count_write = edit_apply || (write_back && write_addr.entry == BoundaryIdxW'(CountRecord));
+    write_count = edit_apply ? edit_count_q : fixed_count;
+    write_count_check = edit_apply ? edit_count_check_q : fixed_count_check;
+  end
+
+  // A resync copies the active bank into the shadow bank. Otherwise the
+  // shared write data goes to the list of the edit or the write-back, which
+  // never coincide.
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar f = 0; f < Fields; f++) begin : g_field
       localparam int unsigned Other = Banks - 1 - b;
 
-      logic        list_resync;
-      logic        list_edit;
-      logic        list_repair;
-      logic        list_poison;
-      bound_vec_t  entry_repair;
-      bound_vec_t  entry_from;
-      bound_vec_t  entry_at;
-      bound_list_t lower_value;
-      bound_list_t upper_value;
-      check_list_t lower_check;
-      check_list_t upper_check;
+      logic list_resync;
+      logic list_edit;
+      logic list_target;
+      logic list_poison;
 
       assign list_resync = epoch_unit_resync && shadow_bank == 1'(b);
       assign list_edit = edit_apply && edit_bank_q == 1'(b) && edit_field_q == 1'(f);
-      assign list_repair = write_back && write_addr.bank == 1'(b) && write_addr.field == 1'(f);
+      assign list_target = edit_apply ? list_edit :
+                           write_back && write_addr.bank == 1'(b) && write_addr.field == 1'(f);
       assign list_poison = poison && write_addr.bank == 1'(b) && write_addr.field == 1'(f);
       assign list_written[b][f] = list_resync || list_edit;
 
-      // Neighbours for the insert and remove shifts
-      assign lower_value = {bound_value_q[b][f][Boundaries-2:0], PortW'(0)};
-      assign upper_value = {PortW'(0), bound_value_q[b][f][Boundaries-1:1]};
-      assign lower_check = {bound_check_q[b][f][Boundaries-2:0], BoundCheckW'(0)};
-      assign upper_check = {BoundCheckW'(0), bound_check_q[b][f][Boundaries-1:1]};
-
-      always_comb begin
-        for (int unsigned i = 0; i < Boundaries; i++) begin
-          entry_from[i]   = BoundaryIdxW'(i) >= edit_position_q;
-          entry_at[i]     = BoundaryIdxW'(i) == edit_position_q;
-          entry_repair[i] = list_repair && write_addr.entry == BoundaryIdxW'(i);
-        end
-      end
-
       // Count word
       logic                    count_en;
-      logic [BoundaryIdxW-1:0] count_d;
-      logic [ CountCheckW-1:0] count_check_d;
       logic [BoundaryIdxW-1:0] count_word_q;
       logic [ CountCheckW-1:0] count_word_check_q;
 
-      always_comb begin
-        count_en      = 1'b0;
-        count_d       = bound_count_q[Other][f];
-        count_check_d = count_check_q[Other][f];
-        if (list_resync) begin
-          count_en = 1'b1;
-        end else if (list_edit) begin
-          count_en      = 1'b1;
-          count_d       = edit_count_q;
-          count_check_d = edit_count_check_q;
-        end else if (list_repair && write_addr.entry == BoundaryIdxW'(CountRecord)) begin
-          count_en      = 1'b1;
-          count_d       = fixed_count;
-          count_check_d = fixed_count_check;
-        end
-      end
+      assign count_en = list_resync || (list_target && count_write);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_word_q       <= '0;
           count_word_check_q <= '0;
         end else if (count_en) begin
-          count_word_q       <= count_d;
-          count_word_check_q <= count_check_d;
+          count_word_q       <= list_resync ? bound_count_q[Other][f] : write_count;
+          count_word_check_q <= list_resync ? count_check_q[Other][f] : write_count_check;
         end
       end
 
@@ -651,37 +676,10 @@ module dacl_port_range
 
       // Boundary words
       bound_vec_t  value_en;
-      bound_list_t value_d;
-      check_list_t check_d;
       bound_list_t value_q;
       check_list_t check_q;
 
-      always_comb begin
-        for (int unsigned i = 0; i < Boundaries; i++) begin
-          value_en[i] = 1'b0;
-          value_d[i]  = bound_value_q[Other][f][i];
-          check_d[i]  = bound_check_q[Other][f][i];
-          if (list_resync) begin
-            value_en[i] = 1'b1;
-          end else if (list_edit && entry_from[i]) begin
-            value_en[i] = 1'b1;
-            if (!edit_insert_q) begin
-              value_d[i] = upper_value[i];
-              check_d[i] = upper_check[i];
-            end else if (entry_at[i]) begin
-              value_d[i] = edit_value_q;
-              check_d[i] = edit_check_q;
-            end else begin
-              value_d[i] = lower_value[i];
-              check_d[i] = lower_check[i];
-            end
-          end else if (entry_repair[i]) begin
-            value_en[i] = 1'b1;
-            value_d[i]  = fixed_value;
-            check_d[i]  = fixed_value_check;
-          end
-        end
-      end
+      assign value_en = {Boundaries{list_resync}} | ({Boundaries{list_target}} & entry_write);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -690,8 +688,8 @@ module dacl_port_range
         end else begin
           for (int unsigned i = 0; i < Boundaries; i++) begin
             if (value_en[i]) begin
-              value_q[i] <= value_d[i];
-              check_q[i] <= check_d[i];
+              value_q[i] <= list_resync ? bound_value_q[Other][f][i] : write_value[i];
+              check_q[i] <= list_resync ? bound_check_q[Other][f][i] : write_check[i];
             end
           end
         end
