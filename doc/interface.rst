@@ -355,8 +355,9 @@ registers are ignored, both with an OKAY response. Byte strobes apply to
      - ``ERR_INJECT``
      - RW
      - 0
-     - [0] ``ARMED``, [7:4] table, [11:8] tile, [23:16] check-bit flip
-       mask. ``ARMED`` clears itself when the flip has been applied.
+     - [0] ``ARMED``, [1] ``DATA`` (the mask flips data bits instead of
+       check bits), [7:4] table, [11:8] tile, [23:16] flip mask. ``ARMED``
+       clears itself when the flip has been applied.
    * - 0x050
      - ``STAT_TRUNC``
      - RW
@@ -368,6 +369,28 @@ registers are ignored, both with an OKAY response. Byte strobes apply to
      - RW
      - 0
      - Non-IP headers, saturating. Any write clears it.
+   * - 0x060
+     - ``SCRUB_CONTROL``
+     - RW
+     - 0
+     - [0] ``ENABLE``, [12:8] ``WALKS`` (read only, one bit per built walk),
+       [31:16] ``INTERVAL`` (idle cycles after each scrub step)
+   * - 0x064
+     - ``SCRUB_GUARD``
+     - RW
+     - 0
+     - [15:0] guard interval in cycles, 0 turns the guard off
+   * - 0x068
+     - ``SCRUB_PASSES``
+     - RO
+     - 0
+     - Completed scrub passes, modulo 2^32
+   * - 0x06C
+     - ``SCRUB_ERRORS``
+     - RW
+     - 0
+     - [15:0] corrected errors found by the scrubber, [31:16] uncorrectable
+       errors found by the scrubber, both saturating. Any write clears both.
    * - 0x080
      - ``CMD_PUSH``
      - WO
@@ -393,6 +416,9 @@ registers are ignored, both with an OKAY response. Byte strobes apply to
 6.1 Error tables
 ----------------
 
+Every unit reports each error it finds with the count of errors of each
+kind in that cycle, and ``ERR_COUNTS`` adds these counts, so two errors
+found in one unit in one cycle count as two. The logs keep one of them.
 The table field of ``ERR_*_LOG`` and ``ERR_INJECT`` is encoded as in the
 following table. The tile field of ``ERR_INJECT`` selects the tile for
 tables 0 to 3 and is ignored otherwise. An injection inverts the selected
@@ -428,6 +454,41 @@ the mask makes a correctable word and two set bits an uncorrectable one.
      - Completion queue
    * - 11
      - Tile profiles
+   * - 12
+     - Slot records, lookup copy
+   * - 13
+     - Default action
+
+With ``ERR_INJECT.DATA`` set, the mask inverts data bits of the written
+word instead, and the word keeps the check bits of its original data. Bit
+``i`` of the mask inverts data bit ``i`` of the word named in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Word that takes the flip
+     - Data bits reached
+   * - Action RAM (7)
+     - The action word written
+     - Action bits 7:0 (``deny``, traffic class, ``mirror``, ``redirect``,
+       reserved bits)
+   * - Rule counters (8)
+     - The lowest counter column written
+     - Packet count bits 7:0
+   * - Command queue (9)
+     - The first 64-bit slice of the pushed command
+     - ``STAGING[0]`` bits 7:0 (opcode, ``IPV6``, ``FIELD_DST``)
+   * - Completion queue (10)
+     - The first 64-bit slice of the pushed completion
+     - ``COMPLETION[0]`` bits 7:0 (status)
+   * - Default action (13)
+     - The default action written into the shadow bank
+     - Action bits 7:0
+
+The default action takes an injection for table 13, or for table 7 when the
+engine writes the default before any action RAM word.
 
 6.2 Interrupt causes
 --------------------
@@ -456,6 +517,78 @@ The causes in ``IRQ_STATUS`` are listed in the following table.
    * - 4
      - ``INIT_DONE``
      - End of initialization. Sticky.
+
+6.3 Scrubber
+------------
+
+The scrubber reads every word of the tables in the following table in the
+background, in walks that run side by side, and has each word checked by
+the unit that owns it. A single-bit error is corrected in the table, and
+every error found is reported like any other error, so it is logged,
+counted in ``ERR_COUNTS`` and raises its interrupt cause. It is also
+counted in ``SCRUB_ERRORS``. A walk that is not built in the block leaves
+its bit of ``SCRUB_CONTROL.WALKS`` at 0 and its tables are not scrubbed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``WALKS`` bit
+     - Walk
+     - Tables, in walk order
+     - Steps per pass
+   * - 0
+     - Tiles, all at once
+     - Chunk tables L and E (each word of all 13 chunks), vector memories
+     - 128 + 128 + 64
+   * - 1
+     - Action RAM
+     - Column 0, column 1, default action of bank 0 and bank 1
+     - 2 (256 ``NumTiles`` + ``TcamEntries``) + 2
+   * - 2
+     - Counters
+     - Counter words, the default action's last
+     - 256 ``NumTiles`` + ``TcamEntries`` + 1
+   * - 3
+     - Queues
+     - Command queue, completion queue (words not holding an entry are
+       skipped)
+     - 64 + 64
+   * - 4
+     - Update engine
+     - Lane metadata, tile profiles
+     - 39 x 64 + 2
+
+Slot records, TCAM entries and port boundaries have a repair sweep of
+their own and are not walked.
+
+Setting ``SCRUB_CONTROL.ENABLE`` starts a pass after initialization. Each
+walk takes one step at a time. After a step it waits ``INTERVAL`` cycles
+before the next, and with ``INTERVAL`` at 0 the next step starts at once.
+A pass ends when every built walk has finished, which adds one to
+``SCRUB_PASSES``, and the next pass starts in the following cycle while
+``ENABLE`` is set. Clearing ``ENABLE`` stops the walks after their current
+steps, and setting it again continues the pass where it stopped. To run
+the scrubber at its fastest, write 0x00000001 to ``SCRUB_CONTROL``. The
+length of a pass is given in the design specification.
+
+The scrubber never takes a pipeline slot that the update engine asks for,
+and with no update active it costs no header throughput. The chunk-table L
+and vector reads of the tile walk need a slot without a header, which the
+scrubber gets in a cycle in which no header is waiting. Under saturated
+input it gets none, unless ``SCRUB_GUARD`` is set. With the guard set to
+``G``, the scrubber may take a slot from a waiting header once ``G`` cycles
+have passed since its last slot, and never within three cycles after any
+other slot, so it costs at most one header in ``max(G, 4)`` cycles.
+
+A correction is written back only if the word has not been written since
+the scrub read. An uncorrectable action word is left as it is, so every
+header that uses it keeps getting the error result, and every scrub of it
+reports it again. An uncorrectable counter column is marked, as a hit would
+mark it, and is reported once. It keeps its mark until a read-and-clear,
+which returns the uncorrectable status. An uncorrectable queue entry is
+reported once, by the scrubber or when it leaves the queue. A queue entry
+that moves to the two-entry head buffer while its scrub is in flight is
+left to the head buffer, which reports its error when it leaves the queue.
 
 7 Commands
 ==========

@@ -181,3 +181,71 @@ vector word is zero. Until every unit is done, the ingress keeps
 bit mask. The owner of that table inverts the given check bits on its next
 write to the table, then pulses its ``*_inject_done`` output, and the
 register block disarms the request.
+
+10 Scrub ports
+==============
+
+Every scrub port is a ``scrub_req_t`` from the scrubber and a
+``scrub_rsp_t`` back. The scrubber holds ``valid``, ``table_id`` and
+``address`` until the owner pulses ``done`` for one cycle, and may present
+the next request in the following cycle. The address has the layout of that
+table's error-log address. The owner checks the word, writes back a
+correction unless the word was written after the scrub read, reports every
+error through its ``*_regs_err`` with its counts, and returns the same counts
+with ``done``. An owner must not take the request again in the cycle of its
+own ``done``. The ports and their owners are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Owner
+     - Tables
+     - Read cycle
+   * - ``scrub_tile_req[t]``
+     - ``dacl_tile``
+     - ``TBL_CHUNK_L``, ``TBL_CHUNK_E``, ``TBL_VECTOR``
+     - L: a slot without a header at the chunk stage. E: a cycle without an
+       engine E read. Vector: a slot without a header or an engine vector
+       operation at the vector stage.
+   * - ``scrub_action_req``
+     - ``dacl_action_format``
+     - ``TBL_ACTION``, ``TBL_DEFAULT``
+     - A cycle without a lookup read or an engine write to that column and
+       without a p20 read held by a stall. The default is answered by the
+       repair sweep's check of that bank.
+   * - ``scrub_counter_req``
+     - ``dacl_counters``
+     - ``TBL_COUNTER``
+     - A cycle without a slot read and without a p21 read held by a stall
+   * - ``scrub_queue_req``
+     - ``dacl_cmd_queue``
+     - ``TBL_CMD_QUEUE``, ``TBL_CPL_QUEUE``
+     - A cycle without a prefetch read of that queue. Addresses outside the
+       stored words are answered without a read.
+   * - ``scrub_engine_req``
+     - ``dacl_update_engine``
+     - ``TBL_LANE_META``, ``TBL_PROFILE``
+     - Owner's choice
+
+With no traffic the action, counter and queue owners raise ``done`` three
+cycles after the request appears (``done`` is a flop), and the queue one
+cycle after it for an address without a word. A queue word with more than one corrected slice is
+read again for each slice before ``done``. The counter write-back is planned
+one cycle ahead, for a cycle in which p23 writes nothing, because the RAM
+write mask comes from flops (one per column and group of eight mask bits).
+
+The walks are parameters of ``dacl_scrubber`` (``ScrubTiles``,
+``ScrubAction``, ``ScrubCounters``, ``ScrubQueues``, ``ScrubEngine``), and a
+walk left out never raises its request and clears its bit of
+``scrub_regs_walks``. The tile walk sends one word to every tile at once,
+and ``scrub_tile_req[t].valid`` falls for a tile once it has answered. The
+walk moves on when every tile has answered. ``scrub_ingress_slot_req`` is
+high while a tile request for ``TBL_CHUNK_L`` or ``TBL_VECTOR`` is
+outstanding. The ingress pulses ``ingress_scrub_slot_grant`` in the cycle
+such a slot enters p0 as an empty slot, only when the engine does not ask,
+and only when no header waits or the guard (``regs_ingress_scrub_guard``,
+counted in p0 entries since the last scrubber slot) has run out.
+``epoch_unit_resync_busy`` stops new scrub requests. Owners of tables that
+a resync writes also drop a write-back while it is high. The action RAM,
+counters and queues are not written by a resync and ignore it.

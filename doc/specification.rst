@@ -159,6 +159,14 @@ at least 0.75 headers per cycle (337.5 million per second at 450 MHz) while
 updates run back to back. When no header is waiting a slot can be inserted
 every cycle.
 
+The scrubber also asks for slots, for the chunk-table and vector reads of
+its tile walk. The engine's request always wins. The scrubber gets a slot
+in a cycle in which no header is waiting, so it costs no header. While a
+header is waiting it gets one only from its starvation guard, which is off
+after reset. With the guard set to ``G`` cycles it takes at most one slot in
+``G`` cycles, and the one-in-four rule counts its slots together with the
+engine's.
+
 3.4 Priority
 ------------
 
@@ -447,6 +455,31 @@ delete's purge as described in section 6.3. A push into a full command
 queue gets an error response and sets a sticky overflow status, and every
 later push is refused until software clears it, so a commit pushed after a
 lost command can never publish part of a batch.
+
+8.1 Scrubber
+------------
+
+The scrubber (``dacl_scrubber``) walks the RAM tables in five walks that run
+side by side: the tiles (chunk tables L and E and vector memories, all tiles
+at once), the action RAM with the default action, the counters, both
+queues, and the update engine's lane metadata and profiles. Each step
+sends one word address to the unit that owns the table and waits for its
+answer. The owner reads the word in a cycle that its lookup and engine
+traffic leave free, corrects it in place unless the word was written after
+the read, and reports each error it finds. Slot records, TCAM entries and
+port boundaries are flop tables with their own repair sweep, and the
+scrubber does not walk them. No scrub step starts while a resync runs.
+
+A pass ends when the longest walk ends. Without traffic and at the fastest
+interval, each step of the action RAM and counter walks takes four cycles,
+a default-action step at most four, and a queue step two cycles for an
+address without an entry and four for one with an entry. The action walk is
+the longest of the walks built, so a pass takes at most
+``4 (2 (256 NumTiles + TcamEntries) + 2) + 3`` cycles: 6,283 cycles at 3
+tiles and 16 TCAM entries, and 25,099 cycles at 12 tiles and 64 entries.
+Traffic lengthens a pass, because lookups and engine writes take the RAM
+ports first. The tile and engine walks are not built in this release, and
+``SCRUB_CONTROL.WALKS`` reads 0b01110.
 
 9 Targets
 =========

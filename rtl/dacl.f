@@ -18,4 +18,5 @@ rtl/dacl_cmd_queue.sv
 rtl/dacl_update_lane.sv
 rtl/dacl_update_engine.sv
 rtl/dacl_epoch_ctrl.sv
+rtl/dacl_scrubber.sv
 rtl/dacl_top.sv

@@ -35,7 +35,10 @@ module dacl_action_format
 
     input  err_inject_t regs_unit_inject,
     output logic        action_regs_inject_done,
-    output err_report_t action_regs_err
+    output err_report_t action_regs_err,
+
+    input  scrub_req_t scrub_action_req,
+    output scrub_rsp_t action_scrub_rsp
 );
 
   localparam int unsigned Banks = 2;
@@ -52,6 +55,12 @@ module dacl_action_format
     logic [ActionCheckW-1:0] check;
     action_t                 action;
   } action_word_t;
+
+  typedef enum logic [1:0] {
+    SCRUB_IDLE  = 2'd0,
+    SCRUB_CHECK = 2'd1,
+    SCRUB_WRITE = 2'd2
+  } scrub_state_e;
 
   // ==========================================================================
   // Initialization
@@ -78,6 +87,9 @@ module dacl_action_format
   // Action RAM access (p19 to p20)
   // ==========================================================================
 
+  action_word_t [     Columns-1:0] ram_rdata;
+  action_word_t [       Banks-1:0] default_q;
+  logic                            read_p20;
   logic                            lookup_read_p19;
   logic                            write_take;
   logic                            inject_armed;
@@ -87,6 +99,8 @@ module dacl_action_format
   action_word_t                    write_word;
   logic         [ ActionAddrW-1:0] lookup_addr_p19;
   logic         [ ActionAddrW-1:0] write_addr;
+  action_t                         inject_data_flip;
+  logic         [ActionCheckW-1:0] inject_check_flip;
 
   assign lookup_read_p19 = pipe_en && resolve_action_tag_p19.hdr_valid &&
                            resolve_action_winner_p19.hit && !resolve_action_winner_p19.error;
@@ -111,11 +125,128 @@ module dacl_action_format
       .check(write_check)
   );
 
-  assign write_word.action = engine_action_wr.action;
-  assign write_word.check  = write_check ^
-                             (inject_ram ? ActionCheckW'(regs_unit_inject.flip_mask) : '0);
+  // The flip goes to the check bits, or with data set to action bits 7:0
+  assign inject_data_flip = regs_unit_inject.data ? ActionW'(regs_unit_inject.flip_mask) : '0;
+  assign inject_check_flip = regs_unit_inject.data ? '0 : ActionCheckW'(regs_unit_inject.flip_mask);
 
-  action_word_t [Columns-1:0] ram_rdata;
+  assign write_word.action = engine_action_wr.action ^ (inject_ram ? inject_data_flip : '0);
+  assign write_word.check = write_check ^ (inject_ram ? inject_check_flip : '0);
+
+  // ==========================================================================
+  // Scrub port, action RAM
+  // ==========================================================================
+
+  // A scrub read takes a cycle in which the lookup leaves the RAM free and
+  // no read waits in p20 behind a stall, because the wrapper holds the last
+  // read word for p20. The correction goes back in a later free cycle,
+  // unless the engine has written the word since the read.
+  scrub_state_e                    scrub_state_q;
+  logic                            scrub_column_q;
+  logic         [ ActionAddrW-1:0] scrub_addr_q;
+  logic                            scrub_stale_q;
+  action_t                         scrub_fixed_q;
+  logic         [ActionCheckW-1:0] scrub_recheck;
+  logic                            scrub_single_q;
+  logic                            scrub_double_q;
+  logic                            scrub_ram_req;
+  logic                            scrub_default_req;
+  logic                            scrub_column;
+  logic         [ ActionAddrW-1:0] scrub_addr;
+  logic                            scrub_read;
+  logic                            scrub_write;
+  logic                            scrub_written;
+  logic                            scrub_ram_done;
+  logic                            scrub_default_done;
+  logic         [     Columns-1:0] column_busy;
+  action_word_t                    scrub_word;
+  action_t                         scrub_fixed;
+  logic                            scrub_single;
+  logic                            scrub_double;
+  logic                            scrub_check_report;
+
+  assign scrub_ram_req = scrub_action_req.valid && scrub_action_req.table_id == TBL_ACTION;
+  assign scrub_default_req = scrub_action_req.valid && scrub_action_req.table_id == TBL_DEFAULT;
+  assign scrub_column = scrub_action_req.address[RuleIdW];
+  assign scrub_addr = ActionAddrW'(scrub_action_req.address[RuleIdW-1:0]);
+
+  for (genvar c = 0; c < Columns; c++) begin : g_column_busy
+    assign column_busy[c] = init_active_q || lookup_read_p19 ||
+                            (write_take && engine_action_wr.column == 1'(c));
+  end
+
+  // The request is still up in the cycle of the registered done
+  assign scrub_read = scrub_state_q == SCRUB_IDLE && scrub_ram_req && !action_scrub_rsp.done &&
+                      !column_busy[scrub_column] && !(read_p20 && !pipe_en);
+  assign scrub_written = write_take && engine_action_wr.column == scrub_column_q &&
+                         write_addr == scrub_addr_q;
+  assign scrub_write = scrub_state_q == SCRUB_WRITE && scrub_single_q && !scrub_double_q &&
+                       !scrub_stale_q && !scrub_written && !column_busy[scrub_column_q];
+  assign scrub_ram_done = scrub_state_q == SCRUB_WRITE &&
+                          (scrub_write || !scrub_single_q || scrub_double_q || scrub_stale_q ||
+                           scrub_written);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_state_q  <= SCRUB_IDLE;
+      scrub_column_q <= 1'b0;
+      scrub_addr_q   <= '0;
+      scrub_stale_q  <= 1'b0;
+    end else begin
+      case (scrub_state_q)
+        SCRUB_IDLE: begin
+          if (scrub_read) begin
+            scrub_state_q  <= SCRUB_CHECK;
+            scrub_column_q <= scrub_column;
+            scrub_addr_q   <= scrub_addr;
+            scrub_stale_q  <= 1'b0;
+          end
+        end
+        SCRUB_CHECK: begin
+          scrub_state_q <= SCRUB_WRITE;
+          scrub_stale_q <= scrub_written;
+        end
+        default: begin
+          scrub_stale_q <= scrub_stale_q || scrub_written;
+          if (scrub_ram_done) begin
+            scrub_state_q <= SCRUB_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign scrub_word = ram_rdata[scrub_column_q];
+
+  dacl_secded_dec #(
+      .DataW(ActionW)
+  ) u_scrub_dec (
+      .data          (scrub_word.action),
+      .check         (scrub_word.check),
+      .data_corrected(scrub_fixed),
+      .single_error  (scrub_single),
+      .double_error  (scrub_double)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_fixed_q  <= '0;
+      scrub_single_q <= 1'b0;
+      scrub_double_q <= 1'b0;
+    end else if (scrub_state_q == SCRUB_CHECK) begin
+      scrub_fixed_q  <= scrub_fixed;
+      scrub_single_q <= scrub_single;
+      scrub_double_q <= scrub_double;
+    end
+  end
+
+  dacl_secded_enc #(
+      .DataW(ActionW)
+  ) u_scrub_enc (
+      .data (scrub_fixed_q),
+      .check(scrub_recheck)
+  );
+
+  assign scrub_check_report = scrub_state_q == SCRUB_WRITE && scrub_ram_done;
 
   for (genvar c = 0; c < Columns; c++) begin : g_column
     logic                           ram_en;
@@ -123,12 +254,31 @@ module dacl_action_format
     logic         [ActionAddrW-1:0] ram_addr;
     action_word_t                   ram_wdata;
     logic                           column_write;
+    logic                           column_scrub_read;
+    logic                           column_scrub_write;
 
     assign column_write = write_take && engine_action_wr.column == 1'(c);
-    assign ram_en       = init_active_q || lookup_read_p19 || column_write;
-    assign ram_we       = init_active_q || column_write;
-    assign ram_addr     = init_active_q ? init_addr_q : column_write ? write_addr : lookup_addr_p19;
-    assign ram_wdata    = init_active_q ? '0 : write_word;
+    assign column_scrub_read = scrub_read && scrub_column == 1'(c);
+    assign column_scrub_write = scrub_write && scrub_column_q == 1'(c);
+    assign ram_en = init_active_q || lookup_read_p19 || column_write || column_scrub_read ||
+                    column_scrub_write;
+    assign ram_we = init_active_q || column_write || column_scrub_write;
+
+    always_comb begin
+      ram_addr  = lookup_addr_p19;
+      ram_wdata = write_word;
+      if (init_active_q) begin
+        ram_addr  = init_addr_q;
+        ram_wdata = '0;
+      end else if (column_write) begin
+        ram_addr = write_addr;
+      end else if (column_scrub_write) begin
+        ram_addr  = scrub_addr_q;
+        ram_wdata = '{check: scrub_recheck, action: scrub_fixed_q};
+      end else if (column_scrub_read) begin
+        ram_addr = scrub_addr;
+      end
+    end
 
     dacl_ram_sp #(
         .Width(ActionWordW),
@@ -149,7 +299,6 @@ module dacl_action_format
 
   winner_t      winner_p20;
   pipe_tag_t    tag_p20;
-  logic         read_p20;
   action_word_t read_word_p20;
   action_t      read_action_p20;
   logic         read_single_p20;
@@ -179,6 +328,36 @@ module dacl_action_format
       .double_error  (read_double_p20)
   );
 
+  // The default action of the header's bank, decoded in full
+  action_word_t default_word_p20;
+  action_t      default_fixed_p20;
+  logic         default_single_p20;
+  logic         default_double_p20;
+  action_t      default_action_p21;
+  logic         default_double_p21;
+
+  assign default_word_p20 = default_q[tag_p20.epoch[0]];
+
+  dacl_secded_dec #(
+      .DataW(ActionW)
+  ) u_default_dec (
+      .data          (default_word_p20.action),
+      .check         (default_word_p20.check),
+      .data_corrected(default_fixed_p20),
+      .single_error  (default_single_p20),
+      .double_error  (default_double_p20)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      default_action_p21 <= '0;
+      default_double_p21 <= 1'b0;
+    end else if (pipe_en) begin
+      default_action_p21 <= default_fixed_p20;
+      default_double_p21 <= default_double_p20;
+    end
+  end
+
   pipe_tag_t               tag_p21;
   logic                    hit_p21;
   logic                    error_p21;
@@ -205,11 +384,10 @@ module dacl_action_format
   // Default action
   // ==========================================================================
 
-  action_word_t [       Banks-1:0] default_q;
-  logic         [       Banks-1:0] default_poisoned_q;
-  logic         [ActionCheckW-1:0] default_check;
-  logic                            shadow_bank;
-  logic                            active_bank;
+  logic [       Banks-1:0] default_poisoned_q;
+  logic [ActionCheckW-1:0] default_check;
+  logic                    shadow_bank;
+  logic                    active_bank;
 
   assign shadow_bank = epoch_unit_shadow_bank;
   assign active_bank = !epoch_unit_shadow_bank;
@@ -234,6 +412,7 @@ module dacl_action_format
   logic                            sweep_repair;
   logic                            sweep_poison;
   logic                            sweep_stale;
+  logic                            sweep_new_poison;
   logic                            ram_single;
   logic                            ram_double;
   logic                            ram_report;
@@ -272,9 +451,27 @@ module dacl_action_format
   );
 
   // The word under repair is the bank read in the previous cycle
-  assign sweep_stale  = default_written || default_written_q;
-  assign sweep_repair = sweep_loaded_q && sweep_single && !sweep_stale && !ram_report;
-  assign sweep_poison = sweep_loaded_q && sweep_double && !sweep_stale && !ram_report;
+  assign sweep_stale = default_written || default_written_q;
+  assign sweep_repair = sweep_loaded_q && sweep_single && !sweep_stale;
+  assign sweep_poison = sweep_loaded_q && sweep_double && !sweep_stale;
+  assign sweep_new_poison = sweep_poison && !default_poisoned_q[!sweep_bank_q];
+
+  // A default scrub request is answered by the sweep's check of that bank
+  assign scrub_default_done = scrub_default_req && scrub_state_q == SCRUB_IDLE &&
+                              !action_scrub_rsp.done && sweep_loaded_q && !sweep_stale &&
+                              (!sweep_bank_q == scrub_action_req.address[RuleIdW]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      action_scrub_rsp <= '0;
+    end else begin
+      action_scrub_rsp.done <= scrub_ram_done || scrub_default_done;
+      action_scrub_rsp.corrected <= ErrReportCountW'(
+          scrub_ram_done ? scrub_single_q && !scrub_double_q : sweep_repair);
+      action_scrub_rsp.uncorrectable <= ErrReportCountW'(
+          scrub_ram_done ? scrub_double_q : sweep_new_poison);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,9 +481,9 @@ module dacl_action_format
       default_q[shadow_bank]          <= default_q[active_bank];
       default_poisoned_q[shadow_bank] <= default_poisoned_q[active_bank];
     end else if (engine_action_default_wr) begin
-      default_q[shadow_bank].action <= engine_action_default;
-      default_q[shadow_bank].check  <= default_check ^
-          (inject_default ? ActionCheckW'(regs_unit_inject.flip_mask) : '0);
+      default_q[shadow_bank].action <= engine_action_default ^
+          (inject_default ? inject_data_flip : '0);
+      default_q[shadow_bank].check <= default_check ^ (inject_default ? inject_check_flip : '0);
       default_poisoned_q[shadow_bank] <= 1'b0;
     end else if (sweep_repair) begin
       default_q[!sweep_bank_q].action <= sweep_fixed;
@@ -304,27 +501,35 @@ module dacl_action_format
   assign ram_double = pipe_en && read_p20 && read_double_p20;
   assign ram_report = ram_single || ram_double;
 
-  // The RAM read wins the report port. The default sweep holds its repair
-  // in that cycle and finds the same error again two cycles later.
+  // Lookup, scrub and sweep errors of one cycle are all counted. The log
+  // names the lookup word first, then the scrubbed word, then the default.
+  logic scrub_found_single;
+  logic scrub_found_double;
+
+  assign scrub_found_single = scrub_check_report && scrub_single_q && !scrub_double_q;
+  assign scrub_found_double = scrub_check_report && scrub_double_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       action_regs_err <= '0;
     end else begin
-      action_regs_err.table_id <= TBL_ACTION;
+      action_regs_err.correctable <= ram_single || scrub_found_single || sweep_repair;
+      action_regs_err.uncorrectable <= ram_double || scrub_found_double || sweep_new_poison;
+      action_regs_err.corrected_count <= ErrReportCountW'(ram_single) +
+          ErrReportCountW'(scrub_found_single) + ErrReportCountW'(sweep_repair);
+      action_regs_err.uncorrectable_count <= ErrReportCountW'(ram_double) +
+          ErrReportCountW'(scrub_found_double) + ErrReportCountW'(sweep_new_poison);
       if (ram_report) begin
-        action_regs_err.correctable <= ram_single;
-        action_regs_err.uncorrectable <= ram_double;
-        action_regs_err.corrected_count <= ErrReportCountW'(ram_single);
-        action_regs_err.uncorrectable_count <= ErrReportCountW'(ram_double);
+        action_regs_err.table_id <= TBL_ACTION;
         action_regs_err.address <= 16'({
           winner_p20.action_col, rule_address(winner_p20.rule_id, NumTiles)
         });
+      end else if (scrub_found_single || scrub_found_double) begin
+        action_regs_err.table_id <= TBL_ACTION;
+        action_regs_err.address  <= 16'({scrub_column_q, RuleIdW'(scrub_addr_q)});
       end else begin
-        action_regs_err.correctable <= sweep_repair;
-        action_regs_err.uncorrectable <= sweep_poison && !default_poisoned_q[!sweep_bank_q];
-        action_regs_err.corrected_count <= ErrReportCountW'(sweep_repair);
-        action_regs_err.uncorrectable_count <= ErrReportCountW'(sweep_poison && !default_poisoned_q[!sweep_bank_q]);
-        action_regs_err.address <= 16'({!sweep_bank_q, RuleIdW'(DefaultRuleId)});
+        action_regs_err.table_id <= TBL_DEFAULT;
+        action_regs_err.address  <= 16'({!sweep_bank_q, RuleIdW'(DefaultRuleId)});
       end
     end
   end
@@ -348,9 +553,9 @@ module dacl_action_format
       result_p21.rule_id = rule_id_p21;
       result_p21.action  = action_p21;
     end else begin
-      result_p21.error   = error_p21 || default_poisoned_q[bank_p21];
+      result_p21.error   = error_p21 || default_poisoned_q[bank_p21] || default_double_p21;
       result_p21.rule_id = RuleIdW'(DefaultRuleId);
-      result_p21.action  = default_q[bank_p21].action;
+      result_p21.action  = default_action_p21;
     end
   end
 
@@ -409,7 +614,8 @@ module dacl_action_format
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{regs_unit_inject.tile, regs_unit_inject.data, winner_p20.prio, winner_p20.counter_gen,
-                           tag_p21.maint_valid, tag_p21.l3, tag_p21.frame_len, tag_p21.error};
+  assign unused_inputs = ^{regs_unit_inject.tile, winner_p20.prio, winner_p20.counter_gen,
+                           tag_p21.maint_valid, tag_p21.l3, tag_p21.frame_len, tag_p21.error,
+                           default_single_p20, scrub_action_req.address[15:RuleIdW+1]};
 
 endmodule

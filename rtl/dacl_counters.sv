@@ -23,7 +23,10 @@ module dacl_counters
 
     input  err_inject_t regs_unit_inject,
     output logic        counter_regs_inject_done,
-    output err_report_t counter_regs_err
+    output err_report_t counter_regs_err,
+
+    input  scrub_req_t scrub_counter_req,
+    output scrub_rsp_t counter_scrub_rsp
 );
 
   localparam int unsigned Columns = 2;
@@ -47,7 +50,19 @@ module dacl_counters
     column_t                 data;
   } column_word_t;
 
-  localparam int unsigned WordW = Columns * $bits(column_word_t);
+  localparam int unsigned ColumnWordW = $bits(column_word_t);
+  localparam int unsigned WordW = Columns * ColumnWordW;
+
+  // The write mask of the RAM macros is driven from flops, one per group of
+  // mask bits, to spread the fanout
+  localparam int unsigned MaskGroupW = 8;
+  localparam int unsigned MaskGroups = (ColumnWordW + MaskGroupW - 1) / MaskGroupW;
+
+  typedef enum logic [1:0] {
+    SCRUB_IDLE  = 2'd0,
+    SCRUB_CHECK = 2'd1,
+    SCRUB_WRITE = 2'd2
+  } scrub_state_e;
 
   typedef enum logic [1:0] {
     CNT_NONE       = 2'd0,
@@ -84,16 +99,44 @@ module dacl_counters
     end
   end
 
+  // Nets used ahead of their stage
+  scrub_state_e                    scrub_state_q;
+  logic         [CounterAddrW-1:0] scrub_addr_q;
+  logic                            scrub_stale_q;
+  column_t      [     Columns-1:0] scrub_data_q;
+  logic         [     Columns-1:0] scrub_single_q;
+  logic         [     Columns-1:0] scrub_double_q;
+  logic         [     Columns-1:0] scrub_mark_q;
+  logic                            scrub_write_q;
+  logic                            scrub_req;
+  logic                            scrub_read;
+  logic                            scrub_written;
+  logic                            scrub_needs_write;
+  logic                            scrub_write_go;
+  logic                            scrub_done;
+  logic         [     Columns-1:0] scrub_mark;
+  logic         [     Columns-1:0] scrub_fix;
+  logic         [     Columns-1:0] p23_mask_next;
+  logic         [CounterAddrW-1:0] scrub_addr;
+  counter_op_e                     op_p21;
+  column_t      [     Columns-1:0] read_fixed_p21;
+  logic         [     Columns-1:0] read_single_p21;
+  logic         [     Columns-1:0] read_double_p21;
+  logic         [     Columns-1:0] write_mask_p22;
+  logic         [     Columns-1:0] write_mask_p23;
+  logic         [CounterAddrW-1:0] write_addr_p23;
+  logic                            write_en;
+
   // ==========================================================================
   // Hit address (p20)
   // ==========================================================================
 
-  logic                    hit_p20;
-  logic                    maint_p20;
-  logic [CounterAddrW-1:0] addr_p20;
-  logic                    column_p20;
-  logic [   FrameLenW-1:0] frame_len_p20;
-  logic                    rule_hit_p19;
+  logic                            hit_p20;
+  logic                            maint_p20;
+  logic         [CounterAddrW-1:0] addr_p20;
+  logic                            column_p20;
+  logic         [   FrameLenW-1:0] frame_len_p20;
+  logic                            rule_hit_p19;
 
   assign rule_hit_p19 = resolve_counter_winner_p19.hit && !resolve_counter_winner_p19.error;
 
@@ -136,13 +179,84 @@ module dacl_counters
     end
   end
 
-  assign read_en   = pipe_en && op_p20 != CNT_NONE;
+  assign read_en = pipe_en && op_p20 != CNT_NONE;
   assign read_addr = take ? counter_address(engine_counter_req.rule_id) : addr_p20;
 
-  counter_op_e                    op_p21;
-  logic        [CounterAddrW-1:0] addr_p21;
-  logic                           column_p21;
-  logic        [   FrameLenW-1:0] frame_len_p21;
+  // ==========================================================================
+  // Scrub port
+  // ==========================================================================
+
+  // A scrub read takes the read port when no slot reads and no read waits
+  // in p21 behind a stall. The write-back is planned a cycle ahead, for a
+  // cycle in which p23 writes nothing, so that the write mask comes from
+  // flops. It is dropped if the word was written since the read.
+
+  assign scrub_req = scrub_counter_req.valid && scrub_counter_req.table_id == TBL_COUNTER;
+  assign scrub_addr = CounterAddrW'(scrub_counter_req.address);
+  assign scrub_read = scrub_req && scrub_state_q == SCRUB_IDLE && !counter_scrub_rsp.done &&
+                      !init_active_q && !read_en && !(op_p21 != CNT_NONE && !pipe_en);
+
+  // A column is rewritten if it was corrected, or marked if it is newly
+  // uncorrectable. A column already marked keeps its mark.
+  assign scrub_fix = scrub_single_q & ~scrub_double_q;
+  assign scrub_mark = scrub_double_q & ~scrub_mark_q;
+  assign scrub_needs_write = |(scrub_fix | scrub_mark);
+  assign scrub_written = write_en && write_addr_p23 == scrub_addr_q;
+  assign p23_mask_next = pipe_en ? write_mask_p22 : write_mask_p23;
+  assign scrub_write_go = scrub_state_q == SCRUB_WRITE && scrub_needs_write && !scrub_stale_q &&
+                          !scrub_written && p23_mask_next == '0;
+  assign scrub_done = scrub_state_q == SCRUB_WRITE &&
+                      (scrub_write_go || !scrub_needs_write || scrub_stale_q || scrub_written);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_state_q <= SCRUB_IDLE;
+      scrub_addr_q  <= '0;
+      scrub_stale_q <= 1'b0;
+    end else begin
+      case (scrub_state_q)
+        SCRUB_IDLE: begin
+          if (scrub_read) begin
+            scrub_state_q <= SCRUB_CHECK;
+            scrub_addr_q  <= scrub_addr;
+            scrub_stale_q <= write_en && write_addr_p23 == scrub_addr;
+          end
+        end
+        SCRUB_CHECK: begin
+          scrub_state_q <= SCRUB_WRITE;
+          scrub_stale_q <= scrub_stale_q || scrub_written;
+        end
+        default: begin
+          scrub_stale_q <= scrub_stale_q || scrub_written;
+          if (scrub_done) begin
+            scrub_state_q <= SCRUB_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_write_q <= 1'b0;
+    end else begin
+      scrub_write_q <= scrub_write_go;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_scrub_rsp <= '0;
+    end else begin
+      counter_scrub_rsp.done          <= scrub_done;
+      counter_scrub_rsp.corrected     <= ErrReportCountW'($countones(scrub_fix));
+      counter_scrub_rsp.uncorrectable <= ErrReportCountW'($countones(scrub_mark));
+    end
+  end
+
+  logic [CounterAddrW-1:0] addr_p21;
+  logic                    column_p21;
+  logic [   FrameLenW-1:0] frame_len_p21;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,9 +277,6 @@ module dacl_counters
   // ==========================================================================
 
   column_word_t [Columns-1:0] ram_rd_data;
-  column_t      [Columns-1:0] read_fixed_p21;
-  logic         [Columns-1:0] read_single_p21;
-  logic         [Columns-1:0] read_double_p21;
 
   for (genvar c = 0; c < Columns; c++) begin : g_read_dec
     dacl_secded_dec #(
@@ -193,10 +304,7 @@ module dacl_counters
   logic        [     Columns-1:0] forward_last_p22;
   logic        [     Columns-1:0] forward_older_p22;
 
-  logic        [     Columns-1:0] write_mask_p22;
   column_t     [     Columns-1:0] write_data_p22;
-  logic        [     Columns-1:0] write_mask_p23;
-  logic        [CounterAddrW-1:0] write_addr_p23;
   column_t     [     Columns-1:0] write_data_p23;
   logic        [     Columns-1:0] last_mask_q;
   logic        [CounterAddrW-1:0] last_addr_q;
@@ -232,6 +340,25 @@ module dacl_counters
   always_ff @(posedge clk) begin
     if (pipe_en) begin
       read_fixed_p22 <= read_fixed_p21;
+    end
+  end
+
+  // The scrubbed word is decoded by the same decoders, in the cycle after
+  // its read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_data_q   <= '0;
+      scrub_single_q <= '0;
+      scrub_double_q <= '0;
+      scrub_mark_q   <= '0;
+    end else if (scrub_state_q == SCRUB_CHECK) begin
+      for (int unsigned c = 0; c < Columns; c++) begin
+        scrub_data_q[c]          <= read_fixed_p21[c];
+        scrub_data_q[c].poisoned <= read_fixed_p21[c].poisoned || read_double_p21[c];
+        scrub_single_q[c]        <= read_single_p21[c];
+        scrub_double_q[c]        <= read_double_p21[c];
+        scrub_mark_q[c]          <= read_fixed_p21[c].poisoned;
+      end
     end
   end
 
@@ -328,13 +455,15 @@ module dacl_counters
   // ==========================================================================
 
   logic                                         update_p22;
-  logic                                         write_en;
   logic                                         inject_hit;
   logic         [Columns-1:0]                   inject_column;
+  column_t      [Columns-1:0]                   write_data;
   column_word_t [Columns-1:0]                   write_word;
   column_word_t [Columns-1:0]                   ram_wr_data;
   column_word_t [Columns-1:0]                   ram_wr_mask;
   logic         [Columns-1:0][ColumnCheckW-1:0] write_check;
+  logic         [Columns-1:0][  MaskGroups-1:0] mask_group_q;
+  logic                                         mask_hold;
 
   assign update_p22 = pipe_en && op_p22 != CNT_NONE;
   assign write_en = pipe_en && write_mask_p23 != '0;
@@ -346,19 +475,43 @@ module dacl_counters
   assign inject_column[0] = inject_hit && write_mask_p23[0];
   assign inject_column[1] = inject_hit && write_mask_p23[1] && !write_mask_p23[0];
 
+  // Mask flops: all ones through initialization, then the mask of the next
+  // cycle's slot write or scrub write
+  assign mask_hold = init_active_q && init_addr_q != CounterAddrW'(CounterWords - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_group_q <= '1;
+    end else if (!mask_hold) begin
+      for (int unsigned c = 0; c < Columns; c++) begin
+        mask_group_q[c] <= (p23_mask_next[c] || (scrub_write_go && (scrub_fix[c] || scrub_mark[c])))
+                           ? '1 : '0;
+      end
+    end
+  end
+
   for (genvar c = 0; c < Columns; c++) begin : g_write_enc
+    // With data set the flip goes to packet bits 7:0
+    assign write_data[c] = scrub_write_q ? scrub_data_q[c] :
+        write_data_p23[c] ^ ((inject_column[c] && regs_unit_inject.data) ?
+                             ColumnW'(regs_unit_inject.flip_mask) : '0);
+
     dacl_secded_enc #(
         .DataW(ColumnW)
     ) u_write_enc (
-        .data (write_data_p23[c]),
+        .data (scrub_write_q ? scrub_data_q[c] : write_data_p23[c]),
         .check(write_check[c])
     );
 
-    assign write_word[c].data = write_data_p23[c];
+    assign write_word[c].data = write_data[c];
     assign write_word[c].check = write_check[c] ^
-        (inject_column[c] ? ColumnCheckW'(regs_unit_inject.flip_mask) : '0);
+        ((inject_column[c] && !regs_unit_inject.data) ?
+         ColumnCheckW'(regs_unit_inject.flip_mask) : '0);
     assign ram_wr_data[c] = init_active_q ? '0 : write_word[c];
-    assign ram_wr_mask[c] = (init_active_q || write_mask_p23[c]) ? '1 : '0;
+
+    for (genvar bit_index = 0; bit_index < ColumnWordW; bit_index++) begin : g_mask
+      assign ram_wr_mask[c][bit_index] = mask_group_q[c][bit_index/MaskGroupW];
+    end
   end
 
   dacl_ram_1r1w #(
@@ -366,12 +519,12 @@ module dacl_counters
       .Depth(CounterWords)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (init_active_q || write_en),
-      .wr_addr(init_active_q ? init_addr_q : write_addr_p23),
+      .wr_en  (init_active_q || write_en || scrub_write_q),
+      .wr_addr(init_active_q ? init_addr_q : scrub_write_q ? scrub_addr_q : write_addr_p23),
       .wr_data(ram_wr_data),
       .wr_mask(ram_wr_mask),
-      .rd_en  (read_en),
-      .rd_addr(read_addr),
+      .rd_en  (read_en || scrub_read),
+      .rd_addr(scrub_read ? scrub_addr : read_addr),
       .rd_data(ram_rd_data)
   );
 
@@ -404,25 +557,42 @@ module dacl_counters
     endcase
   end
 
+  // Slot and scrub errors of one cycle are both counted, the log names the
+  // slot's word first
+  logic               slot_single;
+  logic               slot_double;
+  logic [Columns-1:0] scrub_found_single;
+  logic [Columns-1:0] scrub_found_double;
+
+  assign slot_single = update_p22 && |(fresh_single_p22 & report_columns);
+  assign slot_double = update_p22 && |(fresh_double_p22 & report_columns);
+  assign scrub_found_single = scrub_done ? scrub_fix : '0;
+  assign scrub_found_double = scrub_done ? scrub_mark : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_regs_err <= '0;
     end else begin
-      counter_regs_err.correctable <= update_p22 && |(fresh_single_p22 & report_columns);
-      counter_regs_err.uncorrectable <= update_p22 && |(fresh_double_p22 & report_columns);
-      counter_regs_err.corrected_count <= update_p22 ? ErrReportCountW'($countones(
+      counter_regs_err.correctable <= slot_single || |scrub_found_single;
+      counter_regs_err.uncorrectable <= slot_double || |scrub_found_double;
+      counter_regs_err.corrected_count <= (update_p22 ? ErrReportCountW'($countones(
           fresh_single_p22 & report_columns
-      )) : '0;
-      counter_regs_err.uncorrectable_count <= update_p22 ? ErrReportCountW'($countones(
+      )) : '0) + ErrReportCountW'($countones(
+          scrub_found_single
+      ));
+      counter_regs_err.uncorrectable_count <= (update_p22 ? ErrReportCountW'($countones(
           fresh_double_p22 & report_columns
-      )) : '0;
+      )) : '0) + ErrReportCountW'($countones(
+          scrub_found_double
+      ));
       counter_regs_err.table_id <= TBL_COUNTER;
-      counter_regs_err.address <= 16'(addr_p22);
+      counter_regs_err.address <= (slot_single || slot_double) ? 16'(addr_p22) : 16'(scrub_addr_q);
     end
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{regs_unit_inject.tile, regs_unit_inject.data, resolve_counter_winner_p19.prio,
+  assign unused_inputs = ^{regs_unit_inject.tile, scrub_counter_req.address[15:CounterAddrW],
+                           resolve_counter_winner_p19.prio,
                            resolve_counter_winner_p19.action_col, resolve_counter_tag_p19.epoch,
                            resolve_counter_tag_p19.l3, resolve_counter_tag_p19.error};
 

@@ -22,9 +22,12 @@ module dacl_ingress
     output hdr_beat_t ingress_extract_beat_p0,
     output pipe_tag_t ingress_extract_tag_p0,
 
-    // Update engine
-    input  logic engine_ingress_slot_req,
-    output logic ingress_engine_slot_grant,
+    // Update engine and scrubber
+    input  logic        engine_ingress_slot_req,
+    output logic        ingress_engine_slot_grant,
+    input  logic        scrub_ingress_slot_req,
+    output logic        ingress_scrub_slot_grant,
+    input  logic [15:0] regs_ingress_scrub_guard,
 
     // Epoch controller
     input  logic [EpochW-1:0] epoch_ingress_active,
@@ -41,6 +44,7 @@ module dacl_ingress
   // A waiting header meets at most one slot in this many p0 entries
   localparam int unsigned SlotSpacing = 4;
   localparam int unsigned HistoryW = SlotSpacing - 1;
+  localparam int unsigned GuardW = 16;
 
   // ==========================================================================
   // Nets
@@ -50,6 +54,10 @@ module dacl_ingress
   logic                     pipe_open;
   logic                     slot_spaced;
   logic                     slot_insert;
+  logic                     scrub_insert;
+  logic                     any_insert;
+  logic                     guard_due;
+  logic      [  GuardW-1:0] guard_count_q;
   logic                     hdr_accept;
   logic      [HistoryW-1:0] slot_history;
   logic      [    SeqW-1:0] hdr_seq;
@@ -79,23 +87,45 @@ module dacl_ingress
     end
   end
 
-  assign pipe_open                 = out_of_reset && pipe_en && !init_busy;
+  assign pipe_open = out_of_reset && pipe_en && !init_busy;
 
   // A waiting header yields to a slot only when none of the last three p0
   // entries was a slot. With no header waiting, slots go back to back.
-  assign slot_spaced               = !s_axis_hdr_tvalid || (slot_history == '0);
-  assign slot_insert               = pipe_open && engine_ingress_slot_req && slot_spaced;
+  assign slot_spaced = !s_axis_hdr_tvalid || (slot_history == '0);
+  assign slot_insert = pipe_open && engine_ingress_slot_req && slot_spaced;
 
-  assign s_axis_hdr_tready         = pipe_open && !slot_insert;
-  assign hdr_accept                = s_axis_hdr_tvalid && s_axis_hdr_tready;
+
+  // The scrubber gets a slot only when the engine does not ask. While a
+  // header waits it needs the guard, and the spacing rule counts its slots
+  // with the engine's.
+  assign guard_due    = (regs_ingress_scrub_guard != '0) &&
+                        (guard_count_q >= regs_ingress_scrub_guard);
+  assign scrub_insert = pipe_open && scrub_ingress_slot_req && !engine_ingress_slot_req &&
+                        (!s_axis_hdr_tvalid || (guard_due && slot_history == '0));
+  assign any_insert = slot_insert || scrub_insert;
+
+  assign s_axis_hdr_tready = pipe_open && !any_insert;
+  assign hdr_accept = s_axis_hdr_tvalid && s_axis_hdr_tready;
   assign ingress_engine_slot_grant = slot_insert;
+  assign ingress_scrub_slot_grant = scrub_insert;
 
   // Slot history, counted in p0 entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_history <= '0;
     end else if (pipe_en) begin
-      slot_history <= {slot_history[HistoryW-2:0], slot_insert};
+      slot_history <= {slot_history[HistoryW-2:0], any_insert};
+    end
+  end
+
+  // p0 entries since the last scrubber slot, that slot included
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_count_q <= '0;
+    end else if (scrub_insert) begin
+      guard_count_q <= GuardW'(1);
+    end else if (pipe_en && guard_count_q != '1) begin
+      guard_count_q <= guard_count_q + 1'b1;
     end
   end
 

@@ -18,6 +18,9 @@ module dacl_ingress_checker
     input logic                tag_p0_maint_valid,
     input logic                engine_ingress_slot_req,
     input logic                ingress_engine_slot_grant,
+    input logic                scrub_ingress_slot_req,
+    input logic                ingress_scrub_slot_grant,
+    input logic [        15:0] regs_ingress_scrub_guard,
     input logic                ingress_epoch_accept,
     input logic [    SeqW-1:0] ingress_regs_hdr_seq
 );
@@ -47,7 +50,7 @@ module dacl_ingress_checker
     if (!rst_n) begin
       grant_recent <= '0;
     end else if (pipe_en) begin
-      grant_recent <= {grant_recent[1:0], ingress_engine_slot_grant};
+      grant_recent <= {grant_recent[1:0], ingress_engine_slot_grant || ingress_scrub_slot_grant};
     end
   end
 
@@ -94,6 +97,23 @@ module dacl_ingress_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     ingress_engine_slot_grant && s_axis_hdr_tvalid |-> grant_recent == '0);
 
+  assert_scrub_grant_requested :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    ingress_scrub_slot_grant |->
+      scrub_ingress_slot_req && !engine_ingress_slot_req && pipe_en && !init_busy);
+
+  assert_scrub_grant_spacing :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    ingress_scrub_slot_grant && s_axis_hdr_tvalid |-> grant_recent == '0);
+
+  assert_scrub_guard_off :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    ingress_scrub_slot_grant && regs_ingress_scrub_guard == '0 |-> !s_axis_hdr_tvalid);
+
+  assert_ready_scrub_slot :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    ingress_scrub_slot_grant |-> !s_axis_hdr_tready);
+
   assert_p0_exclusive :
   assert property (@(posedge clk) disable iff (!checks_on)
     !(tag_p0_hdr_valid && tag_p0_maint_valid));
@@ -129,6 +149,9 @@ bind dacl_ingress dacl_ingress_checker u_ingress_checker (
     .tag_p0_maint_valid       (ingress_extract_tag_p0.maint_valid),
     .engine_ingress_slot_req  (engine_ingress_slot_req),
     .ingress_engine_slot_grant(ingress_engine_slot_grant),
+    .scrub_ingress_slot_req   (scrub_ingress_slot_req),
+    .ingress_scrub_slot_grant (ingress_scrub_slot_grant),
+    .regs_ingress_scrub_guard (regs_ingress_scrub_guard),
     .ingress_epoch_accept     (ingress_epoch_accept),
     .ingress_regs_hdr_seq     (ingress_regs_hdr_seq)
 );

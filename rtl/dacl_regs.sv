@@ -7,7 +7,9 @@ module dacl_regs
 #(
     parameter int unsigned NumTiles    = 12,
     parameter int unsigned TcamEntries = 64,
-    parameter int unsigned ErrSources  = NumTiles + 7
+    parameter int unsigned ErrSources  = NumTiles + 7,
+    parameter int unsigned ScrubCountW = 10,
+    parameter int unsigned ScrubWalks  = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,7 +60,16 @@ module dacl_regs
     input  logic                         action_regs_lookup_error,
     input  err_report_t [ErrSources-1:0] unit_regs_err,
     output err_inject_t                  regs_unit_inject,
-    input  logic        [ErrSources-1:0] unit_regs_inject_done
+    input  logic        [ErrSources-1:0] unit_regs_inject_done,
+
+    // Scrubber
+    output logic                   regs_scrub_enable,
+    output logic [           15:0] regs_scrub_interval,
+    output logic [           15:0] regs_ingress_scrub_guard,
+    input  logic                   scrub_regs_pass_done,
+    input  logic [ScrubCountW-1:0] scrub_regs_corrected,
+    input  logic [ScrubCountW-1:0] scrub_regs_uncorrectable,
+    input  logic [ ScrubWalks-1:0] scrub_regs_walks
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -69,7 +80,9 @@ module dacl_regs
   localparam int unsigned CplIdxW = $clog2(CplWords);
   localparam int unsigned ErrCountW = 16;
   localparam int unsigned StatCountW = 32;
-  localparam int unsigned ErrSourceW = $clog2(ErrSources + 1);
+  localparam int unsigned ErrSumW = ErrReportCountW + $clog2(ErrSources + 1);
+  localparam int unsigned ScrubIntervalW = 16;
+  localparam int unsigned ScrubPassW = 32;
 
   typedef logic [WordAddrW-1:0] word_addr_t;
 
@@ -88,6 +101,10 @@ module dacl_regs
   localparam word_addr_t WordErrInject = word_addr_t'(RegErrInject >> 2);
   localparam word_addr_t WordStatTrunc = word_addr_t'(RegStatTrunc >> 2);
   localparam word_addr_t WordStatNonIp = word_addr_t'(RegStatNonIp >> 2);
+  localparam word_addr_t WordScrubControl = word_addr_t'(RegScrubControl >> 2);
+  localparam word_addr_t WordScrubGuard = word_addr_t'(RegScrubGuard >> 2);
+  localparam word_addr_t WordScrubPasses = word_addr_t'(RegScrubPasses >> 2);
+  localparam word_addr_t WordScrubErrors = word_addr_t'(RegScrubErrors >> 2);
   localparam word_addr_t WordCmdPush = word_addr_t'(RegCmdPush >> 2);
   localparam word_addr_t WordCplPop = word_addr_t'(RegCplPop >> 2);
   localparam word_addr_t WordStaging = word_addr_t'(RegStaging >> 2);
@@ -110,72 +127,88 @@ module dacl_regs
   // Nets
   // ==========================================================================
 
-  logic                               bus_active_q;
+  logic                                                  bus_active_q;
 
   // Write channel
-  logic                               write_addr_held_q;
-  logic                               write_data_held_q;
-  word_addr_t                         write_addr_q;
-  logic        [ AxilDataW-1:0]       write_data_q;
-  logic        [           3:0]       write_strb_q;
-  logic                               write_fire;
-  logic        [ AxilDataW-1:0]       write_bit_mask;
-  logic        [           1:0]       write_resp;
-  logic                               bvalid_q;
-  logic        [           1:0]       bresp_q;
+  logic                                                  write_addr_held_q;
+  logic                                                  write_data_held_q;
+  word_addr_t                                            write_addr_q;
+  logic        [     AxilDataW-1:0]                      write_data_q;
+  logic        [               3:0]                      write_strb_q;
+  logic                                                  write_fire;
+  logic        [     AxilDataW-1:0]                      write_bit_mask;
+  logic        [               1:0]                      write_resp;
+  logic                                                  bvalid_q;
+  logic        [               1:0]                      bresp_q;
 
   // Read channel
-  logic                               read_held_q;
-  word_addr_t                         read_addr_q;
-  logic        [ AxilDataW-1:0]       read_data;
-  logic                               rvalid_q;
-  logic        [ AxilDataW-1:0]       rdata_q;
+  logic                                                  read_held_q;
+  word_addr_t                                            read_addr_q;
+  logic        [     AxilDataW-1:0]                      read_data;
+  logic                                                  rvalid_q;
+  logic        [     AxilDataW-1:0]                      rdata_q;
 
   // Write decode
-  logic                               write_staging;
-  logic                               write_irq_mask;
-  logic                               write_irq_clear;
-  logic                               write_err_counts;
-  logic                               write_err_inject;
-  logic                               write_stat_trunc;
-  logic                               write_stat_nonip;
-  logic                               write_cmd_push;
-  logic                               write_cpl_pop;
-  logic                               push_accept;
-  logic                               push_refuse;
+  logic                                                  write_staging;
+  logic                                                  write_irq_mask;
+  logic                                                  write_irq_clear;
+  logic                                                  write_err_counts;
+  logic                                                  write_err_inject;
+  logic                                                  write_stat_trunc;
+  logic                                                  write_stat_nonip;
+  logic                                                  write_scrub_control;
+  logic                                                  write_scrub_guard;
+  logic                                                  write_scrub_errors;
+  logic                                                  write_cmd_push;
+  logic                                                  write_cpl_pop;
+  logic                                                  push_accept;
+  logic                                                  push_refuse;
 
   // Registers
-  logic        [  CmdWords-1:0][31:0] staging_q;
-  logic        [ IrqCauses-1:0]       irq_status_q;
-  logic        [ IrqCauses-1:0]       irq_mask_q;
-  logic        [ IrqCauses-1:0]       irq_set;
-  logic        [ IrqCauses-1:0]       irq_clear;
-  logic                               irq_q;
-  logic                               init_busy_q;
-  err_log_t                           corr_log_q;
-  err_log_t                           uncorr_log_q;
-  logic        [ ErrCountW-1:0]       corr_count_q;
-  logic        [ ErrCountW-1:0]       uncorr_count_q;
-  err_inject_t                        inject_q;
-  logic        [StatCountW-1:0]       trunc_count_q;
-  logic        [StatCountW-1:0]       nonip_count_q;
+  logic        [      CmdWords-1:0][               31:0] staging_q;
+  logic        [     IrqCauses-1:0]                      irq_status_q;
+  logic        [     IrqCauses-1:0]                      irq_mask_q;
+  logic        [     IrqCauses-1:0]                      irq_set;
+  logic        [     IrqCauses-1:0]                      irq_clear;
+  logic                                                  irq_q;
+  logic                                                  init_busy_q;
+  err_log_t                                              corr_log_q;
+  err_log_t                                              uncorr_log_q;
+  logic        [     ErrCountW-1:0]                      corr_count_q;
+  logic        [     ErrCountW-1:0]                      uncorr_count_q;
+  err_inject_t                                           inject_q;
+  logic        [    StatCountW-1:0]                      trunc_count_q;
+  logic        [    StatCountW-1:0]                      nonip_count_q;
+  logic                                                  scrub_enable_q;
+  logic        [ScrubIntervalW-1:0]                      scrub_interval_q;
+  logic        [ScrubIntervalW-1:0]                      scrub_guard_q;
+  logic        [    ScrubPassW-1:0]                      scrub_passes_q;
+  logic        [     ErrCountW-1:0]                      scrub_corr_q;
+  logic        [     ErrCountW-1:0]                      scrub_uncorr_q;
+  logic        [   ScrubCountW-1:0]                      scrub_corr_added_q;
+  logic        [   ScrubCountW-1:0]                      scrub_uncorr_added_q;
+  logic                                                  scrub_pass_q;
 
   // Error report pipeline
-  logic        [ErrSources-1:0]       corr_hit;
-  logic        [ErrSources-1:0]       uncorr_hit;
-  err_log_t                           corr_first;
-  err_log_t                           uncorr_first;
-  logic        [ErrSources-1:0]       corr_hit_q;
-  logic        [ErrSources-1:0]       uncorr_hit_q;
-  logic                               lookup_error_q;
-  err_log_t                           corr_first_q;
-  err_log_t                           uncorr_first_q;
-  logic        [ErrSourceW-1:0]       corr_added_q;
-  logic        [ErrSourceW-1:0]       uncorr_added_q;
-  logic                               trunc_q;
-  logic                               nonip_q;
+  logic        [    ErrSources-1:0]                      corr_hit;
+  logic        [    ErrSources-1:0]                      uncorr_hit;
+  err_log_t                                              corr_first;
+  err_log_t                                              uncorr_first;
+  logic        [    ErrSources-1:0]                      corr_hit_q;
+  logic        [    ErrSources-1:0]                      uncorr_hit_q;
+  logic        [    ErrSources-1:0][ErrReportCountW-1:0] corr_counts_q;
+  logic        [    ErrSources-1:0][ErrReportCountW-1:0] uncorr_counts_q;
+  logic                                                  lookup_error_q;
+  err_log_t                                              corr_first_q;
+  err_log_t                                              uncorr_first_q;
+  logic        [       ErrSumW-1:0]                      corr_sum;
+  logic        [       ErrSumW-1:0]                      uncorr_sum;
+  logic        [       ErrSumW-1:0]                      corr_added_q;
+  logic        [       ErrSumW-1:0]                      uncorr_added_q;
+  logic                                                  trunc_q;
+  logic                                                  nonip_q;
 
-  logic                               unused_regs;
+  logic                                                  unused_regs;
 
   assign unused_regs = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0]};
 
@@ -275,6 +308,9 @@ module dacl_regs
   assign write_err_inject = write_fire && (write_addr_q == WordErrInject);
   assign write_stat_trunc = write_fire && (write_addr_q == WordStatTrunc);
   assign write_stat_nonip = write_fire && (write_addr_q == WordStatNonIp);
+  assign write_scrub_control = write_fire && (write_addr_q == WordScrubControl);
+  assign write_scrub_guard = write_fire && (write_addr_q == WordScrubGuard);
+  assign write_scrub_errors = write_fire && (write_addr_q == WordScrubErrors);
   assign write_cmd_push = write_fire && (write_addr_q == WordCmdPush);
   assign write_cpl_pop = write_fire && (write_addr_q == WordCplPop);
 
@@ -336,16 +372,22 @@ module dacl_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corr_hit_q     <= '0;
-      uncorr_hit_q   <= '0;
-      corr_first_q   <= '0;
-      uncorr_first_q <= '0;
-      lookup_error_q <= 1'b0;
-      trunc_q        <= 1'b0;
-      nonip_q        <= 1'b0;
+      corr_hit_q      <= '0;
+      uncorr_hit_q    <= '0;
+      corr_counts_q   <= '0;
+      uncorr_counts_q <= '0;
+      corr_first_q    <= '0;
+      uncorr_first_q  <= '0;
+      lookup_error_q  <= 1'b0;
+      trunc_q         <= 1'b0;
+      nonip_q         <= 1'b0;
     end else begin
-      corr_hit_q     <= corr_hit;
-      uncorr_hit_q   <= uncorr_hit;
+      corr_hit_q   <= corr_hit;
+      uncorr_hit_q <= uncorr_hit;
+      for (int i = 0; i < ErrSources; i++) begin
+        corr_counts_q[i]   <= unit_regs_err[i].corrected_count;
+        uncorr_counts_q[i] <= unit_regs_err[i].uncorrectable_count;
+      end
       corr_first_q   <= corr_first;
       uncorr_first_q <= uncorr_first;
       lookup_error_q <= action_regs_lookup_error;
@@ -354,14 +396,24 @@ module dacl_regs
     end
   end
 
-  // Per-cycle report counts, one register stage ahead of the counters
+  // Per-cycle sums of the reported counts, one register stage ahead of the
+  // counters
+  always_comb begin
+    corr_sum   = '0;
+    uncorr_sum = '0;
+    for (int i = 0; i < ErrSources; i++) begin
+      corr_sum   = corr_sum + ErrSumW'(corr_counts_q[i]);
+      uncorr_sum = uncorr_sum + ErrSumW'(uncorr_counts_q[i]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corr_added_q   <= '0;
       uncorr_added_q <= '0;
     end else begin
-      corr_added_q   <= ErrSourceW'($countones(corr_hit_q));
-      uncorr_added_q <= ErrSourceW'($countones(uncorr_hit_q));
+      corr_added_q   <= corr_sum;
+      uncorr_added_q <= uncorr_sum;
     end
   end
 
@@ -392,17 +444,79 @@ module dacl_regs
       corr_count_q   <= '0;
       uncorr_count_q <= '0;
     end else if (write_err_counts || (corr_added_q != '0) || (uncorr_added_q != '0)) begin
-      corr_count_q   <= saturating_add(write_err_counts ? '0 : corr_count_q, corr_added_q);
-      uncorr_count_q <= saturating_add(write_err_counts ? '0 : uncorr_count_q, uncorr_added_q);
+      corr_count_q <= saturating_add(write_err_counts ? '0 : corr_count_q, 16'(corr_added_q));
+      uncorr_count_q <= saturating_add(write_err_counts ? '0 : uncorr_count_q, 16'(uncorr_added_q));
     end
   end
 
   function automatic logic [ErrCountW-1:0] saturating_add(input logic [ErrCountW-1:0] count,
-                                                          input logic [ErrSourceW-1:0] added);
+                                                          input logic [ErrCountW-1:0] added);
     logic [ErrCountW:0] sum;
-    sum = {1'b0, count} + (ErrCountW + 1)'(added);
+    sum = {1'b0, count} + {1'b0, added};
     return sum[ErrCountW] ? '1 : sum[ErrCountW-1:0];
   endfunction
+
+  // ==========================================================================
+  // Scrubber
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_enable_q   <= 1'b0;
+      scrub_interval_q <= '0;
+    end else if (write_scrub_control) begin
+      scrub_enable_q   <= write_data_q[0];
+      scrub_interval_q <= write_data_q[31:16];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_guard_q <= '0;
+    end else if (write_scrub_guard) begin
+      scrub_guard_q <= write_data_q[ScrubIntervalW-1:0];
+    end
+  end
+
+  assign regs_scrub_enable        = scrub_enable_q;
+  assign regs_scrub_interval      = scrub_interval_q;
+  assign regs_ingress_scrub_guard = scrub_guard_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_pass_q         <= 1'b0;
+      scrub_corr_added_q   <= '0;
+      scrub_uncorr_added_q <= '0;
+    end else begin
+      scrub_pass_q         <= scrub_regs_pass_done;
+      scrub_corr_added_q   <= scrub_regs_corrected;
+      scrub_uncorr_added_q <= scrub_regs_uncorrectable;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_passes_q <= '0;
+    end else if (scrub_pass_q) begin
+      scrub_passes_q <= scrub_passes_q + 1'b1;
+    end
+  end
+
+  // Same clear rule as ERR_COUNTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_corr_q   <= '0;
+      scrub_uncorr_q <= '0;
+    end else if (write_scrub_errors || (scrub_corr_added_q != '0) ||
+                 (scrub_uncorr_added_q != '0)) begin
+      scrub_corr_q <= saturating_add(
+          write_scrub_errors ? '0 : scrub_corr_q, 16'(scrub_corr_added_q)
+      );
+      scrub_uncorr_q <= saturating_add(
+          write_scrub_errors ? '0 : scrub_uncorr_q, 16'(scrub_uncorr_added_q)
+      );
+    end
+  end
 
   // ==========================================================================
   // Header statistics
@@ -566,6 +680,11 @@ module dacl_regs
         };
         WordStatTrunc: read_data = trunc_count_q;
         WordStatNonIp: read_data = nonip_count_q;
+        WordScrubControl:
+        read_data = {scrub_interval_q, 3'd0, 5'(scrub_regs_walks), 7'd0, scrub_enable_q};
+        WordScrubGuard: read_data = 32'(scrub_guard_q);
+        WordScrubPasses: read_data = scrub_passes_q;
+        WordScrubErrors: read_data = {scrub_uncorr_q, scrub_corr_q};
         default: read_data = '0;
       endcase
     end

@@ -62,6 +62,8 @@ module dacl_top
   localparam int unsigned ErrSrcQueue   = NumTiles + 6;
   localparam int unsigned ErrSources    = NumTiles + 7;
 
+  localparam int unsigned ScrubCountW   = 10;
+
   // ==========================================================================
   // Nets
   // ==========================================================================
@@ -164,6 +166,28 @@ module dacl_top
   logic [ErrSources-1:0]     unit_regs_inject_done;
   logic                      action_regs_lookup_error;
 
+  // Scrubber
+  logic                      regs_scrub_enable;
+  logic [15:0]               regs_scrub_interval;
+  logic [15:0]               regs_ingress_scrub_guard;
+  logic                      scrub_regs_pass_done;
+  logic [ScrubCountW-1:0]    scrub_regs_corrected;
+  logic [ScrubCountW-1:0]    scrub_regs_uncorrectable;
+  logic [4:0]                scrub_regs_walks;
+  logic                      scrub_ingress_slot_req;
+  logic                      ingress_scrub_slot_grant;
+  logic                      epoch_unit_resync_busy;
+  scrub_req_t [NumTiles-1:0] scrub_tile_req;
+  scrub_rsp_t [NumTiles-1:0] tile_scrub_rsp;
+  scrub_req_t                scrub_action_req;
+  scrub_rsp_t                action_scrub_rsp;
+  scrub_req_t                scrub_counter_req;
+  scrub_rsp_t                counter_scrub_rsp;
+  scrub_req_t                scrub_queue_req;
+  scrub_rsp_t                queue_scrub_rsp;
+  scrub_req_t                scrub_engine_req;
+  scrub_rsp_t                engine_scrub_rsp;
+
   // ==========================================================================
   // Reset
   // ==========================================================================
@@ -196,6 +220,9 @@ module dacl_top
     .ingress_extract_tag_p0    (ingress_extract_tag_p0),
     .engine_ingress_slot_req   (engine_ingress_slot_req),
     .ingress_engine_slot_grant (ingress_engine_slot_grant),
+    .scrub_ingress_slot_req    (scrub_ingress_slot_req),
+    .ingress_scrub_slot_grant  (ingress_scrub_slot_grant),
+    .regs_ingress_scrub_guard  (regs_ingress_scrub_guard),
     .epoch_ingress_active      (epoch_ingress_active),
     .epoch_ingress_flip        (epoch_ingress_flip),
     .ingress_epoch_flip_done   (ingress_epoch_flip_done),
@@ -328,7 +355,9 @@ module dacl_top
     .action_regs_lookup_error  (action_regs_lookup_error),
     .regs_unit_inject          (regs_unit_inject),
     .action_regs_inject_done   (unit_regs_inject_done[ErrSrcAction]),
-    .action_regs_err           (unit_regs_err[ErrSrcAction])
+    .action_regs_err           (unit_regs_err[ErrSrcAction]),
+    .scrub_action_req          (scrub_action_req),
+    .action_scrub_rsp          (action_scrub_rsp)
   );
 
   dacl_counters #(
@@ -346,7 +375,9 @@ module dacl_top
     .counter_top_init_done      (counter_top_init_done),
     .regs_unit_inject           (regs_unit_inject),
     .counter_regs_inject_done   (unit_regs_inject_done[ErrSrcCounter]),
-    .counter_regs_err           (unit_regs_err[ErrSrcCounter])
+    .counter_regs_err           (unit_regs_err[ErrSrcCounter]),
+    .scrub_counter_req          (scrub_counter_req),
+    .counter_scrub_rsp          (counter_scrub_rsp)
   );
 
   // ==========================================================================
@@ -356,7 +387,8 @@ module dacl_top
   dacl_regs #(
     .NumTiles    (NumTiles),
     .TcamEntries (TcamEntries),
-    .ErrSources  (ErrSources)
+    .ErrSources  (ErrSources),
+    .ScrubCountW (ScrubCountW)
   ) u_regs (
     .clk                      (clk),
     .rst_n                    (rst_n_sync),
@@ -398,7 +430,14 @@ module dacl_top
     .action_regs_lookup_error (action_regs_lookup_error),
     .unit_regs_err            (unit_regs_err),
     .regs_unit_inject         (regs_unit_inject),
-    .unit_regs_inject_done    (unit_regs_inject_done)
+    .unit_regs_inject_done    (unit_regs_inject_done),
+    .regs_scrub_enable        (regs_scrub_enable),
+    .regs_scrub_interval      (regs_scrub_interval),
+    .regs_ingress_scrub_guard (regs_ingress_scrub_guard),
+    .scrub_regs_pass_done     (scrub_regs_pass_done),
+    .scrub_regs_corrected     (scrub_regs_corrected),
+    .scrub_regs_uncorrectable (scrub_regs_uncorrectable),
+    .scrub_regs_walks         (scrub_regs_walks)
   );
 
   dacl_cmd_queue u_cmd_queue (
@@ -421,7 +460,9 @@ module dacl_top
     .queue_regs_cpl_level           (queue_regs_cpl_level),
     .regs_unit_inject               (regs_unit_inject),
     .queue_regs_inject_done         (unit_regs_inject_done[ErrSrcQueue]),
-    .queue_regs_err                 (unit_regs_err[ErrSrcQueue])
+    .queue_regs_err                 (unit_regs_err[ErrSrcQueue]),
+    .scrub_queue_req                (scrub_queue_req),
+    .queue_scrub_rsp                (queue_scrub_rsp)
   );
 
   dacl_update_engine #(
@@ -498,5 +539,53 @@ module dacl_top
     .epoch_unit_shadow_bank    (epoch_unit_shadow_bank),
     .epoch_regs_busy           (epoch_regs_busy)
   );
+
+  // ==========================================================================
+  // Scrubber
+  // ==========================================================================
+
+  // The tiles and the update engine have no scrub port in this build, so
+  // their walks are left out and reported as not built. The resync-busy
+  // net of the epoch controller is not in this build either.
+  assign tile_scrub_rsp         = '0;
+  assign engine_scrub_rsp       = '0;
+  assign epoch_unit_resync_busy = 1'b0;
+
+  dacl_scrubber #(
+    .NumTiles      (NumTiles),
+    .TcamEntries   (TcamEntries),
+    .ScrubTiles    (1'b0),
+    .ScrubAction   (1'b1),
+    .ScrubCounters (1'b1),
+    .ScrubQueues   (1'b1),
+    .ScrubEngine   (1'b0),
+    .ScrubCountW   (ScrubCountW)
+  ) u_scrubber (
+    .clk                      (clk),
+    .rst_n                    (rst_n_sync),
+    .init_busy                (init_busy),
+    .epoch_unit_resync_busy   (epoch_unit_resync_busy),
+    .regs_scrub_enable        (regs_scrub_enable),
+    .regs_scrub_interval      (regs_scrub_interval),
+    .scrub_regs_pass_done     (scrub_regs_pass_done),
+    .scrub_regs_corrected     (scrub_regs_corrected),
+    .scrub_regs_uncorrectable (scrub_regs_uncorrectable),
+    .scrub_regs_walks         (scrub_regs_walks),
+    .scrub_tile_req           (scrub_tile_req),
+    .tile_scrub_rsp           (tile_scrub_rsp),
+    .scrub_action_req         (scrub_action_req),
+    .action_scrub_rsp         (action_scrub_rsp),
+    .scrub_counter_req        (scrub_counter_req),
+    .counter_scrub_rsp        (counter_scrub_rsp),
+    .scrub_queue_req          (scrub_queue_req),
+    .queue_scrub_rsp          (queue_scrub_rsp),
+    .scrub_engine_req         (scrub_engine_req),
+    .engine_scrub_rsp         (engine_scrub_rsp),
+    .scrub_ingress_slot_req   (scrub_ingress_slot_req),
+    .ingress_scrub_slot_grant (ingress_scrub_slot_grant)
+  );
+
+  logic unused_scrub_ports;
+  assign unused_scrub_ports = ^{scrub_tile_req, scrub_engine_req};
 
 endmodule

@@ -26,6 +26,10 @@
 #define DACL_REG_ERR_INJECT             0x040u
 #define DACL_REG_STAT_TRUNC             0x050u
 #define DACL_REG_STAT_NONIP             0x054u
+#define DACL_REG_SCRUB_CONTROL          0x060u
+#define DACL_REG_SCRUB_GUARD            0x064u
+#define DACL_REG_SCRUB_PASSES           0x068u
+#define DACL_REG_SCRUB_ERRORS           0x06Cu
 #define DACL_REG_CMD_PUSH               0x080u
 #define DACL_REG_CPL_POP                0x084u
 #define DACL_REG_STAGING                0x100u
@@ -91,12 +95,39 @@
 /* ERR_INJECT */
 #define DACL_ERR_INJECT_ARMED_SHIFT     0u
 #define DACL_ERR_INJECT_ARMED_MASK      0x00000001u
+#define DACL_ERR_INJECT_DATA_SHIFT      1u
+#define DACL_ERR_INJECT_DATA_MASK       0x00000002u
 #define DACL_ERR_INJECT_TABLE_SHIFT     4u
 #define DACL_ERR_INJECT_TABLE_MASK      0x000000F0u
 #define DACL_ERR_INJECT_TILE_SHIFT      8u
 #define DACL_ERR_INJECT_TILE_MASK       0x00000F00u
 #define DACL_ERR_INJECT_FLIP_SHIFT      16u
 #define DACL_ERR_INJECT_FLIP_MASK       0x00FF0000u
+
+/* SCRUB_CONTROL */
+#define DACL_SCRUB_CONTROL_ENABLE_SHIFT   0u
+#define DACL_SCRUB_CONTROL_ENABLE_MASK    0x00000001u
+#define DACL_SCRUB_CONTROL_WALKS_SHIFT    8u
+#define DACL_SCRUB_CONTROL_WALKS_MASK     0x00001F00u
+#define DACL_SCRUB_CONTROL_INTERVAL_SHIFT 16u
+#define DACL_SCRUB_CONTROL_INTERVAL_MASK  0xFFFF0000u
+
+/* SCRUB_GUARD */
+#define DACL_SCRUB_GUARD_INTERVAL_SHIFT   0u
+#define DACL_SCRUB_GUARD_INTERVAL_MASK    0x0000FFFFu
+
+/* SCRUB_ERRORS */
+#define DACL_SCRUB_ERRORS_CORR_SHIFT      0u
+#define DACL_SCRUB_ERRORS_CORR_MASK       0x0000FFFFu
+#define DACL_SCRUB_ERRORS_UNCORR_SHIFT    16u
+#define DACL_SCRUB_ERRORS_UNCORR_MASK     0xFFFF0000u
+
+/* SCRUB_CONTROL.WALKS bits */
+#define DACL_SCRUB_WALK_TILES             0u
+#define DACL_SCRUB_WALK_ACTION            1u
+#define DACL_SCRUB_WALK_COUNTERS          2u
+#define DACL_SCRUB_WALK_QUEUES            3u
+#define DACL_SCRUB_WALK_ENGINE            4u
 
 /* ============================================================================
  * Interrupt causes (IRQ_STATUS, IRQ_MASK, IRQ_CLEAR)
@@ -132,6 +163,8 @@
 #define DACL_TBL_CMD_QUEUE              9u
 #define DACL_TBL_CPL_QUEUE              10u
 #define DACL_TBL_PROFILE                11u
+#define DACL_TBL_SLOT_LOOKUP            12u
+#define DACL_TBL_DEFAULT                13u
 
 /* ============================================================================
  * Commands

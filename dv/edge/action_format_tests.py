@@ -16,6 +16,16 @@ NUM_TILES = int(os.environ.get("DACL_NUM_TILES", "12"))
 TCAM_ENTRIES = int(os.environ.get("DACL_TCAM_ENTRIES", "16"))
 ACTION_WORDS = NUM_TILES * 256 + TCAM_ENTRIES
 EMPTY = {"kind": "empty"}
+TBL_DEFAULT = 13
+
+
+def scrub_request(table, address):
+    return 1 << 20 | table << 16 | address
+
+
+def scrub_response(value):
+    value = int(value)
+    return value >> 12 & 1, value >> 6 & 0x3F, value & 0x3F
 
 # ============================================================================
 # Bench
@@ -43,6 +53,9 @@ class Bench:
         self.poisoned_default = set()
         self.issued = deque()            # cycle in which each expected result left p19
         self.latencies = []
+        self.scrubs = deque()            # (table, address) requests to send in order
+        self.scrub_answers = []          # (table, address, corrected, uncorrectable)
+        self.scrub_wait = 0
 
     async def start(self, clock=True):
         dut = self.dut
@@ -56,6 +69,7 @@ class Bench:
         dut.epoch_unit_resync.value = 0
         dut.epoch_unit_shadow_bank.value = self.shadow
         dut.regs_unit_inject.value = 0
+        dut.scrub_action_req.value = 0
         if clock:
             cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         await reset(dut)
@@ -97,7 +111,8 @@ class Bench:
     # One clock
     # ------------------------------------------------------------------------
 
-    async def cycle(self, source, inject=None, default_write=None, resync=False):
+    async def cycle(self, source, inject=None, default_write=None, resync=False,
+                    inject_data=False):
         """Drive one cycle. source() gives the next p19 slot when the last one moved."""
         dut = self.dut
         await FallingEdge(dut.clk)
@@ -113,7 +128,9 @@ class Bench:
         request = self.requests[0] if self.requests else None
         dut.engine_action_wr.value = ACTION_WR.pack(valid=1, **request[0]) if request else 0
         dut.regs_unit_inject.value = (ERR_INJECT.pack(armed=1, table_id=TBL_ACTION,
-                                                      flip_mask=inject) if inject else 0)
+                                                      flip_mask=inject, data=int(inject_data))
+                                      if inject else 0)
+        dut.scrub_action_req.value = scrub_request(*self.scrubs[0]) if self.scrubs else 0
         dut.engine_action_default_wr.value = int(default_write is not None)
         dut.engine_action_default.value = default_write or 0
         dut.epoch_unit_resync.value = int(resync)
@@ -135,6 +152,16 @@ class Bench:
             assert int(dut.action_epoch_retire_bank.value) == want["epoch"] & 1
             self.results += 1
             self.retires += 1
+
+        # Scrub answer, held request until then
+        done, corrected, uncorrectable = scrub_response(dut.action_scrub_rsp.value)
+        if done:
+            assert self.scrubs, "scrub answer without a request"
+            self.scrub_answers.append(self.scrubs.popleft() + (corrected, uncorrectable))
+            self.scrub_wait = 0
+        elif self.scrubs:
+            self.scrub_wait += 1
+            assert self.scrub_wait < 400, f"scrub of {self.scrubs[0]} not answered"
 
         # Engine write and injection
         take = int(dut.action_engine_wr_take.value)
@@ -401,3 +428,116 @@ async def reset_in_traffic(dut):
         await bench.cycle(mixed_source(rng, rules))
     await bench.drain()
     assert bench.results > 100
+
+
+@cocotb.test()
+async def scrub_words(dut):
+    """Scrub requests correct single errors in the RAM, report double errors
+    each time they are found, and never undo a later engine write."""
+    rng = seeded(f"action_scrub_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    rules = await program(bench, rng, 12)
+
+    # A check-bit flip, two check-bit flips and a data-bit flip
+    check_rule, double_rule, data_rule = 7, TCAM_RULE_BASE + 2, 40
+    for rule, column, flip, data, bad in [(check_rule, 1, 0x08, False, False),
+                                          (double_rule, 0, 0x21, False, True),
+                                          (data_rule, 0, 0x04, True, False)]:
+        bench.requests.append(({"rule_id": rule, "column": column,
+                                "action": rng.getrandbits(32)}, bad))
+        while bench.requests:
+            await bench.cycle(maint_slot, inject=flip, inject_data=data)
+    addresses = {
+        (TBL_ACTION, 1 << 12 | rule_address(check_rule, NUM_TILES)): (1, 0),
+        (TBL_ACTION, rule_address(double_rule, NUM_TILES)): (0, 1),
+        (TBL_ACTION, rule_address(data_rule, NUM_TILES)): (1, 0),
+    }
+
+    # Scrub every word of both columns (a sample of them in large builds)
+    # and both defaults, under traffic that reads other words
+    words = range(ACTION_WORDS) if ACTION_WORDS <= 400 else \
+        sorted(set(rng.sample(range(ACTION_WORDS), 300)))
+    bench.scrubs.extend((TBL_ACTION, column << 12 | word) for column in (0, 1) for word in words)
+    bench.scrubs.extend(addresses)
+    bench.scrubs.extend([(TBL_DEFAULT, DEFAULT_RULE_ID), (TBL_DEFAULT, 1 << 12 | DEFAULT_RULE_ID)])
+    others = [r for r in rules if r not in (check_rule, double_rule, data_rule)]
+    def other_source():
+        slot = mixed_source(rng, others, maint_rate=0.0)()
+        if slot["kind"] == "header":
+            slot["winner"]["rule_id"] = rng.choice(others)
+        return slot
+
+    bench.tready_rate = 0.8
+    while bench.scrubs:
+        await bench.cycle(other_source)
+    await bench.drain()
+    found = {}
+    for table, address, corrected, uncorrectable in bench.scrub_answers:
+        key = (table, address)
+        counts = found.get(key, (0, 0))
+        found[key] = (counts[0] + corrected, counts[1] + uncorrectable)
+    swept = {c << 12 | w for c in (0, 1) for w in words}
+    for key, counts in found.items():
+        want = addresses.get(key, (0, 0))
+        if key in addresses and key[1] in swept:
+            # Visited twice: the first visit corrects, a double error stays
+            want = (want[0], 2 * want[1])
+        assert counts == want, f"scrub of {key}: {counts}, expected {want}"
+    reported = [(e["table_id"], e["address"], e["corrected_count"], e["uncorrectable_count"])
+                for e in bench.errors]
+    assert sorted(r for r in reported if r[2]) == sorted(
+        (TBL_ACTION, k[1], 1, 0) for k, v in addresses.items() if v[0]), reported
+    assert len([r for r in reported if r[3]]) == found[(TBL_ACTION,
+                                                        rule_address(double_rule, NUM_TILES))][1]
+
+    # Corrected words read clean, the double error still gives error results
+    for key in list(bench.ram):
+        value = bench.ram[key]
+        if isinstance(value, tuple) and not value[1]:
+            bench.ram[key] = value[0]
+    bench.errors.clear()
+
+    def source():
+        slot = header_slot(rng, [], error_rate=0.0)
+        slot["winner"]["hit"] = 1
+        rule, column = rng.choice([(check_rule, 1), (data_rule, 0), (double_rule, 0)])
+        slot["winner"].update(rule_id=rule, action_col=column)
+        return slot
+
+    for _ in range(200):
+        await bench.cycle(source)
+    await bench.drain()
+    assert all(e["uncorrectable"] and not e["correctable"] for e in bench.errors), bench.errors
+    assert bench.lookup_errors == bench.error_results > 0
+
+    # A word written by the engine while its scrub is in flight keeps the
+    # engine's value, whichever comes first
+    for trial in range(20):
+        rule = rng.choice(others)
+        column = rng.getrandbits(1)
+        address = column << 12 | rule_address(rule, NUM_TILES)
+        bench.requests.append(({"rule_id": rule, "column": column,
+                                "action": rng.getrandbits(32)}, False))
+        while bench.requests:
+            await bench.cycle(maint_slot, inject=1 << rng.randrange(7))
+        bench.scrubs.append((TBL_ACTION, address))
+        bench.requests.append(({"rule_id": rule, "column": column,
+                                "action": rng.getrandbits(32)}, None))
+        delay = rng.randrange(6)
+        while bench.scrubs or bench.requests:
+            await bench.cycle(lambda: maint_slot() if delay == 0 else dict(EMPTY))
+            delay = max(0, delay - 1)
+        for _ in range(4):
+            await bench.cycle(lambda: dict(EMPTY))
+
+        def check_source(rule=rule, column=column):
+            slot = header_slot(rng, [], error_rate=0.0)
+            slot["winner"].update(hit=1, rule_id=rule, action_col=column)
+            return slot
+
+        bench.errors.clear()
+        for _ in range(8):
+            await bench.cycle(check_source)
+        await bench.drain()
+        assert not bench.errors, f"trial {trial}: {bench.errors}"

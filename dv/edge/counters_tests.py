@@ -408,3 +408,153 @@ async def reset_in_traffic(dut):
     await bench.read_all()
     assert bench.responses_seen >= len(touched)
     assert not bench.errors, bench.errors
+
+
+# ============================================================================
+# Scrub port
+# ============================================================================
+
+TBL_COUNTER_SCRUB = 8
+
+
+async def scrub_driver(dut, requests, answers):
+    """Hold each scrub request until the unit answers, record the counts."""
+    while True:
+        await FallingEdge(dut.clk)
+        value = int(dut.counter_scrub_rsp.value)
+        if value >> 12 & 1:
+            assert requests, "scrub answer without a request"
+            answers.append((requests.popleft(), value >> 6 & 0x3F, value & 0x3F))
+        dut.scrub_counter_req.value = (1 << 20 | TBL_COUNTER_SCRUB << 16 | requests[0]
+                                       if requests else 0)
+
+
+@cocotb.test()
+async def scrub_words(dut):
+    """Scrubbed counter words are corrected in place, a newly uncorrectable
+    column is marked once and keeps its mark, and a scrub never undoes a hit."""
+    rng = seeded(f"counters_scrub_{NUM_TILES}")
+    dut.scrub_counter_req.value = 0
+    bench = Bench(dut, rng)
+    await bench.start()
+    requests = deque()
+    answers = []
+    cocotb.start_soon(scrub_driver(dut, requests, answers))
+
+    rule_single, rule_double = 33, TCAM_RULE_BASE + 3
+    single, double = (counter_address(rule_single), 0), (counter_address(rule_double), 1)
+    others = [r for r in random_rules(rng, 8) if r not in (rule_single, rule_double)]
+
+    async def hits(order):
+        order = deque(order)
+        for _ in range(len(order) + 8):
+            await bench.cycle(lambda: order.popleft() if order else dict(EMPTY))
+
+    await hits([header(rng, rule_single, gen=0), header(rng, rule_double, gen=1)])
+    bench.inject = (0x20, single, "single")
+    await hits([header(rng, rule_single, gen=0)])
+    bench.inject = (0x09, double, "double")
+    await hits([header(rng, rule_double, gen=1)])
+    assert bench.inject_done == 2
+
+    # Scrub every word (a sample in large builds) under traffic on other rules
+    words = list(range(COUNTER_WORDS)) if COUNTER_WORDS <= 400 else \
+        sorted(set(rng.sample(range(COUNTER_WORDS), 300)) | {single[0], double[0]})
+    requests.extend(words)
+    bench.stall_rate = 0.1
+    for _ in range(40 * len(words)):
+        if not requests:
+            break
+        await bench.cycle(random_source(rng, others))
+    assert not requests, "scrub requests not answered"
+    found = {(address, corrected, uncorrectable) for address, corrected, uncorrectable
+             in answers if corrected or uncorrectable}
+    assert found == {(single[0], 1, 0), (double[0], 0, 1)}, found
+    reported = sorted((e["address"], e["corrected_count"], e["uncorrectable_count"])
+                      for e in bench.errors)
+    assert reported == [(single[0], 1, 0), (double[0], 0, 1)] if single[0] < double[0] else \
+        [(double[0], 0, 1), (single[0], 1, 0)], reported
+
+    # The model learns what the scrub did: fixed, and marked
+    bench.flipped.clear()
+    bench.poisoned.add(double)
+
+    # Second visit finds nothing new, hits keep counting the fixed word only
+    answers.clear()
+    bench.errors.clear()
+    requests.extend([single[0], double[0]])
+    await hits([header(rng, rule_single, gen=0), header(rng, rule_double, gen=1)] * 3)
+    for _ in range(40):
+        await bench.cycle(lambda: dict(EMPTY))
+    assert [(a, c, u) for a, c, u in answers] == [(single[0], 0, 0), (double[0], 0, 0)], answers
+    assert not bench.errors, bench.errors
+
+    # Read-and-clear of the marked word reports uncorrectable, counts check out
+    await bench.read_all()
+
+    # Hits racing a scrub write-back on the same word keep every count
+    bench.errors.clear()
+    for trial in range(30):
+        rule = rng.choice(others)
+        key = (counter_address(rule), rng.getrandbits(1))
+        bench.inject = (1 << rng.randrange(8), key, "single")
+        await hits([header(rng, rule, gen=key[1])])
+        bench.flipped.pop(key, None)
+        requests.append(key[0])
+        order = [header(rng, rule, gen=key[1]) if rng.random() < 0.6 else dict(EMPTY)
+                 for _ in range(rng.randrange(2, 10))]
+        await hits(order)
+        for _ in range(20):
+            if not requests:
+                break
+            await bench.cycle(lambda: dict(EMPTY))
+        assert not requests
+    bench.expected_reports.clear()
+    await bench.read_all()
+
+
+class DataFlipInject:
+    """ERR_INJECT packing with the data bit set, so the mask flips packet
+    count bits instead of check bits."""
+
+    def __init__(self, record):
+        self.record = record
+
+    def pack(self, **fields):
+        return self.record.pack(data=1, **fields)
+
+
+@cocotb.test()
+async def data_injection(dut):
+    """Data-bit flips: one is corrected on the next read, two mark the column."""
+    rng = seeded(f"counters_data_{NUM_TILES}")
+    dut.scrub_counter_req.value = 0
+    bench = Bench(dut, rng)
+    await bench.start()
+    check_bits = globals()["ERR_INJECT"]
+    globals()["ERR_INJECT"] = DataFlipInject(check_bits)
+    try:
+        rule_single, rule_double = 44, 45
+        single, double = (counter_address(rule_single), 1), (counter_address(rule_double), 0)
+
+        async def one_hit(rule, gen):
+            order = deque([header(rng, rule, gen=gen)])
+            for _ in range(8):
+                await bench.cycle(lambda: order.popleft() if order else dict(EMPTY))
+
+        await one_hit(rule_single, 1)
+        bench.inject = (0x04, single, "single")
+        await one_hit(rule_single, 1)
+        bench.inject = (0x30, double, "double")
+        await one_hit(rule_double, 0)
+        assert bench.inject_done == 2
+        for _ in range(3):
+            await one_hit(rule_single, 1)
+            await one_hit(rule_double, 0)
+    finally:
+        globals()["ERR_INJECT"] = check_bits
+    found = sorted((("uncorrectable" if e["uncorrectable"] else "correctable"), e["address"])
+                   for e in bench.errors)
+    assert found == sorted(bench.expected_reports), f"{found} != {bench.expected_reports}"
+    assert double in bench.poisoned
+    await bench.read_all()

@@ -28,7 +28,9 @@ module dacl_action_format_harness
     output logic                      action_regs_lookup_error,
     input  err_inject_t               regs_unit_inject,
     output logic                      action_regs_inject_done,
-    output err_report_t               action_regs_err
+    output err_report_t               action_regs_err,
+    input  scrub_req_t                scrub_action_req,
+    output scrub_rsp_t                action_scrub_rsp
 );
 
   dacl_action_format #(
@@ -56,7 +58,9 @@ module dacl_action_format_harness
       .action_regs_lookup_error (action_regs_lookup_error),
       .regs_unit_inject         (regs_unit_inject),
       .action_regs_inject_done  (action_regs_inject_done),
-      .action_regs_err          (action_regs_err)
+      .action_regs_err          (action_regs_err),
+      .scrub_action_req         (scrub_action_req),
+      .action_scrub_rsp         (action_scrub_rsp)
   );
 
 endmodule

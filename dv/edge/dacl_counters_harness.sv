@@ -20,6 +20,8 @@ module dacl_counters_harness
     input  err_inject_t  regs_unit_inject,
     output logic         counter_regs_inject_done,
     output err_report_t  counter_regs_err,
+    input  scrub_req_t   scrub_counter_req,
+    output scrub_rsp_t   counter_scrub_rsp,
 
     // Preload of one column with valid check bits, for saturation tests only
     input logic                  preload_en,
@@ -48,7 +50,9 @@ module dacl_counters_harness
       .counter_top_init_done     (counter_top_init_done),
       .regs_unit_inject          (regs_unit_inject),
       .counter_regs_inject_done  (counter_regs_inject_done),
-      .counter_regs_err          (counter_regs_err)
+      .counter_regs_err          (counter_regs_err),
+      .scrub_counter_req         (scrub_counter_req),
+      .counter_scrub_rsp         (counter_scrub_rsp)
   );
 
   logic [     ColumnW-1:0] preload_data;

@@ -6,7 +6,8 @@ module dacl_host_harness
   import dacl_pkg::*;
 #(
     parameter int unsigned NumTiles    = 12,
-    parameter int unsigned TcamEntries = 64
+    parameter int unsigned TcamEntries = 64,
+    parameter int unsigned ScrubCountW = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,12 +56,25 @@ module dacl_host_harness
     input  logic        [NumTiles+7-1:0] other_regs_inject_done,
     output err_inject_t                  regs_unit_inject,
 
+    // Scrubber
+    output logic                         regs_scrub_enable,
+    output logic        [          15:0] regs_scrub_interval,
+    output logic        [          15:0] regs_ingress_scrub_guard,
+    input  logic                         scrub_regs_pass_done,
+    input  logic        [ScrubCountW-1:0] scrub_regs_corrected,
+    input  logic        [ScrubCountW-1:0] scrub_regs_uncorrectable,
+    input  logic        [           4:0] scrub_regs_walks,
+
     // Observation
     output logic                   rst_n_sync,
     output logic                   regs_queue_push,
     output logic                   queue_regs_inject_done,
     output logic [QueueLevelW-1:0] queue_regs_cmd_level,
-    output logic [QueueLevelW-1:0] queue_regs_cpl_level
+    output logic [QueueLevelW-1:0] queue_regs_cpl_level,
+
+    // Queue scrub port
+    input  scrub_req_t scrub_queue_req,
+    output scrub_rsp_t queue_scrub_rsp
 );
 
   localparam int unsigned ErrSrcQueue = NumTiles + 6;
@@ -92,7 +106,8 @@ module dacl_host_harness
   dacl_regs #(
       .NumTiles   (NumTiles),
       .TcamEntries(TcamEntries),
-      .ErrSources (ErrSources)
+      .ErrSources (ErrSources),
+      .ScrubCountW(ScrubCountW)
   ) u_regs (
       .clk                     (clk),
       .rst_n                   (rst_n_sync),
@@ -134,7 +149,14 @@ module dacl_host_harness
       .action_regs_lookup_error(action_regs_lookup_error),
       .unit_regs_err           (unit_regs_err),
       .regs_unit_inject        (regs_unit_inject),
-      .unit_regs_inject_done   (unit_regs_inject_done)
+      .unit_regs_inject_done   (unit_regs_inject_done),
+      .regs_scrub_enable       (regs_scrub_enable),
+      .regs_scrub_interval     (regs_scrub_interval),
+      .regs_ingress_scrub_guard(regs_ingress_scrub_guard),
+      .scrub_regs_pass_done    (scrub_regs_pass_done),
+      .scrub_regs_corrected    (scrub_regs_corrected),
+      .scrub_regs_uncorrectable(scrub_regs_uncorrectable),
+      .scrub_regs_walks        (scrub_regs_walks)
   );
 
   dacl_cmd_queue u_cmd_queue (
@@ -157,7 +179,9 @@ module dacl_host_harness
       .queue_regs_cpl_level          (queue_regs_cpl_level),
       .regs_unit_inject              (regs_unit_inject),
       .queue_regs_inject_done        (queue_regs_inject_done),
-      .queue_regs_err                (queue_regs_err)
+      .queue_regs_err                (queue_regs_err),
+      .scrub_queue_req               (scrub_queue_req),
+      .queue_scrub_rsp               (queue_scrub_rsp)
   );
 
 endmodule

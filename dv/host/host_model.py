@@ -20,6 +20,10 @@ ERR_COUNTS = 0x038
 ERR_INJECT = 0x040
 STAT_TRUNC = 0x050
 STAT_NONIP = 0x054
+SCRUB_CONTROL = 0x060
+SCRUB_GUARD = 0x064
+SCRUB_PASSES = 0x068
+SCRUB_ERRORS = 0x06C
 CMD_PUSH = 0x080
 CPL_POP = 0x084
 STAGING = 0x100
@@ -67,6 +71,14 @@ class ErrorReport:
     uncorrectable: bool = False
     table: int = 0
     address: int = 0
+    corrected_count: int = None
+    uncorrectable_count: int = None
+
+    def __post_init__(self):
+        if self.corrected_count is None:
+            self.corrected_count = int(self.correctable)
+        if self.uncorrectable_count is None:
+            self.uncorrectable_count = int(self.uncorrectable)
 
 
 @dataclass
@@ -91,6 +103,13 @@ class HostModel:
     inject: int = 0
     trunc_count: int = 0
     nonip_count: int = 0
+    scrub_walks: int = 0
+    scrub_enable: int = 0
+    scrub_interval: int = 0
+    scrub_guard: int = 0
+    scrub_passes: int = 0
+    scrub_corr: int = 0
+    scrub_uncorr: int = 0
     cmd_queue: list = field(default_factory=list)
     cpl_queue: list = field(default_factory=list)
 
@@ -109,6 +128,12 @@ class HostModel:
         self.inject = 0
         self.trunc_count = 0
         self.nonip_count = 0
+        self.scrub_enable = 0
+        self.scrub_interval = 0
+        self.scrub_guard = 0
+        self.scrub_passes = 0
+        self.scrub_corr = 0
+        self.scrub_uncorr = 0
         self.cmd_queue = []
         self.cpl_queue = []
 
@@ -166,6 +191,14 @@ class HostModel:
             return self.trunc_count
         if address == STAT_NONIP:
             return self.nonip_count
+        if address == SCRUB_CONTROL:
+            return self.scrub_interval << 16 | self.scrub_walks << 8 | self.scrub_enable
+        if address == SCRUB_GUARD:
+            return self.scrub_guard
+        if address == SCRUB_PASSES:
+            return self.scrub_passes
+        if address == SCRUB_ERRORS:
+            return self.scrub_corr | self.scrub_uncorr << 16
         return 0
 
     def write(self, address, data, strobe=0xF):
@@ -187,11 +220,19 @@ class HostModel:
             self.corr_count = 0
             self.uncorr_count = 0
         elif address == ERR_INJECT:
-            self.inject = data & 0x00FF0FF1
+            self.inject = data & 0x00FF0FF3
         elif address == STAT_TRUNC:
             self.trunc_count = 0
         elif address == STAT_NONIP:
             self.nonip_count = 0
+        elif address == SCRUB_CONTROL:
+            self.scrub_enable = data & 1
+            self.scrub_interval = data >> 16 & 0xFFFF
+        elif address == SCRUB_GUARD:
+            self.scrub_guard = data & 0xFFFF
+        elif address == SCRUB_ERRORS:
+            self.scrub_corr = 0
+            self.scrub_uncorr = 0
         elif address == CMD_PUSH:
             if len(self.cmd_queue) >= QUEUE_DEPTH or self.overflow:
                 self.irq_status |= 1 << IRQ_CMD_OVERFLOW
@@ -239,16 +280,25 @@ class HostModel:
             self.nonip_count = min(self.nonip_count + 1, MASK32)
 
     def error_cycle(self, reports):
-        """Reports raised in one cycle. The lowest source index is logged."""
+        """Reports raised in one cycle. The lowest source index is logged and
+        the counts of every report are added."""
         corrected = sorted((r for r in reports if r.correctable), key=lambda r: r.source)
         uncorrected = sorted((r for r in reports if r.uncorrectable), key=lambda r: r.source)
         if corrected:
             first = corrected[0]
             self.corr_log = 1 << 31 | (first.table & 0xF) << 16 | (first.address & 0xFFFF)
             self.irq_status |= 1 << IRQ_CORRECTABLE
-            self.corr_count = min(self.corr_count + len(corrected), 0xFFFF)
         if uncorrected:
             first = uncorrected[0]
             self.uncorr_log = 1 << 31 | (first.table & 0xF) << 16 | (first.address & 0xFFFF)
             self.irq_status |= 1 << IRQ_UNCORRECTABLE
-            self.uncorr_count = min(self.uncorr_count + len(uncorrected), 0xFFFF)
+        self.corr_count = min(self.corr_count + sum(r.corrected_count for r in reports), 0xFFFF)
+        self.uncorr_count = min(self.uncorr_count + sum(r.uncorrectable_count for r in reports),
+                                0xFFFF)
+
+    def scrub_cycle(self, pass_done, corrected, uncorrectable):
+        """One cycle of scrubber outputs."""
+        if pass_done:
+            self.scrub_passes = (self.scrub_passes + 1) & MASK32
+        self.scrub_corr = min(self.scrub_corr + corrected, 0xFFFF)
+        self.scrub_uncorr = min(self.scrub_uncorr + uncorrectable, 0xFFFF)

@@ -23,7 +23,8 @@ WATCHDOG_CYCLES = 2000
 REGISTERS = [hm.ID, hm.CONFIG, hm.STATUS, hm.EPOCH, hm.QUEUE_LEVEL, hm.HDR_SEQ,
              hm.IRQ_STATUS, hm.IRQ_MASK, hm.IRQ_CLEAR, hm.ERR_CORR_LOG,
              hm.ERR_UNCORR_LOG, hm.ERR_COUNTS, hm.ERR_INJECT, hm.STAT_TRUNC,
-             hm.STAT_NONIP, hm.CMD_PUSH, hm.CPL_POP]
+             hm.STAT_NONIP, hm.SCRUB_CONTROL, hm.SCRUB_GUARD, hm.SCRUB_PASSES,
+             hm.SCRUB_ERRORS, hm.CMD_PUSH, hm.CPL_POP]
 UNLISTED = [0x008, 0x00C, 0x02C, 0x03C, 0x044, 0x058, 0x088, 0x0FC, 0x1A0, 0x200, 0xFFC]
 
 
@@ -49,7 +50,8 @@ async def bounded(dut, work, what, cycles=WATCHDOG_CYCLES):
 def report_vector(reports):
     value = 0
     for report in reports:
-        field = (int(report.correctable) << 28 | int(report.uncorrectable) << 22
+        field = ((report.corrected_count & 0x3F) << 28
+                 | (report.uncorrectable_count & 0x3F) << 22
                  | int(report.correctable) << 21 | int(report.uncorrectable) << 20
                  | (report.table & 0xF) << 16 | (report.address & 0xFFFF))
         value |= field << (ERR_REPORT_W * report.source)
@@ -62,6 +64,7 @@ class Bench:
         self.dut = dut
         self.model = HostModel(num_tiles=NUM_TILES, tcam_entries=64)
         self.rng = random.Random(int(cocotb.RANDOM_SEED))
+        self.model.scrub_walks = self.rng.getrandbits(5)
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         self.axil = None
         if master:
@@ -95,6 +98,11 @@ class Bench:
         dut.action_regs_lookup_error.value = 0
         dut.other_regs_err.value = 0
         dut.other_regs_inject_done.value = 0
+        dut.scrub_regs_pass_done.value = 0
+        dut.scrub_regs_corrected.value = 0
+        dut.scrub_regs_uncorrectable.value = 0
+        dut.scrub_regs_walks.value = self.model.scrub_walks
+        dut.scrub_queue_req.value = 0
 
     async def reset(self, init_busy=True):
         self.dut.rst_n.value = 0
@@ -199,6 +207,22 @@ class Bench:
         self.model.error_cycle(reports)
         if lookup_error:
             self.model.lookup_error()
+
+
+    async def scrub(self, table, address, cycles=200):
+        """Hold one scrub request until the queue answers, return its counts."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.scrub_queue_req.value = 1 << 20 | (table & 0xF) << 16 | (address & 0xFFFF)
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            response = int(dut.queue_scrub_rsp.value)
+            if response >> 12 & 1:
+                await FallingEdge(dut.clk)
+                dut.scrub_queue_req.value = 0
+                return response >> 6 & 0x3F, response & 0x3F
+        raise AssertionError(f"watchdog: scrub of table {table} word {address} not answered")
 
 
 async def start(dut, init_busy=True):
@@ -974,3 +998,230 @@ async def test_push_beside_fetch(dut):
     watcher.cancel()
     assert hits == [1, 1], f"push beside fetch reached {hits} times"
     await bench.check(hm.QUEUE_LEVEL, "drained")
+
+
+# ============================================================================
+# Error counts
+# ============================================================================
+
+@cocotb.test()
+async def test_error_counts_added(dut):
+    """Every report adds its counts, also several errors of one unit and
+    cycle, and both kinds from one unit at once."""
+    bench = await start(dut)
+    rng = bench.rng
+    sources = [s for s in range(ERR_SOURCES) if s != ERR_SRC_QUEUE]
+
+    for _ in range(40):
+        reports = []
+        for source in rng.sample(sources, rng.randrange(1, 8)):
+            corrected = rng.choice([0, 1, 2, rng.randrange(3, 64)])
+            uncorrectable = rng.choice([0, 1, 3, rng.randrange(4, 64)])
+            if corrected == 0 and uncorrectable == 0:
+                corrected = 1
+            reports.append(ErrorReport(source, correctable=corrected > 0,
+                                       uncorrectable=uncorrectable > 0,
+                                       table=rng.randrange(14), address=rng.getrandbits(16),
+                                       corrected_count=corrected,
+                                       uncorrectable_count=uncorrectable))
+        await bench.pulse_errors(reports)
+        if rng.random() < 0.25:
+            await bench.settle()
+            for address in [hm.ERR_CORR_LOG, hm.ERR_UNCORR_LOG, hm.ERR_COUNTS]:
+                await bench.check(address, "counted burst")
+    await bench.settle()
+    for address in [hm.ERR_CORR_LOG, hm.ERR_UNCORR_LOG, hm.ERR_COUNTS, hm.IRQ_STATUS]:
+        await bench.check(address, "after counted bursts")
+
+    # Largest counts from every source in one cycle, then saturation
+    await bench.write(hm.ERR_COUNTS, 0)
+    everything = [ErrorReport(s, correctable=True, uncorrectable=True, table=7, address=s,
+                              corrected_count=63, uncorrectable_count=63) for s in sources]
+    await bench.pulse_errors(everything)
+    await bench.settle()
+    await bench.check(hm.ERR_COUNTS, "one cycle of largest counts")
+    await FallingEdge(dut.clk)
+    dut.other_regs_err.value = report_vector(everything)
+    cycles = 0xFFFF // (63 * len(everything)) + 10
+    await ClockCycles(dut.clk, cycles)
+    await FallingEdge(dut.clk)
+    dut.other_regs_err.value = 0
+    for _ in range(cycles + 1):
+        bench.model.error_cycle(everything)
+    await bench.settle()
+    await bench.check(hm.ERR_COUNTS, "saturated by counts")
+
+
+# ============================================================================
+# Scrubber registers
+# ============================================================================
+
+@cocotb.test()
+async def test_scrub_registers(dut):
+    bench = await start(dut)
+    rng = bench.rng
+    model = bench.model
+    for address in [hm.SCRUB_CONTROL, hm.SCRUB_GUARD, hm.SCRUB_PASSES, hm.SCRUB_ERRORS]:
+        await bench.check(address, "after reset")
+
+    # Control and guard reach the scrubber and the ingress as written
+    for _ in range(8):
+        control = rng.getrandbits(32)
+        guard = rng.getrandbits(32)
+        await bench.write(hm.SCRUB_CONTROL, control)
+        await bench.write(hm.SCRUB_GUARD, guard)
+        await bench.check(hm.SCRUB_CONTROL, "control")
+        await bench.check(hm.SCRUB_GUARD, "guard")
+        await FallingEdge(dut.clk)
+        assert int(dut.regs_scrub_enable.value) == control & 1
+        assert int(dut.regs_scrub_interval.value) == control >> 16
+        assert int(dut.regs_ingress_scrub_guard.value) == guard & 0xFFFF
+
+    # Passes and error counts follow the scrubber's pulses
+    async def pulses(cycles, pass_rate, largest):
+        for _ in range(cycles):
+            pass_done = int(rng.random() < pass_rate)
+            corrected = rng.randrange(largest + 1) if rng.random() < 0.4 else 0
+            uncorrectable = rng.randrange(largest + 1) if rng.random() < 0.2 else 0
+            await FallingEdge(dut.clk)
+            dut.scrub_regs_pass_done.value = pass_done
+            dut.scrub_regs_corrected.value = corrected
+            dut.scrub_regs_uncorrectable.value = uncorrectable
+            model.scrub_cycle(pass_done, corrected, uncorrectable)
+        await FallingEdge(dut.clk)
+        dut.scrub_regs_pass_done.value = 0
+        dut.scrub_regs_corrected.value = 0
+        dut.scrub_regs_uncorrectable.value = 0
+        await bench.settle()
+
+    await pulses(300, 0.3, 3)
+    for address in [hm.SCRUB_PASSES, hm.SCRUB_ERRORS, hm.ERR_COUNTS]:
+        await bench.check(address, "after pulses")
+
+    # A write clears both error counts and leaves the passes
+    await bench.write(hm.SCRUB_ERRORS, rng.getrandbits(32))
+    await bench.write(hm.SCRUB_PASSES, rng.getrandbits(32))
+    for address in [hm.SCRUB_PASSES, hm.SCRUB_ERRORS]:
+        await bench.check(address, "after clear")
+
+    # Counts saturate
+    await pulses(200, 0.0, 1023)
+    await bench.check(hm.SCRUB_ERRORS, "saturated")
+    await bench.check_all("scrub registers done")
+
+
+# ============================================================================
+# Queue scrub port
+# ============================================================================
+
+@cocotb.test()
+async def test_queue_scrub(dut):
+    """Scrubbed queue words are corrected in place, an uncorrectable word is
+    reported once, and words without an entry are answered with no error."""
+    bench = await start(dut)
+    rng = bench.rng
+    model = bench.model
+    images = []
+
+    async def push_command(inject=None):
+        image = random_words(rng, hm.STAGING_WORDS)
+        await bench.stage(image)
+        if inject is not None:
+            await bench.write(hm.ERR_INJECT, inject)
+        await bench.write(hm.CMD_PUSH, 0, expect=hm.OKAY)
+        images.append(image)
+
+    # The first two commands go straight to the head buffer and are not in
+    # the RAM. Words 2 to 5 are: a check-bit flip, two check-bit flips, a
+    # data-bit flip and a clean word.
+    await push_command()
+    await push_command()
+    await push_command(1 | hm.TBL_CMD_QUEUE << 4 | 0x10 << 16)
+    await push_command(1 | hm.TBL_CMD_QUEUE << 4 | 0x41 << 16)
+    await push_command(3 | hm.TBL_CMD_QUEUE << 4 | 0x01 << 16)
+    await push_command()
+    expected = {2: (1, 0), 3: (0, 1), 4: (1, 0)}
+
+    for address in range(hm.QUEUE_DEPTH):
+        counts = await bench.scrub(hm.TBL_CMD_QUEUE, address)
+        want = expected.get(address, (0, 0))
+        assert counts == want, f"first pass, word {address}: {counts}, expected {want}"
+        if want != (0, 0):
+            model.error_cycle([ErrorReport(ERR_SRC_QUEUE, correctable=want[0] > 0,
+                                           uncorrectable=want[1] > 0, table=hm.TBL_CMD_QUEUE,
+                                           address=address)])
+            await bench.settle()
+            for register in [hm.ERR_CORR_LOG, hm.ERR_UNCORR_LOG, hm.ERR_COUNTS]:
+                await bench.check(register, f"scrubbed word {address}")
+
+    # A second pass finds nothing new
+    for address in range(hm.QUEUE_DEPTH):
+        counts = await bench.scrub(hm.TBL_CMD_QUEUE, address)
+        assert counts == (0, 0), f"second pass, word {address}: {counts}"
+
+    # The completion queue is empty, so nothing is read
+    for address in range(0, hm.QUEUE_DEPTH, 7):
+        counts = await bench.scrub(hm.TBL_CPL_QUEUE, address)
+        assert counts == (0, 0)
+
+    # Popping gives the corrected words and no further report
+    for index, image in enumerate(images):
+        model.engine_pop()
+        words, uncorrectable = await bench.engine_pop()
+        if index == 3:
+            assert uncorrectable, "uncorrectable word lost its flag"
+        else:
+            assert words == image and not uncorrectable, f"command {index} differs"
+    await bench.settle()
+    for register in [hm.ERR_CORR_LOG, hm.ERR_UNCORR_LOG, hm.ERR_COUNTS, hm.QUEUE_LEVEL]:
+        await bench.check(register, "after the pops")
+
+
+@cocotb.test()
+async def test_queue_data_injection(dut):
+    """Data-bit flips on the command and completion queues, through the RAM
+    and through the head-buffer bypass."""
+    bench = await start(dut)
+    rng = bench.rng
+    model = bench.model
+    pushed = 0
+    for ahead in (0, 2):
+        for flip_mask in (0x08, 0x81):
+            single = bin(flip_mask).count("1") == 1
+            clean = [random_words(rng, hm.STAGING_WORDS) for _ in range(ahead)]
+            for image in clean:
+                await bench.stage(image)
+                await bench.write(hm.CMD_PUSH, 0, expect=hm.OKAY)
+                pushed += 1
+            image = random_words(rng, hm.STAGING_WORDS)
+            await bench.stage(image)
+            await bench.write(hm.ERR_INJECT, 3 | hm.TBL_CMD_QUEUE << 4 | flip_mask << 16)
+            await bench.write(hm.CMD_PUSH, 0, expect=hm.OKAY)
+            address = pushed % hm.QUEUE_DEPTH
+            pushed += 1
+            await bench.check(hm.ERR_INJECT, "data injection applied")
+            for expected in clean:
+                model.engine_pop()
+                words, uncorrectable = await bench.engine_pop()
+                assert words == expected and not uncorrectable
+            model.engine_pop()
+            words, uncorrectable = await bench.engine_pop()
+            if single:
+                assert words == image and not uncorrectable, "data flip not corrected"
+            else:
+                assert uncorrectable, "two data flips not flagged"
+            model.error_cycle([ErrorReport(ERR_SRC_QUEUE, correctable=single,
+                                           uncorrectable=not single, table=hm.TBL_CMD_QUEUE,
+                                           address=address)])
+            await bench.settle()
+            await bench.check(hm.ERR_CORR_LOG, f"data flip 0x{flip_mask:02x}, {ahead} ahead")
+            await bench.check(hm.ERR_UNCORR_LOG, f"data flip 0x{flip_mask:02x}, {ahead} ahead")
+            await bench.check(hm.ERR_COUNTS, f"data flip 0x{flip_mask:02x}, {ahead} ahead")
+
+    # Completion queue: the status bits take the flip and come back corrected
+    words = random_words(rng, hm.COMPLETION_WORDS)
+    await bench.write(hm.ERR_INJECT, 3 | hm.TBL_CPL_QUEUE << 4 | 0x02 << 16)
+    await bench.engine_push(words)
+    await bench.settle()
+    for word in range(hm.COMPLETION_WORDS):
+        await bench.check(hm.COMPLETION + 4 * word, "completion with a data flip")

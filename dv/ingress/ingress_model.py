@@ -16,6 +16,9 @@ L3_NONE = 0
 # A waiting header sees at most one slot in this many enabled cycles
 SLOT_SPACING = 4
 
+# Scrubber guard count saturates here
+GUARD_MAX = 0xFFFF
+
 
 def mask(width):
     return (1 << width) - 1
@@ -78,12 +81,15 @@ class Inputs:
     slot_req: int = 0
     epoch: int = 0
     flip: int = 0
+    scrub_req: int = 0
+    guard: int = 0
 
 
 @dataclass
 class Outputs:
     tready: int
     grant: int
+    scrub_grant: int
     accept: int
     accept_bank: int
     hdr_seq: int
@@ -100,6 +106,7 @@ class IngressModel:
 
     def reset(self):
         self.recent_slots = deque([0] * (SLOT_SPACING - 1), maxlen=SLOT_SPACING - 1)
+        self.since_scrub = 0
         self.accepted = 0
         self.flip_last = 0
         self.tag = Tag()
@@ -109,11 +116,16 @@ class IngressModel:
         open_ = inputs.pipe_en and not inputs.init_busy
         spaced = not inputs.tvalid or not any(self.recent_slots)
         grant = int(bool(open_ and inputs.slot_req and spaced))
-        tready = int(bool(open_ and not grant))
+        guard_due = inputs.guard != 0 and self.since_scrub >= inputs.guard
+        scrub_grant = int(bool(open_ and inputs.scrub_req and not inputs.slot_req
+                               and (not inputs.tvalid
+                                    or (guard_due and not any(self.recent_slots)))))
+        tready = int(bool(open_ and not grant and not scrub_grant))
         accept = int(bool(inputs.tvalid and tready))
         return Outputs(
             tready=tready,
             grant=grant,
+            scrub_grant=scrub_grant,
             accept=accept,
             accept_bank=inputs.epoch & 1,
             hdr_seq=self.accepted & mask(SEQ_W),
@@ -121,8 +133,12 @@ class IngressModel:
             flip_seq=self.accepted & mask(SEQ_W))
 
     def clock(self, inputs, outputs):
+        if outputs.scrub_grant:
+            self.since_scrub = 1
+        elif inputs.pipe_en:
+            self.since_scrub = min(self.since_scrub + 1, GUARD_MAX)
         if inputs.pipe_en:
-            self.recent_slots.append(outputs.grant)
+            self.recent_slots.append(outputs.grant or outputs.scrub_grant)
             self.tag = Tag(
                 hdr_valid=outputs.accept,
                 maint_valid=outputs.grant,

@@ -47,6 +47,8 @@ class Profile:
     slot_req: float = 0.0       # chance that the engine requests a slot
     flip: float = 0.0           # chance of an epoch flip
     reset: float = 0.0          # chance that a reset starts
+    scrub_req: float = 0.0      # chance that the scrubber requests a slot
+    guards: tuple = (0,)        # scrubber guard intervals to pick from
 
 
 # ============================================================================
@@ -65,6 +67,7 @@ class Bench:
         self.epoch = self.rng.randrange(1 << EPOCH_W)
         self.busy_left = 0
         self.enabled_grants = deque([0] * (SLOT_SPACING - 1), maxlen=SLOT_SPACING - 1)
+        self.guard = self.rng.choice(profile.guards)
 
     def error(self, text):
         self.errors.append(text)
@@ -77,8 +80,11 @@ class Bench:
         return Beat(rng.getrandbits(HDR_W), mask(n), rng.randrange(1 << IN_PORT_W),
                     rng.randrange(1 << FRAME_LEN_W))
 
-    async def start(self):
+    async def start(self, clock=True):
         dut = self.dut
+        if not clock:
+            await self.reset(RESET_CYCLES)
+            return
         # Reset is applied before the first rising edge so that no flop or
         # assertion ever runs from its random initial state
         dut.rst_n.value = 0
@@ -97,6 +103,8 @@ class Bench:
         dut.s_axis_hdr_tlast.value = 1
         dut.s_axis_hdr_tuser.value = beat.tuser
         dut.engine_ingress_slot_req.value = inputs.slot_req
+        dut.scrub_ingress_slot_req.value = inputs.scrub_req
+        dut.regs_ingress_scrub_guard.value = inputs.guard
         dut.epoch_ingress_active.value = inputs.epoch
         dut.epoch_ingress_flip.value = inputs.flip
 
@@ -106,12 +114,13 @@ class Bench:
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             inputs = Inputs(pipe_en=1, init_busy=0, tvalid=1, beat=self.random_beat(),
-                            slot_req=1, epoch=self.epoch, flip=0)
+                            slot_req=1, epoch=self.epoch, flip=0, scrub_req=1, guard=1)
             self.drive(inputs, rst_n=0)
             await ReadOnly()
             tag = Tag.unpack(int(dut.ingress_extract_tag_p0.value))
             observed = (int(dut.s_axis_hdr_tready.value),
-                        int(dut.ingress_engine_slot_grant.value),
+                        int(dut.ingress_engine_slot_grant.value)
+                        | int(dut.ingress_scrub_slot_grant.value),
                         int(dut.ingress_epoch_accept.value),
                         int(dut.ingress_epoch_flip_done.value),
                         int(dut.ingress_regs_hdr_seq.value),
@@ -143,7 +152,9 @@ class Bench:
             beat=self.pending,
             slot_req=int(rng.random() < profile.slot_req),
             epoch=self.epoch,
-            flip=int(rng.random() < profile.flip))
+            flip=int(rng.random() < profile.flip),
+            scrub_req=int(rng.random() < profile.scrub_req),
+            guard=self.guard)
 
     async def step(self, inputs=None):
         """One cycle: drive, check every output against the model, clock."""
@@ -170,6 +181,7 @@ class Bench:
         got = {
             "tready": int(dut.s_axis_hdr_tready.value),
             "grant": int(dut.ingress_engine_slot_grant.value),
+            "scrub_grant": int(dut.ingress_scrub_slot_grant.value),
             "accept": int(dut.ingress_epoch_accept.value),
             "hdr_seq": int(dut.ingress_regs_hdr_seq.value),
             "flip_done": int(dut.ingress_epoch_flip_done.value),
@@ -177,6 +189,7 @@ class Bench:
         expected = {
             "tready": want.tready,
             "grant": want.grant,
+            "scrub_grant": want.scrub_grant,
             "accept": want.accept,
             "hdr_seq": want.hdr_seq,
             "flip_done": want.flip_done,
@@ -213,19 +226,30 @@ class Bench:
         dut = self.dut
         tready = int(dut.s_axis_hdr_tready.value)
         grant = int(dut.ingress_engine_slot_grant.value)
-        if tready and (inputs.init_busy or not inputs.pipe_en or grant):
+        scrub_grant = int(dut.ingress_scrub_slot_grant.value)
+        if tready and (inputs.init_busy or not inputs.pipe_en or grant or scrub_grant):
             self.error("tready high while busy, stalled or granting a slot")
+        if scrub_grant and (inputs.slot_req or not inputs.scrub_req):
+            self.error("scrubber slot granted against an engine request or without request")
+        if scrub_grant and inputs.tvalid and not inputs.guard:
+            self.error("scrubber slot granted to a waiting header with the guard off")
+        if scrub_grant and inputs.tvalid and any(self.enabled_grants):
+            self.error(f"scrubber slot granted to a waiting header within {SLOT_SPACING} cycles")
         if grant and not (inputs.slot_req and inputs.pipe_en and not inputs.init_busy):
             self.error("slot granted without request, enable or init done")
         if grant and inputs.tvalid and any(self.enabled_grants):
             self.error(f"slot granted to a waiting header within {SLOT_SPACING} cycles")
         if inputs.pipe_en:
-            self.enabled_grants.append(grant)
+            self.enabled_grants.append(grant or scrub_grant)
 
         # Coverage of the conditions the rules speak about
         self.counts["grant"] += grant
         self.counts["grant_waiting"] += grant and inputs.tvalid
         self.counts["grant_idle"] += grant and not inputs.tvalid
+        self.counts["scrub_grant"] += scrub_grant
+        self.counts["scrub_grant_waiting"] += scrub_grant and inputs.tvalid
+        self.counts["scrub_grant_idle"] += scrub_grant and not inputs.tvalid
+        self.counts["scrub_refused_engine"] += inputs.scrub_req and inputs.slot_req
         self.counts["accept"] += tready and inputs.tvalid
         self.counts["held_busy"] += inputs.tvalid and inputs.init_busy
         self.counts["held_stall"] += inputs.tvalid and not inputs.pipe_en
@@ -381,3 +405,67 @@ async def random_long(dut):
     for _ in range(8000):
         await bench.step()
     bench.finish(grant_waiting=300, grant_idle=300, flip_with_accept=50, accept=2500)
+
+
+# ============================================================================
+# Scrubber slots
+# ============================================================================
+
+@cocotb.test()
+async def scrub_guard_off_saturated(dut):
+    """Guard off: headers always waiting, the scrubber never gets a slot."""
+    bench = Bench(dut, "scrub_guard_off_saturated", Profile(scrub_req=1.0))
+    await bench.start()
+    cycles = 600
+    for _ in range(cycles + 8):
+        await bench.step()
+    bench.finish(accept=cycles)
+    assert bench.counts["scrub_grant"] == 0
+
+
+@cocotb.test()
+async def scrub_guard_on_saturated(dut):
+    """Guard on, headers always waiting: one scrubber slot per guard interval,
+    never closer than the slot spacing."""
+    for index, guard in enumerate((16, 5, 4, 1)):
+        bench = Bench(dut, f"scrub_guard_on_saturated_{guard}",
+                      Profile(scrub_req=1.0, guards=(guard,)))
+        await bench.start(clock=index == 0)
+        for _ in range(8):
+            await bench.step()
+        before = bench.counts["scrub_grant"]
+        cycles = 480
+        for _ in range(cycles):
+            await bench.step()
+        period = max(guard, SLOT_SPACING)
+        granted = bench.counts["scrub_grant"] - before
+        assert abs(granted - cycles // period) <= 1, \
+            f"guard {guard}: {granted} slots in {cycles} cycles, expected {cycles // period}"
+        bench.finish(scrub_grant_waiting=cycles // period - 1)
+
+
+@cocotb.test()
+async def scrub_engine_wins(dut):
+    """Both ask in every cycle: the engine keeps its one in four and the
+    scrubber gets nothing, with the guard on and with no header waiting."""
+    for index, new_beat in enumerate((1.0, 0.0)):
+        bench = Bench(dut, f"scrub_engine_wins_{new_beat}",
+                      Profile(new_beat=new_beat, slot_req=1.0, scrub_req=1.0, guards=(1,)))
+        await bench.start(clock=index == 0)
+        for _ in range(400):
+            await bench.step()
+        bench.finish(grant=90, scrub_refused_engine=390)
+        assert bench.counts["scrub_grant"] == 0
+
+
+@cocotb.test()
+async def scrub_mixed_traffic(dut):
+    """Engine, scrubber, headers, stalls and guard values at random."""
+    bench = Bench(dut, "scrub_mixed_traffic",
+                  Profile(pipe_en=0.85, init_busy=0.02, new_beat=0.7, slot_req=0.3,
+                          scrub_req=0.6, flip=0.05, guards=(3, 7)))
+    await bench.start()
+    for _ in range(6000):
+        await bench.step()
+    bench.finish(grant_waiting=200, scrub_grant_waiting=100, scrub_grant_idle=200,
+                 accept=2000)

@@ -197,10 +197,22 @@ REGISTER_FIELDS = {
     ("ERR_COUNTS", "uncorrectable errors, both saturating. Any write clears both"):
         "DACL_ERR_COUNTS_UNCORR",
     ("ERR_INJECT", "``ARMED``"): "DACL_ERR_INJECT_ARMED",
+    ("ERR_INJECT", "``DATA`` (the mask flips data bits instead of check bits)"):
+        "DACL_ERR_INJECT_DATA",
     ("ERR_INJECT", "table"): "DACL_ERR_INJECT_TABLE",
     ("ERR_INJECT", "tile"): "DACL_ERR_INJECT_TILE",
-    ("ERR_INJECT", "check-bit flip mask. ``ARMED`` clears itself when the flip has been applied"):
+    ("ERR_INJECT", "flip mask. ``ARMED`` clears itself when the flip has been applied"):
         "DACL_ERR_INJECT_FLIP",
+    ("SCRUB_CONTROL", "``ENABLE``"): "DACL_SCRUB_CONTROL_ENABLE",
+    ("SCRUB_CONTROL", "``WALKS`` (read only, one bit per built walk)"):
+        "DACL_SCRUB_CONTROL_WALKS",
+    ("SCRUB_CONTROL", "``INTERVAL`` (idle cycles after each scrub step)"):
+        "DACL_SCRUB_CONTROL_INTERVAL",
+    ("SCRUB_GUARD", "guard interval in cycles, 0 turns the guard off"):
+        "DACL_SCRUB_GUARD_INTERVAL",
+    ("SCRUB_ERRORS", "corrected errors found by the scrubber"): "DACL_SCRUB_ERRORS_CORR",
+    ("SCRUB_ERRORS", "uncorrectable errors found by the scrubber, both saturating. Any write "
+                     "clears both"): "DACL_SCRUB_ERRORS_UNCORR",
 }
 
 RESET_VALUES = {"ID": "DACL_ID_VALUE", "STATUS": "DACL_STATUS_RESET"}
@@ -218,6 +230,16 @@ TABLE_NAMES = {
     "Command queue": "DACL_TBL_CMD_QUEUE",
     "Completion queue": "DACL_TBL_CPL_QUEUE",
     "Tile profiles": "DACL_TBL_PROFILE",
+    "Slot records, lookup copy": "DACL_TBL_SLOT_LOOKUP",
+    "Default action": "DACL_TBL_DEFAULT",
+}
+
+WALK_NAMES = {
+    "Tiles, all at once": "DACL_SCRUB_WALK_TILES",
+    "Action RAM": "DACL_SCRUB_WALK_ACTION",
+    "Counters": "DACL_SCRUB_WALK_COUNTERS",
+    "Queues": "DACL_SCRUB_WALK_QUEUES",
+    "Update engine": "DACL_SCRUB_WALK_ENGINE",
 }
 
 OPCODE_NAMES = {
@@ -348,10 +370,16 @@ def check_registers(check, sections):
 
 def check_tables_and_causes(check, sections):
     tables = rst_tables(sections["6.1"])
-    assert len(tables) == 1
+    assert len(tables) == 2, "section 6.1 should hold the table codes and data-bit tables"
     assert {row[1] for row in tables[0]} == set(TABLE_NAMES), "error table list changed"
     for code, table in tables[0]:
         check.expect(TABLE_NAMES[table], int(code), f"table {table}")
+
+    tables = rst_tables(sections["6.3"])
+    assert len(tables) == 1, "section 6.3 should hold the walk table"
+    assert {row[1] for row in tables[0]} == set(WALK_NAMES), "walk list changed"
+    for bit, walk, _, _ in tables[0]:
+        check.expect(WALK_NAMES[walk], int(bit), f"walk {walk}")
 
     tables = rst_tables(sections["6.2"])
     assert len(tables) == 1
