@@ -2,7 +2,11 @@
 # sim.py : Verilator build and run helper for the cocotb tests
 # ============================================================================
 
+import fcntl
+import hashlib
+import json
 import os
+import shutil
 import sys
 import zlib
 from pathlib import Path
@@ -14,8 +18,38 @@ from cocotb_tools.runner import get_runner
 ROOT = Path(__file__).resolve().parent.parent
 RTL = ROOT / "rtl"
 BUILD = Path(os.environ.get("DACL_BUILD", ROOT / "build"))
+STAMP = "dacl_build.json"
 
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("DACL_BUILD_JOBS", "4"))
+
+# Compile through ccache when it is installed. Most C++ of a build, and all
+# of the Verilator runtime, is the same in every build and mutant copy.
+if shutil.which("ccache"):
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
+
+BUILD_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "-Wno-MULTIDRIVEN",
+]
+WAVE_ARGS = ["--trace-fst", "--trace-structs"]
+
+
+class PortsOnlyVerilator(cocotb_tools.runner.Verilator):
+    """Verilator runner that gives VPI the top-level ports only. A build for
+    a testbench that touches nothing else compiles and runs faster without
+    every internal signal made public."""
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        commands[0][1:1] = ["--public-depth", "1"]
+        return commands
 
 
 def file_list(name="dacl_sim.f"):
@@ -37,8 +71,46 @@ def reset_seed(test_module, testcase):
     return zlib.crc32(name.encode()) % 0x7FFFFFFF + 1
 
 
+def build_key(toplevel, sources, parameters, build_args):
+    digest = hashlib.sha256()
+    for source in sources:
+        digest.update(str(source).encode())
+        digest.update(Path(source).read_bytes())
+    return {"toplevel": toplevel, "parameters": {k: str(v) for k, v in parameters.items()},
+            "build_args": build_args, "sources": digest.hexdigest()}
+
+
+def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=False):
+    """Build toplevel into build_dir unless the same build is already there.
+    Test processes on other pytest workers wait on the lock, so one build
+    serves every test of a configuration."""
+    build_args = BUILD_ARGS + (WAVE_ARGS if waves else [])
+    key = build_key(toplevel, sources, parameters, build_args)
+    key["ports_only"] = ports_only
+    build_dir.parent.mkdir(parents=True, exist_ok=True)
+    with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = build_dir / STAMP
+        binary = build_dir / toplevel
+        if binary.is_file() and stamp.is_file() and json.loads(stamp.read_text()) == key:
+            return
+        stamp.unlink(missing_ok=True)
+        runner = PortsOnlyVerilator() if ports_only else get_runner("verilator")
+        runner.build(
+            sources=[str(s) for s in sources],
+            hdl_toplevel=toplevel,
+            build_dir=str(build_dir),
+            parameters=parameters,
+            build_args=build_args,
+            timescale=("1ns", "1ps"),
+            waves=waves,
+        )
+        stamp.write_text(json.dumps(key, indent=1) + "\n")
+
+
 def run(toplevel, test_module, test_dir, sources=None, parameters=None,
-        build_name=None, testcase=None, extra_env=None, waves=False, seed=None):
+        build_name=None, testcase=None, extra_env=None, waves=False, seed=None,
+        ports_only=False):
     """Build toplevel with assertions on, run one cocotb test module and
     fail unless at least one test ran and none failed."""
     test_dir = str(Path(test_dir).resolve())
@@ -48,35 +120,23 @@ def run(toplevel, test_module, test_dir, sources=None, parameters=None,
     sources = sources if sources is not None else file_list()
     parameters = parameters or {}
     build_dir = BUILD / (build_name or toplevel)
+    build(toplevel, sources, parameters, build_dir, waves, ports_only)
+
+    # Each pytest test writes its own results file into the shared build
     runner = get_runner("verilator")
-    runner.build(
-        sources=[str(s) for s in sources],
-        hdl_toplevel=toplevel,
-        build_dir=str(build_dir),
-        parameters=parameters,
-        build_args=[
-            "--assert",
-            "--x-assign", "unique",
-            "--x-initial", "unique",
-            "-Wno-fatal",
-            "-Wno-lint",
-            "-Wno-style",
-            "-Wno-MULTIDRIVEN",
-        ] + (["--trace-fst", "--trace-structs"] if waves else []),
-        timescale=("1ns", "1ps"),
-        waves=waves,
-    )
-    env = dict(extra_env or {})
     state_seed = reset_seed(test_module, testcase)
     results_xml = runner.test(
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         test_module=test_module,
         test_dir=str(build_dir),
         build_dir=str(build_dir),
         testcase=testcase,
+        parameters=parameters,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{state_seed}"],
-        extra_env=env,
+        extra_env=dict(extra_env or {}),
         seed=seed if seed is not None else state_seed,
+        timescale=("1ns", "1ps"),
         waves=waves,
     )
     tests, failed = get_results(results_xml)
