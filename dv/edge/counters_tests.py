@@ -408,3 +408,71 @@ async def reset_in_traffic(dut):
     await bench.read_all()
     assert bench.responses_seen >= len(touched)
     assert not bench.errors, bench.errors
+
+
+async def preload(bench, rule, column, packets, byte_count):
+    """Write one counter column directly, with valid check bits."""
+    dut = bench.dut
+    address = counter_address(rule)
+    await FallingEdge(dut.clk)
+    dut.preload_en.value = 1
+    dut.preload_addr.value = address
+    dut.preload_column.value = column
+    dut.preload_packets.value = packets
+    dut.preload_bytes.value = byte_count
+    await FallingEdge(dut.clk)
+    dut.preload_en.value = 0
+    bench.counts[(address, column)] = [packets, byte_count]
+
+
+@cocotb.test()
+async def saturation_corners(dut):
+    """Counts reach their maximum inside the read-modify-write window, with
+    stalls, maintenance slots, misses and error results, and restart from
+    zero after read-and-clear."""
+    rng = seeded(f"counters_saturation_corners_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    rule_a, rule_b = 9, TCAM_RULE_BASE + TCAM_ENTRIES - 1
+    rules = (rule_a, rule_b, DEFAULT_RULE_ID)
+    for stall_rate in (0.0, 0.3):
+        bench.stall_rate = stall_rate
+
+        # Packets of one column and bytes of the other run out together
+        await preload(bench, rule_a, 0, PKT_MAX - 3, BYTE_MAX - 3 * 0xFFFF + 5)
+        await preload(bench, rule_a, 1, 17, BYTE_MAX - 1)
+        await preload(bench, rule_b, 1, PKT_MAX - 1, BYTE_MAX - 0x1_0000)
+        await preload(bench, DEFAULT_RULE_ID, 0, PKT_MAX - 2, BYTE_MAX - 200)
+
+        order = deque()
+        for _ in range(8):
+            order.append(header(rng, rule_a, gen=0, frame_len=0xFFFF))
+            order.append(header(rng, rule_a, gen=0, frame_len=0xFFFF))
+            order.append(header(rng, rule_a, gen=1, frame_len=rng.choice((0, 1, 2))))
+            order.append(header(rng, rule_b, gen=1, frame_len=0x8000))
+            order.append(maint_slot())
+            order.append(header(rng, rule_b, hit=0, frame_len=100))
+            order.append(header(rng, rule_a, error=1, frame_len=100))
+        while order:
+            await bench.cycle(lambda: order.popleft() if order else dict(EMPTY))
+        for _ in range(10):
+            await bench.cycle(lambda: dict(EMPTY))
+        for rule, column, field, limit in ((rule_a, 0, 0, PKT_MAX), (rule_a, 0, 1, BYTE_MAX),
+                                           (rule_a, 1, 1, BYTE_MAX), (rule_b, 1, 0, PKT_MAX),
+                                           (DEFAULT_RULE_ID, 0, 0, PKT_MAX),
+                                           (DEFAULT_RULE_ID, 0, 1, BYTE_MAX)):
+            assert bench.counts[(counter_address(rule), column)][field] == limit, \
+                f"stimulus did not saturate rule {rule} column {column}"
+
+        # Read-and-clear returns the saturated counts, later hits count from zero
+        for rule in rules:
+            bench.requests.append({"read_clear": 1, "rule_id": rule, "column": 0})
+        await bench.drain()
+        order = deque(header(rng, rule_a, gen=g, frame_len=64) for g in (0, 1, 0, 1))
+        while order:
+            await bench.cycle(lambda: order.popleft() if order else dict(EMPTY))
+        for rule in rules:
+            bench.requests.append({"read_clear": 1, "rule_id": rule, "column": 0})
+        await bench.drain()
+    assert bench.responses_seen == 4 * len(rules)
+    assert not bench.errors, bench.errors
