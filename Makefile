@@ -9,15 +9,20 @@ SIMLIST      := rtl/dacl_sim.f
 TOP          := dacl_top
 BUILD_DIR    ?= build
 PYTEST       ?= python3 -m pytest
-TEST_JOBS    ?= 4
-MUTANT_JOBS  ?= 4
+CORES        := $(shell nproc)
+TEST_JOBS    ?= $(CORES)
+BUILD_JOBS   ?= 2
+MUTANT_JOBS  ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 SYN_DIR      := $(BUILD_DIR)/synth
 UNIT         ?= dacl_top
 PARAMS       ?=
 NAME         ?= $(UNIT)
 FULL_PARAMS  := NumTiles=12 TcamEntries=64
 
-.PHONY: all lint test elab formal mutants synth synth-unit clean
+# One compiler cache for the test builds and every mutant copy
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+
+.PHONY: all lint test test-full elab formal mutants synth synth-unit clean
 
 all: lint test elab
 
@@ -41,9 +46,14 @@ lint-slang:
 # Tests
 # ============================================================================
 
-# Each test file runs on one worker, so its builds never collide
+# Tests of one configuration share a build, made once under a lock
 test:
-	$(PYTEST) -q -rxX -n $(TEST_JOBS) --dist loadfile dv/tests
+	DACL_BUILD_JOBS=$(BUILD_JOBS) $(PYTEST) -q -rxX -n $(TEST_JOBS) --dist load \
+	  -m "not full" dv/tests
+
+test-full:
+	DACL_BUILD_JOBS=$(BUILD_JOBS) $(PYTEST) -q -rxX -n $(TEST_JOBS) --dist load \
+	  -m full dv/tests
 
 # ============================================================================
 # Elaboration
@@ -68,7 +78,7 @@ formal:
 
 mutants:
 	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) \
-	  --build-jobs 2 --timeout 2400
+	  --build-jobs $(BUILD_JOBS) --timeout 2400
 
 # ============================================================================
 # Synthesis and timing at the slow corner
