@@ -558,3 +558,173 @@ class Model:
         return Expected(Status.DONE, Op.READ_COUNTERS, rule_id, self.epoch,
                         gen_active, gen_shadow,
                         counts=((columns[0][0], columns[0][1]), (columns[1][0], columns[1][1])))
+
+
+# ============================================================================
+# Error semantics
+# ============================================================================
+
+# Dependence of a header on a record: a predicate over (fields, bank, model),
+# where bank is the bank the header is classified under
+EVERY_HEADER = None
+
+
+@dataclass
+class ErrorWindow:
+    """Headers that may, or must, get the error result while a record is bad.
+    The window is given in header sequence numbers, or in acceptance cycles
+    when by_cycle is set. last is inclusive, and None leaves it open."""
+    name: str
+    first: int = 0
+    last: int = None
+    depends: object = EVERY_HEADER
+    certain: bool = False
+    any_action: bool = False
+    silent: bool = False
+    by_cycle: bool = False
+
+    def covers(self, accepted):
+        point = accepted.cycle if self.by_cycle else accepted.seq
+        return point >= self.first and (self.last is None or point <= self.last)
+
+    def applies(self, accepted, bank, model):
+        if not self.covers(accepted):
+            return False
+        return self.depends is EVERY_HEADER or self.depends(accepted.fields, bank, model)
+
+
+def header_chunks(fields, bank):
+    """Chunk values a tile reads for an IPv4 header, in chunk order."""
+    if fields.l3 != L3_IPV4:
+        return []
+    return fields.v4_chunks(bank.interval(FIELD_SRC, fields.src_port),
+                            bank.interval(FIELD_DST, fields.dst_port))
+
+
+def rule_chunk_words(rule, bank):
+    """Chunk-table words an exact IPv4 tile rule writes, as (chunk, word) pairs.
+    Word a of a chunk table holds entries a and a + 128."""
+    words = set()
+    for chunk in range(TILE_CHUNKS):
+        key = chunk_cover(rule, chunk, False, bank)
+        for value in range(CHUNK_VALUES):
+            if _covers(key, value):
+                words.add((chunk, value % 128))
+    return words
+
+
+def reads_chunk_words(words):
+    """Predicate: the header reads one of the given chunk-table words."""
+    def depends(fields, bank, model):
+        return any((chunk, value % 128) in words
+                   for chunk, value in enumerate(header_chunks(fields, bank)))
+    return depends
+
+
+def reads_rule_vectors(rule):
+    """Predicate: the header reads a vector that holds the rule's slot bit in
+    some chunk, which for an exact rule is any header sharing one chunk value."""
+    def depends(fields, bank, model):
+        return any(_covers(chunk_cover(rule, chunk, False, bank), value)
+                   for chunk, value in enumerate(header_chunks(fields, bank)))
+    return depends
+
+
+def in_bank(bank_index):
+    """Predicate: the header is classified under the given bank."""
+    def depends(fields, bank, model):
+        return model.epoch % 2 == bank_index
+    return depends
+
+
+class ErrorModel(Model):
+    """Model with the error result, bad action words, marked counter words and
+    commands refused for an uncorrectable read. Error windows and counter
+    flips are planned by the test, since which header meets a bad record is
+    decided by the injection that the test arms."""
+
+    def __init__(self, num_tiles=12, tcam_entries=64, windows=(), counter_flips=None):
+        super().__init__(num_tiles, tcam_entries)
+        self.windows = list(windows)
+        self.counter_flips = dict(counter_flips or {})
+        self.bad_counters = set()
+        self.bad_action_pending = False
+
+    def reset(self):
+        super().reset()
+        self.bad_counters = set()
+
+    def error_result(self, bank=None, epoch=None):
+        bank = self.active if bank is None else bank
+        epoch = self.epoch if epoch is None else epoch
+        return Result(hit=0, rule_id=DEFAULT_RULE, action=bank.default_action,
+                      epoch=epoch, error=1)
+
+    # ------------------------------------------------------------------------
+    # Results
+    # ------------------------------------------------------------------------
+
+    def expect_header(self, accepted):
+        """Allowed results of one header, the preferred first, and whether any
+        action word is allowed in an error result."""
+        correct = self.classify(accepted.fields)
+        if correct.hit and getattr(self.record(self.active, correct.rule_id), "bad_action",
+                                   False):
+            return [self.error_result()], False, False
+        error = self.error_result()
+        applying = [window for window in self.windows
+                    if window.applies(accepted, self.active, self)]
+        if any(window.silent for window in applying):
+            return [correct, error], any(window.any_action for window in applying), True
+        any_action = any(window.any_action for window in applying)
+        if any(window.certain for window in applying):
+            return [error], any_action, False
+        if applying:
+            return [correct, error], any_action, False
+        return [correct], False, False
+
+    def count_header(self, accepted, result):
+        """Count a header as the result it got, and apply a planned counter flip."""
+        self.count(result, accepted.header.frame_len)
+        flip = self.counter_flips.get(accepted.seq)
+        if flip:
+            rule_id = result.rule_id if result.hit and not result.error else DEFAULT_RULE
+            self.bad_counters.add(rule_id)
+
+    # ------------------------------------------------------------------------
+    # Commands
+    # ------------------------------------------------------------------------
+
+    def refuse(self, words):
+        """Completion of a command refused for an uncorrectable read."""
+        return Expected(Status.UNCORRECTABLE, words[0] & 0xF, (words[0] >> 16) & 0xFFF,
+                        self.epoch)
+
+    def leave_stale(self, words):
+        """A delete whose purge met an uncorrectable read: the shadow record is
+        cleared and the slot stays stale."""
+        rule_id = (words[0] >> 16) & 0xFFF
+        record = self.record(self.shadow, rule_id)
+        assert record is not None and record.state != FREE, \
+            f"model: stale delete of rule {rule_id} that is not in the shadow bank"
+        record.state = STALE
+        return Expected(Status.DONE_STALE, Op.DELETE, rule_id, self.epoch)
+
+    def execute(self, words):
+        opcode = words[0] & 0xF
+        rule_id = (words[0] >> 16) & 0xFFF
+        bad_action = self.bad_action_pending and opcode in (Op.INSERT, Op.MODIFY_ACTION)
+        if bad_action:
+            self.bad_action_pending = False
+        expected = super().execute(words)
+        if opcode in (Op.INSERT, Op.MODIFY_ACTION) and expected.status == Status.DONE \
+                and rule_id != DEFAULT_RULE:
+            self.record(self.shadow, rule_id).bad_action = bad_action
+        return expected
+
+    def _read_counters(self, words, rule_id):
+        expected = super()._read_counters(words, rule_id)
+        if expected.status == Status.DONE and rule_id in self.bad_counters:
+            self.bad_counters.discard(rule_id)
+            return Expected(Status.UNCORRECTABLE, Op.READ_COUNTERS, rule_id, self.epoch)
+        return expected

@@ -7,7 +7,7 @@ from pyuvm import uvm_component, uvm_tlm_analysis_fifo
 
 from env import coverage
 from env.commands import Op, Status, describe_image, image_opcode, image_rule_id, status_name
-from env.model import Model
+from env.model import ErrorModel, Model
 
 MAX_REPORTED = 25
 
@@ -69,7 +69,7 @@ class Scoreboard(uvm_component):
     # ------------------------------------------------------------------------
 
     def replay(self, segment, number):
-        model = Model(self.num_tiles, self.tcam_entries)
+        model = self.make_model()
         headers = segment.headers
         results = segment.results
         position = 0
@@ -84,10 +84,8 @@ class Scoreboard(uvm_component):
         def classify_until(limit):
             nonlocal position
             while position < min(limit, len(headers)):
-                accepted = headers[position]
-                expected = model.observe(accepted.fields, accepted.header.frame_len)
-                if position < len(results):
-                    self.compare_result(accepted, results[position], expected)
+                observed = results[position] if position < len(results) else None
+                self.check_header(model, headers[position], observed)
                 position += 1
 
         last_seq = 0
@@ -108,12 +106,23 @@ class Scoreboard(uvm_component):
                 else:
                     classify_until(completion.seq)
                     last_seq = completion.seq
-            expected = model.execute(record.words)
+            expected = self.execute_command(model, record)
             record.expected = expected
             self.compare_completion(record, expected)
             if opcode == Op.ASSIGN_PROFILE and expected.status == Status.DONE:
                 coverage.sample_profile(record.words[1] & 3, bool(record.words[1] >> 2 & 1))
         classify_until(len(headers))
+
+    def make_model(self):
+        return Model(self.num_tiles, self.tcam_entries)
+
+    def check_header(self, model, accepted, observed):
+        expected = model.observe(accepted.fields, accepted.header.frame_len)
+        if observed is not None:
+            self.compare_result(accepted, observed, expected)
+
+    def execute_command(self, model, record):
+        return model.execute(record.words)
 
     def compare_result(self, accepted, observed, expected):
         self.checked_results += 1
@@ -181,3 +190,74 @@ class Scoreboard(uvm_component):
         if self.errors:
             raise AssertionError(f"{len(self.errors)} scoreboard mismatches, first: "
                                  f"{self.errors[0]}")
+
+
+# ============================================================================
+# Error results and refused commands
+# ============================================================================
+
+# Notes a test puts on a command record
+NOTE_BAD_IMAGE = "image uncorrectable in the command queue"
+NOTE_BAD_ACTION = "writes an uncorrectable action word"
+NOTE_BAD_COMPLETION = "completion uncorrectable in the completion queue"
+NOTE_MAY_REFUSE = "may be refused for an uncorrectable read"
+NOTE_MAY_STALE = "purge may meet an uncorrectable read"
+
+
+class ErrorScoreboard(Scoreboard):
+    """Scoreboard that accepts the error result where the test's error windows
+    allow it, and the statuses of commands that meet an uncorrectable read."""
+
+    def build_phase(self):
+        super().build_phase()
+        self.windows = []
+        self.counter_flips = {}
+
+    def make_model(self):
+        return ErrorModel(self.num_tiles, self.tcam_entries, self.windows, self.counter_flips)
+
+    def check_header(self, model, accepted, observed):
+        allowed, any_action, silent = model.expect_header(accepted)
+        if observed is None:
+            model.count_header(accepted, allowed[0])
+            return
+        got = observed.result
+        self.checked_results += 1
+        match = None
+        for result in allowed:
+            if result.error and got.error and any_action:
+                same = (got.hit, got.rule_id, got.epoch) == (0, result.rule_id, result.epoch)
+            else:
+                same = got == result
+            if same:
+                match = result
+                break
+        if match is None and silent and not got.error and got.reserved == 0 and \
+                got.epoch == allowed[0].epoch:
+            match = got
+        if match is None:
+            wanted = " or ".join(result.describe() for result in allowed)
+            self.error(f"header {accepted.seq} ({accepted.header.name}: "
+                       f"{accepted.fields.describe()}) accepted at cycle {accepted.cycle} "
+                       f"expected {wanted}, observed {got.describe()} reserved={got.reserved}")
+            model.count_header(accepted, allowed[0])
+            return
+        model.count_header(accepted, got if not got.error else match)
+
+    def execute_command(self, model, record):
+        observed = record.completion.status
+        if NOTE_BAD_IMAGE in record.notes:
+            return model.refuse(record.words)
+        if NOTE_MAY_REFUSE in record.notes and observed == Status.UNCORRECTABLE:
+            return model.refuse(record.words)
+        if NOTE_MAY_STALE in record.notes and observed == Status.DONE_STALE:
+            return model.leave_stale(record.words)
+        if NOTE_BAD_ACTION in record.notes:
+            model.bad_action_pending = True
+        return model.execute(record.words)
+
+    def compare_completion(self, record, expected):
+        if NOTE_BAD_COMPLETION in record.notes:
+            self.checked_completions += 1
+            return
+        super().compare_completion(record, expected)
