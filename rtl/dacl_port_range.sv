@@ -225,6 +225,8 @@ module dacl_port_range
   logic        [BoundaryIdxW-1:0] port_count;
   logic        [ CountCheckW-1:0] port_count_check;
 
+  record_addr_t                    read_addr_q;
+
   assign port_taken = edit_valid_q || engine_range_req.valid;
 
   always_comb begin
@@ -426,7 +428,6 @@ module dacl_port_range
   assign sweep_issue  = scan_allowed && !repair_issue;
 
   logic         read_valid_q;
-  record_addr_t read_addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -434,6 +434,14 @@ module dacl_tcam
     );
   end
 
+  logic             op_write;
+  logic             fix_content;
+  logic             poison_content;
+  logic [Banks-1:0] fix_bits;
+  logic [Banks-1:0] poison_bits;
+  logic [Banks-1:0] new_bits_poison;
+  logic             new_content_poison;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q              <= PHASE_SELECT;
@@ -491,13 +499,6 @@ module dacl_tcam
   end
 
   // Write back (PHASE_WRITE)
-  logic             op_write;
-  logic             fix_content;
-  logic             poison_content;
-  logic [Banks-1:0] fix_bits;
-  logic [Banks-1:0] poison_bits;
-  logic [Banks-1:0] new_bits_poison;
-  logic             new_content_poison;
 
   // The content write port is shared, so any engine write drops the
   // write-back and the flag brings the entry back later

@@ -180,7 +180,6 @@ module dacl_top
   logic [4:0]                scrub_regs_walks;
   logic                      scrub_ingress_slot_req;
   logic                      ingress_scrub_slot_grant;
-  logic                      epoch_unit_resync_busy;
   scrub_req_t [NumTiles-1:0] scrub_tile_req;
   scrub_rsp_t [NumTiles-1:0] tile_scrub_rsp;
   scrub_req_t                scrub_action_req;
@@ -263,24 +262,12 @@ module dacl_top
     .engine_range_req        (engine_range_req),
     .range_engine_rsp        (range_engine_rsp),
     .epoch_unit_resync       (epoch_unit_resync),
-    .epoch_unit_resync_busy  (epoch_unit_resync),
+    .epoch_unit_resync_busy  (epoch_unit_resync_busy),
     .epoch_unit_shadow_bank  (epoch_unit_shadow_bank),
     .regs_unit_inject        (regs_unit_inject),
     .range_regs_inject_done  (unit_regs_inject_done[ErrSrcRange]),
     .range_regs_err          (unit_regs_err[ErrSrcRange])
   );
-
-  // Scrub requests and the resync status are tied off here, and the scrub
-  // responses are left open, until the scrubber and its nets are wired
-  scrub_req_t [NumTiles-1:0] scrub_tile_req;
-  scrub_rsp_t [NumTiles-1:0] tile_scrub_rsp;
-  logic                      epoch_unit_resync_busy;
-
-  logic                      unused_tile_scrub_rsp;
-
-  assign scrub_tile_req         = '0;
-  assign epoch_unit_resync_busy = 1'b0;
-  assign unused_tile_scrub_rsp  = ^tile_scrub_rsp;
 
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_tile
     dacl_tile u_tile (
@@ -324,7 +311,7 @@ module dacl_top
     .engine_tcam_rd_entry    (engine_tcam_rd_entry),
     .tcam_engine_rsp         (tcam_engine_rsp),
     .epoch_unit_resync       (epoch_unit_resync),
-    .epoch_unit_resync_busy  (epoch_unit_resync),
+    .epoch_unit_resync_busy  (epoch_unit_resync_busy),
     .epoch_unit_shadow_bank  (epoch_unit_shadow_bank),
     .regs_unit_inject        (regs_unit_inject),
     .tcam_regs_inject_done   (unit_regs_inject_done[ErrSrcTcam]),
@@ -574,12 +561,9 @@ module dacl_top
   // Scrubber
   // ==========================================================================
 
-  // The tiles and the update engine have no scrub port in this build, so
-  // their walks are left out and reported as not built. The resync-busy
-  // net of the epoch controller is not in this build either.
-  assign tile_scrub_rsp         = '0;
-  assign engine_scrub_rsp       = '0;
-  assign epoch_unit_resync_busy = 1'b0;
+  // The update engine has no scrub port in this build, so its walk is left
+  // out and reported as not built
+  assign engine_scrub_rsp = '0;
 
   dacl_scrubber #(
     .NumTiles      (NumTiles),
@@ -616,6 +600,6 @@ module dacl_top
   );
 
   logic unused_scrub_ports;
-  assign unused_scrub_ports = ^{scrub_tile_req, scrub_engine_req};
+  assign unused_scrub_ports = ^{scrub_tile_req, tile_scrub_rsp, scrub_engine_req};
 
 endmodule
