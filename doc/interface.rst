@@ -404,9 +404,9 @@ entry and bank half written by the engine, and with the data bit set it
 reaches bits 5:0 of the vector ID of those halves instead. For the vector
 memories (2) the mask reaches check bits 7:0, and with the data bit set it
 reaches slot bits 7:0. Only a word written by the update engine takes the
-flip. Error addresses of the tile tables are ``{tile, chunk, value}`` for
-table 0, ``{tile, chunk, 0, word}`` for table 1 and
-``{tile, chunk, 00, vector ID}`` for table 2, in fields of 4, 4 and 8 bits.
+flip. The error address of a tile table holds the tile in bits 15:12 and
+the chunk in bits 11:8. Bits 7:0 hold the chunk value for table 0, the word
+for table 1 (bit 7 zero) and the vector ID for table 2 (bits 7:6 zero).
 
 .. list-table::
    :header-rows: 1
