@@ -17,8 +17,12 @@ SYN_DIR      := $(BUILD_DIR)/synth
 UNIT         ?= dacl_top
 PARAMS       ?=
 NAME         ?= $(UNIT)
-FLATTEN      ?= 1
 FULL_PARAMS  := NumTiles=12 TcamEntries=64
+FULL_UNITS   := dacl_reset_sync dacl_ingress dacl_key_extract dacl_port_range dacl_tile \
+                dacl_tcam dacl_prio_resolve dacl_action_format dacl_counters dacl_regs \
+                dacl_cmd_queue dacl_update_engine dacl_epoch_ctrl dacl_scrubber
+FULL_DIR     := $(SYN_DIR)/full
+SYNTH_JOBS   ?= $(shell echo $$(( $(CORES) > 5 ? 4 : 1 )))
 
 # One compiler cache for the test builds and every mutant copy
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
@@ -85,12 +89,26 @@ mutants:
 # Synthesis and timing at the slow corner
 # ============================================================================
 
+# The top level is read with every unit as a black box, each unit is
+# synthesized once with its instance parameters (the tile serves all twelve
+# instances), and the whole netlist is timed together
 synth:
-	@$(MAKE) --no-print-directory synth-unit UNIT=dacl_top PARAMS="$(FULL_PARAMS)" FLATTEN=0
+	@mkdir -p $(FULL_DIR)
+	TMPDIR=/tmp SYN_TOP=dacl_top SYN_PARAMS="$(FULL_PARAMS)" SYN_UNITS="$(FULL_UNITS)" \
+	  SYN_OUT=$(FULL_DIR) yosys -q -l $(FULL_DIR)/yosys.log -c syn/synth.tcl
+	@$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(addprefix synth-full-,$(FULL_UNITS)); \
+	  units=$$?; \
+	  STA_TOP=dacl_top STA_NETLIST="$(FULL_DIR)/dacl_top.v $(foreach unit,$(FULL_UNITS),$(SYN_DIR)/$(unit)/$(unit).v)" \
+	  openroad -no_init -no_splash -threads $(CORES) -exit syn/sta.tcl > $(FULL_DIR)/sta.txt 2>&1; \
+	  top=$$?; sed -n '/^worst setup paths/,$$p' $(FULL_DIR)/sta.txt; \
+	  test $$units -eq 0 -a $$top -eq 0
+
+synth-full-%:
+	@$(MAKE) --no-print-directory synth-unit UNIT=$* PARAMS="$$(cat $(FULL_DIR)/$*.params)"
 
 synth-unit:
 	@mkdir -p $(SYN_DIR)/$(NAME)
-	TMPDIR=/tmp SYN_TOP=$(UNIT) SYN_PARAMS="$(PARAMS)" SYN_OUT=$(SYN_DIR)/$(NAME) SYN_FLATTEN=$(FLATTEN) \
+	TMPDIR=/tmp SYN_TOP=$(UNIT) SYN_PARAMS="$(PARAMS)" SYN_OUT=$(SYN_DIR)/$(NAME) \
 	  yosys -q -l $(SYN_DIR)/$(NAME)/yosys.log -c syn/synth.tcl
 	STA_TOP=$(UNIT) STA_NETLIST=$(SYN_DIR)/$(NAME)/$(UNIT).v \
 	  openroad -no_init -no_splash -threads 1 -exit syn/sta.tcl \

@@ -45,7 +45,9 @@ foreach lib $cell_libs {
 foreach macro $macro_names {
   read_liberty $lib_dir/$macro.lib
 }
-read_verilog $netlist
+foreach file $netlist {
+  read_verilog $file
+}
 link_design $top
 
 # ============================================================================

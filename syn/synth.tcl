@@ -20,7 +20,7 @@ set params       [env_or SYN_PARAMS  ""]
 set use_macros   [env_or SYN_MACROS  1]
 set out_dir      [env_or SYN_OUT     build/synth/$top]
 set clock_period [env_or SYN_PERIOD  2222]
-set flatten      [env_or SYN_FLATTEN 1]
+set units        [env_or SYN_UNITS   ""]
 
 set platform_dir $::env(FLOW_HOME)/platforms/asap7
 set lib_dir      $platform_dir/lib/NLDM
@@ -68,7 +68,7 @@ if {$use_macros} {
 foreach assignment $params {
   lappend slang_args -G $assignment
 }
-foreach macro $macro_names {
+foreach macro [concat $macro_names $units] {
   lappend slang_args --blackboxed-module $macro
 }
 read_slang {*}$slang_args
@@ -79,17 +79,35 @@ setattr -unset init
 
 hierarchy -check -top $top
 
+# With the units kept as black boxes, each unit is synthesized on its own
+# with the parameter values of its instances, written here to one file per
+# unit
+if {$units ne ""} {
+  foreach unit $units {
+    close [open $out_dir/$unit.params w]
+  }
+  write_verilog -noattr $out_dir/elaborated.v
+  set handle [open $out_dir/elaborated.v r]
+  set netlist [read $handle]
+  close $handle
+  set pattern {\n  (dacl_\w+) #\(\n((?:    \.\w+\([^\n]*\),?\n)+)  \)}
+  foreach {whole unit body} [regexp -all -inline $pattern $netlist] {
+    set assignments {}
+    foreach {pair name width base digits} \
+        [regexp -all -inline {\.(\w+)\((\d+)'([dh])([0-9a-f]+)\)} $body] {
+      lappend assignments $name=[expr {$base eq "h" ? "0x$digits" : $digits}]
+    }
+    set handle [open $out_dir/$unit.params w]
+    puts $handle [join $assignments " "]
+    close $handle
+  }
+}
+
 # ============================================================================
 # Generic synthesis
 # ============================================================================
 
-# The full design keeps its hierarchy, so that a module shared by several
-# instances (the tile) is mapped once
-if {$flatten} {
-  synth -top $top -flatten -noabc
-} else {
-  synth -top $top -noabc
-}
+synth -top $top -flatten -noabc
 chformal -remove
 delete t:\$print
 opt -purge
