@@ -413,7 +413,7 @@ the mask makes a correctable word and two set bits an uncorrectable one.
    * - 3
      - Lane metadata
    * - 4
-     - Slot records
+     - Slot records, master copy
    * - 5
      - TCAM entries
    * - 6
@@ -428,6 +428,22 @@ the mask makes a correctable word and two set bits an uncorrectable one.
      - Completion queue
    * - 11
      - Tile profiles
+   * - 12
+     - Slot records, lookup copy
+
+For the slot records (tables 4 and 12) the tile field of ``ERR_INJECT``
+selects the tile, and the injection applies to the next record the engine
+writes into that tile. In the master copy the mask inverts check bits
+[5:0], or with ``data`` set data bits [7:0] of the record, which are
+``counter_gen`` (bit 0), ``action_col`` (bit 1) and ``prio[5:0]``
+(bits 7 to 2). In the lookup copy mask bit 0 inverts the parity bit, or
+with ``data`` set mask bits [7:0] invert the same record bits. The log
+address of a slot-record error holds the slot in [7:0], the tile in [11:8]
+and the bank in [12]. An engine read that finds an error in both banks logs
+bank 0. A lookup record repaired from the master copy is logged as a
+corrected error of table 12. A record found bad in both copies is logged as
+uncorrectable, with a count of two, and is not logged again until it has
+been written.
 
 6.2 Interrupt causes
 --------------------

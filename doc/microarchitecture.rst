@@ -134,6 +134,43 @@ Writes from the engine go to the shadow bank, which is the bank given by
 ``rd_en``. ``epoch_unit_resync`` is a one-cycle pulse after which every flop
 table holds in its shadow bank a copy of its active bank.
 
+A slot-record read is answered from the master copy, decoded, in the
+cycle after ``rd_en``. A slot-record write updates the lookup and master
+copies of the shadow bank in the same cycle. The master copy of each tile
+is a ``dacl_ram_1r1w`` of 64 words of 192 bits. Word ``w`` holds slots
+``4w`` to ``4w + 3``, and lane ``2k + b`` (24 bits, record and six check
+bits) holds slot ``4w + k`` in bank ``b``. The storage of one tile is given
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Bits per tile
+     - Readers
+     - Writers
+   * - Lookup, ``dacl_slot_records``
+     - 2 x 256 x 18 flops, no reset
+     - Every lookup, the winner's rule bits by slot index
+     - Engine, resync pulse, repair and sweep write-back, initialization
+   * - Master, ``dacl_ram_1r1w``
+     - 64 x 192 RAM bits
+     - Engine, resync, repair, sweep
+     - Engine, resync, corrected write-back, initialization
+
+The engine has the master ports in every cycle it uses them. The repair and
+the sweep take the read port in the other cycles, the repair first, and
+pass through three stages: read, decode, write-back. The repair picks a
+record whose parity failed in the last two cycles and is not known bad in
+both copies, then waits three cycles before it picks again. A master rebuild
+borrows the tile's minimum tree for one slot whose p11 AND vector is empty
+in that tile (``rebuild_taken``). The p12 leaves then hold only the rebuilt
+record, whatever its valid bit, and at p16 the tree gives its priority
+while the slot-index select gives its other bits. The tile's result is
+forced invalid for the header in that slot. The engine must not read or
+write a slot record while ``resolve_epoch_resync_busy`` is high or before
+``resolve_top_init_done``.
+
 A TCAM ``content_wr`` writes value, mask, family and priority of an entry.
 The engine issues it only for an entry invalid in both banks. A TCAM
 ``bank_wr`` writes the shadow bank bits of an entry.
@@ -165,12 +202,21 @@ drained it pulses ``epoch_unit_resync`` and ``epoch_engine_resync_start``,
 and the engine copies the chunk tables and reference counts and pulses
 ``engine_epoch_resync_done``.
 
+In the cycle of the pulse the resolver copies the lookup copy of its slot
+records, and from the next cycle it copies the master copy, one word of
+every tile per cycle, holding ``resolve_epoch_resync_busy`` high for 65
+cycles. ``epoch_unit_resync_busy`` is high from the pulse until the engine
+has pulsed ``engine_epoch_resync_done`` and ``resolve_epoch_resync_busy``
+is low, and the commit ends with it. No repair, sweep or scrub write-back
+touches a table while it is high.
+
 8 Initialization
 ================
 
 After reset every unit that owns a RAM writes each word with valid check
 bits and then raises its ``*_init_done`` output, which stays high until the
-next reset. Chunk-table entries point at vector ID 0 in both banks and every
+next reset. The resolver clears both copies of its slot records in 64
+cycles before it raises ``resolve_top_init_done``. Chunk-table entries point at vector ID 0 in both banks and every
 vector word is zero. Until every unit is done, the ingress keeps
 ``s_axis_hdr_tready`` low and the engine stays idle.
 

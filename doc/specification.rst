@@ -201,11 +201,18 @@ smaller ones in flops.
      - Per tile and ID: two per-bank reference counts and a signature
      - 39 lanes
      - Engine only
-   * - Slot records
-     - Valid, stale, priority, action column, counter generation per slot
-       and bank, in flops
+   * - Slot records, lookup copy
+     - Valid, priority, action column, counter generation and one parity
+       bit per slot and bank, in flops without reset
      - 12 x 256 x 2
-     - Lookups and engine
+     - Read whole by every lookup, written by the engine, the resync and
+       the repair
+   * - Slot records, master copy
+     - 64 words of four slots, each slot with both banks' records (valid,
+       stale, priority, action column, counter generation) and their own
+       check bits, in a one-read one-write RAM
+     - 12
+     - Engine, resync, repair and sweep, never lookups
    * - TCAM entries
      - Value, mask, family, priority, and per bank valid, action column,
        counter generation, in flops
@@ -233,6 +240,35 @@ The L and E copies of a chunk table are always written together, so they
 hold the same data. E lets the engine walk a table at two entries per cycle
 without taking lookup cycles.
 
+The two copies of the slot records are also written together. A lookup
+reads the valid bits and priorities of every slot of its bank, and takes
+the action column and counter generation of its tile's winner by slot
+index after the minimum. The parity of every lookup record is computed
+continuously. A header whose AND vector has the bit of a slot set whose
+lookup record in the header's bank fails its parity gets the error result,
+whether the record is valid or not.
+
+Each tile has one repair port for its lookup copy. It picks the lowest bad
+record, reads the master copy, corrects it and writes the record back
+without taking a pipeline slot. A lookup record that goes bad is rewritten
+5 cycles later, so headers reaching the resolver in that window get error
+results. A record whose master word is uncorrectable as well stays bad,
+and every header that depends on it gets the error result, until the
+engine writes the slot again. A master record that the sweep finds
+uncorrectable is rebuilt from its lookup record when that record's parity
+holds. The lookup record is read through the tile's minimum tree in a
+cycle whose header has an empty AND vector in that tile, so under traffic
+that matches in every tile on every cycle the rebuild waits. The lookup
+copy holds no stale bit, and an invalid record is rebuilt as stale. A background sweep rewrites every lookup
+record of the tile from the master copy, one record per cycle in which the
+engine does not read the master, so a full pass takes 512 cycles with no
+update active. The sweep also writes corrected master words back. An
+even-weight upset of a lookup record passes the parity and is only removed
+by the sweep, so a header can take a wrong result from it for up to one
+sweep pass. The repair and the sweep are suspended from the resync pulse
+until every resync has ended, and a write-back is dropped when the engine
+writes the record between the master read and the write-back.
+
 5 Epochs and Commit
 ===================
 
@@ -257,8 +293,8 @@ following table.
      - One per bank
      - Shadow set to active, IDs with both counts zero freed
    * - Slot records
-     - Two banks of flops
-     - Copied
+     - Two banks in each copy
+     - Lookup copy copied in the pulse cycle, master copy in 64 cycles
    * - Action words
      - Two columns, chosen by each bank's record
      - None

@@ -187,14 +187,24 @@ module dacl_prio_resolve
   logic      [  NumTiles-1:0][MasterW-1:0]                       tile_rd_word;
   logic      [  NumTiles-1:0]                                    tile_resync_busy;
   logic      [  NumTiles-1:0]                                    tile_init_done;
-  logic      [  NumTiles-1:0][        1:0]                       tile_corrected;
-  logic      [  NumTiles-1:0][        1:0]                       tile_uncorrectable;
+  logic      [  NumTiles-1:0][        2:0]                       tile_corrected;
+  logic      [  NumTiles-1:0][        2:0]                       tile_uncorrectable;
   logic      [  NumTiles-1:0]                                    tile_report_lookup;
   logic      [  NumTiles-1:0][  SlotW-1:0]                       tile_report_slot;
   logic      [  NumTiles-1:0]                                    tile_report_bank;
   logic      [  NumTiles-1:0]                                    select_action_col;
   logic      [  NumTiles-1:0]                                    select_counter_gen;
   leaf_t     [MergeTiles-1:0]                                    tile_winner_p16;
+  logic      [  NumTiles-1:0]                                    rebuild_req;
+  logic      [  NumTiles-1:0][  SlotW-1:0]                       rebuild_slot;
+  logic      [  NumTiles-1:0]                                    rebuild_bank;
+  logic      [  NumTiles-1:0]                                    rebuild_taken;
+  logic      [  NumTiles-1:0]                                    borrow_p12;
+  logic      [  NumTiles-1:0]                                    borrow_p13;
+  logic      [  NumTiles-1:0]                                    borrow_p14;
+  logic      [  NumTiles-1:0]                                    borrow_p15;
+  logic      [  NumTiles-1:0]                                    borrow_p16;
+  logic      [  NumTiles-1:0]                                    select_bank;
   pipe_tag_t                                                     tag_p16;
 
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_records
@@ -210,7 +220,7 @@ module dacl_prio_resolve
         .records_prio(record_prio[tile]),
         .records_bad(record_bad[tile]),
         .select_slot(tile_winner_p16[tile].slot),
-        .select_bank(tag_p16.epoch[0]),
+        .select_bank(select_bank[tile]),
         .select_action_col(select_action_col[tile]),
         .select_counter_gen(select_counter_gen[tile]),
         .engine_wr_en(record_wr.wr_en && (record_wr.tile == TileIdW'(tile))),
@@ -226,6 +236,12 @@ module dacl_prio_resolve
         .epoch_unit_resync_busy(epoch_unit_resync_busy),
         .records_resync_busy(tile_resync_busy[tile]),
         .records_init_done(tile_init_done[tile]),
+        .rebuild_req(rebuild_req[tile]),
+        .rebuild_slot(rebuild_slot[tile]),
+        .rebuild_bank(rebuild_bank[tile]),
+        .rebuild_taken(rebuild_taken[tile]),
+        .rebuild_rsp_valid(pipe_en && borrow_p16[tile]),
+        .rebuild_rsp_prio(tile_winner_p16[tile].prio),
         .report_corrected(tile_corrected[tile]),
         .report_uncorrectable(tile_uncorrectable[tile]),
         .report_lookup(tile_report_lookup[tile]),
@@ -397,6 +413,35 @@ module dacl_prio_resolve
   end
 
   // ==========================================================================
+  // Tree slots lent to the master rebuild
+  // ==========================================================================
+
+  // A tile whose AND vector is empty for the header at p11 has no use for
+  // its minimum tree, so a pending rebuild reads its lookup record there.
+  always_comb begin
+    for (int t = 0; t < NumTiles; t++) begin
+      rebuild_taken[t] = pipe_en && rebuild_req[t] && (match_p11[t] == '0);
+      select_bank[t]   = borrow_p16[t] ? rebuild_bank[t] : tag_p16.epoch[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      borrow_p12 <= '0;
+      borrow_p13 <= '0;
+      borrow_p14 <= '0;
+      borrow_p15 <= '0;
+      borrow_p16 <= '0;
+    end else if (pipe_en) begin
+      borrow_p12 <= rebuild_taken;
+      borrow_p13 <= borrow_p12;
+      borrow_p14 <= borrow_p13;
+      borrow_p15 <= borrow_p14;
+      borrow_p16 <= borrow_p15;
+    end
+  end
+
+  // ==========================================================================
   // Tag and error pipeline
   // ==========================================================================
 
@@ -462,12 +507,18 @@ module dacl_prio_resolve
 
     // Records of the header's bank are stable while the header is in flight.
     // The parity is taken live, so the check sees the records the leaves see.
-    assign leaf_bank = tag_p12.epoch[0];
+    assign leaf_bank = borrow_p12[tile] ? rebuild_bank[tile] : tag_p12.epoch[0];
 
     always_comb begin
       for (int s = 0; s < Slots; s++) begin
         leaf_p12[s] = '{
-            valid: match_p12[tile][s] && record_valid[tile][leaf_bank][s],
+            valid:
+            borrow_p12[tile]
+            ?
+            (rebuild_slot[tile] == SlotW'(s))
+            : (
+            match_p12[tile][s] && record_valid[tile][leaf_bank][s]
+            ),
             prio: record_prio[tile][leaf_bank][s],
             slot: SlotW'(s)
         };
@@ -514,7 +565,7 @@ module dacl_prio_resolve
     end
     for (int t = 0; t < NumTiles; t++) begin
       tile_candidate_p16[t] = '{
-          valid: tile_winner_p16[t].valid,
+          valid: tile_winner_p16[t].valid && !borrow_p16[t],
           prio: tile_winner_p16[t].prio,
           rule_id: RuleIdW'(t * Slots) + RuleIdW'(tile_winner_p16[t].slot),
           action_col: select_action_col[t],

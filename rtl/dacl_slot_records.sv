@@ -40,9 +40,17 @@ module dacl_slot_records
     output logic records_resync_busy,
     output logic records_init_done,
 
+    // Master rebuild, reading the lookup copy through the minimum tree
+    output logic             rebuild_req,
+    output logic [SlotW-1:0] rebuild_slot,
+    output logic             rebuild_bank,
+    input  logic             rebuild_taken,
+    input  logic             rebuild_rsp_valid,
+    input  logic [PrioW-1:0] rebuild_rsp_prio,
+
     // Repair and sweep reports
-    output logic [      1:0] report_corrected,
-    output logic [      1:0] report_uncorrectable,
+    output logic [      2:0] report_corrected,
+    output logic [      2:0] report_uncorrectable,
     output logic             report_lookup,
     output logic [SlotW-1:0] report_slot,
     output logic             report_bank
@@ -159,6 +167,9 @@ module dacl_slot_records
   logic                                  repair_wr_bank;
   lookup_record_t                        repair_wr_record;
   logic                                  poison_set;
+  logic                                  rebuild_poison;
+  logic           [SlotW-1:0]            rebuild_slot_q;
+  logic                                  rebuild_bank_q;
 
   // The engine owns the port in the cycles it writes
   assign port_wr_en     = engine_wr_en || repair_wr_en;
@@ -210,8 +221,10 @@ module dacl_slot_records
           if (init_q || (epoch_unit_resync && (epoch_unit_shadow_bank == 1'(bank))) ||
               (port_wr_en && (port_wr_bank == 1'(bank)) && (port_wr_slot == SlotW'(s)))) begin
             poison_q[bank][s] <= 1'b0;
-          end else if (poison_set && (repair_wr_bank == 1'(bank)) &&
-                       (repair_wr_slot == SlotW'(s))) begin
+          end else if ((poison_set && (repair_wr_bank == 1'(bank)) &&
+                        (repair_wr_slot == SlotW'(s))) ||
+                       (rebuild_poison && (rebuild_bank_q == 1'(bank)) &&
+                        (rebuild_slot_q == SlotW'(s)))) begin
             poison_q[bank][s] <= 1'b1;
           end
         end
@@ -219,19 +232,28 @@ module dacl_slot_records
     end
   end
 
-  // Winner's rule bits by slot index
+  // Winner's rule bits by slot index, with the valid and parity bits that
+  // a master rebuild also needs
   logic [Slots-1:0] select_column;
   logic [Slots-1:0] select_generation;
+  logic [Slots-1:0] select_valid_bits;
+  logic [Slots-1:0] select_parity_bits;
+  logic             select_valid;
+  logic             select_parity;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      select_column[s]     = lookup_q[select_bank][s].action_col;
-      select_generation[s] = lookup_q[select_bank][s].counter_gen;
+      select_column[s]      = lookup_q[select_bank][s].action_col;
+      select_generation[s]  = lookup_q[select_bank][s].counter_gen;
+      select_valid_bits[s]  = lookup_q[select_bank][s].valid;
+      select_parity_bits[s] = lookup_q[select_bank][s].parity;
     end
   end
 
   assign select_action_col  = select_column[select_slot];
   assign select_counter_gen = select_generation[select_slot];
+  assign select_valid       = select_valid_bits[select_slot];
+  assign select_parity      = select_parity_bits[select_slot];
 
   // ==========================================================================
   // Repair pick
@@ -347,6 +369,7 @@ module dacl_slot_records
   logic         job_c_double_q;
   logic         job_c_drop;
   logic         job_c_poisoned;
+  logic         repair_parity;
 
   always_comb begin
     job_a = '{
@@ -402,17 +425,11 @@ module dacl_slot_records
   assign repair_wr_en = !job_c_drop && !job_c_double_q;
   assign repair_wr_slot = job_c_q.slot;
   assign repair_wr_bank = job_c_q.bank;
+  assign repair_parity = ^{
+    job_c_data_q.valid, job_c_data_q.prio, job_c_data_q.action_col, job_c_data_q.counter_gen
+  };
   assign repair_wr_record = '{
-          parity:
-          ^{
-          job_c_data_q.valid
-          ,
-          job_c_data_q.prio
-          ,
-          job_c_data_q.action_col
-          ,
-          job_c_data_q.counter_gen
-          },
+          parity: repair_parity,
           valid: job_c_data_q.valid,
           prio: job_c_data_q.prio,
           action_col: job_c_data_q.action_col,
@@ -422,6 +439,112 @@ module dacl_slot_records
 
   // The sweep does not report a poisoned record again
   assign job_c_poisoned = poison_q[job_c_q.bank][job_c_q.slot];
+
+  // ==========================================================================
+  // Master rebuild
+  // ==========================================================================
+
+  // A master record found uncorrectable by the sweep is rebuilt from the
+  // lookup copy. The resolver reads the lookup record through this tile's
+  // minimum tree in a slot that has no match in the tile, and the record is
+  // written back when its parity holds. The lookup copy has no stale bit,
+  // so an invalid record is rebuilt as stale, which makes the engine clear
+  // the slot's bit everywhere before it reuses the slot.
+  typedef enum logic [1:0] {
+    REBUILD_IDLE   = 2'd0,
+    REBUILD_WAIT   = 2'd1,
+    REBUILD_FLIGHT = 2'd2,
+    REBUILD_WRITE  = 2'd3
+  } rebuild_state_e;
+
+  rebuild_state_e                    rebuild_state_q;
+  logic                              rebuild_dropped_q;
+  slot_record_t                      rebuild_record_q;
+  logic                              rebuild_start;
+  logic                              rebuild_hit;
+  lookup_record_t                    rebuild_lookup;
+  logic                              rebuild_good;
+  logic                              rebuild_wr_en;
+  logic                              rebuild_done;
+  logic           [MasterCheckW-1:0] rebuild_check;
+
+  assign rebuild_start = !job_c_drop && job_c_double_q && !job_c_q.repair && !job_c_poisoned &&
+                         (rebuild_state_q == REBUILD_IDLE);
+  assign rebuild_hit = job_hit(rebuild_slot_q, rebuild_bank_q) || hold;
+  assign rebuild_req = (rebuild_state_q == REBUILD_WAIT) && !hold;
+  assign rebuild_slot = rebuild_slot_q;
+  assign rebuild_bank = rebuild_bank_q;
+
+  assign rebuild_lookup = '{
+          parity: select_parity,
+          valid: select_valid,
+          prio: rebuild_rsp_prio,
+          action_col: select_action_col,
+          counter_gen: select_counter_gen
+      };
+  assign rebuild_good = !(^rebuild_lookup);
+  assign rebuild_poison = (rebuild_state_q == REBUILD_FLIGHT) && rebuild_rsp_valid &&
+                          !rebuild_dropped_q && !rebuild_hit && !rebuild_good;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_state_q   <= REBUILD_IDLE;
+      rebuild_slot_q    <= '0;
+      rebuild_bank_q    <= 1'b0;
+      rebuild_dropped_q <= 1'b0;
+      rebuild_record_q  <= '0;
+    end else begin
+      unique case (rebuild_state_q)
+        REBUILD_IDLE: begin
+          if (rebuild_start) begin
+            rebuild_state_q   <= REBUILD_WAIT;
+            rebuild_slot_q    <= job_c_q.slot;
+            rebuild_bank_q    <= job_c_q.bank;
+            rebuild_dropped_q <= 1'b0;
+          end
+        end
+        REBUILD_WAIT: begin
+          if (rebuild_taken) begin
+            rebuild_state_q   <= REBUILD_FLIGHT;
+            rebuild_dropped_q <= rebuild_hit;
+          end else if (rebuild_hit) begin
+            rebuild_state_q <= REBUILD_IDLE;
+          end
+        end
+        REBUILD_FLIGHT: begin
+          if (rebuild_hit) begin
+            rebuild_dropped_q <= 1'b1;
+          end
+          if (rebuild_rsp_valid) begin
+            rebuild_state_q <= (rebuild_dropped_q || rebuild_hit || !rebuild_good) ?
+                REBUILD_IDLE : REBUILD_WRITE;
+            rebuild_record_q <= '{
+                valid: rebuild_lookup.valid,
+                stale: !rebuild_lookup.valid,
+                prio: rebuild_lookup.prio,
+                action_col: rebuild_lookup.action_col,
+                counter_gen: rebuild_lookup.counter_gen
+            };
+          end
+        end
+        REBUILD_WRITE: begin
+          if (rebuild_hit || rebuild_wr_en) begin
+            rebuild_state_q <= REBUILD_IDLE;
+          end
+        end
+        default: begin
+          rebuild_state_q <= REBUILD_IDLE;
+        end
+      endcase
+    end
+  end
+
+  dacl_secded_enc #(
+      .DataW(SlotRecordW)
+  ) u_rebuild_encode (
+      .data (rebuild_record_q),
+      .check(rebuild_check)
+  );
 
   // ==========================================================================
   // Master RAM
@@ -470,8 +593,20 @@ module dacl_slot_records
       ram_wr_en = 1'b1;
       ram_wr_word[{job_c_q.slot[WordLsb-1:0], job_c_q.bank}] = fix_code;
       ram_wr_mask[{job_c_q.slot[WordLsb-1:0], job_c_q.bank}] = '1;
+    end else if (rebuild_wr_en) begin
+      ram_wr_en = 1'b1;
+      ram_wr_addr = rebuild_slot_q[SlotW-1:WordLsb];
+      ram_wr_word[{
+        rebuild_slot_q[WordLsb-1:0], rebuild_bank_q
+      }] =
+      '{check: rebuild_check, data: rebuild_record_q};
+      ram_wr_mask[{rebuild_slot_q[WordLsb-1:0], rebuild_bank_q}] = '1;
     end
   end
+
+  assign rebuild_wr_en = (rebuild_state_q == REBUILD_WRITE) && !rebuild_hit && !init_q &&
+                         !resync_write_q && !engine_wr_en && !fix_wr_en;
+  assign rebuild_done = rebuild_wr_en;
 
   dacl_ram_1r1w #(
       .Width(MasterW),
@@ -493,6 +628,24 @@ module dacl_slot_records
   // Reports
   // ==========================================================================
 
+  logic [2:0] job_corrected;
+  logic [2:0] job_uncorrectable;
+  logic       job_report;
+
+  // A master record handed to the rebuild is reported by the rebuild
+  always_comb begin
+    job_corrected     = '0;
+    job_uncorrectable = '0;
+    if (!job_c_drop && !rebuild_start && !(job_c_double_q && !job_c_q.repair && job_c_poisoned)) begin
+      if (job_c_double_q) begin
+        job_uncorrectable = job_c_q.repair ? 3'd2 : 3'd1;
+      end else begin
+        job_corrected = 3'(job_c_q.repair) + 3'(job_c_single_q);
+      end
+    end
+    job_report = (job_corrected != '0) || (job_uncorrectable != '0);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_corrected     <= '0;
@@ -501,19 +654,16 @@ module dacl_slot_records
       report_slot          <= '0;
       report_bank          <= 1'b0;
     end else begin
-      report_corrected     <= '0;
-      report_uncorrectable <= '0;
-      report_lookup        <= job_c_q.repair;
-      report_slot          <= job_c_q.slot;
-      report_bank          <= job_c_q.bank;
-      if (!job_c_drop && !(job_c_double_q && !job_c_q.repair && job_c_poisoned)) begin
-        if (job_c_double_q) begin
-          report_uncorrectable <= job_c_q.repair ? 2'd2 : 2'd1;
-          report_lookup        <= 1'b0;
-        end else begin
-          report_corrected <= 2'(job_c_q.repair) + 2'(job_c_single_q);
-          report_lookup    <= !job_c_single_q;
-        end
+      report_corrected     <= job_corrected + 3'(rebuild_done);
+      report_uncorrectable <= job_uncorrectable + (rebuild_poison ? 3'd2 : 3'd0);
+      if (job_report) begin
+        report_lookup <= job_c_q.repair && !job_c_double_q && !job_c_single_q;
+        report_slot   <= job_c_q.slot;
+        report_bank   <= job_c_q.bank;
+      end else begin
+        report_lookup <= 1'b0;
+        report_slot   <= rebuild_slot_q;
+        report_bank   <= rebuild_bank_q;
       end
     end
   end

@@ -895,3 +895,58 @@ async def resync_under_sweep_and_repair(dut):
     if bench.reports and any(r["uncorrectable_count"] for r in bench.reports):
         bench.fail(f"uncorrectable reports {bench.reports[:4]}")
     bench.finish("resync_under_sweep_and_repair")
+
+
+@cocotb.test()
+async def master_rebuilt_from_lookup_copy(dut):
+    """An uncorrectable master record is rebuilt from a good lookup record."""
+    bench = await filled_bench(dut, seed=0x4DB)
+    rng = bench.rng
+    bench.header_prob = 0.8
+    for trial in range(6):
+        tile = rng.randrange(NUM_TILES)
+        bank = rng.randrange(2)
+        target = rng.randrange(SLOTS)
+        record = dict(bench.records[bank][tile][target])
+        first = rng.randrange(CODE_W - 1)
+        await bench.run(1)
+        bench.master_flip(tile, bank, target, (1 << first) | (1 << rng.randrange(first + 1, CODE_W)))
+        bench.reports = []
+        await bench.run(SWEEP_LIMIT + 100)
+        corrected = [r for r in bench.reports if r["corrected_count"]]
+        if (len(corrected) != 1 or corrected[0]["table_id"] != TBL_SLOT_RECORD or
+                corrected[0]["address"] != (bank << 12) | (tile << 8) | target or
+                any(r["uncorrectable_count"] for r in bench.reports)):
+            bench.fail(f"trial {trial}: reports {bench.reports}")
+
+        # The lookup copy has no stale bit. A valid record is never stale, and
+        # an invalid one comes back stale.
+        record["stale"] = 1 - record["valid"]
+        bench.records[bank][tile][target] = record
+        bench.read_override = {"rd_en": 1, "tile": tile, "slot": target}
+        await bench.run(2)
+
+    # A rebuild waiting for a free tree slot is dropped by a newer write
+    tile = rng.randrange(NUM_TILES)
+    bank = 1 - bench.active_bank
+    target = rng.randrange(SLOTS)
+    bench.fixed_vectors = [(1 << SLOTS) - 1] * NUM_TILES
+    bench.header_prob = 1.0
+    await bench.run(1)
+    bench.master_flip(tile, bank, target, 0b101)
+    bench.reports = []
+    await bench.run(SWEEP_LIMIT)
+    if int(bench.tile_records(tile).rebuild_state_q.value) != 1:
+        bench.fail("no rebuild waiting for a tree slot")
+    new_record = {"valid": 1, "stale": 0, "prio": 7, "action_col": 1, "counter_gen": 0}
+    await bench.write(tile, target, new_record)
+    bench.fixed_vectors = None
+    bench.header_prob = 0.5
+    await bench.run(40)
+    if any(r["corrected_count"] for r in bench.reports):
+        bench.fail(f"rebuild written after a newer write: {bench.reports}")
+    bench.read_override = {"rd_en": 1, "tile": tile, "slot": target}
+    await bench.run(2)
+    bench.header_prob = 0.0
+    await bench.drain()
+    bench.finish("master_rebuilt_from_lookup_copy")
