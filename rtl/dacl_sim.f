@@ -8,6 +8,7 @@ rtl/dacl_key_extract_checker.sv
 rtl/dacl_port_range_checker.sv
 rtl/dacl_prio_resolve_checker.sv
 rtl/dacl_regs_checker.sv
+rtl/dacl_slot_records_checker.sv
 rtl/dacl_tcam_checker.sv
 rtl/dacl_tile_checker.sv
 rtl/dacl_update_engine_checker.sv
