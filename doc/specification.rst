@@ -252,7 +252,9 @@ Each tile has one repair port for its lookup copy. It picks the lowest bad
 record, reads the master copy, corrects it and writes the record back
 without taking a pipeline slot. A lookup record that goes bad is rewritten
 5 cycles later, so headers reaching the resolver in that window get error
-results. A record whose master word is uncorrectable as well stays bad,
+results. The unit tests of ``make test`` (``test_tile.py::test_prio_resolve``)
+measure this repair window and the sweep pass, at most 507 cycles from an
+upset to its rewrite. A record whose master word is uncorrectable as well stays bad,
 and every header that depends on it gets the error result, until the
 engine writes the slot again. A master record that the sweep finds
 uncorrectable is rebuilt from its lookup record when that record's parity
