@@ -429,6 +429,55 @@ the mask makes a correctable word and two set bits an uncorrectable one.
    * - 11
      - Tile profiles
 
+With ``ERR_INJECT[1]`` (``DATA``) set, the mask inverts the low data bits of
+the word instead of its check bits. For the port boundaries and the TCAM,
+the word that an injection reaches and the bits the mask covers are given
+in the following table. Mask bits beyond the listed range are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Write that takes the injection
+     - Word
+     - Check bits (``DATA`` clear)
+     - Data bits (``DATA`` set)
+   * - Port boundaries
+     - Boundary insert
+     - The new boundary (16 data, 6 check bits)
+     - Mask [5:0] to check [5:0]
+     - Mask [7:0] to boundary value [7:0]
+   * - Port boundaries
+     - Boundary removal
+     - The count of the list (7 data, 5 check bits)
+     - Mask [4:0] to check [4:0]
+     - Mask [6:0] to count [6:0]
+   * - TCAM entries
+     - Content write (with or without a bank write)
+     - The content ``{family, priority, value, mask}`` (640 data, 11 check
+       bits)
+     - Mask [7:0] to check [7:0]
+     - Mask [7:0] to the entry's mask bits [7:0] (source address bits 7:0)
+   * - TCAM entries
+     - Bank write without a content write
+     - The shadow bank bits (3 data, 4 check bits)
+     - Mask [3:0] to check [3:0]
+     - Mask [0] to counter generation, [1] to action column, [2] to valid
+
+The address of an error of these tables in ``ERR_*_LOG`` is given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Address
+   * - Port boundaries
+     - [8] bank, [7] field (0 source, 1 destination), [6:0] boundary index
+       within the sorted list, 127 for the count of the list
+   * - TCAM entries
+     - Entry index
+
 6.2 Interrupt causes
 --------------------
 

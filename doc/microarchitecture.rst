@@ -148,6 +148,74 @@ position of ``value`` (the number of shadow boundaries below it).
 edit to the shadow list when it is legal. The interval index of a port is
 the number of boundaries at or below it.
 
+An insert or removal changes the shadow list at the end of the cycle after
+its response, so the engine must not issue a boundary request in that
+cycle. A response has ``uncorrectable`` set when any record of the shadow
+list it addressed (boundaries and count) has odd parity or is poisoned, and
+an insert or removal is then not applied. A TCAM read has
+``uncorrectable`` set when the bits of either bank of the entry are
+poisoned or decode as uncorrectable. Errors in the content of an entry are
+not reported to the engine, so that it can rewrite the content.
+
+6.1 Flop-table checks
+---------------------
+
+``dacl_port_range`` and ``dacl_tcam`` register the overall parity of every
+record in every cycle as its bad flag, and keep a poison mark per record.
+A header gets the error bit when a record it depends on has odd parity in
+the cycle of its compare or match, or is poisoned.
+``range_tile_tag_p6.error`` is the incoming tag's error bit ORed with this,
+and ``tcam_resolve_winner_p16.error`` carries it for the TCAM.
+
+Each unit has one repair port, a priority encoder over the bad flags of the
+records that are not poisoned, one decoder per record kind and a
+write-back. When no flag is set the port reads the next record of its
+sweep. The ports are compared in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - ``dacl_port_range``
+     - ``dacl_tcam``
+   * - Unit of a read
+     - One record, address ``{bank, field, index}``
+     - One entry, content and both banks' bits
+   * - Steps
+     - Select, read, decode and write back, one record per cycle
+     - Select, read, decode, re-encode and write back, one entry per four
+       cycles
+   * - Next repair
+     - Three cycles after the previous one, so that a rewritten record's
+       flag is seen clear before it can be chosen again
+     - The entry just rewritten is not chosen in the next select
+   * - Sweep order
+     - Record addresses 0 to 511, one per cycle
+     - Entries 0 to ``TcamEntries - 1``, one per four cycles
+   * - Read dropped when
+     - The list port is taken by an engine request or an edit, or the list
+       is written in the read cycle
+     - The entry is written by the engine or a resync in the read cycle
+   * - Write-back dropped when
+     - The record's list is written after the read (edit or resync), an
+       edit is applied in the write-back cycle, or the previous write-back
+       rewrote the record
+     - The entry is written by the engine or a resync after the read, or
+       any engine write falls in the write-back cycle
+
+``epoch_unit_resync_busy`` stops both ports: while it is high no read is
+started and every write-back or poison mark in flight is dropped. A resync
+pulse in the same cycle counts as a write of every shadow record. A
+dropped write-back is not reported, and the bad flag brings the record back
+to the port.
+
+Each decode that finds an error reports it in ``*_regs_err`` in the next
+cycle, with the counts of the records corrected and newly poisoned in that
+decode (up to three for a TCAM entry). A record that is already poisoned is
+not counted again. A poison mark is cleared by an engine write of the
+record (TCAM content and bank bits) or by a resync that copies the other
+bank's record and mark over it (boundary lists and TCAM bank bits).
+
 7 Epochs
 ========
 

@@ -99,6 +99,28 @@ held exactly as a set of whole intervals. Adding a boundary splits one
 interval. Every tile's port-chunk table is renumbered in the shadow bank,
 and the entry of the split interval is duplicated, so no vector changes.
 
+Each boundary and the count of each list is a record with its own SECDED
+check bits, 128 records per list and 512 in all. The overall parity of
+every record is taken in every cycle. An IPv4 or IPv6 header depends on
+all 128 records of the source list and of the destination list of its
+bank, used or not. When any of them has odd parity in the cycle the
+header's ports are compared, or is poisoned, the header gets the error
+result. Non-IP headers match no rule and never get it.
+
+A record whose parity turns odd is decoded and rewritten by the encoder's
+repair port without a pipeline slot. A single-bit upset that appears in
+cycle ``t`` is corrected by the start of cycle ``t + 4`` when no other
+record of the encoder is bad and no resync is running, so at most the
+headers compared in four cycles get the error result. A background sweep
+decodes one record per cycle and so every record once per 512 cycles
+while no bad record and no boundary command competes for the port. It finds
+the even-weight upsets that the parity misses, so an even-weight upset
+can give wrong results for up to 515 cycles before it is poisoned. A
+record found uncorrectable is poisoned. Its list then gives the error
+result to every header of its bank and the uncorrectable status to every
+boundary command and range translation on it, until a resync copies a
+clean list of the other bank over it.
+
 3 Lookup Pipeline
 =================
 
@@ -119,8 +141,8 @@ both profiles and in every update state.
    * - p1-p4
      - Layer 2, layer 3, extension headers, transport fields
    * - p5-p6
-     - Port interval encode (127 comparators per field, then a count),
-       chunk assembly
+     - Port interval encode against the header's bank (127 comparators
+       per field, then a thermometer-to-index encode), chunk assembly
    * - p7-p8
      - Chunk table read and correction
    * - p9-p11
@@ -207,14 +229,16 @@ smaller ones in flops.
      - 12 x 256 x 2
      - Lookups and engine
    * - TCAM entries
-     - Value, mask, family, priority, and per bank valid, action column,
-       counter generation, in flops
+     - Content (value, mask, family, priority, 640 + 11 check bits) and
+       per bank valid, action column, counter generation (3 + 4 check
+       bits), in flops
      - 64
-     - Lookups and engine
+     - Lookups, engine and repair port
    * - Port boundaries
-     - 127 per field and bank, in flops
+     - 127 boundaries (16 + 6 check bits) and a count (7 + 5 check bits)
+       per field and bank, in flops
      - 2 x 2
-     - Lookups and engine
+     - Lookups, engine and repair port
    * - Action RAM
      - Two columns of (rule count) x (32 + 7)
      - 1
@@ -414,6 +438,26 @@ action column and counter generation per bank. The content of an entry is
 written only when the entry is invalid in both banks. Replacing a TCAM rule
 in one batch therefore needs one free entry: the new rule is inserted there
 and the old one deleted.
+
+The content of an entry and the bits of each bank are three records with
+their own SECDED check bits. An IPv4 or IPv6 header depends on the content
+of every entry and on the bits of its own bank of every entry, whatever
+their valid and family bits say. When any of these records has odd parity
+in the cycle the header is matched, or is poisoned, the header gets the
+error result.
+
+The TCAM's repair port decodes one entry (all three records) every four
+cycles, taking an entry with a bad record first and otherwise the next
+entry of the sweep. A single-bit upset that appears in cycle ``t`` is
+corrected by the start of cycle ``t + 8`` when no other entry is bad and no
+resync is running. The sweep reaches every entry once per ``4 x
+TcamEntries`` cycles (256 at 64 entries), so an even-weight upset is
+poisoned within ``4 x TcamEntries + 4`` cycles. A poisoned content record
+stays poisoned until the engine writes the entry's content, which it does
+for an insert into the entry once the entry is invalid in both banks. Poisoned
+bank bits are reported to the engine as an uncorrectable read, so commands
+on that entry return ``UNCORRECTABLE``, until a resync copies the bits of
+the other bank over them.
 
 7 Counters
 ==========
