@@ -311,7 +311,6 @@ module dacl_port_range
   assign inject_hit = edit_go && regs_unit_inject.armed &&
                       regs_unit_inject.table_id == TBL_BOUNDARY;
   assign inject_data = inject_hit && regs_unit_inject.data;
-  assign range_regs_inject_done = inject_hit;
 
   assign insert_data_flip = (inject_data && insert_go) ? PortW'(regs_unit_inject.flip_mask) : '0;
   assign insert_check_flip = (inject_hit && !inject_data && insert_go) ?
@@ -375,6 +374,16 @@ module dacl_port_range
         edit_count_q       <= new_count ^ count_data_flip;
         edit_count_check_q <= new_count_check ^ count_check_flip;
       end
+    end
+  end
+
+  // The flip goes with the edit, so its done pulse comes with the edit too.
+  // This keeps the list compare off the path to the register block.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_regs_inject_done <= 1'b0;
+    end else begin
+      range_regs_inject_done <= inject_hit;
     end
   end
 

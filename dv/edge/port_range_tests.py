@@ -109,8 +109,10 @@ class Bench:
                                                          table_id=TBL_BOUNDARY,
                                                          flip_mask=inject)
             await Timer(1, unit="ps")
-            done = int(dut.range_regs_inject_done.value)
+            assert int(dut.range_regs_inject_done.value) == 0
         await self.tick()
+        if inject is not None:
+            done = int(dut.range_regs_inject_done.value)
         dut.engine_range_req.value = 0
         dut.regs_unit_inject.value = 0
         response = BOUND_RSP.unpack(dut.range_engine_rsp.value)
