@@ -150,7 +150,8 @@ the number of boundaries at or below it.
 
 An insert or removal changes the shadow list at the end of the cycle after
 its response, so the engine must not issue a boundary request in that
-cycle. A response has ``uncorrectable`` set when any record of the shadow
+cycle. An injection taken by an insert or removal is applied with it, and
+``range_regs_inject_done`` pulses in the same cycle as the response. A response has ``uncorrectable`` set when any record of the shadow
 list it addressed (boundaries and count) has odd parity or is poisoned, and
 an insert or removal is then not applied. A TCAM read has
 ``uncorrectable`` set when the bits of either bank of the entry are
