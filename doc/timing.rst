@@ -104,6 +104,14 @@ fanout buffering.
      - 847.8
      - 0
      - ``make synth-unit UNIT=dacl_key_extract``
+   * - ``dacl_port_range``
+     - None
+     - 152,570
+     - 13,277
+     - 0
+     - 354.8
+     - 0
+     - ``make synth-unit UNIT=dacl_port_range``
    * - ``dacl_tile``
      - ``TileIndex=0``
      - 106,852
@@ -173,6 +181,11 @@ an input to a flop.
      - ``extract_regs_trunc`` (output)
      - 8 (6 buffers)
      - 847.8
+   * - ``dacl_port_range``
+     - ``engine_range_req.valid`` (input)
+     - ``check_check_q`` (repair read register)
+     - 38 (25 buffers)
+     - 354.8
    * - ``dacl_tile``
      - ``engine_tile_vec_req`` (input)
      - ``tile_engine_vec_take`` (output)
@@ -220,6 +233,11 @@ is given in the following table.
      - ``ext_space_p2[1]``
      - 18 (5 buffers)
      - 1,374.3
+   * - ``dacl_port_range``
+     - ``edit_valid_q``
+     - ``check_check_q``
+     - 39 (26 buffers)
+     - 790.9
    * - ``dacl_tile``
      - Engine copy macro of chunk table 10
      - ``tile_regs_err[7]``
@@ -250,7 +268,8 @@ is given in the following table.
 ==============
 
 The runs in the following table have no timing result, so none of these
-units has been shown to meet 450 MHz.
+units has been shown to meet 450 MHz. The ``dacl_tcam`` row of section 2
+was measured before the TCAM gained its parity checks and repair port.
 
 .. list-table::
    :header-rows: 1
@@ -258,18 +277,14 @@ units has been shown to meet 450 MHz.
    * - Unit
      - Parameters
      - Status
-   * - ``dacl_port_range``
-     - None
-     - Not finished. Generic synthesis gives 12,196 flops and 173,980 gates
-       for ABC, and the ABC mapping step had run 45 minutes without
-       finishing when it was stopped.
    * - ``dacl_prio_resolve``
      - ``NumTiles=12``
      - Synthesized to 1,423,769 cells and 171,065 flops in 91 minutes
        (4.8 GB peak). Not timed.
    * - ``dacl_tcam``
      - ``TcamEntries=64``
-     - Not run
+     - Not run with the parity checks and the repair port of the current
+       design
    * - ``dacl_update_engine``, ``dacl_update_lane``
      - Defaults
      - Not run
