@@ -488,7 +488,10 @@ table.
      - Action bits 7:0
 
 The default action takes an injection for table 13, or for table 7 when the
-engine writes the default before any action RAM word.
+engine writes the default before any action RAM word. The default action is
+decoded on every use. A header that uses a default action with an
+uncorrectable error gets the error flag, and its action field holds the
+stored word unchanged.
 
 6.2 Interrupt causes
 --------------------

@@ -111,11 +111,14 @@ module dacl_action_format
   assign lookup_addr_p19 = ActionAddrW'(rule_address(resolve_action_winner_p19.rule_id, NumTiles));
   assign write_addr = ActionAddrW'(rule_address(engine_action_wr.rule_id, NumTiles));
 
-  // An armed injection goes to the first engine write into the table, RAM
-  // word or default, whichever comes first
+  // An injection for the action table goes to the first engine write, RAM
+  // word or default, whichever comes first. One for the default table waits
+  // for a default write.
   assign inject_armed = regs_unit_inject.armed && regs_unit_inject.table_id == TBL_ACTION;
   assign inject_ram = inject_armed && write_take;
-  assign inject_default = inject_armed && !write_take && engine_action_default_wr;
+  assign inject_default = engine_action_default_wr &&
+                          ((inject_armed && !write_take) ||
+                           (regs_unit_inject.armed && regs_unit_inject.table_id == TBL_DEFAULT));
   assign action_regs_inject_done = inject_ram || inject_default;
 
   dacl_secded_enc #(

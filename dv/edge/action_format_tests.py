@@ -112,7 +112,7 @@ class Bench:
     # ------------------------------------------------------------------------
 
     async def cycle(self, source, inject=None, default_write=None, resync=False,
-                    inject_data=False):
+                    inject_data=False, inject_table=TBL_ACTION):
         """Drive one cycle. source() gives the next p19 slot when the last one moved."""
         dut = self.dut
         await FallingEdge(dut.clk)
@@ -127,7 +127,7 @@ class Bench:
         dut.resolve_action_tag_p19.value = PIPE_TAG.pack(**slot.get("tag", {}))
         request = self.requests[0] if self.requests else None
         dut.engine_action_wr.value = ACTION_WR.pack(valid=1, **request[0]) if request else 0
-        dut.regs_unit_inject.value = (ERR_INJECT.pack(armed=1, table_id=TBL_ACTION,
+        dut.regs_unit_inject.value = (ERR_INJECT.pack(armed=1, table_id=inject_table,
                                                       flip_mask=inject, data=int(inject_data))
                                       if inject else 0)
         dut.scrub_action_req.value = scrub_request(*self.scrubs[0]) if self.scrubs else 0
@@ -541,3 +541,38 @@ async def scrub_words(dut):
             await bench.cycle(check_source)
         await bench.drain()
         assert not bench.errors, f"trial {trial}: {bench.errors}"
+
+
+@cocotb.test()
+async def default_data_flips(dut):
+    """Data-bit flips in the default action: every use decodes it, so a single
+    flip never reaches a result and a double flip flags every miss at once."""
+    rng = seeded(f"action_default_flips_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    bench.set_shadow(0)
+    source = mixed_source(rng, [], maint_rate=0.0, empty_rate=0.0, bank=0)
+    for _ in range(10):
+        await bench.cycle(source)
+    await bench.cycle(source, default_write=0x0F0F_0F01, inject=0x01, inject_data=True,
+                      inject_table=TBL_DEFAULT)
+    for _ in range(40):
+        await bench.cycle(source)
+    await bench.drain()
+    assert bench.lookup_errors == bench.error_results
+    corrected = [(e["table_id"], e["address"]) for e in bench.errors if e["correctable"]]
+    assert corrected == [(TBL_DEFAULT, DEFAULT_RULE_ID)], bench.errors
+
+    # Two flipped data bits: misses of that bank are errors from the first
+    # use, and carry the stored word as it is
+    bench.errors.clear()
+    await bench.cycle(lambda: dict(EMPTY))
+    bench.poisoned_default.add(0)
+    await bench.cycle(lambda: dict(EMPTY), default_write=0x0BAD_F00D, inject=0x30,
+                      inject_data=True, inject_table=TBL_DEFAULT)
+    bench.default[0] = 0x0BAD_F00D ^ 0x30
+    for _ in range(40):
+        await bench.cycle(source)
+    await bench.drain()
+    assert bench.lookup_errors == bench.error_results > 0
+    assert [e for e in bench.errors if e["uncorrectable"]], bench.errors
