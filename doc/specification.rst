@@ -475,8 +475,12 @@ interval, each step of the action RAM and counter walks takes four cycles,
 a default-action step at most four, and a queue step two cycles for an
 address without an entry and four for one with an entry. The action walk is
 the longest of the walks built, so a pass takes at most
-``4 (2 (256 NumTiles + TcamEntries) + 2) + 3`` cycles: 6,283 cycles at 3
-tiles and 16 TCAM entries, and 25,099 cycles at 12 tiles and 64 entries.
+``4 (2 (256 NumTiles + TcamEntries) + 2) + 3`` cycles: 2,187 cycles at 1
+tile and 16 TCAM entries, 6,283 cycles at 3 tiles and 16 TCAM entries, and
+25,099 cycles at 12 tiles and 64 entries. ``make test`` measures it at 1
+tile and 16 TCAM entries (``dv/tests/test_scrub.py``, top-level case) by
+polling ``SCRUB_PASSES``, which resolves 8 cycles, and measured 2,184 cycles
+per pass.
 Traffic lengthens a pass, because lookups and engine writes take the RAM
 ports first. The tile and engine walks are not built in this release, and
 ``SCRUB_CONTROL.WALKS`` reads 0b01110.
