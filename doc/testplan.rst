@@ -89,8 +89,10 @@ The checks applied to every test are given in the following table.
 =======
 
 The tests are run by ``dv/tests/test_top.py`` (``make test``). The first
-test is built with one tile, and every other test with three tiles and 16
-TCAM entries. They are listed in the following table in order of priority.
+two tests are built with one tile, and every other test of the following
+table with three tiles and 16 TCAM entries. The tests at full size are
+given in section 3.1. The tests are listed in the following table in order
+of priority.
 
 .. list-table::
    :header-rows: 1
@@ -105,6 +107,9 @@ TCAM entries. They are listed in the following table in order of priority.
        5, and headers at both ends of 0.83.4.0/22 and just outside it are
        checked against winners worked out by hand, before and after the
        commit.
+   * - ``RandomSeedDogwood``
+     - Random rule sets and command batches in one tile and the TCAM under
+       traffic, 30 % output backpressure
    * - ``RandomSeedAlder``, ``RandomSeedBirch``, ``RandomSeedCedar``
      - Random rule sets in tiles, IPv6 gangs and the TCAM, random command
        batches with commits under traffic, random output backpressure
@@ -166,6 +171,27 @@ TCAM entries. They are listed in the following table in order of priority.
    * - ``CommitTimeTest``
      - Duration of ``STATUS.EPOCH_BUSY`` after a commit without output
        stall
+   * - ``TcamModifyTest``
+     - Modify action on an IPv4 and an IPv6 TCAM rule, once or twice per
+       batch, with read-and-clear between, under back-to-back traffic. Every
+       result of a TCAM rule carries the action committed for its epoch.
+   * - ``RegisterConcurrencyTest``
+     - A write and a read of ``IRQ_MASK``, of a ``STAGING`` word and of
+       ``STAT_NONIP`` taken in one cycle return the value before the write.
+       A ``CPL_POP`` beside a ``COMPLETION`` read returns the record before
+       the pop. An insert image is built in ``STAGING`` from byte and
+       half-word writes and executed, ``IRQ_MASK`` takes byte lane 0 only,
+       and ``STAT_NONIP``, ``CMD_PUSH`` and ``CPL_POP`` act on writes with
+       a single strobe in another lane.
+   * - ``MaintenanceShareTest``
+     - Maintenance slots while the engine runs wide IPv4 rules over the 21
+       distinct vectors of 20 host rules, wildcard inserts and purges,
+       boundary splits, IPv6 inserts into a gang and commits, with a header
+       offered every cycle
+   * - ``MaintenanceShareDenseTest``
+     - As ``MaintenanceShareTest`` over 28 host rules, where the second
+       wide rule of a batch is within the vector budget (58 distinct
+       vectors) but needs 29 new vectors beside 58 referenced ones
 
 The model itself is checked by ``dv/tests/test_model.py``, which holds
 small cases worked out by hand (the five-rule winners, statuses in checking
@@ -176,6 +202,39 @@ budget stream.
 one planted fault each (wrong rule, action, epoch, error bit, reserved bit,
 commit sequence number, counts, a missing result) and requires a mismatch
 for every one.
+
+3.1 Full size
+-------------
+
+The tests of the following table are built with 12 tiles and 64 TCAM
+entries (``dv/top/full_size_tests.py``). They run in ``make test-full``,
+which is not part of CI. A test is moved into ``make test`` by setting its
+flag in ``FULL_TESTS`` of ``dv/tests/test_top.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Feature
+   * - ``FullSizeMergeTest``
+     - Rules of equal priority in six IPv4 tiles, two IPv6 gangs and five
+       TCAM entries match one IPv4 and one IPv6 header. The winner of each
+       family is deleted with a commit at a time under traffic until one
+       TCAM rule is left, then a lower TCAM priority wins and a tile rule
+       tying with it wins on rule ID. Every result is checked against the
+       winner worked out for its epoch.
+   * - ``FullSizeTcamTest``
+     - 63 TCAM entries filled, ten rules replaced through the free entry
+       under traffic (``SLOT_OCCUPIED`` and ``TCAM_ENTRY_BUSY`` on the old
+       entry), then the 64th entry filled
+   * - ``FullSizeGangMoveTest``
+     - An IPv4 rule in each of the 12 tiles. Each gang moves to IPv6 in
+       turn under traffic until no IPv4 tile is left, and back in another
+       order, with gang-member commands refused.
+   * - ``FullSizeRandomTest``
+     - Random batches over 12 tiles and 64 TCAM entries under traffic with
+       output backpressure. A scheduled gang move in every round makes each
+       gang IPv6 at some point, all four at once, and moves each both ways.
 
 4 Measured Targets
 ==================
@@ -204,11 +263,18 @@ figures are printed by the tests with the prefix ``MEASURED``.
    * - Commit drain and resync
      - At most 330 cycles
      - ``CommitTimeTest``
+   * - Maintenance slots with a header waiting
+     - At most one in any four consecutive cycles
+     - ``MaintenanceShareTest``, ``MaintenanceShareDenseTest``
 
 The landing time is counted from the cycle in which the write response of
 ``CMD_PUSH`` is seen to the rise of ``irq`` with only the completion cause
 enabled. The commit time is sampled by back-to-back reads of ``STATUS``, so
-it has the resolution of one register read.
+it has the resolution of one register read. The maintenance share is
+sampled at the header port with the result output never stalled, where a
+cycle with ``s_axis_hdr_tvalid`` high and ``s_axis_hdr_tready`` low is a
+maintenance slot. The test prints the share of such cycles among those with
+a header waiting and the largest count in four consecutive cycles.
 
 5 Coverage
 ==========
@@ -239,6 +305,85 @@ They are listed in the following table. Each test writes its database to
 Error injection (``ERR_INJECT``), the error logs and the error result are
 not exercised by these tests, so the uncorrectable paths of the update
 engine, the counters and the flop tables are not checked at the top level.
-The scrubber is not observed. Counter saturation is modelled but not
-reached. Byte strobes on ``STAGING`` and ``IRQ_MASK`` and the register
-read-during-write case of section 9 of the specification are not tested.
+The scrubber is not observed.
+
+Counter saturation is checked in the counter unit testbench
+(``dv/edge/counters_tests.py``, tests ``saturation`` and
+``saturation_corners``), which preloads counter words next to their limit.
+The top level cannot reach it. A packet count saturates after 2^32 hits and
+a byte count after at least 2^32 hits of 65,535 bytes, which is over four
+billion cycles, and the top level has no port that writes a counter.
+
+7 Run Time
+==========
+
+The run time of CI (``bash .ci/run``) is given per stage in the following
+table. Every worker count is taken from ``nproc``: ``make -j`` for lint and
+elaboration, ``pytest -n`` for the tests and half the cores (one below four
+cores) for the mutants, each build using two compile jobs. The tests of one
+simulation configuration share one build, made by the first test that needs
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Command
+     - Cores
+     - Load average
+     - Wall time
+     - CPU time
+   * - Lint
+     - ``make -j3 lint``
+     - 8
+     - 5 to 9
+     - 103 s
+     - Not recorded
+   * - Elaboration
+     - ``make -j3 elab``
+     - 8
+     - 25 to 40
+     - 1,816 s
+     - Not recorded
+   * - Formal
+     - ``make formal``
+     - 8
+     - 27 to 37
+     - 2,822 s
+     - Not recorded
+   * - Test, 1 tile
+     - ``pytest -n 2`` of ``FiveRuleTest`` and ``RandomSeedDogwood``,
+       build included
+     - 8
+     - 29 to 37
+     - 2,388 s
+     - 508 s
+   * - Test, 3 tiles
+     - ``pytest -n 2`` of ``TcamModifyTest``, ``RegisterConcurrencyTest``
+       and ``MaintenanceShareDenseTest``, build included
+     - 8
+     - 28 to 40
+     - 4,631 s
+     - 1,454 s
+   * - Test, 3 tiles
+     - ``pytest -n 2`` of ``MaintenanceShareTest``, ``LandingTimeTest``,
+       ``QueueOverflowTest`` and ``ResetTest`` on an existing build
+     - 8
+     - 23 to 31
+     - 685 s
+     - Not recorded
+   * - Mutants
+     - ``dv/mutants/run.py M02 M17 --jobs 2``, compiler cache warm
+     - 8
+     - 37
+     - 28 s
+     - 34 s
+
+The machine was shared with other work throughout, so the wall times above
+stand for that load only. The whole of ``make test`` and ``make mutants``
+and a complete CI run have not been timed. The formal stage failed in that
+run because two planted bugs of ``lane_vectors.sby`` ended in the SymbiYosys
+time-out, a wall-clock limit, before their expected failure was reported.
+A 3-tile build with every signal public was still compiling after 29
+minutes at a load of 25 to 39, which is where the time of ``make test``
+goes. Its C++ is 129 MB, most of it the update lane.

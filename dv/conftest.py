@@ -3,8 +3,9 @@
 # ============================================================================
 
 # Tests that run for minutes go first, so that pytest-xdist does not end on
-# one long test. Each pattern is matched against the start of a test name,
-# in this order, and every other test follows in collection order.
+# one long test. Each pattern is matched against the start of a test name
+# or against a test file name, in this order, and every other test follows
+# in collection order.
 LONG_FIRST = [
     "test_top[RandomSeedAlder",
     "test_top_full",
@@ -38,7 +39,7 @@ def build_group(item):
 def pytest_collection_modifyitems(config, items):
     def rank(item):
         for index, pattern in enumerate(LONG_FIRST):
-            if item.name.startswith(pattern):
+            if item.name.startswith(pattern) or item.path.stem == pattern:
                 return index
         return len(LONG_FIRST)
 

@@ -5,6 +5,7 @@
 import logging
 from dataclasses import dataclass, field
 
+from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
@@ -12,6 +13,7 @@ from env.commands import CMD_WORDS, CPL_WORDS, Completion, Reg, STATUS_INIT_BUSY
 
 INIT_CYCLES_MAX = 3300
 POLL_LIMIT = 4000
+RAW_LIMIT = 200
 
 
 @dataclass
@@ -119,6 +121,89 @@ class Host:
                 raise AssertionError(f"{len(self.pending)} commands still without "
                                      f"completion after {limit} cycles")
             await self.pop(accepted)
+
+    # ------------------------------------------------------------------------
+    # Raw accesses beside the master
+    # ------------------------------------------------------------------------
+
+    async def raw_access(self, write=None, read=None, limit=RAW_LIMIT):
+        """Present a write (address, data, strobe) and a read address in the
+        same cycle on the AXI4-Lite port. Returns the cycle of every handshake
+        by channel, the write response and the read data."""
+        dut = self.dut
+        await self.axil.write_if.wait()
+        await self.axil.read_if.wait()
+        await RisingEdge(dut.clk)
+        wanted = set()
+        if write is not None:
+            address, data, strobe = write
+            dut.s_axil_awaddr.value = address
+            dut.s_axil_wdata.value = data & 0xFFFFFFFF
+            dut.s_axil_wstrb.value = strobe
+            dut.s_axil_awvalid.value = 1
+            dut.s_axil_wvalid.value = 1
+            wanted |= {"aw", "w", "b"}
+        if read is not None:
+            dut.s_axil_araddr.value = read
+            dut.s_axil_arvalid.value = 1
+            wanted |= {"ar", "r"}
+        seen = {}
+        response = data_read = None
+        start = self.clock.cycle
+        while set(seen) != wanted:
+            await RisingEdge(dut.clk)
+            if self.clock.cycle - start > limit:
+                raise AssertionError(f"raw access unanswered after {limit} cycles: {seen}")
+            cycle = self.clock.cycle
+            if "aw" in wanted and "aw" not in seen and int(dut.s_axil_awready.value):
+                seen["aw"] = cycle
+                dut.s_axil_awvalid.value = 0
+            if "w" in wanted and "w" not in seen and int(dut.s_axil_wready.value):
+                seen["w"] = cycle
+                dut.s_axil_wvalid.value = 0
+            if "ar" in wanted and "ar" not in seen and int(dut.s_axil_arready.value):
+                seen["ar"] = cycle
+                dut.s_axil_arvalid.value = 0
+            if "b" in wanted and "b" not in seen and int(dut.s_axil_bvalid.value) and \
+                    int(dut.s_axil_bready.value):
+                seen["b"] = cycle
+                response = int(dut.s_axil_bresp.value)
+            if "r" in wanted and "r" not in seen and int(dut.s_axil_rvalid.value) and \
+                    int(dut.s_axil_rready.value):
+                seen["r"] = cycle
+                data_read = int(dut.s_axil_rdata.value)
+
+        # The master's response sinks took the raw responses as well
+        await RisingEdge(dut.clk)
+        self.axil.write_if.b_channel.clear()
+        self.axil.read_if.r_channel.clear()
+        return seen, response, data_read
+
+    async def raw_push(self, words, strobe=0xF, read=None, accepted=0):
+        """Push the image with a raw write, with an optional read in the same
+        cycle. Returns the record, the handshake cycles and the read data."""
+        await self.stage(words)
+        before = accepted() if callable(accepted) else accepted
+        seen, response, data_read = await self.raw_access((Reg.CMD_PUSH, 1, strobe), read)
+        record = CommandRecord(list(words), self.clock.cycle, before, response)
+        self.commands.append(record)
+        if response == AxiResp.OKAY:
+            self.pending.append(record)
+        return record, seen, data_read
+
+    async def raw_pop(self, read_word=0, strobe=0xF, accepted=None):
+        """Pop the head completion with a raw write and read one of its words
+        in the same cycle. Returns the record words read before, the
+        handshake cycles and the word read beside the pop."""
+        words = [await self.read(Reg.COMPLETION + 4 * i) for i in range(CPL_WORDS)]
+        seen, response, data_read = await self.raw_access(
+            (Reg.CPL_POP, 1, strobe), Reg.COMPLETION + 4 * read_word)
+        if response == AxiResp.OKAY and self.pending:
+            record = self.pending.pop(0)
+            record.completion = Completion.decode(words)
+            record.pop_cycle = self.clock.cycle
+            record.accepted_at_pop = accepted() if callable(accepted) else accepted
+        return words, seen, data_read
 
     async def wait_init(self, limit=INIT_CYCLES_MAX + 500):
         start = self.clock.cycle

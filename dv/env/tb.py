@@ -81,8 +81,9 @@ class TopTest(uvm_test):
         return self.driver.accepted
 
     async def watchdog(self):
-        while self.clock.cycle < self.watchdog_cycles:
-            await RisingEdge(self.dut.clk)
+        remaining = self.watchdog_cycles - self.clock.cycle
+        if remaining > 0:
+            await Timer(remaining * CLOCK_NS, unit="ns")
         raise AssertionError(f"{type(self).__name__}: cycle watchdog expired after "
                              f"{self.watchdog_cycles} cycles")
 

@@ -10,11 +10,11 @@ import sim
 
 TEST_DIR = Path(__file__).resolve().parent.parent / "top"
 TOPLEVEL = "dacl_top"
-MODULE = "top_tests"
 
 # Test name, tiles, TCAM entries
 TESTS = [
     ("FiveRuleTest", 1, 16),
+    ("RandomSeedDogwood", 1, 16),
     ("RandomSeedAlder", 3, 16),
     ("RandomSeedBirch", 3, 16),
     ("RandomSeedCedar", 3, 16),
@@ -39,6 +39,19 @@ TESTS = [
     ("ThroughputUpdatesTest", 3, 16),
     ("LandingTimeTest", 3, 16),
     ("CommitTimeTest", 3, 16),
+    ("TcamModifyTest", 3, 16),
+    ("RegisterConcurrencyTest", 3, 16),
+    ("MaintenanceShareTest", 3, 16),
+    ("MaintenanceShareDenseTest", 3, 16),
+]
+
+# Full-size tests. Those marked for CI run in make test, the others in
+# make test-full.
+FULL_TESTS = [
+    ("FullSizeMergeTest", False),
+    ("FullSizeTcamTest", False),
+    ("FullSizeGangMoveTest", False),
+    ("FullSizeRandomTest", False),
 ]
 
 
@@ -46,22 +59,41 @@ TESTS = [
 KNOWN_ISSUES = {
     "RandomBudgetTest": "engine budget check is stricter than the vector "
                         "budget rule near 64 vectors",
+    "MaintenanceShareDenseTest": "engine budget check is stricter than the vector "
+                                 "budget rule near 64 vectors",
 }
 
 
-def cases():
-    for name, tiles, entries in TESTS:
+def cases(tests, module):
+    for name, tiles, entries in tests:
         marks = []
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
-        yield pytest.param(name, tiles, entries, id=name, marks=marks)
+        yield pytest.param(module, name, tiles, entries, id=name, marks=marks)
 
 
-@pytest.mark.parametrize("name, tiles, entries", list(cases()))
-def test_top(name, tiles, entries):
+def full_cases():
+    for name, in_ci in FULL_TESTS:
+        marks = [] if in_ci else [pytest.mark.full]
+        if name in KNOWN_ISSUES:
+            marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        yield pytest.param("full_size_tests", name, 12, 64, id=name, marks=marks)
+
+
+def run_top(module, name, tiles, entries):
     build_name = f"top/tiles{tiles}_tcam{entries}"
     build_dir = sim.BUILD / build_name
-    sim.run(TOPLEVEL, MODULE, TEST_DIR, parameters={"NumTiles": tiles, "TcamEntries": entries},
-            build_name=build_name, testcase=name,
+    sim.run(TOPLEVEL, module, TEST_DIR, parameters={"NumTiles": tiles, "TcamEntries": entries},
+            build_name=build_name, testcase=name, ports_only=True,
             extra_env={"DACL_NUM_TILES": str(tiles), "DACL_TCAM_ENTRIES": str(entries),
                        "DACL_COVERAGE_DIR": str(build_dir)})
+
+
+@pytest.mark.parametrize("module, name, tiles, entries", list(cases(TESTS, "top_tests")))
+def test_top(module, name, tiles, entries):
+    run_top(module, name, tiles, entries)
+
+
+@pytest.mark.parametrize("module, name, tiles, entries", list(full_cases()))
+def test_top_full(module, name, tiles, entries):
+    run_top(module, name, tiles, entries)

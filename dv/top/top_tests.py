@@ -5,16 +5,17 @@
 import ipaddress
 import random
 
+import cocotb
 import pyuvm
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiResp
 
 from env import headers
 from env.commands import (
-    DEFAULT_RULE, IRQ_CMD_OVERFLOW, IRQ_UNCORRECTABLE, LATENCY_LIMIT, LOOKUP_LATENCY,
-    PROFILE_IPV4, PROFILE_IPV6, STATUS_ENGINE_BUSY, STATUS_EPOCH_BUSY, STATUS_INIT_BUSY,
-    STATUS_OVERFLOW, Reg, Rule, Status, add_boundary_image, commit_image, counters_image,
-    delete_image, insert_image, ipv4_address, modify_image, prefix, profile_image,
+    DEFAULT_RULE, IRQ_CMD_OVERFLOW, IRQ_COMPLETION, IRQ_UNCORRECTABLE, LATENCY_LIMIT,
+    LOOKUP_LATENCY, PROFILE_IPV4, PROFILE_IPV6, STATUS_ENGINE_BUSY, STATUS_EPOCH_BUSY,
+    STATUS_INIT_BUSY, STATUS_OVERFLOW, TCAM_RULE_BASE, Reg, Rule, Status, add_boundary_image,
+    commit_image, counters_image, delete_image, insert_image, ipv4_address, modify_image, prefix, profile_image,
     remove_boundary_image, status_name, tcam_rule)
 from env.five_rule import FIVE_RULE_BOUNDARIES, FIVE_RULE_CASES, five_rules
 from env.stimulus import BatchPlanner, BudgetPlanner, aimed_headers, header_for_rule
@@ -130,6 +131,12 @@ class RandomSeedCedar(RandomTraffic):
     seed_name = "random_rules_cedar"
     stall_chance = 0.0
     rounds = 6
+
+
+@pyuvm.test()
+class RandomSeedDogwood(RandomTraffic):
+    seed_name = "random_rules_dogwood"
+    stall_chance = 0.3
 
 
 @pyuvm.test()
@@ -772,3 +779,299 @@ class CommitTimeTest(TopTest):
         self.logger.info(f"MEASURED worst commit drain and resync: at most {worst} cycles "
                          f"from the push (limit {COMMIT_LIMIT})")
         assert worst <= COMMIT_LIMIT, f"commit drain and resync {worst} cycles"
+
+
+# ============================================================================
+# TCAM action edits
+# ============================================================================
+
+@pyuvm.test()
+class TcamModifyTest(TopTest):
+    """Modify action on TCAM rules under traffic takes effect exactly at the commit."""
+
+    stall_chance = 0.2
+
+    async def body(self):
+        await self.init()
+        v4_id, v6_id = TCAM_RULE_BASE + 2, TCAM_RULE_BASE + 9
+        v4_rule = tcam_rule(3, 0x7000, protocol=(17, 0xFF),
+                            src_addr=prefix(ipv4_address("10.20.0.0"), 16))
+        v6_rule = tcam_rule(3, 0x7600, ipv6=True, protocol=(6, 0xFF),
+                            dst_addr=(v6("2001:db8:20::"), ((1 << 48) - 1) << 80))
+        backstop = Rule(priority=9, action=0x7F00, protocol=(17, 0xFF))
+        expect_status(await self.run(insert_image(v4_id, v4_rule)), Status.DONE)
+        expect_status(await self.run(insert_image(v6_id, v6_rule)), Status.DONE)
+        expect_status(await self.run(insert_image(4, backstop)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+
+        rng = random.Random("tcam_modify")
+        pool = [headers.ipv4(src=f"10.20.{i}.1", l4="udp", dport=53) for i in range(4)] + \
+            [headers.ipv6(dst=f"2001:db8:20::{i}", l4="tcp", dport=80) for i in range(4)]
+        task = await self.send([rng.choice(pool) for _ in range(2500)], wait=False)
+
+        # Committed action of each TCAM rule, by epoch
+        actions = {v4_id: {1: v4_rule.action}, v6_id: {1: v6_rule.action}}
+        epoch = 1
+        for round_index in range(8):
+            staged = {}
+            for rule_id in (v4_id, v6_id):
+                if rng.random() < 0.7:
+                    for _ in range(rng.choice((1, 1, 2))):
+                        staged[rule_id] = 0x10000 * (round_index + 1) + rng.getrandbits(12)
+                        expect_status(await self.run(modify_image(rule_id, staged[rule_id])),
+                                      Status.DONE)
+            if round_index % 3 == 1:
+                expect_status(await self.run(counters_image(v4_id)), Status.DONE)
+            await self.cycles(rng.randrange(10, 80))
+            expect_status(await self.run(commit_image()), Status.DONE)
+            epoch += 1
+            for rule_id in (v4_id, v6_id):
+                actions[rule_id][epoch] = staged.get(rule_id, actions[rule_id][epoch - 1])
+            await self.cycles(rng.randrange(10, 80))
+        await task
+        await self.settle()
+
+        checked = 0
+        for observed in self.monitor.observed:
+            result = observed.result
+            if result.rule_id in actions:
+                wanted = actions[result.rule_id].get(result.epoch)
+                assert result.action == wanted, \
+                    (f"result {observed.index}: rule {result.rule_id} epoch {result.epoch} "
+                     f"action {result.action:#x}, committed {wanted}")
+                checked += 1
+        self.logger.info(f"TCAM actions checked on {checked} results over {epoch} epochs")
+        assert checked > 1000, f"only {checked} results hit the TCAM rules"
+
+
+# ============================================================================
+# Register port
+# ============================================================================
+
+def same_cycle(seen):
+    return len({seen[name] for name in ("aw", "w", "ar")}) == 1
+
+
+@pyuvm.test()
+class RegisterConcurrencyTest(TopTest):
+    """Reads in the cycle of a write to the same register, and byte strobes."""
+
+    async def body(self):
+        await self.init()
+        host = self.host
+
+        # Same register, read and write in one cycle
+        await host.write(Reg.IRQ_MASK, IRQ_COMPLETION | IRQ_CMD_OVERFLOW)
+        seen, response, value = await host.raw_access((Reg.IRQ_MASK, 0x13, 0xF), Reg.IRQ_MASK)
+        assert same_cycle(seen), f"IRQ_MASK write and read not taken together: {seen}"
+        assert response == AxiResp.OKAY and value == IRQ_COMPLETION | IRQ_CMD_OVERFLOW, \
+            f"IRQ_MASK read beside the write returned {value:#x}"
+        assert await host.read(Reg.IRQ_MASK) == 0x13, "IRQ_MASK after the write"
+        await host.write(Reg.IRQ_MASK, IRQ_COMPLETION)
+
+        await host.write(Reg.STAGING + 4 * 5, 0x5A5A0001)
+        seen, _, value = await host.raw_access((Reg.STAGING + 4 * 5, 0x0BADCAFE, 0xF),
+                                               Reg.STAGING + 4 * 5)
+        assert same_cycle(seen), f"STAGING write and read not taken together: {seen}"
+        assert value == 0x5A5A0001, f"STAGING read beside the write returned {value:#x}"
+        assert await host.read(Reg.STAGING + 4 * 5) == 0x0BADCAFE, "STAGING after the write"
+        host.staged[5] = 0x0BADCAFE
+
+        # Clear-on-write counters return the count before the clear
+        await self.send([headers.arp(name="arp") for _ in range(7)])
+        await self.settle()
+        assert await host.read(Reg.STAT_NONIP) == 7, "STAT_NONIP before the clear"
+        seen, _, value = await host.raw_access((Reg.STAT_NONIP, 0, 0xF), Reg.STAT_NONIP)
+        assert same_cycle(seen), f"STAT_NONIP write and read not taken together: {seen}"
+        assert value == 7, f"STAT_NONIP read beside the clear returned {value}"
+        assert await host.read(Reg.STAT_NONIP) == 0, "STAT_NONIP after the clear"
+
+        # Pop beside a COMPLETION read returns the record before the pop
+        for index in range(3):
+            await host.push(modify_image(DEFAULT_RULE, 0xD0 + index), self.accepted)
+        start = self.clock.cycle
+        while await host.completion_level() < 3:
+            assert self.clock.cycle - start < 4000, "completions did not arrive"
+        for word in (0, 1, 2):
+            before, seen, value = await host.raw_pop(read_word=word, accepted=self.accepted)
+            assert same_cycle(seen), f"CPL_POP write and COMPLETION read not together: {seen}"
+            assert value == before[word], \
+                f"COMPLETION[{word}] beside the pop {value:#x}, before it {before[word]:#x}"
+        await self.drain_commands()
+
+        # Byte strobes on STAGING build an insert image lane by lane
+        rng = random.Random("register_strobes")
+        rule = Rule(priority=2, action=0x51B0_0001, protocol=(17, 0xFF),
+                    src_addr=prefix(ipv4_address("10.31.0.0"), 16))
+        image = insert_image(40, rule)
+        for word in range(len(image)):
+            await host.write(Reg.STAGING + 4 * word, rng.getrandbits(32))
+        lanes = [(word, lane) for word in range(len(image)) for lane in range(4)]
+        rng.shuffle(lanes)
+        while lanes:
+            word, lane = lanes.pop()
+            data = (image[word] >> (8 * lane)) & 0xFF
+            if lane % 2 == 0 and (word, lane + 1) in lanes:
+                lanes.remove((word, lane + 1))
+                data = (image[word] >> (8 * lane)) & 0xFFFF
+                await host.axil.write(Reg.STAGING + 4 * word + lane, data.to_bytes(2, "little"))
+            else:
+                await host.axil.write(Reg.STAGING + 4 * word + lane, bytes([data]))
+        readback = [await host.read(Reg.STAGING + 4 * word) for word in range(len(image))]
+        mismatched = [word for word in range(len(image)) if readback[word] != image[word]]
+        assert not mismatched, f"STAGING words {mismatched} differ after byte writes"
+        host.staged = list(image)
+        expect_status(await self.run(insert_image(40, rule)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await self.send([headers.ipv4(src=f"10.31.{i}.2", l4="udp") for i in range(8)])
+
+        # IRQ_MASK takes its lanes, byte 1 holds nothing
+        await host.axil.write(Reg.IRQ_MASK + 1, b"\x1f")
+        assert await host.read(Reg.IRQ_MASK) == IRQ_COMPLETION, "IRQ_MASK byte 1 write"
+        await host.axil.write(Reg.IRQ_MASK, b"\x15")
+        assert await host.read(Reg.IRQ_MASK) == 0x15, "IRQ_MASK byte 0 write"
+        await host.write(Reg.IRQ_MASK, IRQ_COMPLETION)
+
+        # Other registers take the whole word whatever the strobes
+        await self.send([headers.arp(name="arp") for _ in range(3)])
+        await self.settle()
+        seen, response, _ = await host.raw_access((Reg.STAT_NONIP, 0, 0x4))
+        assert response == AxiResp.OKAY
+        assert await host.read(Reg.STAT_NONIP) == 0, "STAT_NONIP not cleared by a lane 2 write"
+        record, _, _ = await host.raw_push(modify_image(40, 0x51B0_0002), strobe=0x8,
+                                           accepted=self.accepted)
+        assert record.response == AxiResp.OKAY, "lane 3 push refused"
+        assert await host.wait_completion(), "no completion for the lane 3 push"
+        await host.raw_pop(strobe=0x2, accepted=self.accepted)
+        assert await host.completion_level() == 0, "lane 1 pop left the completion queued"
+        expect_status(record, Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await self.send([headers.ipv4(src=f"10.31.{i}.2", l4="udp") for i in range(8)])
+
+
+# ============================================================================
+# Maintenance share
+# ============================================================================
+
+class ReadySampler:
+    """Header waiting and maintenance slot per cycle, sampled mid-cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.samples = []
+        self.output_stalled = 0
+        self.running = True
+
+    async def run(self):
+        dut = self.dut
+        while self.running:
+            await FallingEdge(dut.clk)
+            waiting = int(dut.s_axis_hdr_tvalid.value)
+            ready = int(dut.s_axis_hdr_tready.value)
+            self.output_stalled += not int(dut.m_axis_res_tready.value)
+            self.samples.append((waiting, waiting and not ready))
+
+
+class MaintenanceShare(TopTest):
+    """Maintenance slots under batches that keep the engine in its vector
+    phase: wide rules over many vectors, IPv6 inserts, boundary splits and
+    commits, with headers offered every cycle."""
+
+    watchdog_cycles = 400000
+    host_rules = 20
+
+    async def body(self):
+        await self.init()
+        for value in range(1000, 1600, 40):
+            expect_status(await self.run(add_boundary_image(value, field_dst=True)), Status.DONE)
+        for value in range(self.host_rules):
+            rule = Rule(priority=30, action=0x3000 + value,
+                        src_addr=((10 << 24) | (value << 16), 0xFFFF0000))
+            expect_status(await self.run(insert_image(256 + value, rule)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+
+        rng = random.Random("maintenance_share")
+        pool = [headers.random_header(rng) for _ in range(16)]
+        sampler = ReadySampler(self.dut)
+        offering = [True]
+
+        # Headers are offered in every cycle until the last command is done
+        async def offer():
+            while offering[0]:
+                await self.send(_repeat(pool, 1000))
+
+        task = cocotb.start_soon(offer())
+        await self.cycles(50)
+        sample_task = cocotb.start_soon(sampler.run())
+        first, start = self.driver.accepted, self.clock.cycle
+
+        # Wide IPv4 rules over every source vector, inserted and purged
+        for index in range(6):
+            wide = Rule(priority=5 + index, action=0x3100 + index,
+                        dst_port=(1000 + 40 * index, 1559))
+            await self.push(insert_image(256 + 100 + index, wide))
+            await self.push(insert_image(256 + 120 + index, Rule(priority=1, action=index)))
+            await self.push(delete_image(256 + 120 + index))
+        await self.push(add_boundary_image(1020, field_dst=True))
+        await self.push(add_boundary_image(1061, field_dst=True))
+        await self.push(commit_image())
+        for index in range(6):
+            await self.push(delete_image(256 + 100 + index))
+        await self.push(commit_image())
+
+        # IPv6 gang over the same tiles
+        await self.push(profile_image(0, PROFILE_IPV6, whole_gang=True))
+        await self.push(commit_image())
+        for index in range(20):
+            v6_rule = Rule(priority=20, action=0x6000 + index, ipv6=True,
+                           src_addr=(v6(f"2001:db8:{index}::"), ((1 << 48) - 1) << 80))
+            await self.push(insert_image(index, v6_rule))
+        for index in range(4):
+            await self.push(insert_image(100 + index, Rule(priority=2, action=index, ipv6=True,
+                                                           dst_port=(1000, 1559))))
+            await self.push(delete_image(100 + index))
+        await self.push(commit_image())
+        await self.drain_commands(limit=60000)
+        end = self.clock.cycle
+        accepted = self.driver.accepted - first
+        sampler.running = False
+        offering[0] = False
+        await sample_task
+        await task
+        await self.settle()
+
+        samples = sampler.samples
+        waiting = sum(w for w, _ in samples)
+        slots = sum(m for _, m in samples)
+        worst = 0
+        crowded = []
+        for index in range(len(samples) - 3):
+            window = samples[index:index + 4]
+            if all(w for w, _ in window):
+                count = sum(m for _, m in window)
+                worst = max(worst, count)
+                if count > 1 and len(crowded) < 5:
+                    crowded.append(index)
+        share = slots / waiting if waiting else 0.0
+        rate = accepted / (end - start)
+        self.logger.info(f"MEASURED maintenance share: {slots} slots in {waiting} cycles with a "
+                         f"header waiting = {share:.4f} (bound 0.25), worst {worst} in 4 cycles")
+        self.logger.info(f"MEASURED throughput with vector-phase batches: {rate:.4f} headers "
+                         f"per cycle over {end - start} cycles (target {UPDATE_THROUGHPUT_MIN:.4f})")
+        assert sampler.output_stalled == 0, "result output stalled during the measurement"
+        assert waiting > 10000, f"only {waiting} cycles with a header waiting"
+        assert worst <= 1, f"{worst} maintenance slots in 4 cycles, first at samples {crowded}"
+        assert rate >= UPDATE_THROUGHPUT_MIN, f"update throughput {rate:.4f}"
+
+
+@pyuvm.test()
+class MaintenanceShareTest(MaintenanceShare):
+    host_rules = 20
+
+
+@pyuvm.test()
+class MaintenanceShareDenseTest(MaintenanceShare):
+    """As MaintenanceShareTest over 28 host rules, so that a second wide rule
+    in one batch needs 29 vectors beside 58 referenced ones."""
+
+    host_rules = 28
