@@ -207,9 +207,9 @@ for every one.
 -------------
 
 The tests of the following table are built with 12 tiles and 64 TCAM
-entries (``dv/top/full_size_tests.py``). They run in ``make test-full``,
-which is not part of CI. A test is moved into ``make test`` by setting its
-flag in ``FULL_TESTS`` of ``dv/tests/test_top.py``.
+entries (``dv/top/full_size_tests.py``). ``FullSizeMergeTest`` runs in
+``make test``, and the other three run in ``make test-full``, which is not
+part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -372,6 +372,12 @@ it.
      - 23 to 31
      - 685 s
      - Not recorded
+   * - Test, 12 tiles
+     - ``pytest`` of ``FullSizeMergeTest``, build included
+     - 8
+     - 28 to 40
+     - 4,910 s
+     - 1,961 s
    * - Mutants
      - ``dv/mutants/run.py M02 M17 --jobs 2``, compiler cache warm
      - 8

@@ -48,7 +48,7 @@ TESTS = [
 # Full-size tests. Those marked for CI run in make test, the others in
 # make test-full.
 FULL_TESTS = [
-    ("FullSizeMergeTest", False),
+    ("FullSizeMergeTest", True),
     ("FullSizeTcamTest", False),
     ("FullSizeGangMoveTest", False),
     ("FullSizeRandomTest", False),
