@@ -378,6 +378,13 @@ it.
      - 28 to 40
      - 4,910 s
      - 1,961 s
+   * - Test, 12 tiles
+     - ``pytest -n 2 -m full`` of ``FullSizeTcamTest`` and
+       ``FullSizeGangMoveTest`` on an existing build
+     - 8
+     - 22 to 25
+     - 273 s
+     - Not recorded
    * - Mutants
      - ``dv/mutants/run.py M02 M17 --jobs 2``, compiler cache warm
      - 8
