@@ -385,6 +385,12 @@ it.
      - 22 to 25
      - 273 s
      - Not recorded
+   * - Test, 12 tiles
+     - ``pytest -m full`` of ``FullSizeRandomTest`` on an existing build
+     - 8
+     - 17 to 22
+     - 319 s
+     - Not recorded
    * - Mutants
      - ``dv/mutants/run.py M02 M17 --jobs 2``, compiler cache warm
      - 8
