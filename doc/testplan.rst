@@ -242,3 +242,97 @@ engine, the counters and the flop tables are not checked at the top level.
 The scrubber is not observed. Counter saturation is modelled but not
 reached. Byte strobes on ``STAGING`` and ``IRQ_MASK`` and the register
 read-during-write case of section 9 of the specification are not tested.
+
+7 Purge, Budget and Counter-Read Tests
+======================================
+
+7.1 Partial purge in the models
+-------------------------------
+
+Both models (``dv/env/model.py`` and ``dv/engine/engine_model.py``) apply
+the vector budget to the active bank and to the shadow bank as it will be
+after the command, so a vector that only the shadow bank held and that the
+command leaves unreferenced does not count. A purge that does not fit as a
+whole cleans the vectors that hold the slot bit one at a time, in ascending
+order of their current ID, and keeps each cleaning only if the budget still
+holds after it. The models record, for each stale slot, the chunk-table
+entries of every chunk memory that still hold its bit, and follow those
+entries through boundary splits and merges.
+
+The ID of a vector is the engine's own choice and is not seen at the ports.
+The engine testbench reads the IDs from the engine copy of the chunk tables
+before each delete and gives the model that order. The top-level model
+takes the vectors in order of the first table entry that holds them, so
+the top-level tests below are built from rules that are alike in every
+vector, where no order changes a status or a result.
+``test_models_agree_on_purges`` in ``dv/tests/test_engine.py`` runs both
+models over 300 random commands in one crowded tile, with port ranges and
+boundary changes, and requires equal statuses and chunk vectors after every
+command.
+
+7.2 Tests
+---------
+
+The top-level tests of the following table are run by
+``dv/tests/test_top_update.py`` on their own three-tile build with 16 TCAM
+entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Feature
+   * - ``PartialPurgeTest``
+     - A wildcard among 39 exact rules on the last source byte is deleted
+       under traffic with ``DONE_STALE``, deleted again before the commit
+       with no progress, and freed by the delete after the commit. A
+       wildcard among 50 exact rules in a second tile takes one delete per
+       commit until it is free, four in all.
+   * - ``StaleSlotInsertTest``
+     - A stale slot whose leftover bits block its purge. An insert with an
+       exact source address needs chunk 3 clean and is refused with
+       ``NO_VECTOR_SPACE``. An insert with an exact destination and
+       protocol fits and is ``DONE``, and it wins the headers it matches
+       after the commit.
+   * - ``StalledCounterReadTest``
+     - Thirteen reads and clears of one rule under traffic that hits it,
+       each followed after 0 to 60 cycles by a 400-cycle hold of
+       ``m_axis_res_tready``, then ten more, each pushed right behind a
+       modify action of the same rule under 90 % output backpressure, so
+       that an earlier maintenance slot is still in the pipeline. The
+       sequence number of each completion and the counts of both
+       generations are checked against the hits of the headers below it.
+
+The engine tests of the following table are run by
+``dv/tests/test_engine.py`` on the engine testbench, in which every check
+of the tables, counts and vectors comes from the engine model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Feature
+   * - ``partial_purge_wildcard_among_39``
+     - The first case of ``PartialPurgeTest``, with the tables and lookups
+       checked after every command
+   * - ``partial_purge_over_commits``
+     - A wildcard among 50 exact rules purged over four commits, every
+       second delete under full lookup load
+   * - ``stale_slot_insert``
+     - The cases of ``StaleSlotInsertTest``, with the refused insert
+       leaving tables and counts unchanged
+   * - ``collision_landing_after_commit``
+     - Landing time of a wildcard insert over 30 committed vectors of one
+       chunk memory, each of which meets a signature collision
+   * - ``collision_landing_full_chunk``
+     - The same over 62 vectors that only the shadow bank holds, which the
+       budget allows because the superseded vectors are free within the
+       command
+
+The collisions are built from the linearity of the signatures. The
+constant of each slot is read as the signature of a one-slot vector left by
+an exact rule, and a set ``T`` of slots whose constants XOR to the constant
+of slot ``w`` is found by elimination over GF(2). Chunk 3 then holds the
+pairs ``B_i | T1`` and ``B_i | T2`` for a split of ``T`` into ``T1`` and
+``T2``, so the candidate of each vector with bit ``w`` set has the
+signature of its partner, and the confirming compare fails.

@@ -130,15 +130,20 @@ def chunk_cover(rule, chunk, bounds):
 
 @dataclass
 class Bank:
-    """Rule state of one bank: per tile, slot -> (rule, live)."""
+    """Rule state of one bank: per tile, slot -> (rule, live). A stale slot
+    that a purge has partly cleaned has a residue, (tile, slot) -> {(tile,
+    chunk): table entries that still hold its bit}. Without one its bit is
+    set on the whole cover of its rule."""
     profile: list
     slots: dict = field(default_factory=dict)
     bounds: dict = field(default_factory=lambda: {"src": [], "dst": []})
+    residue: dict = field(default_factory=dict)
 
     def copy(self):
         b = Bank(list(self.profile))
         b.slots = {k: dict(v) for k, v in self.slots.items()}
         b.bounds = {"src": list(self.bounds["src"]), "dst": list(self.bounds["dst"])}
+        b.residue = {k: dict(v) for k, v in self.residue.items()}
         return b
 
 
@@ -180,7 +185,11 @@ class EngineModel:
         _, key_chunk = self.tile_chunk_key(bank, tile, chunk)
         owner = self.owner_tile(bank, tile)
         for slot, (rule, _live) in bank.slots[owner].items():
-            for v in chunk_cover(rule, key_chunk, bank.bounds):
+            if (owner, slot) in bank.residue:
+                cover = bank.residue[(owner, slot)].get((tile, chunk), ())
+            else:
+                cover = chunk_cover(rule, key_chunk, bank.bounds)
+            for v in cover:
                 sets[v] |= 1 << slot
         return sets
 
@@ -189,6 +198,18 @@ class EngineModel:
         act = set(self.vectors(self.active, tile, chunk))
         aft = set(self.vectors(after_bank, tile, chunk))
         return len(act | aft | {0}) <= VEC_IDS
+
+    def fits(self, after_bank, tiles):
+        return all(self.budget_ok(t, c, after_bank) for t in tiles for c in range(TILE_CHUNKS))
+
+    def port_chunk(self, bank, tile, chunk):
+        """Field name of a port-interval chunk memory, else None."""
+        key = self.tile_chunk_key(bank, tile, chunk)
+        if key is None:
+            return None
+        ipv6, key_chunk = key
+        return {8: "src", 9: "dst"}.get(key_chunk) if not ipv6 else \
+            {32: "src", 33: "dst"}.get(key_chunk)
 
     def target_tiles(self, tile, ipv6):
         return [tile + i for i in range(GANG_TILES)] if ipv6 else [tile]
@@ -209,29 +230,77 @@ class EngineModel:
             b = self.shadow.bounds[name]
             if not ((rng[0] == 0 or rng[0] in b) and (rng[1] == 0xFFFF or rng[1] + 1 in b)):
                 return RANGE_NOT_ON_BOUNDARIES
+        # A stale slot is judged on the final state only, old bits all gone
         after = self.shadow.copy()
         after.slots[tile][slot] = (rule, True)
-        for t in self.target_tiles(tile, rule.ipv6):
-            for c in range(TILE_CHUNKS):
-                if not self.budget_ok(t, c, after):
-                    return NO_VECTOR_SPACE
+        after.residue.pop((tile, slot), None)
+        if not self.fits(after, self.target_tiles(tile, rule.ipv6)):
+            return NO_VECTOR_SPACE
         self.shadow = after
         return DONE
 
-    def delete(self, tile, slot):
+    def delete(self, tile, slot, order=None):
+        """Expected status of a delete. `order(tile, chunk)` gives the sort
+        key of the shadow vectors of one chunk memory by their current ID,
+        which only the tables show. Without it the model sorts them by the
+        first table entry that holds them."""
         cur = self.shadow.slots[tile].get(slot)
         if cur is None:
             return SLOT_EMPTY
         rule = cur[0]
-        after = self.shadow.copy()
-        del after.slots[tile][slot]
-        ok = all(self.budget_ok(t, c, after)
-                 for t in self.target_tiles(tile, rule.ipv6) for c in range(TILE_CHUNKS))
-        if ok:
-            self.shadow = after
-            return DONE
         self.shadow.slots[tile][slot] = (rule, False)
+        tiles = self.target_tiles(tile, rule.ipv6)
+
+        # Full purge
+        full = self.shadow.copy()
+        del full.slots[tile][slot]
+        full.residue.pop((tile, slot), None)
+        if self.fits(full, tiles):
+            self.shadow = full
+            return DONE
+
+        # Partial purge, vector by vector in ID order
+        bit = 1 << slot
+        residue = {}
+        for t in tiles:
+            for c in range(TILE_CHUNKS):
+                active = set(self.vectors(self.active, t, c)) | {0}
+                entries = self.vectors(self.shadow, t, c)
+                holders = {v for v in entries if v & bit}
+                key = order(t, c) if order else entries.index
+                for vec in sorted(holders, key=key):
+                    trial = [v & ~bit if v == vec else v for v in entries]
+                    if len(active | set(trial)) <= VEC_IDS:
+                        entries = trial
+                residue[(t, c)] = frozenset(i for i, v in enumerate(entries) if v & bit)
+        self.shadow.residue[(tile, slot)] = residue
         return DONE_STALE
+
+    def residue_count(self, tile, slot):
+        """Chunk-table entries of the target that still hold a stale bit."""
+        cur = self.shadow.slots[tile].get(slot)
+        if cur is None:
+            return 0
+        if (tile, slot) in self.shadow.residue:
+            return sum(len(r) for r in self.shadow.residue[(tile, slot)].values())
+        return None
+
+    def shift_residues(self, name, split=None, merge=None):
+        """Renumber the interval entries that stale residues hold when a
+        boundary splits interval `split` or merges `merge` with the next."""
+        def renumber(values):
+            out = set()
+            for i in values:
+                if split is not None:
+                    out |= {i, i + 1} if i == split else {i + (i > split)}
+                else:
+                    out.add(i - (i > merge))
+            return frozenset(out)
+
+        for residue in self.shadow.residue.values():
+            for (t, c), values in residue.items():
+                if self.port_chunk(self.shadow, t, c) == name:
+                    residue[(t, c)] = renumber(values)
 
     def port_tables(self, bank):
         """(tile, chunk) of every port-interval table for a field pair."""
@@ -252,6 +321,7 @@ class EngineModel:
             return BOUNDARY_PRESENT
         if len(b) >= MAX_BOUNDS:
             return BOUNDARY_LIST_FULL
+        self.shift_residues(name, split=interval_index(b, value))
         b.append(value)
         b.sort()
         return DONE
@@ -266,6 +336,7 @@ class EngineModel:
             sets = self.vectors(self.shadow, t, dst_chunk if dst else src_chunk)
             if sets[k] != sets[k + 1]:
                 return BOUNDARY_IN_USE
+        self.shift_residues(name, merge=k)
         b.remove(value)
         return DONE
 
@@ -280,6 +351,8 @@ class EngineModel:
         for t in tiles:
             self.shadow.profile[t] = profile
             self.shadow.slots[t] = {}
+            for key in [k for k in self.shadow.residue if k[0] == t]:
+                del self.shadow.residue[key]
         return DONE
 
     def commit(self):

@@ -166,7 +166,7 @@ class Bench:
                                  "insert %d.%d" % (tile, slot))
 
     async def delete(self, tile, slot):
-        expected = self.model.delete(tile, slot)
+        expected = self.model.delete(tile, slot, order=self.id_order)
         words = [0] * 32
         words[0] = OP_DELETE | ((256 * tile + slot) << 16)
         return await self.expect(words, expected, "delete %d.%d" % (tile, slot))
@@ -272,6 +272,18 @@ class Bench:
 
     def shadow_bank(self):
         return int(self.dut.epoch_unit_shadow_bank.value)
+
+    def id_order(self, tile, chunk):
+        """Sort key of the shadow vectors of one chunk memory by the ID that
+        holds them. A partial purge cleans in this order, and the IDs are
+        the engine's own choice."""
+        shadow = self.shadow_bank()
+        ids = self.table_entries(tile, chunk)
+        by_vector = {}
+        for v in range(256):
+            vid = ids[v][shadow]
+            by_vector.setdefault(self.vector(tile, chunk, vid), vid)
+        return lambda vector: by_vector.get(vector, VEC_IDS)
 
     def check_tile(self, tile, banks=None):
         """Tables against the model's vector sets, counts against tables."""
@@ -390,8 +402,8 @@ async def ipv6_gang_insert(dut):
 @cocotb.test()
 async def wildcard_among_exact_rules(dut):
     """Wildcard rules among 40 exact rules: their deletes leave them stale,
-    one is purged once most exact rules are gone and the other slot takes a
-    new rule, purging the old bits and setting the new ones in one pass."""
+    the other slot takes a new rule, purging the old bits and setting the
+    new ones in one pass, and the first is purged as exact rules go."""
     bench = Bench(dut)
     await bench.start()
     await bench.insert(0, 200, Rule(prio=1))
@@ -841,3 +853,243 @@ async def signature_collision_compare(dut):
         ids[3][shadow], ids[2][shadow])
     await bench.commit()
     bench.check_tile(0)
+
+
+# ============================================================================
+# Partial purge
+# ============================================================================
+
+async def expect_lookups(bench, hdrs):
+    """Headers through the pipeline against the model's active bank."""
+    for hdr, word in zip(hdrs, await lookup(bench, hdrs)):
+        best = expected_winner(bench.model.active, hdr, NUM_TILES)
+        rule_id = (word >> 32) & 0xFFF
+        assert (word >> 45) & 1 == 0, "error result %x" % word
+        if best is None:
+            assert (word >> 44) & 1 == 0, "hit on rule %d, model expects a miss" % rule_id
+        else:
+            assert rule_id == best[0][1], "rule %d, model %d" % (rule_id, best[0][1])
+            assert word & 0xFFFFFFFF == best[1].action, "action %x" % (word & 0xFFFFFFFF)
+
+
+def host_headers(last_bytes, dst=0x0C000001):
+    hdrs = [header_fields(0x0A000000 | b, dst, 1000, 80, 17) for b in last_bytes]
+    for hdr in hdrs:
+        hdr["meta"] = 0
+    return hdrs
+
+
+async def wildcard_over_exact(bench, exact_rules):
+    """Wildcard in slot 200 over exact rules on the last source byte, so
+    chunk 3 holds one vector per exact rule plus the wildcard alone."""
+    await bench.insert(0, 200, Rule(prio=1, action=0xDD))
+    for i in range(exact_rules):
+        await bench.insert(0, i, host_rule(i + 1, action=0x100 + i))
+    await bench.commit()
+    bench.check_tile(0)
+
+
+@cocotb.test()
+async def partial_purge_wildcard_among_39(dut):
+    """A wildcard among 39 exact rules of one chunk is deleted. The purge
+    cleans the vectors that fit and leaves the slot stale, a second delete
+    before the commit finds no room, and the delete after it ends the
+    purge."""
+    bench = Bench(dut)
+    await bench.start()
+    await wildcard_over_exact(bench, 39)
+    hdrs = host_headers([5, 39, 40, 200])
+    await expect_lookups(bench, hdrs)
+
+    # Chunk 3 cleans 23 of its 39 vectors, every other chunk all of them
+    await bench.delete(0, 200)
+    residue = bench.model.residue_count(0, 200)
+    assert residue == 16, "model leaves %s entries, the case needs 16" % residue
+    bench.check_tile(0)
+    await bench.delete(0, 200)
+    assert bench.model.residue_count(0, 200) == residue
+    bench.check_tile(0)
+    await bench.commit()
+    bench.check_tile(0)
+    await expect_lookups(bench, hdrs)
+
+    await bench.delete(0, 200)
+    assert 200 not in bench.model.shadow.slots[0], "model leaves the slot stale"
+    bench.check_tile(0)
+    await bench.commit()
+    bench.check_tile(0)
+    await expect_lookups(bench, hdrs)
+
+
+@cocotb.test()
+async def partial_purge_over_commits(dut):
+    """A wildcard among 50 exact rules takes four deletes, one per commit,
+    until its bit has left every vector. Half of them run under full
+    lookup load."""
+    bench = Bench(dut)
+    await bench.start()
+    await wildcard_over_exact(bench, 50)
+    statuses = []
+    while 200 in bench.model.shadow.slots[0]:
+        assert len(statuses) < 6, "purge does not end: %s" % statuses
+        bench.set_load(len(statuses) % 2 == 1)
+        before = bench.model.residue_count(0, 200)
+        cpl, _ = await bench.delete(0, 200)
+        bench.set_load(False)
+        statuses.append(STATUS_NAMES[cpl[0] & 0x1F])
+        after = bench.model.residue_count(0, 200)
+        assert before is None or after < before, "purge made no progress"
+        bench.check_tile(0)
+        await bench.commit()
+        bench.check_tile(0)
+    dut._log.info("deletes until the slot is free: %s", ", ".join(statuses))
+    assert len(statuses) >= 3, "case ends after %d deletes" % len(statuses)
+    await expect_lookups(bench, host_headers([1, 25, 50, 51]))
+
+
+@cocotb.test()
+async def stale_slot_insert(dut):
+    """A stale slot whose leftover bits block the purge takes a new rule
+    whose final state fits, while an insert that needs every leftover bit
+    cleaned is refused and changes nothing."""
+    bench = Bench(dut)
+    await bench.start()
+    await wildcard_over_exact(bench, 39)
+    await bench.delete(0, 200)
+    assert bench.model.residue_count(0, 200), "case needs a stale slot"
+    bench.check_tile(0)
+
+    # An exact source address needs chunk 3 fully clean
+    before = bench.snapshot([0])
+    exact = Rule(prio=2, action=0xE1, src_value=0x0A000063, src_mask=0xFFFFFFFF,
+                 dst_value=0x0B000001, dst_mask=0xFFFFFFFF)
+    cpl, _ = await bench.insert(0, 200, exact)
+    assert cpl[0] & 0x1F == NO_VECTOR_SPACE, "model takes the exact source insert"
+    assert bench.snapshot([0]) == before, "a refused insert changed tables or counts"
+
+    # Exact destination and protocol, every last source byte
+    fitting = Rule(prio=2, action=0xE2, src_value=0x0A000000, src_mask=0xFFFFFF00,
+                   dst_value=0x0B000001, dst_mask=0xFFFFFFFF, proto_value=17, proto_mask=0xFF)
+    cpl, _ = await bench.insert(0, 200, fitting)
+    assert cpl[0] & 0x1F == DONE, "model refuses the fitting insert"
+    bench.check_tile(0)
+    await bench.commit()
+    bench.check_tile(0)
+    hdrs = host_headers([5, 99, 200]) + host_headers([5, 99, 200], dst=0x0B000001)
+    await expect_lookups(bench, hdrs)
+    await bench.delete(0, 200)
+    bench.check_tile(0)
+    await bench.commit()
+    bench.check_tile(0)
+    await expect_lookups(bench, hdrs)
+
+
+# ============================================================================
+# Signature collisions under load
+# ============================================================================
+
+def gf2_combination(target, constants):
+    """Keys of a subset of constants whose XOR is target, or None."""
+    basis = {}
+    for key, value in constants.items():
+        combo = {key}
+        for bit in sorted(basis, reverse=True):
+            if value >> bit & 1:
+                value ^= basis[bit][0]
+                combo ^= basis[bit][1]
+        if value:
+            basis[value.bit_length() - 1] = (value, combo)
+    combo = set()
+    for bit in sorted(basis, reverse=True):
+        if target >> bit & 1:
+            target ^= basis[bit][0]
+            combo ^= basis[bit][1]
+    return None if target else combo
+
+
+async def slot_constants(bench, slots):
+    """Signature constant of each slot, read as the signature of the
+    one-slot vector an exact rule leaves in chunk 3. The rules are deleted
+    again before the function returns."""
+    shadow = bench.shadow_bank()
+    for index, slot in enumerate(slots):
+        await bench.insert(0, slot, host_rule(index + 1))
+    ids = bench.table_entries(0, 3)
+    _, sigs = bench.lane_counts(0, 3)
+    constants = {slot: sigs[ids[index + 1][shadow]] for index, slot in enumerate(slots)}
+    for slot in slots:
+        await bench.delete(0, slot)
+    return constants
+
+
+async def collision_landing(bench, pairs, commit_first):
+    """Chunk 3 holds pairs of vectors B_i | T1 and B_i | T2 whose XOR is T,
+    with sig(T) equal to the constant of slot w. A wildcard insert into w
+    turns each vector into a candidate whose signature equals its
+    partner's, so every touched ID takes a failed compare."""
+    dut = bench.dut
+    w = 255
+    pool = list(range(100, 160))
+    constants = await slot_constants(bench, pool + [w])
+    target = constants.pop(w)
+    combo = gf2_combination(target, constants)
+    assert combo, "constant of slot %d is not a sum of the others" % w
+    group = sorted(combo)
+    half = max(1, len(group) // 2)
+    lower, upper = group[:half], group[half:]
+    dut._log.info("slot %d constant %04x = XOR of slots %s", w, target, group)
+
+    # Lower half covers last bytes 0-127, upper half 128-255
+    for slot in lower:
+        await bench.insert(0, slot, Rule(prio=20, src_value=0x00, src_mask=0x80))
+    for slot in upper:
+        await bench.insert(0, slot, Rule(prio=20, src_value=0x80, src_mask=0x80))
+    for i in range(1, pairs + 1):
+        await bench.insert(0, i, Rule(prio=30, src_value=i, src_mask=0x7F))
+    if commit_first:
+        await bench.commit()
+    bench.check_tile(0)
+
+    # Every referenced vector of chunk 3 meets its partner's signature
+    shadow = bench.shadow_bank()
+    ids = bench.table_entries(0, 3)
+    _, sigs = bench.lane_counts(0, 3)
+    referenced = {ids[v][shadow] for v in range(256)}
+    stored = {sigs[vid]: vid for vid in referenced}
+    colliding = sum(1 for vid in referenced if sigs[vid] ^ target in stored)
+    dut._log.info("%d of %d referenced IDs of chunk 3 collide after the insert",
+                  colliding, len(referenced))
+    assert colliding >= 2 * pairs, "only %d colliding IDs" % colliding
+
+    bench.set_load(True)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    _, cycles = await bench.insert(0, w, Rule(prio=1, action=0x77))
+    bench.set_load(False)
+    bench.check_tile(0)
+    return cycles
+
+
+@cocotb.test()
+async def collision_landing_after_commit(dut):
+    """Wildcard insert over 30 colliding vectors of a committed chunk lands
+    within 1,200 cycles under full lookup load."""
+    bench = Bench(dut)
+    await bench.start()
+    cycles = await collision_landing(bench, 14, commit_first=True)
+    dut._log.info("MEASURED collision landing, 30 touched IDs: %d cycles (limit %d)",
+                  cycles, LANDING_LIMIT)
+    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+
+
+@cocotb.test()
+async def collision_landing_full_chunk(dut):
+    """Wildcard insert over 62 colliding vectors that only the shadow bank
+    holds. The vectors it supersedes are free within the command, so it
+    fits the budget, and it lands within 1,200 cycles under full load."""
+    bench = Bench(dut)
+    await bench.start()
+    cycles = await collision_landing(bench, 30, commit_first=False)
+    dut._log.info("MEASURED collision landing, 62 touched IDs: %d cycles (limit %d)",
+                  cycles, LANDING_LIMIT)
+    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)

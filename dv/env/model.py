@@ -45,6 +45,7 @@ class SlotRecord:
     rule: Rule = None
     action: int = 0
     gen: int = 0
+    residue: dict = None
 
 
 @dataclass
@@ -182,9 +183,16 @@ def _covers(key, chunk_value):
 
 def chunk_vectors(bank, tile, local_chunk):
     """Distinct 256-bit slot vectors held by one chunk memory in one bank."""
+    return set(chunk_entries(bank, tile, local_chunk)) | {0}
+
+
+def chunk_entries(bank, tile, local_chunk):
+    """Vector of every table entry of one chunk memory in one bank, over the
+    chunk values or, for a port chunk, the intervals. A stale slot with a
+    residue holds its bit only on the entries the residue lists."""
     profile = bank.profiles[tile]
     if profile == PROFILE_DISABLED:
-        return {0}
+        return [0]
     if profile == PROFILE_IPV4:
         lead, chunk, ipv6 = tile, local_chunk, False
         ports = PORT_CHUNKS_V4
@@ -194,10 +202,21 @@ def chunk_vectors(bank, tile, local_chunk):
         ipv6 = True
         ports = PORT_CHUNKS_V6
         if chunk >= CHUNKS_V6:
-            return {0}
+            # Beyond the key every rule, live or stale, covers every value
+            everyone = 0
+            for slot, record in enumerate(bank.slots[lead]):
+                if record.state != FREE:
+                    held = record.residue is None or record.residue.get((tile, local_chunk))
+                    everyone |= (1 << slot) if held else 0
+            return [everyone]
     groups = {}
+    leftovers = {}
     for slot, record in enumerate(bank.slots[lead]):
         if record.state == FREE:
+            continue
+        if record.residue is not None:
+            for entry in record.residue.get((tile, local_chunk), ()):
+                leftovers[entry] = leftovers.get(entry, 0) | (1 << slot)
             continue
         key = chunk_cover(record.rule, chunk, ipv6, bank)
         groups[key] = groups.get(key, 0) | (1 << slot)
@@ -205,15 +224,15 @@ def chunk_vectors(bank, tile, local_chunk):
         values = range(bank.interval_count(ports[chunk]))
     else:
         values = range(CHUNK_VALUES)
-    vectors = {0}
+    entries = []
     items = list(groups.items())
     for chunk_value in values:
-        vector = 0
+        vector = leftovers.get(chunk_value, 0)
         for key, slot_mask in items:
             if _covers(key, chunk_value):
                 vector |= slot_mask
-        vectors.add(vector)
-    return vectors
+        entries.append(vector)
+    return entries
 
 
 # ============================================================================
@@ -238,6 +257,9 @@ class Model:
     def __init__(self, num_tiles=12, tcam_entries=64):
         self.num_tiles = num_tiles
         self.tcam_entries = tcam_entries
+        # Sort key of a chunk memory's shadow vectors by current ID, which
+        # the ports do not show: purge_order(tile, chunk) -> key function
+        self.purge_order = None
         self.reset()
 
     def reset(self):
@@ -465,10 +487,34 @@ class Model:
         record.state = STALE
         after = self.shadow.copy()
         after.slots[tile][slot].state = FREE
-        if not self.budget_ok(after, self.target_tiles(self.shadow, tile)):
+        after.slots[tile][slot].residue = None
+        tiles = self.target_tiles(self.shadow, tile)
+        if not self.budget_ok(after, tiles):
+            record.residue = self._partial_purge(tiles, slot)
             return Status.DONE_STALE
         self.shadow = after
         return Status.DONE
+
+    def _partial_purge(self, tiles, slot):
+        """Clean the vectors that hold the slot bit in ascending ID order,
+        each one only if the budget still holds after it. Returns the table
+        entries of every chunk memory that keep the bit. Without a
+        purge_order the vectors are taken by the first entry holding them."""
+        bit = 1 << slot
+        residue = {}
+        for tile in tiles:
+            for chunk in range(TILE_CHUNKS):
+                active = self.active_vectors(tile, chunk)
+                entries = chunk_entries(self.shadow, tile, chunk)
+                holders = {vector for vector in entries if vector & bit}
+                key = self.purge_order(tile, chunk) if self.purge_order else entries.index
+                for vector in sorted(holders, key=key):
+                    trial = [v & ~bit if v == vector else v for v in entries]
+                    if len(active | set(trial)) <= VECTORS_PER_CHUNK:
+                        entries = trial
+                residue[(tile, chunk)] = frozenset(
+                    index for index, vector in enumerate(entries) if vector & bit)
+        return residue
 
     def _modify(self, words, rule_id):
         if rule_id == DEFAULT_RULE:
@@ -492,6 +538,7 @@ class Model:
             return Status.BOUNDARY_PRESENT
         if len(points) >= BOUNDARIES:
             return Status.BOUNDARY_LIST_FULL
+        self._renumber_residues(field_index, split=bisect.bisect_right(points, value))
         bisect.insort(points, value)
         return Status.DONE
 
@@ -500,6 +547,12 @@ class Model:
         for tile in range(self.num_tiles):
             for record in bank.slots[tile]:
                 if record.state == FREE:
+                    continue
+                if record.residue is not None:
+                    merged = bank.boundaries[field_index].index(value)
+                    held = record.residue.get(self.port_chunk_of(bank, tile, field_index), ())
+                    if (merged in held) != (merged + 1 in held):
+                        return True
                     continue
                 lo, hi = record.rule.src_port if field_index == FIELD_SRC \
                     else record.rule.dst_port
@@ -515,8 +568,33 @@ class Model:
             return Status.BOUNDARY_ABSENT
         if self.boundary_in_use(self.shadow, field_index, value):
             return Status.BOUNDARY_IN_USE
+        self._renumber_residues(field_index, merge=points.index(value))
         points.remove(value)
         return Status.DONE
+
+    def port_chunk_of(self, bank, tile, field_index):
+        """(tile, local chunk) of the port-interval chunk memory of a rule
+        held in tile, for an IPv4 tile or an IPv6 gang lead."""
+        if bank.profiles[tile] == PROFILE_IPV6:
+            return tile + GANG_TILES - 1, 32 + field_index - 2 * TILE_CHUNKS
+        return tile, 8 + field_index
+
+    def _renumber_residues(self, field_index, split=None, merge=None):
+        """Follow a boundary split of interval `split`, or the merge of
+        interval `merge` with the next, in the residues of stale slots."""
+        for tile in range(self.num_tiles):
+            key = self.port_chunk_of(self.shadow, tile, field_index)
+            for record in self.shadow.slots[tile]:
+                if record.state == FREE or record.residue is None or key not in record.residue:
+                    continue
+                renumbered = set()
+                for index in record.residue[key]:
+                    if split is not None:
+                        renumbered |= {index, index + 1} if index == split \
+                            else {index + (index > split)}
+                    else:
+                        renumbered.add(index - (index > merge))
+                record.residue[key] = frozenset(renumbered)
 
     def _assign_profile(self, words, rule_id):
         tile = rule_id // SLOTS
@@ -537,6 +615,7 @@ class Model:
                 record.state = FREE
                 record.rule = None
                 record.gen = 0
+                record.residue = None
         return Status.DONE
 
     def _commit(self, words, rule_id):

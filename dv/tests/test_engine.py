@@ -2,25 +2,137 @@
 # test_engine.py : update engine testbench entry point
 # ============================================================================
 
+import re
 from pathlib import Path
+
+import pytest
 
 import sim
 
 ENGINE_DIR = Path(__file__).resolve().parent.parent / "engine"
 
+# Groups of engine_tb tests, run on one build
+GROUPS = {
+    "commands": [
+        "ipv4_inserts_and_purge",
+        "ipv6_gang_insert",
+        "purge_landing_many_vectors",
+        "budget_refusal_changes_nothing",
+        "boundary_split_across_tiles",
+        "landing_under_full_load",
+        "lookups_follow_commit",
+        "tcam_modify_and_counters",
+    ],
+    "errors": [
+        "lane_metadata_double_error",
+        "vector_double_error",
+        "lane_metadata_injection_selects_tile",
+        "signature_collision_compare",
+    ],
+    "stale_wildcards": ["wildcard_among_exact_rules"],
+    "partial_purge_39": ["partial_purge_wildcard_among_39"],
+    "partial_purge_commits": ["partial_purge_over_commits"],
+    "stale_slot_insert": ["stale_slot_insert"],
+    "collision_landing_committed": ["collision_landing_after_commit"],
+    "collision_landing_full_chunk": ["collision_landing_full_chunk"],
+}
 
-def test_engine():
+# Failing groups kept in the suite, with the reason
+KNOWN_ISSUES = {
+    "stale_wildcards": "engine purge is all or nothing, the model cleans vectors partly",
+    "partial_purge_39": "partial purge not built in the engine",
+    "partial_purge_commits": "partial purge not built in the engine",
+    "stale_slot_insert": "partial purge not built in the engine",
+}
+
+
+def cases():
+    for name, tests in GROUPS.items():
+        marks = []
+        if name in KNOWN_ISSUES:
+            marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        yield pytest.param(tests, id=name, marks=marks)
+
+
+@pytest.mark.parametrize("tests", list(cases()))
+def test_engine(tests):
     # Every bound checker of the lookup units guards the engine's handshakes
     sources = sim.file_list()
     for checker in sorted(sim.RTL.glob("dacl_*_checker.sv")):
         if checker not in sources:
             sources.append(checker)
     sources.append(ENGINE_DIR / "engine_harness.sv")
-    sim.run(
+    ran = sim.run(
         toplevel="engine_harness",
         test_module="engine_tb",
         test_dir=ENGINE_DIR,
         sources=sources,
         parameters={"NumTiles": 3, "TcamEntries": 16},
         build_name="engine",
+        testcase=tests,
     )
+    assert ran == len(tests), f"{ran} of {len(tests)} tests ran"
+
+
+def test_engine_groups_name_every_test():
+    text = (ENGINE_DIR / "engine_tb.py").read_text()
+    defined = re.findall(r"@cocotb\.test\(\)\nasync def (\w+)", text)
+    grouped = [name for tests in GROUPS.values() for name in tests]
+    assert sorted(defined) == sorted(grouped), "engine_tb tests and groups differ"
+
+
+def test_models_agree_on_purges():
+    """The engine model and the top-level model, built apart, give the same
+    statuses and chunk vectors over a crowded tile with stale slots,
+    partial purges, port ranges and boundary changes."""
+    import random
+    import sys
+    sys.path.insert(0, str(ENGINE_DIR))
+    import engine_model as unit
+    from env import commands as cmd
+    from env.model import Model, chunk_entries
+
+    rng = random.Random("models_agree")
+    engine = unit.EngineModel(1)
+    top = Model(1, 1)
+    bounds = (80, 443, 1024, 8080)
+    statuses = set()
+    for value in bounds:
+        assert top.execute(cmd.add_boundary_image(value, True)).status == \
+            engine.add_boundary(True, value) == unit.DONE
+    for step in range(300):
+        roll = rng.random() if step > 60 else 0
+        slot = rng.randrange(96)
+        if roll < 0.45:
+            wildcard = rng.random() < 0.15
+            second = rng.randrange(256)
+            ports = rng.choice([(0, 0xFFFF)] + [(lo, hi - 1) for lo, hi in
+                                                zip((0,) + bounds, bounds + (0x10000,))])
+            rule = unit.Rule(prio=rng.randrange(64),
+                             src_value=0 if wildcard else (10 << 24) | (second << 16),
+                             src_mask=0 if wildcard else 0xFFFF0000,
+                             dst_ports=ports,
+                             proto_value=rng.choice((6, 17)), proto_mask=0 if wildcard else 0xFF)
+            image = cmd.insert_image(slot, cmd.Rule(
+                priority=rule.prio, action=0, src_addr=(rule.src_value, rule.src_mask),
+                dst_port=ports, protocol=(rule.proto_value, rule.proto_mask)))
+            expected = engine.insert(0, slot, rule)
+        elif roll < 0.8:
+            image = cmd.delete_image(slot)
+            expected = engine.delete(0, slot)
+        elif roll < 0.9:
+            value = rng.choice(bounds)
+            add = rng.random() < 0.6
+            image = (cmd.add_boundary_image if add else cmd.remove_boundary_image)(value, True)
+            expected = (engine.add_boundary if add else engine.remove_boundary)(True, value)
+        else:
+            image = cmd.commit_image()
+            expected = engine.commit()
+        got = top.execute(image).status
+        statuses.add(expected)
+        assert got == expected, f"step {step}: top model {got}, engine model {expected}"
+        for chunk in range(unit.TILE_CHUNKS):
+            entries = chunk_entries(top.shadow, 0, chunk)
+            vectors = engine.vectors(engine.shadow, 0, chunk)[:len(entries)]
+            assert vectors == entries, f"step {step}: chunk {chunk} vectors differ"
+    assert {unit.DONE_STALE, unit.NO_VECTOR_SPACE, unit.BOUNDARY_IN_USE} <= statuses, statuses

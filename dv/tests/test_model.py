@@ -283,16 +283,17 @@ def test_stale_delete_and_later_purge():
 
     run(model, delete_image(200), Status.DONE_STALE)
     run(model, modify_image(200, 5), Status.SLOT_EMPTY)
+    run(model, delete_image(200), Status.DONE_STALE)
     run(model, commit_image(), Status.DONE)
     assert model.classify(v4("3.1.1.1", "2.2.2.2")).rule_id == 3
     assert model.classify(v4("99.1.1.1", "2.2.2.2")).rule_id == DEFAULT_RULE
 
-    run(model, delete_image(200), Status.DONE_STALE)
+    # The partial purge left 18 vectors to clean, which now fit
+    run(model, delete_image(200), Status.DONE)
+    run(model, delete_image(200), Status.SLOT_EMPTY)
     for value in range(20):
         run(model, delete_image(value), Status.DONE)
     run(model, commit_image(), Status.DONE)
-    run(model, delete_image(200), Status.DONE)
-    run(model, delete_image(200), Status.SLOT_EMPTY)
     run(model, insert_image(200, host_rule(77, priority=0)), Status.DONE)
 
 
