@@ -298,10 +298,12 @@ entries.
      - Thirteen reads and clears of one rule under traffic that hits it,
        each followed after 0 to 60 cycles by a 400-cycle hold of
        ``m_axis_res_tready``, then ten more, each pushed right behind a
-       modify action of the same rule under 90 % output backpressure, so
-       that an earlier maintenance slot is still in the pipeline. The
-       sequence number of each completion and the counts of both
-       generations are checked against the hits of the headers below it.
+       modify action of the same rule under 90 % output backpressure, and
+       twenty more behind a delete in another tile, with the hold starting
+       0 to 304 cycles after the pushes, so that an earlier maintenance
+       slot is still in the pipeline. The sequence number of each
+       completion and the counts of both generations are checked against
+       the hits of the headers below it.
 
 The engine tests of the following table are run by
 ``dv/tests/test_engine.py`` on the engine testbench, in which every check

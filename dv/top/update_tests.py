@@ -141,7 +141,7 @@ class StalledCounterReadTest(ModelledTest):
         pool = [headers.ipv4(src=f"10.2.0.{i}", l4="udp", sport=i, dport=53,
                              frame_len=64 + 4 * i) for i in range(8)]
         pool.append(headers.ipv4(src="10.2.0.99", l4="tcp"))
-        task = await self.send([rng.choice(pool) for _ in range(14000)], wait=False)
+        task = await self.send([rng.choice(pool) for _ in range(24000)], wait=False)
         await self.cycles(100)
 
         # Hold the output from a few cycles after each push
@@ -168,6 +168,18 @@ class StalledCounterReadTest(ModelledTest):
             await self.drain_commands()
             records.append((delay, record))
             await self.cycles(rng.randrange(20, 60))
+
+        # A delete just ahead ends on a vector write, far from the counter stage
+        for index, delay in enumerate(range(0, 320, 16)):
+            await self.command(insert_image(256 + index, exact_rule(index, 1)))
+            await self.push(delete_image(256 + index))
+            record = await self.push(counters_image(7))
+            await self.cycles(delay)
+            self.monitor.stall_chance = 1.0
+            await self.cycles(STALL_CYCLES)
+            self.monitor.stall_chance = 0.0
+            await self.drain_commands()
+            records.append((delay, record))
         await task
         await self.settle()
 
