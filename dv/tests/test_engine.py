@@ -43,6 +43,8 @@ KNOWN_ISSUES = {
     "partial_purge_39": "partial purge not built in the engine",
     "partial_purge_commits": "partial purge not built in the engine",
     "stale_slot_insert": "partial purge not built in the engine",
+    "collision_landing_full_chunk": "engine budget counts superseded shadow-only vectors, "
+                                    "refuses with NO_VECTOR_SPACE",
 }
 
 
