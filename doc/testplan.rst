@@ -331,6 +331,12 @@ of the tables, counts and vectors comes from the engine model.
        budget allows because the superseded vectors are free within the
        command
 
+The wildcard insert over 30 colliding committed vectors landed in 689
+cycles under full lookup load, against the limit of 1,200 (``make test``,
+``collision_landing_after_commit`` in ``dv/tests/test_engine.py``). The
+engine refuses the insert over 62 vectors with ``NO_VECTOR_SPACE``, so its
+landing time has not been measured.
+
 The collisions are built from the linearity of the signatures. The
 constant of each slot is read as the signature of a one-slot vector left by
 an exact rule, and a set ``T`` of slots whose constants XOR to the constant

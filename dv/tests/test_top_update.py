@@ -23,7 +23,6 @@ TESTS = [
 # Failing tests kept in the suite, with the reason
 KNOWN_ISSUES = {
     "PartialPurgeTest": "partial purge not built in the engine",
-    "StaleSlotInsertTest": "partial purge not built in the engine",
     "StalledCounterReadTest": "engine tracks a maintenance slot by cycles, not by the stage enable",
 }
 
