@@ -242,3 +242,236 @@ engine, the counters and the flop tables are not checked at the top level.
 The scrubber is not observed. Counter saturation is modelled but not
 reached. Byte strobes on ``STAGING`` and ``IRQ_MASK`` and the register
 read-during-write case of section 9 of the specification are not tested.
+
+7 Error Tests
+=============
+
+7.1 Method
+----------
+
+The error tests (``dv/top/error_tests.py``, run by
+``dv/tests/test_top_errors.py``) arm one injection through ``ERR_INJECT``,
+make the block write the word that takes the flip, and check results,
+statuses, the interrupt, the error logs and ``ERR_COUNTS`` through the ports
+only. Every test runs traffic while the word is bad and after it is
+repaired, and keeps a build of its own (``build/top_errors``), so that it
+can run beside ``test_top.py``.
+
+The error result is the default action of the header's epoch with
+``hit = 0``, ``rule_id = 4095`` and ``error = 1``. The reference model
+(``ErrorModel``) adds the following to the model of section 1:
+
+* an action word written with an uncorrectable flip turns every hit on that
+  rule into the error result until a modify action or insert writes a new
+  word for it,
+* a counter word marked uncorrectable makes the next read and clear of its
+  rule return ``UNCORRECTABLE`` and clears it,
+* a command whose image is uncorrectable in the command queue, or that the
+  test marks as meeting an uncorrectable read, completes with
+  ``UNCORRECTABLE`` and changes nothing, and a delete whose purge meets one
+  leaves its slot stale with ``DONE_STALE``,
+* error results and misses count against the default action in generation 0.
+
+Which header meets a bad word depends on the word that took the flip, so
+each test gives the scoreboard error windows. A window names a range of
+header sequence numbers or acceptance cycles, the headers it applies to (for
+example those that read one of the chunk-table words an insert wrote) and
+whether those headers may or must get the error result. Outside every
+window a result must equal the model exactly. A silent window stands for an
+even-weight upset that the parity cannot see, and allows any result of the
+header's epoch. ``dv/tests/test_error_scoreboard.py`` checks the windows,
+the bad action word, the marked counter word and the refused command on
+short transcripts, each with a planted fault that must be caught.
+
+The register checks after a single-bit error are ``CORRECTABLE`` set, a
+valid ``ERR_CORR_LOG`` naming the table, at least one corrected error
+counted, nothing uncorrectable reported, and ``irq`` following the cause
+through ``IRQ_MASK``. After a double-bit error the same holds for the
+uncorrectable side, and nothing is reported as corrected.
+
+7.2 Tests
+---------
+
+The rule used by most tests is exact in all 13 chunks of tile 0 (source
+10.1.2.3, destination 20.4.5.6, ports 1000 and 2000 on their own intervals,
+UDP, DSCP 46, ingress port 7), so its insert writes one chunk-table word and
+one vector per chunk. Traffic mixes headers of that rule, headers that
+share some of its chunk values, and hits and misses elsewhere. The tests
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Table
+     - Case
+   * - ``ActionWordSingleTest``, ``ActionWordDoubleTest``
+     - Action RAM
+     - Single: data flip of the deny bit of an insert's action word. Double:
+       check-bit flip, and hits get the error result until a modify action
+       is committed.
+   * - ``CounterSingleTest``, ``CounterDoubleTest``
+     - Counters
+     - Flip in the counter write of one hit (data bit 0 of the packet count
+       for the single error), more hits, then read and clear. Double:
+       ``UNCORRECTABLE``, then counts start again from zero.
+   * - ``CommandQueueSingleTest``, ``CommandQueueDoubleTest``
+     - Command queue
+     - Flip in a pushed insert (data bit 0 of the opcode for the single
+       error). Double: ``UNCORRECTABLE``, nothing changes, the same push
+       again lands.
+   * - ``CompletionQueueSingleTest``, ``CompletionQueueDoubleTest``
+     - Completion queue
+     - Flip in the insert's completion (data bit 0 of the status for the
+       single error). Double: reported when read, and the insert has still
+       taken effect.
+   * - ``ChunkLookupSingleTest``, ``ChunkLookupDoubleTest``
+     - Chunk table L
+     - Flip in a word of the insert. Double: headers of the rule must get
+       the error result after the commit, and headers reading the written
+       words may, until a delete is committed.
+   * - ``ChunkEngineSingleTest``, ``ChunkEngineDoubleTest``
+     - Chunk table E
+     - Flip in a word of the insert, then a commit, a second insert over the
+       same words and a delete. Results and statuses must be exact.
+   * - ``VectorSingleTest``, ``VectorDoubleTest``
+     - Vector memory
+     - Flip in a vector of the insert. Double: as for L, the delete returns
+       ``DONE_STALE``, and a profile command clears the tile.
+   * - ``VectorMidUpdateTest``
+     - Vector memory
+     - Uncorrectable vector read in the middle of an update under traffic.
+       The insert over the bad vector is refused, the delete's purge leaves
+       the slot stale, and a profile command clears the tile.
+   * - ``LaneMetadataSingleTest``, ``LaneMetadataDoubleTest``
+     - Lane metadata
+     - Flip in a metadata word of the insert. Double: the next commands on
+       the tile may be refused, and after two sweep periods they must
+       succeed.
+   * - ``SlotLookupSingleTest``
+     - Slot records, lookup copy
+     - Data flip in a shadow record, repaired before the commit, so every
+       result is exact.
+   * - ``SlotLookupCommitTest``
+     - Slot records, lookup copy
+     - Data flip in a record whose insert is committed at once under
+       saturated input. Headers of the rule may get the error result over
+       at most the repair window, and never a wrong result.
+   * - ``SweepPeriodTest``
+     - Slot records, lookup copy
+     - Two-bit data flip committed at once. Headers of the rule may get any
+       result until the sweep rewrites the record, which must happen within
+       330 cycles of resynchronization and the 1,024-cycle sweep period
+       after the commit completion.
+   * - ``SlotMasterSingleTest``, ``SlotMasterDoubleTest``
+     - Slot records, master copy
+     - Flip in the master word of an insert, then a modify action, a
+       delete and commits on that slot, all ``DONE``.
+   * - ``TcamSingleTest``
+     - TCAM entries
+     - Flip in an inserted entry under saturated input with no update.
+       Error results may appear, over at most the repair window.
+   * - ``TcamDoubleTest``
+     - TCAM entries
+     - The parity cannot see a two-bit flip, so every header must get the
+       error result from one sweep period after the insert until the entry
+       is deleted, committed and inserted again.
+   * - ``TcamValidBitTest``
+     - TCAM entries
+     - Data flip of bit 0 in the bank bits of a deny entry under saturated
+       input. Its flow must get error results, over at most the repair
+       window, then the deny.
+   * - ``BoundarySingleTest``
+     - Port boundaries
+     - Flip in an added boundary under saturated input. The shadow record
+       is repaired before the commit, so every result is exact.
+   * - ``BoundaryDoubleTest``
+     - Port boundaries
+     - The commit follows one sweep period after the add. Every header must
+       then get the error result until the boundary is removed and
+       committed.
+   * - ``ProfileSingleTest``, ``ProfileDoubleTest``
+     - Tile profiles
+     - Flip in a profile command. Double: every header must get the error
+       result after the commit, until the profile is written again.
+   * - ``DefaultActionSingleTest``, ``DefaultActionDoubleTest``
+     - Default action
+     - As for profiles, with a modify action of rule 4095. The action word
+       of the error result is not checked while the default action is bad.
+   * - ``ResyncInjectionTest``
+     - Slot records, chunk tables
+     - Single-bit injections armed right after each of five commits, so
+       they land in the resync's writes. Rules of each batch must still hit
+       after the next commits, and no uncorrectable error may be reported.
+   * - ``ActionWordScrubTest``, ``ChunkLookupScrubTest``,
+       ``VectorScrubTest``
+     - Action RAM, chunk table L, vector memory
+     - A single-bit error left in the word is found by two scrub passes at
+       the fastest interval and corrected in place, so later lookups report
+       no error.
+   * - ``ScrubPassTest``
+     - All walked tables
+     - Three passes at the fastest interval without traffic, each within the
+       pass length of the design specification.
+
+7.3 Scrubber Targets
+--------------------
+
+The scrubber runs at its fastest interval (``SCRUB_CONTROL`` = 1) in the
+tests of the following table. The figures are printed with the prefix
+``MEASURED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Limit
+   * - ``ScrubThroughputIdleTest``
+     - 1 header per cycle with no update
+   * - ``ScrubThroughputUpdatesTest``
+     - At least 2/3 header per cycle with insert and delete commands back
+       to back
+   * - ``ScrubLandingTimeTest``
+     - Insert or delete landing within 1,200 cycles under full load, from
+       the push to the completion interrupt
+   * - ``ScrubGuardSixteenTest``, ``ScrubGuardFourTest``
+     - Starvation guard at 16 and 4 cycles under saturated input with no
+       update, costing at most one header in ``max(G, 4)`` cycles
+   * - ``ScrubPassTest``
+     - ``4 (2 (256 NumTiles + TcamEntries) + 2) + 3`` cycles per pass
+       without traffic
+
+7.4 Readings
+------------
+
+The interface specification does not yet state the points of the following
+table. The tests take the readings given there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reading of the tests
+   * - Address field of the error logs outside the tile tables
+     - Not checked. For tables 0 to 2 it is checked against the chunk and
+       value of the exact rule.
+   * - Corrected errors counted per read or per word
+     - At least one
+   * - Vector or lane metadata word that takes the flip when one insert
+       writes all 13 chunks of a tile
+     - Any word the insert writes
+   * - Bits reached by the flip mask in flop records
+     - Mask 0x01 with ``DATA`` set reaches the valid bit of a TCAM entry's
+       bank bits, and 0x03 changes a result of the slot record
+   * - Completion of a command whose queued image is uncorrectable
+     - ``UNCORRECTABLE`` with the pushed opcode and rule ID
+   * - Completion record read while uncorrectable
+     - Not compared
+   * - Result of a hit while its counter word is uncorrectable
+     - The normal result, since the counter does not feed the result
+   * - Repair window of the flop tables
+     - 16 cycles, read from the plan's few cycles
+   * - Rebuild of an uncorrectable lane metadata word
+     - Within two sweep periods
+   * - Engine command over a poisoned boundary, TCAM entry or profile
+     - ``DONE``, since the engine rewrites the record

@@ -218,6 +218,8 @@ class ErrorScoreboard(Scoreboard):
 
     def check_header(self, model, accepted, observed):
         allowed, any_action, silent = model.expect_header(accepted)
+        coverage.sample_header(coverage.header_kind(accepted.fields),
+                               coverage.result_kind(allowed[0]))
         if observed is None:
             model.count_header(accepted, allowed[0])
             return

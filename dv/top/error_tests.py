@@ -1,0 +1,1414 @@
+# ============================================================================
+# error_tests.py : injected errors through the ports of dacl_top
+# ============================================================================
+
+import os
+import random
+from dataclasses import dataclass
+
+import cocotb
+import pyuvm
+from pyuvm import uvm_sequencer
+
+from env import headers
+from env.commands import (
+    DEFAULT_RULE, IRQ_COMPLETION, IRQ_CORRECTABLE, IRQ_UNCORRECTABLE, PROFILE_IPV4, Reg, Rule,
+    Status, add_boundary_image, commit_image, counters_image, delete_image, insert_image,
+    ipv4_address, modify_image, prefix, profile_image, remove_boundary_image, status_name,
+    tcam_rule)
+from env.model import (
+    Bank, ErrorWindow, header_chunks, reads_chunk_words, rule_chunk_words, tile_rule_matches)
+from env.scoreboard import (
+    NOTE_BAD_ACTION, NOTE_BAD_COMPLETION, NOTE_BAD_IMAGE, NOTE_MAY_REFUSE, NOTE_MAY_STALE,
+    ErrorScoreboard)
+from env.host import CycleClock
+from env.stream import HeaderDriver, ResultMonitor
+from env.tb import CLOCK_NS, TopEnv, TopTest
+
+# ============================================================================
+# Tables, injection and error registers
+# ============================================================================
+
+TABLE_CHUNK_L = 0
+TABLE_CHUNK_E = 1
+TABLE_VECTOR = 2
+TABLE_LANE_META = 3
+TABLE_SLOT_MASTER = 4
+TABLE_TCAM = 5
+TABLE_BOUNDARY = 6
+TABLE_ACTION = 7
+TABLE_COUNTER = 8
+TABLE_CMD_QUEUE = 9
+TABLE_CPL_QUEUE = 10
+TABLE_PROFILE = 11
+TABLE_SLOT_LOOKUP = 12
+TABLE_DEFAULT = 13
+
+SINGLE = 0x01
+DOUBLE = 0x03
+
+INJECT_ARMED = 1 << 0
+INJECT_DATA = 1 << 1
+
+# Flop-table repair window and sweep period. The sweep period is the
+# specification's limit. The repair window is not yet stated in cycles, so
+# the plan's few cycles are read as at most 16.
+REPAIR_WINDOW = 16
+SWEEP_PERIOD = 1024
+INJECT_LIMIT = 4000
+
+
+def inject_word(table, mask, tile=0, data=False):
+    return INJECT_ARMED | (int(data) << 1) | ((table & 0xF) << 4) | ((tile & 0xF) << 8) | \
+        ((mask & 0xFF) << 16)
+
+
+@dataclass
+class ErrorState:
+    irq_status: int
+    corr_log: int
+    uncorr_log: int
+    counts: int
+
+    @property
+    def corrected(self):
+        return self.counts & 0xFFFF
+
+    @property
+    def uncorrectable(self):
+        return self.counts >> 16
+
+    def describe(self):
+        return (f"IRQ_STATUS={self.irq_status:#x} ERR_CORR_LOG={self.corr_log:#010x} "
+                f"ERR_UNCORR_LOG={self.uncorr_log:#010x} ERR_COUNTS={self.counts:#010x}")
+
+
+def log_table(log):
+    return (log >> 16) & 0xF
+
+
+def log_valid(log):
+    return log >> 31
+
+
+def check_tile_address(log, table, chunk_values):
+    """Address of a tile table error: {tile, chunk, value}, {tile, chunk, 0,
+    word} or {tile, chunk, 00, vector ID}, for an error of the exact rule's
+    insert into tile 0."""
+    address = log & 0xFFFF
+    tile, chunk, low = address >> 12, (address >> 8) & 0xF, address & 0xFF
+    text = f"table {table} error address {address:#06x}"
+    assert tile == 0 and chunk < len(chunk_values), text
+    if table == TABLE_CHUNK_L:
+        assert low == chunk_values[chunk], f"{text}, chunk value {chunk_values[chunk]}"
+    elif table == TABLE_CHUNK_E:
+        assert low == chunk_values[chunk] % 128, f"{text}, word {chunk_values[chunk] % 128}"
+    else:
+        assert 0 < low < 64, f"{text}, vector ID out of range"
+
+
+def expect_status(record, status):
+    got = record.completion.status if record.completion else None
+    assert got == status, (f"{record.words[0]:#010x}: status "
+                           f"{status_name(got) if got is not None else 'none'}, "
+                           f"expected {status.name}")
+
+
+# ============================================================================
+# Rules and headers
+# ============================================================================
+
+SRC_PORT = 1000
+DST_PORT = 2000
+EXACT_META = (46 << 10) | 7
+
+
+def exact_rule(action=0x5A01, priority=4, dst="20.4.5.6", protocol=17):
+    """IPv4 rule exact in all 13 chunks, so an insert writes one chunk-table
+    word and one vector per chunk."""
+    return Rule(priority=priority, action=action,
+                src_addr=(ipv4_address("10.1.2.3"), 0xFFFFFFFF),
+                dst_addr=(ipv4_address(dst), 0xFFFFFFFF),
+                src_port=(SRC_PORT, SRC_PORT), dst_port=(DST_PORT, DST_PORT),
+                protocol=(protocol, 0xFF), meta=(EXACT_META, 0xFFFF))
+
+
+def exact_header(dst="20.4.5.6", protocol=17, frame_len=None):
+    l4 = "udp" if protocol == 17 else "tcp"
+    return headers.ipv4(src="10.1.2.3", dst=dst, l4=l4, sport=SRC_PORT, dport=DST_PORT,
+                        dscp=46, in_port=7, frame_len=frame_len, name="exact")
+
+
+BACKGROUND_RULES = [
+    (256 + 3, Rule(priority=8, action=0x0100,
+                   src_addr=prefix(ipv4_address("172.16.0.0"), 12))),
+    (256 + 4, Rule(priority=9, action=0x0200, protocol=(6, 0xFF),
+                   dst_addr=prefix(ipv4_address("192.168.0.0"), 16))),
+    (3072 + 2, tcam_rule(6, 0x0300, dst_port=(443, 0xFFFF), protocol=(6, 0xFF))),
+]
+
+
+def background_header(rng):
+    choice = rng.randrange(4)
+    if choice == 0:
+        return headers.ipv4(src=f"172.{16 + rng.randrange(16)}.9.8", dst="192.0.2.1",
+                            l4="udp", sport=53, dport=53, name="tile_hit")
+    if choice == 1:
+        return headers.ipv4(src="198.51.100.7", dst=f"192.168.{rng.randrange(256)}.1",
+                            l4="tcp", sport=80, dport=8080, name="tile_hit")
+    if choice == 2:
+        return headers.ipv4(src="203.0.113.5", dst="198.18.0.1", l4="tcp",
+                            sport=5000, dport=443, name="tcam_hit")
+    return headers.ipv4(src="203.0.113.9", dst="198.18.0.2", l4="udp", sport=7,
+                        dport=9, name="miss")
+
+
+def near_miss_header(rng):
+    """Shares some chunk values with the exact rule and misses it."""
+    choice = rng.randrange(3)
+    if choice == 0:
+        return exact_header(dst="20.4.5.7")
+    if choice == 1:
+        return exact_header(protocol=6)
+    return headers.ipv4(src="10.1.2.3", dst="20.4.5.6", l4="udp", sport=SRC_PORT,
+                        dport=DST_PORT, dscp=0, in_port=7, name="near_miss")
+
+
+def mixed_header(rng):
+    draw = rng.random()
+    if draw < 0.4:
+        return exact_header()
+    if draw < 0.6:
+        return near_miss_header(rng)
+    return background_header(rng)
+
+
+def matches_rule(rule):
+    def depends(fields, bank, model):
+        return fields.l3 == 1 and tile_rule_matches(rule, fields, bank)
+    return depends
+
+
+# ============================================================================
+# Environment and base test
+# ============================================================================
+
+class ErrorEnv(TopEnv):
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.clock = CycleClock(self.dut, CLOCK_NS)
+        self.sequencer = uvm_sequencer("sequencer", self)
+        self.driver = HeaderDriver("driver", self)
+        self.monitor = ResultMonitor("monitor", self)
+        self.scoreboard = ErrorScoreboard("scoreboard", self)
+
+
+class ErrorTest(TopTest):
+    """Base of the error tests: traffic, injection and error register checks."""
+
+    watchdog_cycles = 300000
+    traffic_seed = "error_traffic"
+    make_header = staticmethod(mixed_header)
+
+    def build_phase(self):
+        self.env = ErrorEnv("env", self)
+        self.num_tiles = int(os.environ.get("DACL_NUM_TILES", "3"))
+        self.tcam_entries = int(os.environ.get("DACL_TCAM_ENTRIES", "16"))
+
+    # ------------------------------------------------------------------------
+    # Traffic
+    # ------------------------------------------------------------------------
+
+    def start_traffic(self, gaps=(0, 0, 1, 2)):
+        self.traffic_on = True
+        rng = random.Random(self.traffic_seed)
+
+        async def loop():
+            while self.traffic_on:
+                batch = [self.make_header(rng) for _ in range(40)]
+                await self.send(batch, gaps=lambda _: rng.choice(gaps))
+
+        self.traffic_task = cocotb.start_soon(loop())
+
+    async def stop_traffic(self):
+        self.traffic_on = False
+        await self.traffic_task
+
+    # ------------------------------------------------------------------------
+    # Setup
+    # ------------------------------------------------------------------------
+
+    async def setup_rules(self):
+        await self.init()
+        for value, field_dst in ((SRC_PORT, False), (SRC_PORT + 1, False),
+                                 (DST_PORT, True), (DST_PORT + 1, True)):
+            expect_status(await self.run(add_boundary_image(value, field_dst)), Status.DONE)
+        for rule_id, rule in BACKGROUND_RULES:
+            expect_status(await self.run(insert_image(rule_id, rule)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await self.clear_errors()
+
+    def shadow_bank(self):
+        """Boundaries of the bank the exact rule is written against."""
+        bank = Bank.reset(self.num_tiles, self.tcam_entries)
+        bank.boundaries = [[SRC_PORT, SRC_PORT + 1], [DST_PORT, DST_PORT + 1]]
+        return bank
+
+    def chunk_values(self):
+        """Chunk values of the exact rule's headers in tile 0."""
+        header = exact_header()
+        return header_chunks(headers.dissect(header.data, header.n, header.in_port),
+                             self.shadow_bank())
+
+    # ------------------------------------------------------------------------
+    # Injection and error registers
+    # ------------------------------------------------------------------------
+
+    async def clear_errors(self):
+        await self.host.write(Reg.ERR_COUNTS, 0)
+        await self.host.write(Reg.IRQ_CLEAR, IRQ_UNCORRECTABLE | IRQ_CORRECTABLE)
+
+    async def inject(self, table, mask, tile=0, data=False):
+        """Arm an injection and return the sequence number of the next header."""
+        await self.host.write(Reg.ERR_INJECT, inject_word(table, mask, tile, data))
+        value = await self.host.read(Reg.ERR_INJECT)
+        assert value & INJECT_ARMED, f"ERR_INJECT reads {value:#x} right after arming"
+        return self.accepted()
+
+    async def wait_disarmed(self, limit=INJECT_LIMIT):
+        start = self.clock.cycle
+        while self.clock.cycle - start < limit:
+            value = await self.host.read(Reg.ERR_INJECT)
+            if not value & INJECT_ARMED:
+                return self.clock.cycle
+        raise AssertionError(f"ERR_INJECT still armed {limit} cycles later ({value:#x})")
+
+    async def error_state(self):
+        return ErrorState(await self.host.read(Reg.IRQ_STATUS),
+                          await self.host.read(Reg.ERR_CORR_LOG),
+                          await self.host.read(Reg.ERR_UNCORR_LOG),
+                          await self.host.read(Reg.ERR_COUNTS))
+
+    async def expect_corrected(self, table):
+        state = await self.error_state()
+        text = f"single-bit error in table {table}: {state.describe()}"
+        assert state.irq_status & IRQ_CORRECTABLE, "CORRECTABLE not set, " + text
+        assert log_valid(state.corr_log), "ERR_CORR_LOG not valid, " + text
+        assert log_table(state.corr_log) == table, "ERR_CORR_LOG table, " + text
+        assert state.corrected >= 1, "no corrected error counted, " + text
+        assert not state.irq_status & IRQ_UNCORRECTABLE, "UNCORRECTABLE set, " + text
+        assert state.uncorrectable == 0, "uncorrectable error counted, " + text
+        await self.check_irq_pin(IRQ_CORRECTABLE)
+        return state
+
+    async def expect_uncorrectable(self, table):
+        state = await self.error_state()
+        text = f"double-bit error in table {table}: {state.describe()}"
+        assert state.irq_status & IRQ_UNCORRECTABLE, "UNCORRECTABLE not set, " + text
+        assert log_valid(state.uncorr_log), "ERR_UNCORR_LOG not valid, " + text
+        assert log_table(state.uncorr_log) == table, "ERR_UNCORR_LOG table, " + text
+        assert state.uncorrectable >= 1, "no uncorrectable error counted, " + text
+        assert not state.irq_status & IRQ_CORRECTABLE, "CORRECTABLE set, " + text
+        assert state.corrected == 0, "corrected error counted, " + text
+        await self.check_irq_pin(IRQ_UNCORRECTABLE)
+        return state
+
+    async def check_irq_pin(self, cause):
+        """irq follows the sticky cause through the mask."""
+        await self.host.write(Reg.IRQ_MASK, cause)
+        await self.cycles(2)
+        assert int(self.dut.irq.value) == 1, f"irq low with cause {cause:#x} set and enabled"
+        await self.host.write(Reg.IRQ_MASK, 0)
+        await self.cycles(2)
+        assert int(self.dut.irq.value) == 0, "irq high with every cause masked"
+        await self.host.write(Reg.IRQ_MASK, IRQ_COMPLETION)
+
+    async def expect_clean(self):
+        state = await self.error_state()
+        assert state.counts == 0 and not state.irq_status & (IRQ_CORRECTABLE | IRQ_UNCORRECTABLE), \
+            f"error reported after the repair: {state.describe()}"
+
+    def add_window(self, window):
+        self.scoreboard.windows.append(window)
+
+    def results(self):
+        return list(zip(self.driver.log_accepted, self.monitor.observed))
+
+    def error_cycles(self, first_cycle=0, last_cycle=None):
+        """Acceptance cycles of the headers that got an error result."""
+        return [accepted.cycle for accepted, observed in self.results()
+                if observed.result.error and accepted.cycle >= first_cycle and
+                (last_cycle is None or accepted.cycle <= last_cycle)]
+
+    def headers_between(self, first_seq, last_seq, predicate):
+        return [accepted for accepted in self.driver.log_accepted
+                if first_seq <= accepted.seq <= last_seq and predicate(accepted)]
+
+    async def run_commit(self):
+        record = await self.run(commit_image())
+        expect_status(record, Status.DONE)
+        return record.completion.seq
+
+
+# ============================================================================
+# Action RAM
+# ============================================================================
+
+@pyuvm.test()
+class ActionWordSingleTest(ErrorTest):
+    """Data flip of the deny bit of an action word, corrected on every hit."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_ACTION, SINGLE, data=True)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+        await self.run_commit()
+        await self.cycles(600)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_corrected(TABLE_ACTION)
+
+
+@pyuvm.test()
+class ActionWordDoubleTest(ErrorTest):
+    """Double-bit error in an action word: its hits get the error result until
+    a modify action writes the other column and is committed."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_ACTION, DOUBLE)
+        record = await self.run(insert_image(9, exact_rule()))
+        record.notes.append(NOTE_BAD_ACTION)
+        expect_status(record, Status.DONE)
+        await self.wait_disarmed()
+        first = await self.run_commit()
+        await self.cycles(600)
+        await self.expect_uncorrectable(TABLE_ACTION)
+
+        # Two modifies, so that both columns are written afresh
+        expect_status(await self.run(modify_image(9, 0x5A02)), Status.DONE)
+        repaired = await self.run_commit()
+        expect_status(await self.run(modify_image(9, 0x5A03)), Status.DONE)
+        await self.run_commit()
+        await self.cycles(400)
+        await self.stop_traffic()
+        await self.settle()
+        hits = self.headers_between(first, repaired - 1, lambda a: a.header.name == "exact")
+        assert hits, "no header of the exact rule between the commits"
+        await self.clear_errors()
+        await self.send([exact_header() for _ in range(20)])
+        await self.settle()
+        await self.expect_clean()
+
+
+# ============================================================================
+# Counters
+# ============================================================================
+
+class CounterTest(ErrorTest):
+    mask = SINGLE
+
+    async def body(self):
+        await self.setup_rules()
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.run_commit()
+        await self.send([headers.ipv4(src="203.0.113.9", dst="198.18.0.2", l4="udp")] * 4)
+        await self.settle()
+
+        # The counter write of the next hit takes the flip
+        first = await self.inject(TABLE_COUNTER, self.mask, data=self.mask == SINGLE)
+        if self.mask == DOUBLE:
+            self.scoreboard.counter_flips[first] = True
+        await self.send([exact_header(frame_len=100)])
+        await self.settle()
+        await self.wait_disarmed(limit=200)
+        self.start_traffic(gaps=(0, 3, 8))
+        await self.cycles(400)
+        await self.stop_traffic()
+        await self.settle()
+        record = await self.run(counters_image(9))
+        await self.after_read(record)
+
+        # Counts start again from the read and clear
+        await self.send([exact_header(frame_len=64) for _ in range(6)], gaps=lambda _: 5)
+        await self.settle()
+        expect_status(await self.run(counters_image(9)), Status.DONE)
+        expect_status(await self.run(counters_image(DEFAULT_RULE)), Status.DONE)
+
+
+@pyuvm.test()
+class CounterSingleTest(CounterTest):
+    """Data flip of packet count bit 0 in a counter word: corrected by the next
+    hit, exact counts."""
+
+    async def after_read(self, record):
+        expect_status(record, Status.DONE)
+        await self.expect_corrected(TABLE_COUNTER)
+
+
+@pyuvm.test()
+class CounterDoubleTest(CounterTest):
+    """Double-bit error in a counter word: later hits do not hide it, and the
+    read and clear returns UNCORRECTABLE and clears the word."""
+
+    mask = DOUBLE
+
+    async def after_read(self, record):
+        expect_status(record, Status.UNCORRECTABLE)
+        await self.expect_uncorrectable(TABLE_COUNTER)
+        await self.clear_errors()
+
+
+# ============================================================================
+# Command and completion queues
+# ============================================================================
+
+@pyuvm.test()
+class CommandQueueSingleTest(ErrorTest):
+    """Data flip of opcode bit 0 in a queued insert, corrected before it runs."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.inject(TABLE_CMD_QUEUE, SINGLE, data=True)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed(limit=200)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_corrected(TABLE_CMD_QUEUE)
+
+
+@pyuvm.test()
+class CommandQueueDoubleTest(ErrorTest):
+    """Double-bit error in a queued insert: refused with UNCORRECTABLE and
+    nothing changes, the same insert pushed again lands."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.inject(TABLE_CMD_QUEUE, DOUBLE)
+        record = await self.run(insert_image(9, exact_rule()))
+        record.notes.append(NOTE_BAD_IMAGE)
+        await self.wait_disarmed(limit=200)
+        expect_status(record, Status.UNCORRECTABLE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.expect_uncorrectable(TABLE_CMD_QUEUE)
+        await self.clear_errors()
+        # Staging still holds the image, so the push is a plain write
+        record = await self.push(insert_image(9, exact_rule()))
+        await self.drain_commands()
+        expect_status(record, Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+
+@pyuvm.test()
+class CompletionQueueSingleTest(ErrorTest):
+    """Data flip of status bit 0 in a completion record, read back corrected."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.inject(TABLE_CPL_QUEUE, SINGLE, data=True)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed(limit=200)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_corrected(TABLE_CPL_QUEUE)
+
+
+@pyuvm.test()
+class CompletionQueueDoubleTest(ErrorTest):
+    """Double-bit error in a completion record: reported when read, and the
+    command behind it has still taken effect."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.inject(TABLE_CPL_QUEUE, DOUBLE)
+        record = await self.run(insert_image(9, exact_rule()))
+        record.notes.append(NOTE_BAD_COMPLETION)
+        await self.wait_disarmed(limit=200)
+        await self.expect_uncorrectable(TABLE_CPL_QUEUE)
+        await self.clear_errors()
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+
+# ============================================================================
+# Chunk tables and vector memories
+# ============================================================================
+
+class LookupRamTest(ErrorTest):
+    """Error in a chunk-table or vector word that the exact rule's insert
+    writes in tile 0, with headers reading that word under traffic."""
+
+    table = TABLE_CHUNK_L
+    mask = SINGLE
+    check_clean = True
+
+    def touched(self):
+        return reads_chunk_words(rule_chunk_words(exact_rule(), self.shadow_bank()))
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        armed = await self.inject(self.table, self.mask, tile=0)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+        first = await self.run_commit()
+        await self.cycles(800)
+        if self.mask == SINGLE:
+            await self.stop_traffic()
+            await self.settle()
+            state = await self.expect_corrected(self.table)
+            check_tile_address(state.corr_log, self.table, self.chunk_values())
+            return
+        state = await self.expect_uncorrectable(self.table)
+        check_tile_address(state.uncorr_log, self.table, self.chunk_values())
+        repaired = await self.repair()
+        await self.cycles(400)
+        await self.stop_traffic()
+        await self.settle()
+        self.add_window(ErrorWindow(f"table {self.table} word", armed, repaired - 1,
+                                    depends=self.touched()))
+        self.add_window(ErrorWindow(f"table {self.table} word read by the rule", first,
+                                    repaired - 1, depends=matches_rule(exact_rule()),
+                                    certain=True))
+        await self.clear_errors()
+        await self.send([exact_header() for _ in range(10)] +
+                        [near_miss_header(random.Random(n)) for n in range(10)])
+        await self.settle()
+        if self.check_clean:
+            await self.expect_clean()
+
+    async def repair(self):
+        """Delete the rule and commit: the bad bank half is rewritten by the
+        purge and the resync."""
+        expect_status(await self.run(delete_image(9)), Status.DONE)
+        return await self.run_commit()
+
+
+@pyuvm.test()
+class ChunkLookupSingleTest(LookupRamTest):
+    """Single-bit error in a lookup-copy chunk word, corrected in flight."""
+
+
+@pyuvm.test()
+class ChunkLookupDoubleTest(LookupRamTest):
+    """Double-bit error in a lookup-copy chunk word: headers reading it get the
+    error result until the word is rewritten."""
+
+    mask = DOUBLE
+
+
+@pyuvm.test()
+class VectorSingleTest(LookupRamTest):
+    """Single-bit error in a vector, corrected in flight."""
+
+    table = TABLE_VECTOR
+
+
+@pyuvm.test()
+class VectorDoubleTest(LookupRamTest):
+    """Double-bit error in a vector: headers reading it get the error result,
+    the delete's purge leaves the slot stale, and a profile command clears
+    the tile."""
+
+    table = TABLE_VECTOR
+    mask = DOUBLE
+
+    check_clean = False
+
+    async def repair(self):
+        record = await self.run(delete_image(9))
+        record.notes.append(NOTE_MAY_STALE)
+        expect_status(record, Status.DONE_STALE)
+        expect_status(await self.run(profile_image(0, PROFILE_IPV4)), Status.DONE)
+        return await self.run_commit()
+
+
+@pyuvm.test()
+class ChunkEngineSingleTest(ErrorTest):
+    """Single-bit error in an engine-copy chunk word, corrected by the resync
+    and the next walk, with every result and status exact."""
+
+    mask = SINGLE
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_CHUNK_E, self.mask, tile=0)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+        await self.run_commit()
+
+        # Second rule over the same chunk words as the first
+        expect_status(await self.run(insert_image(10, exact_rule(action=0x5A03, priority=3,
+                                                                 protocol=6))), Status.DONE)
+        await self.run_commit()
+        expect_status(await self.run(delete_image(9)), Status.DONE)
+        await self.run_commit()
+        await self.cycles(400)
+        await self.stop_traffic()
+        await self.settle()
+        await self.check_errors()
+
+    async def check_errors(self):
+        state = await self.expect_corrected(TABLE_CHUNK_E)
+        check_tile_address(state.corr_log, TABLE_CHUNK_E, self.chunk_values())
+
+
+@pyuvm.test()
+class ChunkEngineDoubleTest(ChunkEngineSingleTest):
+    """Double-bit error in an engine-copy chunk word: the resync and the next
+    insert over that word take the lookup copy, so results and statuses are
+    exact and the error is reported."""
+
+    mask = DOUBLE
+
+    async def check_errors(self):
+        state = await self.expect_uncorrectable(TABLE_CHUNK_E)
+        check_tile_address(state.uncorr_log, TABLE_CHUNK_E, self.chunk_values())
+
+
+@pyuvm.test()
+class VectorMidUpdateTest(ErrorTest):
+    """Uncorrectable vector read in the middle of an update under traffic:
+    the insert over the bad vector is refused and changes nothing, the
+    delete's purge leaves the slot stale, and only headers that read the
+    stale rule's vectors after the commit get the error result."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_VECTOR, DOUBLE, tile=0)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+
+        # Same chunk values as the first rule, so every touched vector is read
+        record = await self.run(insert_image(11, exact_rule(action=0x5A04, priority=2)))
+        record.notes.append(NOTE_MAY_REFUSE)
+        expect_status(record, Status.UNCORRECTABLE)
+        await self.expect_uncorrectable(TABLE_VECTOR)
+        record = await self.run(delete_image(9))
+        record.notes.append(NOTE_MAY_STALE)
+        expect_status(record, Status.DONE_STALE)
+        stale = await self.run_commit()
+        await self.cycles(300)
+        expect_status(await self.run(profile_image(0, PROFILE_IPV4)), Status.DONE)
+        cleared = await self.run_commit()
+        self.add_window(ErrorWindow("vector of the stale rule", stale, cleared - 1,
+                                    depends=reads_chunk_words(
+                                        rule_chunk_words(exact_rule(), self.shadow_bank()))))
+        await self.clear_errors()
+        expect_status(await self.run(insert_image(11, exact_rule(action=0x5A04, priority=2))),
+                      Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+
+
+# ============================================================================
+# Lane metadata
+# ============================================================================
+
+class LaneMetadataTest(ErrorTest):
+    mask = SINGLE
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_LANE_META, self.mask, tile=0)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+        await self.run_commit()
+        records = [await self.run(insert_image(10, exact_rule(action=0x5A03, priority=3,
+                                                              protocol=6))),
+                   await self.run(delete_image(9))]
+        await self.run_commit()
+        await self.cycles(300)
+        await self.check(records)
+        await self.stop_traffic()
+        await self.settle()
+
+
+@pyuvm.test()
+class LaneMetadataSingleTest(LaneMetadataTest):
+    """Single-bit error in a lane metadata word, corrected by the next command."""
+
+    async def check(self, records):
+        for record in records:
+            expect_status(record, Status.DONE)
+        await self.expect_corrected(TABLE_LANE_META)
+
+
+@pyuvm.test()
+class LaneMetadataDoubleTest(LaneMetadataTest):
+    """Double-bit error in a lane metadata word read by the engine: the command
+    that reads it may be refused, the word is rebuilt, and later commands on
+    the tile succeed."""
+
+    mask = DOUBLE
+
+    async def check(self, records):
+        records[0].notes.append(NOTE_MAY_REFUSE)
+        records[1].notes.append(NOTE_MAY_REFUSE)
+        await self.expect_uncorrectable(TABLE_LANE_META)
+        await self.clear_errors()
+        await self.cycles(2 * SWEEP_PERIOD)
+        for rule_id, rule in ((12, exact_rule(action=0x5A05, priority=5, dst="20.4.5.8")),
+                              (13, exact_rule(action=0x5A06, priority=6, dst="20.4.5.9"))):
+            expect_status(await self.run(insert_image(rule_id, rule)), Status.DONE)
+        expect_status(await self.run(delete_image(12)), Status.DONE)
+        await self.run_commit()
+
+
+# ============================================================================
+# Slot records
+# ============================================================================
+
+@pyuvm.test()
+class SlotLookupSingleTest(ErrorTest):
+    """Single-bit upset in the lookup copy of a shadow slot record, repaired
+    before any header can depend on it."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_SLOT_LOOKUP, SINGLE, data=True)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+        await self.cycles(100)
+        await self.run_commit()
+        await self.cycles(400)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_corrected(TABLE_SLOT_LOOKUP)
+
+
+@pyuvm.test()
+class SlotLookupCommitTest(ErrorTest):
+    """Data flip in the lookup copy of a slot record, committed at once so that
+    the repair may not have run: headers of the rule may get the error result
+    for at most the repair window, and never a wrong result."""
+
+    make_header = staticmethod(lambda rng: exact_header() if rng.random() < 0.7
+                               else background_header(rng))
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic(gaps=(0,))
+        await self.cycles(100)
+        await self.inject(TABLE_SLOT_LOOKUP, SINGLE, data=True)
+        insert = await self.push(insert_image(9, exact_rule()))
+        commit = await self.push(commit_image())
+        await self.drain_commands()
+        expect_status(insert, Status.DONE)
+        expect_status(commit, Status.DONE)
+        self.add_window(ErrorWindow("slot record repair", insert.push_cycle,
+                                    commit.pop_cycle + REPAIR_WINDOW,
+                                    depends=matches_rule(exact_rule()), by_cycle=True))
+        await self.cycles(600)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_corrected(TABLE_SLOT_LOOKUP)
+        check_repair_window(self, insert, "slot record")
+
+
+@pyuvm.test()
+class SweepPeriodTest(ErrorTest):
+    """Two-bit upset in the lookup copy of a slot record, which the parity
+    cannot see. Committed at once, it may give wrong results until the sweep
+    rewrites the record from the master copy, within the sweep period."""
+
+    make_header = staticmethod(lambda rng: exact_header() if rng.random() < 0.7
+                               else background_header(rng))
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic(gaps=(0,))
+        await self.cycles(100)
+        armed = self.clock.cycle
+        await self.inject(TABLE_SLOT_LOOKUP, DOUBLE, data=True)
+        insert = await self.push(insert_image(9, exact_rule()))
+        commit = await self.push(commit_image())
+        await self.drain_commands()
+        expect_status(insert, Status.DONE)
+        expect_status(commit, Status.DONE)
+        limit = commit.pop_cycle + 330 + SWEEP_PERIOD
+        self.add_window(ErrorWindow("silent slot record upset", armed, limit,
+                                    depends=matches_rule(exact_rule()), silent=True,
+                                    by_cycle=True))
+        await self.cycles(2 * SWEEP_PERIOD + 400)
+        await self.stop_traffic()
+        await self.settle()
+
+        wanted = (1, 9, exact_rule().action, 0)
+        wrong = [accepted.cycle for accepted, observed in self.results()
+                 if accepted.seq >= commit.completion.seq and accepted.header.name == "exact"
+                 and (observed.result.hit, observed.result.rule_id, observed.result.action,
+                      observed.result.error) != wanted]
+        assert wrong, "the upset never changed a result, so the sweep period was not measured"
+        self.logger.info(f"MEASURED sweep: wrong results of the upset record for "
+                         f"{wrong[-1] - wrong[0] + 1} cycles, the last "
+                         f"{wrong[-1] - commit.pop_cycle} cycles after the commit completion "
+                         f"(limit {330 + SWEEP_PERIOD})")
+        assert wrong[-1] <= limit, f"upset still visible {wrong[-1] - commit.pop_cycle} cycles " \
+                                   f"after the commit completion"
+
+
+class SlotMasterTest(ErrorTest):
+    mask = SINGLE
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_SLOT_MASTER, self.mask)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+        expect_status(await self.run(modify_image(9, 0x5A07)), Status.DONE)
+        await self.run_commit()
+        expect_status(await self.run(delete_image(9)), Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        if self.mask == SINGLE:
+            await self.expect_corrected(TABLE_SLOT_MASTER)
+        else:
+            await self.expect_uncorrectable(TABLE_SLOT_MASTER)
+
+
+@pyuvm.test()
+class SlotMasterSingleTest(SlotMasterTest):
+    """Single-bit error in a slot-record master word, corrected when the engine
+    reads it for a modify action."""
+
+
+@pyuvm.test()
+class SlotMasterDoubleTest(SlotMasterTest):
+    """Double-bit error in a slot-record master word: the master is rebuilt
+    from the lookup copy, so the commands on that slot succeed and results
+    stay exact."""
+
+    mask = DOUBLE
+
+
+# ============================================================================
+# TCAM entries
+# ============================================================================
+
+TCAM_ENTRY = 3072 + 5
+TCAM_RULE = tcam_rule(2, 0x0500, dst_port=(9, 0xFFFF), protocol=(17, 0xFF))
+
+
+@pyuvm.test()
+class TcamSingleTest(ErrorTest):
+    """Single-bit TCAM error under saturated input with no update: every
+    header depends on the entry, and the error results last at most the
+    repair window."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic(gaps=(0,))
+        await self.cycles(100)
+        await self.inject(TABLE_TCAM, SINGLE)
+        record = await self.run(insert_image(TCAM_ENTRY, TCAM_RULE))
+        expect_status(record, Status.DONE)
+        await self.wait_disarmed()
+        self.add_window(ErrorWindow("TCAM repair", record.push_cycle,
+                                    record.pop_cycle + REPAIR_WINDOW, by_cycle=True))
+        await self.cycles(400)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_corrected(TABLE_TCAM)
+        check_repair_window(self, record, "TCAM")
+
+
+def check_repair_window(test, record, name):
+    cycles = test.error_cycles(record.push_cycle)
+    span = cycles[-1] - cycles[0] + 1 if cycles else 0
+    test.logger.info(f"MEASURED {name} repair: error results over {span} cycles "
+                     f"({len(cycles)} headers, limit {REPAIR_WINDOW})")
+    assert span <= REPAIR_WINDOW, f"{name} error results over {span} cycles"
+    return cycles
+
+
+@pyuvm.test()
+class TcamDoubleTest(ErrorTest):
+    """Double-bit TCAM error: the parity cannot see it, so every header gets
+    the error result from the sweep that finds it until the engine writes
+    the entry again."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_TCAM, DOUBLE)
+        record = await self.run(insert_image(TCAM_ENTRY, TCAM_RULE))
+        expect_status(record, Status.DONE)
+        await self.wait_disarmed()
+        await self.cycles(SWEEP_PERIOD + 400)
+        await self.expect_uncorrectable(TABLE_TCAM)
+        bad_until = self.clock.cycle
+        expect_status(await self.run(delete_image(TCAM_ENTRY)), Status.DONE)
+        await self.run_commit()
+        rewrite = await self.run(insert_image(TCAM_ENTRY, TCAM_RULE))
+        expect_status(rewrite, Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        self.add_window(ErrorWindow("poisoned TCAM entry", record.push_cycle,
+                                    rewrite.pop_cycle + REPAIR_WINDOW, by_cycle=True))
+        self.add_window(ErrorWindow("poisoned TCAM entry",
+                                    record.pop_cycle + SWEEP_PERIOD + REPAIR_WINDOW,
+                                    bad_until, certain=True, by_cycle=True))
+
+
+@pyuvm.test()
+class TcamValidBitTest(ErrorTest):
+    """Single-bit upset in the valid bit of a deny TCAM entry: headers of its
+    flow get the error result until the repair, then the deny again."""
+
+    make_header = staticmethod(lambda rng: background_header(random.Random(1))
+                               if rng.random() < 0.6 else background_header(rng))
+
+    async def body(self):
+        await self.setup_rules()
+        deny = tcam_rule(1, 0x0001, src_addr=prefix(ipv4_address("198.51.100.0"), 24),
+                         protocol=(6, 0xFF))
+        expect_status(await self.run(insert_image(3072 + 6, deny)), Status.DONE)
+        await self.run_commit()
+        self.start_traffic(gaps=(0,))
+        await self.cycles(100)
+        await self.inject(TABLE_TCAM, SINGLE, data=True)
+        record = await self.run(modify_image(3072 + 6, 0x0003))
+        expect_status(record, Status.DONE)
+        await self.wait_disarmed()
+        self.add_window(ErrorWindow("TCAM valid bit", record.push_cycle,
+                                    record.pop_cycle + REPAIR_WINDOW, by_cycle=True))
+        await self.cycles(300)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_corrected(TABLE_TCAM)
+        cycles = check_repair_window(self, record, "TCAM valid bit")
+        assert cycles, "no error result while the valid bit was upset"
+
+
+# ============================================================================
+# Port boundaries
+# ============================================================================
+
+@pyuvm.test()
+class BoundarySingleTest(ErrorTest):
+    """Single-bit boundary error under saturated input with no update: the
+    shadow record is repaired before the commit, so no result changes."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic(gaps=(0,))
+        await self.cycles(100)
+        await self.inject(TABLE_BOUNDARY, SINGLE)
+        record = await self.run(add_boundary_image(3000, field_dst=False))
+        expect_status(record, Status.DONE)
+        await self.wait_disarmed()
+        await self.cycles(400)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_corrected(TABLE_BOUNDARY)
+        check_repair_window(self, record, "boundary")
+
+
+@pyuvm.test()
+class BoundaryDoubleTest(ErrorTest):
+    """Double-bit boundary error, left for the sweep to find: after the commit
+    every header of that bank gets the error result until the engine writes
+    the list again."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_BOUNDARY, DOUBLE)
+        expect_status(await self.run(add_boundary_image(3000, field_dst=False)), Status.DONE)
+        await self.wait_disarmed()
+        await self.cycles(SWEEP_PERIOD + 200)
+        first = await self.run_commit()
+        await self.cycles(300)
+        await self.expect_uncorrectable(TABLE_BOUNDARY)
+        expect_status(await self.run(remove_boundary_image(3000, field_dst=False)), Status.DONE)
+        repaired = await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        self.add_window(ErrorWindow("poisoned boundary", first, repaired - 1, certain=True))
+
+
+# ============================================================================
+# Profiles and default action
+# ============================================================================
+
+class BankRecordTest(ErrorTest):
+    """Error in a profile or the default action of the shadow bank, committed.
+    Both are decoded in full on every use."""
+
+    table = TABLE_PROFILE
+    mask = SINGLE
+
+    def write(self, index):
+        if self.table == TABLE_PROFILE:
+            return profile_image(2, PROFILE_IPV4)
+        return modify_image(DEFAULT_RULE, 0x0700 + index)
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(self.table, self.mask)
+        expect_status(await self.run(self.write(0)), Status.DONE)
+        await self.wait_disarmed()
+        first = await self.run_commit()
+        await self.cycles(400)
+        if self.mask == SINGLE:
+            await self.stop_traffic()
+            await self.settle()
+            await self.expect_corrected(self.table)
+            return
+        await self.expect_uncorrectable(self.table)
+        expect_status(await self.run(self.write(1)), Status.DONE)
+        repaired = await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        self.add_window(ErrorWindow("bad bank record", first, repaired - 1, certain=True,
+                                    any_action=self.table == TABLE_DEFAULT))
+
+
+@pyuvm.test()
+class ProfileSingleTest(BankRecordTest):
+    """Single-bit error in a tile profile, corrected on every use."""
+
+
+@pyuvm.test()
+class ProfileDoubleTest(BankRecordTest):
+    """Double-bit error in a tile profile: every header of that bank gets the
+    error result until the profile is written again and committed."""
+
+    mask = DOUBLE
+
+
+@pyuvm.test()
+class DefaultActionSingleTest(BankRecordTest):
+    """Single-bit error in the default action, corrected on every use."""
+
+    table = TABLE_DEFAULT
+
+
+@pyuvm.test()
+class DefaultActionDoubleTest(BankRecordTest):
+    """Double-bit error in the default action: every header of that bank gets
+    the error result until the default action is written again."""
+
+    table = TABLE_DEFAULT
+    mask = DOUBLE
+
+
+# ============================================================================
+# Injection during a resync
+# ============================================================================
+
+@pyuvm.test()
+class ResyncInjectionTest(ErrorTest):
+    """Errors armed right after a commit land in the resync's writes of slot
+    records and chunk tables. No repair may restore a record older than the
+    last batch, so its rules still hit after the next commits."""
+
+    async def commit_and_inject(self, table):
+        record = await self.push(commit_image())
+        await self.host.write(Reg.ERR_INJECT, inject_word(table, SINGLE))
+        await self.drain_commands()
+        expect_status(record, Status.DONE)
+        return record
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        start = self.clock.cycle
+        batches = [
+            [(20, exact_rule(action=0xA1)),
+             (512 + 5, Rule(priority=3, action=0xA2,
+                            src_addr=prefix(ipv4_address("198.51.100.0"), 24)))],
+            [(21, exact_rule(action=0xB1, dst="20.4.5.7")),
+             (256 + 30, Rule(priority=2, action=0xB2,
+                             dst_addr=prefix(ipv4_address("198.18.0.0"), 16)))],
+        ]
+        for table, batch in zip((TABLE_SLOT_MASTER, TABLE_SLOT_LOOKUP), batches):
+            for rule_id, rule in batch:
+                expect_status(await self.run(insert_image(rule_id, rule)), Status.DONE)
+            await self.commit_and_inject(table)
+        for table in (TABLE_CHUNK_L, TABLE_CHUNK_E):
+            await self.commit_and_inject(table)
+        last = await self.commit_and_inject(TABLE_SLOT_LOOKUP)
+        await self.cycles(600)
+        await self.host.write(Reg.ERR_INJECT, 0)
+        await self.run_commit()
+        await self.cycles(600)
+        await self.stop_traffic()
+        await self.settle()
+        self.add_window(ErrorWindow("repair of a resync upset", start,
+                                    last.pop_cycle + 330 + REPAIR_WINDOW, by_cycle=True))
+        state = await self.error_state()
+        assert not state.irq_status & IRQ_UNCORRECTABLE, \
+            f"uncorrectable error from single-bit upsets: {state.describe()}"
+
+
+# ============================================================================
+# Scrubber
+# ============================================================================
+
+REG_SCRUB_CONTROL = 0x060
+REG_SCRUB_GUARD = 0x064
+REG_SCRUB_PASSES = 0x068
+REG_SCRUB_ERRORS = 0x06C
+
+SCRUB_FASTEST = 0x00000001
+UPDATE_THROUGHPUT_MIN = 2 / 3
+LANDING_LIMIT = 1200
+
+
+def scrub_pass_limit(tiles, entries):
+    """Longest pass without traffic at the fastest interval (action RAM walk)."""
+    return 4 * (2 * (256 * tiles + entries) + 2) + 3
+
+
+class ScrubTest(ErrorTest):
+    watchdog_cycles = 400000
+
+    async def enable_scrubber(self):
+        """Start the scrubber at its fastest interval. A block whose walks
+        are all left out would make the measurements meaningless."""
+        await self.host.write(REG_SCRUB_CONTROL, SCRUB_FASTEST)
+        control = await self.host.read(REG_SCRUB_CONTROL)
+        assert control & 1 and (control >> 8) & 0x1F, \
+            f"SCRUB_CONTROL reads {control:#010x} after enabling the scrubber"
+
+    async def wait_passes(self, count, limit):
+        start_cycle = self.clock.cycle
+        start = await self.host.read(REG_SCRUB_PASSES)
+        while self.clock.cycle - start_cycle < limit:
+            passes = await self.host.read(REG_SCRUB_PASSES)
+            if (passes - start) % (1 << 32) >= count:
+                return self.clock.cycle - start_cycle
+        raise AssertionError(f"fewer than {count} scrub passes in {limit} cycles")
+
+
+@pyuvm.test()
+class ScrubPassTest(ScrubTest):
+    """Length of a scrub pass at the fastest interval without traffic."""
+
+    async def body(self):
+        await self.setup_rules()
+        limit = scrub_pass_limit(self.num_tiles, self.tcam_entries)
+        await self.enable_scrubber()
+        await self.wait_passes(1, 2 * limit + 200)
+        cycles = await self.wait_passes(3, 4 * limit)
+        self.logger.info(f"MEASURED scrub pass without traffic: {cycles / 3:.0f} cycles "
+                         f"(limit {limit})")
+        assert cycles <= 3 * limit + 3 * 20, f"three scrub passes took {cycles} cycles"
+        await self.expect_clean()
+
+
+class ScrubRepairTest(ScrubTest):
+    """Single-bit error left in a word, then found and corrected in place by
+    the scrubber, so lookups report no further error."""
+
+    table = TABLE_ACTION
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic(gaps=(0, 2, 4))
+        await self.cycles(100)
+        await self.inject(self.table, SINGLE, tile=0)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+        await self.run_commit()
+        await self.cycles(300)
+        await self.expect_corrected(self.table)
+        await self.host.write(REG_SCRUB_ERRORS, 0)
+        await self.enable_scrubber()
+        await self.wait_passes(2, 8 * scrub_pass_limit(self.num_tiles, self.tcam_entries))
+        found = await self.host.read(REG_SCRUB_ERRORS)
+        assert found & 0xFFFF >= 1 and found >> 16 == 0, \
+            f"SCRUB_ERRORS {found:#010x} after two passes over a single-bit error"
+        await self.host.write(REG_SCRUB_CONTROL, 0)
+        await self.clear_errors()
+        await self.cycles(400)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+
+@pyuvm.test()
+class ActionWordScrubTest(ScrubRepairTest):
+    """Scrub repair of a single-bit error in an action word."""
+
+
+@pyuvm.test()
+class ChunkLookupScrubTest(ScrubRepairTest):
+    """Scrub repair of a single-bit error in a lookup-copy chunk word."""
+
+    table = TABLE_CHUNK_L
+
+
+@pyuvm.test()
+class VectorScrubTest(ScrubRepairTest):
+    """Scrub repair of a single-bit error in a vector."""
+
+    table = TABLE_VECTOR
+
+
+@pyuvm.test()
+class ScrubThroughputIdleTest(ScrubTest):
+    """One header per cycle with the scrubber at its fastest and no update."""
+
+    async def body(self):
+        await self.setup_rules()
+        await self.enable_scrubber()
+        rng = random.Random("scrub_throughput_idle")
+        await self.send([mixed_header(rng) for _ in range(3000)])
+        await self.settle()
+        log = self.driver.log_accepted[-3000:]
+        cycles = log[-1].cycle - log[0].cycle + 1
+        self.logger.info(f"MEASURED throughput with the scrubber at its fastest, no update: "
+                         f"{len(log)} headers in {cycles} cycles = {len(log) / cycles:.4f}")
+        assert len(log) == cycles, f"input not ready every cycle ({len(log)} in {cycles})"
+
+
+@pyuvm.test()
+class ScrubThroughputUpdatesTest(ScrubTest):
+    """Header rate with the scrubber at its fastest and updates back to back."""
+
+    async def body(self):
+        await self.setup_rules()
+        await self.enable_scrubber()
+        rng = random.Random("scrub_throughput_updates")
+        task = await self.send([mixed_header(rng) for _ in range(30000)], wait=False)
+        await self.cycles(100)
+        first = self.accepted()
+        start = self.clock.cycle
+        for index in range(12):
+            slot = 16 + index % 4
+            rule = Rule(priority=20 + index, action=index,
+                        src_addr=prefix(rng.getrandbits(32), 8), protocol=(6, 0xFF))
+            await self.push(insert_image(slot, rule))
+            await self.push(delete_image(slot))
+        await self.drain_commands(limit=40000)
+        rate = (self.accepted() - first) / (self.clock.cycle - start)
+        self.logger.info(f"MEASURED throughput with the scrubber at its fastest and "
+                         f"back-to-back updates: {rate:.4f} headers per cycle "
+                         f"(target {UPDATE_THROUGHPUT_MIN:.4f})")
+        await task
+        assert rate >= UPDATE_THROUGHPUT_MIN, f"update throughput {rate:.4f}"
+
+
+@pyuvm.test()
+class ScrubLandingTimeTest(ScrubTest):
+    """Insert and delete landing under full load with the scrubber at its
+    fastest, from the push to the completion interrupt."""
+
+    async def measure(self, image):
+        await self.host.write(Reg.IRQ_CLEAR, 0x1F)
+        record = await self.push(image)
+        limit = record.push_cycle + 4 * LANDING_LIMIT
+        while not [c for c in self.irq.rises if c >= record.push_cycle - 2]:
+            assert self.clock.cycle < limit, "no completion interrupt"
+            await self.cycles(1)
+        rise = [c for c in self.irq.rises if c >= record.push_cycle - 2][0]
+        await self.drain_commands()
+        return rise - record.push_cycle
+
+    async def body(self):
+        await self.setup_rules()
+        await self.enable_scrubber()
+        rng = random.Random("scrub_landing_time")
+        task = await self.send([mixed_header(rng) for _ in range(12000)], wait=False)
+        await self.cycles(50)
+        figures = []
+        for index in range(4):
+            rule = Rule(priority=index, action=index, src_addr=prefix(rng.getrandbits(32), 4),
+                        dst_addr=prefix(rng.getrandbits(32), 2))
+            figures.append(await self.measure(insert_image(256 + 100 + index, rule)))
+            figures.append(await self.measure(delete_image(256 + 100 + index)))
+        await task
+        self.logger.info(f"MEASURED landing time with the scrubber at its fastest: "
+                         f"{figures} cycles, worst {max(figures)} (limit {LANDING_LIMIT})")
+        assert max(figures) <= LANDING_LIMIT, f"landing time {max(figures)} cycles"
+
+
+class ScrubGuardTest(ScrubTest):
+    """Cost of the starvation guard in headers under saturated input with
+    no update, against the stated one header in max(G, 4) cycles."""
+
+    guard = 16
+
+    async def body(self):
+        await self.setup_rules()
+        await self.host.write(REG_SCRUB_GUARD, self.guard)
+        await self.enable_scrubber()
+        rng = random.Random("scrub_guard")
+        count = 4000
+        await self.send([mixed_header(rng) for _ in range(count)])
+        await self.settle()
+        log = self.driver.log_accepted[-count:]
+        cycles = log[-1].cycle - log[0].cycle + 1
+        rate = count / cycles
+        floor = 1 - 1 / max(self.guard, 4)
+        passes = await self.host.read(REG_SCRUB_PASSES)
+        self.logger.info(f"MEASURED throughput with the scrubber guard at {self.guard}: "
+                         f"{rate:.4f} headers per cycle, cost {1 - rate:.4f} "
+                         f"(at most {1 - floor:.4f}), {passes} passes")
+        assert rate >= floor - 1 / cycles, f"guard cost {1 - rate:.4f}"
+
+
+@pyuvm.test()
+class ScrubGuardSixteenTest(ScrubGuardTest):
+    """Starvation guard at 16 cycles."""
+
+
+@pyuvm.test()
+class ScrubGuardFourTest(ScrubGuardTest):
+    """Starvation guard at its shortest useful setting, 4 cycles."""
+
+    guard = 4
