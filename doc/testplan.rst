@@ -419,7 +419,12 @@ are listed in the following table.
 
 The scrubber runs at its fastest interval (``SCRUB_CONTROL`` = 1) in the
 tests of the following table. The figures are printed with the prefix
-``MEASURED``.
+``MEASURED``. Those measured so far by ``make test`` at 3 tiles and 16 TCAM
+entries are a pass of 6,280 cycles without traffic (``ScrubPassTest``) and
+0.984 header per cycle with updates back to back
+(``ScrubThroughputUpdatesTest``). ``SweepPeriodTest`` measured wrong results
+of the upset record over 543 cycles, the last 468 cycles after the commit
+completion.
 
 .. list-table::
    :header-rows: 1

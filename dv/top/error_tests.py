@@ -289,14 +289,17 @@ class ErrorTest(TopTest):
                           await self.host.read(Reg.ERR_UNCORR_LOG),
                           await self.host.read(Reg.ERR_COUNTS))
 
-    async def expect_corrected(self, table):
+    async def expect_corrected(self, table, error_results=False):
+        """error_results: error results were allowed while the record was
+        repaired, and each of them sets the UNCORRECTABLE cause."""
         state = await self.error_state()
         text = f"single-bit error in table {table}: {state.describe()}"
         assert state.irq_status & IRQ_CORRECTABLE, "CORRECTABLE not set, " + text
         assert log_valid(state.corr_log), "ERR_CORR_LOG not valid, " + text
         assert log_table(state.corr_log) == table, "ERR_CORR_LOG table, " + text
         assert state.corrected >= 1, "no corrected error counted, " + text
-        assert not state.irq_status & IRQ_UNCORRECTABLE, "UNCORRECTABLE set, " + text
+        assert error_results or not state.irq_status & IRQ_UNCORRECTABLE, \
+            "UNCORRECTABLE set, " + text
         assert state.uncorrectable == 0, "uncorrectable error counted, " + text
         await self.check_irq_pin(IRQ_CORRECTABLE)
         return state
@@ -834,7 +837,7 @@ class SlotLookupCommitTest(ErrorTest):
         await self.cycles(600)
         await self.stop_traffic()
         await self.settle()
-        await self.expect_corrected(TABLE_SLOT_LOOKUP)
+        await self.expect_corrected(TABLE_SLOT_LOOKUP, error_results=True)
         check_repair_window(self, insert, "slot record")
 
 
@@ -947,7 +950,7 @@ class TcamSingleTest(ErrorTest):
         await self.cycles(300)
         await self.stop_traffic()
         await self.settle()
-        await self.expect_corrected(TABLE_TCAM)
+        await self.expect_corrected(TABLE_TCAM, error_results=True)
         check_repair_window(self, record, "TCAM")
 
 
@@ -1019,7 +1022,7 @@ class TcamValidBitTest(ErrorTest):
         await self.cycles(300)
         await self.stop_traffic()
         await self.settle()
-        await self.expect_corrected(TABLE_TCAM)
+        await self.expect_corrected(TABLE_TCAM, error_results=True)
         cycles = check_repair_window(self, record, "TCAM valid bit")
         assert cycles, "no error result while the valid bit was upset"
 
@@ -1159,6 +1162,7 @@ class ResyncInjectionTest(ErrorTest):
         await self.host.write(Reg.ERR_INJECT, inject_word(table, SINGLE))
         await self.drain_commands()
         expect_status(record, Status.DONE)
+        await self.wait_disarmed(limit=600)
         return record
 
     async def body(self):
@@ -1182,7 +1186,6 @@ class ResyncInjectionTest(ErrorTest):
             await self.commit_and_inject(table)
         last = await self.commit_and_inject(TABLE_SLOT_LOOKUP)
         await self.cycles(600)
-        await self.host.write(Reg.ERR_INJECT, 0)
         await self.run_commit()
         await self.cycles(600)
         await self.stop_traffic()
@@ -1190,8 +1193,10 @@ class ResyncInjectionTest(ErrorTest):
         self.add_window(ErrorWindow("repair of a resync upset", start,
                                     last.pop_cycle + 330 + REPAIR_WINDOW, by_cycle=True))
         state = await self.error_state()
-        assert not state.irq_status & IRQ_UNCORRECTABLE, \
+        assert state.uncorrectable == 0, \
             f"uncorrectable error from single-bit upsets: {state.describe()}"
+        assert state.irq_status & IRQ_CORRECTABLE and state.corrected >= 1, \
+            f"no corrected error reported for the resync upsets: {state.describe()}"
 
 
 # ============================================================================
