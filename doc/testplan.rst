@@ -420,9 +420,12 @@ are listed in the following table.
 The scrubber runs at its fastest interval (``SCRUB_CONTROL`` = 1) in the
 tests of the following table. The figures are printed with the prefix
 ``MEASURED``. Those measured so far by ``make test`` at 3 tiles and 16 TCAM
-entries are a pass of 6,280 cycles without traffic (``ScrubPassTest``) and
-0.984 header per cycle with updates back to back
-(``ScrubThroughputUpdatesTest``). ``SweepPeriodTest`` measured wrong results
+entries are a pass of 6,280 cycles without traffic (``ScrubPassTest``),
+1.000 header per cycle with no update (``ScrubThroughputIdleTest``), 0.984
+header per cycle with updates back to back (``ScrubThroughputUpdatesTest``),
+a worst landing time of 348 cycles (``ScrubLandingTimeTest``) and no cost of
+the guard at 16 and 4 cycles, because no walk built in this release asks
+for a slot (``ScrubGuardSixteenTest``, ``ScrubGuardFourTest``). ``SweepPeriodTest`` measured wrong results
 of the upset record over 543 cycles, the last 468 cycles after the commit
 completion.
 

@@ -88,15 +88,8 @@ KNOWN_ISSUES = {
         "no header gets the error result while a TCAM bank-bit upset is repaired",
     "VectorMidUpdateTest":
         "an insert refused for an uncorrectable vector read logs no error",
-}
-
-# Tests written but not yet run against the merged error paths
-NOT_YET_RUN = {
-    "VectorScrubTest",
-    "ScrubThroughputIdleTest",
-    "ScrubLandingTimeTest",
-    "ScrubGuardSixteenTest",
-    "ScrubGuardFourTest",
+    "VectorScrubTest":
+        "the tile walk of the scrubber is not built",
 }
 
 
@@ -105,9 +98,6 @@ def cases():
         marks = []
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
-        elif name in NOT_YET_RUN:
-            marks.append(pytest.mark.xfail(reason="not yet run against the merged error "
-                                                  "paths", strict=False))
         yield pytest.param(name, id=name, marks=marks)
 
 
