@@ -12,10 +12,11 @@ Driffield-ACL Design Review
 The plan was reviewed against the requirements before design work, by
 working concrete cases through it: operations that meet on the same state,
 full queues, errors and resets in mid-operation, and the cycle budgets. A
-second reading of the plan added cases R-15 to R-19. Each finding is listed
-in the following table with the failing case, its severity, the fix taken
-into the specification (or the reason for none) and the test or run that
-covers it. A covering test named "not yet written" does not exist in the
+second reading of the plan added cases R-15 to R-19, and a review of the
+revised slot-record storage, flop-table checks and scrubber added R-20 to
+R-24. Each finding is listed in the following table with the failing case,
+its severity, the fix taken into the specification (or the reason for none)
+and the test or run that covers it. A covering test named "not yet written" does not exist in the
 repository.
 
 .. list-table::
@@ -42,14 +43,17 @@ repository.
      - High
      - The L and E copies back each other up, and only a word bad in both
        is poisoned.
-     - Not yet written. The backup read is not built (known issues).
+     - ``ChunkEngineSingleTest`` and ``ChunkEngineDoubleTest`` (top level,
+       failing, known issues) and the tile unit tests of E rebuilt from L
+       and L rebuilt from E (``test_tile.py``). A word bad in both copies
+       cannot be made through ``ERR_INJECT``, because one injection reaches
+       one copy, and is tested only in ``test_tile.py``.
    * - R-3
      - Modify action on a TCAM rule is either visible before the commit or
        lost.
      - High
      - TCAM entries carry a per-bank action column and counter generation.
-     - ``test_engine.py`` runs a TCAM modify action. A top-level test under
-       traffic is not yet written.
+     - ``TcamModifyTest`` (top level) and ``test_engine.py``
    * - R-4
      - One tile of a live IPv6 gang is set to IPv4, so the gang AND mixes
        profiles.
@@ -63,7 +67,8 @@ repository.
      - High
      - A delete clears the shadow record first, so the rule always leaves
        at the commit, and leaves the slot stale when the purge fails.
-     - ``StaleDeleteTest`` (top level) and ``test_engine.py``
+     - ``StaleDeleteTest`` (top level, failing since the model follows the
+       partial purge, known issues) and ``test_engine.py``
    * - R-6
      - A slot is deleted and reinserted in one batch, and old-epoch hits
        during the drain mix with the new rule's counts.
@@ -75,24 +80,29 @@ repository.
      - Scrubber slots were in neither budget, so they cost headers and push
        the landing time past 1,200 cycles.
      - High
-     - The scrubber uses idle cycles only, never asks for a slot while a
-       header waits, and has a starvation guard that is off after reset.
-     - Not yet written. The scrubber is not built.
+     - The scrubber uses idle cycles and the RAM stages that engine slots
+       leave unbound, never asks for a slot while a header waits, and has a
+       starvation guard that is off after reset.
+     - ``ScrubThroughputIdleTest``, ``ScrubThroughputUpdatesTest``,
+       ``ScrubLandingTimeTest``, ``ScrubGuardSixteenTest`` and
+       ``ScrubGuardFourTest`` (top level). No walk built so far asks for a
+       slot, so the guard's cost is measured as zero (known issues).
    * - R-8
      - Flop tables had no check bits, so a flipped reference count frees a
        referenced vector.
      - Medium
      - Check bits on every table. Engine reads check before use.
-     - Unit tests with injected errors in ``test_tile.py`` (slot records)
-       and ``test_edge.py`` (TCAM, boundaries). Top-level test not yet
-       written.
+     - Unit tests with injected errors in ``test_tile.py`` and
+       ``test_edge.py``. ``VectorMidUpdateTest`` and ``SlotMasterDoubleTest``
+       (top level, failing, known issues).
    * - R-9
      - An uncorrectable counter word is rewritten with fresh check bits by
        the next hit, and read-and-clear returns wrong counts as good.
      - Medium
      - The word stays marked and its read-and-clear returns the
        uncorrectable status.
-     - ``test_edge.py`` (counter unit). Top-level test not yet written.
+     - ``CounterDoubleTest`` (top level) and ``test_edge.py`` (counter
+       unit)
    * - R-10
      - A command pushed in the first cycle after reset runs during
        initialization and is overwritten by the initialization sweep.
@@ -114,8 +124,9 @@ repository.
      - Medium
      - The budget counts three slots per touched ID, and the landing time is
        measured from the command's start.
-     - ``LandingTimeTest`` (top level) measures landing under full load. A
-       rule set that forces signature collisions is not yet written.
+     - ``LandingTimeTest`` (top level) and ``collision_landing_after_commit``
+       in ``test_engine.py`` (689 cycles with 30 colliding committed
+       vectors). ``collision_landing_full_chunk`` fails (known issues).
    * - R-13
      - The tile merge and the TCAM merge are five compare levels planned
        into two stages.
@@ -141,17 +152,24 @@ repository.
        unchecked record until a sweep finds it, so a deny is missed with
        the error flag clear.
      - High
-     - Not yet fixed. Continuous decoding of every flop record, with an
-       uncorrectable record treated as a possible match, is still open.
-     - Not yet written.
+     - Every flop record has a registered bad flag from its overall parity. A
+       header that depends on a bad record gets the error result, and a
+       repair port per table corrects a single-bit upset within a few
+       cycles.
+     - ``SlotLookupCommitTest``, ``TcamSingleTest`` and ``BoundarySingleTest``
+       (top level), the unit tests of ``test_tile.py`` and ``test_edge.py``.
+       ``TcamValidBitTest`` fails (known issues).
    * - R-17
      - A purge over the budget is all or nothing, so with 40 live vectors a
        deleted wildcard rule's slot stays stale for as long as those rules
        remain.
      - Medium
-     - Not yet fixed. A partial purge that cleans as many vectors as free
-       IDs allow is still open.
-     - Not yet written.
+     - A purge over the budget cleans whole vectors in ascending ID order while
+       the budget holds, and leaves the slot stale. Specified, but not yet
+       built in the engine (known issues).
+     - ``PartialPurgeTest`` (top level), ``partial_purge_39`` and
+       ``partial_purge_commits`` in ``test_engine.py``, all failing (known
+       issues).
    * - R-18
      - A batch that writes one slot twice flips the shadow counter
        generation back onto the live rule's column and clears its counts.
@@ -167,3 +185,54 @@ repository.
        ``DONE_STALE`` and the interrupt is raised.
      - ``vector_double_error`` and ``lane_metadata_double_error`` in
        ``test_engine.py``. Top-level test not yet written.
+   * - R-20
+     - Action column and counter generation are moved to a RAM that every
+       lookup reads, so the resync cannot copy them through its busy port
+       within 300 cycles.
+     - High
+     - They stay in the lookup copy of the slot records, covered by its
+       parity check, and are selected for the winner by slot index after
+       the per-tile minimum. The master copy is never read by lookups and
+       resyncs in 128 cycles.
+     - ``CommitTimeTest`` (top level) and the winner rule-bit tests of
+       ``test_tile.py::test_prio_resolve``. The 12-tile resolver synthesis
+       did not finish (known issues).
+   * - R-21
+     - The scrubber reads a master slot record that the resync has not yet
+       reached and rewrites the lookup copy from it, so a rule inserted in
+       the last batch disappears at the next commit with no error flag.
+     - High
+     - Repair and sweep leave a table alone while a resync runs on it, and
+       a write-back is dropped if either copy was written after the read.
+       The same holds for the L and E copies of chunk tables.
+     - ``ResyncInjectionTest`` (top level, failing, known issues). The unit
+       tests of ``test_tile.py`` drop write-backs during a resync and after
+       a newer write.
+   * - R-22
+     - An upset clears the valid or type bit of a TCAM entry, the entry's
+       check is skipped because headers depended only on valid entries of
+       their family, and a deny is missed with no error flag.
+     - High
+     - Every header depends on every TCAM entry, whatever its valid and
+       type bits.
+     - ``TcamValidBitTest`` (top level, failing, known issues) and the TCAM
+       unit tests of bad flags on invalid entries (``test_edge.py``)
+   * - R-23
+     - One correctable upset in a boundary or TCAM entry turns every header
+       of its bank or family into an error result until the sweep arrives,
+       which under saturated input may be never.
+     - High
+     - Each flop table has its own repair port (priority encoder over the
+       bad flags, one decoder, write-back) that needs no pipeline slot.
+     - ``TcamSingleTest`` and ``BoundarySingleTest`` (top level), and the
+       repair windows measured in ``test_edge.py`` and ``test_tile.py``
+   * - R-24
+     - A two-bit upset in one lookup record keeps its parity, so a changed
+       priority picks the wrong rule with no error flag.
+     - Medium
+     - A background sweep decodes every record, or rewrites it from the
+       master, at least every 1,024 cycles with no update. The remaining
+       window is a stated limit (known issues). A master word with a
+       double-bit error is rebuilt from the lookup copy.
+     - ``SweepPeriodTest`` (top level). ``SlotMasterDoubleTest`` fails (known
+       issues).
