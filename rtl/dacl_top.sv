@@ -568,7 +568,7 @@ module dacl_top
   dacl_scrubber #(
     .NumTiles      (NumTiles),
     .TcamEntries   (TcamEntries),
-    .ScrubTiles    (1'b0),
+    .ScrubTiles    (1'b1),
     .ScrubAction   (1'b1),
     .ScrubCounters (1'b1),
     .ScrubQueues   (1'b1),
@@ -600,6 +600,6 @@ module dacl_top
   );
 
   logic unused_scrub_ports;
-  assign unused_scrub_ports = ^{scrub_tile_req, tile_scrub_rsp, scrub_engine_req};
+  assign unused_scrub_ports = ^scrub_engine_req;
 
 endmodule
