@@ -37,6 +37,6 @@ TOP_TCAM_ENTRIES = 16
 def test_scrubber_top():
     sim.run("dacl_top", "scrub_top_tests", TEST_DIR,
             parameters={"NumTiles": TOP_TILES, "TcamEntries": TOP_TCAM_ENTRIES},
-            build_name=f"scrub/top_tiles{TOP_TILES}_tcam{TOP_TCAM_ENTRIES}",
+            build_name=f"top/tiles{TOP_TILES}_tcam{TOP_TCAM_ENTRIES}", ports_only=True,
             extra_env={"DACL_NUM_TILES": str(TOP_TILES),
                        "DACL_TCAM_ENTRIES": str(TOP_TCAM_ENTRIES)})

@@ -101,13 +101,12 @@ def cases():
         yield pytest.param(name, id=name, marks=marks)
 
 
-# The build has its own folder, so that this file and test_top.py can run on
-# two workers at once
+# Every top-level test file of this configuration shares one build
 @pytest.mark.parametrize("name", list(cases()))
 def test_top_errors(name):
-    build_name = f"top_errors/tiles{TILES}_tcam{TCAM_ENTRIES}"
+    build_name = f"top/tiles{TILES}_tcam{TCAM_ENTRIES}"
     build_dir = sim.BUILD / build_name
     sim.run(TOPLEVEL, MODULE, TEST_DIR, parameters={"NumTiles": TILES, "TcamEntries": TCAM_ENTRIES},
-            build_name=build_name, testcase=name,
+            build_name=build_name, testcase=name, ports_only=True,
             extra_env={"DACL_NUM_TILES": str(TILES), "DACL_TCAM_ENTRIES": str(TCAM_ENTRIES),
                        "DACL_COVERAGE_DIR": str(build_dir)})

@@ -37,10 +37,9 @@ def cases():
 
 @pytest.mark.parametrize("name", list(cases()))
 def test_top_update(name):
-    # Own build, so this file can run beside test_top.py
-    build_name = f"top_update/tiles{TILES}_tcam{TCAM_ENTRIES}"
+    build_name = f"top/tiles{TILES}_tcam{TCAM_ENTRIES}"
     build_dir = sim.BUILD / build_name
     sim.run(TOPLEVEL, MODULE, TEST_DIR, parameters={"NumTiles": TILES, "TcamEntries": TCAM_ENTRIES},
-            build_name=build_name, testcase=name,
+            build_name=build_name, testcase=name, ports_only=True,
             extra_env={"DACL_NUM_TILES": str(TILES), "DACL_TCAM_ENTRIES": str(TCAM_ENTRIES),
                        "DACL_COVERAGE_DIR": str(build_dir)})
