@@ -35,7 +35,7 @@ INTERVAL_W       = 7
 TCAM_KEY_W       = 312
 FIELDS_W         = 2 + 2 * ADDR_W + 2 * PORT_W + PROTO_W + META_W
 BEAT_W           = 8 * HDR_BYTES + HDR_BYTES + IN_PORT_W + FRAME_LEN_W
-TAG_W            = 1 + 1 + EPOCH_W + 2 + FRAME_LEN_W
+TAG_W            = 1 + 1 + 1 + EPOCH_W + 2 + FRAME_LEN_W
 
 CHUNKS_V4        = 13
 CHUNKS_V6        = 37
