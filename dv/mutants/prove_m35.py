@@ -20,7 +20,8 @@ SOURCES = ["dacl_pkg.sv", "dacl_secded_enc.sv", "dacl_secded_dec.sv", "dacl_ram_
 BUILDS = [(1, 16), (3, 16), (12, 64)]
 
 # The mutated constant is one in either width, so both sides fold to the same
-# adder and every partition must match
+# adder. The whole unit is one partition, because per-flop partitions number
+# over twenty thousand.
 CONFIG = """\
 [gold]
 {read_gold}
@@ -33,6 +34,9 @@ flatten
 prep -top {top}
 memory -nomap
 flatten
+
+[collect *]
+group *
 
 [strategy sby]
 use sby
