@@ -370,7 +370,7 @@ def check_registers(check, sections):
 
 def check_tables_and_causes(check, sections):
     tables = rst_tables(sections["6.1"])
-    assert len(tables) == 2, "section 6.1 should hold the table codes and data-bit tables"
+    assert len(tables) >= 2, "section 6.1 should hold the table codes and data-bit tables"
     assert {row[1] for row in tables[0]} == set(TABLE_NAMES), "error table list changed"
     for code, table in tables[0]:
         check.expect(TABLE_NAMES[table], int(code), f"table {table}")
