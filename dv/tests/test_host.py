@@ -222,7 +222,7 @@ TABLE_NAMES = {
     "Chunk table, engine copy": "DACL_TBL_CHUNK_E",
     "Vector memory": "DACL_TBL_VECTOR",
     "Lane metadata": "DACL_TBL_LANE_META",
-    "Slot records": "DACL_TBL_SLOT_RECORD",
+    "Slot records, master copy": "DACL_TBL_SLOT_RECORD",
     "TCAM entries": "DACL_TBL_TCAM",
     "Port boundaries": "DACL_TBL_BOUNDARY",
     "Action RAM": "DACL_TBL_ACTION",
