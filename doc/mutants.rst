@@ -9,7 +9,8 @@ Driffield-ACL Mutant Testing
 1 Mutants
 =========
 
-The unit tests are measured against 30 one-line faults planted in the RTL.
+The unit tests are measured against one-line faults planted in the RTL: 30
+for the units of the first build and two for the scrubber.
 Every mutant is a deliberate test bug. It is applied only to a copy of the
 source tree under ``build/mutants/<id>/`` and never to the product, and the
 table ``dv/mutants/mutants.tsv`` holds every mutant as its file, the line
@@ -178,6 +179,10 @@ table.
      - 1
      - 1
      - ``test_engine.py::test_engine``
+   * - ``dacl_scrubber.sv``
+     - 1
+     - 1
+     - ``test_scrub.py::test_scrubber``
 
 4 Running
 =========
@@ -399,6 +404,98 @@ following table.
      - killed
      - random_match: header 0: winner with a rule ID of an entry invalid in the header's bank
 
+After the port range encoder, the TCAM, the action formatter, the counters
+and the resolver were restructured and the scrubber was added, the rows were
+checked against the new sources. The lines of M11, M12, M14, M16 and M25 are
+gone, and the text of M26 now stands only on a line of different meaning (an
+error count of the resolver), so these six rows left the table. The lines of
+M07, M15, M18, M20 and M22 moved to places where their text is no longer
+unique, and their line numbers were set to the statement that moved, found
+by its surrounding lines. Replacement rows were drawn for the same files and
+kinds (M32 to M36 and M40), and the scrubber's share was drawn as M38 and
+M39. M37 was drawn from ``dacl_slot_records.sv``, although the share table
+gives the resolver's share to ``dacl_prio_resolve.sv``, so it was taken out
+again after one run and the data row was drawn again as M40. In its one run
+M37 survived, because its loop bound of 2 only adds writes to a bank index
+that does not exist. The new and moved rows were run with
+``python3 dv/mutants/run.py <ids> --jobs 3 --build-jobs 2 --timeout 2400``
+and gave the results in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 10 46
+
+   * - ID
+     - Line at draw time
+     - Kind
+     - Verdict
+     - First failure
+   * - M07
+     - ``dacl_epoch_ctrl.sv:109``
+     - control
+     - killed
+     - commit_flip_timing: cycle 0
+   * - M15
+     - ``dacl_action_format.sv:371``
+     - control
+     - killed
+     - latency_and_rate: assert 0 >= 290
+   * - M18
+     - ``dacl_regs.sv:238``
+     - data
+     - killed
+     - test_staging_strobes: read 0x100 after strobed writes
+   * - M20
+     - ``dacl_cmd_queue.sv:335``
+     - control
+     - killed
+     - checker dacl_host_harness.u_cmd_queue.u_checker.g_queue[0].a_head_valid_level
+   * - M22
+     - ``dacl_tile.sv:171``
+     - control
+     - killed
+     - injected_errors: table 0: inject_done pulses 0
+   * - M32
+     - ``dacl_port_range.sv:656``
+     - control
+     - killed
+     - checker dacl_port_range.u_port_range_checker.g_bank[0].g_field[0].assert_no_zero
+   * - M33
+     - ``dacl_tcam.sv:120``
+     - data
+     - killed
+     - random_match: header 4: winner with a wrong rule ID
+   * - M34
+     - ``dacl_action_format.sv:74``
+     - data
+     - killed
+     - latency_and_rate: initialization did not finish
+   * - M35
+     - ``dacl_counters.sv:397``
+     - data
+     - equivalent
+     - Proved equivalent with eqy at NumTiles 1 and 3 (section 6)
+   * - M36
+     - ``dacl_prio_resolve.sv:159``
+     - control
+     - killed
+     - lookup_parity_error_and_repair: trial 0: injected lookup record
+   * - M38
+     - ``dacl_scrubber.sv:248``
+     - data
+     - killed
+     - walks_random_latency: request started after a cycle with enable low
+   * - M39
+     - ``dacl_scrubber.sv:131``
+     - control
+     - killed
+     - walks_fastest: watchdog: 0 of 2 passes in 4236 cycles
+   * - M40
+     - ``dacl_prio_resolve.sv:603``
+     - data
+     - killed
+     - random_lookups_against_linear_search: 1107 mismatches
+
 6 Equivalent Mutants
 ====================
 
@@ -449,5 +546,14 @@ The proof covers only these four builds. The action RAM of the other
 NumTiles values from 2 to 11 takes the same arrangement change but was not
 proved. ``run.py`` has no mark for an equivalent mutant, so the row carries the
 proof as the reason in its waiver column, and ``run.py`` reports it as a
-waived survivor. It is the only waived row.
+waived survivor.
+
+M35 changes the width of the constant one in the packet count adder of
+``dacl_counters`` from ``PktCountW + 1`` to ``PktCountW - 1`` bits. The
+constant is still one and is extended to the width of the sum, so the adder
+is unchanged. ``python3 dv/mutants/prove_m35.py`` proves this with eqy in the
+same way as M08, with the whole unit in one partition, for NumTiles 1 and 3
+with TcamEntries 16, and both builds were proved. A run at NumTiles 12 with
+TcamEntries 64 did not finish within 30 minutes and was stopped, so that
+build is not proved. M08 and M35 are the two waived rows.
 

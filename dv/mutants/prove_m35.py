@@ -17,7 +17,7 @@ SOURCES = ["dacl_pkg.sv", "dacl_secded_enc.sv", "dacl_secded_dec.sv", "dacl_ram_
            "dacl_counters.sv"]
 
 # NumTiles and TcamEntries of the builds that are proved
-BUILDS = [(1, 16), (3, 16), (12, 64)]
+BUILDS = [(1, 16), (3, 16)]
 
 # The mutated constant is one in either width, so both sides fold to the same
 # adder. The whole unit is one partition, because per-flop partitions number

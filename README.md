@@ -53,8 +53,11 @@ commits under traffic without any lookup seeing a half-applied change.
 - Ternary overflow branch, merged with the tiles by priority and rule ID.
 - Double-banked rule state with epoch-tagged headers, so every result equals
   a linear search over one committed rule set.
-- SECDED on every table, per-rule packet and byte counters in two
-  generations, command and completion queues behind AXI4-Lite.
+- SECDED on every table, with a parity bad flag and a repair port on every
+  flop table, lookup and master copies of the slot records, and a background
+  scrubber with a starvation guard.
+- Per-rule packet and byte counters in two generations, command and
+  completion queues behind AXI4-Lite.
 
 ## Repository
 
@@ -70,12 +73,14 @@ commits under traffic without any lookup seeing a half-applied change.
 
 The test command is `make lint test elab`. It needs Verilator, slang, Yosys
 with `read_slang`, Python 3 and the Python packages pinned in `.ci/run`,
-which installs them and runs the same three targets.
+which installs them (and ccache for the simulation builds) and runs the same
+three targets, then `make formal` and `make mutants`. Worker counts follow
+the number of cores.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the 1, 3 and 12 tile builds |
-| `make test` | Unit and top-level cocotb tests under pytest |
+| `make test` | Unit and top-level cocotb tests under pytest, at 1, 3 and 12 tiles |
 | `make elab` | Yosys elaboration of each build, failing on latches, loops and undriven or multiply driven nets |
 
 Further targets, run outside `make test`:
@@ -83,22 +88,25 @@ Further targets, run outside `make test`:
 | Target | What it runs |
 |---|---|
 | `make formal` | SymbiYosys proofs of result order, epoch drain and lane vector accounting (`doc/formal.rst`) |
-| `make mutants` | The 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv` against their tests (`doc/mutants.rst`) |
+| `make mutants` | The deliberate one-line RTL faults of `dv/mutants/mutants.tsv` against their tests (`doc/mutants.rst`) |
+| `make test-full` | The full-size top-level tests (12 tiles, 64 TCAM entries) that CI leaves out |
 | `make synth-unit UNIT=... PARAMS=...` | Yosys synthesis of one unit on the ASAP7 cells and slow-corner timing at 450 MHz (`doc/timing.rst`) |
+| `make synth` | Every unit synthesized once with the parameters of the 12-tile top level, then the joined netlist timed |
 
 ## Measured results
 
 The figures below were measured by the top-level tests of `make test` at 3
-tiles and 16 TCAM entries, and by `make synth-unit` for the clock.
+tiles and 16 TCAM entries, and by `make synth` for the clock.
 
 | Target | Limit | Measured |
 |---|---|---|
 | Lookup latency | Fixed, at most 28 cycles | 23 cycles for every header |
-| Throughput, no update | 1 header per cycle | 1.000 |
-| Throughput, back-to-back updates | At least 2/3 header per cycle | 0.984 |
-| Insert or delete landing, full load | At most 1,200 cycles | 418 cycles worst |
+| Throughput, no update | 1 header per cycle | 1.000, also with the scrubber at its fastest interval |
+| Throughput, back-to-back updates | At least 2/3 header per cycle | 0.984 (0.936 with denser batches) |
+| Insert or delete landing, full load | At most 1,200 cycles | 418 cycles worst, 689 with forced signature collisions |
 | Commit drain and resync | At most 330 cycles | At most 168 cycles |
-| Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | 679 ps or more for seven lookup units timed alone before placement |
+| Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Every unit that finished synthesis meets it alone before placement, 156 ps or more (`make synth`); the 12-tile resolver and the joined netlist are not timed |
 
-The full design has not been synthesized or laid out. The open items are
-listed in `doc/known_issues.rst`.
+The full design has not been laid out, and `make synth` does not complete
+(the 12-tile resolver does not finish synthesis). The open items are listed
+in `doc/known_issues.rst`.
