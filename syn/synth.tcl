@@ -93,9 +93,14 @@ if {$units ne ""} {
   set pattern {\n  (dacl_\w+) #\(\n((?:    \.\w+\([^\n]*\),?\n)+)  \)}
   foreach {whole unit body} [regexp -all -inline $pattern $netlist] {
     set assignments {}
+    # Local constants are listed too and are ignored by -G, but a wide one
+    # (a signature table) is not a valid override, so only values of up to
+    # 32 bits are passed, which covers every parameter of the units
     foreach {pair name width base digits} \
         [regexp -all -inline {\.(\w+)\((\d+)'([dh])([0-9a-f]+)\)} $body] {
-      lappend assignments $name=[expr {$base eq "h" ? "0x$digits" : $digits}]
+      if {$width <= 32} {
+        lappend assignments $name=[expr {$base eq "h" ? "0x$digits" : $digits}]
+      }
     }
     set handle [open $out_dir/$unit.params w]
     puts $handle [join $assignments " "]
