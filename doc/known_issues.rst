@@ -145,11 +145,24 @@ The features in the following table are specified but not yet built.
      - Not built. The scrubber's engine walk is left out, and after an
        uncorrectable metadata word commands on that tile return
        ``UNCORRECTABLE`` until reset.
+   * - Scrubber tile walk
+     - The tiles have their scrub port (tested in ``test_tile.py``), but the
+       scrubber's tile walk is not connected, because the pass length with
+       it is neither specified nor measured. ``SCRUB_CONTROL.WALKS`` reads
+       0b01110, chunk tables and vector memories are not scrubbed, and the
+       starvation guard has no walk that asks for a slot.
    * - Full-design synthesis
      - ``make synth`` does not complete (section 2). The 64-entry TCAM and
        the update engine have not been timed.
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` do not exist yet.
+   * - CI duration
+     - CI_DURATION
+   * - Formal under load
+     - The planted-bug checks of ``make formal`` end on SymbiYosys time-outs,
+       which are wall-clock limits. On a machine loaded by other work two of
+       them (``free_ignores_alloc``, ``count_keeps_old``) timed out before
+       their expected failure, which fails the stage.
 
 4 Weaknesses
 ============

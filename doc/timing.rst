@@ -68,236 +68,175 @@ that placement adds, and the layout flow remains the sign-off.
 
 ``sta.tcl`` exits with an error when the worst setup slack is negative.
 
+``make synth`` builds the full design (12 tiles, 64 TCAM entries) unit by
+unit. It first reads ``dacl_top`` with every unit as a black box, which gives
+the top-level glue and, for each unit, the parameter values of its
+instances. Each unit is then synthesized and timed alone by ``synth-unit``
+with those values (four at a time), so the tile is synthesized once for all
+twelve instances, and finally the glue and the unit netlists are read
+together and timed as one design.
+
 2 Results
 =========
 
-Each unit was run alone, with its own ports as the timing boundary. A path
-from an input port to an output port therefore has half the period. The
-results are given in the following table. Cells and flops are counted as
-synthesized, before fanout buffering. Slack is the worst setup slack after
-fanout buffering.
+The units below were synthesized and timed by one run of ``make synth``,
+each alone with its own ports as the timing boundary and the parameters of
+its instances in the 12-tile top level. A path from an input port to an
+output port therefore has half the period. Cells and flops are counted as
+synthesized, before fanout buffering, and macros are the ``fakeram7`` and
+``fakeregfile`` instances. Slack is the worst setup slack after fanout
+buffering. The figures are given in the following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Parameters
      - Cells
      - Flops
      - Macros
      - Worst slack (ps)
-     - TNS (ps)
-     - Make target
    * - ``dacl_ingress``
-     - None
-     - 4,046
-     - 1,235
+     - 4,173
+     - 1,252
      - 0
-     - 804.5
-     - 0
-     - ``make synth-unit UNIT=dacl_ingress``
+     - 675.3
    * - ``dacl_key_extract``
-     - None
-     - 12,262
-     - 2,541
+     - 12,328
+     - 2,545
      - 0
-     - 847.8
-     - 0
-     - ``make synth-unit UNIT=dacl_key_extract``
+     - 799.9
    * - ``dacl_port_range``
-     - None
-     - 152,570
+     - 152,854
      - 13,277
      - 0
-     - 354.8
-     - 0
-     - ``make synth-unit UNIT=dacl_port_range``
+     - 346.7
    * - ``dacl_tile``
-     - ``TileIndex=0``
-     - 106,852
-     - 12,752
+     - 134,794
+     - 14,373
      - 52
-     - 678.8
-     - 0
-     - ``make synth-unit UNIT=dacl_tile PARAMS=TileIndex=0``
-   * - ``dacl_prio_resolve``
-     - ``NumTiles=3``
-     - 361,071
-     - 43,092
-     - 0
-     - 895.8
-     - 0
-     - ``make synth-unit UNIT=dacl_prio_resolve PARAMS=NumTiles=3``
+     - 156.3
    * - ``dacl_tcam``
-     - ``TcamEntries=16``
-     - 66,312
-     - 12,715
+     - 342,475
+     - 45,356
      - 0
-     - 740.4
-     - 0
-     - ``make synth-unit UNIT=dacl_tcam PARAMS=TcamEntries=16``
+     - 842.1
    * - ``dacl_action_format``
-     - Defaults (12 tiles, 64 entries)
-     - 3,727
-     - 538
+     - 5,031
+     - 631
      - 4
-     - 895.1
-     - 0
-     - ``make synth-unit UNIT=dacl_action_format``
+     - 791.1
    * - ``dacl_counters``
-     - Defaults (12 tiles, 64 entries)
-     - 16,038
-     - 1,154
+     - 17,565
+     - 1,352
      - 75
-     - 908.7
+     - 931.8
+   * - ``dacl_regs``
+     - 11,490
+     - 1,738
      - 0
-     - ``make synth-unit UNIT=dacl_counters``
+     - 874.8
+   * - ``dacl_cmd_queue``
+     - 40,845
+     - 4,355
+     - 23
+     - 817.9
+   * - ``dacl_epoch_ctrl``
+     - 144
+     - 27
+     - 0
+     - 1,024.5
+   * - ``dacl_scrubber``
+     - 1,140
+     - 126
+     - 0
+     - 1,023.2
+   * - ``dacl_reset_sync``
+     - 5
+     - 2
+     - 0
+     - 1,553.3
+
+Every unit timed meets 450 MHz before placement. The tile's worst path is
+the sum of the per-chunk error counts into the scrub response, which
+registering the summed counts would shorten. The port range encoder was
+restructured to finish synthesis: lookups compare only the header's bank in
+p5 and encode the index from a thermometer code in p6, and boundary edits
+are registered and share one list port with the engine compare and the
+repair read. Its 152,854 cells hold 11,176 stored bits with their parity
+trees, comparators and two-input flop multiplexers, about 11.6 cells per
+stored bit, and were judged in line with the job. The TCAM's 342,475 cells
+serve 64 entries of 624 content bits with per-bank bits, check bits, parity
+flags and a four-stage minimum tree.
 
 3 Worst Paths
 =============
 
-The worst setup path of each unit is given in the following table. Levels
-count every cell between the launching flop, macro or port and the
-endpoint, buffers included. In every unit of the table the worst path
-starts at an input port. The port delays leave half the period (1,111 ps)
-for a path from an input to an output and three quarters for a path from
-an input to a flop.
+The worst path of each unit, and the slack of its worst path that starts
+and ends inside the unit, are given in the following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Start point
-     - End point
-     - Levels
-     - Slack (ps)
+     - Worst path
+     - Internal worst slack (ps)
    * - ``dacl_ingress``
-     - ``pipe_en`` (input)
-     - ``ingress_epoch_accept`` (output)
-     - 9 (5 buffers)
-     - 804.5
+     - ``regs_ingress_scrub_guard[10]`` (input) to ``s_axis_hdr_tready`` (output), 9 levels
+     - 1,572.1
    * - ``dacl_key_extract``
-     - ``pipe_en`` (input)
-     - ``extract_regs_trunc`` (output)
-     - 8 (6 buffers)
-     - 847.8
+     - ``pipe_en`` (input) to ``extract_regs_nonip`` (output), 9 levels
+     - 1,363.1
    * - ``dacl_port_range``
-     - ``engine_range_req.valid`` (input)
-     - ``check_check_q`` (repair read register)
-     - 38 (25 buffers)
-     - 354.8
+     - ``engine_range_req`` (input) to ``edit_count_check_q``, 33 levels
+     - 783.3
    * - ``dacl_tile``
-     - ``engine_tile_vec_req`` (input)
-     - ``tile_engine_vec_take`` (output)
-     - 13 (7 buffers)
-     - 678.8
-   * - ``dacl_prio_resolve``
-     - ``engine_resolve_record_rd`` (input)
-     - ``data`` register of ``g_read_decode[0].u_record_decode``
-     - 22 (12 buffers)
-     - 895.8
+     - Error report register of chunk table 1 to ``scrub_corrected_q``, 46 levels
+     - 156.3
    * - ``dacl_tcam``
-     - ``engine_tcam_wr`` (input)
-     - ``tcam_regs_inject_done`` (output)
-     - 11 (9 buffers)
-     - 740.4
+     - Not printed by the run
+     - Not printed
    * - ``dacl_action_format``
-     - ``pipe_en`` (input)
-     - ``action_regs_inject_done`` (output)
-     - 6 (3 buffers)
-     - 895.1
+     - ``pipe_en`` (input) to ``action_regs_inject_done`` (output), 9 levels
+     - 1,218.7
    * - ``dacl_counters``
-     - ``pipe_en`` (input)
-     - ``counter_engine_req_take`` (output)
-     - 6 (3 buffers)
-     - 908.7
-
-The worst path that starts and ends inside each unit, on a flop or a macro,
-is given in the following table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Start point
-     - End point
-     - Levels
-     - Slack (ps)
-   * - ``dacl_ingress``
-     - ``ingress_epoch_flip_seq[18]``
-     - ``ingress_epoch_flip_seq[30]``
-     - 7 (2 buffers)
-     - 1,738.7
-   * - ``dacl_key_extract``
-     - ``keep_count_p1[17]``
-     - ``ext_space_p2[1]``
-     - 18 (5 buffers)
-     - 1,374.3
-   * - ``dacl_port_range``
-     - ``edit_valid_q``
-     - ``check_check_q``
-     - 39 (26 buffers)
-     - 790.9
-   * - ``dacl_tile``
-     - Engine copy macro of chunk table 10
-     - ``tile_regs_err[7]``
-     - 22 (7 buffers)
-     - 1,038.0
-   * - ``dacl_prio_resolve``
-     - ``g_minimum[0].leaf_bank``
-     - ``g_minimum[0].level2_p13[1468]``
-     - 31 (18 buffers)
-     - 971.6
-   * - ``dacl_tcam``
-     - ``leaf_p6[34]``
-     - ``level2_p7[0]``
-     - 24 (9 buffers)
-     - 1,199.2
-   * - ``dacl_action_format``
-     - Action memory macro, column 1
-     - ``default_q[45]``
-     - 19 (5 buffers)
-     - 1,177.6
-   * - ``dacl_counters``
-     - ``u_ram`` ``read_row_q[1]``
-     - ``read_fixed_p22[151]``
-     - 30 (16 buffers)
-     - 964.6
+     - ``pipe_en`` (input) to ``counter_engine_req_take`` (output), 5 levels
+     - 963.8
+   * - ``dacl_regs``
+     - ``scrub_pass_q`` to ``scrub_passes_q[31]``, 29 levels
+     - 874.8
+   * - ``dacl_cmd_queue``
+     - ``regs_unit_inject`` (input) to ``queue_regs_inject_done`` (output), 9 levels
+     - 1,005.6
+   * - ``dacl_epoch_ctrl``
+     - ``ingress_epoch_flip_done`` (input) to ``epoch_engine_commit_done`` (output)
+     - 1,726.9
+   * - ``dacl_scrubber``
+     - ``regs_scrub_interval[0]`` (input) to a walk request register, 13 levels
+     - 1,486.6
 
 4 Not Measured
 ==============
 
-The runs in the following table have no timing result, so none of these
-units has been shown to meet 450 MHz. The ``dacl_tcam`` row of section 2
-was measured before the TCAM gained its parity checks and repair port.
+The runs in the following table have no timing result, so these parts have
+not been shown to meet 450 MHz.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Parameters
      - Status
-   * - ``dacl_prio_resolve``
-     - ``NumTiles=12``
-     - Synthesized to 1,423,769 cells and 171,065 flops in 91 minutes
-       (4.8 GB peak). Not timed.
-   * - ``dacl_tcam``
-     - ``TcamEntries=64``
-     - Not run with the parity checks and the repair port of the current
-       design
-   * - ``dacl_update_engine``, ``dacl_update_lane``
-     - Defaults
-     - Not run
-   * - ``dacl_top``
-     - ``NumTiles=3``, ``TcamEntries=16``
-     - Not run
-   * - ``dacl_top``
-     - Full size (``make synth``)
-     - Not run
-
-The full-size block holds 12 tiles (106,852 cells each) and the 12-tile
-resolver (1,423,769 cells), so it will synthesize to about 3 million cells
-before the TCAM, the port range encoder and the update engine are counted.
-This is an estimate from the unit runs and was not measured. The resolver
-alone took 91 minutes and 4.8 GB, so a flat run of the whole block is
-expected to take several hours and more than 8 GB.
+   * - ``dacl_prio_resolve`` at 12 tiles
+     - Not finished. A run of ``make synth-unit UNIT=dacl_prio_resolve
+       PARAMS="NumTiles=12"`` was stopped by the kernel for memory at
+       17.5 GB after about 55 minutes, and in ``make synth`` the same unit
+       was stopped at 9 GB so that the other units could finish. The slot
+       records are written as per-record loops inside single processes,
+       which the front end expands into tens of thousands of empty switches,
+       and rewriting them as per-record generate blocks is the next step.
+   * - ``dacl_update_engine``
+     - Not measured. In ``make synth`` its run stopped at once, because a
+       wide local constant was passed as a parameter (fixed since), and the
+       run started again afterwards had not finished when these figures were
+       taken.
+   * - ``dacl_top``, full size (``make synth``)
+     - Not timed as a whole, because the resolver netlist is missing.

@@ -89,6 +89,9 @@ module engine_harness
   logic                      engine_top_init_done;
   logic                      action_top_init_done;
   logic                      counter_top_init_done;
+  logic                      resolve_top_init_done;
+  logic                      epoch_unit_resync_busy;
+  logic                      resolve_epoch_resync_busy;
 
   // Lookup path
   hdr_beat_t                 ingress_extract_beat_p0;
@@ -181,7 +184,8 @@ module engine_harness
   );
 
   assign init_busy = !(&tile_top_init_done && engine_top_init_done &&
-                       action_top_init_done && counter_top_init_done);
+                       action_top_init_done && counter_top_init_done &&
+                       resolve_top_init_done);
 
   // ==========================================================================
   // Lookup path
@@ -202,6 +206,9 @@ module engine_harness
     .ingress_extract_tag_p0    (ingress_extract_tag_p0),
     .engine_ingress_slot_req   (engine_ingress_slot_req),
     .ingress_engine_slot_grant (ingress_engine_slot_grant),
+    .scrub_ingress_slot_req    (1'b0),
+    .ingress_scrub_slot_grant  (),
+    .regs_ingress_scrub_guard  ('0),
     .epoch_ingress_active      (epoch_ingress_active),
     .epoch_ingress_flip        (epoch_ingress_flip),
     .ingress_epoch_flip_done   (ingress_epoch_flip_done),
@@ -234,6 +241,7 @@ module engine_harness
     .engine_range_req        (engine_range_req),
     .range_engine_rsp        (range_engine_rsp),
     .epoch_unit_resync       (epoch_unit_resync),
+    .epoch_unit_resync_busy  (epoch_unit_resync_busy),
     .epoch_unit_shadow_bank  (epoch_unit_shadow_bank),
     .regs_unit_inject        (regs_unit_inject),
     .range_regs_inject_done  (unit_regs_inject_done[ErrSrcRange]),
@@ -261,7 +269,7 @@ module engine_harness
       .tile_top_init_done      (tile_top_init_done[tile]),
       .scrub_tile_req          ('0),
       .tile_scrub_rsp          (),
-      .epoch_unit_resync_busy  (1'b0),
+      .epoch_unit_resync_busy  (epoch_unit_resync_busy),
       .regs_unit_inject        (regs_unit_inject),
       .tile_regs_inject_done   (unit_regs_inject_done[ErrSrcTiles + tile]),
       .tile_regs_err           (unit_regs_err[ErrSrcTiles + tile])
@@ -282,6 +290,7 @@ module engine_harness
     .engine_tcam_rd_entry    (engine_tcam_rd_entry),
     .tcam_engine_rsp         (tcam_engine_rsp),
     .epoch_unit_resync       (epoch_unit_resync),
+    .epoch_unit_resync_busy  (epoch_unit_resync_busy),
     .epoch_unit_shadow_bank  (epoch_unit_shadow_bank),
     .regs_unit_inject        (regs_unit_inject),
     .tcam_regs_inject_done   (unit_regs_inject_done[ErrSrcTcam]),
@@ -304,8 +313,12 @@ module engine_harness
     .engine_resolve_record_wr  (engine_resolve_record_wr),
     .engine_resolve_record_rd  (engine_resolve_record_rd),
     .resolve_engine_record_rsp (resolve_engine_record_rsp),
+    .engine_resolve_profile_bad(2'b00),
     .epoch_unit_resync         (epoch_unit_resync),
     .epoch_unit_shadow_bank    (epoch_unit_shadow_bank),
+    .epoch_unit_resync_busy    (epoch_unit_resync_busy),
+    .resolve_epoch_resync_busy (resolve_epoch_resync_busy),
+    .resolve_top_init_done     (resolve_top_init_done),
     .regs_unit_inject          (regs_unit_inject),
     .resolve_regs_inject_done  (unit_regs_inject_done[ErrSrcResolve]),
     .resolve_regs_err          (unit_regs_err[ErrSrcResolve])
@@ -336,7 +349,9 @@ module engine_harness
     .action_regs_lookup_error  (action_regs_lookup_error),
     .regs_unit_inject          (regs_unit_inject),
     .action_regs_inject_done   (unit_regs_inject_done[ErrSrcAction]),
-    .action_regs_err           (unit_regs_err[ErrSrcAction])
+    .action_regs_err           (unit_regs_err[ErrSrcAction]),
+    .scrub_action_req          ('0),
+    .action_scrub_rsp          ()
   );
 
   dacl_counters #(
@@ -354,7 +369,9 @@ module engine_harness
     .counter_top_init_done      (counter_top_init_done),
     .regs_unit_inject           (regs_unit_inject),
     .counter_regs_inject_done   (unit_regs_inject_done[ErrSrcCounter]),
-    .counter_regs_err           (unit_regs_err[ErrSrcCounter])
+    .counter_regs_err           (unit_regs_err[ErrSrcCounter]),
+    .scrub_counter_req          ('0),
+    .counter_scrub_rsp          ()
   );
 
   // ==========================================================================
@@ -454,7 +471,9 @@ module engine_harness
     .action_epoch_retire_bank  (action_epoch_retire_bank),
     .epoch_engine_resync_start (epoch_engine_resync_start),
     .engine_epoch_resync_done  (engine_epoch_resync_done),
+    .resolve_epoch_resync_busy (resolve_epoch_resync_busy),
     .epoch_unit_resync         (epoch_unit_resync),
+    .epoch_unit_resync_busy    (epoch_unit_resync_busy),
     .epoch_unit_shadow_bank    (epoch_unit_shadow_bank),
     .epoch_regs_busy           (epoch_regs_busy)
   );

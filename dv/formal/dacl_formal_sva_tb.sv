@@ -65,7 +65,9 @@ module dacl_formal_sva_tb
       .action_regs_lookup_error (action_regs_lookup_error),
       .regs_unit_inject         (regs_unit_inject),
       .action_regs_inject_done  (action_regs_inject_done),
-      .action_regs_err          (action_regs_err)
+      .action_regs_err          (action_regs_err),
+      .scrub_action_req         ('0),
+      .action_scrub_rsp         ()
   );
 
   // ==========================================================================
