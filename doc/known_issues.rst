@@ -157,7 +157,13 @@ The features in the following table are specified but not yet built.
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` do not exist yet.
    * - CI duration
-     - CI_DURATION
+     - Not within the aim of half an hour. In a run of ``bash .ci/run`` on
+       an 8-core machine that was also running synthesis, ``make test``
+       alone took 64 minutes, most of it in the 3-tile and 12-tile top-level
+       builds and the engine testbench runs. That run stopped at ``make
+       test`` on four failures that are mended since, so elaboration, formal
+       and mutants were not timed in it. The duration on a 2-core machine
+       has not been measured.
    * - Formal under load
      - The planted-bug checks of ``make formal`` end on SymbiYosys time-outs,
        which are wall-clock limits. On a machine loaded by other work two of

@@ -398,6 +398,12 @@ it.
      - 28 s
      - 34 s
 
+A later run of ``bash .ci/run`` on a clean clone, with ``CI=true`` and an
+empty ``HOME``, on the same 8-core machine while a synthesis run used four
+cores, took 66 minutes up to the end of ``make test`` (64 minutes for the
+stage itself, 267 minutes of CPU time), and stopped there on four failures
+that are mended since.
+
 The machine was shared with other work throughout, so the wall times above
 stand for that load only. The whole of ``make test`` and ``make mutants``
 and a complete CI run have not been timed. The formal stage failed in that
