@@ -2,14 +2,10 @@
 # test_top_update.py : top-level purge and counter-read tests
 # ============================================================================
 
-from pathlib import Path
-
 import pytest
 
-import sim
+from test_top import run_top
 
-TEST_DIR = Path(__file__).resolve().parent.parent / "top"
-TOPLEVEL = "dacl_top"
 MODULE = "update_tests"
 TILES = 3
 TCAM_ENTRIES = 16
@@ -35,11 +31,8 @@ def cases():
         yield pytest.param(name, id=name, marks=marks)
 
 
+# Same build and run as test_top.py, so every top-level file of this
+# configuration shares one build
 @pytest.mark.parametrize("name", list(cases()))
 def test_top_update(name):
-    build_name = f"top/tiles{TILES}_tcam{TCAM_ENTRIES}"
-    build_dir = sim.BUILD / build_name
-    sim.run(TOPLEVEL, MODULE, TEST_DIR, parameters={"NumTiles": TILES, "TcamEntries": TCAM_ENTRIES},
-            build_name=build_name, testcase=name, ports_only=True,
-            extra_env={"DACL_NUM_TILES": str(TILES), "DACL_TCAM_ENTRIES": str(TCAM_ENTRIES),
-                       "DACL_COVERAGE_DIR": str(build_dir)})
+    run_top(MODULE, name, TILES, TCAM_ENTRIES)
