@@ -3,6 +3,7 @@
 # ============================================================================
 
 import random
+from functools import lru_cache
 
 import cocotb
 
@@ -20,6 +21,14 @@ class HeaderItem(uvm_sequence_item):
         self.gap = gap
 
 
+# Tests send the same header slices many times. The fields depend on the
+# valid bytes and the input port only, and no reader changes them, so one
+# dissection serves every copy.
+@lru_cache(maxsize=8192)
+def header_fields(valid, in_port):
+    return dissect(valid, len(valid), in_port)
+
+
 class Accepted:
     """A header as it was accepted by the block."""
     __slots__ = ("seq", "header", "fields", "cycle")
@@ -27,7 +36,7 @@ class Accepted:
     def __init__(self, seq, header, cycle):
         self.seq = seq
         self.header = header
-        self.fields = dissect(header.data, header.n, header.in_port)
+        self.fields = header_fields(bytes(header.data[:header.n]), header.in_port)
         self.cycle = cycle
 
 
@@ -124,17 +133,27 @@ class ResultMonitor(uvm_monitor):
 
     async def run_phase(self):
         dut = self.dut
-        dut.m_axis_res_tready.value = 1
+        edge = RisingEdge(dut.clk)
+        rst_n = dut.rst_n
+        tvalid = dut.m_axis_res_tvalid
+        tdata = dut.m_axis_res_tdata
+        tready = dut.m_axis_res_tready
+        ready = 1
+        tready.value = ready
         while True:
-            await RisingEdge(dut.clk)
-            if int(dut.rst_n.value) and int(dut.m_axis_res_tvalid.value) and \
-                    int(dut.m_axis_res_tready.value):
-                raw = int(dut.m_axis_res_tdata.value)
+            await edge
+            if ready and int(rst_n.value) and int(tvalid.value):
+                raw = int(tdata.value)
                 observed = Observed(self.count, raw, self.clock.cycle)
                 self.observed.append(observed)
                 self.ap.write(observed)
                 self.count += 1
-            ready = self.rng.random() >= self.stall_chance
-            if not ready:
+
+            # Drive tready only when it changes. Every write costs the
+            # simulator one more evaluation of the design in that cycle.
+            next_ready = int(self.rng.random() >= self.stall_chance)
+            if not next_ready:
                 self.stalled_cycles += 1
-            dut.m_axis_res_tready.value = int(ready)
+            if next_ready != ready:
+                tready.value = next_ready
+                ready = next_ready
