@@ -64,7 +64,30 @@ test-full:
 # Elaboration
 # ============================================================================
 
-elab: $(addprefix elab-,$(BUILDS))
+# Peak resident memory of each elaboration in MB, as Yosys reports it at the
+# end of its log. The 12-tile figure is not measured. It is extrapolated
+# from the 1- and 3-tile runs (about 4.6 GB per tile), so it is above the
+# memory of a 24 GB machine.
+ELAB_MB_1    := 5900
+ELAB_MB_3    := 15200
+ELAB_MB_12   := 57000
+ELAB_ORDER   := 12 3 1
+MEM_MB       := $(shell awk '/^MemAvailable:/ { print int($$2 / 1024) }' /proc/meminfo)
+
+# The elaborations start largest first, and as many run at a time as the
+# cores and the available memory allow
+ELAB_JOBS    ?= $(shell jobs=0; total=0; \
+                  for mb in $(foreach tiles,$(ELAB_ORDER),$(ELAB_MB_$(tiles))); do \
+                    total=$$((total + mb)); \
+                    [ $$total -le $(MEM_MB) ] && [ $$jobs -lt $(CORES) ] || break; \
+                    jobs=$$((jobs + 1)); \
+                  done; echo $$((jobs > 0 ? jobs : 1)))
+
+elab:
+	@echo "elaboration: $(ELAB_JOBS) at a time, $(MEM_MB) MB available"
+	@$(foreach tiles,$(ELAB_ORDER),[ $(ELAB_MB_$(tiles)) -le $(MEM_MB) ] || \
+	  echo "elab-$(tiles): needs about $(ELAB_MB_$(tiles)) MB, more than is available";)
+	@$(MAKE) --no-print-directory -k -j$(ELAB_JOBS) $(addprefix elab-,$(ELAB_ORDER))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
