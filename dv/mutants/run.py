@@ -21,6 +21,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 NOT_COPIED = {"build", ".git"}
+BUILD = Path(os.environ.get("DACL_BUILD", ROOT / "build"))
 MAX_WAIVERS = 2
 BUILD_FAILED = "build_failed"
 MESSAGE_WIDTH = 120
@@ -183,6 +184,7 @@ def run_test(mutant, tree, timeout, build_jobs):
     marker = tree / BUILD_FAILED
     log = tree / "run.log"
     env = dict(os.environ, DACL_BUILD=str(build), PYTHONDONTWRITEBYTECODE="1")
+    env.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
     command = [sys.executable, "-c", PYTEST_WRAPPER, str(marker), str(build_jobs), mutant.test]
     with open(log, "w") as output:
         process = subprocess.Popen(command, cwd=tree, env=env, stdout=output,
@@ -218,6 +220,22 @@ def run_mutant(mutant, work, timeout, build_jobs):
     return outcome
 
 
+def start_order(mutants):
+    """Rows on the long builds and runs start first, in the order pytest
+    uses, so that the pass does not end on one long row."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    from conftest import LONG_FIRST
+
+    def rank(mutant):
+        path, _, name = mutant.test.partition("::")
+        for index, pattern in enumerate(LONG_FIRST):
+            if name.startswith(pattern) or Path(path).stem == pattern:
+                return index
+        return len(LONG_FIRST)
+
+    return sorted(mutants, key=rank)
+
+
 def timed_run(mutant, work, timeout, build_jobs):
     start = time.monotonic()
     outcome = run_mutant(mutant, work, timeout, build_jobs)
@@ -235,7 +253,8 @@ def main():
     parser.add_argument("--work", type=Path,
                         default=Path(os.environ.get("DACL_BUILD", ROOT / "build")) / "mutants")
     parser.add_argument("--timeout", type=int, default=900, help="wall clock per mutant, s")
-    parser.add_argument("--jobs", type=int, default=1, help="mutants run at a time")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="mutants run at a time")
     parser.add_argument("--build-jobs", type=int, default=2, help="C++ build jobs per mutant")
     args = parser.parse_args()
     if args.jobs < 1 or args.build_jobs < 1:
@@ -256,10 +275,10 @@ def main():
     waived = 0
     blocking = 0
     pool = ThreadPoolExecutor(max_workers=args.jobs)
-    runs = [pool.submit(timed_run, mutant, args.work, args.timeout, args.build_jobs)
-            for mutant in mutants]
-    for mutant, result in zip(mutants, runs):
-        outcome, seconds = result.result()
+    runs = {mutant.id: pool.submit(timed_run, mutant, args.work, args.timeout, args.build_jobs)
+            for mutant in start_order(mutants)}
+    for mutant in mutants:
+        outcome, seconds = runs[mutant.id].result()
         note = f"  [waived: {mutant.waiver}]" if mutant.waiver and not outcome.killed else ""
         print(f"{mutant.id}  {mutant.file}:{mutant.line}  {mutant.kind:<7}  "
               f"{outcome.verdict:<11}  {seconds:5.0f} s  {outcome.detail}{note}", flush=True)
