@@ -38,18 +38,46 @@ BUILD_ARGS = [
     "-Wno-MULTIDRIVEN",
 ]
 WAVE_ARGS = ["--trace-fst", "--trace-structs"]
+SOURCE_SUFFIXES = {".sv", ".svh", ".v", ".vlt"}
+
+# C++ optimisation of the model's per-cycle code, in place of Verilator's
+# -Os. It takes about 40 % less compile time on the large builds, and the
+# model runs as fast (doc/testplan.rst, section 7.2).
+OPT_FAST = os.environ.get("DACL_OPT_FAST", "-O1")
 
 
-class PortsOnlyVerilator(cocotb_tools.runner.Verilator):
-    """Verilator runner that gives VPI the top-level ports only. A build for
-    a testbench that touches nothing else compiles and runs faster without
-    every internal signal made public."""
+class DaclVerilator(cocotb_tools.runner.Verilator):
+    """Verilator runner with the project's build settings."""
+
+    def __init__(self, ports_only=False):
+        super().__init__()
+        self.ports_only = ports_only
 
     def _build_command(self):
-        commands = super()._build_command()
-        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
-        commands[0][1:1] = ["--public-depth", "1"]
-        return commands
+        verilate, compile_model = super()._build_command()
+
+        # A testbench that touches only the top-level ports gets a build
+        # without every internal signal made public, which compiles and runs
+        # faster.
+        if self.ports_only:
+            verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
+            verilate[1:1] = ["--public-depth", "1"]
+
+        # Sources are named relative to the build folder. Assertion messages
+        # in the C++ carry the file name, so the same build in a mutant copy
+        # or another checkout then gives the same C++ and hits the compiler
+        # cache.
+        verilate = [relative_source(arg, self.build_dir) for arg in verilate]
+
+        compile_model.append(f"OPT_FAST={OPT_FAST}")
+        return [verilate, compile_model]
+
+
+def relative_source(arg, build_dir):
+    path = Path(arg)
+    if path.suffix in SOURCE_SUFFIXES and path.is_absolute() and path.is_relative_to(ROOT):
+        return os.path.relpath(path, build_dir)
+    return arg
 
 
 def file_list(name="dacl_sim.f"):
@@ -87,6 +115,7 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
     build_args = BUILD_ARGS + (WAVE_ARGS if waves else [])
     key = build_key(toplevel, sources, parameters, build_args)
     key["ports_only"] = ports_only
+    key["opt_fast"] = OPT_FAST
     build_dir.parent.mkdir(parents=True, exist_ok=True)
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
@@ -95,7 +124,7 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
         if binary.is_file() and stamp.is_file() and json.loads(stamp.read_text()) == key:
             return
         stamp.unlink(missing_ok=True)
-        runner = PortsOnlyVerilator() if ports_only else get_runner("verilator")
+        runner = DaclVerilator(ports_only)
         runner.build(
             sources=[str(s) for s in sources],
             hdl_toplevel=toplevel,
