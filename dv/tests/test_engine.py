@@ -48,12 +48,16 @@ KNOWN_ISSUES = {
 }
 
 
+# Each test runs in its own simulation, so that pytest-xdist spreads the long
+# command tests over the workers
 def cases():
     for name, tests in GROUPS.items():
         marks = []
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
-        yield pytest.param(tests, id=name, marks=marks)
+        for test in tests:
+            test_id = name if tests == [test] else f"{name}-{test}"
+            yield pytest.param([test], id=test_id, marks=marks)
 
 
 @pytest.mark.parametrize("tests", list(cases()))
