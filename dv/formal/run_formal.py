@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -101,44 +102,53 @@ def mutant_sby(sby_text, rtl_name, mutant_path):
     return "\n".join(lines) + "\n"
 
 
+def planted_bug(build, name, rtl_name, old, new, sby_file, task):
+    """Run one planted bug. Returns its report line and whether it was caught."""
+    source = (RTL / rtl_name).read_text()
+    if source.count(old) != 1:
+        return f"mutant {name:20} line not found once in {rtl_name}", False
+    folder = build / "mutants" / name
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    mutant_path = folder / rtl_name
+    mutant_path.write_text(source.replace(old, new))
+    sby_copy = folder / sby_file
+    sby_copy.write_text(mutant_sby((HERE / sby_file).read_text(), rtl_name, mutant_path))
+    status, failed = run_sby(sby_copy, task, folder / "run", HERE)
+    expected = ("FAIL", "UNKNOWN") if sby_file == "lane_vectors.sby" else ("FAIL",)
+    caught = bool(status in expected and failed)
+    return f"mutant {name:20} {task:9} {status:8} {' '.join(failed)}", caught
+
+
+def proof(build, sby_file, task):
+    workdir = build / Path(sby_file).stem
+    status, failed = run_sby(sby_file, task, workdir, HERE)
+    return f"{sby_file:18} {task:9} {status:8} {' '.join(failed)}", status == "PASS"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.environ.get(
         "DACL_BUILD", str(ROOT / "build")) + "/formal")
     parser.add_argument("--no-mutants", action="store_true")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="SymbiYosys runs at a time")
     args = parser.parse_args()
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    errors = 0
 
-    # Proofs and covers
-    for sby_file, task in TASKS:
-        workdir = build / Path(sby_file).stem
-        status, failed = run_sby(sby_file, task, workdir, HERE)
-        print(f"{sby_file:18} {task:9} {status:8} {' '.join(failed)}")
-        errors += status != "PASS"
-
-    # Planted bugs
+    # Every proof, cover and planted bug is a separate single-threaded run,
+    # reported in table order
+    runs = [(proof, (build, sby_file, task)) for sby_file, task in TASKS]
     if not args.no_mutants:
-        for name, rtl_name, old, new, sby_file, task in MUTANTS + LANE_MUTANTS:
-            source = (RTL / rtl_name).read_text()
-            if source.count(old) != 1:
-                print(f"mutant {name:20} line not found once in {rtl_name}")
-                errors += 1
-                continue
-            folder = build / "mutants" / name
-            shutil.rmtree(folder, ignore_errors=True)
-            folder.mkdir(parents=True)
-            mutant_path = folder / rtl_name
-            mutant_path.write_text(source.replace(old, new))
-            sby_copy = folder / sby_file
-            sby_copy.write_text(mutant_sby((HERE / sby_file).read_text(), rtl_name,
-                                           mutant_path))
-            status, failed = run_sby(sby_copy, task, folder / "run", HERE)
-            expected = ("FAIL", "UNKNOWN") if sby_file == "lane_vectors.sby" else ("FAIL",)
-            caught = status in expected and failed
-            print(f"mutant {name:20} {task:9} {status:8} {' '.join(failed)}")
-            errors += not caught
+        runs += [(planted_bug, (build, *mutant)) for mutant in MUTANTS + LANE_MUTANTS]
+    errors = 0
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = [pool.submit(function, *arguments) for function, arguments in runs]
+        for result in results:
+            line, passed = result.result()
+            print(line, flush=True)
+            errors += not passed
 
     print("formal: " + ("PASS" if errors == 0 else f"FAIL ({errors})"))
     return 1 if errors else 0
