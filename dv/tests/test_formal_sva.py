@@ -9,6 +9,8 @@ from pathlib import Path
 
 import pytest
 
+from test_engine import GROUPS as ENGINE_GROUPS
+
 ROOT = Path(__file__).resolve().parent.parent.parent
 RTL = ROOT / "rtl"
 FORMAL = ROOT / "dv" / "formal"
@@ -76,10 +78,11 @@ def test_twins_catch_planted_bug(mutant):
 
 # The lane twins ride on the engine testbench, which drives real tiles. They
 # run the command and error cases, because the partial-purge and budget cases
-# of the testbench fail on this design and are listed as known issues.
-def test_lane_twins_in_engine_testbench():
+# of the testbench fail on this design and are listed as known issues. Each
+# case runs in its own simulation, so that the cases spread over the workers.
+@pytest.mark.parametrize("case", ENGINE_GROUPS["commands"] + ENGINE_GROUPS["errors"])
+def test_lane_twins_in_engine_testbench(case):
     import sim
-    from test_engine import GROUPS
 
     engine_dir = ROOT / "dv" / "engine"
     sources = sim.file_list()
@@ -94,5 +97,5 @@ def test_lane_twins_in_engine_testbench():
         sources=sources,
         parameters={"NumTiles": 3, "TcamEntries": 16},
         build_name="formal/engine_twins",
-        testcase=GROUPS["commands"] + GROUPS["errors"],
+        testcase=[case],
     )
