@@ -317,101 +317,196 @@ billion cycles, and the top level has no port that writes a counter.
 7 Run Time
 ==========
 
-The run time of CI (``bash .ci/run``) is given per stage in the following
-table. Every worker count is taken from ``nproc``: ``make -j`` for lint and
-elaboration, ``pytest -n`` for the tests and half the cores (one below four
-cores) for the mutants, each build using two compile jobs. The tests of one
-simulation configuration share one build, made by the first test that needs
-it.
+7.1 Stages and Worker Counts
+----------------------------
+
+CI (``bash .ci/run``) runs lint, ``make test``, ``make elab``, ``make
+formal`` and ``make mutants`` in that order. Every worker count is taken
+from the machine, as given in the following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Command
-     - Cores
-     - Load average
+     - Workers
+   * - Lint
+     - ``make -j$(nproc) lint``
+     - Verilator at 1, 3 and 12 tiles and slang, side by side
+   * - Test
+     - ``make test``
+     - ``pytest -n $(nproc)``, two compile jobs per simulation build
+   * - Elaboration
+     - ``make elab``
+     - As many as the cores and the available memory allow (section 7.4)
+   * - Formal
+     - ``make formal``
+     - One SymbiYosys run per core
+   * - Mutants
+     - ``make mutants``
+     - Half the cores (one below four cores), two compile jobs per row
+
+The tests of one simulation configuration share one build, made by the
+first test that needs it under a lock. The first test of every build is
+started ahead of the others, and the rest follow longest first. Each case
+of the engine testbench and of its lane twins runs in its own simulation,
+so that the long cases spread over the workers. The mutant rows on the
+largest builds start first.
+
+Simulation builds are compiled through ccache. Sources are given to
+Verilator relative to the build folder, so the C++ of a mutant copy names
+the same files as the build it was copied from and reuses its objects
+where the code is unchanged.
+
+7.2 Simulation Builds
+---------------------
+
+A Verilator build has two steps: the conversion to C++, which runs on one
+thread, and the C++ compilation. The per-cycle model code is compiled with
+``-O1`` instead of Verilator's ``-Os``. The two were compared on the
+3-tile top-level build of ``make test`` (ports only), with two compile
+jobs and without reading the compiler cache, as given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Step
+     - CPU time
+   * - 3 tiles, 16 TCAM entries
+     - Conversion (141 MB of C++, 89 MB of it the update lanes)
+     - 99 s
+   * - 3 tiles, 16 TCAM entries
+     - Compilation at ``-Os``
+     - 1,032 s
+   * - 3 tiles, 16 TCAM entries
+     - Compilation at ``-O1``
+     - 593 s
+   * - Engine testbench (every signal public)
+     - Compilation at ``-O1``
+     - 773 s
+
+The model runs as fast at ``-O1`` as at ``-Os``. The engine case
+``budget_refusal_changes_nothing`` (12,163 cycles) took 83.4 s of CPU time
+on the ``-O1`` build and 82.2 s on the ``-Os`` build, run side by side.
+
+7.3 Simulation Time
+-------------------
+
+The time spent in Python was measured with ``COCOTB_ENABLE_PROFILING``,
+as given in the following table. CPU times are those of the simulator
+process with the profiler on, which slows the Python part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - CPU time
+     - Python time
+   * - ``CommitTimeTest``, 3 tiles, without the header cache
+     - 6,820
+     - 34.8 s
+     - 31.4 s
+   * - ``CommitTimeTest``, 3 tiles, with the header cache
+     - 6,820
+     - 31.3 s
+     - 22.6 s
+   * - Engine ``budget_refusal_changes_nothing``
+     - 12,163
+     - 95.4 s
+     - 13.6 s
+
+The top-level tests spend most of their time in Python, and the header
+dissection (scapy) was its largest part, so the fields of each distinct
+header slice are now kept and reused. The result monitor drives ``tready``
+only when it changes, because a write in a cycle makes the simulator
+evaluate the design again in that cycle. Without the profiler,
+``CommitTimeTest`` took 20.5 s of CPU time with both changes and 22.8 s
+without them, on the same build. The engine testbench spends its time in the
+model, which is what the compile options of section 7.2 act on.
+
+7.4 Elaboration Memory
+----------------------
+
+The elaboration flattens the design, and its memory grows with the number
+of tiles. The peak resident memory and the CPU time reported by Yosys at
+the end of each log are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Peak memory
+     - CPU time
+   * - ``make elab-1``
+     - 5,894 MB
+     - 375 s
+   * - ``make elab-3``
+     - 15,191 MB
+     - 1,133 s
+   * - ``make elab-12``
+     - Not measured, about 57 GB by extrapolation
+     - Not measured
+
+``make elab`` starts the largest elaboration first and runs as many
+together as the sum of their peaks fits in the available memory, so on a
+24 GB machine they run one at a time. The 12-tile elaboration does not fit
+in 24 GB on its own by this estimate, and ``make elab`` reports it before
+it starts. It is kept in the stage, so the stage is expected to fail on
+a 24 GB machine until the elaboration needs less memory.
+
+7.5 Measured Stage Times
+------------------------
+
+The stages measured after the changes of this section are given in the
+following table. They ran on the 8-core machine at ``nice -n 5`` beside
+other work, at a load average of 20 to 35, so the wall times stand for that
+load only and the CPU times (user and system) are the better guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Command
      - Wall time
      - CPU time
    * - Lint
-     - ``make -j3 lint``
-     - 8
-     - 5 to 9
-     - 103 s
-     - Not recorded
-   * - Elaboration
-     - ``make -j3 elab``
-     - 8
-     - 25 to 40
-     - 1,816 s
-     - Not recorded
+     - ``make -j8 lint``
+     - 1,016 s
+     - 234 s
    * - Formal
      - ``make formal``
-     - 8
-     - 27 to 37
-     - 2,822 s
-     - Not recorded
-   * - Test, 1 tile
-     - ``pytest -n 2`` of ``FiveRuleTest`` and ``RandomSeedDogwood``,
-       build included
-     - 8
-     - 29 to 37
-     - 2,388 s
-     - 508 s
-   * - Test, 3 tiles
-     - ``pytest -n 2`` of ``TcamModifyTest``, ``RegisterConcurrencyTest``
-       and ``MaintenanceShareDenseTest``, build included
-     - 8
-     - 28 to 40
-     - 4,631 s
-     - 1,454 s
-   * - Test, 3 tiles
-     - ``pytest -n 2`` of ``MaintenanceShareTest``, ``LandingTimeTest``,
-       ``QueueOverflowTest`` and ``ResetTest`` on an existing build
-     - 8
-     - 23 to 31
-     - 685 s
-     - Not recorded
-   * - Test, 12 tiles
-     - ``pytest`` of ``FullSizeMergeTest``, build included
-     - 8
-     - 28 to 40
-     - 4,910 s
-     - 1,961 s
-   * - Test, 12 tiles
-     - ``pytest -n 2 -m full`` of ``FullSizeTcamTest`` and
-       ``FullSizeGangMoveTest`` on an existing build
-     - 8
-     - 22 to 25
-     - 273 s
-     - Not recorded
-   * - Test, 12 tiles
-     - ``pytest -m full`` of ``FullSizeRandomTest`` on an existing build
-     - 8
-     - 17 to 22
-     - 319 s
-     - Not recorded
-   * - Mutants
-     - ``dv/mutants/run.py M02 M17 --jobs 2``, compiler cache warm
-     - 8
-     - 37
-     - 28 s
-     - 34 s
+     - 972 s
+     - 315 s
+   * - Mutants, four unit rows
+     - ``dv/mutants/run.py M03 M06 M10 M18 --jobs 2``
+     - 111 s
+     - 184 s
 
-A later run of ``bash .ci/run`` on a clean clone, with ``CI=true`` and an
-empty ``HOME``, on the same 8-core machine while a synthesis run used four
-cores, took 66 minutes up to the end of ``make test`` (64 minutes for the
-stage itself, 267 minutes of CPU time), and stopped there on four failures
-that are mended since.
+The formal stage failed in that run. Every proof and cover passed and
+seven planted bugs were caught, but ``free_ignores_alloc`` reached the
+900 s SymbiYosys time-out, a wall-clock limit, after its failed assertions
+were found, so it counts as not caught.
 
-The machine was shared with other work throughout, so the wall times above
-stand for that load only. The whole of ``make test`` and ``make mutants``
-and a complete CI run have not been timed. The formal stage failed in that
-run because two planted bugs of ``lane_vectors.sby`` ended in the SymbiYosys
-time-out, a wall-clock limit, before their expected failure was reported.
-A 3-tile build with every signal public was still compiling after 29
-minutes at a load of 25 to 39, which is where the time of ``make test``
-goes. Its C++ is 129 MB, most of it the update lane.
+``make test`` and ``make mutants`` were not run whole after these changes,
+and CI has not been timed end to end. The earlier figure of 267 minutes of
+CPU time for lint and ``make test`` was taken at ``-Os``. The five large
+builds (1, 3 and 12 tiles, the engine testbench and its lane twins) take
+most of the compile time, and ``-O1`` takes about 43 % less of it. Scaling
+the saving measured in section 7.2 to the other large builds gives about
+55 minutes less, so lint and ``make test`` are estimated at about 210
+minutes of CPU time. That is above 100 minutes of wall time on two cores
+before elaboration, formal and mutants, so CI is not expected to finish
+within 120 minutes on two cores. The 12-tile elaboration does not fit in
+24 GB by the estimate of section 7.4.
+
+A run of ``bash .ci/run`` on a clean clone, on an 8-core machine while a
+synthesis run used four cores and before the changes of this section, took
+66 minutes up to the end of ``make test`` (267 minutes of CPU time), and
+stopped at the elaboration when the three elaborations running together
+ran out of memory.
 
 8 Purge, Budget and Counter-Read Tests
 ======================================
