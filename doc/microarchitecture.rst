@@ -275,6 +275,13 @@ not reported to the engine, so that it can rewrite the content.
 6.1 Flop-table checks
 ---------------------
 
+``dacl_port_range`` holds the lookup compare, the interval encoder, the
+engine compare and the edit decision. The boundary lists with their poison
+marks, the shared list port, the repair port and the sweep are placed in
+``dacl_port_bounds``, which ``dacl_port_range`` instantiates. An edit
+decided in the cycle of the engine request is registered in
+``dacl_port_range`` and applied by ``dacl_port_bounds`` in the next cycle.
+
 ``dacl_port_range`` and ``dacl_tcam`` register the overall parity of every
 record in every cycle as its bad flag, and keep a poison mark per record.
 A header gets the error bit when a record it depends on has odd parity in
@@ -372,7 +379,9 @@ vector word is zero. Until every unit is done, the ingress keeps
 ``regs_unit_inject`` names a table (and a tile for tile tables) and a check
 bit mask. The owner of that table inverts the given check bits on its next
 write to the table, then pulses its ``*_inject_done`` output, and the
-register block disarms the request.
+register block disarms the request. The request, the error logs, the error
+counts and the scrub counts are held in ``dacl_regs_errors``, which
+``dacl_regs`` instantiates beside its bus interface and register decode.
 
 10 Scrub ports
 ==============

@@ -6,6 +6,7 @@ rtl/dacl_ram_1r1w.sv
 rtl/dacl_reset_sync.sv
 rtl/dacl_ingress.sv
 rtl/dacl_key_extract.sv
+rtl/dacl_port_bounds.sv
 rtl/dacl_port_range.sv
 rtl/dacl_chunk_table.sv
 rtl/dacl_tile.sv
@@ -14,6 +15,7 @@ rtl/dacl_slot_records.sv
 rtl/dacl_prio_resolve.sv
 rtl/dacl_action_format.sv
 rtl/dacl_counters.sv
+rtl/dacl_regs_errors.sv
 rtl/dacl_regs.sv
 rtl/dacl_cmd_queue.sv
 rtl/dacl_update_lane.sv

@@ -78,11 +78,8 @@ module dacl_regs
   localparam int unsigned WordAddrW = AxilAddrW - 2;
   localparam int unsigned StagingIdxW = $clog2(CmdWords);
   localparam int unsigned CplIdxW = $clog2(CplWords);
-  localparam int unsigned ErrCountW = 16;
   localparam int unsigned StatCountW = 32;
-  localparam int unsigned ErrSumW = ErrReportCountW + $clog2(ErrSources + 1);
   localparam int unsigned ScrubIntervalW = 16;
-  localparam int unsigned ScrubPassW = 32;
 
   typedef logic [WordAddrW-1:0] word_addr_t;
 
@@ -115,100 +112,76 @@ module dacl_regs
       IrqCauses'((1 << IrqUncorrectable) | (1 << IrqCorrectable) |
                  (1 << IrqCmdOverflow) | (1 << IrqInitDone));
 
-  // Error log word layout
-  typedef struct packed {
-    logic        valid;
-    logic [10:0] reserved;
-    table_e      table_id;
-    logic [15:0] address;
-  } err_log_t;
-
   // ==========================================================================
   // Nets
   // ==========================================================================
 
-  logic                                                  bus_active_q;
+  logic                                  bus_active_q;
 
   // Write channel
-  logic                                                  write_addr_held_q;
-  logic                                                  write_data_held_q;
-  word_addr_t                                            write_addr_q;
-  logic        [     AxilDataW-1:0]                      write_data_q;
-  logic        [               3:0]                      write_strb_q;
-  logic                                                  write_fire;
-  logic        [     AxilDataW-1:0]                      write_bit_mask;
-  logic        [               1:0]                      write_resp;
-  logic                                                  bvalid_q;
-  logic        [               1:0]                      bresp_q;
+  logic                                  write_addr_held_q;
+  logic                                  write_data_held_q;
+  word_addr_t                            write_addr_q;
+  logic       [     AxilDataW-1:0]       write_data_q;
+  logic       [               3:0]       write_strb_q;
+  logic                                  write_fire;
+  logic       [     AxilDataW-1:0]       write_bit_mask;
+  logic       [               1:0]       write_resp;
+  logic                                  bvalid_q;
+  logic       [               1:0]       bresp_q;
 
   // Read channel
-  logic                                                  read_held_q;
-  word_addr_t                                            read_addr_q;
-  logic        [     AxilDataW-1:0]                      read_data;
-  logic                                                  rvalid_q;
-  logic        [     AxilDataW-1:0]                      rdata_q;
+  logic                                  read_held_q;
+  word_addr_t                            read_addr_q;
+  logic       [     AxilDataW-1:0]       read_data;
+  logic                                  rvalid_q;
+  logic       [     AxilDataW-1:0]       rdata_q;
 
   // Write decode
-  logic                                                  write_staging;
-  logic                                                  write_irq_mask;
-  logic                                                  write_irq_clear;
-  logic                                                  write_err_counts;
-  logic                                                  write_err_inject;
-  logic                                                  write_stat_trunc;
-  logic                                                  write_stat_nonip;
-  logic                                                  write_scrub_control;
-  logic                                                  write_scrub_guard;
-  logic                                                  write_scrub_errors;
-  logic                                                  write_cmd_push;
-  logic                                                  write_cpl_pop;
-  logic                                                  push_accept;
-  logic                                                  push_refuse;
+  logic                                  write_staging;
+  logic                                  write_irq_mask;
+  logic                                  write_irq_clear;
+  logic                                  write_err_counts;
+  logic                                  write_err_inject;
+  logic                                  write_stat_trunc;
+  logic                                  write_stat_nonip;
+  logic                                  write_scrub_control;
+  logic                                  write_scrub_guard;
+  logic                                  write_scrub_errors;
+  logic                                  write_cmd_push;
+  logic                                  write_cpl_pop;
+  logic                                  push_accept;
+  logic                                  push_refuse;
 
   // Registers
-  logic        [      CmdWords-1:0][               31:0] staging_q;
-  logic        [     IrqCauses-1:0]                      irq_status_q;
-  logic        [     IrqCauses-1:0]                      irq_mask_q;
-  logic        [     IrqCauses-1:0]                      irq_set;
-  logic        [     IrqCauses-1:0]                      irq_clear;
-  logic                                                  irq_q;
-  logic                                                  init_busy_q;
-  err_log_t                                              corr_log_q;
-  err_log_t                                              uncorr_log_q;
-  logic        [     ErrCountW-1:0]                      corr_count_q;
-  logic        [     ErrCountW-1:0]                      uncorr_count_q;
-  err_inject_t                                           inject_q;
-  logic        [    StatCountW-1:0]                      trunc_count_q;
-  logic        [    StatCountW-1:0]                      nonip_count_q;
-  logic                                                  scrub_enable_q;
-  logic        [ScrubIntervalW-1:0]                      scrub_interval_q;
-  logic        [ScrubIntervalW-1:0]                      scrub_guard_q;
-  logic        [    ScrubPassW-1:0]                      scrub_passes_q;
-  logic        [     ErrCountW-1:0]                      scrub_corr_q;
-  logic        [     ErrCountW-1:0]                      scrub_uncorr_q;
-  logic        [   ScrubCountW-1:0]                      scrub_corr_added_q;
-  logic        [   ScrubCountW-1:0]                      scrub_uncorr_added_q;
-  logic                                                  scrub_pass_q;
+  logic       [      CmdWords-1:0][31:0] staging_q;
+  logic       [     IrqCauses-1:0]       irq_status_q;
+  logic       [     IrqCauses-1:0]       irq_mask_q;
+  logic       [     IrqCauses-1:0]       irq_set;
+  logic       [     IrqCauses-1:0]       irq_clear;
+  logic                                  irq_q;
+  logic                                  init_busy_q;
+  logic       [    StatCountW-1:0]       trunc_count_q;
+  logic       [    StatCountW-1:0]       nonip_count_q;
+  logic                                  scrub_enable_q;
+  logic       [ScrubIntervalW-1:0]       scrub_interval_q;
+  logic       [ScrubIntervalW-1:0]       scrub_guard_q;
 
-  // Error report pipeline
-  logic        [    ErrSources-1:0]                      corr_hit;
-  logic        [    ErrSources-1:0]                      uncorr_hit;
-  err_log_t                                              corr_first;
-  err_log_t                                              uncorr_first;
-  logic        [    ErrSources-1:0]                      corr_hit_q;
-  logic        [    ErrSources-1:0]                      uncorr_hit_q;
-  logic        [    ErrSources-1:0][ErrReportCountW-1:0] corr_counts_q;
-  logic        [    ErrSources-1:0][ErrReportCountW-1:0] uncorr_counts_q;
-  logic                                                  lookup_error_q;
-  err_log_t                                              corr_first_q;
-  err_log_t                                              uncorr_first_q;
-  logic        [       ErrSumW-1:0]                      corr_sum;
-  logic        [       ErrSumW-1:0]                      uncorr_sum;
-  logic        [       ErrSumW-1:0]                      corr_added_q;
-  logic        [       ErrSumW-1:0]                      uncorr_added_q;
-  logic                                                  trunc_q;
-  logic                                                  nonip_q;
+  // Error block
+  logic       [     AxilDataW-1:0]       corr_log;
+  logic       [     AxilDataW-1:0]       uncorr_log;
+  logic       [     AxilDataW-1:0]       err_counts;
+  logic       [     AxilDataW-1:0]       inject_word;
+  logic       [     AxilDataW-1:0]       scrub_passes;
+  logic       [     AxilDataW-1:0]       scrub_errors;
+  logic                                  err_uncorrectable;
+  logic                                  err_correctable;
 
-  logic                                                  unused_regs;
+  // Header statistics
+  logic                                  trunc_q;
+  logic                                  nonip_q;
+
+  logic                                  unused_regs;
 
   assign unused_regs = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0]};
 
@@ -342,119 +315,35 @@ module dacl_regs
   end
 
   // ==========================================================================
-  // Error report capture
+  // Error logs, counts and injection
   // ==========================================================================
 
-  always_comb begin
-    corr_first   = '0;
-    uncorr_first = '0;
-    for (int i = ErrSources - 1; i >= 0; i--) begin
-      corr_hit[i]   = unit_regs_err[i].correctable;
-      uncorr_hit[i] = unit_regs_err[i].uncorrectable;
-      if (unit_regs_err[i].correctable) begin
-        corr_first = '{
-            valid: 1'b1,
-            reserved: '0,
-            table_id: unit_regs_err[i].table_id,
-            address: unit_regs_err[i].address
-        };
-      end
-      if (unit_regs_err[i].uncorrectable) begin
-        uncorr_first = '{
-            valid: 1'b1,
-            reserved: '0,
-            table_id: unit_regs_err[i].table_id,
-            address: unit_regs_err[i].address
-        };
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      corr_hit_q      <= '0;
-      uncorr_hit_q    <= '0;
-      corr_counts_q   <= '0;
-      uncorr_counts_q <= '0;
-      corr_first_q    <= '0;
-      uncorr_first_q  <= '0;
-      lookup_error_q  <= 1'b0;
-      trunc_q         <= 1'b0;
-      nonip_q         <= 1'b0;
-    end else begin
-      corr_hit_q   <= corr_hit;
-      uncorr_hit_q <= uncorr_hit;
-      for (int i = 0; i < ErrSources; i++) begin
-        corr_counts_q[i]   <= unit_regs_err[i].corrected_count;
-        uncorr_counts_q[i] <= unit_regs_err[i].uncorrectable_count;
-      end
-      corr_first_q   <= corr_first;
-      uncorr_first_q <= uncorr_first;
-      lookup_error_q <= action_regs_lookup_error;
-      trunc_q        <= extract_regs_trunc;
-      nonip_q        <= extract_regs_nonip;
-    end
-  end
-
-  // Per-cycle sums of the reported counts, one register stage ahead of the
-  // counters
-  always_comb begin
-    corr_sum   = '0;
-    uncorr_sum = '0;
-    for (int i = 0; i < ErrSources; i++) begin
-      corr_sum   = corr_sum + ErrSumW'(corr_counts_q[i]);
-      uncorr_sum = uncorr_sum + ErrSumW'(uncorr_counts_q[i]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      corr_added_q   <= '0;
-      uncorr_added_q <= '0;
-    end else begin
-      corr_added_q   <= corr_sum;
-      uncorr_added_q <= uncorr_sum;
-    end
-  end
-
-  // ==========================================================================
-  // Error logs and counts
-  // ==========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      corr_log_q <= '0;
-    end else if (corr_first_q.valid) begin
-      corr_log_q <= corr_first_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      uncorr_log_q <= '0;
-    end else if (uncorr_first_q.valid) begin
-      uncorr_log_q <= uncorr_first_q;
-    end
-  end
-
-  // A write clears both counts, and reports of the same cycle are counted
-  // from zero so none is lost
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      corr_count_q   <= '0;
-      uncorr_count_q <= '0;
-    end else if (write_err_counts || (corr_added_q != '0) || (uncorr_added_q != '0)) begin
-      corr_count_q <= saturating_add(write_err_counts ? '0 : corr_count_q, 16'(corr_added_q));
-      uncorr_count_q <= saturating_add(write_err_counts ? '0 : uncorr_count_q, 16'(uncorr_added_q));
-    end
-  end
-
-  function automatic logic [ErrCountW-1:0] saturating_add(input logic [ErrCountW-1:0] count,
-                                                          input logic [ErrCountW-1:0] added);
-    logic [ErrCountW:0] sum;
-    sum = {1'b0, count} + {1'b0, added};
-    return sum[ErrCountW] ? '1 : sum[ErrCountW-1:0];
-  endfunction
+  dacl_regs_errors #(
+      .ErrSources (ErrSources),
+      .ScrubCountW(ScrubCountW)
+  ) u_errors (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_errors_counts_clear (write_err_counts),
+      .regs_errors_scrub_clear  (write_scrub_errors),
+      .regs_errors_inject_write (write_err_inject),
+      .regs_errors_write_data   (write_data_q),
+      .action_regs_lookup_error (action_regs_lookup_error),
+      .unit_regs_err            (unit_regs_err),
+      .regs_unit_inject         (regs_unit_inject),
+      .unit_regs_inject_done    (unit_regs_inject_done),
+      .scrub_regs_pass_done     (scrub_regs_pass_done),
+      .scrub_regs_corrected     (scrub_regs_corrected),
+      .scrub_regs_uncorrectable (scrub_regs_uncorrectable),
+      .errors_regs_corr_log     (corr_log),
+      .errors_regs_uncorr_log   (uncorr_log),
+      .errors_regs_counts       (err_counts),
+      .errors_regs_inject       (inject_word),
+      .errors_regs_scrub_passes (scrub_passes),
+      .errors_regs_scrub_errors (scrub_errors),
+      .errors_regs_uncorrectable(err_uncorrectable),
+      .errors_regs_correctable  (err_correctable)
+  );
 
   // ==========================================================================
   // Scrubber
@@ -482,45 +371,19 @@ module dacl_regs
   assign regs_scrub_interval      = scrub_interval_q;
   assign regs_ingress_scrub_guard = scrub_guard_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_pass_q         <= 1'b0;
-      scrub_corr_added_q   <= '0;
-      scrub_uncorr_added_q <= '0;
-    end else begin
-      scrub_pass_q         <= scrub_regs_pass_done;
-      scrub_corr_added_q   <= scrub_regs_corrected;
-      scrub_uncorr_added_q <= scrub_regs_uncorrectable;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_passes_q <= '0;
-    end else if (scrub_pass_q) begin
-      scrub_passes_q <= scrub_passes_q + 1'b1;
-    end
-  end
-
-  // Same clear rule as ERR_COUNTS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_corr_q   <= '0;
-      scrub_uncorr_q <= '0;
-    end else if (write_scrub_errors || (scrub_corr_added_q != '0) ||
-                 (scrub_uncorr_added_q != '0)) begin
-      scrub_corr_q <= saturating_add(
-          write_scrub_errors ? '0 : scrub_corr_q, 16'(scrub_corr_added_q)
-      );
-      scrub_uncorr_q <= saturating_add(
-          write_scrub_errors ? '0 : scrub_uncorr_q, 16'(scrub_uncorr_added_q)
-      );
-    end
-  end
-
   // ==========================================================================
   // Header statistics
   // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trunc_q <= 1'b0;
+      nonip_q <= 1'b0;
+    end else begin
+      trunc_q <= extract_regs_trunc;
+      nonip_q <= extract_regs_nonip;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -547,29 +410,6 @@ module dacl_regs
   end
 
   // ==========================================================================
-  // Error injection
-  // ==========================================================================
-
-  // A new request written in the cycle of a done pulse is kept armed
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inject_q <= '0;
-    end else if (write_err_inject) begin
-      inject_q <= '{
-          data: write_data_q[1],
-          armed: write_data_q[0],
-          table_id: table_e'(write_data_q[7:4]),
-          tile: write_data_q[11:8],
-          flip_mask: write_data_q[23:16]
-      };
-    end else if (|unit_regs_inject_done) begin
-      inject_q.armed <= 1'b0;
-    end
-  end
-
-  assign regs_unit_inject = inject_q;
-
-  // ==========================================================================
   // Interrupts
   // ==========================================================================
 
@@ -583,8 +423,8 @@ module dacl_regs
 
   always_comb begin
     irq_set                   = '0;
-    irq_set[IrqUncorrectable] = |uncorr_hit_q || lookup_error_q;
-    irq_set[IrqCorrectable]   = |corr_hit_q;
+    irq_set[IrqUncorrectable] = err_uncorrectable;
+    irq_set[IrqCorrectable]   = err_correctable;
     irq_set[IrqCmdOverflow]   = push_refuse;
     irq_set[IrqInitDone]      = init_busy_q && !init_busy;
   end
@@ -664,27 +504,17 @@ module dacl_regs
         WordHdrSeq: read_data = ingress_regs_hdr_seq;
         WordIrqStatus: read_data = 32'(irq_status_q);
         WordIrqMask: read_data = 32'(irq_mask_q);
-        WordErrCorrLog: read_data = corr_log_q;
-        WordErrUncorrLog: read_data = uncorr_log_q;
-        WordErrCounts: read_data = {uncorr_count_q, corr_count_q};
-        WordErrInject:
-        read_data = {
-          8'd0,
-          inject_q.flip_mask,
-          4'd0,
-          inject_q.tile,
-          inject_q.table_id,
-          2'd0,
-          inject_q.data,
-          inject_q.armed
-        };
+        WordErrCorrLog: read_data = corr_log;
+        WordErrUncorrLog: read_data = uncorr_log;
+        WordErrCounts: read_data = err_counts;
+        WordErrInject: read_data = inject_word;
         WordStatTrunc: read_data = trunc_count_q;
         WordStatNonIp: read_data = nonip_count_q;
         WordScrubControl:
         read_data = {scrub_interval_q, 3'd0, 5'(scrub_regs_walks), 7'd0, scrub_enable_q};
         WordScrubGuard: read_data = 32'(scrub_guard_q);
-        WordScrubPasses: read_data = scrub_passes_q;
-        WordScrubErrors: read_data = {scrub_uncorr_q, scrub_corr_q};
+        WordScrubPasses: read_data = scrub_passes;
+        WordScrubErrors: read_data = scrub_errors;
         default: read_data = '0;
       endcase
     end

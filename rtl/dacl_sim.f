@@ -6,9 +6,11 @@ rtl/dacl_counters_checker.sv
 rtl/dacl_epoch_ctrl_checker.sv
 rtl/dacl_ingress_checker.sv
 rtl/dacl_key_extract_checker.sv
+rtl/dacl_port_bounds_checker.sv
 rtl/dacl_port_range_checker.sv
 rtl/dacl_prio_resolve_checker.sv
 rtl/dacl_regs_checker.sv
+rtl/dacl_regs_errors_checker.sv
 rtl/dacl_scrubber_checker.sv
 rtl/dacl_slot_records_checker.sv
 rtl/dacl_tcam_checker.sv

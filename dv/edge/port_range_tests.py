@@ -141,7 +141,7 @@ class Bench:
     # ------------------------------------------------------------------------
 
     def record_handles(self, bank, field, record):
-        block = self.dut.g_bank[bank].g_field[field]
+        block = self.dut.u_port_bounds.g_bank[bank].g_field[field]
         if record == COUNT_RECORD:
             return block.count_word_q, block.count_word_check_q, None
         return block.value_q, block.check_q, record

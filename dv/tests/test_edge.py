@@ -27,7 +27,8 @@ def test_port_range():
         "dacl_port_range",
         "port_range_tests",
         EDGE,
-        sources=sources("dacl_port_range.sv", "dacl_port_range_checker.sv"),
+        sources=sources("dacl_port_bounds.sv", "dacl_port_range.sv",
+                        "dacl_port_bounds_checker.sv", "dacl_port_range_checker.sv"),
         build_name="edge/port_range",
     )
 

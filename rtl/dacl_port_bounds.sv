@@ -1,0 +1,465 @@
+// ============================================================================
+// dacl_port_bounds.sv : boundary lists, repair port and sweep
+// ============================================================================
+
+module dacl_port_bounds
+  import dacl_pkg::*;
+#(
+    parameter int unsigned Banks       = 2,
+    parameter int unsigned Fields      = 2,
+    parameter int unsigned BoundCheckW = secded_check_w(PortW),
+    parameter int unsigned CountCheckW = secded_check_w(BoundaryIdxW)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Lists seen by lookups and the engine
+    output logic [Banks-1:0][Fields-1:0][  Boundaries-1:0][PortW-1:0] bounds_range_values,
+    output logic [Banks-1:0][Fields-1:0][BoundaryIdxW-1:0]            bounds_range_counts,
+    output logic [Banks-1:0][Fields-1:0]                              bounds_range_error,
+
+    // Shared list port
+    input  logic                               range_bounds_engine_valid,
+    input  logic                               range_bounds_engine_field,
+    output logic [  Boundaries-1:0][PortW-1:0] bounds_range_port_values,
+    output logic [BoundaryIdxW-1:0]            bounds_range_port_count,
+
+    // Edit, applied in the cycle after the engine request
+    input logic                    range_bounds_edit_valid,
+    input logic                    range_bounds_edit_insert,
+    input logic                    range_bounds_edit_bank,
+    input logic                    range_bounds_edit_field,
+    input logic [BoundaryIdxW-1:0] range_bounds_edit_position,
+    input logic [       PortW-1:0] range_bounds_edit_value,
+    input logic [ BoundCheckW-1:0] range_bounds_edit_check,
+    input logic [BoundaryIdxW-1:0] range_bounds_edit_count,
+    input logic [ CountCheckW-1:0] range_bounds_edit_count_check,
+
+    input logic epoch_unit_resync,
+    input logic epoch_unit_resync_busy,
+    input logic epoch_unit_shadow_bank,
+
+    output err_report_t bounds_regs_err
+);
+
+  localparam int unsigned Records = Boundaries + 1;
+  localparam int unsigned CountRecord = Boundaries;
+  localparam int unsigned RecordAddrW = BoundaryIdxW + 2;
+  localparam int unsigned SweepAddrW = RecordAddrW;
+  localparam int unsigned RepairHold = 3;
+  localparam int unsigned HoldW = 2;
+
+  typedef logic [Boundaries-1:0] bound_vec_t;
+  typedef logic [Records-1:0] record_vec_t;
+  typedef logic [Boundaries-1:0][PortW-1:0] bound_list_t;
+  typedef logic [Boundaries-1:0][BoundCheckW-1:0] check_list_t;
+
+  typedef struct packed {
+    logic                    bank;
+    logic                    field;
+    logic [BoundaryIdxW-1:0] entry;
+  } record_addr_t;
+
+  // ==========================================================================
+  // Boundary tables
+  // ==========================================================================
+
+  // Records 0 to 126 of a list are its boundaries and record 127 its count
+  bound_list_t [Banks-1:0][Fields-1:0]                   bound_value_q;
+  check_list_t [Banks-1:0][Fields-1:0]                   bound_check_q;
+  logic        [Banks-1:0][Fields-1:0][BoundaryIdxW-1:0] bound_count_q;
+  logic        [Banks-1:0][Fields-1:0][ CountCheckW-1:0] count_check_q;
+  record_vec_t [Banks-1:0][Fields-1:0]                   record_odd;
+  record_vec_t [Banks-1:0][Fields-1:0]                   record_bad_q;
+  record_vec_t [Banks-1:0][Fields-1:0]                   record_poisoned_q;
+  logic        [Banks-1:0][Fields-1:0]                   list_error;
+  logic        [Banks-1:0][Fields-1:0]                   list_written;
+
+  // Parity of every record, and the lists a lookup or an edit must not trust
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int unsigned f = 0; f < Fields; f++) begin
+        for (int unsigned i = 0; i < Boundaries; i++) begin
+          record_odd[b][f][i] = ^{bound_value_q[b][f][i], bound_check_q[b][f][i]};
+        end
+        record_odd[b][f][CountRecord] = ^{bound_count_q[b][f], count_check_q[b][f]};
+        list_error[b][f] = |(record_odd[b][f] | record_poisoned_q[b][f]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_bad_q <= '0;
+    end else begin
+      record_bad_q <= record_odd;
+    end
+  end
+
+  // Lists to the lookup and the engine
+  assign bounds_range_values = bound_value_q;
+  assign bounds_range_counts = bound_count_q;
+  assign bounds_range_error  = list_error;
+
+  // ==========================================================================
+  // List port
+  // ==========================================================================
+
+  // One list port serves the edit in the cycle after its request, else the
+  // engine request, else the repair read, which is dropped when it loses
+  logic                            shadow_bank;
+  logic                            edit_apply;
+  logic                            port_bank;
+  logic                            port_field;
+  logic                            port_taken;
+  bound_list_t                     port_values;
+  check_list_t                     port_checks;
+  logic         [BoundaryIdxW-1:0] port_count;
+  logic         [ CountCheckW-1:0] port_count_check;
+  record_addr_t                    read_addr_q;
+
+  assign shadow_bank = epoch_unit_shadow_bank;
+  assign port_taken  = range_bounds_edit_valid || range_bounds_engine_valid;
+
+  always_comb begin
+    if (range_bounds_edit_valid) begin
+      port_bank  = range_bounds_edit_bank;
+      port_field = range_bounds_edit_field;
+    end else if (range_bounds_engine_valid) begin
+      port_bank  = shadow_bank;
+      port_field = range_bounds_engine_field;
+    end else begin
+      port_bank  = read_addr_q.bank;
+      port_field = read_addr_q.field;
+    end
+    port_values      = bound_value_q[port_bank][port_field];
+    port_checks      = bound_check_q[port_bank][port_field];
+    port_count       = bound_count_q[port_bank][port_field];
+    port_count_check = count_check_q[port_bank][port_field];
+  end
+
+  assign bounds_range_port_values = port_values;
+  assign bounds_range_port_count = port_count;
+
+  // A resync in the same cycle wins. The engine never overlaps the two.
+  assign edit_apply = range_bounds_edit_valid && !epoch_unit_resync;
+
+  // ==========================================================================
+  // Repair port and sweep
+  // ==========================================================================
+
+  // Select (s0), read (s1), decode and write back (s2). A bad flag wins over
+  // the sweep. After a repair is issued the next repair waits until the
+  // written record's flag has been registered again, so that one upset is
+  // decoded and counted once.
+  record_vec_t  [     Banks-1:0][Fields-1:0]                   repair_candidate;
+  logic         [     Banks-1:0][Fields-1:0]                   list_candidate;
+  logic         [     Banks-1:0][Fields-1:0][BoundaryIdxW-1:0] list_lowest;
+  logic                                                        repair_want;
+  record_addr_t                                                repair_addr;
+  logic                                                        scan_allowed;
+  logic                                                        repair_issue;
+  logic                                                        sweep_issue;
+  logic         [     HoldW-1:0]                               repair_hold_q;
+  logic         [SweepAddrW-1:0]                               sweep_addr_q;
+
+  always_comb begin
+    repair_want = 1'b0;
+    repair_addr = '0;
+    for (int b = Banks - 1; b >= 0; b--) begin
+      for (int f = Fields - 1; f >= 0; f--) begin
+        repair_candidate[b][f] = record_bad_q[b][f] & ~record_poisoned_q[b][f];
+        list_candidate[b][f]   = |repair_candidate[b][f];
+        list_lowest[b][f]      = '0;
+        for (int r = Records - 1; r >= 0; r--) begin
+          if (repair_candidate[b][f][r]) begin
+            list_lowest[b][f] = BoundaryIdxW'(r);
+          end
+        end
+        if (list_candidate[b][f]) begin
+          repair_want = 1'b1;
+          repair_addr = '{bank: 1'(b), field: 1'(f), entry: list_lowest[b][f]};
+        end
+      end
+    end
+  end
+
+  assign scan_allowed = !epoch_unit_resync_busy && !epoch_unit_resync;
+  assign repair_issue = scan_allowed && repair_want && repair_hold_q == '0;
+  assign sweep_issue  = scan_allowed && !repair_issue;
+
+  logic read_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_hold_q <= '0;
+      sweep_addr_q  <= '0;
+      read_valid_q  <= 1'b0;
+      read_addr_q   <= '0;
+    end else begin
+      read_valid_q <= repair_issue || sweep_issue;
+      if (repair_issue) begin
+        repair_hold_q <= HoldW'(RepairHold);
+        read_addr_q   <= repair_addr;
+      end else begin
+        if (repair_hold_q != '0) begin
+          repair_hold_q <= repair_hold_q - HoldW'(1);
+        end
+        if (sweep_issue) begin
+          sweep_addr_q <= sweep_addr_q + SweepAddrW'(1);
+          read_addr_q  <= record_addr_t'(sweep_addr_q);
+        end
+      end
+    end
+  end
+
+  // Read (s1)
+  logic [      PortW-1:0] read_value;
+  logic [BoundCheckW-1:0] read_check;
+  logic                   read_is_count;
+
+  assign read_is_count = read_addr_q.entry == BoundaryIdxW'(CountRecord);
+
+  always_comb begin
+    if (read_is_count) begin
+      read_value = PortW'(port_count);
+      read_check = BoundCheckW'(port_count_check);
+    end else begin
+      read_value = port_values[read_addr_q.entry];
+      read_check = port_checks[read_addr_q.entry];
+    end
+  end
+
+  logic                           check_valid_q;
+  record_addr_t                   check_addr_q;
+  logic                           check_is_count_q;
+  logic                           check_stale_q;
+  logic         [      PortW-1:0] check_value_q;
+  logic         [BoundCheckW-1:0] check_check_q;
+  logic                           read_stale;
+  logic                           write_back;
+  record_addr_t                   write_addr;
+
+  // A read that lost the list port, or in a cycle that writes its list or
+  // its record by the previous write-back, has seen a word that is wrong or
+  // about to change
+  assign read_stale = port_taken || list_written[read_addr_q.bank][read_addr_q.field] ||
+                      (write_back && write_addr == read_addr_q) || epoch_unit_resync_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q    <= 1'b0;
+      check_addr_q     <= '0;
+      check_is_count_q <= 1'b0;
+      check_stale_q    <= 1'b0;
+      check_value_q    <= '0;
+      check_check_q    <= '0;
+    end else begin
+      check_valid_q <= read_valid_q;
+      if (read_valid_q) begin
+        check_addr_q     <= read_addr_q;
+        check_is_count_q <= read_is_count;
+        check_stale_q    <= read_stale;
+        check_value_q    <= read_value;
+        check_check_q    <= read_check;
+      end
+    end
+  end
+
+  // Decode and write back (s2)
+  logic [       PortW-1:0] fixed_value;
+  logic                    value_single;
+  logic                    value_double;
+  logic [BoundaryIdxW-1:0] fixed_count;
+  logic                    count_single;
+  logic                    count_double;
+  logic [ BoundCheckW-1:0] fixed_value_check;
+  logic [ CountCheckW-1:0] fixed_count_check;
+  logic                    check_single;
+  logic                    check_double;
+  logic                    check_stale;
+  logic                    poison;
+  logic                    poisoned_before;
+
+  dacl_secded_dec #(
+      .DataW(PortW)
+  ) u_value_dec (
+      .data          (check_value_q),
+      .check         (check_check_q),
+      .data_corrected(fixed_value),
+      .single_error  (value_single),
+      .double_error  (value_double)
+  );
+
+  dacl_secded_dec #(
+      .DataW(BoundaryIdxW)
+  ) u_count_dec (
+      .data          (check_value_q[BoundaryIdxW-1:0]),
+      .check         (check_check_q[CountCheckW-1:0]),
+      .data_corrected(fixed_count),
+      .single_error  (count_single),
+      .double_error  (count_double)
+  );
+
+  dacl_secded_enc #(
+      .DataW(PortW)
+  ) u_value_enc (
+      .data (fixed_value),
+      .check(fixed_value_check)
+  );
+
+  dacl_secded_enc #(
+      .DataW(BoundaryIdxW)
+  ) u_fixed_count_enc (
+      .data (fixed_count),
+      .check(fixed_count_check)
+  );
+
+  logic unused_count_high;
+  assign unused_count_high = ^{check_value_q[PortW-1:BoundaryIdxW],
+                               check_check_q[BoundCheckW-1:CountCheckW]};
+
+  assign check_single = check_is_count_q ? count_single : value_single;
+  assign check_double = check_is_count_q ? count_double : value_double;
+  // An edit takes the shared write data, so it drops any write-back
+  assign check_stale = check_stale_q || list_written[check_addr_q.bank][check_addr_q.field] ||
+                       edit_apply || epoch_unit_resync_busy;
+  assign write_back = check_valid_q && check_single && !check_stale;
+  assign poison = check_valid_q && check_double && !check_stale;
+  assign write_addr = check_addr_q;
+  assign poisoned_before =
+      record_poisoned_q[check_addr_q.bank][check_addr_q.field][check_addr_q.entry];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bounds_regs_err <= '0;
+    end else begin
+      bounds_regs_err.correctable         <= write_back;
+      bounds_regs_err.uncorrectable       <= poison && !poisoned_before;
+      bounds_regs_err.corrected_count     <= ErrReportCountW'(write_back);
+      bounds_regs_err.uncorrectable_count <= ErrReportCountW'(poison && !poisoned_before);
+      bounds_regs_err.table_id            <= TBL_BOUNDARY;
+      bounds_regs_err.address             <= 16'(check_addr_q);
+    end
+  end
+
+  // ==========================================================================
+  // Table update
+  // ==========================================================================
+
+  // Shared write data. An edit shifts the list on the port, and otherwise a
+  // write-back replaces one record.
+  bound_list_t                    write_value;
+  check_list_t                    write_check;
+  bound_vec_t                     entry_write;
+  logic                           count_write;
+  logic        [BoundaryIdxW-1:0] write_count;
+  logic        [ CountCheckW-1:0] write_count_check;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Boundaries; i++) begin
+      if (!edit_apply) begin
+        entry_write[i] = write_back && write_addr.entry == BoundaryIdxW'(i);
+        write_value[i] = fixed_value;
+        write_check[i] = fixed_value_check;
+      end else begin
+        entry_write[i] = BoundaryIdxW'(i) >= range_bounds_edit_position;
+        if (!range_bounds_edit_insert) begin
+          write_value[i] = (i + 1 < Boundaries) ? port_values[(i+1)%Boundaries] : '0;
+          write_check[i] = (i + 1 < Boundaries) ? port_checks[(i+1)%Boundaries] : '0;
+        end else if (BoundaryIdxW'(i) == range_bounds_edit_position) begin
+          write_value[i] = range_bounds_edit_value;
+          write_check[i] = range_bounds_edit_check;
+        end else begin
+          write_value[i] = (i > 0) ? port_values[(i+Boundaries-1)%Boundaries] : '0;
+          write_check[i] = (i > 0) ? port_checks[(i+Boundaries-1)%Boundaries] : '0;
+        end
+      end
+    end
+    count_write = edit_apply || (write_back && write_addr.entry == BoundaryIdxW'(CountRecord));
+    write_count = edit_apply ? range_bounds_edit_count : fixed_count;
+    write_count_check = edit_apply ? range_bounds_edit_count_check : fixed_count_check;
+  end
+
+  // A resync copies the active bank into the shadow bank. Otherwise the
+  // shared write data goes to the list of the edit or the write-back, which
+  // never coincide.
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    for (genvar f = 0; f < Fields; f++) begin : g_field
+      localparam int unsigned Other = Banks - 1 - b;
+
+      logic list_resync;
+      logic list_edit;
+      logic list_target;
+      logic list_poison;
+
+      assign list_resync = epoch_unit_resync && shadow_bank == 1'(b);
+      assign list_edit = edit_apply && range_bounds_edit_bank == 1'(b) && range_bounds_edit_field == 1'(f);
+      assign list_target = edit_apply ? list_edit :
+                           write_back && write_addr.bank == 1'(b) && write_addr.field == 1'(f);
+      assign list_poison = poison && write_addr.bank == 1'(b) && write_addr.field == 1'(f);
+      assign list_written[b][f] = list_resync || list_edit;
+
+      // Count word
+      logic                    count_en;
+      logic [BoundaryIdxW-1:0] count_word_q;
+      logic [ CountCheckW-1:0] count_word_check_q;
+
+      assign count_en = list_resync || (list_target && count_write);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_word_q       <= '0;
+          count_word_check_q <= '0;
+        end else if (count_en) begin
+          count_word_q       <= list_resync ? bound_count_q[Other][f] : write_count;
+          count_word_check_q <= list_resync ? count_check_q[Other][f] : write_count_check;
+        end
+      end
+
+      assign bound_count_q[b][f] = count_word_q;
+      assign count_check_q[b][f] = count_word_check_q;
+
+      // Poison marks, moved only by a resync. An edit never runs on a list
+      // that holds one.
+      record_vec_t poisoned_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          poisoned_q <= '0;
+        end else if (list_resync) begin
+          poisoned_q <= record_poisoned_q[Other][f];
+        end else if (list_poison) begin
+          poisoned_q[write_addr.entry] <= 1'b1;
+        end
+      end
+
+      assign record_poisoned_q[b][f] = poisoned_q;
+
+      // Boundary words
+      bound_vec_t  value_en;
+      bound_list_t value_q;
+      check_list_t check_q;
+
+      assign value_en = {Boundaries{list_resync}} | ({Boundaries{list_target}} & entry_write);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          value_q <= '0;
+          check_q <= '0;
+        end else begin
+          for (int unsigned i = 0; i < Boundaries; i++) begin
+            if (value_en[i]) begin
+              value_q[i] <= list_resync ? bound_value_q[Other][f][i] : write_value[i];
+              check_q[i] <= list_resync ? bound_check_q[Other][f][i] : write_check[i];
+            end
+          end
+        end
+      end
+
+      assign bound_value_q[b][f] = value_q;
+      assign bound_check_q[b][f] = check_q;
+    end
+  end
+
+endmodule
