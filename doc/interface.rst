@@ -372,7 +372,7 @@ registers are ignored, both with an OKAY response. Byte strobes apply to
    * - 0x060
      - ``SCRUB_CONTROL``
      - RW
-     - 0
+     - 0x00000F00
      - [0] ``ENABLE``, [12:8] ``WALKS`` (read only, one bit per built walk),
        [31:16] ``INTERVAL`` (idle cycles after each scrub step)
    * - 0x064
@@ -602,7 +602,9 @@ the unit that owns it. A single-bit error is corrected in the table, and
 every error found is reported like any other error, so it is logged,
 counted in ``ERR_COUNTS`` and raises its interrupt cause. It is also
 counted in ``SCRUB_ERRORS``. A walk that is not built in the block leaves
-its bit of ``SCRUB_CONTROL.WALKS`` at 0 and its tables are not scrubbed.
+its bit of ``SCRUB_CONTROL.WALKS`` at 0 and its tables are not scrubbed. In
+this release the update engine walk is not built, and ``WALKS`` reads
+0b01111.
 
 .. list-table::
    :header-rows: 1

@@ -203,6 +203,10 @@ Every error found is reported on ``tile_regs_err``, and ``done`` carries the
 corrected and uncorrectable counts of the request, which include the errors
 found in the other copy. The counts of one report saturate at 63.
 
+With no traffic, no engine access and no error found, ``done`` is pulsed
+seven cycles after a chunk-table request appears and five cycles after a
+vector request.
+
 6 Record, TCAM and boundary ports
 =================================
 
@@ -422,7 +426,8 @@ own ``done``. The ports and their owners are listed in the following table.
 
 With no traffic the action, counter and queue owners raise ``done`` three
 cycles after the request appears (``done`` is a flop), and the queue one
-cycle after it for an address without a word. A queue word with more than one corrected slice is
+cycle after it for an address without a word. The tiles take seven cycles
+for a chunk-table word and five for a vector (section 5.2). A queue word with more than one corrected slice is
 read again for each slice before ``done``. The counter write-back is planned
 one cycle ahead, for a cycle in which p23 writes nothing, because the RAM
 write mask comes from flops (one per column and group of eight mask bits).

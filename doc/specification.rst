@@ -560,19 +560,46 @@ port boundaries are flop tables with their own repair sweep, and the
 scrubber does not walk them. No scrub step starts while a resync runs.
 
 A pass ends when the longest walk ends. Without traffic and at the fastest
-interval, each step of the action RAM and counter walks takes four cycles,
-a default-action step at most four, and a queue step two cycles for an
-address without an entry and four for one with an entry. The action walk is
-the longest of the walks built, so a pass takes at most
-``4 (2 (256 NumTiles + TcamEntries) + 2) + 3`` cycles: 2,187 cycles at 1
-tile and 16 TCAM entries, 6,283 cycles at 3 tiles and 16 TCAM entries, and
-25,099 cycles at 12 tiles and 64 entries. ``make test`` measures it at 1
-tile and 16 TCAM entries (``dv/tests/test_scrub.py``, top-level case) by
-polling ``SCRUB_PASSES``, which resolves 8 cycles, and measured 2,184 cycles
-per pass.
-Traffic lengthens a pass, because lookups and engine writes take the RAM
-ports first. The tile and engine walks are not built in this release, and
-``SCRUB_CONTROL.WALKS`` reads 0b01110.
+interval, a tile step takes eight cycles for a chunk-table word and six for
+a vector, and every tile answers in the same cycle, so the tile walk takes
+``8 (128 + 128) + 6 x 64`` = 2,432 cycles at any number of tiles. Each step
+of the action RAM and counter walks takes four cycles, a default-action
+step at most four, and a queue step two cycles for an address without an
+entry and four for one with an entry, so the action walk is the longest of
+the other walks. A pass takes at most
+
+``max(2432, 4 (2 (256 NumTiles + TcamEntries) + 2)) + 3``
+
+cycles, where the three cycles start and end the pass. The figures are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tiles
+     - TCAM entries
+     - Longest walk
+     - Pass, cycles
+   * - 1
+     - 16
+     - Tiles
+     - 2,435
+   * - 3
+     - 16
+     - Action RAM
+     - 6,283
+   * - 12
+     - 64
+     - Action RAM
+     - 25,099
+
+``make test`` measures the pass at 1 tile and 16 TCAM entries
+(``dv/tests/test_scrub.py``, top-level case) by polling ``SCRUB_PASSES``,
+which resolves 8 cycles, and measured 2,436 and 2,432 cycles for two
+passes. Traffic lengthens a pass, because lookups and engine accesses take
+the RAM ports first, and a tile step waits for a slot without a header for
+its L and vector reads (section 3.3). The engine walk is not built in this
+release, and ``SCRUB_CONTROL.WALKS`` reads 0b01111.
 
 9 Targets
 =========

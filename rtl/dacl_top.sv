@@ -561,15 +561,14 @@ module dacl_top
   // Scrubber
   // ==========================================================================
 
-  // The tile walk is left out until its pass length is specified and
-  // measured, and the update engine has no scrub port in this build, so both
-  // walks are reported as not built
+  // The update engine has no scrub port in this build, so its walk is left
+  // out and reported as not built
   assign engine_scrub_rsp = '0;
 
   dacl_scrubber #(
     .NumTiles      (NumTiles),
     .TcamEntries   (TcamEntries),
-    .ScrubTiles    (1'b0),
+    .ScrubTiles    (1'b1),
     .ScrubAction   (1'b1),
     .ScrubCounters (1'b1),
     .ScrubQueues   (1'b1),
@@ -601,6 +600,6 @@ module dacl_top
   );
 
   logic unused_scrub_ports;
-  assign unused_scrub_ports = ^{scrub_tile_req, tile_scrub_rsp, scrub_engine_req};
+  assign unused_scrub_ports = ^scrub_engine_req;
 
 endmodule

@@ -22,13 +22,14 @@ SCRUB_ERRORS = 0x06C
 STATUS_INIT_BUSY = 1
 INIT_LIMIT = 4000
 
-# Walks built in this block: action RAM, counters, queues
-WALKS_BUILT = 0b01110
+# Walks built in this block: tiles, action RAM, counters, queues
+WALKS_BUILT = 0b01111
 
 # Pass length at the fastest interval with no traffic, from the design
-# specification: four cycles per step of the action walk plus three
-ACTION_STEPS = 2 * (256 * NUM_TILES + TCAM_ENTRIES) + 2
-PASS_CYCLES_MAX = 4 * ACTION_STEPS + 3
+# specification: the longer of the tile walk and the action walk, plus three
+TILE_WALK_CYCLES = 8 * (128 + 128) + 6 * 64
+ACTION_WALK_CYCLES = 4 * (2 * (256 * NUM_TILES + TCAM_ENTRIES) + 2)
+PASS_CYCLES_MAX = max(TILE_WALK_CYCLES, ACTION_WALK_CYCLES) + 3
 
 
 class Cycles:
