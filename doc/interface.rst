@@ -427,7 +427,8 @@ the mask makes a correctable word and two set bits an uncorrectable one.
 
 For the chunk tables (0 and 1) the mask reaches check bits 4:0 of every
 entry and bank half written by the engine, and with the data bit set it
-reaches bits 5:0 of the vector ID of those halves instead. For the vector
+reaches bits 5:0 of the vector ID of those halves instead. An engine write
+that enables no half writes no word and leaves the injection armed. For the vector
 memories (2) the mask reaches check bits 7:0, and with the data bit set it
 reaches slot bits 7:0. Only a word written by the update engine takes the
 flip. The error address of a tile table holds the tile in bits 15:12 and

@@ -154,9 +154,11 @@ module dacl_tile
   assign inject_chunk_engine = inject_ready && (regs_unit_inject.table_id == TBL_CHUNK_E);
   assign inject_vector = inject_ready && (regs_unit_inject.table_id == TBL_VECTOR);
 
+  // A lane sweep writes every word, most with an empty half mask, and such a
+  // write stores nothing, so it must not use up the injection
   always_comb begin
     for (int c = 0; c < TileChunks; c++) begin
-      chunk_write[c] = engine_tile_chunk_req[c].wr_en;
+      chunk_write[c] = engine_tile_chunk_req[c].wr_en && (engine_tile_chunk_req[c].wr_mask != '0);
     end
   end
 

@@ -801,6 +801,86 @@ async def injection_takes_one_write(dut):
     bench.finish("injection_takes_one_write")
 
 
+@cocotb.test()
+async def injection_skips_empty_writes(dut):
+    """Engine writes with no half enabled write no word, so an armed
+    injection waits for the first write that changes a half."""
+    await start(dut)
+    bench = TileBench(dut, seed=0x1F2)
+    await bench.reset()
+    bench.maint_prob = 0.0
+    await bench.run(4)
+    chunk = 2
+
+    for table, copy_bit in ((TBL_CHUNK_L, 0), (TBL_CHUNK_E, 1)):
+        empty_addresses = [0x30 + step for step in range(3)]
+        written = 0x40 + copy_bit
+        done_before = bench.inject_done
+        bench.later("regs_unit_inject", ERR_INJECT.pack(armed=1, table_id=table,
+                                                        tile=TILE_INDEX, flip_mask=0x03))
+
+        # A lane sweep writes every word, most of them with an empty mask
+        for addr in empty_addresses:
+            words = [0] * TILE_CHUNKS
+            words[chunk] = CHUNK_REQ.pack(wr_en=1, wr_addr=addr, wr_mask=0,
+                                          wr_data=pack_chunk_word([[9, 9], [9, 9]]))
+            await bench.chunk_port_cycle(words)
+        await bench.chunk_port_cycle([0] * TILE_CHUNKS)
+        await bench.run(4)
+        if bench.inject_done != done_before:
+            bench.fail(f"table {table}: injection taken by a write with an empty mask")
+
+        ids = [[bench.rng.randrange(1, 16) for _ in range(2)] for _ in range(2)]
+        bench.model.ids[chunk][written] = ids
+        words = [0] * TILE_CHUNKS
+        words[chunk] = CHUNK_REQ.pack(wr_en=1, wr_addr=written, wr_mask=0xF,
+                                      wr_data=pack_chunk_word(ids))
+        await bench.chunk_port_cycle(words)
+        await bench.chunk_port_cycle([0] * TILE_CHUNKS)
+        await bench.run(4)
+        bench.later("regs_unit_inject", 0)
+        await bench.run(4)
+        if bench.inject_done != done_before + 1:
+            bench.fail(f"table {table}: inject_done pulses {bench.inject_done - done_before}")
+
+        # Both copies were written with the same data, so they differ only
+        # in the flipped check bits of the selected copy
+        flips = sum(0x3 << (HALF_W * half + ID_BITS) for half in range(4))
+        for addr in empty_addresses + [written]:
+            lookup = int(chunk_mem(dut, chunk, L_COPY)[addr].value)
+            engine = int(chunk_mem(dut, chunk, E_COPY)[addr].value)
+            expected = flips if addr == written else 0
+            if lookup ^ engine != expected:
+                bench.fail(f"table {table} word {addr:#x}: copies differ by "
+                           f"{lookup ^ engine:#x}, expected {expected:#x}")
+
+        # The empty writes left their words clean
+        for addr in empty_addresses:
+            words = [0] * TILE_CHUNKS
+            words[chunk] = CHUNK_REQ.pack(rd_en=1, rd_addr=addr)
+            expect = [None] * TILE_CHUNKS
+            expect[chunk] = (addr, [row[:] for row in bench.model.ids[chunk][addr]], 0)
+            await bench.chunk_port_cycle(words, expect)
+        await bench.chunk_port_cycle([0] * TILE_CHUNKS)
+
+        # The written word carries the flip in the selected copy only
+        words = [0] * TILE_CHUNKS
+        words[chunk] = CHUNK_REQ.pack(rd_en=1, rd_addr=written)
+        expect = [None] * TILE_CHUNKS
+        expect[chunk] = (written, [row[:] for row in bench.model.ids[chunk][written]],
+                         0xF if table == TBL_CHUNK_E else 0)
+        await bench.chunk_port_cycle(words, expect)
+        await bench.chunk_port_cycle([0] * TILE_CHUNKS)
+        await bench.run(4)
+
+    flagged = (TILE_INDEX << 12) | (chunk << 8) | 0x41
+    kinds = {(r["table_id"], r["address"], r["correctable"], r["uncorrectable"])
+             for r in bench.reports}
+    if kinds != {(TBL_CHUNK_E, flagged, 0, 1)}:
+        bench.fail(f"reports after the injections: {kinds}")
+    bench.finish("injection_skips_empty_writes")
+
+
 # ==========================================================================
 # Scrub, repair and injection helpers
 # ==========================================================================
