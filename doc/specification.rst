@@ -596,7 +596,9 @@ given in the following table.
 ``make test`` measures the pass at 1 tile and 16 TCAM entries
 (``dv/tests/test_scrub.py``, top-level case) by polling ``SCRUB_PASSES``,
 which resolves 8 cycles, and measured 2,436 and 2,432 cycles for two
-passes. Traffic lengthens a pass, because lookups and engine accesses take
+passes. At 3 tiles and 16 TCAM entries it measured 6,280 cycles, the mean
+of three passes (``ScrubPassTest`` in ``dv/tests/test_top_errors.py``).
+Traffic lengthens a pass, because lookups and engine accesses take
 the RAM ports first, and a tile step waits for a slot without a header for
 its L and vector reads (section 3.3). The engine walk is not built in this
 release, and ``SCRUB_CONTROL.WALKS`` reads 0b01111.
