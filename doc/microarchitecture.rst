@@ -98,6 +98,12 @@ below.
 4 Vector port
 =============
 
+A tile (``dacl_tile``) holds the slot tags, the chunk select, the 13 chunk
+tables (``dacl_chunk_table``), the injection and the scrub control. Its
+vector memories, with the candidate registers, the AND and the vector scrub,
+are placed in ``dacl_tile_vectors``, and its error report and scrub counts
+in ``dacl_tile_report``.
+
 Each chunk of a tile has a 256-bit candidate register. The operations are:
 
 * ``VEC_READ_SET``: the candidate is loaded with vector ``id``, with bit
@@ -117,7 +123,7 @@ tile does not take a request in which any chunk asks for ``VEC_COMPARE`` or
 ``VEC_WRITE`` while a ``VEC_READ_SET`` of that chunk is at p9 or p10. The
 request stays pending and is taken by a later maintenance slot, so a
 compare or write always uses the loaded candidate. The bound checker asserts
-this rule (``assert_candidate_ready`` in ``dacl_tile_checker``).
+this rule (``assert_candidate_ready`` in ``dacl_tile_vectors_checker``).
 
 5 Chunk-table engine port
 =========================

@@ -8,6 +8,8 @@ rtl/dacl_ingress.sv
 rtl/dacl_key_extract.sv
 rtl/dacl_port_range.sv
 rtl/dacl_chunk_table.sv
+rtl/dacl_tile_vectors.sv
+rtl/dacl_tile_report.sv
 rtl/dacl_tile.sv
 rtl/dacl_tcam.sv
 rtl/dacl_slot_records.sv

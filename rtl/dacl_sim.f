@@ -13,4 +13,5 @@ rtl/dacl_scrubber_checker.sv
 rtl/dacl_slot_records_checker.sv
 rtl/dacl_tcam_checker.sv
 rtl/dacl_tile_checker.sv
+rtl/dacl_tile_vectors_checker.sv
 rtl/dacl_update_engine_checker.sv

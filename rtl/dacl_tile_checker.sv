@@ -7,16 +7,7 @@ module dacl_tile_checker
 (
     input logic                             clk,
     input logic                             rst_n,
-    input logic                             pipe_en,
-    input logic                             tag_p8_maint_valid,
-    input logic                             tag_p8_hdr_valid,
     input chunk_req_t [     TileChunks-1:0] engine_tile_chunk_req,
-    input vec_req_t   [     TileChunks-1:0] engine_tile_vec_req,
-    input logic                             tile_engine_vec_take,
-    input vec_rsp_t   [     TileChunks-1:0] tile_engine_vec_rsp,
-    input vec_op_e    [     TileChunks-1:0] vec_op_p9,
-    input vec_op_e    [     TileChunks-1:0] vec_op_p10,
-    input logic                             vec_pending,
     input logic                             tile_top_init_done,
     input logic                             tile_regs_inject_done,
     input logic                             report_correctable,
@@ -49,41 +40,15 @@ module dacl_tile_checker
   // Engine side
   // ==========================================================================
 
-  assume_vec_req_held :
-  assume property (@(posedge clk) disable iff (!checks_on)
-    vec_pending && !tile_engine_vec_take |=> $stable(
-      engine_tile_vec_req
-  ));
-
-  assume_idle_during_init :
-  assume property (@(posedge clk) disable iff (!checks_on) !tile_top_init_done |-> !vec_pending);
-
   for (genvar c = 0; c < TileChunks; c++) begin : g_chunk
     assume_chunk_idle_during_init :
     assume property (@(posedge clk) disable iff (!checks_on)
       !tile_top_init_done |-> !engine_tile_chunk_req[c].wr_en && !engine_tile_chunk_req[c].rd_en);
-
-    // A WRITE or COMPARE taken while a READ_SET of the same chunk is still
-    // before p11 would use the old candidate
-    assert_candidate_ready :
-    assert property (@(posedge clk) disable iff (!checks_on)
-      tile_engine_vec_take &&
-      (engine_tile_vec_req[c].op inside {VEC_WRITE, VEC_COMPARE}) |->
-        (vec_op_p9[c] != VEC_READ_SET) && (vec_op_p10[c] != VEC_READ_SET));
-
-    assert_rsp_after_move :
-    assert property (@(posedge clk) disable iff (!checks_on) tile_engine_vec_rsp[c].valid |-> $past(
-        pipe_en
-    ));
   end
 
   // ==========================================================================
   // Tile side
   // ==========================================================================
-
-  assert_take_in_slot :
-  assert property (@(posedge clk) disable iff (!checks_on)
-    tile_engine_vec_take |-> pipe_en && tag_p8_maint_valid && !tag_p8_hdr_valid);
 
   assert_init_done_held :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -121,16 +86,7 @@ endmodule
 bind dacl_tile dacl_tile_checker u_tile_checker (
     .clk                       (clk),
     .rst_n                     (rst_n),
-    .pipe_en                   (pipe_en),
-    .tag_p8_maint_valid        (tag_p8.maint_valid),
-    .tag_p8_hdr_valid          (tag_p8.hdr_valid),
     .engine_tile_chunk_req     (engine_tile_chunk_req),
-    .engine_tile_vec_req       (engine_tile_vec_req),
-    .tile_engine_vec_take      (tile_engine_vec_take),
-    .tile_engine_vec_rsp       (tile_engine_vec_rsp),
-    .vec_op_p9                 (vec_op_p9),
-    .vec_op_p10                (vec_op_p10),
-    .vec_pending               (vec_pending),
     .tile_top_init_done        (tile_top_init_done),
     .tile_regs_inject_done     (tile_regs_inject_done),
     .report_correctable        (tile_regs_err.correctable),

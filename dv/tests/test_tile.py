@@ -18,9 +18,10 @@ TILE_DIR = sim.ROOT / "dv" / "tile"
 
 @pytest.mark.parametrize("tile_index", [1, 2])
 def test_tile(tile_index):
-    sources = COMMON + [RTL / "dacl_chunk_table.sv", RTL / "dacl_tile.sv",
+    sources = COMMON + [RTL / "dacl_chunk_table.sv", RTL / "dacl_tile_vectors.sv",
+                        RTL / "dacl_tile_report.sv", RTL / "dacl_tile.sv",
                         RTL / "dacl_chunk_table_checker.sv", RTL / "dacl_tile_checker.sv",
-                        TILE_DIR / "dacl_tile_harness.sv"]
+                        RTL / "dacl_tile_vectors_checker.sv", TILE_DIR / "dacl_tile_harness.sv"]
     sim.run("dacl_tile_harness", "test_dacl_tile", TILE_DIR, sources=sources,
             parameters={"TileIndex": tile_index}, build_name=f"tile/tile_harness_{tile_index}",
             extra_env={"DACL_TILE_INDEX": str(tile_index)})

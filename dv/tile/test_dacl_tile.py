@@ -1519,14 +1519,14 @@ async def data_bit_injection(dut):
     bench.later("regs_unit_inject", 0)
     await bench.run(2)
     bench.maint_prob = 0.0
-    stored = int(dut.u_tile.g_vector[1].u_vector_mem.g_flops.mem[vec_id].value)
+    stored = int(dut.u_tile.u_vectors.g_vector[1].u_vector_mem.g_flops.mem[vec_id].value)
     expect = bench.model.vectors[1][vec_id] ^ 0x80
     if stored & ((1 << SLOTS) - 1) != expect:
         bench.fail(f"vector data after injection {stored & 0xFF:#x}, expected low byte "
                    f"{expect & 0xFF:#x}")
     rsp = await scrub(bench, TBL_VECTOR, vec_id)
     expect_scrub(bench, rsp, 1, 0, "vector data flip")
-    stored = int(dut.u_tile.g_vector[1].u_vector_mem.g_flops.mem[vec_id].value)
+    stored = int(dut.u_tile.u_vectors.g_vector[1].u_vector_mem.g_flops.mem[vec_id].value)
     if stored & ((1 << SLOTS) - 1) != bench.model.vectors[1][vec_id]:
         bench.fail("vector data not restored by the scrub write-back")
     bench.finish("data_bit_injection")

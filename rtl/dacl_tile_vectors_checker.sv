@@ -1,0 +1,103 @@
+// ============================================================================
+// dacl_tile_vectors_checker.sv : vector port and vector scrub assertions
+// ============================================================================
+
+module dacl_tile_vectors_checker
+  import dacl_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      pipe_en,
+    input logic                      tag_p8_maint_valid,
+    input logic                      tag_p8_hdr_valid,
+    input logic                      tile_init_done,
+    input vec_req_t [TileChunks-1:0] engine_tile_vec_req,
+    input logic                      tile_engine_vec_take,
+    input vec_rsp_t [TileChunks-1:0] tile_engine_vec_rsp,
+    input vec_op_e  [TileChunks-1:0] vec_op_p9,
+    input vec_op_e  [TileChunks-1:0] vec_op_p10,
+    input logic                      vec_pending,
+    input logic                      scrub_start,
+    input logic                      scrub_idle,
+    input logic                      scrub_done
+);
+
+  logic checks_on;
+
+  // Properties are gated by a flop so that rst_n stays a pure asynchronous
+  // reset. The first cycle after reset goes unchecked.
+  // The initial value covers a clock edge seen at time zero, when random
+  // initial state can hold this flop set before any reset
+  initial begin
+    checks_on = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Engine side
+  // ==========================================================================
+
+  assume_vec_req_held :
+  assume property (@(posedge clk) disable iff (!checks_on)
+    vec_pending && !tile_engine_vec_take |=> $stable(
+      engine_tile_vec_req
+  ));
+
+  assume_idle_during_init :
+  assume property (@(posedge clk) disable iff (!checks_on) !tile_init_done |-> !vec_pending);
+
+  for (genvar c = 0; c < TileChunks; c++) begin : g_chunk
+    // A WRITE or COMPARE taken while a READ_SET of the same chunk is still
+    // before p11 would use the old candidate
+    assert_candidate_ready :
+    assert property (@(posedge clk) disable iff (!checks_on)
+      tile_engine_vec_take &&
+      (engine_tile_vec_req[c].op inside {VEC_WRITE, VEC_COMPARE}) |->
+        (vec_op_p9[c] != VEC_READ_SET) && (vec_op_p10[c] != VEC_READ_SET));
+
+    assert_rsp_after_move :
+    assert property (@(posedge clk) disable iff (!checks_on) tile_engine_vec_rsp[c].valid |-> $past(
+        pipe_en
+    ));
+  end
+
+  assert_take_in_slot :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    tile_engine_vec_take |-> pipe_en && tag_p8_maint_valid && !tag_p8_hdr_valid);
+
+  // ==========================================================================
+  // Vector scrub
+  // ==========================================================================
+
+  assume_scrub_start_idle :
+  assume property (@(posedge clk) disable iff (!checks_on) scrub_start |-> scrub_idle);
+
+  assert_scrub_done_busy :
+  assert property (@(posedge clk) disable iff (!checks_on) scrub_done |-> !scrub_idle);
+
+endmodule
+
+bind dacl_tile_vectors dacl_tile_vectors_checker u_vectors_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .pipe_en             (pipe_en),
+    .tag_p8_maint_valid  (tag_p8_maint_valid),
+    .tag_p8_hdr_valid    (tag_p8_hdr_valid),
+    .tile_init_done      (tile_init_done),
+    .engine_tile_vec_req (engine_tile_vec_req),
+    .tile_engine_vec_take(tile_engine_vec_take),
+    .tile_engine_vec_rsp (tile_engine_vec_rsp),
+    .vec_op_p9           (vec_op_p9),
+    .vec_op_p10          (vec_op_p10),
+    .vec_pending         (vec_pending),
+    .scrub_start         (scrub_start),
+    .scrub_idle          (vec_scrub_state_q == VSCRUB_IDLE),
+    .scrub_done          (scrub_done)
+);
