@@ -98,6 +98,12 @@ below.
 4 Vector port
 =============
 
+A tile (``dacl_tile``) holds the slot tags, the chunk select, the 13 chunk
+tables (``dacl_chunk_table``), the injection and the scrub control. Its
+vector memories, with the candidate registers, the AND and the vector scrub,
+are placed in ``dacl_tile_vectors``, and its error report and scrub counts
+in ``dacl_tile_report``.
+
 Each chunk of a tile has a 256-bit candidate register. The operations are:
 
 * ``VEC_READ_SET``: the candidate is loaded with vector ``id``, with bit
@@ -117,7 +123,7 @@ tile does not take a request in which any chunk asks for ``VEC_COMPARE`` or
 ``VEC_WRITE`` while a ``VEC_READ_SET`` of that chunk is at p9 or p10. The
 request stays pending and is taken by a later maintenance slot, so a
 compare or write always uses the loaded candidate. The bound checker asserts
-this rule (``assert_candidate_ready`` in ``dacl_tile_checker``).
+this rule (``assert_candidate_ready`` in ``dacl_tile_vectors_checker``).
 
 5 Chunk-table engine port
 =========================
@@ -202,6 +208,10 @@ engine's read.
 Every error found is reported on ``tile_regs_err``, and ``done`` carries the
 corrected and uncorrectable counts of the request, which include the errors
 found in the other copy. The counts of one report saturate at 63.
+
+With no traffic, no engine access and no error found, ``done`` is pulsed
+seven cycles after a chunk-table request appears and five cycles after a
+vector request.
 
 6 Record, TCAM and boundary ports
 =================================
@@ -431,7 +441,8 @@ own ``done``. The ports and their owners are listed in the following table.
 
 With no traffic the action, counter and queue owners raise ``done`` three
 cycles after the request appears (``done`` is a flop), and the queue one
-cycle after it for an address without a word. A queue word with more than one corrected slice is
+cycle after it for an address without a word. The tiles take seven cycles
+for a chunk-table word and five for a vector (section 5.2). A queue word with more than one corrected slice is
 read again for each slice before ``done``. The counter write-back is planned
 one cycle ahead, for a cycle in which p23 writes nothing, because the RAM
 write mask comes from flops (one per column and group of eight mask bits).
