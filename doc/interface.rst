@@ -584,12 +584,17 @@ action and read and clear, not the default (4095).
 
 * **Insert, tile rule** (rule ID below ``256 * NumTiles``). ``MALFORMED``
   when the priority has bits above 13 set or a port range has ``lo > hi``.
+  ``UNCORRECTABLE`` when the tile's shadow profile is uncorrectable.
   ``PROFILE_MISMATCH`` when the tile's shadow profile is disabled, or is
   IPv4 and ``IPV6`` is set, or is IPv6 and ``IPV6`` is clear or the tile is
   not a gang lead. ``SLOT_OCCUPIED`` when the slot holds a live rule in the
   shadow bank. ``RANGE_NOT_ON_BOUNDARIES``. ``UNCORRECTABLE`` when a table
   read by the command is uncorrectable. ``NO_VECTOR_SPACE`` when the budget
-  rule of section 7.3 fails. Otherwise ``DONE``: the rule is live in the
+  rule of section 7.3 fails for the final state. An insert into a stale slot
+  is judged on its final state only, in which bit ``s`` is set exactly on
+  the new rule's entries and clear everywhere else, in every chunk memory.
+  An insert is therefore never refused for the sake of a purge that it does
+  not need. Otherwise ``DONE``: the rule is live in the
   shadow bank and its action is written. Its counter generation in the
   shadow bank is the inverse of the slot's generation in the active bank,
   and the counters of that generation are zero. The rule that the active
@@ -601,26 +606,33 @@ action and read and clear, not the default (4095).
   (deleted but not yet committed and resynchronized). Otherwise ``DONE``.
   Replacing a TCAM rule within one batch therefore needs a free entry: the
   new rule is inserted there and the old one deleted.
-* **Delete.** ``SLOT_EMPTY`` when the slot or entry is neither live nor
-  stale in the shadow bank. A tile rule is removed from the shadow bank at
-  once, so it leaves lookups at the next commit whatever follows. Its bit
-  is then purged from the vectors when the budget allows, with ``DONE``, or
-  left in place with ``DONE_STALE``. A stale slot matches nothing. A delete
-  of a stale slot retries the purge. An uncorrectable read during the purge
-  leaves the slot stale, returns ``DONE_STALE`` and raises
+* **Delete.** ``UNCORRECTABLE`` for a tile rule when the tile's shadow
+  profile is uncorrectable. ``SLOT_EMPTY`` when the slot or entry is neither
+  live nor stale in the shadow bank. A delete of a live tile rule first clears its
+  shadow record whatever the budget, so the rule leaves lookups at the next
+  commit whatever follows. The delete then purges the slot's bit from the
+  vectors as described in section 7.3, with ``DONE`` when the slot ends free
+  and ``DONE_STALE`` when it ends stale. A stale slot matches nothing. A
+  later delete of the stale slot continues the purge in the same way. An
+  uncorrectable read before any vector is changed leaves the tables as they
+  were and the slot stale, returns ``DONE_STALE`` and raises
   ``IRQ_STATUS.UNCORRECTABLE``. A TCAM delete returns ``DONE``.
 * **Modify action.** Rule 4095 sets the default action of the shadow bank.
   Any other rule must be live in the shadow bank, else ``SLOT_EMPTY``. The
   new action is visible from the next commit.
-* **Add boundary.** ``MALFORMED`` for value 0. ``BOUNDARY_PRESENT``.
+* **Add boundary.** ``MALFORMED`` for value 0. ``UNCORRECTABLE`` when a
+  shadow tile profile is uncorrectable. ``BOUNDARY_PRESENT``.
   ``BOUNDARY_LIST_FULL``. Otherwise ``DONE``: the interval that contains the
   value is split in two, and every rule that covered it covers both halves.
-* **Remove boundary.** ``BOUNDARY_ABSENT``. ``BOUNDARY_IN_USE`` when any
+* **Remove boundary.** ``UNCORRECTABLE`` when a shadow tile profile is
+  uncorrectable. ``BOUNDARY_ABSENT``. ``BOUNDARY_IN_USE`` when any
   tile's shadow rules treat the two intervals beside the boundary
   differently. Otherwise ``DONE``.
 * **Assign profile.** The profile codes are 0 (disabled), 1 (IPv4) and 2
   (IPv6). The tile is ``rule_id / 256``. ``MALFORMED`` when the
-  tile does not exist or the profile is 3. ``GANG_NOT_ALIGNED`` when the
+  tile does not exist or the profile is 3. ``UNCORRECTABLE`` for a
+  single-tile command when the tile's shadow profile is uncorrectable.
+  ``GANG_NOT_ALIGNED`` when the
   profile is IPv6 without the whole-gang bit, when the whole-gang bit is set
   and the tile is not a multiple of 3 or its gang does not exist, or when a
   single-tile command names a tile of an IPv6 gang of the shadow bank.
@@ -641,13 +653,30 @@ action and read and clear, not the default (4095).
 -----------------
 
 Each chunk memory of a tile holds 64 vectors, and vector ID 0 always holds
-the all-zero vector. After an insert or a purge, for every chunk memory of
-the target tile or gang, the number of distinct vectors referenced by the
-active bank's chunk table together with the shadow bank's chunk table as it
-would be after the command (ID 0 included) must not exceed 64. A vector is
-the 256-bit set of slots whose rule, live or stale, covers that chunk value.
-An insert that fails this returns ``NO_VECTOR_SPACE``. A purge that fails it
-leaves the slot stale.
+the all-zero vector. A vector is the 256-bit set of slots whose rule, live
+or stale, covers that chunk value. The budget rule is judged per chunk
+memory of the target tile or gang: the distinct vector IDs referenced by
+the active bank's chunk table and by the shadow bank's chunk table as it
+will be after the command, ID 0 included, must not exceed 64. It is decided
+before any referenced ID is overwritten. A vector that only the shadow bank
+referenced and that the command leaves unreferenced is free again within
+the same command.
+
+An insert that fails the rule in any chunk memory returns
+``NO_VECTOR_SPACE``. It leaves every table, count and record unchanged and
+returns the IDs it took.
+
+A purge of slot ``s`` (a delete of a live slot or of a stale slot) aims at
+bit ``s`` cleared in every vector of every chunk memory of the target tile
+or gang. If the full purge fits the budget in every chunk memory, the slot
+ends free and the completion is ``DONE``.
+
+Otherwise, in each chunk memory, the vectors that hold bit ``s`` are taken
+in ascending order of their current ID. Each is cleaned if the budget still
+holds after it, and skipped otherwise. Cleaning a vector moves every shadow
+entry that points at it to the vector equal to it with bit ``s`` cleared,
+an existing one if one is equal, else a new ID. The slot is then stale and
+the completion is ``DONE_STALE``.
 
 8 Completions
 =============

@@ -325,7 +325,7 @@ vectors.
 6.3 Insert and purge
 --------------------
 
-An insert into a free or stale slot, and a purge, run in four phases on
+An insert into a free or stale slot, and a purge, run in five phases on
 every lane of the target tile or gang.
 
 1. Walk. The shadow half of every entry is read from E, two entries per
@@ -335,16 +335,22 @@ every lane of the target tile or gang.
    A purge touches every vector the shadow bank references, so no stored
    copy of the deleted rule is needed.
 2. Vectors. Each touched ID is loaded into the candidate with the slot bit
-   set (affected entries) or cleared (the others). The new signature is
-   looked up, and a match is confirmed by a compare. An unmatched candidate
-   is written into a free ID. No vector is written into an ID that a table
-   references.
-3. Budget. For every chunk memory of the target, the distinct vectors
-   referenced by the active bank and by the shadow bank after the command
-   (ID 0 included) must not exceed 64. Otherwise the command is refused,
-   tables, counts and records are left unchanged, and every ID taken is
-   returned.
-4. Rewrite. The remapped IDs are written into the shadow half of L and E,
+   set (affected entries) or cleared (the others), in ascending ID order.
+   The new signature is looked up, and a match is confirmed by a compare.
+   An unmatched candidate is written into an ID that no bank references.
+   When none is left, the touched ID is deferred.
+3. Budget. A lane fits when its deferred IDs are no more than the IDs that
+   only the shadow bank references and that no entry keeps after the
+   command. This is the rule of the interface specification, section 7.3.
+   An insert that does not fit in every lane is refused, its tables, counts
+   and records are left unchanged, and every ID taken is returned.
+4. Fill. Each deferred ID is loaded again and written into one of the IDs
+   given up by the command, never one that a pending pair still has to
+   read. No vector is ever written into an ID that the active bank
+   references. A purge that does not fit in every lane fills as a partial
+   purge: a deferred ID may take only a given-up ID at or below its own,
+   and is left as it is when there is none.
+5. Rewrite. The remapped IDs are written into the shadow half of L and E,
    two entries per cycle, with the shadow counts and signatures.
 
 An insert then writes the action into the column the active bank does not
@@ -354,13 +360,13 @@ rule replaced in one batch therefore never mixes its counts with its
 predecessor's late hits, however often the slot is rewritten in the batch.
 
 A delete first clears the slot's shadow record, so the rule leaves the
-lookups at the next commit whatever follows. It then tries a purge. If the
-purge passes the budget the slot ends free, otherwise stale, and the
-completion says which. An uncorrectable read during the purge also leaves
-the slot stale, with the interrupt raised. A delete of a stale slot retries
-the purge, and an insert into a stale slot purges and sets in one pass under
-the same budget rule. No committed rule set ever depends on the budget for a
-delete.
+lookups at the next commit whatever follows. It then purges. If the full
+purge fits the budget the slot ends free, otherwise the purge is partial and
+the slot stale, and the completion says which. An uncorrectable read in the
+walk or the vector phase leaves every table unchanged and the slot stale,
+with the interrupt raised. A delete of a stale slot continues the purge, and
+an insert into a stale slot purges and sets in one pass, judged on its final
+state. No committed rule set ever depends on the budget for a delete.
 
 6.4 Landing time
 ----------------
@@ -368,7 +374,9 @@ delete.
 An insert or delete lands in the shadow tables within 1,200 cycles of the
 command's start under full lookup load. The planned worst case is given in
 the following table, counting three slots per touched ID (read, a compare
-that may fail, write).
+that may fail, write). A deferred ID takes a read in the vector phase and a
+read and a write in the fill, which is also three slots when its signature
+meets no false match. A deferred ID with a false match takes five.
 
 .. list-table::
    :header-rows: 1
@@ -403,6 +411,14 @@ different profiles. The command clears the shadow content and slot records
 of every tile it names, and the new profile becomes live with the next
 commit.
 
+The profile of each tile is held per bank in flops with SECDED check bits,
+and every use decodes it in full. An uncorrectable profile word raises
+``engine_resolve_profile_bad`` for its bank, so every header of that bank
+gets the error result. A command that needs the shadow profile of such a
+tile, or a boundary command while any shadow profile is uncorrectable,
+returns ``UNCORRECTABLE``. A profile command writes the word afresh, and a
+resync copies each active word as it is, error included.
+
 Modify action writes the free action column and the shadow record. Rule
 4095 names the default action, which is held per bank in flops.
 
@@ -425,7 +441,10 @@ misses and error results count against the default action in generation 0.
 Counts saturate. Back-to-back hits on one rule are forwarded inside the
 read-modify-write window. Read-and-clear runs in a maintenance slot at the
 counter stage, so it is ordered against hits by header sequence number, and
-returns and clears both columns. An uncorrectable counter word stays
+returns and clears both columns. The engine asks for that slot only when no
+earlier engine slot is between p0 and the counter stage, which it tracks by
+shifting each grant along with ``pipe_en``, so an output stall of any length
+cannot let an earlier slot take the request. An uncorrectable counter word stays
 marked, so its read-and-clear returns the uncorrectable status instead of a
 count rewritten by later hits.
 

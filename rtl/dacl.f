@@ -15,7 +15,10 @@ rtl/dacl_action_format.sv
 rtl/dacl_counters.sv
 rtl/dacl_regs.sv
 rtl/dacl_cmd_queue.sv
+rtl/dacl_update_pkg.sv
 rtl/dacl_update_lane.sv
+rtl/dacl_update_table_seq.sv
+rtl/dacl_update_profile.sv
 rtl/dacl_update_engine.sv
 rtl/dacl_epoch_ctrl.sv
 rtl/dacl_top.sv

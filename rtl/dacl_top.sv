@@ -431,6 +431,7 @@ module dacl_top
     .clk                            (clk),
     .rst_n                          (rst_n_sync),
     .init_busy                      (init_busy),
+    .pipe_en                        (pipe_en),
     .engine_top_init_done           (engine_top_init_done),
     .queue_engine_cmd_valid         (queue_engine_cmd_valid),
     .queue_engine_cmd               (queue_engine_cmd),
@@ -455,6 +456,10 @@ module dacl_top
     .tile_engine_vec_take           (tile_engine_vec_take),
     .tile_engine_vec_rsp            (tile_engine_vec_rsp),
     .engine_unit_profile            (engine_unit_profile),
+    /* verilator lint_off PINCONNECTEMPTY */
+    // Left open until the resolver takes the per-bank profile errors
+    .engine_resolve_profile_bad     (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .engine_resolve_record_wr       (engine_resolve_record_wr),
     .engine_resolve_record_rd       (engine_resolve_record_rd),
     .resolve_engine_record_rsp      (resolve_engine_record_rsp),

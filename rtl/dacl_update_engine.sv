@@ -4,6 +4,7 @@
 
 module dacl_update_engine
   import dacl_pkg::*;
+  import dacl_update_pkg::*;
 #(
     parameter int unsigned NumTiles    = 12,
     parameter int unsigned TcamEntries = 64
@@ -11,6 +12,7 @@ module dacl_update_engine
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 init_busy,
+    input  logic                 pipe_en = 1'b1,
     output logic                 engine_top_init_done,
 
     // Command and completion queues
@@ -43,6 +45,7 @@ module dacl_update_engine
     input  logic       [NumTiles-1:0]                 tile_engine_vec_take,
     input  vec_rsp_t   [NumTiles-1:0][TileChunks-1:0] tile_engine_vec_rsp,
     output profile_e   [1:0][NumTiles-1:0]            engine_unit_profile,
+    output logic       [1:0]                          engine_resolve_profile_bad,
 
     // Records, TCAM, boundaries, actions and counters
     output record_wr_t           engine_resolve_record_wr,
@@ -75,9 +78,7 @@ module dacl_update_engine
   localparam int unsigned Positions = GangTiles;
   localparam int unsigned LocalTiles = MaxGangs;
   localparam int unsigned TileRules = NumTiles * Slots;
-  localparam int unsigned QuietCycles = 2 * LookupLatency;
-  localparam int unsigned QuietW = $clog2(QuietCycles + 1);
-  localparam int unsigned SeqDrain = 5;
+  localparam int unsigned SlotTrackDepth = StageCounter + 1;
 
   localparam logic [TableAddrW-1:0] LastWord = TableAddrW'(TableWords - 1);
 
@@ -136,6 +137,7 @@ module dacl_update_engine
     S_WALK_WAIT,
     S_VECTOR,
     S_BUDGET,
+    S_FILL,
     S_REWRITE,
     S_REWRITE_WAIT,
     S_WRITEBACK,
@@ -204,26 +206,52 @@ module dacl_update_engine
   // ==========================================================================
 
   profile_e [1:0][NumTiles-1:0] profile_q;
+  logic     [1:0][NumTiles-1:0] profile_bad;
+  logic     [NumTiles-1:0]      profile_wr_en;
+  logic                         profile_resync;
   profile_e                     tile_profile;
+  profile_e                     new_profile;
+  logic                         tile_profile_bad;
   logic                         tile_is_lead;
   logic [1:0]                   target_local;
+  logic                         profile_inject_done;
+  err_report_t                  profile_err;
+
+  dacl_update_profile #(
+      .NumTiles (NumTiles)
+  ) u_profile (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .shadow_bank                (shadow_bank),
+      .engine_profile_wr_en       (profile_wr_en),
+      .engine_profile_wr_data     (new_profile),
+      .engine_profile_resync      (profile_resync),
+      .profile_unit_value         (profile_q),
+      .profile_unit_bad           (profile_bad),
+      .engine_resolve_profile_bad (engine_resolve_profile_bad),
+      .regs_unit_inject           (regs_unit_inject),
+      .profile_regs_inject_done   (profile_inject_done),
+      .profile_regs_err           (profile_err)
+  );
 
   assign engine_unit_profile = profile_q;
   assign tile_profile  = (32'(cmd_tile) < NumTiles) ? profile_q[shadow_bank][cmd_tile] :
                                                       PROFILE_DISABLED;
+
+  always_comb begin
+    tile_profile_bad = 1'b0;
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      if (32'(cmd_tile) == tile) begin
+        tile_profile_bad = profile_bad[shadow_bank][tile];
+      end
+    end
+  end
   assign tile_is_lead  = (32'(cmd_tile) % GangTiles) == 0;
   assign target_local  = 2'(32'(cmd_tile) / GangTiles);
 
   // ==========================================================================
   // Lane configuration
   // ==========================================================================
-
-  typedef struct packed {
-    logic                 range_mode;
-    logic                 range_dst;
-    logic [ChunkW-1:0]    value;
-    logic [ChunkW-1:0]    mask;
-  } chunk_config_t;
 
   logic [AddrW-1:0] src_value;
   logic [AddrW-1:0] src_mask;
@@ -311,69 +339,16 @@ module dacl_update_engine
   // Table sequencer
   // ==========================================================================
 
-  typedef enum logic [2:0] {
-    SEQ_WALK,
-    SEQ_REWRITE,
-    SEQ_RESYNC,
-    SEQ_CLEAR,
-    SEQ_SCAN,
-    SEQ_SHIFT_UP,
-    SEQ_SHIFT_DOWN,
-    SEQ_ZERO
-  } seq_kind_e;
-
   logic                  seq_start;
   seq_kind_e             seq_start_kind;
   logic [TableAddrW-1:0] seq_start_first;
   logic [TableAddrW-1:0] seq_start_last;
   logic                  seq_start_down;
 
-  logic                  seq_busy_q;
-  seq_kind_e             seq_kind_q;
-  logic [TableAddrW-1:0] seq_addr_q;
-  logic [TableAddrW-1:0] seq_last_q;
-  logic                  seq_down_q;
-  logic [2:0]            seq_drain_q;
   logic                  seq_done;
   logic                  seq_rsp_q;
   seq_kind_e             seq_rsp_kind_q;
   logic [TableAddrW-1:0] seq_rsp_addr_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_busy_q     <= 1'b0;
-      seq_kind_q     <= SEQ_WALK;
-      seq_addr_q     <= '0;
-      seq_last_q     <= '0;
-      seq_down_q     <= 1'b0;
-      seq_drain_q    <= '0;
-      seq_rsp_q      <= 1'b0;
-      seq_rsp_kind_q <= SEQ_WALK;
-      seq_rsp_addr_q <= '0;
-    end else begin
-      seq_rsp_q      <= seq_busy_q;
-      seq_rsp_kind_q <= seq_kind_q;
-      seq_rsp_addr_q <= seq_addr_q;
-      if (seq_start) begin
-        seq_busy_q  <= 1'b1;
-        seq_kind_q  <= seq_start_kind;
-        seq_addr_q  <= seq_start_first;
-        seq_last_q  <= seq_start_last;
-        seq_down_q  <= seq_start_down;
-        seq_drain_q <= 3'(SeqDrain);
-      end else if (seq_busy_q) begin
-        if (seq_addr_q == seq_last_q) begin
-          seq_busy_q <= 1'b0;
-        end else begin
-          seq_addr_q <= seq_down_q ? seq_addr_q - 1'b1 : seq_addr_q + 1'b1;
-        end
-      end else if (seq_drain_q != '0) begin
-        seq_drain_q <= seq_drain_q - 1'b1;
-      end
-    end
-  end
-
-  assign seq_done = !seq_start && !seq_busy_q && seq_drain_q == '0;
 
   // ==========================================================================
   // Per-tile port tables for boundary edits
@@ -428,6 +403,8 @@ module dacl_update_engine
   logic [IntervalW-1:0]  dst_hi_q;
   logic                  lane_load;
   logic                  lane_vec_start;
+  logic                  lane_vec_fill;
+  logic                  lane_greedy_q;
   logic                  lane_discard;
   logic                  lane_writeback;
   logic                  lane_clear_shadow;
@@ -492,6 +469,8 @@ module dacl_update_engine
             .engine_lane_rewrite_rsp   (active && seq_rsp_q && seq_rsp_kind_q == SEQ_REWRITE),
             .engine_lane_rsp_addr      (seq_rsp_addr_q),
             .engine_lane_vec_start     (lane_vec_start && active),
+            .engine_lane_vec_fill      (lane_vec_fill && active),
+            .engine_lane_greedy        (lane_greedy_q),
             .engine_lane_discard       (lane_discard && active),
             .engine_lane_writeback     (lane_writeback && active),
             .engine_lane_clear_shadow  (lane_clear_shadow && active),
@@ -550,22 +529,35 @@ module dacl_update_engine
   assign lanes_error    = |(lane_error & lane_active_q);
 
   assign engine_top_init_done    = &lane_init_done;
-  assign engine_regs_inject_done = |lane_inject_done;
+  assign engine_regs_inject_done = |lane_inject_done || profile_inject_done;
+
+  err_report_t lane_err;
 
   always_comb begin
-    engine_regs_err          = '0;
-    engine_regs_err.table_id = TBL_LANE_META;
+    lane_err          = '0;
+    lane_err.table_id = TBL_LANE_META;
     for (int position = 0; position < Positions; position++) begin
       for (int chunk = 0; chunk < TileChunks; chunk++) begin
         if (lane_corrected[position][chunk] || lane_uncorrectable[position][chunk]) begin
-          engine_regs_err.address = 16'(position * TileChunks + chunk);
+          lane_err.address = 16'(position * TileChunks + chunk);
         end
       end
     end
-    engine_regs_err.correctable   = |lane_corrected;
-    engine_regs_err.uncorrectable = |lane_uncorrectable;
-    engine_regs_err.corrected_count     = ErrReportCountW'($countones(lane_corrected));
-    engine_regs_err.uncorrectable_count = ErrReportCountW'($countones(lane_uncorrectable));
+    lane_err.correctable         = |lane_corrected;
+    lane_err.uncorrectable       = |lane_uncorrectable;
+    lane_err.corrected_count     = ErrReportCountW'($countones(lane_corrected));
+    lane_err.uncorrectable_count = ErrReportCountW'($countones(lane_uncorrectable));
+  end
+
+  // Lane metadata and profiles report in one word. The counts add, and the
+  // table and address name the lane error when both find one in a cycle.
+  always_comb begin
+    engine_regs_err = (lane_err.correctable || lane_err.uncorrectable) ? lane_err : profile_err;
+    engine_regs_err.correctable         = lane_err.correctable || profile_err.correctable;
+    engine_regs_err.uncorrectable       = lane_err.uncorrectable || profile_err.uncorrectable;
+    engine_regs_err.corrected_count     = lane_err.corrected_count + profile_err.corrected_count;
+    engine_regs_err.uncorrectable_count = lane_err.uncorrectable_count +
+                                          profile_err.uncorrectable_count;
   end
 
   // ==========================================================================
@@ -573,98 +565,35 @@ module dacl_update_engine
   // ==========================================================================
 
   logic [NumTiles-1:0][TileChunks-1:0] table_select_q;
-  chunk_req_t [NumTiles-1:0][TileChunks-1:0] engine_write_q;
 
-  // Engine-generated writes take the response one cycle later
-  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_table_tile
-    for (genvar chunk = 0; chunk < TileChunks; chunk++) begin : g_table_chunk
-      localparam int unsigned Position = tile % Positions;
-      localparam int unsigned LocalTile = tile / Positions;
-      logic lane_owned;
-
-      assign lane_owned = lane_mode_q && lane_active_q[Position][chunk] &&
-                          lane_target_q == 2'(LocalTile);
-
-      chunk_req_t  write;
-      chunk_word_t rsp_word;
-
-      assign rsp_word = tile_engine_chunk_rsp[tile][chunk].rd_data;
-
-      always_comb begin
-        write = '0;
-        if (seq_rsp_q && table_select_q[tile][chunk]) begin
-          unique case (seq_rsp_kind_q)
-            SEQ_RESYNC: begin
-              write.wr_en   = 1'b1;
-              write.wr_addr = seq_rsp_addr_q;
-              for (int entry = 0; entry < 2; entry++) begin
-                write.wr_mask[entry][shadow_bank] = 1'b1;
-                write.wr_data[entry][shadow_bank] = rsp_word[entry][active_bank];
-              end
-            end
-            SEQ_CLEAR: begin
-              write.wr_en   = 1'b1;
-              write.wr_addr = seq_rsp_addr_q;
-              write.wr_mask[0][shadow_bank] = 1'b1;
-              write.wr_mask[1][shadow_bank] = 1'b1;
-            end
-            SEQ_SHIFT_UP: begin
-              write.wr_en   = seq_rsp_addr_q != LastWord;
-              write.wr_addr = seq_rsp_addr_q + 1'b1;
-              write.wr_mask[0][shadow_bank] = 1'b1;
-              write.wr_data[0][shadow_bank] = rsp_word[0][shadow_bank];
-            end
-            SEQ_SHIFT_DOWN: begin
-              write.wr_en   = 1'b1;
-              write.wr_addr = seq_rsp_addr_q - 1'b1;
-              write.wr_mask[0][shadow_bank] = 1'b1;
-              write.wr_data[0][shadow_bank] = rsp_word[0][shadow_bank];
-            end
-            SEQ_ZERO: begin
-              write.wr_en   = 1'b1;
-              write.wr_addr = LastWord;
-              write.wr_mask[0][shadow_bank] = 1'b1;
-            end
-            default: begin
-            end
-          endcase
-        end
-      end
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          engine_write_q[tile][chunk] <= '0;
-        end else begin
-          engine_write_q[tile][chunk] <= write;
-        end
-      end
-
-      always_comb begin
-        engine_tile_chunk_req[tile][chunk] = '0;
-        if (lane_owned) begin
-          engine_tile_chunk_req[tile][chunk].rd_en   = seq_busy_q;
-          engine_tile_chunk_req[tile][chunk].rd_addr = seq_addr_q;
-          engine_tile_chunk_req[tile][chunk].wr_en   = lane_wr_en[Position][chunk];
-          engine_tile_chunk_req[tile][chunk].wr_addr = lane_wr_addr[Position][chunk];
-          engine_tile_chunk_req[tile][chunk].wr_mask = lane_wr_mask[Position][chunk];
-          engine_tile_chunk_req[tile][chunk].wr_data = lane_wr_data[Position][chunk];
-        end else begin
-          engine_tile_chunk_req[tile][chunk]         = engine_write_q[tile][chunk];
-          engine_tile_chunk_req[tile][chunk].rd_en   = seq_busy_q && table_select_q[tile][chunk] &&
-                                                       seq_kind_q != SEQ_CLEAR &&
-                                                       seq_kind_q != SEQ_ZERO;
-          engine_tile_chunk_req[tile][chunk].rd_addr = seq_addr_q;
-        end
-      end
-
-      always_comb begin
-        engine_tile_vec_req[tile][chunk] = '0;
-        if (lane_mode_q && lane_active_q[Position][chunk] && lane_target_q == 2'(LocalTile)) begin
-          engine_tile_vec_req[tile][chunk] = lane_vec_req[Position][chunk];
-        end
-      end
-    end
-  end
+  dacl_update_table_seq #(
+      .NumTiles (NumTiles)
+  ) u_table_seq (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_start             (seq_start),
+      .seq_start_kind        (seq_start_kind),
+      .seq_start_first       (seq_start_first),
+      .seq_start_last        (seq_start_last),
+      .seq_start_down        (seq_start_down),
+      .seq_done              (seq_done),
+      .seq_rsp_q             (seq_rsp_q),
+      .seq_rsp_kind_q        (seq_rsp_kind_q),
+      .seq_rsp_addr_q        (seq_rsp_addr_q),
+      .shadow_bank           (shadow_bank),
+      .table_select_q        (table_select_q),
+      .lane_mode_q           (lane_mode_q),
+      .lane_active_q         (lane_active_q),
+      .lane_target_q         (lane_target_q),
+      .lane_wr_en            (lane_wr_en),
+      .lane_wr_addr          (lane_wr_addr),
+      .lane_wr_mask          (lane_wr_mask),
+      .lane_wr_data          (lane_wr_data),
+      .lane_vec_req          (lane_vec_req),
+      .engine_tile_chunk_req (engine_tile_chunk_req),
+      .tile_engine_chunk_rsp (tile_engine_chunk_rsp),
+      .engine_tile_vec_req   (engine_tile_vec_req)
+  );
 
   // ==========================================================================
   // Boundary scan captures
@@ -728,19 +657,21 @@ module dacl_update_engine
   // Slot tracking for read-and-clear
   // ==========================================================================
 
-  // The engine sees no pipeline enable, so a slot is taken as gone once
-  // twice the lookup latency has passed since the last engine grant.
-  logic [QuietW-1:0] quiet_count_q;
+  // One bit per stage up to the counter stage, shifted with the stage
+  // enable. A read and clear must not ask for its slot while an earlier
+  // engine slot can still take its counter request.
+  logic [SlotTrackDepth-1:0] slot_track_q;
+  logic                      slots_in_flight;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiet_count_q <= '0;
-    end else if (ingress_engine_slot_grant) begin
-      quiet_count_q <= '0;
-    end else if (quiet_count_q != QuietW'(QuietCycles)) begin
-      quiet_count_q <= quiet_count_q + 1'b1;
+      slot_track_q <= '0;
+    end else if (pipe_en) begin
+      slot_track_q <= {slot_track_q[SlotTrackDepth-2:0], ingress_engine_slot_grant};
     end
   end
+
+  assign slots_in_flight = slot_track_q != '0;
 
   // ==========================================================================
   // Main sequence
@@ -777,13 +708,14 @@ module dacl_update_engine
   logic                pop_q;
   logic                push_q;
   cpl_image_t          cpl_q;
-  profile_e            new_profile;
   logic                whole_gang;
 
   logic [NumTiles-1:0]                  profile_named;
   logic [Positions-1:0][TileChunks-1:0] adjust_lanes;
 
-  assign new_profile = profile_e'(cmd_q.word[CmdWordArg][1:0]);
+  assign new_profile    = profile_e'(cmd_q.word[CmdWordArg][1:0]);
+  assign profile_wr_en  = (state_q == S_PROFILE_CLEAR) ? profile_named : '0;
+  assign profile_resync = state_q == S_RESYNC_WAIT && resync_pending_q;
 
   // Tiles named by a profile command and lanes of one boundary count edit
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_profile_named
@@ -806,7 +738,8 @@ module dacl_update_engine
   assign lane_load         = (state_q == S_WALK || state_q == S_PROFILE_LOAD ||
                               state_q == S_BOUND_ADJUST_LOAD) && !settle_q;
   assign lane_vec_start    = state_q == S_VECTOR && !settle_q;
-  assign lane_discard      = state_q == S_BUDGET && (lanes_vec_fail || lanes_error);
+  assign lane_vec_fill     = state_q == S_FILL && !settle_q;
+  assign lane_discard      = state_q == S_BUDGET && (lanes_error || (lanes_vec_fail && !delete_q));
   assign lane_writeback    = (state_q == S_WRITEBACK || state_q == S_PROFILE_WB ||
                               state_q == S_BOUND_ADJUST_WB) && !settle_q;
   assign lane_clear_shadow = state_q == S_PROFILE_WB && !settle_q;
@@ -876,13 +809,13 @@ module dacl_update_engine
       cmd_q             <= '0;
       status_q          <= ST_DONE;
       settle_q          <= 1'b0;
-      profile_q         <= {2{{NumTiles{PROFILE_IPV4}}}};
       lane_active_q     <= '0;
       lane_mode_q       <= 1'b0;
       lane_target_q     <= '0;
       lane_match_en_q   <= 1'b0;
       lane_purge_en_q   <= 1'b0;
       lane_ipv6_q       <= 1'b0;
+      lane_greedy_q     <= 1'b0;
       lane_slot_q       <= '0;
       lane_slot_sig_q   <= '0;
       src_lo_q          <= '0;
@@ -1004,6 +937,7 @@ module dacl_update_engine
             range_error_q   <= 1'b0;
             range_off_q     <= 1'b0;
             delete_q        <= 1'b0;
+            lane_greedy_q   <= 1'b0;
             state_q         <= S_DECODE;
           end
         end
@@ -1025,6 +959,9 @@ module dacl_update_engine
                   state_q  <= S_CPL;
                 end else if (rule_in_tcam) begin
                   state_q <= S_TCAM_READ;
+                end else if (tile_profile_bad) begin
+                  status_q <= ST_UNCORRECTABLE;
+                  state_q  <= S_CPL;
                 end else if (tile_profile == PROFILE_DISABLED ||
                              (tile_profile == PROFILE_IPV4 && head.ipv6) ||
                              (tile_profile == PROFILE_IPV6 && (!head.ipv6 || !tile_is_lead))) begin
@@ -1041,6 +978,9 @@ module dacl_update_engine
                   state_q <= S_TCAM_READ;
                 end else if (!rule_in_tiles) begin
                   status_q <= ST_MALFORMED;
+                  state_q  <= S_CPL;
+                end else if (tile_profile_bad) begin
+                  status_q <= ST_UNCORRECTABLE;
                   state_q  <= S_CPL;
                 end else if (tile_profile == PROFILE_DISABLED ||
                              (tile_profile == PROFILE_IPV6 && !tile_is_lead)) begin
@@ -1070,6 +1010,9 @@ module dacl_update_engine
                 if (head.opcode == OP_ADD_BOUNDARY && cmd_q.word[CmdWordArg][15:0] == '0) begin
                   status_q <= ST_MALFORMED;
                   state_q  <= S_CPL;
+                end else if (profile_bad[shadow_bank] != '0) begin
+                  status_q <= ST_UNCORRECTABLE;
+                  state_q  <= S_CPL;
                 end else begin
                   state_q <= S_BOUND_PROBE;
                 end
@@ -1077,6 +1020,9 @@ module dacl_update_engine
               OP_ASSIGN_PROFILE: begin
                 if (32'(cmd_tile) >= NumTiles || cmd_q.word[CmdWordArg][1:0] == 2'd3) begin
                   status_q <= ST_MALFORMED;
+                  state_q  <= S_CPL;
+                end else if (tile_profile_bad && !whole_gang) begin
+                  status_q <= ST_UNCORRECTABLE;
                   state_q  <= S_CPL;
                 end else if ((new_profile == PROFILE_IPV6 && !whole_gang) ||
                              (whole_gang && (!tile_is_lead ||
@@ -1291,12 +1237,18 @@ module dacl_update_engine
           end
         end
 
+        // A purge that does not fit whole in every lane is filled as a
+        // partial purge instead
         S_BUDGET: begin
           if (lanes_error) begin
             status_q <= delete_q ? ST_DONE_STALE : ST_UNCORRECTABLE;
             state_q  <= S_CPL;
+          end else if (lanes_vec_fail && delete_q) begin
+            status_q      <= ST_DONE_STALE;
+            lane_greedy_q <= 1'b1;
+            state_q       <= S_FILL;
           end else if (lanes_vec_fail) begin
-            status_q <= delete_q ? ST_DONE_STALE : ST_NO_VECTOR_SPACE;
+            status_q <= ST_NO_VECTOR_SPACE;
             state_q  <= S_CPL;
           end else begin
             status_q <= ST_DONE;
@@ -1309,6 +1261,19 @@ module dacl_update_engine
               action_pending_q   <= 1'b1;
               counter_pending_q  <= 1'b1;
             end
+            state_q <= S_FILL;
+          end
+        end
+
+        S_FILL: begin
+          if (!settle_q) begin
+            settle_q <= 1'b1;
+          end else if (!lanes_vec_done) begin
+            settle_q <= 1'b1;
+          end else if (lanes_error || lanes_vec_fail) begin
+            status_q <= delete_q ? ST_DONE_STALE : ST_UNCORRECTABLE;
+            state_q  <= delete_q ? S_REWRITE : S_CPL;
+          end else begin
             state_q <= S_REWRITE;
           end
         end
@@ -1343,7 +1308,7 @@ module dacl_update_engine
           end else if (!action_pending_q && !counter_pending_q) begin
             engine_resolve_record_wr <= '{wr_en: 1'b1, tile: cmd_tile, slot: cmd_slot,
                                           record: delete_q ?
-                                              '{valid: 1'b0, stale: 1'b0,
+                                              '{valid: 1'b0, stale: status_q == ST_DONE_STALE,
                                                 prio: record_shadow_q.prio,
                                                 action_col: record_shadow_q.action_col,
                                                 counter_gen: record_shadow_q.counter_gen} :
@@ -1589,9 +1554,6 @@ module dacl_update_engine
             for (int chunk = 0; chunk < TileChunks; chunk++) begin
               table_select_q[tile][chunk] <= profile_named[tile];
             end
-            if (profile_named[tile]) begin
-              profile_q[shadow_bank][tile] <= new_profile;
-            end
           end
           for (int position = 0; position < Positions; position++) begin
             if (whole_gang || 32'(position) == 32'(cmd_tile) % GangTiles) begin
@@ -1652,9 +1614,6 @@ module dacl_update_engine
           if (resync_pending_q) begin
             resync_pending_q <= 1'b0;
             table_select_q   <= '1;
-            for (int tile = 0; tile < NumTiles; tile++) begin
-              profile_q[shadow_bank][tile] <= profile_q[active_bank][tile];
-            end
             state_q <= S_RESYNC;
           end
         end
@@ -1679,7 +1638,7 @@ module dacl_update_engine
           if (record_error_q || tcam_error_q) begin
             status_q <= ST_UNCORRECTABLE;
             state_q  <= S_CPL;
-          end else if (quiet_count_q == QuietW'(QuietCycles)) begin
+          end else if (!slots_in_flight && !ingress_engine_slot_grant) begin
             slot_wanted_q <= 1'b1;
             state_q       <= S_COUNT_SLOT;
           end
@@ -1764,7 +1723,7 @@ module dacl_update_engine
                          tile_engine_chunk_rsp, lane_config, head.reserved_hi, head.reserved_lo, record_active_q.valid,
                          record_active_q.stale, record_active_q.prio, tcam_shadow_q.counter_gen};
 
-  assign engine_ingress_slot_req  = (lane_mode_q && state_q == S_VECTOR) ||
+  assign engine_ingress_slot_req  = (lane_mode_q && (state_q == S_VECTOR || state_q == S_FILL)) ||
                                     action_pending_q || counter_pending_q || slot_wanted_q;
 
 endmodule

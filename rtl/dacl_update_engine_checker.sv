@@ -11,6 +11,7 @@ module dacl_update_engine_checker
     input  logic [1:0][VecIds-1:0][RefCountW-1:0] count_q,
     input  logic [VecIds-1:0]                     alloc_q,
     input  logic [VecIds-1:0]                     free_ids,
+    input  logic [VecIds-1:0]                     pool_ids,
     input  vec_req_t                              vec_req,
     input  logic                                  vec_take,
     input  logic [1:0]                            count_change,
@@ -68,11 +69,12 @@ module dacl_update_engine_checker
   a_counts_cover_table :
   assert property (p_counts_cover_table);
 
-  // A vector is only written into an ID that no table references
+  // A vector is written only into a free ID or one that the shadow bank
+  // alone references and gives up, never into one of the active bank
   property p_write_free_only;
     @(posedge clk) disable iff (!check_en_q)
       vec_take && vec_req.op == VEC_WRITE |->
-          free_ids[vec_req.id] && count_q[0][vec_req.id] == '0 && count_q[1][vec_req.id] == '0;
+          pool_ids[vec_req.id] && count_q[!shadow_bank][vec_req.id] == '0;
   endproperty
   a_write_free_only :
   assert property (p_write_free_only);
@@ -133,6 +135,7 @@ bind dacl_update_lane dacl_update_engine_checker u_update_engine_checker (
     .count_q        (count_q),
     .alloc_q        (alloc_q),
     .free_ids       (free_ids),
+    .pool_ids       (pool_ids),
     .vec_req        (lane_tile_vec_req),
     .vec_take       (tile_lane_vec_take),
     .count_change   (count_change_q),

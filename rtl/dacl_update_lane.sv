@@ -31,6 +31,8 @@ module dacl_update_lane
     input  logic                  engine_lane_rewrite_rsp,
     input  logic [TableAddrW-1:0] engine_lane_rsp_addr,
     input  logic                  engine_lane_vec_start,
+    input  logic                  engine_lane_vec_fill,
+    input  logic                  engine_lane_greedy,
     input  logic                  engine_lane_discard,
     input  logic                  engine_lane_writeback,
     input  logic                  engine_lane_clear_shadow,
@@ -94,14 +96,50 @@ module dacl_update_lane
   logic [VecIds-1:0][VecIdW-1:0]         map_clear_q;
   logic [VecIds-1:0]                     touched_set_q;
   logic [VecIds-1:0]                     touched_clear_q;
+  logic [VecIds-1:0]                     deferred_set_q;
+  logic [VecIds-1:0]                     deferred_clear_q;
+  logic [VecIds-1:0]                     stay_q;
+  logic [VecIds-1:0]                     target_q;
   logic [VecIds-1:0]                     referenced;
   logic [VecIds-1:0]                     free_ids;
+  logic [VecIds-1:0]                     vacant;
+  logic [VecIds-1:0]                     reuse_ids;
+  logic [VecIds-1:0]                     pool_ids;
+  logic                                  reuse_en;
+  logic [VecIds-1:0]                     pending_set;
+  logic [VecIds-1:0]                     pending_clear;
+  logic                                  fill_q;
+  logic [VecIdW-1:0]                     pair_id_q;
   logic                                  error_q;
 
   for (genvar id = 0; id < VecIds; id++) begin : g_ref
     assign referenced[id] = (id == 0) || (count_q[0][id] != '0) || (count_q[1][id] != '0);
     assign free_ids[id]   = !referenced[id] && !alloc_q[id];
   end
+
+  // An ID that only the shadow bank references, and that no entry keeps
+  // once every pair is resolved, is free again within the command. It is
+  // written only in the fill pass, after every lane has been found to fit
+  // or the purge has been found partial, and never while a pending pair
+  // still has to read it. A partial purge takes only IDs up to the current
+  // pair, which gives the result of cleaning in ascending ID order.
+  for (genvar id = 1; id < VecIds; id++) begin : g_vacant
+    assign vacant[id] = count_q[!engine_lane_shadow_bank][id] == '0 &&
+                        count_q[engine_lane_shadow_bank][id] != '0 &&
+                        !stay_q[id] && !target_q[id] && !alloc_q[id];
+  end
+  assign vacant[0] = 1'b0;
+
+  logic [VecIds-1:0] upto_pair;
+
+  assign upto_pair[0] = 1'b1;
+  for (genvar id = 1; id < VecIds; id++) begin : g_upto
+    assign upto_pair[id] = !engine_lane_greedy || VecIdW'(id) <= pair_id_q;
+  end
+
+  assign reuse_en  = fill_q;
+  assign reuse_ids = reuse_en ? vacant & ~pending_set & ~pending_clear & upto_pair : '0;
+  assign pool_ids  = free_ids | reuse_ids;
 
   function automatic logic [VecIdW-1:0] lowest(input logic [VecIds-1:0] bits);
     logic [VecIdW-1:0] index;
@@ -419,13 +457,13 @@ module dacl_update_lane
     VEC_COMPARE_WAIT,
     VEC_WRITE_WAIT,
     VEC_DONE,
-    VEC_FAIL
+    VEC_FAIL,
+    VEC_CHECK
   } vec_state_e;
 
   vec_state_e         vec_state_q;
   vec_req_t           vec_req_q;
   logic               vec_wait_q;
-  logic [VecIdW-1:0]  pair_id_q;
   logic               pair_bit_q;
   logic [SigW-1:0]    target_sig_q;
   logic [VecIds-1:0]  match_q;
@@ -444,6 +482,13 @@ module dacl_update_lane
   logic [SigW-1:0]    next_sig_q;
   logic [VecIds-1:0]  next_match_q;
   logic [1:0]         next_age_q;
+  logic               no_room;
+  logic               pair_defer;
+  logic               pair_skip;
+  logic               pair_stay;
+  logic [VecIdW:0]    deferred_count_q;
+  logic [VecIdW:0]    vacant_count_q;
+  logic [1:0]         check_wait_q;
 
   assign rsp_now  = vec_wait_q && tile_lane_vec_rsp.valid;
   assign first_id = (touched_set_q != '0) ? lowest(touched_set_q) : lowest(touched_clear_q);
@@ -453,18 +498,29 @@ module dacl_update_lane
     match_rest[compare_id_q] = 1'b0;
   end
 
-  assign pair_complete = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
-      ((vec_state_q == VEC_READ_WAIT && !tile_lane_vec_rsp.changed) ||
-       (vec_state_q == VEC_COMPARE_WAIT && tile_lane_vec_rsp.equal) ||
-       vec_state_q == VEC_WRITE_WAIT);
+  // A pair that needs a new ID while the pool is empty is deferred to the
+  // fill pass. There a partial purge leaves it as it is.
+  assign no_room = rsp_now && !tile_lane_vec_rsp.uncorrectable && !free_any_q &&
+      ((vec_state_q == VEC_READ_WAIT && tile_lane_vec_rsp.changed && match_q == '0) ||
+       (vec_state_q == VEC_COMPARE_WAIT && !tile_lane_vec_rsp.equal && match_rest == '0));
+  assign pair_defer = no_room && !fill_q;
+  assign pair_skip  = no_room && fill_q && engine_lane_greedy;
+  assign pair_stay  = pair_skip || (rsp_now && !tile_lane_vec_rsp.uncorrectable &&
+                                    vec_state_q == VEC_READ_WAIT && !tile_lane_vec_rsp.changed);
+
+  assign pair_complete = pair_defer || pair_skip ||
+      (rsp_now && !tile_lane_vec_rsp.uncorrectable &&
+       ((vec_state_q == VEC_READ_WAIT && !tile_lane_vec_rsp.changed) ||
+        (vec_state_q == VEC_COMPARE_WAIT && tile_lane_vec_rsp.equal) ||
+        vec_state_q == VEC_WRITE_WAIT));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_first_q <= '0;
       free_any_q   <= 1'b0;
     end else begin
-      free_first_q <= lowest(free_ids);
-      free_any_q   <= |free_ids;
+      free_first_q <= lowest(pool_ids);
+      free_any_q   <= |pool_ids;
     end
   end
 
@@ -499,6 +555,7 @@ module dacl_update_lane
     logic                 pair_hit;
     logic [1:0]           walk_set;
     logic [1:0]           walk_clear;
+    logic [1:0]           walk_keep;
     logic [2:0]           count_up;
     logic [2:0]           count_down;
     logic [RefCountW-1:0] shadow_count;
@@ -511,6 +568,8 @@ module dacl_update_lane
                                  entry_match[entry];
       assign walk_clear[entry] = walk_q && !word_error_q[entry] && entry_old[entry] == Id &&
                                  !entry_match[entry] && engine_lane_purge_en && id != 0;
+      assign walk_keep[entry]  = walk_q && !word_error_q[entry] && entry_old[entry] == Id &&
+                                 !entry_match[entry] && !(engine_lane_purge_en && id != 0);
     end
 
     always_comb begin
@@ -571,12 +630,16 @@ module dacl_update_lane
         end else if (alloc_take && write_id_q == Id) begin
           alloc_q[id] <= 1'b1;
         end
-        if (|walk_set) begin
+        if (engine_lane_vec_fill) begin
+          touched_set_q[id] <= deferred_set_q[id];
+        end else if (|walk_set) begin
           touched_set_q[id] <= 1'b1;
         end else if (pair_complete && pair_hit && pair_bit_q) begin
           touched_set_q[id] <= 1'b0;
         end
-        if (|walk_clear) begin
+        if (engine_lane_vec_fill) begin
+          touched_clear_q[id] <= deferred_clear_q[id];
+        end else if (|walk_clear) begin
           touched_clear_q[id] <= 1'b1;
         end else if (pair_complete && pair_hit && !pair_bit_q) begin
           touched_clear_q[id] <= 1'b0;
@@ -587,6 +650,68 @@ module dacl_update_lane
         if (map_write && pair_hit && !pair_bit_q) begin
           map_clear_q[id] <= map_value;
         end
+      end
+    end
+
+    // Pair outcomes that decide whether the ID is free again
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        deferred_set_q[id]   <= 1'b0;
+        deferred_clear_q[id] <= 1'b0;
+        stay_q[id]           <= 1'b0;
+        target_q[id]         <= 1'b0;
+      end else if (engine_lane_load) begin
+        deferred_set_q[id]   <= 1'b0;
+        deferred_clear_q[id] <= 1'b0;
+        stay_q[id]           <= 1'b0;
+        target_q[id]         <= 1'b0;
+      end else begin
+        if (engine_lane_vec_fill) begin
+          deferred_set_q[id]   <= 1'b0;
+          deferred_clear_q[id] <= 1'b0;
+        end else if (pair_defer && pair_hit) begin
+          if (pair_bit_q) begin
+            deferred_set_q[id] <= 1'b1;
+          end else begin
+            deferred_clear_q[id] <= 1'b1;
+          end
+        end
+        if (|walk_keep || (pair_stay && pair_hit)) begin
+          stay_q[id] <= 1'b1;
+        end
+        if (map_write && map_value == Id) begin
+          target_q[id] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Budget check of the deferred pairs
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deferred_count_q <= '0;
+      vacant_count_q   <= '0;
+      check_wait_q     <= '0;
+      fill_q           <= 1'b0;
+    end else begin
+      vacant_count_q <= (VecIdW + 1)'($countones(vacant));
+      if (engine_lane_load || engine_lane_vec_fill) begin
+        deferred_count_q <= '0;
+      end else if (pair_defer) begin
+        deferred_count_q <= deferred_count_q + 1'b1;
+      end
+      if (vec_state_q == VEC_CHECK) begin
+        check_wait_q <= check_wait_q + 1'b1;
+      end else begin
+        check_wait_q <= '0;
+      end
+      if (engine_lane_vec_fill) begin
+        fill_q <= 1'b1;
+      end else if (engine_lane_load || engine_lane_discard || engine_lane_writeback) begin
+        fill_q <= 1'b0;
       end
     end
   end
@@ -641,7 +766,7 @@ module dacl_update_lane
             target_sig_q <= sig_q[first_id] ^ engine_lane_slot_sig;
             vec_state_q  <= VEC_READ;
           end else begin
-            vec_state_q <= VEC_DONE;
+            vec_state_q <= VEC_CHECK;
           end
         end
 
@@ -669,7 +794,7 @@ module dacl_update_lane
                 vec_req_q   <= '{op: VEC_WRITE, id: free_first_q, bit_value: 1'b0,
                                  slot: engine_lane_slot};
                 vec_state_q <= VEC_WRITE_WAIT;
-              end else begin
+              end else if (fill_q && !engine_lane_greedy) begin
                 vec_state_q <= VEC_FAIL;
               end
             end
@@ -691,7 +816,7 @@ module dacl_update_lane
                 vec_req_q   <= '{op: VEC_WRITE, id: free_first_q, bit_value: 1'b0,
                                  slot: engine_lane_slot};
                 vec_state_q <= VEC_WRITE_WAIT;
-              end else begin
+              end else if (fill_q && !engine_lane_greedy) begin
                 vec_state_q <= VEC_FAIL;
               end
             end
@@ -701,9 +826,17 @@ module dacl_update_lane
         VEC_WRITE_WAIT: begin
         end
 
+        VEC_CHECK: begin
+          if (check_wait_q == 2'd2) begin
+            vec_state_q <= (deferred_count_q > vacant_count_q) ? VEC_FAIL : VEC_DONE;
+          end
+        end
+
         VEC_DONE, VEC_FAIL: begin
           if (engine_lane_discard || engine_lane_writeback || engine_lane_load) begin
             vec_state_q <= VEC_IDLE;
+          end else if (engine_lane_vec_fill && !error_q) begin
+            vec_state_q <= VEC_PICK;
           end
         end
 
@@ -716,7 +849,7 @@ module dacl_update_lane
       // its signature matches are ready, else it is picked afresh
       if (pair_complete) begin
         if (next_age_q == 2'd2 && !next_valid_q) begin
-          vec_state_q <= VEC_DONE;
+          vec_state_q <= VEC_CHECK;
         end else if (next_age_q == 2'd2) begin
           pair_id_q    <= next_id_q;
           pair_bit_q   <= next_bit_q;
@@ -736,8 +869,6 @@ module dacl_update_lane
   // Next pair look-ahead
   // ==========================================================================
 
-  logic [VecIds-1:0] pending_set;
-  logic [VecIds-1:0] pending_clear;
   logic [VecIds-1:0] next_match;
 
   always_comb begin
@@ -786,6 +917,6 @@ module dacl_update_lane
 
   logic unused_tiles;
   assign unused_tiles = (LaneTiles == 0) ^ ^engine_lane_inject_mask[7:MetaCheckW] ^
-                        tile_lane_chunk_rsp.repair_busy;
+                        tile_lane_chunk_rsp.repair_busy ^ stay_q[0] ^ target_q[0];
 
 endmodule

@@ -21,6 +21,7 @@ module dacl_update_lane_vector_sva
     input logic                                                tile_lane_vec_take,
     input logic        [       1:0][VecIds-1:0][RefCountW-1:0] count_q,
     input logic        [VecIds-1:0]                            alloc_q,
+    input logic                                                reuse_en,
     input logic                                                meta_load_valid_q
 );
 
@@ -120,10 +121,13 @@ module dacl_update_lane_vector_sva
   // Properties
   // ==========================================================================
 
+  // Once a command is known to fit, and in a partial purge, an ID that the
+  // shadow bank alone references may be written again
   a_write_free_id :
   assert property (@(posedge clk) disable iff (!check_en_q)
-    write_take |-> write_id != '0 && count_q[0][write_id] == '0 &&
-                   count_q[1][write_id] == '0 && !alloc_q[write_id]);
+    write_take |-> write_id != '0 && count_q[!engine_lane_shadow_bank][write_id] == '0 &&
+                   (reuse_en || count_q[engine_lane_shadow_bank][write_id] == '0) &&
+                   !alloc_q[write_id]);
 
   a_count_moves :
   assert property (@(posedge clk) disable iff (!check_en_q)
@@ -167,5 +171,6 @@ bind dacl_update_lane dacl_update_lane_vector_sva u_vector_sva (
     .tile_lane_vec_take      (tile_lane_vec_take),
     .count_q                 (count_q),
     .alloc_q                 (alloc_q),
+    .reuse_en                (reuse_en),
     .meta_load_valid_q       (meta_load_valid_q)
 );

@@ -87,6 +87,8 @@ module dacl_update_lane_formal
       .engine_lane_rewrite_rsp  (engine_lane_rewrite_rsp),
       .engine_lane_rsp_addr     (engine_lane_rsp_addr),
       .engine_lane_vec_start    (engine_lane_vec_start),
+      .engine_lane_vec_fill     (1'b0),
+      .engine_lane_greedy       (1'b0),
       .engine_lane_discard      (engine_lane_discard),
       .engine_lane_writeback    (engine_lane_writeback),
       .engine_lane_clear_shadow (engine_lane_clear_shadow),
@@ -478,6 +480,8 @@ module dacl_update_lane_formal
           dut.count_q[0][write_id] == '0 && dut.count_q[1][write_id] == '0 &&
           !dut.alloc_q[write_id]);
       a_vec_in_phase : assert (!vec_busy || phase_q == PHASE_VECTOR);
+      // The fill pass is tied off in this harness
+      a_no_fill : assert (!dut.fill_q);
       a_alloc_in_phase : assert (dut.alloc_q == '0 || in_vector);
       a_free_fresh :
       assert (!(dut.vec_state_q == VecReadWait ||
