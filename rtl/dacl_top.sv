@@ -201,8 +201,6 @@ module dacl_top
     .rst_n_sync (rst_n_sync)
   );
 
-  // Profile errors come from the engine once it reports them
-  assign engine_resolve_profile_bad = '0;
 
   assign init_busy = !(&tile_top_init_done && engine_top_init_done &&
                        action_top_init_done && counter_top_init_done &&
@@ -512,10 +510,7 @@ module dacl_top
     .tile_engine_vec_take           (tile_engine_vec_take),
     .tile_engine_vec_rsp            (tile_engine_vec_rsp),
     .engine_unit_profile            (engine_unit_profile),
-    /* verilator lint_off PINCONNECTEMPTY */
-    // Left open until the resolver takes the per-bank profile errors
-    .engine_resolve_profile_bad     (),
-    /* verilator lint_on PINCONNECTEMPTY */
+    .engine_resolve_profile_bad     (engine_resolve_profile_bad),
     .engine_resolve_record_wr       (engine_resolve_record_wr),
     .engine_resolve_record_rd       (engine_resolve_record_rd),
     .resolve_engine_record_rsp      (resolve_engine_record_rsp),

@@ -12,7 +12,7 @@ module dacl_update_engine
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 init_busy,
-    input  logic                 pipe_en = 1'b1,
+    input  logic                 pipe_en,
     output logic                 engine_top_init_done,
 
     // Command and completion queues

@@ -389,6 +389,7 @@ module engine_harness
     .TcamEntries (TcamEntries)
   ) u_update_engine (
     .clk                            (clk),
+    .pipe_en                        (pipe_en),
     .rst_n                          (rst_n_sync),
     .init_busy                      (init_busy),
     .engine_top_init_done           (engine_top_init_done),
