@@ -2,14 +2,10 @@
 # test_top_errors.py : top-level error injection tests
 # ============================================================================
 
-from pathlib import Path
-
 import pytest
 
-import sim
+from test_top import run_top
 
-TEST_DIR = Path(__file__).resolve().parent.parent / "top"
-TOPLEVEL = "dacl_top"
 MODULE = "error_tests"
 TILES = 3
 TCAM_ENTRIES = 16
@@ -101,13 +97,8 @@ def cases():
         yield pytest.param(name, id=name, marks=marks)
 
 
-# The build has its own folder, so that this file and test_top.py can run on
-# two workers at once
+# Same build and run as test_top.py, so every top-level file of this
+# configuration shares one build
 @pytest.mark.parametrize("name", list(cases()))
 def test_top_errors(name):
-    build_name = f"top_errors/tiles{TILES}_tcam{TCAM_ENTRIES}"
-    build_dir = sim.BUILD / build_name
-    sim.run(TOPLEVEL, MODULE, TEST_DIR, parameters={"NumTiles": TILES, "TcamEntries": TCAM_ENTRIES},
-            build_name=build_name, testcase=name,
-            extra_env={"DACL_NUM_TILES": str(TILES), "DACL_TCAM_ENTRIES": str(TCAM_ENTRIES),
-                       "DACL_COVERAGE_DIR": str(build_dir)})
+    run_top(MODULE, name, TILES, TCAM_ENTRIES)
