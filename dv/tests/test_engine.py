@@ -39,12 +39,8 @@ GROUPS = {
 
 # Failing groups kept in the suite, with the reason
 KNOWN_ISSUES = {
-    "stale_wildcards": "engine purge is all or nothing, the model cleans vectors partly",
-    "partial_purge_39": "partial purge not built in the engine",
-    "partial_purge_commits": "partial purge not built in the engine",
-    "stale_slot_insert": "partial purge not built in the engine",
-    "collision_landing_full_chunk": "engine budget counts superseded shadow-only vectors, "
-                                    "refuses with NO_VECTOR_SPACE",
+    "collision_landing_full_chunk": "wildcard insert over 62 colliding shadow-only vectors "
+                                    "lands in 1,571 cycles, over the 1,200-cycle limit",
 }
 
 
