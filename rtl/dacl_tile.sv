@@ -302,6 +302,7 @@ module dacl_tile
   logic [TileChunks-1:0]             vec_single_error_p10;
   logic [TileChunks-1:0]             vec_double_error_p10;
   logic [TileChunks-1:0][VecIdW-1:0] vec_id_p10;
+  logic [TileChunks-1:0]             vec_engine_read_p10;
   logic                              vec_scrub_report;
 
   dacl_tile_vectors u_vectors (
@@ -331,6 +332,7 @@ module dacl_tile
       .vec_single_error_p10   (vec_single_error_p10),
       .vec_double_error_p10   (vec_double_error_p10),
       .vec_id_p10             (vec_id_p10),
+      .vec_engine_read_p10    (vec_engine_read_p10),
       .vec_scrub_report       (vec_scrub_report),
       .init_done              (vec_init_done)
   );
@@ -360,6 +362,7 @@ module dacl_tile
       .vec_single_error_p10 (vec_single_error_p10),
       .vec_double_error_p10 (vec_double_error_p10),
       .vec_id_p10           (vec_id_p10),
+      .vec_engine_read_p10  (vec_engine_read_p10),
       .vec_scrub_report     (vec_scrub_report),
       .engine_tile_chunk_req(engine_tile_chunk_req),
       .tile_engine_chunk_rsp(tile_engine_chunk_rsp),

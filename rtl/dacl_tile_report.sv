@@ -21,6 +21,7 @@ module dacl_tile_report
     input logic [TileChunks-1:0]             vec_single_error_p10,
     input logic [TileChunks-1:0]             vec_double_error_p10,
     input logic [TileChunks-1:0][VecIdW-1:0] vec_id_p10,
+    input logic [TileChunks-1:0]             vec_engine_read_p10,
     input logic                              vec_scrub_report,
 
     // Engine reads of E
@@ -72,9 +73,15 @@ module dacl_tile_report
   logic        [TileChunks-1:0][  TableAddrW-1:0] engine_rd_addr_q;
   logic                                           lookup_fresh_p8;
   logic                                           vector_fresh_p10;
+  logic        [TileChunks-1:0]                   vector_read_p10;
 
   assign lookup_fresh_p8  = stage_advance && tag_p8_hdr_valid;
   assign vector_fresh_p10 = stage_advance && tag_p10_hdr_valid;
+
+  // Header, scrub and engine reads of a vector word
+  for (genvar c = 0; c < TileChunks; c++) begin : g_vector_read
+    assign vector_read_p10[c] = vector_fresh_p10 || vec_scrub_report || vec_engine_read_p10[c];
+  end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < TileChunks; c++) begin
@@ -102,10 +109,8 @@ module dacl_tile_report
           address: {tile_index, ChunkIdxW'(c), chunk_value_p8[c]}
       };
 
-      source_single[TileChunks+c] = SourceCountW'((vector_fresh_p10 || vec_scrub_report) &&
-                                                  vec_single_error_p10[c]);
-      source_double[TileChunks+c] = SourceCountW'((vector_fresh_p10 || vec_scrub_report) &&
-                                                  vec_double_error_p10[c]);
+      source_single[TileChunks+c] = SourceCountW'(vector_read_p10[c] && vec_single_error_p10[c]);
+      source_double[TileChunks+c] = SourceCountW'(vector_read_p10[c] && vec_double_error_p10[c]);
       source_report[TileChunks+c] = '{
           corrected_count: '0,
           uncorrectable_count: '0,

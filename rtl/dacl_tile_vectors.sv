@@ -43,6 +43,7 @@ module dacl_tile_vectors
     output logic [TileChunks-1:0]             vec_single_error_p10,
     output logic [TileChunks-1:0]             vec_double_error_p10,
     output logic [TileChunks-1:0][VecIdW-1:0] vec_id_p10,
+    output logic [TileChunks-1:0]             vec_engine_read_p10,
     output logic                              vec_scrub_report,
 
     output logic init_done
@@ -443,6 +444,8 @@ module dacl_tile_vectors
 
     assign respond    = pipe_en && (vec_op_p10[c] != VEC_NOP);
     assign stored_bit = vec_data_p10[c][set_slot_p10[c]];
+
+    assign vec_engine_read_p10[c] = respond && (vec_op_p10[c] != VEC_WRITE);
 
     always_ff @(posedge clk) begin
       if (respond && (vec_op_p10[c] == VEC_READ_SET)) begin
