@@ -138,8 +138,10 @@ of priority.
      - A wildcard inserted and deleted 24 times with a commit after each
        command, so freed vectors must return
    * - ``StaleDeleteTest``
-     - A wildcard rule over 40 host rules is deleted with ``DONE_STALE``,
-       leaves lookups at the commit and is purged later
+     - A wildcard rule over 40 host rules is deleted with ``DONE_STALE``
+       twice in one batch, leaves lookups at the commit and is purged by a
+       later delete, after which its slot takes a new rule. Every status is
+       the model's
    * - ``QueueOverflowTest``
      - A push into a full queue is refused, ``OVERFLOW`` is set, and a
        later commit is refused until the cause is cleared

@@ -61,8 +61,8 @@ KNOWN_ISSUES = {
                         "budget rule near 64 vectors",
     "MaintenanceShareDenseTest": "engine budget check is stricter than the vector "
                                  "budget rule near 64 vectors",
-    "StaleDeleteTest": "partial purge frees the slot at the second delete, "
-                       "the test still expects DONE_STALE there",
+    "StaleDeleteTest": "engine purge is all or nothing, so the retry after the commit "
+                       "stays stale where the partial purge frees the slot",
 }
 
 

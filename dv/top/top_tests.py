@@ -20,6 +20,7 @@ from env.commands import (
 from env.five_rule import FIVE_RULE_BOUNDARIES, FIVE_RULE_CASES, five_rules
 from env.stimulus import BatchPlanner, BudgetPlanner, aimed_headers, header_for_rule
 from env.tb import TopTest
+from modelled import ModelledTest
 
 UPDATE_THROUGHPUT_MIN = 2 / 3
 LANDING_LIMIT = 1200
@@ -345,29 +346,47 @@ class BudgetChurnTest(TopTest):
 
 
 @pyuvm.test()
-class StaleDeleteTest(TopTest):
-    """A wildcard rule over 40 host rules is deleted and left stale, then purged."""
+class StaleDeleteTest(ModelledTest):
+    """A wildcard rule over 40 host rules is deleted and left stale, retried
+    across a commit until purged, and its slot reused. Every status comes
+    from the model."""
 
     async def body(self):
+        self.start_model()
         await self.init()
-        wildcard = Rule(priority=1, action=0xDD)
-        expect_status(await self.run(insert_image(200, wildcard)), Status.DONE)
+        await self.command(insert_image(200, Rule(priority=1, action=0xDD)))
         for value in range(40):
-            expect_status(await self.run(insert_image(value, host_rule(value))), Status.DONE)
-        expect_status(await self.run(commit_image()), Status.DONE)
+            await self.command(insert_image(value, host_rule(value)))
+        await self.command(commit_image())
         rng = random.Random("stale_delete")
         traffic = [headers.ipv4(src=f"{rng.randrange(50)}.1.2.3") for _ in range(150)]
         task = await self.send(traffic, wait=False)
-        expect_status(await self.run(delete_image(200)), Status.DONE_STALE)
-        expect_status(await self.run(commit_image()), Status.DONE)
-        expect_status(await self.run(delete_image(200)), Status.DONE_STALE)
+
+        # Delete, retry in the same batch, then retry after each commit
+        statuses = []
+        for _ in range(2):
+            record = await self.command(delete_image(200))
+            statuses.append(record.completion.status)
+        await self.command(commit_image())
+        for _ in range(3):
+            if not self.stale(200):
+                break
+            record = await self.command(delete_image(200))
+            statuses.append(record.completion.status)
+            await self.command(commit_image())
+        names = [status_name(status) for status in statuses]
+        self.logger.info(f"deletes of the wildcard: {', '.join(names)}")
+        assert statuses[:2] == [Status.DONE_STALE] * 2, f"case needs a stale slot: {names}"
+        assert statuses[-1] == Status.DONE, f"wildcard never purged: {names}"
+
+        # Host rules leave, the freed slot takes a rule of its own
         for value in range(20):
-            expect_status(await self.run(delete_image(value)), Status.DONE)
-        expect_status(await self.run(commit_image()), Status.DONE)
+            await self.command(delete_image(value))
+        await self.command(commit_image())
         await task
-        expect_status(await self.run(delete_image(200)), Status.DONE)
-        expect_status(await self.run(insert_image(200, host_rule(45, priority=0))), Status.DONE)
-        expect_status(await self.run(commit_image()), Status.DONE)
+        await self.command(delete_image(200))
+        await self.command(insert_image(200, host_rule(45, priority=0)))
+        await self.command(commit_image())
         await self.send(traffic)
 
 

@@ -8,10 +8,9 @@ import pyuvm
 
 from env import headers
 from env.commands import (
-    Rule, Status, commit_image, counters_image, delete_image, describe_image, insert_image,
-    modify_image, status_name)
-from env.model import STALE, Model
-from env.tb import TopTest
+    Rule, Status, commit_image, counters_image, delete_image, insert_image, modify_image,
+    status_name)
+from modelled import ModelledTest
 
 WILDCARD_SLOT = 200
 STALL_CYCLES = 400
@@ -23,22 +22,8 @@ def exact_rule(slot, tile=0):
                 src_addr=((10 << 24) | (tile << 16) | (slot + 1), 0xFFFFFFFF))
 
 
-class ModelledTest(TopTest):
-    """Runs every command against a model of its own as well, so a test
-    body can assert each status at once. The scoreboard replays the same
-    commands with the traffic at the end."""
-
-    async def command(self, image):
-        expected = self.model.execute(image).status
-        record = await self.run(image)
-        got = record.completion.status if record.completion else None
-        assert got == expected, (f"{describe_image(image)}: status "
-                                 f"{status_name(got) if got is not None else 'none'}, "
-                                 f"model {status_name(expected)}")
-        return record
-
-    def stale(self, rule_id):
-        return self.model.shadow.slots[rule_id // 256][rule_id % 256].state == STALE
+class PurgeTest(ModelledTest):
+    """Wildcard and exact rules of the purge cases."""
 
     async def wildcard_over_exact(self, tile, count):
         base = 256 * tile
@@ -58,12 +43,12 @@ class ModelledTest(TopTest):
 
 
 @pyuvm.test()
-class PartialPurgeTest(ModelledTest):
+class PartialPurgeTest(PurgeTest):
     """Wildcards among 39 and 50 exact rules are deleted under traffic and
     purged partly, commit by commit, until their slots are free."""
 
     async def body(self):
-        self.model = Model(self.num_tiles, self.tcam_entries)
+        self.start_model()
         await self.init()
         await self.wildcard_over_exact(0, 39)
         await self.wildcard_over_exact(1, 50)
@@ -92,12 +77,12 @@ class PartialPurgeTest(ModelledTest):
 
 
 @pyuvm.test()
-class StaleSlotInsertTest(ModelledTest):
+class StaleSlotInsertTest(PurgeTest):
     """A stale slot whose leftover bits block its purge takes a rule whose
     final state fits the budget, and lookups after the commit follow it."""
 
     async def body(self):
-        self.model = Model(self.num_tiles, self.tcam_entries)
+        self.start_model()
         await self.init()
         await self.wildcard_over_exact(0, 39)
         await self.command(commit_image())
@@ -132,7 +117,7 @@ class StalledCounterReadTest(ModelledTest):
     watchdog_cycles = 300000
 
     async def body(self):
-        self.model = Model(self.num_tiles, self.tcam_entries)
+        self.start_model()
         await self.init()
         rule = Rule(priority=5, action=0xC0, protocol=(17, 0xFF))
         await self.command(insert_image(7, rule))
