@@ -191,9 +191,13 @@ of priority.
        boundary splits, IPv6 inserts into a gang and commits, with a header
        offered every cycle
    * - ``MaintenanceShareDenseTest``
-     - As ``MaintenanceShareTest`` over 28 host rules, where the second
-       wide rule of a batch is within the vector budget (58 distinct
-       vectors) but needs 29 new vectors beside 58 referenced ones
+     - A wide rule loaded ahead of 60 host rules holds its bit in all 62
+       vectors of a chunk memory. Each batch deletes it (``DONE_STALE`` by
+       the partial purge) and inserts it again into the stale slot, twice,
+       then splits a port interval and commits, three times in an IPv4 tile
+       and three times over 40 IPv6 host rules in a gang. Every delete and
+       insert touches every vector. Loading the rules and the gang is not
+       measured
 
 The model itself is checked by ``dv/tests/test_model.py``, which holds
 small cases worked out by hand (the five-rule winners, statuses in checking
@@ -276,7 +280,14 @@ it has the resolution of one register read. The maintenance share is
 sampled at the header port with the result output never stalled, where a
 cycle with ``s_axis_hdr_tvalid`` high and ``s_axis_hdr_tready`` low is a
 maintenance slot. The test prints the share of such cycles among those with
-a header waiting and the largest count in four consecutive cycles.
+a header waiting and the largest count in four consecutive cycles. While a
+batch runs, ``STATUS`` and ``QUEUE_LEVEL`` are read back to back, which gives
+the share of cycles with ``ENGINE_BUSY`` set and the completion cycle of
+each command. The test prints the cycles and maintenance slots of each kind
+of command and the slots per busy cycle relative to the one-in-four rate,
+which is 1 for an engine that stays in its vector phase.
+``MaintenanceShareDenseTest`` requires the engine busy in 90 % of the
+measured cycles and a relative slot rate of at least 0.5.
 
 5 Coverage
 ==========

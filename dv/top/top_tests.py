@@ -15,8 +15,8 @@ from env.commands import (
     DEFAULT_RULE, IRQ_CMD_OVERFLOW, IRQ_COMPLETION, IRQ_UNCORRECTABLE, LATENCY_LIMIT,
     LOOKUP_LATENCY, PROFILE_IPV4, PROFILE_IPV6, STATUS_ENGINE_BUSY, STATUS_EPOCH_BUSY,
     STATUS_INIT_BUSY, STATUS_OVERFLOW, TCAM_RULE_BASE, Reg, Rule, Status, add_boundary_image,
-    commit_image, counters_image, delete_image, insert_image, ipv4_address, modify_image, prefix, profile_image,
-    remove_boundary_image, status_name, tcam_rule)
+    commit_image, counters_image, delete_image, describe_image, insert_image, ipv4_address,
+    modify_image, prefix, profile_image, remove_boundary_image, status_name, tcam_rule)
 from env.five_rule import FIVE_RULE_BOUNDARIES, FIVE_RULE_CASES, five_rules
 from env.stimulus import BatchPlanner, BudgetPlanner, aimed_headers, header_for_rule
 from env.tb import TopTest
@@ -975,8 +975,9 @@ class RegisterConcurrencyTest(TopTest):
 class ReadySampler:
     """Header waiting and maintenance slot per cycle, sampled mid-cycle."""
 
-    def __init__(self, dut):
+    def __init__(self, dut, clock):
         self.dut = dut
+        self.clock = clock
         self.samples = []
         self.output_stalled = 0
         self.running = True
@@ -988,109 +989,266 @@ class ReadySampler:
             waiting = int(dut.s_axis_hdr_tvalid.value)
             ready = int(dut.s_axis_hdr_tready.value)
             self.output_stalled += not int(dut.m_axis_res_tready.value)
-            self.samples.append((waiting, waiting and not ready))
+            self.samples.append((self.clock.cycle, waiting, int(waiting and not ready)))
+
+
+class EngineWatch:
+    """STATUS.ENGINE_BUSY and the completion queue level, read back to back
+    on the read channel while commands are pushed on the write channel."""
+
+    def __init__(self, host, clock):
+        self.host = host
+        self.clock = clock
+        self.samples = []
+        self.running = True
+
+    @property
+    def completed(self):
+        return self.samples[-1][2] if self.samples else 0
+
+    async def run(self):
+        while self.running:
+            status = await self.host.read(Reg.STATUS)
+            level = await self.host.read(Reg.QUEUE_LEVEL)
+            self.samples.append((self.clock.cycle, bool(status & STATUS_ENGINE_BUSY),
+                                 (level >> 16) & 0x7F))
+
+    def completion_cycles(self, count):
+        cycles = []
+        for cycle, _, level in self.samples:
+            while len(cycles) < min(level, count):
+                cycles.append(cycle)
+        return cycles
+
+
+class Window:
+    """One measured batch: its cycles, commands and engine samples."""
+
+    def __init__(self, start, end, accepted, records, watch):
+        self.start = start
+        self.end = end
+        self.accepted = accepted
+        self.records = records
+        self.watch = watch
 
 
 class MaintenanceShare(TopTest):
-    """Maintenance slots under batches that keep the engine in its vector
-    phase: wide rules over many vectors, IPv6 inserts, boundary splits and
-    commits, with headers offered every cycle."""
+    """Maintenance slots while the engine runs update batches, with headers
+    offered every cycle. Only the batches run through measure() count."""
 
     watchdog_cycles = 400000
     host_rules = 20
+    # Least share of the engine's busy cycles spent at the vector-phase slot
+    # rate, for a mix meant to keep the engine in that phase
+    vector_phase_min = None
 
     async def body(self):
         await self.init()
-        for value in range(1000, 1600, 40):
-            expect_status(await self.run(add_boundary_image(value, field_dst=True)), Status.DONE)
-        for value in range(self.host_rules):
-            rule = Rule(priority=30, action=0x3000 + value,
-                        src_addr=((10 << 24) | (value << 16), 0xFFFF0000))
-            expect_status(await self.run(insert_image(256 + value, rule)), Status.DONE)
-        expect_status(await self.run(commit_image()), Status.DONE)
-
+        self.windows = []
         rng = random.Random("maintenance_share")
         pool = [headers.random_header(rng) for _ in range(16)]
-        sampler = ReadySampler(self.dut)
+        self.sampler = ReadySampler(self.dut, self.clock)
         offering = [True]
 
-        # Headers are offered in every cycle until the last command is done
+        # Headers are offered in every cycle until the last batch is done
         async def offer():
             while offering[0]:
                 await self.send(_repeat(pool, 1000))
 
         task = cocotb.start_soon(offer())
         await self.cycles(50)
-        sample_task = cocotb.start_soon(sampler.run())
-        first, start = self.driver.accepted, self.clock.cycle
-
-        # Wide IPv4 rules over every source vector, inserted and purged
-        for index in range(6):
-            wide = Rule(priority=5 + index, action=0x3100 + index,
-                        dst_port=(1000 + 40 * index, 1559))
-            await self.push(insert_image(256 + 100 + index, wide))
-            await self.push(insert_image(256 + 120 + index, Rule(priority=1, action=index)))
-            await self.push(delete_image(256 + 120 + index))
-        await self.push(add_boundary_image(1020, field_dst=True))
-        await self.push(add_boundary_image(1061, field_dst=True))
-        await self.push(commit_image())
-        for index in range(6):
-            await self.push(delete_image(256 + 100 + index))
-        await self.push(commit_image())
-
-        # IPv6 gang over the same tiles
-        await self.push(profile_image(0, PROFILE_IPV6, whole_gang=True))
-        await self.push(commit_image())
-        for index in range(20):
-            v6_rule = Rule(priority=20, action=0x6000 + index, ipv6=True,
-                           src_addr=(v6(f"2001:db8:{index}::"), ((1 << 48) - 1) << 80))
-            await self.push(insert_image(index, v6_rule))
-        for index in range(4):
-            await self.push(insert_image(100 + index, Rule(priority=2, action=index, ipv6=True,
-                                                           dst_port=(1000, 1559))))
-            await self.push(delete_image(100 + index))
-        await self.push(commit_image())
-        await self.drain_commands(limit=60000)
-        end = self.clock.cycle
-        accepted = self.driver.accepted - first
-        sampler.running = False
+        sample_task = cocotb.start_soon(self.sampler.run())
+        await self.batches()
+        self.sampler.running = False
         offering[0] = False
         await sample_task
         await task
         await self.settle()
+        self.report()
 
-        samples = sampler.samples
-        waiting = sum(w for w, _ in samples)
-        slots = sum(m for _, m in samples)
-        worst = 0
-        crowded = []
-        for index in range(len(samples) - 3):
-            window = samples[index:index + 4]
-            if all(w for w, _ in window):
-                count = sum(m for _, m in window)
-                worst = max(worst, count)
-                if count > 1 and len(crowded) < 5:
-                    crowded.append(index)
+    async def setup(self, images):
+        for image in images:
+            expect_status(await self.run(image), Status.DONE)
+
+    async def measure(self, images, limit=60000):
+        """Push a batch back to back and wait until every command completed.
+        Completions are popped only after the batch, so that each one shows
+        in QUEUE_LEVEL."""
+        assert len(images) <= 64, "batch longer than the completion queue"
+        watch = EngineWatch(self.host, self.clock)
+        start, first = self.clock.cycle, self.driver.accepted
+        watch_task = cocotb.start_soon(watch.run())
+        records = [await self.push(image) for image in images]
+        while watch.completed < len(images):
+            assert self.clock.cycle - start < limit, \
+                f"{watch.completed} of {len(images)} commands completed in {limit} cycles"
+            await RisingEdge(self.dut.clk)
+        end, accepted = self.clock.cycle, self.driver.accepted - first
+        watch.running = False
+        await watch_task
+        await self.drain_commands()
+        self.windows.append(Window(start, end, accepted, records, watch))
+
+    def report(self):
+        slots_by_cycle = {cycle: (waiting, slot) for cycle, waiting, slot in self.sampler.samples}
+        waiting = slots = cycles = accepted = busy = polls = 0
+        worst, crowded = 0, []
+        per_opcode = {}
+        for window in self.windows:
+            span = range(window.start, window.end)
+            marks = [slots_by_cycle.get(cycle, (0, 0)) for cycle in span]
+            cycles += len(span)
+            accepted += window.accepted
+            waiting += sum(w for w, _ in marks)
+            slots += sum(m for _, m in marks)
+            for index in range(len(marks) - 3):
+                group = marks[index:index + 4]
+                if all(w for w, _ in group):
+                    count = sum(m for _, m in group)
+                    worst = max(worst, count)
+                    if count > 1 and len(crowded) < 5:
+                        crowded.append(window.start + index)
+            inside = [busy_now for cycle, busy_now, _ in window.watch.samples
+                      if window.start <= cycle < window.end]
+            busy += sum(inside)
+            polls += len(inside)
+
+            # Each command runs from its push, or the previous completion,
+            # to its own completion
+            done = window.watch.completion_cycles(len(window.records))
+            previous = window.start
+            for record, finish in zip(window.records, done):
+                begin = max(previous, record.push_cycle)
+                taken = sum(slots_by_cycle.get(cycle, (0, 0))[1] for cycle in range(begin, finish))
+                name = status_name(record.completion.status) if record.completion else "none"
+                key = (describe_image(record.words).split()[0], name)
+                entry = per_opcode.setdefault(key, [0, 0, 0])
+                entry[0] += 1
+                entry[1] += finish - begin
+                entry[2] += taken
+                previous = finish
+
+        for (opcode, status), (count, length, taken) in sorted(per_opcode.items()):
+            self.logger.info(f"MEASURED {opcode} {status}: {count} commands, {length / count:.0f} "
+                             f"cycles and {taken / count:.1f} maintenance slots each")
+        busy_share = busy / polls if polls else 0.0
+        busy_cycles = busy_share * cycles
+        vector_phase = 4 * slots / busy_cycles if busy_cycles else 0.0
         share = slots / waiting if waiting else 0.0
-        rate = accepted / (end - start)
+        pipeline = slots / (slots + accepted) if slots + accepted else 0.0
+        rate = accepted / cycles if cycles else 0.0
+        self.logger.info(f"MEASURED engine busy in {busy_share:.4f} of {cycles} cycles of "
+                         f"{len(self.windows)} batches, from {polls} STATUS reads")
         self.logger.info(f"MEASURED maintenance share: {slots} slots in {waiting} cycles with a "
-                         f"header waiting = {share:.4f} (bound 0.25), worst {worst} in 4 cycles")
+                         f"header waiting = {share:.4f} (bound 0.25), worst {worst} in 4 cycles, "
+                         f"{pipeline:.4f} of the pipeline slots")
+        self.logger.info(f"MEASURED slots per busy engine cycle at the one-in-four rate: "
+                         f"{vector_phase:.4f}")
         self.logger.info(f"MEASURED throughput with vector-phase batches: {rate:.4f} headers "
-                         f"per cycle over {end - start} cycles (target {UPDATE_THROUGHPUT_MIN:.4f})")
-        assert sampler.output_stalled == 0, "result output stalled during the measurement"
+                         f"per cycle over {cycles} cycles (target {UPDATE_THROUGHPUT_MIN:.4f})")
+        assert self.sampler.output_stalled == 0, "result output stalled during the measurement"
         assert waiting > 10000, f"only {waiting} cycles with a header waiting"
-        assert worst <= 1, f"{worst} maintenance slots in 4 cycles, first at samples {crowded}"
+        assert worst <= 1, f"{worst} maintenance slots in 4 cycles, first at cycles {crowded}"
+        assert share <= 0.25, f"maintenance share {share:.4f}"
         assert rate >= UPDATE_THROUGHPUT_MIN, f"update throughput {rate:.4f}"
+        if self.vector_phase_min is not None:
+            assert busy_share >= 0.9, f"engine busy in only {busy_share:.4f} of the batch cycles"
+            assert vector_phase >= self.vector_phase_min, \
+                f"slots per busy cycle {vector_phase:.4f} of the one-in-four rate"
 
 
 @pyuvm.test()
 class MaintenanceShareTest(MaintenanceShare):
-    host_rules = 20
+    """Wide IPv4 rules over 20 host rules, inserted and purged, boundary
+    splits, IPv6 inserts into a gang and commits, measured as one run."""
+
+    async def batches(self):
+        for value in range(1000, 1600, 40):
+            expect_status(await self.run(add_boundary_image(value, field_dst=True)), Status.DONE)
+        await self.setup([insert_image(256 + value, host_rule_16(value))
+                          for value in range(self.host_rules)] + [commit_image()])
+
+        # Wide IPv4 rules over every source vector, inserted and purged
+        images = []
+        for index in range(6):
+            wide = Rule(priority=5 + index, action=0x3100 + index,
+                        dst_port=(1000 + 40 * index, 1559))
+            images += [insert_image(256 + 100 + index, wide),
+                       insert_image(256 + 120 + index, Rule(priority=1, action=index)),
+                       delete_image(256 + 120 + index)]
+        images += [add_boundary_image(1020, field_dst=True),
+                   add_boundary_image(1061, field_dst=True), commit_image()]
+        images += [delete_image(256 + 100 + index) for index in range(6)] + [commit_image()]
+
+        # IPv6 gang over the same tiles
+        images += [profile_image(0, PROFILE_IPV6, whole_gang=True), commit_image()]
+        for index in range(20):
+            v6_rule = Rule(priority=20, action=0x6000 + index, ipv6=True,
+                           src_addr=(v6(f"2001:db8:{index}::"), ((1 << 48) - 1) << 80))
+            images.append(insert_image(index, v6_rule))
+        for index in range(4):
+            images += [insert_image(100 + index, Rule(priority=2, action=index, ipv6=True,
+                                                      dst_port=(1000, 1559))),
+                       delete_image(100 + index)]
+        images.append(commit_image())
+        await self.measure(images)
+
+
+def host_rule_16(value):
+    return Rule(priority=30, action=0x3000 + value,
+                src_addr=((10 << 24) | (value << 16), 0xFFFF0000))
+
+
+def v6_host_rule(value):
+    return Rule(priority=20, action=0x6000 + value, ipv6=True,
+                src_addr=(v6(f"2001:db8:{value:x}::"), ((1 << 48) - 1) << 80))
+
+
+def wide_rule(index, ipv6=False):
+    """Every source and one destination port range, so the rule covers
+    every vector of the source chunks. Only priority and action vary."""
+    return Rule(priority=2 + index % 8, action=0x3100 + index, ipv6=ipv6,
+                dst_port=(1000, 1559))
 
 
 @pyuvm.test()
 class MaintenanceShareDenseTest(MaintenanceShare):
-    """As MaintenanceShareTest over 28 host rules, so that a second wide rule
-    in one batch needs 29 vectors beside 58 referenced ones."""
+    """A wide rule loaded ahead of many host rules holds its bit in all 62
+    vectors of a chunk memory. Each batch deletes it and inserts it again in
+    its slot twice. The delete ends stale, since a full purge would need a
+    new vector for every host rule, and the insert into the stale slot fits
+    because its final vectors equal the committed ones. Both touch every
+    vector. The batches also split a port interval and commit, in an IPv4
+    tile and then in an IPv6 gang. Loading the rules and the gang is left
+    out of the measurement."""
 
-    host_rules = 28
+    host_rules = 60
+    v6_host_rules = 40
+    vector_phase_min = 0.5
+
+    async def batches(self):
+        await self.setup([add_boundary_image(value, field_dst=True)
+                          for value in range(1000, 1600, 40)])
+        await self.setup([insert_image(256 + 100, wide_rule(0))] +
+                         [insert_image(256 + value, host_rule_16(value))
+                          for value in range(self.host_rules)] + [commit_image()])
+        for round_index in range(3):
+            await self.measure([
+                delete_image(256 + 100),
+                insert_image(256 + 100, wide_rule(4 * round_index + 1)),
+                delete_image(256 + 100),
+                insert_image(256 + 100, wide_rule(4 * round_index + 2)),
+                add_boundary_image(1020 + round_index, field_dst=True),
+                commit_image()])
+
+        await self.setup([profile_image(0, PROFILE_IPV6, whole_gang=True), commit_image()])
+        await self.setup([insert_image(100, wide_rule(16, ipv6=True))] +
+                         [insert_image(value, v6_host_rule(value))
+                          for value in range(self.v6_host_rules)] + [commit_image()])
+        for round_index in range(3):
+            await self.measure([
+                delete_image(100),
+                insert_image(100, wide_rule(4 * round_index + 17, ipv6=True)),
+                delete_image(100),
+                insert_image(100, wide_rule(4 * round_index + 18, ipv6=True)),
+                commit_image()])
