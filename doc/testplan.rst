@@ -538,9 +538,11 @@ The error tests (``dv/top/error_tests.py``, run by
 ``dv/tests/test_top_errors.py``) arm one injection through ``ERR_INJECT``,
 make the block write the word that takes the flip, and check results,
 statuses, the interrupt, the error logs and ``ERR_COUNTS`` through the ports
-only. Every test runs traffic while the word is bad and after it is
-repaired, and keeps a build of its own (``build/top_errors``), so that it
-can run beside ``test_top.py``.
+only. An injection is armed only when ``STATUS`` shows neither a command nor
+a commit's drain and resync running, so that a resync cannot take a flip
+meant for the next command. Every test runs traffic while the word is bad and after it is
+repaired, on the same build as ``test_top.py`` at 3 tiles and 16 TCAM
+entries.
 
 The error result is the default action of the header's epoch with
 ``hit = 0``, ``rule_id = 4095`` and ``error = 1``. The reference model
@@ -651,7 +653,9 @@ are listed in the following table.
    * - ``SlotMasterSingleTest``, ``SlotMasterDoubleTest``
      - Slot records, master copy
      - Flip in the master word of an insert, then a modify action, a
-       delete and commits on that slot, all ``DONE``.
+       delete and commits on that slot, all ``DONE``, and a corrected error
+       of table 4. Double: the modify follows one sweep period after the
+       insert, so that the sweep has rebuilt the word from the lookup copy.
    * - ``TcamSingleTest``
      - TCAM entries
      - Flip in an inserted entry under saturated input with no update.
@@ -663,31 +667,37 @@ are listed in the following table.
        is deleted, committed and inserted again.
    * - ``TcamValidBitTest``
      - TCAM entries
-     - Data flip of bit 0 in the bank bits of a deny entry under saturated
-       input. Its flow must get error results, over at most the repair
-       window, then the deny.
+     - Data flip of the shadow valid bit of a deny entry, written by a
+       modify action under saturated input. Headers depend on their own
+       bank's bits only, so no result may change before the commit, and the
+       new action follows it.
    * - ``BoundarySingleTest``
      - Port boundaries
      - Flip in an added boundary under saturated input. The shadow record
        is repaired before the commit, so every result is exact.
    * - ``BoundaryDoubleTest``
      - Port boundaries
-     - The commit follows one sweep period after the add. Every header must
-       then get the error result until the boundary is removed and
-       committed.
+     - The commit follows one sweep period after the add, when the record
+       is poisoned. The resync copies the record and its mark into the
+       other bank, so every header from the commit on must get the error
+       result and a removal of the boundary returns ``UNCORRECTABLE``.
    * - ``ProfileSingleTest``, ``ProfileDoubleTest``
      - Tile profiles
      - Flip in a profile command. Double: every header must get the error
-       result after the commit, until the profile is written again.
+       result after the commit, until the gang's profiles are written again
+       by a whole-gang command and committed.
    * - ``DefaultActionSingleTest``, ``DefaultActionDoubleTest``
      - Default action
-     - As for profiles, with a modify action of rule 4095. The action word
-       of the error result is not checked while the default action is bad.
+     - As for profiles, with a modify action of rule 4095. Only headers
+       that miss use the default action and get the error result. Its action
+       word is not checked while the default action is bad.
    * - ``ResyncInjectionTest``
      - Slot records, chunk tables
-     - Single-bit injections armed right after each of five commits, so
-       they land in the resync's writes. Rules of each batch must still hit
-       after the next commits, and no uncorrectable error may be reported.
+     - Single-bit injections armed right after each of four commits. A
+       chunk-table flip lands in the resync's copy. A slot-record flip must
+       still be armed when the resync ends and lands in the next insert or
+       modify of the tile. Rules of each batch must still hit after the next
+       commits, and no uncorrectable error may be reported.
    * - ``ActionWordScrubTest``, ``ChunkLookupScrubTest``,
        ``VectorScrubTest``
      - Action RAM, chunk table L, vector memory

@@ -56,8 +56,6 @@ TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
-    "BoundaryDoubleTest":
-        "remove boundary over a poisoned boundary record returns UNCORRECTABLE",
     "ChunkEngineDoubleTest":
         "a double-bit flip in an inserted chunk E word is never reported",
     "ChunkEngineSingleTest":
@@ -68,20 +66,10 @@ KNOWN_ISSUES = {
         "a single-bit flip in an inserted chunk L word is never reported",
     "ChunkLookupSingleTest":
         "a single-bit flip in an inserted chunk L word is never reported",
-    "DefaultActionDoubleTest":
-        "a modify of rule 4095 never applies an injection into table 13",
-    "DefaultActionSingleTest":
-        "a modify of rule 4095 never applies an injection into table 13",
     "ProfileDoubleTest":
         "an assign-profile command never applies an injection into table 11",
     "ProfileSingleTest":
         "an assign-profile command never applies an injection into table 11",
-    "ResyncInjectionTest":
-        "a master-copy injection armed during a resync is not applied by the resync",
-    "SlotMasterDoubleTest":
-        "modify action over an uncorrectable slot-record master word returns UNCORRECTABLE",
-    "TcamValidBitTest":
-        "no header gets the error result while a TCAM bank-bit upset is repaired",
     "VectorMidUpdateTest":
         "an insert refused for an uncorrectable vector read logs no error",
     "VectorScrubTest":

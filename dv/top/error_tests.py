@@ -12,8 +12,8 @@ from pyuvm import uvm_sequencer
 
 from env import headers
 from env.commands import (
-    DEFAULT_RULE, IRQ_COMPLETION, IRQ_CORRECTABLE, IRQ_UNCORRECTABLE, PROFILE_IPV4, Reg, Rule,
-    Status, add_boundary_image, commit_image, counters_image, delete_image, insert_image,
+    DEFAULT_RULE, IRQ_COMPLETION, IRQ_CORRECTABLE, IRQ_UNCORRECTABLE, PROFILE_IPV4,
+    STATUS_ENGINE_BUSY, STATUS_EPOCH_BUSY, Reg, Rule, Status, add_boundary_image, commit_image, counters_image, delete_image, insert_image,
     ipv4_address, modify_image, prefix, profile_image, remove_boundary_image, status_name,
     tcam_rule)
 from env.model import (
@@ -46,6 +46,7 @@ TABLE_DEFAULT = 13
 
 SINGLE = 0x01
 DOUBLE = 0x03
+TCAM_VALID_BIT = 0x04
 
 INJECT_ARMED = 1 << 0
 INJECT_DATA = 1 << 1
@@ -189,6 +190,10 @@ def matches_rule(rule):
     return depends
 
 
+def uses_default(fields, bank, model):
+    return not model.classify(fields, bank).hit
+
+
 # ============================================================================
 # Environment and base test
 # ============================================================================
@@ -268,8 +273,17 @@ class ErrorTest(TopTest):
         await self.host.write(Reg.ERR_COUNTS, 0)
         await self.host.write(Reg.IRQ_CLEAR, IRQ_UNCORRECTABLE | IRQ_CORRECTABLE)
 
+    async def wait_idle(self, limit=INJECT_LIMIT):
+        start = self.clock.cycle
+        while await self.host.read(Reg.STATUS) & (STATUS_ENGINE_BUSY | STATUS_EPOCH_BUSY):
+            assert self.clock.cycle - start < limit, f"engine or commit busy after {limit} cycles"
+
     async def inject(self, table, mask, tile=0, data=False):
-        """Arm an injection and return the sequence number of the next header."""
+        """Arm an injection and return the sequence number of the next header.
+        Arming waits for the last commit's resync to end, because the resync
+        writes the chunk tables and would take a flip meant for the next
+        command."""
+        await self.wait_idle()
         await self.host.write(Reg.ERR_INJECT, inject_word(table, mask, tile, data))
         value = await self.host.read(Reg.ERR_INJECT)
         assert value & INJECT_ARMED, f"ERR_INJECT reads {value:#x} right after arming"
@@ -893,6 +907,10 @@ class SlotMasterTest(ErrorTest):
         await self.inject(TABLE_SLOT_MASTER, self.mask)
         expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
         await self.wait_disarmed()
+        if self.mask == DOUBLE:
+            # An engine read before the sweep has rebuilt the word from the
+            # lookup copy is refused, so the modify waits for a sweep pass
+            await self.cycles(SWEEP_PERIOD)
         expect_status(await self.run(modify_image(9, 0x5A07)), Status.DONE)
         await self.run_commit()
         expect_status(await self.run(delete_image(9)), Status.DONE)
@@ -900,10 +918,9 @@ class SlotMasterTest(ErrorTest):
         await self.cycles(300)
         await self.stop_traffic()
         await self.settle()
-        if self.mask == SINGLE:
-            await self.expect_corrected(TABLE_SLOT_MASTER)
-        else:
-            await self.expect_uncorrectable(TABLE_SLOT_MASTER)
+        # A record bad in one copy and rebuilt from the other is a corrected
+        # error of the record, whatever the weight of the upset
+        await self.expect_corrected(TABLE_SLOT_MASTER)
 
 
 @pyuvm.test()
@@ -914,9 +931,9 @@ class SlotMasterSingleTest(SlotMasterTest):
 
 @pyuvm.test()
 class SlotMasterDoubleTest(SlotMasterTest):
-    """Double-bit error in a slot-record master word: the master is rebuilt
-    from the lookup copy, so the commands on that slot succeed and results
-    stay exact."""
+    """Double-bit error in a slot-record master word: the sweep rebuilds the
+    master from the lookup copy and logs a corrected error, so the commands
+    on that slot after a sweep pass succeed and results stay exact."""
 
     mask = DOUBLE
 
@@ -997,8 +1014,10 @@ class TcamDoubleTest(ErrorTest):
 
 @pyuvm.test()
 class TcamValidBitTest(ErrorTest):
-    """Single-bit upset in the valid bit of a deny TCAM entry: headers of its
-    flow get the error result until the repair, then the deny again."""
+    """Single-bit upset in the shadow valid bit of a deny TCAM entry, written
+    by a modify action. Headers depend on their own bank's bits only, and
+    the repair port corrects the upset long before the commit, so every
+    result stays exact and the new action follows the commit."""
 
     make_header = staticmethod(lambda rng: background_header(random.Random(1))
                                if rng.random() < 0.6 else background_header(rng))
@@ -1011,20 +1030,18 @@ class TcamValidBitTest(ErrorTest):
         await self.run_commit()
         self.start_traffic(gaps=(0,))
         await self.cycles(100)
-        await self.inject(TABLE_TCAM, SINGLE, data=True)
+        await self.inject(TABLE_TCAM, TCAM_VALID_BIT, data=True)
         record = await self.run(modify_image(3072 + 6, 0x0003))
         expect_status(record, Status.DONE)
         await self.wait_disarmed()
-        self.add_window(ErrorWindow("TCAM valid bit", record.push_cycle,
-                                    record.pop_cycle + REPAIR_WINDOW, by_cycle=True))
         await self.cycles(300)
         await self.run_commit()
         await self.cycles(300)
         await self.stop_traffic()
         await self.settle()
-        await self.expect_corrected(TABLE_TCAM, error_results=True)
-        cycles = check_repair_window(self, record, "TCAM valid bit")
-        assert cycles, "no error result while the valid bit was upset"
+        await self.expect_corrected(TABLE_TCAM)
+        cycles = self.error_cycles(record.push_cycle)
+        assert not cycles, f"error results from a shadow bank upset, first at cycle {cycles[0]}"
 
 
 # ============================================================================
@@ -1055,9 +1072,10 @@ class BoundarySingleTest(ErrorTest):
 
 @pyuvm.test()
 class BoundaryDoubleTest(ErrorTest):
-    """Double-bit boundary error, left for the sweep to find: after the commit
-    every header of that bank gets the error result until the engine writes
-    the list again."""
+    """Double-bit boundary error, left for the sweep to find and poison in the
+    shadow list. The commit makes the list active and its resync copies the
+    record and its mark into the other bank, so from the commit on every
+    header gets the error result and a boundary command is refused."""
 
     async def body(self):
         await self.setup_rules()
@@ -1070,12 +1088,14 @@ class BoundaryDoubleTest(ErrorTest):
         first = await self.run_commit()
         await self.cycles(300)
         await self.expect_uncorrectable(TABLE_BOUNDARY)
-        expect_status(await self.run(remove_boundary_image(3000, field_dst=False)), Status.DONE)
-        repaired = await self.run_commit()
+        record = await self.run(remove_boundary_image(3000, field_dst=False))
+        record.notes.append(NOTE_MAY_REFUSE)
+        expect_status(record, Status.UNCORRECTABLE)
+        await self.run_commit()
         await self.cycles(300)
         await self.stop_traffic()
         await self.settle()
-        self.add_window(ErrorWindow("poisoned boundary", first, repaired - 1, certain=True))
+        self.add_window(ErrorWindow("poisoned boundary list", first, certain=True))
 
 
 # ============================================================================
@@ -1090,8 +1110,10 @@ class BankRecordTest(ErrorTest):
     mask = SINGLE
 
     def write(self, index):
+        # The resync copies a bad profile into the shadow bank, where a
+        # single-tile command is refused, so the rewrite names the whole gang
         if self.table == TABLE_PROFILE:
-            return profile_image(2, PROFILE_IPV4)
+            return profile_image(0 if index else 2, PROFILE_IPV4, whole_gang=bool(index))
         return modify_image(DEFAULT_RULE, 0x0700 + index)
 
     async def body(self):
@@ -1114,8 +1136,11 @@ class BankRecordTest(ErrorTest):
         await self.cycles(300)
         await self.stop_traffic()
         await self.settle()
-        self.add_window(ErrorWindow("bad bank record", first, repaired - 1, certain=True,
-                                    any_action=self.table == TABLE_DEFAULT))
+        if self.table == TABLE_DEFAULT:
+            self.add_window(ErrorWindow("bad default action", first, repaired - 1,
+                                        depends=uses_default, certain=True, any_action=True))
+        else:
+            self.add_window(ErrorWindow("bad profile", first, repaired - 1, certain=True))
 
 
 @pyuvm.test()
@@ -1140,8 +1165,9 @@ class DefaultActionSingleTest(BankRecordTest):
 
 @pyuvm.test()
 class DefaultActionDoubleTest(BankRecordTest):
-    """Double-bit error in the default action: every header of that bank gets
-    the error result until the default action is written again."""
+    """Double-bit error in the default action: every header of that bank that
+    uses the default action gets the error result until the default action
+    is written again."""
 
     table = TABLE_DEFAULT
     mask = DOUBLE
@@ -1153,16 +1179,17 @@ class DefaultActionDoubleTest(BankRecordTest):
 
 @pyuvm.test()
 class ResyncInjectionTest(ErrorTest):
-    """Errors armed right after a commit land in the resync's writes of slot
-    records and chunk tables. No repair may restore a record older than the
-    last batch, so its rules still hit after the next commits."""
+    """Errors armed right after a commit. The engine's copy of the chunk
+    tables in the resync takes a chunk-table flip. The resync copy of the
+    slot records is not an engine write, so a slot-record flip waits for the
+    next insert or modify in the tile. No repair may restore a record older
+    than the last batch, so its rules still hit after the next commits."""
 
     async def commit_and_inject(self, table):
         record = await self.push(commit_image())
         await self.host.write(Reg.ERR_INJECT, inject_word(table, SINGLE))
         await self.drain_commands()
         expect_status(record, Status.DONE)
-        await self.wait_disarmed(limit=600)
         return record
 
     async def body(self):
@@ -1177,26 +1204,39 @@ class ResyncInjectionTest(ErrorTest):
             [(21, exact_rule(action=0xB1, dst="20.4.5.7")),
              (256 + 30, Rule(priority=2, action=0xB2,
                              dst_addr=prefix(ipv4_address("198.18.0.0"), 16)))],
+            [(20, 0xA3)],
         ]
-        for table, batch in zip((TABLE_SLOT_MASTER, TABLE_SLOT_LOOKUP), batches):
+        for rule_id, rule in batches[0]:
+            expect_status(await self.run(insert_image(rule_id, rule)), Status.DONE)
+
+        # Slot records: still armed after the resync, taken by the next batch
+        for table, batch in zip((TABLE_SLOT_MASTER, TABLE_SLOT_LOOKUP), batches[1:]):
+            await self.commit_and_inject(table)
+            await self.wait_idle()
+            value = await self.host.read(Reg.ERR_INJECT)
+            assert value & INJECT_ARMED, f"table {table} injection taken by the resync"
             for rule_id, rule in batch:
-                expect_status(await self.run(insert_image(rule_id, rule)), Status.DONE)
-            await self.commit_and_inject(table)
+                image = modify_image(rule_id, rule) if isinstance(rule, int) \
+                    else insert_image(rule_id, rule)
+                expect_status(await self.run(image), Status.DONE)
+            await self.wait_disarmed(limit=600)
+
+        # Chunk tables: taken by the resync
         for table in (TABLE_CHUNK_L, TABLE_CHUNK_E):
-            await self.commit_and_inject(table)
-        last = await self.commit_and_inject(TABLE_SLOT_LOOKUP)
+            last = await self.commit_and_inject(table)
+            await self.wait_disarmed(limit=600)
         await self.cycles(600)
         await self.run_commit()
         await self.cycles(600)
         await self.stop_traffic()
         await self.settle()
-        self.add_window(ErrorWindow("repair of a resync upset", start,
+        self.add_window(ErrorWindow("repair of an injected upset", start,
                                     last.pop_cycle + 330 + REPAIR_WINDOW, by_cycle=True))
         state = await self.error_state()
         assert state.uncorrectable == 0, \
             f"uncorrectable error from single-bit upsets: {state.describe()}"
         assert state.irq_status & IRQ_CORRECTABLE and state.corrected >= 1, \
-            f"no corrected error reported for the resync upsets: {state.describe()}"
+            f"no corrected error reported for the injected upsets: {state.describe()}"
 
 
 # ============================================================================
