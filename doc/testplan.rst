@@ -192,12 +192,12 @@ of priority.
        offered every cycle
    * - ``MaintenanceShareDenseTest``
      - A wide rule loaded ahead of 60 host rules holds its bit in all 62
-       vectors of a chunk memory. Each batch deletes it (``DONE_STALE`` by
-       the partial purge) and inserts it again into the stale slot, twice,
-       then splits a port interval and commits, three times in an IPv4 tile
-       and three times over 40 IPv6 host rules in a gang. Every delete and
-       insert touches every vector. Loading the rules and the gang is not
-       measured
+       vectors of a chunk memory. Each batch deletes it twice
+       (``DONE_STALE`` by the partial purge) and inserts it again into the
+       stale slot, two times over, and commits, three times in an IPv4 tile
+       (the first batch with a port interval split) and three times over 60
+       IPv6 host rules in a gang. Every delete and insert touches every
+       vector. Loading the rules and the gang is not measured
 
 The model itself is checked by ``dv/tests/test_model.py``, which holds
 small cases worked out by hand (the five-rule winners, statuses in checking

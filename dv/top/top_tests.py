@@ -1213,18 +1213,27 @@ def wide_rule(index, ipv6=False):
 
 @pyuvm.test()
 class MaintenanceShareDenseTest(MaintenanceShare):
-    """A wide rule loaded ahead of many host rules holds its bit in all 62
-    vectors of a chunk memory. Each batch deletes it and inserts it again in
-    its slot twice. The delete ends stale, since a full purge would need a
-    new vector for every host rule, and the insert into the stale slot fits
-    because its final vectors equal the committed ones. Both touch every
-    vector. The batches also split a port interval and commit, in an IPv4
-    tile and then in an IPv6 gang. Loading the rules and the gang is left
+    """A wide rule loaded ahead of 60 host rules holds its bit in all 62
+    vectors of a chunk memory. Each batch deletes it twice and inserts it
+    again in its slot, two times over. A delete ends stale, since a full
+    purge would need a new vector for every host rule, and the insert into
+    the stale slot fits because its final vectors equal the committed ones.
+    Every delete and insert touches every vector. The batches run in an
+    IPv4 tile, the first with a port interval split, and then in an IPv6
+    gang, each ending with a commit. Loading the rules and the gang is left
     out of the measurement."""
 
     host_rules = 60
-    v6_host_rules = 40
     vector_phase_min = 0.5
+
+    def batch(self, rule_id, round_index, ipv6=False, split=False):
+        images = []
+        for index in range(2):
+            images += [delete_image(rule_id), delete_image(rule_id),
+                       insert_image(rule_id, wide_rule(4 * round_index + index + 1, ipv6))]
+        if split:
+            images.append(add_boundary_image(1020, field_dst=True))
+        return images + [commit_image()]
 
     async def batches(self):
         await self.setup([add_boundary_image(value, field_dst=True)
@@ -1233,22 +1242,11 @@ class MaintenanceShareDenseTest(MaintenanceShare):
                          [insert_image(256 + value, host_rule_16(value))
                           for value in range(self.host_rules)] + [commit_image()])
         for round_index in range(3):
-            await self.measure([
-                delete_image(256 + 100),
-                insert_image(256 + 100, wide_rule(4 * round_index + 1)),
-                delete_image(256 + 100),
-                insert_image(256 + 100, wide_rule(4 * round_index + 2)),
-                add_boundary_image(1020 + round_index, field_dst=True),
-                commit_image()])
+            await self.measure(self.batch(256 + 100, round_index, split=round_index == 0))
 
         await self.setup([profile_image(0, PROFILE_IPV6, whole_gang=True), commit_image()])
         await self.setup([insert_image(100, wide_rule(16, ipv6=True))] +
                          [insert_image(value, v6_host_rule(value))
-                          for value in range(self.v6_host_rules)] + [commit_image()])
-        for round_index in range(3):
-            await self.measure([
-                delete_image(100),
-                insert_image(100, wide_rule(4 * round_index + 17, ipv6=True)),
-                delete_image(100),
-                insert_image(100, wide_rule(4 * round_index + 18, ipv6=True)),
-                commit_image()])
+                          for value in range(self.host_rules)] + [commit_image()])
+        for round_index in range(4, 7):
+            await self.measure(self.batch(100, round_index, ipv6=True))
