@@ -59,8 +59,9 @@ FULL_TESTS = [
 KNOWN_ISSUES = {
     "RandomBudgetTest": "engine budget check is stricter than the vector "
                         "budget rule near 64 vectors",
-    "MaintenanceShareDenseTest": "engine budget check is stricter than the vector "
-                                 "budget rule near 64 vectors",
+    "MaintenanceShareDenseTest": "engine purge is all or nothing and gives up a stale "
+                                 "delete before its vector phase, so the batches reach "
+                                 "0.34 of the one-in-four slot rate",
     "StaleDeleteTest": "engine purge is all or nothing, so the retry after the commit "
                        "stays stale where the partial purge frees the slot",
 }
