@@ -57,13 +57,8 @@ FULL_TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
-    "RandomBudgetTest": "engine budget check is stricter than the vector "
-                        "budget rule near 64 vectors",
-    "MaintenanceShareDenseTest": "engine purge is all or nothing and gives up a stale "
-                                 "delete before its vector phase, so the batches reach "
-                                 "0.34 of the one-in-four slot rate",
-    "StaleDeleteTest": "engine purge is all or nothing, so the retry after the commit "
-                       "stays stale where the partial purge frees the slot",
+    "RandomBudgetTest": "the model cleans the vectors of a partial purge in the order "
+                        "of their first table entry, the engine in ascending ID order",
 }
 
 

@@ -56,24 +56,10 @@ TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
-    "ChunkEngineDoubleTest":
-        "a double-bit flip in an inserted chunk E word is never reported",
-    "ChunkEngineSingleTest":
-        "a single-bit flip in an inserted chunk E word is never reported",
-    "ChunkLookupDoubleTest":
-        "a double-bit flip in an inserted chunk L word is neither reported nor seen by lookups",
-    "ChunkLookupScrubTest":
-        "a single-bit flip in an inserted chunk L word is never reported",
-    "ChunkLookupSingleTest":
-        "a single-bit flip in an inserted chunk L word is never reported",
     "ProfileDoubleTest":
         "an assign-profile command never applies an injection into table 11",
     "ProfileSingleTest":
         "an assign-profile command never applies an injection into table 11",
-    "VectorMidUpdateTest":
-        "an insert refused for an uncorrectable vector read logs no error",
-    "VectorScrubTest":
-        "the tile walk of the scrubber is not built",
 }
 
 

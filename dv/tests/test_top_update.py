@@ -18,8 +18,6 @@ TESTS = [
 
 # Failing tests kept in the suite, with the reason
 KNOWN_ISSUES = {
-    "PartialPurgeTest": "partial purge not built in the engine",
-    "StalledCounterReadTest": "engine tracks a maintenance slot by cycles, not by the stage enable",
 }
 
 

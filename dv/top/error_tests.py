@@ -1254,8 +1254,11 @@ LANDING_LIMIT = 1200
 
 
 def scrub_pass_limit(tiles, entries):
-    """Longest pass without traffic at the fastest interval (action RAM walk)."""
-    return 4 * (2 * (256 * tiles + entries) + 2) + 3
+    """Longest pass without traffic at the fastest interval: the tile walk
+    (chunk tables L and E, then the vector memories) or the action RAM walk."""
+    tile_walk = 8 * (128 + 128) + 6 * 64
+    action_walk = 4 * (2 * (256 * tiles + entries) + 2)
+    return max(tile_walk, action_walk) + 3
 
 
 class ScrubTest(ErrorTest):
