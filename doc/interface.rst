@@ -513,7 +513,8 @@ with ``data`` set mask bits [7:0] invert the same record bits. The log
 address of a slot-record error holds the slot in [7:0], the tile in [11:8]
 and the bank in [12]. An engine read that finds an error in both banks logs
 bank 0. A lookup record repaired from the master copy is logged as a
-corrected error of table 12. A record found bad in both copies is logged as
+corrected error of table 12, and a master record rebuilt from its lookup
+record as a corrected error of table 4. A record found bad in both copies is logged as
 uncorrectable, with a count of two, and is not logged again until it has
 been written.
 
