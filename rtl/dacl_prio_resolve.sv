@@ -257,13 +257,13 @@ module dacl_prio_resolve
   // Engine read
   // ==========================================================================
 
-  logic                       read_valid_q;
-  logic         [TileIdW-1:0] read_tile_q;
-  logic         [  SlotW-1:0] read_slot_q;
-  master_code_t [  Lanes-1:0] read_word;
-  master_code_t [        1:0] read_code;
-  logic         [        1:0] read_single_error;
-  logic         [        1:0] read_double_error;
+  logic                             read_valid_q;
+  logic         [ TileIdW-1:0]      read_tile_q;
+  logic         [   SlotW-1:0]      read_slot_q;
+  master_code_t [NumTiles-1:0][1:0] read_pair;
+  master_code_t [         1:0]      read_code;
+  logic         [         1:0]      read_single_error;
+  logic         [         1:0]      read_double_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,11 +280,24 @@ module dacl_prio_resolve
     end
   end
 
-  assign read_word = (32'(read_tile_q) < NumTiles) ? tile_rd_word[read_tile_q] : '0;
+  // Each tile gives the two codes of the slot, and the addressed tile is
+  // picked by an AND-OR over the tiles
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_read_pick
+    master_code_t [Lanes-1:0] word;
+
+    assign word = tile_rd_word[tile];
+    assign read_pair[tile] = (read_tile_q == TileIdW'(tile)) ?
+        {word[{read_slot_q[1:0], 1'b1}], word[{read_slot_q[1:0], 1'b0}]} : '0;
+  end
+
+  always_comb begin
+    read_code = '0;
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      read_code |= read_pair[tile];
+    end
+  end
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_read_decode
-    assign read_code[bank] = read_word[{read_slot_q[1:0], 1'(bank)}];
-
     dacl_secded_dec #(
         .DataW(SlotRecordW)
     ) u_record_decode (
@@ -371,28 +384,29 @@ module dacl_prio_resolve
 
   // An IPv6 gang is led by a tile at a multiple of three and needs all three
   // tiles to exist. Its other two tiles never match on their own.
-  always_comb begin
-    for (int t = 0; t < NumTiles; t++) begin
-      tile_ipv4[t] = (engine_unit_profile[bank_p11][t] == PROFILE_IPV4) &&
-                     (tile_resolve_tag_p11.l3 == L3_IPV4);
-      tile_gang_lead[t] = ((t % GangTiles) == 0) && (t + GangTiles <= NumTiles) &&
-                          (engine_unit_profile[bank_p11][t] == PROFILE_IPV6) &&
-                          (tile_resolve_tag_p11.l3 == L3_IPV6);
-    end
-    for (int t = 0; t < NumTiles; t++) begin
-      tile_feeds[t] = tile_ipv4[t] || tile_gang_lead[t-(t%GangTiles)];
-      match_p11[t]  = '0;
-      if (tile_ipv4[t]) begin
-        match_p11[t] = tile_resolve_vector_p11[t];
-      end else if (tile_gang_lead[t]) begin
-        for (int member = 0; member < GangTiles; member++) begin
-          if (member == 0) begin
-            match_p11[t] = tile_resolve_vector_p11[t];
-          end else if (t + member < NumTiles) begin
-            match_p11[t] &= tile_resolve_vector_p11[t+member];
-          end
-        end
-      end
+  profile_e [NumTiles-1:0] profile_p11;
+
+  assign profile_p11 = bank_p11 ? engine_unit_profile[1] : engine_unit_profile[0];
+
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_match
+    localparam int unsigned Lead = tile - (tile % GangTiles);
+
+    assign tile_ipv4[tile] = (profile_p11[tile] == PROFILE_IPV4) &&
+                             (tile_resolve_tag_p11.l3 == L3_IPV4);
+    assign tile_feeds[tile] = tile_ipv4[tile] || tile_gang_lead[Lead];
+
+    if (((tile % GangTiles) == 0) && (tile + GangTiles <= NumTiles)) begin : g_lead
+      logic [Slots-1:0] gang_vector;
+
+      assign gang_vector = tile_resolve_vector_p11[tile] & tile_resolve_vector_p11[tile+1] &
+                           tile_resolve_vector_p11[tile+2];
+      assign tile_gang_lead[tile] = (profile_p11[tile] == PROFILE_IPV6) &&
+                                    (tile_resolve_tag_p11.l3 == L3_IPV6);
+      assign match_p11[tile] = tile_ipv4[tile] ? tile_resolve_vector_p11[tile] :
+                               tile_gang_lead[tile] ? gang_vector : '0;
+    end else begin : g_member
+      assign tile_gang_lead[tile] = 1'b0;
+      assign match_p11[tile] = tile_ipv4[tile] ? tile_resolve_vector_p11[tile] : '0;
     end
   end
 
@@ -418,11 +432,9 @@ module dacl_prio_resolve
 
   // A tile whose AND vector is empty for the header at p11 has no use for
   // its minimum tree, so a pending rebuild reads its lookup record there.
-  always_comb begin
-    for (int t = 0; t < NumTiles; t++) begin
-      rebuild_taken[t] = pipe_en && rebuild_req[t] && (match_p11[t] == '0);
-      select_bank[t]   = borrow_p16[t] ? rebuild_bank[t] : tag_p16.epoch[0];
-    end
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_borrow
+    assign rebuild_taken[tile] = pipe_en && rebuild_req[tile] && (match_p11[tile] == '0);
+    assign select_bank[tile]   = borrow_p16[tile] ? rebuild_bank[tile] : tag_p16.epoch[0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -498,47 +510,61 @@ module dacl_prio_resolve
   // ==========================================================================
 
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_minimum
-    leaf_t [   Slots-1:0] leaf_p12;
-    leaf_t [ Slots/4-1:0] level2_p13;
-    leaf_t [Slots/16-1:0] level4_p14;
-    leaf_t [Slots/64-1:0] level6_p15;
-    logic                 leaf_bank;
-    logic  [   Slots-1:0] leaf_bad;
+    leaf_t [   Slots-1:0]            leaf_p12;
+    leaf_t [ Slots/4-1:0]            level2_p13;
+    leaf_t [Slots/16-1:0]            level4_p14;
+    leaf_t [Slots/64-1:0]            level6_p15;
+    logic                            leaf_bank;
+    logic  [   Slots-1:0]            leaf_valid;
+    logic  [   Slots-1:0][PrioW-1:0] leaf_prio;
+    logic  [   Slots-1:0]            leaf_bad;
 
     // Records of the header's bank are stable while the header is in flight.
     // The parity is taken live, so the check sees the records the leaves see.
-    assign leaf_bank = borrow_p12[tile] ? rebuild_bank[tile] : tag_p12.epoch[0];
+    assign leaf_bank  = borrow_p12[tile] ? rebuild_bank[tile] : tag_p12.epoch[0];
 
-    always_comb begin
-      for (int s = 0; s < Slots; s++) begin
-        leaf_p12[s] = '{
-            valid:
-            borrow_p12[tile]
-            ?
-            (rebuild_slot[tile] == SlotW'(s))
-            : (
-            match_p12[tile][s] && record_valid[tile][leaf_bank][s]
-            ),
-            prio: record_prio[tile][leaf_bank][s],
-            slot: SlotW'(s)
-        };
-        leaf_bad[s] = record_bad[tile][leaf_bank][s];
-      end
+    // Bank select on whole vectors, before the per-slot leaves
+    assign leaf_valid = leaf_bank ? record_valid[tile][1] : record_valid[tile][0];
+    assign leaf_prio  = leaf_bank ? record_prio[tile][1] : record_prio[tile][0];
+    assign leaf_bad   = leaf_bank ? record_bad[tile][1] : record_bad[tile][0];
+
+    for (genvar slot = 0; slot < Slots; slot++) begin : g_leaf
+      logic leaf_match;
+
+      assign leaf_match = borrow_p12[tile] ? (rebuild_slot[tile] == SlotW'(slot)) :
+          (match_p12[tile][slot] && leaf_valid[slot]);
+      assign leaf_p12[slot] = '{valid: leaf_match, prio: leaf_prio[slot], slot: SlotW'(slot)};
     end
 
     assign record_error_p12[tile] = (match_p12[tile] & leaf_bad) != '0;
 
+    // Four-way minimum per stage
+    for (genvar node = 0; node < Slots / 4; node++) begin : g_level2
+      always_ff @(posedge clk) begin
+        if (pipe_en) begin
+          level2_p13[node] <= pick_leaf_four(leaf_p12[4*node+:4]);
+        end
+      end
+    end
+
+    for (genvar node = 0; node < Slots / 16; node++) begin : g_level4
+      always_ff @(posedge clk) begin
+        if (pipe_en) begin
+          level4_p14[node] <= pick_leaf_four(level2_p13[4*node+:4]);
+        end
+      end
+    end
+
+    for (genvar node = 0; node < Slots / 64; node++) begin : g_level6
+      always_ff @(posedge clk) begin
+        if (pipe_en) begin
+          level6_p15[node] <= pick_leaf_four(level4_p14[4*node+:4]);
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (pipe_en) begin
-        for (int n = 0; n < Slots / 4; n++) begin
-          level2_p13[n] <= pick_leaf_four(leaf_p12[4*n+:4]);
-        end
-        for (int n = 0; n < Slots / 16; n++) begin
-          level4_p14[n] <= pick_leaf_four(level2_p13[4*n+:4]);
-        end
-        for (int n = 0; n < Slots / 64; n++) begin
-          level6_p15[n] <= pick_leaf_four(level4_p14[4*n+:4]);
-        end
         tile_winner_p16[tile] <= pick_leaf_four(level6_p15);
       end
     end

@@ -177,28 +177,45 @@ module dacl_slot_records
   assign port_wr_bank   = engine_wr_en ? epoch_unit_shadow_bank : repair_wr_bank;
   assign port_wr_record = engine_wr_en ? lookup_record_t'(engine_wr_lookup) : repair_wr_record;
 
-  // Data flops have no reset. Initialization clears them.
-  always_ff @(posedge clk) begin
-    for (int bank = 0; bank < 2; bank++) begin
-      for (int s = 0; s < Slots; s++) begin
+  // One process per record
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+      logic copy_en;
+      logic write_en;
+      logic poison_en;
+
+      assign copy_en = epoch_unit_resync && (epoch_unit_shadow_bank == 1'(bank));
+      assign write_en = port_wr_en && (port_wr_bank == 1'(bank)) && (port_wr_slot == SlotW'(slot));
+      assign poison_en = (poison_set && (repair_wr_bank == 1'(bank)) &&
+                          (repair_wr_slot == SlotW'(slot))) ||
+                         (rebuild_poison && (rebuild_bank_q == 1'(bank)) &&
+                          (rebuild_slot_q == SlotW'(slot)));
+
+      // Data flops have no reset. Initialization clears them.
+      always_ff @(posedge clk) begin
         if (init_q) begin
-          lookup_q[bank][s] <= '0;
-        end else if (epoch_unit_resync && (epoch_unit_shadow_bank == 1'(bank))) begin
-          lookup_q[bank][s] <= lookup_q[1-bank][s];
-        end else if (port_wr_en && (port_wr_bank == 1'(bank)) && (port_wr_slot == SlotW'(s))) begin
-          lookup_q[bank][s] <= port_wr_record;
+          lookup_q[bank][slot] <= '0;
+        end else if (copy_en) begin
+          lookup_q[bank][slot] <= lookup_q[1-bank][slot];
+        end else if (write_en) begin
+          lookup_q[bank][slot] <= port_wr_record;
         end
       end
-    end
-  end
 
-  always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
-      for (int s = 0; s < Slots; s++) begin
-        records_valid[bank][s] = lookup_q[bank][s].valid;
-        records_prio[bank][s]  = lookup_q[bank][s].prio;
-        records_bad[bank][s]   = ^lookup_q[bank][s];
+      // A record bad in both copies stays poisoned until it is written again
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          poison_q[bank][slot] <= 1'b0;
+        end else if (init_q || copy_en || write_en) begin
+          poison_q[bank][slot] <= 1'b0;
+        end else if (poison_en) begin
+          poison_q[bank][slot] <= 1'b1;
+        end
       end
+
+      assign records_valid[bank][slot] = lookup_q[bank][slot].valid;
+      assign records_prio[bank][slot]  = lookup_q[bank][slot].prio;
+      assign records_bad[bank][slot]   = ^lookup_q[bank][slot];
     end
   end
 
@@ -211,49 +228,40 @@ module dacl_slot_records
     end
   end
 
-  // A record bad in both copies stays poisoned until it is written again
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      poison_q <= '0;
-    end else begin
-      for (int bank = 0; bank < 2; bank++) begin
-        for (int s = 0; s < Slots; s++) begin
-          if (init_q || (epoch_unit_resync && (epoch_unit_shadow_bank == 1'(bank))) ||
-              (port_wr_en && (port_wr_bank == 1'(bank)) && (port_wr_slot == SlotW'(s)))) begin
-            poison_q[bank][s] <= 1'b0;
-          end else if ((poison_set && (repair_wr_bank == 1'(bank)) &&
-                        (repair_wr_slot == SlotW'(s))) ||
-                       (rebuild_poison && (rebuild_bank_q == 1'(bank)) &&
-                        (rebuild_slot_q == SlotW'(s)))) begin
-            poison_q[bank][s] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
   // Winner's rule bits by slot index, with the valid and parity bits that
   // a master rebuild also needs
-  logic [Slots-1:0] select_column;
-  logic [Slots-1:0] select_generation;
-  logic [Slots-1:0] select_valid_bits;
-  logic [Slots-1:0] select_parity_bits;
-  logic             select_valid;
-  logic             select_parity;
+  typedef struct packed {
+    logic parity;
+    logic valid;
+    logic action_col;
+    logic counter_gen;
+  } select_bits_t;
 
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      select_column[s]      = lookup_q[select_bank][s].action_col;
-      select_generation[s]  = lookup_q[select_bank][s].counter_gen;
-      select_valid_bits[s]  = lookup_q[select_bank][s].valid;
-      select_parity_bits[s] = lookup_q[select_bank][s].parity;
+  select_bits_t [Slots-1:0] select_column;
+  select_bits_t             select_bits;
+  logic                     select_valid;
+  logic                     select_parity;
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_select
+    select_bits_t [1:0] bank_bits;
+
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      assign bank_bits[bank] = '{
+              parity: lookup_q[bank][slot].parity,
+              valid: lookup_q[bank][slot].valid,
+              action_col: lookup_q[bank][slot].action_col,
+              counter_gen: lookup_q[bank][slot].counter_gen
+          };
     end
+
+    assign select_column[slot] = bank_bits[select_bank];
   end
 
-  assign select_action_col  = select_column[select_slot];
-  assign select_counter_gen = select_generation[select_slot];
-  assign select_valid       = select_valid_bits[select_slot];
-  assign select_parity      = select_parity_bits[select_slot];
+  assign select_bits        = select_column[select_slot];
+  assign select_action_col  = select_bits.action_col;
+  assign select_counter_gen = select_bits.counter_gen;
+  assign select_valid       = select_bits.valid;
+  assign select_parity      = select_bits.parity;
 
   // ==========================================================================
   // Repair pick
@@ -271,22 +279,28 @@ module dacl_slot_records
   assign candidate = bad_q & records_bad & ~poison_q;
 
   // Lowest record first, through a tree of pairs
-  always_comb begin
-    logic [Records-1:0][RecordIdxW-1:0] index_level;
-    logic [Records-1:0]                 found_level;
-    for (int r = 0; r < Records; r++) begin
-      found_level[r] = candidate[r];
-      index_level[r] = RecordIdxW'(r);
-    end
-    for (int width = Records / 2; width >= 1; width = width / 2) begin
-      for (int n = 0; n < width; n++) begin
-        index_level[n] = found_level[2*n] ? index_level[2*n] : index_level[2*n+1];
-        found_level[n] = found_level[2*n] || found_level[2*n+1];
+  for (genvar level = 0; level <= RecordIdxW; level++) begin : g_pick
+    localparam int unsigned Nodes = Records >> level;
+
+    logic [Nodes-1:0]                 found;
+    logic [Nodes-1:0][RecordIdxW-1:0] index;
+
+    if (level == 0) begin : g_leaf
+      for (genvar node = 0; node < Nodes; node++) begin : g_node
+        assign found[node] = candidate[node];
+        assign index[node] = RecordIdxW'(node);
+      end
+    end else begin : g_pair
+      for (genvar node = 0; node < Nodes; node++) begin : g_node
+        assign found[node] = g_pick[level-1].found[2*node] || g_pick[level-1].found[2*node+1];
+        assign index[node] = g_pick[level-1].found[2*node] ? g_pick[level-1].index[2*node] :
+            g_pick[level-1].index[2*node+1];
       end
     end
-    candidate_any   = found_level[0];
-    candidate_index = index_level[0];
   end
+
+  assign candidate_any   = g_pick[RecordIdxW].found[0];
+  assign candidate_index = g_pick[RecordIdxW].index[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
