@@ -226,17 +226,23 @@ not been shown to meet 450 MHz.
    * - Unit
      - Status
    * - ``dacl_prio_resolve`` at 12 tiles
-     - Not finished. A run of ``make synth-unit UNIT=dacl_prio_resolve
-       PARAMS="NumTiles=12"`` was stopped by the kernel for memory at
-       17.5 GB after about 55 minutes, and in ``make synth`` the same unit
-       was stopped at 9 GB so that the other units could finish. The slot
-       records are written as per-record loops inside single processes,
-       which the front end expands into tens of thousands of empty switches,
-       and rewriting them as per-record generate blocks is the next step.
+     - Not finished. The first runs ran out of memory in the front end and
+       the latch pass (17.5 GB under ``make synth-unit``). The slot records,
+       their poison flags, the nodes of the minimum tree and the repair pick
+       are now generate blocks with one small process each, and each tile
+       selects the header's bank on whole vectors before its leaves. Before
+       that last change every leaf read its priority through a variable
+       index into the records of all tiles, which the front end turns into
+       a shift over all 86,016 priority bits, and the memory of the latch
+       pass grew by about 1 GB a minute. After it, a run of ``make
+       synth-unit UNIT=dacl_prio_resolve`` with the parameters written by
+       ``make synth`` stayed near 2 GB through the process passes, but had
+       not reached technology mapping when these figures were taken.
    * - ``dacl_update_engine``
-     - Not measured. In ``make synth`` its run stopped at once, because a
-       wide local constant was passed as a parameter (fixed since), and the
-       run started again afterwards had not finished when these figures were
-       taken.
+     - Not finished. A run of ``make synth-unit UNIT=dacl_update_engine``
+       with the parameters written by ``make synth`` (12 tiles) had not
+       reached technology mapping when these figures were taken. It
+       synthesizes the engine as it stands, before it is split into
+       smaller units, so its figures will not hold for the split engine.
    * - ``dacl_top``, full size (``make synth``)
      - Not timed as a whole, because the resolver netlist is missing.
