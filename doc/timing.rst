@@ -236,8 +236,11 @@ not been shown to meet 450 MHz.
        a shift over all 86,016 priority bits, and the memory of the latch
        pass grew by about 1 GB a minute. After it, a run of ``make
        synth-unit UNIT=dacl_prio_resolve`` with the parameters written by
-       ``make synth`` stayed near 2 GB through the process passes, but had
-       not reached technology mapping when these figures were taken.
+       ``make synth`` stayed below 3.6 GB through generic synthesis, which
+       left 912,577 generic cells, 148,408 flops and 36
+       ``fakeregfile_64x64`` macros, but had not finished flop and logic
+       mapping when these figures were taken. Of the flops, 110,592 are the
+       lookup copy (12 tiles of 512 records of 18 bits).
    * - ``dacl_update_engine``
      - Not finished. A run of ``make synth-unit UNIT=dacl_update_engine``
        with the parameters written by ``make synth`` (12 tiles) had not
