@@ -64,13 +64,12 @@ test-full:
 # Elaboration
 # ============================================================================
 
-# Peak resident memory of each elaboration in MB, as Yosys reports it at the
-# end of its log. The 12-tile figure is not measured. It is extrapolated
-# from the 1- and 3-tile runs (about 4.6 GB per tile), so it is above the
-# memory of a 24 GB machine.
-ELAB_MB_1    := 5900
-ELAB_MB_3    := 15200
-ELAB_MB_12   := 57000
+# Peak resident memory of each elaboration in MB, measured with
+# /usr/bin/time on make elab-N. The hierarchy is kept, so each unit is
+# elaborated on its own and the figures grow slowly with the tiles.
+ELAB_MB_1    := 700
+ELAB_MB_3    := 1700
+ELAB_MB_12   := 3000
 ELAB_ORDER   := 12 3 1
 MEM_MB       := $(shell awk '/^MemAvailable:/ { print int($$2 / 1024) }' /proc/meminfo)
 

@@ -4,8 +4,8 @@
 
 set tiles $::env(TILES)
 
-# Read and elaborate
-yosys read_slang -f rtl/dacl.f --top dacl_top -G NumTiles=$tiles
+# Read and elaborate, one module per instance
+yosys read_slang -f rtl/dacl.f --top dacl_top -G NumTiles=$tiles --keep-hierarchy
 yosys hierarchy -check -top dacl_top
 yosys proc
 yosys opt_clean
