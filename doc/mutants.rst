@@ -496,6 +496,15 @@ and gave the results in the following table.
      - killed
      - random_lookups_against_linear_search: 1107 mismatches
 
+The register block, the port range encoder and the tile were then split into
+units, and the resolver and the engine were reworked. No row's line is gone.
+The line of M32 moved with the boundary lists into ``dacl_port_bounds.sv``
+(line 408), and its checker is now
+``dacl_port_bounds.u_port_bounds_checker``. The line numbers of M01, M02,
+M06, M10, M17, M18, M19, M21 to M24, M27 to M31 and M40 were set to the
+lines where their statements now stand. For M18 and M22, whose text occurs
+more than once, the statement was found by its surrounding lines.
+
 6 Equivalent Mutants
 ====================
 
