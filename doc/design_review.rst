@@ -43,8 +43,8 @@ repository.
      - High
      - The L and E copies back each other up, and only a word bad in both
        is poisoned.
-     - ``ChunkEngineSingleTest`` and ``ChunkEngineDoubleTest`` (top level,
-       failing, known issues) and the tile unit tests of E rebuilt from L
+     - ``ChunkEngineSingleTest`` and ``ChunkEngineDoubleTest`` (top level)
+       and the tile unit tests of E rebuilt from L
        and L rebuilt from E (``test_tile.py``). A word bad in both copies
        cannot be made through ``ERR_INJECT``, because one injection reaches
        one copy, and is tested only in ``test_tile.py``.
@@ -67,8 +67,7 @@ repository.
      - High
      - A delete clears the shadow record first, so the rule always leaves
        at the commit, and leaves the slot stale when the purge fails.
-     - ``StaleDeleteTest`` (top level, failing since the model follows the
-       partial purge, known issues) and ``test_engine.py``
+     - ``StaleDeleteTest`` (top level) and ``test_engine.py``
    * - R-6
      - A slot is deleted and reinserted in one batch, and old-epoch hits
        during the drain mix with the new rule's counts.
@@ -94,7 +93,7 @@ repository.
      - Check bits on every table. Engine reads check before use.
      - Unit tests with injected errors in ``test_tile.py`` and
        ``test_edge.py``. ``VectorMidUpdateTest`` and ``SlotMasterDoubleTest``
-       (top level, failing, known issues).
+       (top level).
    * - R-9
      - An uncorrectable counter word is rewritten with fresh check bits by
        the next hit, and read-and-clear returns wrong counts as good.
@@ -126,7 +125,9 @@ repository.
        measured from the command's start.
      - ``LandingTimeTest`` (top level) and ``collision_landing_after_commit``
        in ``test_engine.py`` (689 cycles with 30 colliding committed
-       vectors). ``collision_landing_full_chunk`` fails (known issues).
+       vectors). ``collision_landing_full_chunk`` (62 colliding vectors that
+       only the shadow bank holds) lands in 1,571 cycles and fails (known
+       issues).
    * - R-13
      - The tile merge and the TCAM merge are five compare levels planned
        into two stages.
@@ -157,19 +158,19 @@ repository.
        repair port per table corrects a single-bit upset within a few
        cycles.
      - ``SlotLookupCommitTest``, ``TcamSingleTest`` and ``BoundarySingleTest``
-       (top level), the unit tests of ``test_tile.py`` and ``test_edge.py``.
-       ``TcamValidBitTest`` fails (known issues).
+       (top level), the unit tests of ``test_tile.py`` and ``test_edge.py``,
+       and ``TcamValidBitTest`` (top level, an upset of the shadow bank's
+       bits, which no header may see).
    * - R-17
      - A purge over the budget is all or nothing, so with 40 live vectors a
        deleted wildcard rule's slot stays stale for as long as those rules
        remain.
      - Medium
      - A purge over the budget cleans whole vectors in ascending ID order while
-       the budget holds, and leaves the slot stale. Specified, but not yet
-       built in the engine (known issues).
-     - ``PartialPurgeTest`` (top level), ``partial_purge_39`` and
-       ``partial_purge_commits`` in ``test_engine.py``, all failing (known
-       issues).
+       the budget holds, and leaves the slot stale.
+     - ``PartialPurgeTest`` and ``MaintenanceShareDenseTest`` (top level),
+       ``partial_purge_39``, ``partial_purge_commits``, ``stale_wildcards``
+       and ``stale_slot_insert`` in ``test_engine.py``
    * - R-18
      - A batch that writes one slot twice flips the shadow counter
        generation back onto the live rule's column and clears its counts.
@@ -234,5 +235,4 @@ repository.
        master, at least every 1,024 cycles with no update. The remaining
        window is a stated limit (known issues). A master word with a
        double-bit error is rebuilt from the lookup copy.
-     - ``SweepPeriodTest`` (top level). ``SlotMasterDoubleTest`` fails (known
-       issues).
+     - ``SweepPeriodTest`` and ``SlotMasterDoubleTest`` (top level)
