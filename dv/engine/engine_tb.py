@@ -219,7 +219,7 @@ class Bench:
         return ids
 
     def vector(self, tile, chunk, vec_id):
-        mem = self.tile_handle(tile).g_vector[chunk].u_vector_mem.g_flops.mem
+        mem = self.tile_handle(tile).u_vectors.g_vector[chunk].u_vector_mem.g_flops.mem
         return int(mem[vec_id].value) & ((1 << 256) - 1)
 
     def lane_counts(self, tile, chunk):
