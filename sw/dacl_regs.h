@@ -45,6 +45,7 @@
 
 #define DACL_ID_VALUE                   0x4441434Cu
 #define DACL_STATUS_RESET               0x00000001u
+#define DACL_SCRUB_CONTROL_RESET        0x00000F00u
 
 /* CONFIG */
 #define DACL_CONFIG_NUM_TILES_SHIFT     0u

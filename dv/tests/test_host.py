@@ -217,7 +217,8 @@ REGISTER_FIELDS = {
                      "clears both"): "DACL_SCRUB_ERRORS_UNCORR",
 }
 
-RESET_VALUES = {"ID": "DACL_ID_VALUE", "STATUS": "DACL_STATUS_RESET"}
+RESET_VALUES = {"ID": "DACL_ID_VALUE", "STATUS": "DACL_STATUS_RESET",
+                "SCRUB_CONTROL": "DACL_SCRUB_CONTROL_RESET"}
 
 TABLE_NAMES = {
     "Chunk table, lookup copy": "DACL_TBL_CHUNK_L",

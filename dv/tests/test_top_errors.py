@@ -56,10 +56,6 @@ TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
-    "ProfileDoubleTest":
-        "an assign-profile command never applies an injection into table 11",
-    "ProfileSingleTest":
-        "an assign-profile command never applies an injection into table 11",
 }
 
 
