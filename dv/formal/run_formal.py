@@ -121,7 +121,11 @@ def planted_bug(build, name, rtl_name, old, new, sby_file, task):
 
 
 def proof(build, sby_file, task):
-    workdir = build / Path(sby_file).stem
+    # SymbiYosys keeps one status database beside the work folders of a
+    # prefix, so tasks of one file running together get prefixes of their own
+    stem = Path(sby_file).stem
+    workdir = build / f"{stem}_{task}" / stem
+    workdir.parent.mkdir(parents=True, exist_ok=True)
     status, failed = run_sby(sby_file, task, workdir, HERE)
     return f"{sby_file:18} {task:9} {status:8} {' '.join(failed)}", status == "PASS"
 

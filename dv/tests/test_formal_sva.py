@@ -2,6 +2,7 @@
 # test_formal_sva.py : Verilator run of the formal property twins
 # ============================================================================
 
+import fcntl
 import importlib.util
 import os
 import subprocess
@@ -28,14 +29,18 @@ _spec.loader.exec_module(run_formal)
 
 
 def build(name, rtl_files):
-    """Build the twin testbench over the given unit sources."""
+    """Build the twin testbench over the given unit sources. Workers that
+    need the same build wait on its lock, and a later one finds it made."""
     folder = BUILD / name
     folder.mkdir(parents=True, exist_ok=True)
     command = ["verilator", "--binary", "--timing", "--assert", "-j", "2",
                "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--top-module", "dacl_formal_sva_tb", "-Mdir", str(folder / "obj")]
     command += [str(path) for path in rtl_files + TWINS]
-    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    with open(folder / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True)
     assert result.returncode == 0, result.stdout[-4000:]
     return folder / "obj" / "Vdacl_formal_sva_tb"
 
