@@ -84,8 +84,9 @@ repository.
        starvation guard that is off after reset.
      - ``ScrubThroughputIdleTest``, ``ScrubThroughputUpdatesTest``,
        ``ScrubLandingTimeTest``, ``ScrubGuardSixteenTest`` and
-       ``ScrubGuardFourTest`` (top level). No walk built so far asks for a
-       slot, so the guard's cost is measured as zero (known issues).
+       ``ScrubGuardFourTest`` (top level). With the tile walk connected,
+       the guard costs 0.0458 of the headers at 16 cycles and 0.0884 at 4
+       cycles under saturated input (bounds 0.0625 and 0.25).
    * - R-8
      - Flop tables had no check bits, so a flipped reference count frees a
        referenced vector.

@@ -19,63 +19,19 @@ marked as expected failures in pytest (``strict=False``), so they do not stop
 
    * - Test
      - Failure and reason
-   * - ``RandomBudgetTest``, ``MaintenanceShareDenseTest`` (``test_top.py``)
-     - The engine refuses an insert with ``NO_VECTOR_SPACE`` where the
-       budget rule of the interface specification (section 7.3) allows it.
-       A lane counts the new vectors it needs against the free IDs at the
-       command's start, which is stricter than the rule when the command
-       replaces vectors that only the shadow bank uses. In
-       ``MaintenanceShareDenseTest`` the active and shadow banks hold 29
-       distinct vectors each (58 of 64) and the wildcard insert of rule 376
-       is refused.
+   * - ``RandomBudgetTest`` (``test_top.py``)
+     - At command 233 (insert of rule 55, priority 1) the engine returns
+       ``DONE`` and the model ``NO_VECTOR_SPACE``. Tile 0 is crowded with
+       wildcard rules, so deletes end in partial purges. The engine cleans
+       the vectors of a partial purge in ascending order of their IDs, as
+       section 7.3 of the interface specification states, and the top-level
+       model in the order of the first table entry that holds each, because
+       the IDs are not seen at the ports. Replayed offline with random
+       cleaning orders, the status of this command changes for 4 of 8
+       orders, so the ports alone cannot decide it (section 5).
    * - ``collision_landing_full_chunk`` (``test_engine.py``)
-     - The same budget check refuses a wildcard insert over 62 colliding
-       vectors that only the shadow bank holds.
-   * - ``StaleDeleteTest`` (``test_top.py``), ``PartialPurgeTest``
-       (``test_top_update.py``), ``stale_wildcards``, ``partial_purge_39``,
-       ``partial_purge_commits``, ``stale_slot_insert`` (``test_engine.py``)
-     - The partial purge is specified and modelled but not built. The
-       engine's purge is all or nothing, so a vector that the model cleans
-       keeps the slot bit (for example ID 1 of chunk 0 after the delete of
-       wildcard slot 200 among 39 exact rules).
-       ``StaleDeleteTest`` also still expects ``DONE_STALE`` at its second
-       delete, where the model now gives ``DONE``.
-   * - ``StalledCounterReadTest`` (``test_top_update.py``)
-     - The engine takes a maintenance slot as gone 46 cycles after its
-       grant, because it does not see the stage enable. A read and clear
-       pushed behind a delete, with a 400-cycle output hold starting 160
-       cycles after the pushes, completes with sequence number 11772 and
-       (572 packets, 45,124 bytes) where headers 11103 to 11771 give (585,
-       46,100).
-   * - ``ChunkLookupSingleTest``, ``ChunkLookupDoubleTest``,
-       ``ChunkLookupScrubTest``, ``ChunkEngineSingleTest``,
-       ``ChunkEngineDoubleTest`` (``test_top_errors.py``)
-     - An injection into chunk table L or E is taken by the insert (``ARMED``
-       clears), but no corrected or uncorrectable error is logged or counted
-       and no error result is seen. The cause has not been found.
-   * - ``VectorMidUpdateTest`` (``test_top_errors.py``)
-     - An insert refused with ``UNCORRECTABLE`` after a double-bit vector
-       error logs no error and leaves ``IRQ_STATUS.UNCORRECTABLE`` clear.
-   * - ``SlotMasterDoubleTest`` (``test_top_errors.py``)
-     - A modify action over a slot whose master record is uncorrectable
-       returns ``UNCORRECTABLE``. The master is rebuilt from the lookup copy
-       only in a cycle where the tile's AND vector is empty, which the test
-       does not wait for.
-   * - ``BoundaryDoubleTest`` (``test_top_errors.py``)
-     - Removing a boundary whose record is poisoned returns
-       ``UNCORRECTABLE``. A poisoned boundary list is cleared only by a
-       resync from the clean bank, so its headers keep error results.
-   * - ``TcamValidBitTest`` (``test_top_errors.py``)
-     - A data-bit upset of a deny entry's bank bits is corrected and logged,
-       but no header got the error result in the repair window.
-   * - ``ProfileSingleTest``, ``ProfileDoubleTest`` (``test_top_errors.py``)
-     - Profiles have no check bits in this build, so an injection into
-       table 11 is never taken.
-   * - ``DefaultActionSingleTest``, ``DefaultActionDoubleTest``,
-       ``ResyncInjectionTest``, ``VectorScrubTest`` (``test_top_errors.py``)
-     - Written against earlier states of the default-action injection, the
-       slot-record resync and the scrubber's tile walk, which have changed
-       since. They may pass now and are reported as XPASS if they do.
+     - A wildcard insert over 62 colliding vectors that only the shadow bank
+       holds lands in 1,571 cycles, over the limit of 1,200 cycles.
 
 2 Targets
 =========
@@ -99,30 +55,42 @@ make target that measured it.
        fastest interval (``ScrubThroughputIdleTest``)
    * - Throughput with back-to-back updates
      - At least 2/3 header per cycle
-     - 0.984 (``ThroughputUpdatesTest``, ``ScrubThroughputUpdatesTest``),
+     - 0.984 (``ThroughputUpdatesTest``, ``ScrubThroughputUpdatesTest``).
        0.936 with denser batches, where 6.4 % of the cycles with a header
-       waiting went to maintenance slots and no four cycles held more than
-       one (``MaintenanceShareTest``)
+       waiting went to maintenance slots (``MaintenanceShareTest``). 0.859
+       with batches of stale deletes, inserts into the stale slot, a port
+       split, commits and IPv6 gang commands, where the engine was busy in
+       99.9 % of 27,358 cycles and 14.1 % of the cycles with a header
+       waiting went to maintenance slots, never more than one in four
+       cycles (``MaintenanceShareDenseTest``). All in ``make test``.
    * - Insert or delete landing time under full load
      - At most 1,200 cycles
      - 418 cycles worst (``LandingTimeTest``), 348 with the scrubber running
        (``ScrubLandingTimeTest``), 689 for a wildcard insert over 30
        colliding committed vectors (``collision_landing_after_commit`` in
-       ``test_engine.py``)
+       ``test_engine.py``). Not met for a wildcard insert over 62 colliding
+       vectors that only the shadow bank holds: 1,571 cycles
+       (``collision_landing_full_chunk`` in ``test_engine.py``).
    * - Commit drain and resynchronization
      - At most 330 cycles
      - At most 168 cycles from the push (``CommitTimeTest``)
+   * - Scrub pass at the fastest interval without traffic
+     - As stated in section 8.1 of the specification
+     - 2,432 and 2,436 cycles at 1 tile (``test_scrub.py``), 6,280 cycles
+       at 3 tiles (``ScrubPassTest``). The 12-tile figure (25,099 cycles)
+       is stated from the formula and not measured.
    * - Clock
      - 450 MHz on ASAP7
-     - See ``doc/timing.rst``. The port range encoder now meets the clock
-       (354.8 ps of slack). The 12-tile resolver did not finish synthesis
-       (the run was stopped for memory), so ``make synth`` does not
-       complete and the full design is not timed.
+     - See ``doc/timing.rst``. Every unit that finished ``make synth-unit``
+       meets the clock before placement. The 12-tile resolver and the
+       update engine have no timing result, and ``make synth`` does not
+       complete (section 3).
 
 3 Features Not Yet Built
 ========================
 
-The features in the following table are specified but not yet built.
+The features in the following table are specified but not yet built, or
+built only in part.
 
 .. list-table::
    :header-rows: 1
@@ -130,40 +98,38 @@ The features in the following table are specified but not yet built.
 
    * - Feature
      - State
-   * - Exact budget rule, partial purge, slot tracking by stage enable,
-       profiles with check bits
-     - Not in this build. The engine refuses by the stricter count above,
-       purges all or nothing and tracks slots by a count of cycles.
    * - Engine split
-     - ``dacl_update_engine.sv`` (about 1,770 lines) and
-       ``dacl_update_lane.sv`` are past the split limit of the house style.
+     - In part. The lane configuration, the boundary scan captures and the
+       error report are units of their own, but ``dacl_update_engine.sv``
+       still holds 1,414 lines of logic, most of it the command sequence in
+       one process of about 800 lines, and ``dacl_update_lane.sv`` holds
+       774. Both are past the split limit of the house style. The engine
+       testbench reads the lane loop and the lane metadata memories by
+       their paths, so a split must keep them in place or move those paths.
    * - Engine re-read after an L and E rebuild
      - The tile rebuilds an E word from L and holds ``repair_busy``, but the
        engine does not read the word again, so it refuses the command with
        ``UNCORRECTABLE``.
    * - Lane metadata scrub and rebuild
-     - Not built. The scrubber's engine walk is left out, and after an
-       uncorrectable metadata word commands on that tile return
-       ``UNCORRECTABLE`` until reset.
-   * - Scrubber tile walk
-     - The tiles have their scrub port (tested in ``test_tile.py``), but the
-       scrubber's tile walk is not connected, because the pass length with
-       it is neither specified nor measured. ``SCRUB_CONTROL.WALKS`` reads
-       0b01110, chunk tables and vector memories are not scrubbed, and the
-       starvation guard has no walk that asks for a slot.
+     - Not built. The scrubber's engine walk is left out
+       (``SCRUB_CONTROL.WALKS`` reads 0b01111), and after an uncorrectable
+       metadata word commands on that tile return ``UNCORRECTABLE`` until
+       reset.
    * - Full-design synthesis
-     - ``make synth`` does not complete (section 2). The 64-entry TCAM and
-       the update engine have not been timed.
+     - ``make synth`` does not complete. The 12-tile resolver, rebuilt from
+       generate blocks, now passes generic synthesis below 3.6 GB (912,577
+       generic cells, 148,408 flops), but no run has finished its logic
+       mapping. Two runs of the update engine at 12 tiles stayed in the
+       constant folding after flattening for more than an hour and were
+       stopped. The joined netlist has not been timed.
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` do not exist yet.
    * - CI duration
-     - Not within the aim of half an hour. In a run of ``bash .ci/run`` on
-       an 8-core machine that was also running synthesis, ``make test``
-       alone took 64 minutes, most of it in the 3-tile and 12-tile top-level
-       builds and the engine testbench runs. That run stopped at ``make
-       test`` on four failures that are mended since, so elaboration, formal
-       and mutants were not timed in it. The duration on a 2-core machine
-       has not been measured.
+     - Not within the aim of half an hour. Measured stage by stage on a
+       clean clone on the 8-core machine, CI takes about 85 minutes, and
+       lint and ``make test`` alone take about 218 minutes of CPU time, so
+       on a 2-core machine CI is expected to exceed 120 minutes (section 7.5
+       of the test plan).
    * - Formal under load
      - The planted-bug checks of ``make formal`` end on SymbiYosys time-outs,
        which are wall-clock limits. On a machine loaded by other work two of
@@ -233,6 +199,15 @@ unit designers and are not covered by a failing test.
    * - Macro selection
      - The two RAM wrappers carry the same macro selection functions. A
        shared function would serve both.
+   * - Poisoned boundary list after a commit
+     - A resync copies a poisoned list with its mark into the other bank.
+       After the commit both banks hold it, no command can clear it, and
+       every IPv4 and IPv6 header gets the error result and every range
+       translation is refused until reset (``BoundaryDoubleTest``).
+   * - Tile walk under traffic
+     - The scrubber's L reads need a slot without a header, so under
+       saturated input the tile walk has no bound unless ``SCRUB_GUARD`` is
+       set.
 
 5 Open Points in the Specification
 ==================================
@@ -263,7 +238,10 @@ specification is silent.
      - The vector IDs that order a partial purge are not seen at the ports.
        The top-level model takes the vectors in the order of the first
        table entry that holds each. The engine testbench reads the IDs from
-       the engine copy and gives the model that order.
+       the engine copy and gives the model that order. Where the order
+       changes a later status the top-level model cannot follow the engine
+       (``RandomBudgetTest``). An order defined by the first table entry
+       would make the outcome decidable from the ports.
    * - Repair window of flop tables
      - The top-level error tests allow 16 cycles. The unit designs state 4
        (boundaries), 5 (slot records) and 8 cycles (TCAM).

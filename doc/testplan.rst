@@ -443,40 +443,44 @@ model, which is what the compile options of section 7.2 act on.
 7.4 Elaboration Memory
 ----------------------
 
-The elaboration flattens the design, and its memory grows with the number
-of tiles. The peak resident memory and the CPU time reported by Yosys at
-the end of each log are given in the following table.
+The elaboration keeps the hierarchy (``read_slang --keep-hierarchy``), so
+each unit instance is read and checked as a module of its own. Flattened,
+the design needed 5,894 MB at 1 tile and 15,191 MB at 3 tiles, and the
+12-tile build did not fit in 24 GB. The peak resident memory and the wall
+time of each elaboration with the hierarchy kept, measured with
+``/usr/bin/time`` on a machine at a load average of 8 to 20, are given in
+the following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Peak memory
-     - CPU time
+     - Wall time
    * - ``make elab-1``
-     - 5,894 MB
-     - 375 s
+     - 676 MB
+     - 124 s
    * - ``make elab-3``
-     - 15,191 MB
-     - 1,133 s
+     - 1,623 MB
+     - 288 s
    * - ``make elab-12``
-     - Not measured, about 57 GB by extrapolation
-     - Not measured
+     - 2,908 MB
+     - 660 s
 
 ``make elab`` starts the largest elaboration first and runs as many
-together as the sum of their peaks fits in the available memory, so on a
-24 GB machine they run one at a time. The 12-tile elaboration does not fit
-in 24 GB on its own by this estimate, and ``make elab`` reports it before
-it starts. It is kept in the stage, so the stage is expected to fail on
-a 24 GB machine until the elaboration needs less memory.
+together as the sum of their peaks fits in the available memory and the
+cores allow.
 
 7.5 Measured Stage Times
 ------------------------
 
-The stages measured after the changes of this section are given in the
-following table. They ran on the 8-core machine at ``nice -n 5`` beside
-other work, at a load average of 20 to 35, so the wall times stand for that
-load only and the CPU times (user and system) are the better guide.
+``bash .ci/run`` was run on a clean clone with ``CI=true`` and an empty
+home folder, on the 8-core, 24 GB machine while other simulations used two
+to four of its cores. Lint and ``make test`` ran inside ``.ci/run``. That
+run stopped after ``make test`` on 24 failures (a hierarchy path of the
+engine testbench and the register header check, both mended since), so
+the remaining stages were run one after the other on the same clone with
+the mended sources. The times are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -484,42 +488,32 @@ load only and the CPU times (user and system) are the better guide.
    * - Stage
      - Command
      - Wall time
-     - CPU time
-   * - Lint
-     - ``make -j8 lint``
-     - 1,016 s
-     - 234 s
+   * - Tools, lint and test
+     - ``bash .ci/run`` up to the end of ``make test``
+     - 2,923 s (``make test`` 2,741 s)
+   * - Elaboration
+     - ``make elab``
+     - 661 s
    * - Formal
      - ``make formal``
-     - 972 s
-     - 315 s
-   * - Mutants, four unit rows
-     - ``dv/mutants/run.py M03 M06 M10 M18 --jobs 2``
-     - 111 s
-     - 184 s
+     - 371 s
+   * - Mutants
+     - ``make mutants``
+     - 1,102 s
 
-The formal stage failed in that run. Every proof and cover passed and
-seven planted bugs were caught, but ``free_ignores_alloc`` reached the
-900 s SymbiYosys time-out, a wall-clock limit, after its failed assertions
-were found, so it counts as not caught.
+CI therefore takes about 85 minutes on this machine, against the aim of
+half an hour. The formal stage of that run failed because the two tasks of
+``lane_vectors.sby`` shared one SymbiYosys status database, and each task
+now has a prefix of its own. The proofs were run again on their own and
+passed. The mutant stage killed 30 rows and skipped the two waived ones.
 
-``make test`` and ``make mutants`` were not run whole after these changes,
-and CI has not been timed end to end. The earlier figure of 267 minutes of
-CPU time for lint and ``make test`` was taken at ``-Os``. The five large
-builds (1, 3 and 12 tiles, the engine testbench and its lane twins) take
-most of the compile time, and ``-O1`` takes about 43 % less of it. Scaling
-the saving measured in section 7.2 to the other large builds gives about
-55 minutes less, so lint and ``make test`` are estimated at about 210
-minutes of CPU time. That is above 100 minutes of wall time on two cores
-before elaboration, formal and mutants, so CI is not expected to finish
-within 120 minutes on two cores. The 12-tile elaboration does not fit in
-24 GB by the estimate of section 7.4.
-
-A run of ``bash .ci/run`` on a clean clone, on an 8-core machine while a
-synthesis run used four cores and before the changes of this section, took
-66 minutes up to the end of ``make test`` (267 minutes of CPU time), and
-stopped at the elaboration when the three elaborations running together
-ran out of memory.
+Lint and ``make test`` took 13,053 s of CPU time (user and system), about
+218 minutes, so on two cores they alone take at least 109 minutes, and CI
+is not expected to finish within 120 minutes on a 2-core machine. The
+longest parts are the five large simulation builds (12 tiles 1,112 s,
+3 tiles 706 s, the engine testbench 654 s, its lane twins 633 s and 1 tile
+323 s of wall time) and the two signature-collision cases of the engine
+testbench (about 725 s each).
 
 8 Purge, Budget and Counter-Read Tests
 ======================================
