@@ -461,3 +461,34 @@ counted in p0 entries since the last scrubber slot) has run out.
 ``epoch_unit_resync_busy`` stops new scrub requests. Owners of tables that
 a resync writes also drop a write-back while it is high. The action RAM,
 counters and queues are not written by a resync and ignore it.
+
+11 Update engine units
+======================
+
+``dacl_update_engine`` holds the command sequence, the lane generate loop
+and the wiring between the units below. Its ports are those of its
+instance in ``dacl_top``. The units it instantiates are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Contents
+   * - ``dacl_update_lane``
+     - One lane: metadata RAMs, reference counts, signatures and the vector
+       port sequence
+   * - ``dacl_update_lane_config``
+     - Key chunk value, mask and range mode of every lane for the current
+       command
+   * - ``dacl_update_table_seq``
+     - Chunk-table passes (walk, rewrite, resync copy, clear, scan and shift)
+   * - ``dacl_update_bound_scan``
+     - Port chunk of every tile and the IDs captured by a boundary scan
+   * - ``dacl_update_profile``
+     - Tile profiles of both banks, their check bits and decode
+   * - ``dacl_update_err_report``
+     - Merged error report of lane metadata and profiles
+
+The lanes sit at ``g_position[p].g_chunk[c].g_lane.u_lane`` of the engine,
+and their metadata RAMs at ``g_meta_ram[h].u_meta_ram`` of each lane.

@@ -24,6 +24,9 @@ rtl/dacl_update_pkg.sv
 rtl/dacl_update_lane.sv
 rtl/dacl_update_table_seq.sv
 rtl/dacl_update_profile.sv
+rtl/dacl_update_lane_config.sv
+rtl/dacl_update_bound_scan.sv
+rtl/dacl_update_err_report.sv
 rtl/dacl_update_engine.sv
 rtl/dacl_epoch_ctrl.sv
 rtl/dacl_scrubber.sv

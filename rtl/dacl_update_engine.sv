@@ -283,57 +283,6 @@ module dacl_update_engine
   assign meta_value  = cmd_q.word[CmdWordProto][31:16];
   assign meta_mask   = cmd_q.word[CmdWordMetaMask][15:0];
 
-  function automatic chunk_config_t chunk_config(
-      input logic ipv6, input int unsigned chunk, input logic [AddrW-1:0] src_v,
-      input logic [AddrW-1:0] src_m, input logic [AddrW-1:0] dst_v, input logic [AddrW-1:0] dst_m,
-      input logic [ProtoW-1:0] pr_v, input logic [ProtoW-1:0] pr_m, input logic [MetaW-1:0] me_v,
-      input logic [MetaW-1:0] me_m);
-    chunk_config_t config_word;
-    config_word = '0;
-    if (!ipv6) begin
-      if (chunk < 4) begin
-        config_word.value = src_v[31-8*chunk -: 8];
-        config_word.mask  = src_m[31-8*chunk -: 8];
-      end else if (chunk < 8) begin
-        config_word.value = dst_v[31-8*(chunk-4) -: 8];
-        config_word.mask  = dst_m[31-8*(chunk-4) -: 8];
-      end else if (chunk < 10) begin
-        config_word.range_mode = 1'b1;
-        config_word.range_dst  = chunk == 9;
-      end else if (chunk == 10) begin
-        config_word.value = pr_v;
-        config_word.mask  = pr_m;
-      end else if (chunk == 11) begin
-        config_word.value = me_v[15:8];
-        config_word.mask  = me_m[15:8];
-      end else begin
-        config_word.value = me_v[7:0];
-        config_word.mask  = me_m[7:0];
-      end
-    end else begin
-      if (chunk < 16) begin
-        config_word.value = src_v[127-8*chunk -: 8];
-        config_word.mask  = src_m[127-8*chunk -: 8];
-      end else if (chunk < 32) begin
-        config_word.value = dst_v[127-8*(chunk-16) -: 8];
-        config_word.mask  = dst_m[127-8*(chunk-16) -: 8];
-      end else if (chunk < 34) begin
-        config_word.range_mode = 1'b1;
-        config_word.range_dst  = chunk == 33;
-      end else if (chunk == 34) begin
-        config_word.value = pr_v;
-        config_word.mask  = pr_m;
-      end else if (chunk == 35) begin
-        config_word.value = me_v[15:8];
-        config_word.mask  = me_m[15:8];
-      end else if (chunk == 36) begin
-        config_word.value = me_v[7:0];
-        config_word.mask  = me_m[7:0];
-      end
-      // Chunks 37 and 38 are outside the key and stay fully wildcarded
-    end
-    return config_word;
-  endfunction
 
   // ==========================================================================
   // Table sequencer
@@ -349,25 +298,6 @@ module dacl_update_engine
   logic                  seq_rsp_q;
   seq_kind_e             seq_rsp_kind_q;
   logic [TableAddrW-1:0] seq_rsp_addr_q;
-
-  // ==========================================================================
-  // Per-tile port tables for boundary edits
-  // ==========================================================================
-
-  logic [NumTiles-1:0]                 port_eligible;
-  logic [NumTiles-1:0][ChunkIdxW-1:0]  port_chunk;
-  logic                                field_dst;
-
-  assign field_dst = head.field_dst;
-
-  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_port_table
-    assign port_eligible[tile] =
-        profile_q[shadow_bank][tile] == PROFILE_IPV4 ||
-        (profile_q[shadow_bank][tile] == PROFILE_IPV6 && (tile % GangTiles) == 2);
-    assign port_chunk[tile] =
-        (profile_q[shadow_bank][tile] == PROFILE_IPV4) ?
-            ChunkIdxW'(field_dst ? 9 : 8) : ChunkIdxW'(field_dst ? 7 : 6);
-  end
 
   // ==========================================================================
   // Lane wiring
@@ -416,6 +346,19 @@ module dacl_update_engine
 
   assign inject_lane = regs_unit_inject.armed && regs_unit_inject.table_id == TBL_LANE_META;
 
+  dacl_update_lane_config u_lane_config (
+      .engine_config_ipv6        (lane_ipv6_q),
+      .engine_config_src_value   (src_value),
+      .engine_config_src_mask    (src_mask),
+      .engine_config_dst_value   (dst_value),
+      .engine_config_dst_mask    (dst_mask),
+      .engine_config_proto_value (proto_value),
+      .engine_config_proto_mask  (proto_mask),
+      .engine_config_meta_value  (meta_value),
+      .engine_config_meta_mask   (meta_mask),
+      .config_lane_setting       (lane_config)
+  );
+
   for (genvar position = 0; position < Positions; position++) begin : g_position
     for (genvar chunk = 0; chunk < TileChunks; chunk++) begin : g_chunk
       if (position < NumTiles) begin : g_lane
@@ -428,10 +371,6 @@ module dacl_update_engine
         assign lane_present[position][chunk] = 1'b1;
         assign active      = lane_active_q[position][chunk];
         assign target_tile = TileIdW'(32'(lane_target_q) * GangTiles + position);
-        assign lane_config[position][chunk] = chunk_config(
-            lane_ipv6_q, lane_ipv6_q ? position * TileChunks + chunk : chunk,
-            src_value, src_mask, dst_value, dst_mask,
-            proto_value, proto_mask, meta_value, meta_mask);
 
         always_comb begin
           table_rsp = '0;
@@ -513,7 +452,6 @@ module dacl_update_engine
         assign lane_wr_mask[position][chunk]       = '0;
         assign lane_wr_data[position][chunk]       = '0;
         assign lane_vec_req[position][chunk]       = '0;
-        assign lane_config[position][chunk]        = '0;
       end
     end
   end
@@ -531,34 +469,12 @@ module dacl_update_engine
   assign engine_top_init_done    = &lane_init_done;
   assign engine_regs_inject_done = |lane_inject_done || profile_inject_done;
 
-  err_report_t lane_err;
-
-  always_comb begin
-    lane_err          = '0;
-    lane_err.table_id = TBL_LANE_META;
-    for (int position = 0; position < Positions; position++) begin
-      for (int chunk = 0; chunk < TileChunks; chunk++) begin
-        if (lane_corrected[position][chunk] || lane_uncorrectable[position][chunk]) begin
-          lane_err.address = 16'(position * TileChunks + chunk);
-        end
-      end
-    end
-    lane_err.correctable         = |lane_corrected;
-    lane_err.uncorrectable       = |lane_uncorrectable;
-    lane_err.corrected_count     = ErrReportCountW'($countones(lane_corrected));
-    lane_err.uncorrectable_count = ErrReportCountW'($countones(lane_uncorrectable));
-  end
-
-  // Lane metadata and profiles report in one word. The counts add, and the
-  // table and address name the lane error when both find one in a cycle.
-  always_comb begin
-    engine_regs_err = (lane_err.correctable || lane_err.uncorrectable) ? lane_err : profile_err;
-    engine_regs_err.correctable         = lane_err.correctable || profile_err.correctable;
-    engine_regs_err.uncorrectable       = lane_err.uncorrectable || profile_err.uncorrectable;
-    engine_regs_err.corrected_count     = lane_err.corrected_count + profile_err.corrected_count;
-    engine_regs_err.uncorrectable_count = lane_err.uncorrectable_count +
-                                          profile_err.uncorrectable_count;
-  end
+  dacl_update_err_report u_err_report (
+      .lane_report_corrected     (lane_corrected),
+      .lane_report_uncorrectable (lane_uncorrectable),
+      .profile_report_err        (profile_err),
+      .engine_regs_err           (engine_regs_err)
+  );
 
   // ==========================================================================
   // Table ports
@@ -599,59 +515,41 @@ module dacl_update_engine
   // Boundary scan captures
   // ==========================================================================
 
-  logic [BoundaryIdxW-1:0]         bound_position_q;
-  logic [NumTiles-1:0][VecIdW-1:0] capture_low_q;
-  logic [NumTiles-1:0][VecIdW-1:0] capture_high_q;
-  logic [NumTiles-1:0][VecIdW-1:0] capture_top_q;
-  logic                            scan_error_q;
-  logic                            scan_differ;
-  logic                            scan_reset;
-  logic [NumTiles-1:0][VecIdW-1:0] port_rsp_id;
-  logic [NumTiles-1:0]             port_rsp_error;
+  logic [BoundaryIdxW-1:0]            bound_position_q;
+  logic                               field_dst;
+  logic [NumTiles-1:0]                port_eligible;
+  logic [NumTiles-1:0][ChunkIdxW-1:0] port_chunk;
+  logic [NumTiles-1:0][VecIdW-1:0]    capture_low;
+  logic [NumTiles-1:0][VecIdW-1:0]    capture_high;
+  logic [NumTiles-1:0][VecIdW-1:0]    capture_top;
+  logic                               scan_error;
+  logic                               scan_differ;
+  logic                               scan_reset;
 
-  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_port_rsp
-    assign port_rsp_id[tile] =
-        tile_engine_chunk_rsp[tile][port_chunk[tile]].rd_data[0][shadow_bank];
-    assign port_rsp_error[tile] =
-        tile_engine_chunk_rsp[tile][port_chunk[tile]].rd_uncorrectable[0][shadow_bank];
-  end
+  assign field_dst = head.field_dst;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      capture_low_q  <= '0;
-      capture_high_q <= '0;
-      capture_top_q  <= '0;
-      scan_error_q   <= 1'b0;
-    end else if (scan_reset) begin
-      scan_error_q <= 1'b0;
-    end else if (seq_rsp_q && seq_rsp_kind_q == SEQ_SCAN) begin
-      for (int tile = 0; tile < NumTiles; tile++) begin
-        if (port_eligible[tile]) begin
-          if (port_rsp_error[tile]) begin
-            scan_error_q <= 1'b1;
-          end
-          if (seq_rsp_addr_q == TableAddrW'(bound_position_q)) begin
-            capture_low_q[tile] <= port_rsp_id[tile];
-          end
-          if (seq_rsp_addr_q == TableAddrW'(bound_position_q) + 1'b1) begin
-            capture_high_q[tile] <= port_rsp_id[tile];
-          end
-          if (seq_rsp_addr_q == LastWord) begin
-            capture_top_q[tile] <= port_rsp_id[tile];
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    scan_differ = 1'b0;
-    for (int tile = 0; tile < NumTiles; tile++) begin
-      if (port_eligible[tile] && capture_low_q[tile] != capture_high_q[tile]) begin
-        scan_differ = 1'b1;
-      end
-    end
-  end
+  dacl_update_bound_scan #(
+      .NumTiles (NumTiles)
+  ) u_bound_scan (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .shadow_bank               (shadow_bank),
+      .engine_scan_profile       (profile_q[shadow_bank]),
+      .engine_scan_field_dst     (field_dst),
+      .engine_scan_position      (bound_position_q),
+      .engine_scan_reset         (scan_reset),
+      .seq_scan_rsp              (seq_rsp_q),
+      .seq_scan_rsp_kind         (seq_rsp_kind_q),
+      .seq_scan_rsp_addr         (seq_rsp_addr_q),
+      .tile_scan_chunk_rsp       (tile_engine_chunk_rsp),
+      .scan_engine_port_eligible (port_eligible),
+      .scan_engine_port_chunk    (port_chunk),
+      .scan_engine_low           (capture_low),
+      .scan_engine_high          (capture_high),
+      .scan_engine_top           (capture_top),
+      .scan_engine_error         (scan_error),
+      .scan_engine_differ        (scan_differ)
+  );
 
   // ==========================================================================
   // Slot tracking for read-and-clear
@@ -1449,7 +1347,7 @@ module dacl_update_engine
 
         S_BOUND_SCAN_WAIT: begin
           if (!settle_q && seq_done) begin
-            if (scan_error_q) begin
+            if (scan_error) begin
               status_q <= ST_UNCORRECTABLE;
               state_q  <= S_CPL;
             end else if (head.opcode == OP_REMOVE_BOUNDARY && scan_differ) begin
@@ -1459,11 +1357,11 @@ module dacl_update_engine
               adjust_local_q <= '0;
               for (int tile = 0; tile < NumTiles; tile++) begin
                 if (head.opcode == OP_ADD_BOUNDARY) begin
-                  adjust_inc_q[tile] <= capture_low_q[tile];
-                  adjust_dec_q[tile] <= capture_top_q[tile];
+                  adjust_inc_q[tile] <= capture_low[tile];
+                  adjust_dec_q[tile] <= capture_top[tile];
                 end else begin
                   adjust_inc_q[tile] <= '0;
-                  adjust_dec_q[tile] <= capture_high_q[tile];
+                  adjust_dec_q[tile] <= capture_high[tile];
                 end
               end
               state_q <= S_BOUND_SHIFT;
