@@ -234,18 +234,21 @@ not been shown to meet 450 MHz.
        that last change every leaf read its priority through a variable
        index into the records of all tiles, which the front end turns into
        a shift over all 86,016 priority bits, and the memory of the latch
-       pass grew by about 1 GB a minute. After it, a run of ``make
-       synth-unit UNIT=dacl_prio_resolve`` with the parameters written by
-       ``make synth`` stayed below 3.6 GB through generic synthesis, which
-       left 912,577 generic cells, 148,408 flops and 36
-       ``fakeregfile_64x64`` macros, but had not finished flop and logic
-       mapping when these figures were taken. Of the flops, 110,592 are the
-       lookup copy (12 tiles of 512 records of 18 bits).
+       pass grew by about 1 GB a minute. After it, ``make synth-unit
+       UNIT=dacl_prio_resolve`` with the parameters written by ``make
+       synth`` stayed below 3.6 GB through generic synthesis, which left
+       912,577 generic cells, 148,408 flops and 36 ``fakeregfile_64x64``
+       macros. Of the flops, 110,592 are the lookup copy (12 tiles of 512
+       records of 18 bits). Two such runs reached logic mapping (ABC), and
+       neither had finished it after 14 and more than 50 minutes, so the
+       resolver has no mapped cell count and no slack.
    * - ``dacl_update_engine``
      - Not finished. A run of ``make synth-unit UNIT=dacl_update_engine``
-       with the parameters written by ``make synth`` (12 tiles) had not
-       reached technology mapping when these figures were taken. It
-       synthesizes the engine as it stands, before it is split into
-       smaller units, so its figures will not hold for the split engine.
+       with the parameters written by ``make synth`` (12 tiles) stayed in
+       the constant folding after flattening (``opt_expr``) for about 90
+       minutes without output and was stopped. It synthesized the engine
+       before its lane configuration, boundary scan and error report became
+       units of their own.
    * - ``dacl_top``, full size (``make synth``)
-     - Not timed as a whole, because the resolver netlist is missing.
+     - Not timed as a whole, because the resolver and engine netlists are
+       missing.
