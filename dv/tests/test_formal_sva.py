@@ -82,9 +82,8 @@ def test_twins_catch_planted_bug(mutant):
 
 
 # The lane twins ride on the engine testbench, which drives real tiles. They
-# run the command and error cases, because the partial-purge and budget cases
-# of the testbench fail on this design and are listed as known issues. Each
-# case runs in its own simulation, so that the cases spread over the workers.
+# run its command and error cases. Each case runs in its own simulation, so
+# that the cases spread over the workers.
 @pytest.mark.parametrize("case", ENGINE_GROUPS["commands"] + ENGINE_GROUPS["errors"])
 def test_lane_twins_in_engine_testbench(case):
     import sim
