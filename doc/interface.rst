@@ -430,13 +430,20 @@ entry and bank half written by the engine, and with the data bit set it
 reaches bits 5:0 of the vector ID of those halves instead. An engine write
 that enables no half writes no word and leaves the injection armed. For the vector
 memories (2) the mask reaches check bits 7:0, and with the data bit set it
-reaches slot bits 7:0. For the tile profiles (11) the mask reaches check
+reaches slot bits 7:0. For the lane metadata (3) the mask reaches check bits 6:0 of
+both vector IDs of the next metadata word that a lane writes for the
+selected tile, in every lane that writes one in that cycle, and the data bit
+is ignored. A command's write-back writes all its lanes at once, starting
+with the word of IDs 0 and 1. For the tile profiles (11) the mask reaches check
 bits 3:0 of the profile word, and with the data bit set it reaches the two
 profile bits (bits 1:0). A profile command and a resync write several
 profile words in one cycle, and only the lowest tile written takes the
 flip. Only a word written by the update engine takes the flip. The error address of a tile table holds the tile in bits 15:12 and
 the chunk in bits 11:8. Bits 7:0 hold the chunk value for table 0, the word
-for table 1 (bit 7 zero) and the vector ID for table 2 (bits 7:6 zero).
+for table 1 (bit 7 zero) and the vector ID for table 2 (bits 7:6 zero). The
+error address of the lane metadata is the lane, ``13 (t mod 3) + c`` for
+chunk ``c`` of tile ``t``, and names the last lane in that order that found
+an error in the cycle.
 
 .. list-table::
    :header-rows: 1

@@ -476,8 +476,11 @@ following table.
    * - Unit
      - Contents
    * - ``dacl_update_lane``
-     - One lane: metadata RAMs, reference counts, signatures and the vector
-       port sequence
+     - One lane: reference counts, signatures and the vector port sequence
+       of the target tile
+   * - ``dacl_update_lane_meta``
+     - Metadata RAMs of one lane, their initialization, and the load and
+       write-back of the lane's working set
    * - ``dacl_update_lane_config``
      - Key chunk value, mask and range mode of every lane for the current
        command
@@ -491,4 +494,4 @@ following table.
      - Merged error report of lane metadata and profiles
 
 The lanes sit at ``g_position[p].g_chunk[c].g_lane.u_lane`` of the engine,
-and their metadata RAMs at ``g_meta_ram[h].u_meta_ram`` of each lane.
+and their metadata RAMs at ``u_meta.g_meta_ram[h].u_meta_ram`` of each lane.

@@ -21,6 +21,7 @@ rtl/dacl_regs_errors.sv
 rtl/dacl_regs.sv
 rtl/dacl_cmd_queue.sv
 rtl/dacl_update_pkg.sv
+rtl/dacl_update_lane_meta.sv
 rtl/dacl_update_lane.sv
 rtl/dacl_update_table_seq.sv
 rtl/dacl_update_profile.sv

@@ -66,23 +66,6 @@ module dacl_update_lane
     output logic                  lane_engine_uncorrectable
 );
 
-  // ==========================================================================
-  // Metadata word
-  // ==========================================================================
-
-  localparam int unsigned MetaDataW = 2 * RefCountW + SigW;
-  localparam int unsigned MetaCheckW = secded_check_w(MetaDataW);
-  localparam int unsigned MetaWordW = MetaDataW + MetaCheckW;
-  localparam int unsigned MetaWords = 128;
-  localparam int unsigned MetaAddrW = 7;
-  localparam int unsigned HalfIds = VecIds / 2;
-  localparam int unsigned HalfIdW = VecIdW - 1;
-
-  typedef struct packed {
-    logic [SigW-1:0]           sig;
-    logic [1:0][RefCountW-1:0] count;
-  } lane_meta_t;
-
   localparam logic [RefCountW-1:0] FullCount = RefCountW'(ChunkValues);
 
   // ==========================================================================
@@ -156,209 +139,37 @@ module dacl_update_lane
   // Metadata RAMs, even and odd IDs
   // ==========================================================================
 
-  typedef enum logic [2:0] {
-    META_INIT,
-    META_IDLE,
-    META_LOAD,
-    META_WRITEBACK,
-    META_RESYNC
-  } meta_state_e;
+  logic                           meta_load_valid;
+  logic [VecIdW-2:0]              meta_load_pair;
+  logic [1:0][1:0][RefCountW-1:0] meta_load_count;
+  logic [1:0][SigW-1:0]           meta_load_sig;
+  logic                           meta_load_error;
+  logic                           meta_busy;
 
-  meta_state_e                 meta_state_q;
-  logic [MetaAddrW:0]          meta_index_q;
-  logic                        meta_rd_en;
-  logic [MetaAddrW-1:0]        meta_rd_addr;
-  logic                        meta_rd_valid_q;
-  logic                        meta_load_valid_q;
-  logic [MetaAddrW-1:0]        meta_rd_addr_q;
-  logic                        meta_wr_en;
-  logic [MetaAddrW-1:0]        meta_wr_addr;
-  logic [1:0][MetaDataW-1:0]   meta_wr_data;
-  logic [1:0][MetaWordW-1:0]   meta_wr_word;
-  logic [1:0][MetaWordW-1:0]   meta_rd_word;
-  logic [1:0][MetaDataW-1:0]   meta_rd_data;
-  logic [1:0]                  meta_single;
-  logic [1:0]                  meta_double;
-  logic [1:0][MetaCheckW-1:0]  meta_check;
-  logic                        meta_flip;
-  logic                        resync_wr_q;
-  logic [MetaAddrW-1:0]        resync_wr_addr_q;
-  logic [1:0][MetaDataW-1:0]   resync_wr_data_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meta_state_q <= META_INIT;
-      meta_index_q <= '0;
-    end else begin
-      unique case (meta_state_q)
-        META_INIT: begin
-          meta_index_q <= meta_index_q + 1'b1;
-          if (meta_index_q == (MetaAddrW + 1)'(MetaWords - 1)) begin
-            meta_state_q <= META_IDLE;
-            meta_index_q <= '0;
-          end
-        end
-        META_IDLE: begin
-          meta_index_q <= '0;
-          if (engine_lane_load) begin
-            meta_state_q <= META_LOAD;
-          end else if (engine_lane_writeback) begin
-            meta_state_q <= META_WRITEBACK;
-          end else if (engine_lane_resync) begin
-            meta_state_q <= META_RESYNC;
-          end
-        end
-        META_LOAD, META_WRITEBACK: begin
-          meta_index_q <= meta_index_q + 1'b1;
-          if (meta_index_q == (MetaAddrW + 1)'(HalfIds - 1)) begin
-            meta_state_q <= META_IDLE;
-          end
-        end
-        META_RESYNC: begin
-          meta_index_q <= meta_index_q + 1'b1;
-          if (meta_index_q == (MetaAddrW + 1)'(MetaWords + 1)) begin
-            meta_state_q <= META_IDLE;
-          end
-        end
-        default: begin
-          meta_state_q <= META_IDLE;
-        end
-      endcase
-    end
-  end
-
-  assign lane_init_done = meta_state_q != META_INIT;
-
-  // Read side
-  always_comb begin
-    meta_rd_en   = 1'b0;
-    meta_rd_addr = '0;
-    if (meta_state_q == META_LOAD) begin
-      meta_rd_en   = 1'b1;
-      meta_rd_addr = {engine_lane_target, meta_index_q[HalfIdW-1:0]};
-    end else if (meta_state_q == META_RESYNC && meta_index_q < (MetaAddrW + 1)'(MetaWords)) begin
-      meta_rd_en   = 1'b1;
-      meta_rd_addr = meta_index_q[MetaAddrW-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meta_rd_valid_q   <= 1'b0;
-      meta_load_valid_q <= 1'b0;
-      meta_rd_addr_q    <= '0;
-    end else begin
-      meta_rd_valid_q   <= meta_rd_en;
-      meta_load_valid_q <= meta_rd_en && meta_state_q == META_LOAD;
-      meta_rd_addr_q    <= meta_rd_addr;
-    end
-  end
-
-  // Resync copies the active count over the shadow count of every word
-  lane_meta_t [1:0] resync_word;
-
-  always_comb begin
-    for (int half = 0; half < 2; half++) begin
-      resync_word[half] = lane_meta_t'(meta_rd_data[half]);
-      resync_word[half].count[engine_lane_shadow_bank] =
-          resync_word[half].count[!engine_lane_shadow_bank];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      resync_wr_q      <= 1'b0;
-      resync_wr_addr_q <= '0;
-      resync_wr_data_q <= '0;
-    end else begin
-      resync_wr_q      <= meta_rd_valid_q && meta_state_q == META_RESYNC;
-      resync_wr_addr_q <= meta_rd_addr_q;
-      resync_wr_data_q <= resync_word;
-    end
-  end
-
-  // Write side
-  always_comb begin
-    meta_wr_en   = 1'b0;
-    meta_wr_addr = '0;
-    meta_wr_data = '0;
-    unique case (meta_state_q)
-      META_INIT: begin
-        meta_wr_en   = 1'b1;
-        meta_wr_addr = meta_index_q[MetaAddrW-1:0];
-        if (meta_index_q[HalfIdW-1:0] == '0) begin
-          meta_wr_data[0] = MetaDataW'(lane_meta_t'{sig: '0, count: {FullCount, FullCount}});
-        end
-      end
-      META_WRITEBACK: begin
-        meta_wr_en   = 1'b1;
-        meta_wr_addr = {engine_lane_target, meta_index_q[HalfIdW-1:0]};
-        for (int half = 0; half < 2; half++) begin
-          meta_wr_data[half] = MetaDataW'(lane_meta_t
-'{
-              sig: sig_q[{meta_index_q[HalfIdW-1:0], 1'(half)}],
-              count: {
-                count_q[1][{meta_index_q[HalfIdW-1:0], 1'(half)}],
-                count_q[0][{meta_index_q[HalfIdW-1:0], 1'(half)}]
-              }
-          }
-          );
-        end
-      end
-      META_RESYNC: begin
-        meta_wr_en   = resync_wr_q;
-        meta_wr_addr = resync_wr_addr_q;
-        meta_wr_data = resync_wr_data_q;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  assign meta_flip = engine_lane_inject && meta_wr_en && meta_state_q != META_INIT &&
-                     meta_wr_addr[MetaAddrW-1 -: 2] == engine_lane_inject_tile;
-  assign lane_engine_inject_done = meta_flip;
-
-  for (genvar half = 0; half < 2; half++) begin : g_meta_ram
-    dacl_secded_enc #(
-        .DataW(MetaDataW)
-    ) u_encode (
-        .data  (meta_wr_data[half]),
-        .check (meta_check[half])
-    );
-
-    assign meta_wr_word[half] = {
-      meta_check[half] ^ (meta_flip ? engine_lane_inject_mask[MetaCheckW-1:0] : '0),
-      meta_wr_data[half]
-    };
-
-    dacl_ram_1r1w #(
-        .Width (MetaWordW),
-        .Depth (MetaWords)
-    ) u_meta_ram (
-        .clk     (clk),
-        .wr_en   (meta_wr_en),
-        .wr_addr (meta_wr_addr),
-        .wr_data (meta_wr_word[half]),
-        .wr_mask ('1),
-        .rd_en   (meta_rd_en),
-        .rd_addr (meta_rd_addr),
-        .rd_data (meta_rd_word[half])
-    );
-
-    dacl_secded_dec #(
-        .DataW(MetaDataW)
-    ) u_decode (
-        .data           (meta_rd_word[half][MetaDataW-1:0]),
-        .check          (meta_rd_word[half][MetaWordW-1:MetaDataW]),
-        .data_corrected (meta_rd_data[half]),
-        .single_error   (meta_single[half]),
-        .double_error   (meta_double[half])
-    );
-  end
-
-  assign lane_engine_corrected     = meta_rd_valid_q && |meta_single;
-  assign lane_engine_uncorrectable = meta_rd_valid_q && |meta_double;
+  dacl_update_lane_meta u_meta (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .meta_lane_init_done     (lane_init_done),
+      .meta_lane_busy          (meta_busy),
+      .lane_meta_target        (engine_lane_target),
+      .lane_meta_shadow_bank   (engine_lane_shadow_bank),
+      .lane_meta_load          (engine_lane_load),
+      .lane_meta_writeback     (engine_lane_writeback),
+      .lane_meta_resync        (engine_lane_resync),
+      .lane_meta_count         (count_q),
+      .lane_meta_sig           (sig_q),
+      .meta_lane_load_valid    (meta_load_valid),
+      .meta_lane_load_pair     (meta_load_pair),
+      .meta_lane_load_count    (meta_load_count),
+      .meta_lane_load_sig      (meta_load_sig),
+      .meta_lane_load_error    (meta_load_error),
+      .lane_meta_inject        (engine_lane_inject),
+      .lane_meta_inject_tile   (engine_lane_inject_tile),
+      .lane_meta_inject_mask   (engine_lane_inject_mask),
+      .meta_lane_inject_done   (lane_engine_inject_done),
+      .meta_lane_corrected     (lane_engine_corrected),
+      .meta_lane_uncorrectable (lane_engine_uncorrectable)
+  );
 
   // ==========================================================================
   // Walk and rewrite register stage
@@ -536,7 +347,6 @@ module dacl_update_lane
   logic              map_write;
   logic [VecIdW-1:0] map_value;
   logic              adjust_apply;
-  lane_meta_t [1:0]  load_word;
 
   assign alloc_take   = vec_state_q == VEC_WRITE_WAIT && tile_lane_vec_take &&
                         vec_req_q.op == VEC_WRITE;
@@ -545,8 +355,6 @@ module dacl_update_lane
                          vec_state_q == VEC_WRITE_WAIT);
   assign map_value    = (vec_state_q == VEC_COMPARE_WAIT) ? compare_id_q : write_id_q;
   assign adjust_apply = engine_lane_adjust && engine_lane_adjust_inc != engine_lane_adjust_dec;
-  assign load_word[0] = lane_meta_t'(meta_rd_data[0]);
-  assign load_word[1] = lane_meta_t'(meta_rd_data[1]);
 
   for (genvar id = 0; id < VecIds; id++) begin : g_working_set
     localparam logic [VecIdW-1:0] Id = VecIdW'(id);
@@ -560,7 +368,7 @@ module dacl_update_lane
     logic [2:0]           count_down;
     logic [RefCountW-1:0] shadow_count;
 
-    assign load_hit = meta_load_valid_q && meta_rd_addr_q[HalfIdW-1:0] == Id[VecIdW-1:1];
+    assign load_hit = meta_load_valid && meta_load_pair == Id[VecIdW-1:1];
     assign pair_hit = pair_id_q == Id;
 
     for (genvar entry = 0; entry < 2; entry++) begin : g_walk
@@ -592,7 +400,7 @@ module dacl_update_lane
         if (!rst_n) begin
           count_q[bank][id] <= '0;
         end else if (load_hit) begin
-          count_q[bank][id] <= load_word[id%2].count[bank];
+          count_q[bank][id] <= meta_load_count[id%2][bank];
         end else if (engine_lane_shadow_bank == 1'(bank) &&
                      (count_up != count_down || engine_lane_clear_shadow)) begin
           count_q[bank][id] <= shadow_count;
@@ -604,7 +412,7 @@ module dacl_update_lane
       if (!rst_n) begin
         sig_q[id] <= '0;
       end else if (load_hit) begin
-        sig_q[id] <= load_word[id%2].sig;
+        sig_q[id] <= meta_load_sig[id%2];
       end else if (alloc_take && write_id_q == Id) begin
         sig_q[id] <= target_sig_q;
       end
@@ -737,7 +545,7 @@ module dacl_update_lane
       // Read errors of this command
       if (engine_lane_load) begin
         error_q <= 1'b0;
-      end else if ((meta_load_valid_q && |meta_double) ||
+      end else if (meta_load_error ||
                    (walk_q && |word_error_q) ||
                    (rsp_now && tile_lane_vec_rsp.uncorrectable)) begin
         error_q <= 1'b1;
@@ -913,10 +721,10 @@ module dacl_update_lane
   assign lane_engine_vec_done = vec_state_q == VEC_DONE || vec_state_q == VEC_FAIL;
   assign lane_engine_vec_fail = vec_state_q == VEC_FAIL;
   assign lane_engine_error    = error_q;
-  assign lane_engine_busy     = meta_state_q != META_IDLE || meta_load_valid_q;
+  assign lane_engine_busy     = meta_busy;
 
   logic unused_tiles;
-  assign unused_tiles = (LaneTiles == 0) ^ ^engine_lane_inject_mask[7:MetaCheckW] ^
-                        tile_lane_chunk_rsp.repair_busy ^ stay_q[0] ^ target_q[0];
+  assign unused_tiles = (LaneTiles == 0) ^ tile_lane_chunk_rsp.repair_busy ^ stay_q[0] ^
+                        target_q[0];
 
 endmodule

@@ -228,7 +228,7 @@ class Bench:
         counts = [[0, 0] for _ in range(VEC_IDS)]
         sigs = [0] * VEC_IDS
         for half in range(2):
-            mem = lane.g_meta_ram[half].u_meta_ram.g_flops.mem
+            mem = lane.u_meta.g_meta_ram[half].u_meta_ram.g_flops.mem
             for j in range(32):
                 word = int(mem[(tile // 3) * 32 + j].value)
                 vid = 2 * j + half

@@ -172,5 +172,5 @@ bind dacl_update_lane dacl_update_lane_vector_sva u_vector_sva (
     .count_q                 (count_q),
     .alloc_q                 (alloc_q),
     .reuse_en                (reuse_en),
-    .meta_load_valid_q       (meta_load_valid_q)
+    .meta_load_valid_q       (meta_load_valid)
 );

@@ -381,7 +381,7 @@ module dacl_update_lane_formal
       count_known_q    <= 1'b0;
     end else begin
       count_expected_q <= count_expected;
-      count_known_q    <= !dut.meta_load_valid_q && !engine_lane_clear_shadow;
+      count_known_q    <= !dut.meta_load_valid && !engine_lane_clear_shadow;
     end
   end
 

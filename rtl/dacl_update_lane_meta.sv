@@ -1,0 +1,307 @@
+// ============================================================================
+// dacl_update_lane_meta.sv : lane metadata RAMs under SECDED
+// ============================================================================
+
+module dacl_update_lane_meta
+  import dacl_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+
+    output logic                                  meta_lane_init_done,
+    output logic                                  meta_lane_busy,
+
+    // Command context and phase strobes
+    input  logic [1:0]                            lane_meta_target,
+    input  logic                                  lane_meta_shadow_bank,
+    input  logic                                  lane_meta_load,
+    input  logic                                  lane_meta_writeback,
+    input  logic                                  lane_meta_resync,
+
+    // Working set written back
+    input  logic [1:0][VecIds-1:0][RefCountW-1:0] lane_meta_count,
+    input  logic [VecIds-1:0][SigW-1:0]           lane_meta_sig,
+
+    // Words loaded, one ID pair per cycle
+    output logic                                  meta_lane_load_valid,
+    output logic [VecIdW-2:0]                     meta_lane_load_pair,
+    output logic [1:0][1:0][RefCountW-1:0]        meta_lane_load_count,
+    output logic [1:0][SigW-1:0]                  meta_lane_load_sig,
+    output logic                                  meta_lane_load_error,
+
+    // Error injection and reports
+    input  logic                                  lane_meta_inject,
+    input  logic [1:0]                            lane_meta_inject_tile,
+    input  logic [7:0]                            lane_meta_inject_mask,
+    output logic                                  meta_lane_inject_done,
+    output logic                                  meta_lane_corrected,
+    output logic                                  meta_lane_uncorrectable
+);
+
+  // ==========================================================================
+  // Word layout
+  // ==========================================================================
+
+  localparam int unsigned MetaDataW  = 2 * RefCountW + SigW;
+  localparam int unsigned MetaCheckW = secded_check_w(MetaDataW);
+  localparam int unsigned MetaWordW  = MetaDataW + MetaCheckW;
+  localparam int unsigned MetaWords  = 128;
+  localparam int unsigned MetaAddrW  = 7;
+  localparam int unsigned HalfIds    = VecIds / 2;
+  localparam int unsigned HalfIdW    = VecIdW - 1;
+
+  typedef struct packed {
+    logic [SigW-1:0]           sig;
+    logic [1:0][RefCountW-1:0] count;
+  } lane_meta_t;
+
+  localparam logic [RefCountW-1:0] FullCount = RefCountW'(ChunkValues);
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    META_INIT,
+    META_IDLE,
+    META_LOAD,
+    META_WRITEBACK,
+    META_RESYNC
+  } meta_state_e;
+
+  meta_state_e                 meta_state_q;
+  logic [MetaAddrW:0]          meta_index_q;
+  logic                        meta_rd_en;
+  logic [MetaAddrW-1:0]        meta_rd_addr;
+  logic                        meta_rd_valid_q;
+  logic                        meta_load_valid_q;
+  logic                        meta_resync_valid_q;
+  logic [MetaAddrW-1:0]        meta_rd_addr_q;
+  logic                        meta_wr_en;
+  logic [MetaAddrW-1:0]        meta_wr_addr;
+  logic [1:0][MetaDataW-1:0]   meta_wr_data;
+  logic [1:0]                  ram_wr_en;
+  logic [MetaAddrW-1:0]        ram_wr_addr;
+  logic [1:0][MetaDataW-1:0]   ram_wr_data;
+  logic [1:0][MetaWordW-1:0]   meta_wr_word;
+  logic [1:0][MetaWordW-1:0]   meta_rd_word;
+  logic [1:0][MetaDataW-1:0]   meta_rd_data;
+  logic [1:0]                  meta_single;
+  logic [1:0]                  meta_double;
+  logic [1:0][MetaCheckW-1:0]  meta_check;
+  logic                        meta_flip;
+  logic                        resync_wr_q;
+  logic [MetaAddrW-1:0]        resync_wr_addr_q;
+  logic [1:0][MetaDataW-1:0]   resync_wr_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_state_q <= META_INIT;
+      meta_index_q <= '0;
+    end else begin
+      unique case (meta_state_q)
+        META_INIT: begin
+          meta_index_q <= meta_index_q + 1'b1;
+          if (meta_index_q == (MetaAddrW + 1)'(MetaWords - 1)) begin
+            meta_state_q <= META_IDLE;
+            meta_index_q <= '0;
+          end
+        end
+        META_IDLE: begin
+          meta_index_q <= '0;
+          if (lane_meta_load) begin
+            meta_state_q <= META_LOAD;
+          end else if (lane_meta_writeback) begin
+            meta_state_q <= META_WRITEBACK;
+          end else if (lane_meta_resync) begin
+            meta_state_q <= META_RESYNC;
+          end
+        end
+        META_LOAD, META_WRITEBACK: begin
+          meta_index_q <= meta_index_q + 1'b1;
+          if (meta_index_q == (MetaAddrW + 1)'(HalfIds - 1)) begin
+            meta_state_q <= META_IDLE;
+          end
+        end
+        META_RESYNC: begin
+          meta_index_q <= meta_index_q + 1'b1;
+          if (meta_index_q == (MetaAddrW + 1)'(MetaWords + 1)) begin
+            meta_state_q <= META_IDLE;
+          end
+        end
+        default: begin
+          meta_state_q <= META_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign meta_lane_init_done = meta_state_q != META_INIT;
+  assign meta_lane_busy      = meta_state_q != META_IDLE || meta_load_valid_q;
+
+  // ==========================================================================
+  // Read side
+  // ==========================================================================
+
+  always_comb begin
+    meta_rd_en   = 1'b0;
+    meta_rd_addr = '0;
+    if (meta_state_q == META_LOAD) begin
+      meta_rd_en   = 1'b1;
+      meta_rd_addr = {lane_meta_target, meta_index_q[HalfIdW-1:0]};
+    end else if (meta_state_q == META_RESYNC && meta_index_q < (MetaAddrW + 1)'(MetaWords)) begin
+      meta_rd_en   = 1'b1;
+      meta_rd_addr = meta_index_q[MetaAddrW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_rd_valid_q     <= 1'b0;
+      meta_load_valid_q   <= 1'b0;
+      meta_resync_valid_q <= 1'b0;
+      meta_rd_addr_q      <= '0;
+    end else begin
+      meta_rd_valid_q     <= meta_rd_en;
+      meta_load_valid_q   <= meta_rd_en && meta_state_q == META_LOAD;
+      meta_resync_valid_q <= meta_rd_en && meta_state_q == META_RESYNC;
+      meta_rd_addr_q      <= meta_rd_addr;
+    end
+  end
+
+  // Resync copies the active count over the shadow count of every word
+  lane_meta_t [1:0] resync_word;
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      resync_word[half] = lane_meta_t'(meta_rd_data[half]);
+      resync_word[half].count[lane_meta_shadow_bank] =
+          resync_word[half].count[!lane_meta_shadow_bank];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resync_wr_q      <= 1'b0;
+      resync_wr_addr_q <= '0;
+      resync_wr_data_q <= '0;
+    end else begin
+      resync_wr_q      <= meta_resync_valid_q;
+      resync_wr_addr_q <= meta_rd_addr_q;
+      resync_wr_data_q <= resync_word;
+    end
+  end
+
+  // ==========================================================================
+  // Write side
+  // ==========================================================================
+
+  always_comb begin
+    meta_wr_en   = 1'b0;
+    meta_wr_addr = '0;
+    meta_wr_data = '0;
+    unique case (meta_state_q)
+      META_INIT: begin
+        meta_wr_en   = 1'b1;
+        meta_wr_addr = meta_index_q[MetaAddrW-1:0];
+        if (meta_index_q[HalfIdW-1:0] == '0) begin
+          meta_wr_data[0] = MetaDataW'(lane_meta_t'{sig: '0, count: {FullCount, FullCount}});
+        end
+      end
+      META_WRITEBACK: begin
+        meta_wr_en   = 1'b1;
+        meta_wr_addr = {lane_meta_target, meta_index_q[HalfIdW-1:0]};
+        for (int half = 0; half < 2; half++) begin
+          meta_wr_data[half] = MetaDataW'(lane_meta_t'{
+              sig: lane_meta_sig[{meta_index_q[HalfIdW-1:0], 1'(half)}],
+              count: {
+                lane_meta_count[1][{meta_index_q[HalfIdW-1:0], 1'(half)}],
+                lane_meta_count[0][{meta_index_q[HalfIdW-1:0], 1'(half)}]
+              }
+          });
+        end
+      end
+      META_RESYNC: begin
+        meta_wr_en   = resync_wr_q;
+        meta_wr_addr = resync_wr_addr_q;
+        meta_wr_data = resync_wr_data_q;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign ram_wr_en   = {2{meta_wr_en}};
+  assign ram_wr_addr = meta_wr_addr;
+  assign ram_wr_data = meta_wr_data;
+
+  assign meta_flip = lane_meta_inject && meta_wr_en && meta_state_q != META_INIT &&
+                     meta_wr_addr[MetaAddrW-1 -: 2] == lane_meta_inject_tile;
+  assign meta_lane_inject_done = meta_flip;
+
+  // ==========================================================================
+  // RAMs, even and odd IDs
+  // ==========================================================================
+
+  for (genvar half = 0; half < 2; half++) begin : g_meta_ram
+    dacl_secded_enc #(
+        .DataW(MetaDataW)
+    ) u_encode (
+        .data  (ram_wr_data[half]),
+        .check (meta_check[half])
+    );
+
+    assign meta_wr_word[half] = {
+      meta_check[half] ^ (meta_flip ? lane_meta_inject_mask[MetaCheckW-1:0] : '0),
+      ram_wr_data[half]
+    };
+
+    dacl_ram_1r1w #(
+        .Width (MetaWordW),
+        .Depth (MetaWords)
+    ) u_meta_ram (
+        .clk     (clk),
+        .wr_en   (ram_wr_en[half]),
+        .wr_addr (ram_wr_addr),
+        .wr_data (meta_wr_word[half]),
+        .wr_mask ('1),
+        .rd_en   (meta_rd_en),
+        .rd_addr (meta_rd_addr),
+        .rd_data (meta_rd_word[half])
+    );
+
+    dacl_secded_dec #(
+        .DataW(MetaDataW)
+    ) u_decode (
+        .data           (meta_rd_word[half][MetaDataW-1:0]),
+        .check          (meta_rd_word[half][MetaWordW-1:MetaDataW]),
+        .data_corrected (meta_rd_data[half]),
+        .single_error   (meta_single[half]),
+        .double_error   (meta_double[half])
+    );
+  end
+
+  // ==========================================================================
+  // Load outputs and reports
+  // ==========================================================================
+
+  lane_meta_t [1:0] load_word;
+
+  assign load_word[0] = lane_meta_t'(meta_rd_data[0]);
+  assign load_word[1] = lane_meta_t'(meta_rd_data[1]);
+
+  assign meta_lane_load_valid    = meta_load_valid_q;
+  assign meta_lane_load_pair     = meta_rd_addr_q[HalfIdW-1:0];
+  assign meta_lane_load_count[0] = load_word[0].count;
+  assign meta_lane_load_count[1] = load_word[1].count;
+  assign meta_lane_load_sig[0]   = load_word[0].sig;
+  assign meta_lane_load_sig[1]   = load_word[1].sig;
+  assign meta_lane_load_error    = meta_load_valid_q && |meta_double;
+
+  assign meta_lane_corrected     = meta_rd_valid_q && |meta_single;
+  assign meta_lane_uncorrectable = meta_rd_valid_q && |meta_double;
+
+  logic unused_mask;
+  assign unused_mask = ^lane_meta_inject_mask[7:MetaCheckW];
+
+endmodule
