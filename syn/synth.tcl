@@ -148,3 +148,15 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 tee -o $out_dir/check.txt check -assert -mapped
 tee -o $out_dir/stat.txt stat -top $top {*}$lib_args
 write_verilog -noattr -noexpr -nohex -nodec $out_dir/$top.v
+
+# Instances of black-box units keep their parameters, which the timer cannot
+# read, so they are taken out of the netlist
+if {$units ne ""} {
+  set handle [open $out_dir/$top.v r]
+  set netlist [read $handle]
+  close $handle
+  regsub -all {\n  (dacl_\w+) #\(\n(?:    \.\w+\([^\n]*\),?\n)+  \)} $netlist "\n  \\1" netlist
+  set handle [open $out_dir/$top.v w]
+  puts -nonewline $handle $netlist
+  close $handle
+}
