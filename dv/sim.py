@@ -6,7 +6,9 @@ import fcntl
 import hashlib
 import json
 import os
+import re
 import shutil
+import subprocess
 import sys
 import zlib
 from pathlib import Path
@@ -21,6 +23,7 @@ BUILD = Path(os.environ.get("DACL_BUILD", ROOT / "build"))
 STAMP = "dacl_build.json"
 
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("DACL_BUILD_JOBS", "4"))
+JOBSERVER_OPTION = "--jobserver-auth=fifo:"
 
 # Compile through ccache when it is installed. Most C++ of a build, and all
 # of the Verilator runtime, is the same in every build and mutant copy.
@@ -69,8 +72,66 @@ class DaclVerilator(cocotb_tools.runner.Verilator):
         # cache.
         verilate = [relative_source(arg, self.build_dir) for arg in verilate]
 
+        # Under a shared jobserver the compile jobs come from its pool. A -j
+        # of our own would make this make leave the pool.
+        if joined_jobserver() and "-j" in compile_model:
+            index = compile_model.index("-j")
+            del compile_model[index:index + 2]
+
         compile_model.append(f"OPT_FAST={OPT_FAST}")
         return [verilate, compile_model]
+
+
+# ============================================================================
+# Shared compile jobs
+# ============================================================================
+
+def joined_jobserver():
+    """True when MAKEFLAGS names a jobserver FIFO that exists."""
+    flags = os.environ.get("MAKEFLAGS", "")
+    for word in flags.split():
+        if word.startswith(JOBSERVER_OPTION):
+            return Path(word[len(JOBSERVER_OPTION):]).exists()
+    return False
+
+
+def make_has_fifo_jobserver():
+    """GNU make takes a FIFO jobserver from version 4.4."""
+    try:
+        banner = subprocess.run(["make", "--version"], stdout=subprocess.PIPE,
+                                stderr=subprocess.DEVNULL, text=True).stdout
+    except OSError:
+        return False
+    version = re.match(r"GNU Make (\d+)\.(\d+)", banner)
+    return bool(version) and tuple(map(int, version.groups())) >= (4, 4)
+
+
+def start_jobserver(slots, folder):
+    """Open a make jobserver of the given slots and name it in MAKEFLAGS, so
+    that the model builds of this process and its children share one pool.
+    Returns None when a pool is already joined or make is too old.
+
+    The descriptor stays open until stop_jobserver, because a FIFO loses its
+    tokens when the last descriptor closes. Note that every make also runs
+    one job on its own implicit slot."""
+    if joined_jobserver() or not make_has_fifo_jobserver():
+        return None
+    folder.mkdir(parents=True, exist_ok=True)
+    fifo = folder / f"jobserver.{os.getpid()}"
+    fifo.unlink(missing_ok=True)
+    os.mkfifo(fifo)
+    descriptor = os.open(fifo, os.O_RDWR)
+    os.write(descriptor, b"+" * max(1, slots))
+    os.environ["MAKEFLAGS"] = f"-j{max(1, slots)} {JOBSERVER_OPTION}{fifo}"
+    return fifo, descriptor
+
+
+def stop_jobserver(jobserver):
+    if jobserver:
+        fifo, descriptor = jobserver
+        os.close(descriptor)
+        fifo.unlink(missing_ok=True)
+        os.environ.pop("MAKEFLAGS", None)
 
 
 def relative_source(arg, build_dir):
