@@ -1,13 +1,36 @@
 # ============================================================================
-# conftest.py : test order and markers of the pytest suite
+# conftest.py : test order, scheduling and markers of the pytest suite
 # ============================================================================
+
+import itertools
+import os
+
+import pytest
+
+import sim
+
+# Builds that take minutes, largest first, by their build group. The first
+# test of each starts on a worker of its own, so that these builds run side
+# by side from the start of the session.
+LARGEST_BUILDS = [
+    ("top", 12, 64),
+    ("engine",),
+    ("engine_twins",),
+    ("top", 3, 16),
+    ("top", 1, 16),
+    "dv/tests/test_tile.py::test_prio_resolve",
+    "dv/tests/test_edge.py::test_port_range",
+    "dv/tests/test_host.py::test_host_regs_sim",
+]
 
 # Tests that run for minutes go first, longest first by their last measured
 # run time, so that pytest-xdist does not end on one long test. Each pattern
 # is matched against the start of a test name or against a test file name,
 # in this order, and every other test follows in collection order.
 LONG_FIRST = [
+    "test_engine[collision_landing",
     "test_engine",
+    "test_lane_twins_in_engine_testbench[purge_landing_many_vectors",
     "test_top[RandomBudgetTest",
     "test_top_errors[ScrubThroughputUpdatesTest",
     "test_tile",
@@ -28,10 +51,24 @@ LONG_FIRST = [
     "test_key_extract",
 ]
 
+_jobserver = None
+
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "full: top-level test at 12 tiles and 64 TCAM "
                                        "entries, run by make test-full")
+
+    # One pool of compile jobs for every build of the session
+    global _jobserver
+    if not hasattr(config, "workerinput"):
+        slots = int(os.environ.get("DACL_BUILD_JOBS", str(os.cpu_count() or 1)))
+        _jobserver = sim.start_jobserver(slots, sim.BUILD)
+
+
+def pytest_unconfigure(config):
+    global _jobserver
+    sim.stop_jobserver(_jobserver)
+    _jobserver = None
 
 
 def build_group(item):
@@ -49,15 +86,25 @@ def build_group(item):
     return item.nodeid
 
 
+def rank(item):
+    for index, pattern in enumerate(LONG_FIRST):
+        if item.name.startswith(pattern) or item.path.stem == pattern:
+            return index
+    return len(LONG_FIRST)
+
+
+def build_rank(item):
+    group = build_group(item)
+    return LARGEST_BUILDS.index(group) if group in LARGEST_BUILDS else len(LARGEST_BUILDS)
+
+
 def pytest_collection_modifyitems(config, items):
-    def rank(item):
-        for index, pattern in enumerate(LONG_FIRST):
-            if item.name.startswith(pattern) or item.path.stem == pattern:
-                return index
-        return len(LONG_FIRST)
+    if os.environ.get("DACL_TEST_ORDER") == "collection":
+        return
 
     # The first test of each build goes ahead of the others, so that the
-    # builds run in parallel rather than one after another on a lock
+    # builds run in parallel rather than one after another on a lock. The
+    # first tests of the largest builds lead.
     items.sort(key=rank)
     groups = set()
     first, rest = [], []
@@ -65,4 +112,40 @@ def pytest_collection_modifyitems(config, items):
         group = build_group(item)
         (rest if group in groups else first).append(item)
         groups.add(group)
+    first.sort(key=build_rank)
     items[:] = first + rest
+
+
+# ============================================================================
+# Scheduling
+# ============================================================================
+
+@pytest.hookimpl(tryfirst=True, optionalhook=True)
+def pytest_xdist_make_scheduler(config, log):
+    if config.getvalue("dist") != "load":
+        return None
+    from xdist.scheduler import LoadScheduling
+
+    class OneAheadScheduling(LoadScheduling):
+        """Load scheduling that deals the first tests round the workers and
+        then keeps each worker one test ahead. A worker needs its next test
+        before it runs the current one, so a longer queue would hold tests
+        behind a long build while other workers stand idle."""
+
+        def __init__(self, config, log=None):
+            super().__init__(config, log)
+            self.maxschedchunk = 1
+
+        def schedule(self):
+            if self.collection is not None or not self._check_nodes_have_same_collection():
+                super().schedule()
+                return
+            self.collection = next(iter(self.node2collection.values()))
+            self.pending[:] = range(len(self.collection))
+            for node in itertools.chain(self.nodes, self.nodes):
+                self._send_tests(node, 1)
+            if not self.pending:
+                for node in self.nodes:
+                    node.shutdown()
+
+    return OneAheadScheduling(config, log)
