@@ -11,8 +11,9 @@ BUILD_DIR    ?= build
 PYTEST       ?= python3 -m pytest
 CORES        := $(shell nproc)
 TEST_JOBS    ?= $(CORES)
-BUILD_JOBS   ?= 2
-MUTANT_JOBS  ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
+BUILD_JOBS   ?= $(CORES)
+MUTANT_JOBS  ?= $(CORES)
+ROW_JOBS     ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 SYN_DIR      := $(BUILD_DIR)/synth
 UNIT         ?= dacl_top
 PARAMS       ?=
@@ -51,7 +52,8 @@ lint-slang:
 # Tests
 # ============================================================================
 
-# Tests of one configuration share a build, made once under a lock
+# Tests of one configuration share a build, made once under a lock, and
+# every build of a run draws its compile jobs from one pool of BUILD_JOBS
 test:
 	DACL_BUILD_JOBS=$(BUILD_JOBS) $(PYTEST) -q -rxX -n $(TEST_JOBS) --dist load \
 	  -m "not full" dv/tests
@@ -105,7 +107,7 @@ formal:
 
 mutants:
 	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) \
-	  --build-jobs $(BUILD_JOBS) --timeout 2400
+	  --row-jobs $(ROW_JOBS) --build-jobs $(BUILD_JOBS) --timeout 2400
 
 # ============================================================================
 # Synthesis and timing at the slow corner

@@ -11,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
@@ -18,6 +19,9 @@ from dataclasses import dataclass
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import sim  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 NOT_COPIED = {"build", ".git"}
@@ -35,8 +39,7 @@ from pathlib import Path
 import cocotb_tools.runner as runner
 import pytest
 
-marker, jobs, node = sys.argv[1:4]
-runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
+marker, node = sys.argv[1:3]
 build = runner.Runner.build
 
 def checked_build(self, *args, **kwargs):
@@ -179,28 +182,95 @@ def kill_reason(found, log):
     return None
 
 
-def run_test(mutant, tree, timeout, build_jobs):
+def row_cases(mutant, tree, env):
+    """Node IDs of the cases of a row's test, in collection order."""
+    result = subprocess.run(
+        [sys.executable, "-m", "pytest", "--collect-only", "-q", "-p", "no:cacheprovider",
+         mutant.test], cwd=tree, env=dict(env, DACL_TEST_ORDER="collection"),
+        stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    nodes = [line.strip() for line in result.stdout.splitlines() if "::" in line]
+    return nodes if result.returncode == 0 and nodes else [mutant.test]
+
+
+def built(build):
+    return any(build.rglob(sim.STAMP))
+
+
+def run_cases(nodes, tree, env, marker, timeout, slots, width):
+    """Run the cases of one row, up to width at a time, each in a pytest
+    process of its own, and stop the row at its first failing case. Further
+    cases start only once the first build of the row is made, because they
+    would wait on its lock. Returns the case logs in start order, the
+    failing case's exit code and log, and whether the row ran out of time.
+    The time limit counts only while a case of the row runs, not while the
+    row waits for a free slot."""
+    logs = tree / "logs"
+    logs.mkdir()
+    active = 0.0
+    last = time.monotonic()
+    waiting = list(enumerate(nodes))
+    running = {}
+    started = []
+    failure = None
+    while running or (waiting and failure is None):
+        while (waiting and failure is None and len(running) < width
+               and (not running or built(tree / "build"))
+               and slots.acquire(blocking=False)):
+            index, node = waiting.pop(0)
+            log = logs / f"{index:03d}.log"
+            with open(log, "w") as output:
+                command = [sys.executable, "-c", PYTEST_WRAPPER, str(marker), node]
+                process = subprocess.Popen(command, cwd=tree, env=env, stdout=output,
+                                           stderr=subprocess.STDOUT, start_new_session=True)
+            running[process] = log
+            started.append(log)
+
+        for process in [process for process in running if process.poll() is not None]:
+            log = running.pop(process)
+            slots.release()
+            if process.returncode != 0 and failure is None:
+                failure = (process.returncode, log)
+
+        now = time.monotonic()
+        active += now - last if running else 0.0
+        last = now
+
+        # The first failure ends the row, so the cases still running are
+        # stopped rather than left to finish
+        expired = active > timeout
+        if failure or expired:
+            for process in running:
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+                process.wait()
+                slots.release()
+            running.clear()
+            if expired and failure is None:
+                return started, None, True
+        time.sleep(0.5)
+    return started, failure, False
+
+
+def run_test(mutant, tree, timeout, slots, width):
     build = tree / "build"
     marker = tree / BUILD_FAILED
     log = tree / "run.log"
     env = dict(os.environ, DACL_BUILD=str(build), PYTHONDONTWRITEBYTECODE="1")
     env.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
-    command = [sys.executable, "-c", PYTEST_WRAPPER, str(marker), str(build_jobs), mutant.test]
-    with open(log, "w") as output:
-        process = subprocess.Popen(command, cwd=tree, env=env, stdout=output,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return Outcome("timeout", f"over {timeout} s wall clock")
+    nodes = row_cases(mutant, tree, env)
+    started, failure, expired = run_cases(nodes, tree, env, marker, timeout, slots, width)
+    log.write_text("".join(case.read_text(errors="replace") for case in started))
+    if expired:
+        return Outcome("timeout", f"over {timeout} s wall clock")
     if marker.exists():
         return Outcome("build error", marker.read_text().strip())
-    if code == 0:
+    if failure is None:
         return Outcome("survived")
+    code, case_log = failure
     found = failures(build)
-    reason = kill_reason(found, log) if code == 1 else None
+    reason = kill_reason(found, case_log) if code == 1 else None
     if reason:
         return Outcome("killed", reason)
     if found:
@@ -208,13 +278,13 @@ def run_test(mutant, tree, timeout, build_jobs):
     return Outcome("error", f"pytest exit {code} without a failed testcase")
 
 
-def run_mutant(mutant, work, timeout, build_jobs):
+def run_mutant(mutant, work, timeout, slots, width):
     tree = work / mutant.id
     copy_tree(tree)
     line = apply(mutant, tree)
     if line is None:
         return Outcome("line gone", f"{mutant.file}:{mutant.line}")
-    outcome = run_test(mutant, tree, timeout, build_jobs)
+    outcome = run_test(mutant, tree, timeout, slots, width)
     if line != mutant.line:
         outcome.detail = f"moved to line {line}; {outcome.detail}"
     return outcome
@@ -223,7 +293,6 @@ def run_mutant(mutant, work, timeout, build_jobs):
 def start_order(mutants):
     """Rows on the long builds and runs start first, in the order pytest
     uses, so that the pass does not end on one long row."""
-    sys.path.insert(0, str(ROOT / "dv"))
     from conftest import LONG_FIRST
 
     def rank(mutant):
@@ -236,9 +305,9 @@ def start_order(mutants):
     return sorted(mutants, key=rank)
 
 
-def timed_run(mutant, work, timeout, build_jobs):
+def timed_run(mutant, work, timeout, slots, width):
     start = time.monotonic()
-    outcome = run_mutant(mutant, work, timeout, build_jobs)
+    outcome = run_mutant(mutant, work, timeout, slots, width)
     return outcome, time.monotonic() - start
 
 
@@ -253,12 +322,15 @@ def main():
     parser.add_argument("--work", type=Path,
                         default=Path(os.environ.get("DACL_BUILD", ROOT / "build")) / "mutants")
     parser.add_argument("--timeout", type=int, default=900, help="wall clock per mutant, s")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
-                        help="mutants run at a time")
-    parser.add_argument("--build-jobs", type=int, default=2, help="C++ build jobs per mutant")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="test processes at a time, over all rows")
+    parser.add_argument("--row-jobs", type=int, default=1,
+                        help="test processes at a time in one row")
+    parser.add_argument("--build-jobs", type=int, default=2,
+                        help="C++ compile jobs shared by every build")
     args = parser.parse_args()
-    if args.jobs < 1 or args.build_jobs < 1:
-        raise SystemExit("--jobs and --build-jobs must be at least 1")
+    if min(args.jobs, args.row_jobs, args.build_jobs) < 1:
+        raise SystemExit("--jobs, --row-jobs and --build-jobs must be at least 1")
 
     mutants = read_table(args.table)
     if args.ids:
@@ -274,8 +346,12 @@ def main():
     killed = 0
     waived = 0
     blocking = 0
+    args.work.mkdir(parents=True, exist_ok=True)
+    jobserver = sim.start_jobserver(args.build_jobs, args.work)
+    slots = threading.BoundedSemaphore(args.jobs)
     pool = ThreadPoolExecutor(max_workers=args.jobs)
-    runs = {mutant.id: pool.submit(timed_run, mutant, args.work, args.timeout, args.build_jobs)
+    runs = {mutant.id: pool.submit(timed_run, mutant, args.work, args.timeout, slots,
+                                   args.row_jobs)
             for mutant in start_order(mutants)}
     for mutant in mutants:
         outcome, seconds = runs[mutant.id].result()
@@ -291,6 +367,7 @@ def main():
 
     # A waived survivor is counted as skipped, never as passed
     pool.shutdown()
+    sim.stop_jobserver(jobserver)
     print(f"{killed} passed, {blocking} failed, {waived} skipped")
     return 1 if blocking else 0
 
