@@ -333,9 +333,13 @@ billion cycles, and the top level has no port that writes a counter.
 7.1 Stages and Worker Counts
 ----------------------------
 
-CI (``bash .ci/run``) runs lint, ``make test``, ``make elab``, ``make
-formal`` and ``make mutants`` in that order. Every worker count is taken
-from the machine, as given in the following table.
+CI (``bash .ci/run``) starts lint, ``make test`` and ``make formal``
+together. ``make elab`` starts when lint ends, so that it sizes its jobs
+from the memory left by the test builds, and ``make mutants`` starts when
+the tests end, so that its builds find the objects of the test builds in
+the compiler cache. Every stage runs to its end with a log of its own
+under ``build/ci``, and CI fails if any stage failed. Every worker count is
+taken from the machine, as given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -348,7 +352,8 @@ from the machine, as given in the following table.
      - Verilator at 1, 3 and 12 tiles and slang, side by side
    * - Test
      - ``make test``
-     - ``pytest -n $(nproc)``, two compile jobs per simulation build
+     - ``pytest -n $(nproc)``, and one pool of ``$(nproc)`` compile jobs
+       shared by every simulation build
    * - Elaboration
      - ``make elab``
      - As many as the cores and the available memory allow (section 7.4)
@@ -357,14 +362,31 @@ from the machine, as given in the following table.
      - One SymbiYosys run per core
    * - Mutants
      - ``make mutants``
-     - Half the cores (one below four cores), two compile jobs per row
+     - ``$(nproc)`` test processes over all rows, at most half of them in
+       one row (one below four cores), and one pool of ``$(nproc)`` compile
+       jobs
+
+The compile pool is a GNU make jobserver (make 4.4 or later), opened by the
+pytest session or by the mutant runner and named in ``MAKEFLAGS``. Every
+Verilator build joins it, and also runs one job of its own, so a build
+takes the cores that the other builds and the simulations leave free.
+``DACL_BUILD_JOBS`` sets the size of the pool of a pytest session.
 
 The tests of one simulation configuration share one build, made by the
-first test that needs it under a lock. The first test of every build is
-started ahead of the others, and the rest follow longest first. Each case
-of the engine testbench and of its lane twins runs in its own simulation,
-so that the long cases spread over the workers. The mutant rows on the
-largest builds start first.
+first test that needs it under a lock. The first tests of the largest
+builds (12, 3 and 1 tiles, the engine testbench, its lane twins and the
+resolver) are dealt one to each worker, so that these builds start
+together, and the rest follow longest first. A worker holds only the next
+test beyond the one it runs, so that no test waits behind a long build
+while another worker is idle. Each case of the engine testbench and of its
+lane twins runs in its own simulation, so that the long cases spread over
+the workers.
+
+The mutant rows on the largest builds start first. The cases of a row run
+in collection order, each in a pytest process of its own, and the further
+cases start once the first build of the row is made. A row stops at its
+first failing case, and the cases of the row that are still running are
+stopped. The time limit of a row counts only while one of its cases runs.
 
 Simulation builds are compiled through ccache. Sources are given to
 Verilator relative to the build folder, so the C++ of a mutant copy names
