@@ -58,11 +58,13 @@ def pytest_configure(config):
     config.addinivalue_line("markers", "full: top-level test at 12 tiles and 64 TCAM "
                                        "entries, run by make test-full")
 
-    # One pool of compile jobs for every build of the session
+    # One pool of compile jobs for every build of the session, and a number
+    # of Verilator conversions at a time set once from the free memory
     global _jobserver
     if not hasattr(config, "workerinput"):
         slots = int(os.environ.get("DACL_BUILD_JOBS", str(os.cpu_count() or 1)))
         _jobserver = sim.start_jobserver(slots, sim.BUILD)
+        os.environ.setdefault("DACL_CONVERSIONS", str(sim.conversion_slots()))
 
 
 def pytest_unconfigure(config):

@@ -10,7 +10,9 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 import zlib
+from contextlib import contextmanager
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
@@ -42,6 +44,10 @@ BUILD_ARGS = [
 ]
 WAVE_ARGS = ["--trace-fst", "--trace-structs"]
 SOURCE_SUFFIXES = {".sv", ".svh", ".v", ".vlt"}
+
+# Memory held by one Verilator conversion. The 12-tile top level peaks at
+# about 2.5 GB, and the other large builds at 1 to 1.6 GB.
+CONVERSION_MB = 3000
 
 # C++ optimisation of the model's per-cycle code, in place of Verilator's
 # -Os. It takes about 40 % less compile time on the large builds, and the
@@ -80,6 +86,14 @@ class DaclVerilator(cocotb_tools.runner.Verilator):
 
         compile_model.append(f"OPT_FAST={OPT_FAST}")
         return [verilate, compile_model]
+
+    def _execute_cmds(self, cmds, cwd, stdout=None):
+        if len(cmds) == 2 and cmds[1][:1] == ["make"]:
+            with conversion_slot():
+                super()._execute_cmds(cmds[:1], cwd, stdout)
+            super()._execute_cmds(cmds[1:], cwd, stdout)
+        else:
+            super()._execute_cmds(cmds, cwd, stdout)
 
 
 # ============================================================================
@@ -132,6 +146,50 @@ def stop_jobserver(jobserver):
         os.close(descriptor)
         fifo.unlink(missing_ok=True)
         os.environ.pop("MAKEFLAGS", None)
+
+
+# ============================================================================
+# Conversions at a time
+# ============================================================================
+
+def available_mb():
+    with open("/proc/meminfo") as meminfo:
+        for line in meminfo:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) // 1024
+    return 0
+
+
+def conversion_slots():
+    """Conversions that may run at once, from DACL_CONVERSIONS or else from
+    the memory available now."""
+    slots = os.environ.get("DACL_CONVERSIONS")
+    if slots:
+        return max(1, int(slots))
+    return max(1, min(os.cpu_count() or 1, available_mb() // CONVERSION_MB))
+
+
+@contextmanager
+def conversion_slot():
+    """Hold one of the conversion slots, which are lock files shared by
+    every process that names the same DACL_CONVERSION_DIR."""
+    folder = Path(os.environ.get("DACL_CONVERSION_DIR", BUILD))
+    folder.mkdir(parents=True, exist_ok=True)
+    slots = conversion_slots()
+    while True:
+        for index in range(slots):
+            handle = open(folder / f"conversion.{index}.lock", "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                handle.close()
+                continue
+            try:
+                yield
+            finally:
+                handle.close()
+            return
+        time.sleep(2)
 
 
 def relative_source(arg, build_dir):

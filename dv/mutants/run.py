@@ -348,6 +348,8 @@ def main():
     blocking = 0
     args.work.mkdir(parents=True, exist_ok=True)
     jobserver = sim.start_jobserver(args.build_jobs, args.work)
+    os.environ.setdefault("DACL_CONVERSIONS", str(sim.conversion_slots()))
+    os.environ.setdefault("DACL_CONVERSION_DIR", str(args.work.resolve()))
     slots = threading.BoundedSemaphore(args.jobs)
     pool = ThreadPoolExecutor(max_workers=args.jobs)
     runs = {mutant.id: pool.submit(timed_run, mutant, args.work, args.timeout, slots,
