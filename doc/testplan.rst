@@ -333,12 +333,13 @@ billion cycles, and the top level has no port that writes a counter.
 7.1 Stages and Worker Counts
 ----------------------------
 
-CI (``bash .ci/run``) starts lint, ``make test`` and ``make formal``
-together. ``make elab`` starts when lint ends, so that it sizes its jobs
-from the memory left by the test builds, and ``make mutants`` starts when
-the tests end, so that its builds find the objects of the test builds in
-the compiler cache. Every stage runs to its end with a log of its own
-under ``build/ci``, and CI fails if any stage failed. Every worker count is
+CI (``bash .ci/run``) starts ``make test`` and ``make formal`` together.
+Lint follows the proofs and ``make elab`` follows lint, so that lint, the
+elaboration and the Verilator conversions of the test builds, each of which
+holds gigabytes, do not all run at once. ``make mutants`` starts when the
+tests end, so that its builds find the objects of the test builds in the
+compiler cache. Every stage runs to its end with a log of its own under
+``build/ci``, and CI fails if any stage failed. Every worker count is
 taken from the machine, as given in the following table.
 
 .. list-table::
@@ -370,7 +371,10 @@ The compile pool is a GNU make jobserver (make 4.4 or later), opened by the
 pytest session or by the mutant runner and named in ``MAKEFLAGS``. Every
 Verilator build joins it, and also runs one job of its own, so a build
 takes the cores that the other builds and the simulations leave free.
-``DACL_BUILD_JOBS`` sets the size of the pool of a pytest session.
+``DACL_BUILD_JOBS`` sets the size of the pool of a pytest session. The
+Verilator conversions that run at once are limited to one per 3,000 MB of
+memory available when the session starts (``DACL_CONVERSIONS``), because
+the 12-tile conversion peaks at about 2.5 GB.
 
 The tests of one simulation configuration share one build, made by the
 first test that needs it under a lock. The first tests of the largest
