@@ -56,7 +56,7 @@ lint-slang:
 # every build of a run draws its compile jobs from one pool of BUILD_JOBS
 test:
 	DACL_BUILD_JOBS=$(BUILD_JOBS) $(PYTEST) -q -rxX -n $(TEST_JOBS) --dist load \
-	  -m "not full" dv/tests
+	  --durations 30 -m "not full" dv/tests
 
 test-full:
 	DACL_BUILD_JOBS=$(BUILD_JOBS) $(PYTEST) -q -rxX -n $(TEST_JOBS) --dist load \
