@@ -192,12 +192,19 @@ of IDs can be given to run part of it. For each mutant the script copies the
 tree without ``build/``, checks that the old text is still on its line,
 applies the change to the copy and runs the named test there with its own
 ``DACL_BUILD``. Whitespace is ignored in the comparison, and a line that has
-moved is still used when its old text occurs exactly once in the file. Each
-run is one Verilator build per test case, with two compile jobs
-(``--build-jobs``), and a wall-clock limit of 900 s (``--timeout``). With
-``--jobs N`` the script runs N mutants at a time, each in its own copy and
-build folder, and still prints the results in table order. The verdicts are
-listed in the following table.
+moved is still used when its old text occurs exactly once in the file.
+
+The cases of the named test run in collection order, each in a pytest
+process of its own. The first case makes the build of the row, and the
+further cases start once that build is made, at most ``--row-jobs`` of them
+at a time. A row stops at its first failing case, and its cases that are
+still running are stopped. With ``--jobs N`` the script runs at most N test
+processes at a time over all rows, each row in its own copy and build
+folder, and still prints the results in table order. Every build draws its
+compile jobs from one make jobserver of ``--build-jobs`` slots. The
+wall-clock limit of a row (``--timeout``, 900 s unless given) counts only
+while a case of the row runs. The verdicts are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1
