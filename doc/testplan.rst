@@ -338,8 +338,11 @@ Lint follows the proofs and ``make elab`` follows lint, so that lint, the
 elaboration and the Verilator conversions of the test builds, each of which
 holds gigabytes, do not all run at once. ``make mutants`` starts when the
 tests end, so that its builds find the objects of the test builds in the
-compiler cache. Every stage runs to its end with a log of its own under
-``build/ci``, and CI fails if any stage failed. Every worker count is
+compiler cache. The tests run at ``nice`` 10 below the other stages,
+because every proof has a wall-clock limit of 900 s and can run out of it
+when it shares its core with the test builds. Every stage runs to its end
+with a log of its own under ``build/ci``, and CI fails if any stage failed.
+Every worker count is
 taken from the machine, as given in the following table.
 
 .. list-table::
