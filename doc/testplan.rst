@@ -342,8 +342,8 @@ compiler cache. The tests run at ``nice`` 10 below the other stages,
 because every proof has a wall-clock limit of 900 s and can run out of it
 when it shares its core with the test builds. Every stage runs to its end
 with a log of its own under ``build/ci``, and CI fails if any stage failed.
-Every worker count is
-taken from the machine, as given in the following table.
+Every worker count is taken from the machine, as given in the following
+table.
 
 .. list-table::
    :header-rows: 1
