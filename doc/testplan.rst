@@ -503,13 +503,14 @@ cores allow.
 7.5 Measured Stage Times
 ------------------------
 
-``bash .ci/run`` was run on a clean clone with ``CI=true`` and an empty
-home folder, on the 8-core, 24 GB machine while other simulations used two
-to four of its cores. Lint and ``make test`` ran inside ``.ci/run``. That
-run stopped after ``make test`` on 24 failures (a hierarchy path of the
-engine testbench and the register header check, both mended since), so
-the remaining stages were run one after the other on the same clone with
-the mended sources. The times are given in the following table.
+The stages were last timed from start to end while they still ran one
+after the other. ``bash .ci/run`` was run on a clean clone with ``CI=true``
+and an empty home folder, on the 8-core, 24 GB machine while other
+simulations used two to four of its cores. That run stopped after ``make
+test`` on 24 failures (a hierarchy path of the engine testbench and the
+register header check, both mended since), so the remaining stages were
+run one after the other on the same clone with the mended sources. The
+times are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -530,19 +531,89 @@ the mended sources. The times are given in the following table.
      - ``make mutants``
      - 1,102 s
 
-CI therefore takes about 85 minutes on this machine, against the aim of
+CI therefore took about 85 minutes on this machine, against the aim of
 half an hour. The formal stage of that run failed because the two tasks of
 ``lane_vectors.sby`` shared one SymbiYosys status database, and each task
 now has a prefix of its own. The proofs were run again on their own and
 passed. The mutant stage killed 30 rows and skipped the two waived ones.
 
-Lint and ``make test`` took 13,053 s of CPU time (user and system), about
-218 minutes, so on two cores they alone take at least 109 minutes, and CI
-is not expected to finish within 120 minutes on a 2-core machine. The
-longest parts are the five large simulation builds (12 tiles 1,112 s,
-3 tiles 706 s, the engine testbench 654 s, its lane twins 633 s and 1 tile
-323 s of wall time) and the two signature-collision cases of the engine
-testbench (about 725 s each).
+The file times of the build folder of that ``make test`` show where its
+wall time went. The engine testbench and its lane twins were built by
+912 s and 973 s, but the 3-tile and 12-tile conversions ended only at
+1,261 s and 1,483 s, because pytest-xdist had queued their first tests
+behind other long tests on the same workers. The 3-tile build was ready at
+1,968 s and the 12-tile build at 2,595 s, so most top-level tests ran in
+the last 800 s, while each build compiled with two jobs and several cores
+stood idle. The scheduling and the compile pool of section 7.1 were made
+for this, and their effect has not yet been measured.
+
+The overlapped stages of section 7.1 have not yet been timed from start to
+end. One run of ``bash .ci/run`` on a clean clone was made while other
+jobs shared the machine. The kernel's autogroup scheduling shares the
+cores equally between the process groups of the machine, so the run
+received about 1.5 of the 8 cores (1,317 s of CPU time in its first 16
+minutes, summed over its processes from ``/proc``). With that share, three
+proofs of ``make
+formal`` ran out of their 900 s wall-clock limit (task ``counts`` of
+``lane_vectors.sby`` and the planted bugs ``free_ignores_alloc`` and
+``count_keeps_old``), and the run was stopped. The tests now run at a
+lower priority than the proofs. At its end ``.ci/run`` prints the start,
+wall time and CPU time of every stage, so the first full run gives the
+figures that this section still lacks.
+
+Parts of the flow were measured on their own on the shared machine, at a
+load average of 13 to 17, as given in the following table. CPU times are
+user and system time, and the wall times are long because of the load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Command
+     - Result
+   * - Conversion, 12 tiles, 64 TCAM entries
+     - The Verilator command of ``dv/sim.py``, run alone
+     - 299 s CPU, 2,444 MB peak
+   * - Conversion, engine testbench
+     - The Verilator command of ``dv/sim.py``, run alone
+     - 140 s CPU, 1,537 MB peak
+   * - Conversion, engine testbench, ``--verilate-jobs 4``
+     - The Verilator command of ``dv/sim.py``, run alone
+     - 146 s CPU, same wall time
+   * - Conversion, lane twins build
+     - The Verilator command of ``dv/sim.py``, run alone
+     - 155 s CPU, 1,565 MB peak
+   * - Compilation, engine testbench
+     - ``dv/sim.py`` with every compiler call timed
+     - 209 files, the longest 45 s (``Vtop___024root__0.cpp``)
+   * - Lint, 12 tiles
+     - ``make lint-verilator-12``
+     - 244 s CPU, 1,932 MB peak
+   * - Mutant row M27 (engine)
+     - ``python3 dv/mutants/run.py M27 --jobs 2 --row-jobs 2 --build-jobs 2``
+     - Killed by ``tcam_modify_and_counters`` after 625 s (873 s in the
+       serial run at a lower load, one case at a time)
+
+Verilator already splits the generated C++ into about 200 files per large
+build (``--output-split`` defaults to 20,000 statements), so a build
+spreads over every slot of the compile pool without further splitting, and
+``--verilate-jobs`` does not shorten the conversion. Only 15 of the 212
+generated files of the lane twins build are the same as those of the
+engine testbench, so the two builds cannot share objects.
+
+The CPU time of CI sets a floor under its wall time. Lint and ``make
+test`` took 13,053 s of CPU time in the serial run. The elaboration takes
+about 1,070 s (section 7.4, one thread per build). The proofs take about
+1,000 s and the mutants about 5,000 s, estimated from the run times of
+their single-threaded runs in the ``make formal`` and ``make mutants`` of
+the serial run. The total of about 20,000 s gives at least 42 minutes on 8
+cores and at least 168 minutes on 2 cores, with every core busy. The aim
+of half an hour on 8 cores and the limit of 120 minutes on 2 cores are
+therefore not reached by scheduling alone, and the CPU time itself must
+shrink. The largest parts are the two signature-collision cases of the
+engine testbench (about 725 s each), the engine cases run again with the
+lane twins, the 12-tile build for one test, and the four engine mutant
+rows, each of which builds the engine testbench again.
 
 8 Purge, Budget and Counter-Read Tests
 ======================================
