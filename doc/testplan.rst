@@ -551,8 +551,8 @@ The overlapped stages of section 7.1 have not yet been timed from start to
 end. One run of ``bash .ci/run`` on a clean clone was made while other
 jobs shared the machine. The kernel's autogroup scheduling shares the
 cores equally between the process groups of the machine, so the run
-received about 1.5 of the 8 cores (1,317 s of CPU time in its first 16
-minutes, summed over its processes from ``/proc``). With that share, three
+received about 1.4 of the 8 cores (1,317 s of CPU time over all its
+processes in its first 16 minutes). With that share, three
 proofs of ``make
 formal`` ran out of their 900 s wall-clock limit (task ``counts`` of
 ``lane_vectors.sby`` and the planted bugs ``free_ignores_alloc`` and
