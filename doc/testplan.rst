@@ -552,10 +552,9 @@ end. One run of ``bash .ci/run`` on a clean clone was made while other
 jobs shared the machine. The kernel's autogroup scheduling shares the
 cores equally between the process groups of the machine, so the run
 received about 1.4 of the 8 cores (1,317 s of CPU time over all its
-processes in its first 16 minutes). With that share, three
-proofs of ``make
-formal`` ran out of their 900 s wall-clock limit (task ``counts`` of
-``lane_vectors.sby`` and the planted bugs ``free_ignores_alloc`` and
+processes in its first 16 minutes). With that share, three proofs of
+``make formal`` ran out of their 900 s wall-clock limit (task ``counts``
+of ``lane_vectors.sby`` and the planted bugs ``free_ignores_alloc`` and
 ``count_keeps_old``), and the run was stopped. The tests now run at a
 lower priority than the proofs. At its end ``.ci/run`` prints the start,
 wall time and CPU time of every stage, so the first full run gives the
