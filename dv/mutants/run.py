@@ -196,6 +196,22 @@ def built(build):
     return any(build.rglob(sim.STAMP))
 
 
+def stop(process):
+    """Stop a case and everything it started. SIGTERM comes first, because
+    make hands its jobserver slots back only when it can exit by itself."""
+    for sig in (signal.SIGTERM, signal.SIGKILL):
+        try:
+            os.killpg(process.pid, sig)
+        except ProcessLookupError:
+            break
+        try:
+            process.wait(timeout=10)
+            break
+        except subprocess.TimeoutExpired:
+            continue
+    process.wait()
+
+
 def run_cases(nodes, tree, env, marker, timeout, slots, width):
     """Run the cases of one row, up to width at a time, each in a pytest
     process of its own, and stop the row at its first failing case. Further
@@ -240,11 +256,7 @@ def run_cases(nodes, tree, env, marker, timeout, slots, width):
         expired = active > timeout
         if failure or expired:
             for process in running:
-                try:
-                    os.killpg(process.pid, signal.SIGKILL)
-                except ProcessLookupError:
-                    pass
-                process.wait()
+                stop(process)
                 slots.release()
             running.clear()
             if expired and failure is None:
