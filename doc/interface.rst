@@ -614,9 +614,8 @@ the unit that owns it. A single-bit error is corrected in the table, and
 every error found is reported like any other error, so it is logged,
 counted in ``ERR_COUNTS`` and raises its interrupt cause. It is also
 counted in ``SCRUB_ERRORS``. A walk that is not built in the block leaves
-its bit of ``SCRUB_CONTROL.WALKS`` at 0 and its tables are not scrubbed. In
-this release the update engine walk is not built, and ``WALKS`` reads
-0b01111.
+its bit of ``SCRUB_CONTROL.WALKS`` at 0 and its tables are not scrubbed. All
+five walks are built, and ``WALKS`` reads 0b11111.
 
 .. list-table::
    :header-rows: 1
@@ -650,6 +649,21 @@ this release the update engine walk is not built, and ``WALKS`` reads
 Slot records, TCAM entries and port boundaries have a repair sweep of
 their own and are not walked.
 
+A lane-metadata step of the update engine walk names one lane and one
+vector ID, and checks the metadata of that ID in every tile of the lane. Its
+address holds the lane (``13 (t mod 3) + c`` for chunk ``c`` of tile ``t``)
+in bits 11:6 and the ID in bits 5:0. The engine starts such a step only
+while no command runs and none waits in the command queue. A step reads
+the metadata RAM only in cycles that a command leaves free, so a command
+that arrives during a step is not delayed by it.
+
+The tile profiles are flops decoded on every use. An error in a profile
+word is logged and counted in ``ERR_COUNTS`` when it appears, and a
+single-bit error is corrected in the next cycle unless the engine writes
+that word then. The two profile steps (bank 0, then bank 1) add the number
+of uncorrectable profile words of their bank to ``SCRUB_ERRORS``, without
+logging them again, and find no single-bit errors.
+
 Setting ``SCRUB_CONTROL.ENABLE`` starts a pass after initialization. Each
 walk takes one step at a time. After a step it waits ``INTERVAL`` cycles
 before the next, and with ``INTERVAL`` at 0 the next step starts at once.
@@ -678,6 +692,56 @@ which returns the uncorrectable status. An uncorrectable queue entry is
 reported once, by the scrubber or when it leaves the queue. A queue entry
 that moves to the two-entry head buffer while its scrub is in flight is
 left to the head buffer, which reports its error when it leaves the queue.
+
+6.4 Lane metadata rebuild
+-------------------------
+
+An uncorrectable lane metadata word is rebuilt by the update engine from
+the engine copy of the chunk table and from the vector memory. Each lane
+holds the first uncorrectable word that it reads, whether in a command's
+load, a resync or a scrub step, and the engine rebuilds it while no command
+runs and none waits in the command queue. The per-bank counts of the word's
+two vector IDs are counted from the 128 words of that tile's and chunk's
+chunk table (engine copy, both banks). Each signature is read from its
+vector one slot bit at a time, in 256 vector reads that each take a
+pipeline slot. ID 0 and an ID that no entry references in either bank get a
+zero signature without reads. Every lane of the tile that holds a word with
+the same two IDs is rebuilt at the same time. The rebuilt word is then
+written and logged as a corrected error of the lane metadata (table 3),
+with a count of one per lane rebuilt.
+
+Until the word is written, the tile behaves as listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command on the tile
+     - Result
+   * - Insert
+     - ``UNCORRECTABLE``, nothing changed
+   * - Delete
+     - ``DONE_STALE``, the slot left stale and nothing else changed
+   * - Profile and boundary commands
+     - Completed as usual. A word that they load uncorrectable is written
+       back uncorrectable.
+   * - Commit
+     - Completed as usual. The resync keeps the word uncorrectable and logs
+       it again.
+   * - Other commands
+     - Completed as usual
+
+A command that arrives during a rebuild stops it, and the rebuild starts
+again from the beginning once the engine is idle again. If a chunk-table
+word or a vector read by the rebuild is uncorrectable, the lane drops the
+word, which stays uncorrectable until a command, a resync or a scrub step
+reads it again and the rebuild starts anew.
+
+Without traffic a rebuild ends within 800 cycles after the engine becomes
+idle, and the tile then takes commands again. The vector reads ask for
+slots as the engine does during a command's vector phase, so under
+saturated input they take one slot in four cycles, and the rebuild takes up
+to 2,300 cycles.
 
 7 Commands
 ==========

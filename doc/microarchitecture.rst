@@ -437,11 +437,16 @@ own ``done``. The ports and their owners are listed in the following table.
    * - ``scrub_engine_req``
      - ``dacl_update_engine``
      - ``TBL_LANE_META``, ``TBL_PROFILE``
-     - Owner's choice
+     - Lane metadata: an idle cycle of the lane's metadata RAM, and the step
+       starts only while the engine is idle. Profiles: flops, answered from
+       their decode.
 
 With no traffic the action, counter and queue owners raise ``done`` three
 cycles after the request appears (``done`` is a flop), and the queue one
-cycle after it for an address without a word. The tiles take seven cycles
+cycle after it for an address without a word. The engine raises ``done``
+``2 L + 1`` cycles after a lane-metadata request for a lane with ``L``
+tiles, one cycle after it for an address without a lane and one cycle after
+a profile request. The tiles take seven cycles
 for a chunk-table word and five for a vector (section 5.2). A queue word with more than one corrected slice is
 read again for each slice before ``done``. The counter write-back is planned
 one cycle ahead, for a cycle in which p23 writes nothing, because the RAM
@@ -492,6 +497,52 @@ following table.
      - Tile profiles of both banks, their check bits and decode
    * - ``dacl_update_err_report``
      - Merged error report of lane metadata and profiles
+   * - ``dacl_update_scrub``
+     - Scrub port: lane-metadata steps and profile steps
+   * - ``dacl_update_rebuild``
+     - Rebuild of uncorrectable lane metadata words from the chunk table and
+       the vectors
 
 The lanes sit at ``g_position[p].g_chunk[c].g_lane.u_lane`` of the engine,
 and their metadata RAMs at ``u_meta.g_meta_ram[h].u_meta_ram`` of each lane.
+
+``dacl_update_lane_meta`` holds the metadata of one lane for every tile of
+its position in two 1R1W RAMs of 128 words, one for the even and one for
+the odd vector IDs, at address ``{local tile, ID[5:1]}``. A word holds the
+16-bit signature and the two 9-bit bank counts of one ID under seven check
+bits. After reset the unit writes every word, with ID 0 at a count of 256
+in both banks, and raises ``lane_init_done``. A load reads the 32 words of
+the target tile in 32 cycles into the lane's working set and a write-back
+writes them in 32 cycles. A resync reads all 128 words and writes each back
+two cycles later with the active count copied over the shadow count. Scrub
+reads and their corrections, and rebuilt words, use cycles in which none of
+these sequences uses the port. The first uncorrectable word the unit reads
+is held and offered for a rebuild (``lane_engine_rebuild_req`` with its
+tile and ID pair). A resync write of a half that it read uncorrectable, and
+a write-back of a word that the command's load read uncorrectable, invert
+check bits 1:0, so such a word stays uncorrectable until it is rebuilt.
+
+``dacl_update_scrub`` answers ``scrub_engine_req``. A lane-metadata step
+starts only while the engine is in ``S_IDLE`` with no command waiting. It
+pulses ``engine_lane_scrub_start`` to one lane, which reads word
+``{t, ID[5:1]}`` of each of its tiles ``t`` in turn, checks half ``ID[0]``
+and answers with its counts. A correction is held until the write port is
+free and dropped if a sequence writes that word first or a resync starts.
+A profile step is answered from ``profile_unit_bad`` of its bank.
+``dacl_update_profile`` writes back a word with a single-bit error in the
+cycle after the error appears, unless the engine writes that word then.
+
+``dacl_update_rebuild`` runs one rebuild at a time, under the same idle
+condition. It takes the ports of the rebuilt tile from the table sequencer
+(``rebuild_tile_select``), reads the 128 E words of every member chunk in
+128 cycles and counts the entries of both banks equal to each of the two
+IDs. For each ID that needs a signature (not ID 0, and referenced by an
+entry of a member chunk) it then issues 256 ``VEC_READ_SET`` operations
+with a bit value of 0, one per slot, asking for slots through
+``engine_ingress_slot_req``. The ``changed`` bit of each answer is the
+stored bit, and the signature is the XOR of ``slot_signature(s)`` over the
+set bits. These reads also load the tile's candidate, which every command
+loads again before it uses it. The counts and signatures then go to every member lane, which
+writes the word in the next free cycle of its port. The rebuild stops when
+the engine leaves the idle condition, and drops its lanes' words when a read
+is uncorrectable.

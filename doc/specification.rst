@@ -584,10 +584,12 @@ a vector, and every tile answers in the same cycle, so the tile walk takes
 ``8 (128 + 128) + 6 x 64`` = 2,432 cycles at any number of tiles. Each step
 of the action RAM and counter walks takes four cycles, a default-action
 step at most four, and a queue step two cycles for an address without an
-entry and four for one with an entry, so the action walk is the longest of
-the other walks. A pass takes at most
+entry and four for one with an entry. A step of the update engine walk takes
+``2 + 2 L`` cycles for a lane with ``L`` tiles, two cycles for a lane
+position without tiles and two cycles for a profile bank, so the engine
+walk takes ``64 x 13 (6 + 2 NumTiles) + 4`` cycles. A pass takes at most
 
-``max(2432, 4 (2 (256 NumTiles + TcamEntries) + 2)) + 3``
+``max(2432, 4 (2 (256 NumTiles + TcamEntries) + 2), 1664 NumTiles + 4996) + 3``
 
 cycles, where the three cycles start and end the pass. The figures are
 given in the following table.
@@ -601,26 +603,26 @@ given in the following table.
      - Pass, cycles
    * - 1
      - 16
-     - Tiles
-     - 2,435
+     - Update engine
+     - 6,663
    * - 3
      - 16
-     - Action RAM
-     - 6,283
+     - Update engine
+     - 9,991
    * - 12
      - 64
      - Action RAM
      - 25,099
 
 ``make test`` measures the pass at 1 tile and 16 TCAM entries
-(``dv/tests/test_scrub.py``, top-level case) by polling ``SCRUB_PASSES``,
-which resolves 8 cycles, and measured 2,436 and 2,432 cycles for two
-passes. At 3 tiles and 16 TCAM entries it measured 6,280 cycles, the mean
-of three passes (``ScrubPassTest`` in ``dv/tests/test_top_errors.py``).
-Traffic lengthens a pass, because lookups and engine accesses take
-the RAM ports first, and a tile step waits for a slot without a header for
-its L and vector reads (section 3.3). The engine walk is not built in this
-release, and ``SCRUB_CONTROL.WALKS`` reads 0b01111.
+(``dv/tests/test_scrub.py``, top-level case) and at 3 tiles and 16 TCAM
+entries (``ScrubPassTest`` in ``dv/tests/test_top_errors.py``) by polling
+``SCRUB_PASSES``, which resolves 8 cycles. Both cases still bound the pass
+by the walks without the update engine walk, so no figure with the engine
+walk has been measured by a make target yet. Traffic lengthens a pass,
+because lookups and engine accesses take the RAM ports first, a tile step
+waits for a slot without a header for its L and vector reads (section
+3.3), and a lane-metadata step waits for an idle engine.
 
 9 Targets
 =========

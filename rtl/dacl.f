@@ -23,6 +23,8 @@ rtl/dacl_cmd_queue.sv
 rtl/dacl_update_pkg.sv
 rtl/dacl_update_lane_meta.sv
 rtl/dacl_update_lane.sv
+rtl/dacl_update_scrub.sv
+rtl/dacl_update_rebuild.sv
 rtl/dacl_update_table_seq.sv
 rtl/dacl_update_profile.sv
 rtl/dacl_update_lane_config.sv

@@ -17,3 +17,4 @@ rtl/dacl_tcam_checker.sv
 rtl/dacl_tile_checker.sv
 rtl/dacl_tile_vectors_checker.sv
 rtl/dacl_update_engine_checker.sv
+rtl/dacl_update_lane_meta_checker.sv

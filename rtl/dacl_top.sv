@@ -530,7 +530,9 @@ module dacl_top
     .engine_regs_busy               (engine_regs_busy),
     .regs_unit_inject               (regs_unit_inject),
     .engine_regs_inject_done        (unit_regs_inject_done[ErrSrcEngine]),
-    .engine_regs_err                (unit_regs_err[ErrSrcEngine])
+    .engine_regs_err                (unit_regs_err[ErrSrcEngine]),
+    .scrub_engine_req               (scrub_engine_req),
+    .engine_scrub_rsp               (engine_scrub_rsp)
   );
 
   dacl_epoch_ctrl u_epoch_ctrl (
@@ -561,10 +563,6 @@ module dacl_top
   // Scrubber
   // ==========================================================================
 
-  // The update engine has no scrub port in this build, so its walk is left
-  // out and reported as not built
-  assign engine_scrub_rsp = '0;
-
   dacl_scrubber #(
     .NumTiles      (NumTiles),
     .TcamEntries   (TcamEntries),
@@ -572,7 +570,7 @@ module dacl_top
     .ScrubAction   (1'b1),
     .ScrubCounters (1'b1),
     .ScrubQueues   (1'b1),
-    .ScrubEngine   (1'b0),
+    .ScrubEngine   (1'b1),
     .ScrubCountW   (ScrubCountW)
   ) u_scrubber (
     .clk                      (clk),
@@ -598,8 +596,5 @@ module dacl_top
     .scrub_ingress_slot_req   (scrub_ingress_slot_req),
     .ingress_scrub_slot_grant (ingress_scrub_slot_grant)
   );
-
-  logic unused_scrub_ports;
-  assign unused_scrub_ports = ^scrub_engine_req;
 
 endmodule

@@ -68,7 +68,11 @@ module dacl_update_engine
     output logic                 engine_regs_busy,
     input  err_inject_t          regs_unit_inject,
     output logic                 engine_regs_inject_done,
-    output err_report_t          engine_regs_err
+    output err_report_t          engine_regs_err,
+
+    // Scrub port
+    input  scrub_req_t           scrub_engine_req,
+    output scrub_rsp_t           engine_scrub_rsp
 );
 
   // ==========================================================================
@@ -313,6 +317,18 @@ module dacl_update_engine
   logic [Positions-1:0][TileChunks-1:0] lane_inject_done;
   logic [Positions-1:0][TileChunks-1:0] lane_corrected;
   logic [Positions-1:0][TileChunks-1:0] lane_uncorrectable;
+  logic [Positions-1:0][TileChunks-1:0] lane_scrub_start;
+  logic [Positions-1:0][TileChunks-1:0] lane_scrub_done;
+  logic [Positions-1:0][TileChunks-1:0][2:0] lane_scrub_corrected;
+  logic [Positions-1:0][TileChunks-1:0][2:0] lane_scrub_uncorrectable;
+  logic [VecIdW-1:0]                    lane_scrub_id;
+  logic [Positions-1:0][TileChunks-1:0] lane_rebuild_req;
+  logic [Positions-1:0][TileChunks-1:0][1:0] lane_rebuild_tile;
+  logic [Positions-1:0][TileChunks-1:0][VecIdW-2:0] lane_rebuild_pair;
+  logic [Positions-1:0][TileChunks-1:0] lane_rebuild_write;
+  logic [Positions-1:0][TileChunks-1:0] lane_rebuild_drop;
+  logic [TileChunks-1:0][1:0][1:0][RefCountW-1:0] lane_rebuild_count;
+  logic [TileChunks-1:0][1:0][SigW-1:0]           lane_rebuild_sig;
   logic [Positions-1:0][TileChunks-1:0] lane_wr_en;
   logic [Positions-1:0][TileChunks-1:0][TableAddrW-1:0] lane_wr_addr;
   logic [Positions-1:0][TileChunks-1:0][1:0][1:0]       lane_wr_mask;
@@ -429,6 +445,18 @@ module dacl_update_engine
             .lane_engine_vec_done      (lane_vec_done[position][chunk]),
             .lane_engine_vec_fail      (lane_vec_fail[position][chunk]),
             .lane_engine_error         (lane_error[position][chunk]),
+            .engine_lane_scrub_start         (lane_scrub_start[position][chunk]),
+            .engine_lane_scrub_id            (lane_scrub_id),
+            .lane_engine_scrub_done          (lane_scrub_done[position][chunk]),
+            .lane_engine_scrub_corrected     (lane_scrub_corrected[position][chunk]),
+            .lane_engine_scrub_uncorrectable (lane_scrub_uncorrectable[position][chunk]),
+            .lane_engine_rebuild_req         (lane_rebuild_req[position][chunk]),
+            .lane_engine_rebuild_tile        (lane_rebuild_tile[position][chunk]),
+            .lane_engine_rebuild_pair        (lane_rebuild_pair[position][chunk]),
+            .engine_lane_rebuild_write       (lane_rebuild_write[position][chunk]),
+            .engine_lane_rebuild_drop        (lane_rebuild_drop[position][chunk]),
+            .engine_lane_rebuild_count       (lane_rebuild_count[chunk]),
+            .engine_lane_rebuild_sig         (lane_rebuild_sig[chunk]),
             .engine_lane_inject        (inject_lane &&
                                       32'(regs_unit_inject.tile) % GangTiles == position),
             .engine_lane_inject_tile   (2'(32'(regs_unit_inject.tile) / GangTiles)),
@@ -447,11 +475,22 @@ module dacl_update_engine
         assign lane_inject_done[position][chunk]   = 1'b0;
         assign lane_corrected[position][chunk]     = 1'b0;
         assign lane_uncorrectable[position][chunk] = 1'b0;
+        assign lane_scrub_done[position][chunk]    = 1'b0;
+        assign lane_rebuild_req[position][chunk]   = 1'b0;
+        assign lane_rebuild_tile[position][chunk]  = '0;
+        assign lane_rebuild_pair[position][chunk]  = '0;
+        assign lane_scrub_corrected[position][chunk]     = '0;
+        assign lane_scrub_uncorrectable[position][chunk] = '0;
         assign lane_wr_en[position][chunk]         = 1'b0;
         assign lane_wr_addr[position][chunk]       = '0;
         assign lane_wr_mask[position][chunk]       = '0;
         assign lane_wr_data[position][chunk]       = '0;
         assign lane_vec_req[position][chunk]       = '0;
+
+        logic unused_lane;
+        assign unused_lane = lane_scrub_start[position][chunk] ^
+                             lane_rebuild_write[position][chunk] ^
+                             lane_rebuild_drop[position][chunk];
       end
     end
   end
@@ -469,6 +508,54 @@ module dacl_update_engine
   assign engine_top_init_done    = &lane_init_done;
   assign engine_regs_inject_done = |lane_inject_done || profile_inject_done;
 
+  // Scrub steps and rebuilds start only while no command runs or waits, and
+  // a rebuild stops when one arrives
+  logic                                      engine_idle;
+  logic                                      rebuild_slot_req;
+  logic       [NumTiles-1:0]                 rebuild_select;
+  chunk_req_t [NumTiles-1:0][TileChunks-1:0] rebuild_chunk_req;
+  vec_req_t   [NumTiles-1:0][TileChunks-1:0] rebuild_vec_req;
+
+  assign engine_idle = engine_top_init_done && !engine_regs_busy && !queue_engine_cmd_valid;
+
+  dacl_update_rebuild #(
+      .NumTiles (NumTiles)
+  ) u_rebuild (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .engine_rebuild_idle      (engine_idle),
+      .lane_rebuild_req         (lane_rebuild_req),
+      .lane_rebuild_tile        (lane_rebuild_tile),
+      .lane_rebuild_pair        (lane_rebuild_pair),
+      .rebuild_lane_write       (lane_rebuild_write),
+      .rebuild_lane_drop        (lane_rebuild_drop),
+      .rebuild_lane_count       (lane_rebuild_count),
+      .rebuild_lane_sig         (lane_rebuild_sig),
+      .rebuild_tile_select      (rebuild_select),
+      .rebuild_tile_chunk_req   (rebuild_chunk_req),
+      .tile_rebuild_chunk_rsp   (tile_engine_chunk_rsp),
+      .rebuild_tile_vec_req     (rebuild_vec_req),
+      .tile_rebuild_vec_take    (tile_engine_vec_take),
+      .tile_rebuild_vec_rsp     (tile_engine_vec_rsp),
+      .rebuild_ingress_slot_req (rebuild_slot_req)
+  );
+
+  dacl_update_scrub #(
+      .NumTiles (NumTiles)
+  ) u_scrub (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .engine_scrub_idle        (engine_idle),
+      .scrub_engine_req         (scrub_engine_req),
+      .engine_scrub_rsp         (engine_scrub_rsp),
+      .scrub_lane_start         (lane_scrub_start),
+      .scrub_lane_id            (lane_scrub_id),
+      .lane_scrub_done          (lane_scrub_done),
+      .lane_scrub_corrected     (lane_scrub_corrected),
+      .lane_scrub_uncorrectable (lane_scrub_uncorrectable),
+      .profile_scrub_bad        (profile_bad)
+  );
+
   dacl_update_err_report u_err_report (
       .lane_report_corrected     (lane_corrected),
       .lane_report_uncorrectable (lane_uncorrectable),
@@ -481,6 +568,8 @@ module dacl_update_engine
   // ==========================================================================
 
   logic [NumTiles-1:0][TileChunks-1:0] table_select_q;
+  chunk_req_t [NumTiles-1:0][TileChunks-1:0] seq_chunk_req;
+  vec_req_t   [NumTiles-1:0][TileChunks-1:0] seq_vec_req;
 
   dacl_update_table_seq #(
       .NumTiles (NumTiles)
@@ -506,10 +595,18 @@ module dacl_update_engine
       .lane_wr_mask          (lane_wr_mask),
       .lane_wr_data          (lane_wr_data),
       .lane_vec_req          (lane_vec_req),
-      .engine_tile_chunk_req (engine_tile_chunk_req),
+      .engine_tile_chunk_req (seq_chunk_req),
       .tile_engine_chunk_rsp (tile_engine_chunk_rsp),
-      .engine_tile_vec_req   (engine_tile_vec_req)
+      .engine_tile_vec_req   (seq_vec_req)
   );
+
+  // A rebuild takes the ports of its tile
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_rebuild_port
+    assign engine_tile_chunk_req[tile] = rebuild_select[tile] ? rebuild_chunk_req[tile] :
+                                                                 seq_chunk_req[tile];
+    assign engine_tile_vec_req[tile]   = rebuild_select[tile] ? rebuild_vec_req[tile] :
+                                                                 seq_vec_req[tile];
+  end
 
   // ==========================================================================
   // Boundary scan captures
@@ -1622,6 +1719,7 @@ module dacl_update_engine
                          record_active_q.stale, record_active_q.prio, tcam_shadow_q.counter_gen};
 
   assign engine_ingress_slot_req  = (lane_mode_q && (state_q == S_VECTOR || state_q == S_FILL)) ||
-                                    action_pending_q || counter_pending_q || slot_wanted_q;
+                                    action_pending_q || counter_pending_q || slot_wanted_q ||
+                                    rebuild_slot_req;
 
 endmodule

@@ -57,6 +57,22 @@ module dacl_update_lane
     output logic                  lane_engine_vec_fail,
     output logic                  lane_engine_error,
 
+    // Metadata scrub
+    input  logic                  engine_lane_scrub_start,
+    input  logic [VecIdW-1:0]     engine_lane_scrub_id,
+    output logic                  lane_engine_scrub_done,
+    output logic [2:0]            lane_engine_scrub_corrected,
+    output logic [2:0]            lane_engine_scrub_uncorrectable,
+
+    // Metadata rebuild
+    output logic                           lane_engine_rebuild_req,
+    output logic [1:0]                     lane_engine_rebuild_tile,
+    output logic [VecIdW-2:0]              lane_engine_rebuild_pair,
+    input  logic                           engine_lane_rebuild_write,
+    input  logic                           engine_lane_rebuild_drop,
+    input  logic [1:0][1:0][RefCountW-1:0] engine_lane_rebuild_count,
+    input  logic [1:0][SigW-1:0]           engine_lane_rebuild_sig,
+
     // Error injection and reports
     input  logic                  engine_lane_inject,
     input  logic [1:0]            engine_lane_inject_tile,
@@ -146,29 +162,43 @@ module dacl_update_lane
   logic                           meta_load_error;
   logic                           meta_busy;
 
-  dacl_update_lane_meta u_meta (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .meta_lane_init_done     (lane_init_done),
-      .meta_lane_busy          (meta_busy),
-      .lane_meta_target        (engine_lane_target),
-      .lane_meta_shadow_bank   (engine_lane_shadow_bank),
-      .lane_meta_load          (engine_lane_load),
-      .lane_meta_writeback     (engine_lane_writeback),
-      .lane_meta_resync        (engine_lane_resync),
-      .lane_meta_count         (count_q),
-      .lane_meta_sig           (sig_q),
-      .meta_lane_load_valid    (meta_load_valid),
-      .meta_lane_load_pair     (meta_load_pair),
-      .meta_lane_load_count    (meta_load_count),
-      .meta_lane_load_sig      (meta_load_sig),
-      .meta_lane_load_error    (meta_load_error),
-      .lane_meta_inject        (engine_lane_inject),
-      .lane_meta_inject_tile   (engine_lane_inject_tile),
-      .lane_meta_inject_mask   (engine_lane_inject_mask),
-      .meta_lane_inject_done   (lane_engine_inject_done),
-      .meta_lane_corrected     (lane_engine_corrected),
-      .meta_lane_uncorrectable (lane_engine_uncorrectable)
+  dacl_update_lane_meta #(
+      .LaneTiles (LaneTiles)
+  ) u_meta (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .meta_lane_init_done           (lane_init_done),
+      .meta_lane_busy                (meta_busy),
+      .lane_meta_target              (engine_lane_target),
+      .lane_meta_shadow_bank         (engine_lane_shadow_bank),
+      .lane_meta_load                (engine_lane_load),
+      .lane_meta_writeback           (engine_lane_writeback),
+      .lane_meta_resync              (engine_lane_resync),
+      .lane_meta_count               (count_q),
+      .lane_meta_sig                 (sig_q),
+      .meta_lane_load_valid          (meta_load_valid),
+      .meta_lane_load_pair           (meta_load_pair),
+      .meta_lane_load_count          (meta_load_count),
+      .meta_lane_load_sig            (meta_load_sig),
+      .meta_lane_load_error          (meta_load_error),
+      .lane_meta_scrub_start         (engine_lane_scrub_start),
+      .lane_meta_scrub_id            (engine_lane_scrub_id),
+      .meta_lane_scrub_done          (lane_engine_scrub_done),
+      .meta_lane_scrub_corrected     (lane_engine_scrub_corrected),
+      .meta_lane_scrub_uncorrectable (lane_engine_scrub_uncorrectable),
+      .meta_lane_rebuild_req         (lane_engine_rebuild_req),
+      .meta_lane_rebuild_tile        (lane_engine_rebuild_tile),
+      .meta_lane_rebuild_pair        (lane_engine_rebuild_pair),
+      .lane_meta_rebuild_write       (engine_lane_rebuild_write),
+      .lane_meta_rebuild_drop        (engine_lane_rebuild_drop),
+      .lane_meta_rebuild_count       (engine_lane_rebuild_count),
+      .lane_meta_rebuild_sig         (engine_lane_rebuild_sig),
+      .lane_meta_inject              (engine_lane_inject),
+      .lane_meta_inject_tile         (engine_lane_inject_tile),
+      .lane_meta_inject_mask         (engine_lane_inject_mask),
+      .meta_lane_inject_done         (lane_engine_inject_done),
+      .meta_lane_corrected           (lane_engine_corrected),
+      .meta_lane_uncorrectable       (lane_engine_uncorrectable)
   );
 
   // ==========================================================================
@@ -724,7 +754,6 @@ module dacl_update_lane
   assign lane_engine_busy     = meta_busy;
 
   logic unused_tiles;
-  assign unused_tiles = (LaneTiles == 0) ^ tile_lane_chunk_rsp.repair_busy ^ stay_q[0] ^
-                        target_q[0];
+  assign unused_tiles = tile_lane_chunk_rsp.repair_busy ^ stay_q[0] ^ target_q[0];
 
 endmodule

@@ -81,6 +81,8 @@ module dacl_update_profile
 
   profile_word_t [1:0][NumTiles-1:0] word_q;
   profile_word_t [NumTiles-1:0]      written;
+  profile_word_t [1:0][NumTiles-1:0] fixed;
+  logic          [1:0][NumTiles-1:0] repair;
 
   // An injection flips the lowest tile written in its cycle
   always_comb begin
@@ -107,6 +109,8 @@ module dacl_update_profile
         end else if (shadow_bank == 1'(bank) &&
                      (engine_profile_resync || engine_profile_wr_en[tile])) begin
           word_q[bank][tile] <= written[tile];
+        end else if (repair[bank][tile]) begin
+          word_q[bank][tile] <= fixed[bank][tile];
         end
       end
     end
@@ -134,6 +138,19 @@ module dacl_update_profile
           .single_error   (single[bank][tile]),
           .double_error   (double[bank][tile])
       );
+
+      dacl_secded_enc #(
+          .DataW (ProfileW)
+      ) u_encode_fixed (
+          .data  (corrected),
+          .check (fixed[bank][tile].check)
+      );
+
+      // A single-bit error is written back corrected in the next cycle,
+      // unless the engine writes that word then
+      assign fixed[bank][tile].data  = corrected;
+      assign repair[bank][tile]      = single[bank][tile] &&
+          !(shadow_bank == 1'(bank) && (engine_profile_resync || engine_profile_wr_en[tile]));
 
       assign profile_unit_value[bank][tile] = profile_e'(corrected);
       assign profile_unit_bad[bank][tile]   = double[bank][tile];
