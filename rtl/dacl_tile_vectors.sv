@@ -438,12 +438,20 @@ module dacl_tile_vectors
   // Candidates and responses
   // ==========================================================================
 
+  // A read also compares the stored vector with the candidate it replaces,
+  // so the lane can confirm a match of the previous candidate in the same
+  // slot. Before the first read of a chunk the candidate is unknown and the
+  // read answers not equal.
   for (genvar c = 0; c < TileChunks; c++) begin : g_response
     logic respond;
     logic stored_bit;
+    logic candidate_valid_q;
+    logic compare_now;
 
-    assign respond    = pipe_en && (vec_op_p10[c] != VEC_NOP);
-    assign stored_bit = vec_data_p10[c][set_slot_p10[c]];
+    assign respond     = pipe_en && (vec_op_p10[c] != VEC_NOP);
+    assign stored_bit  = vec_data_p10[c][set_slot_p10[c]];
+    assign compare_now = (vec_op_p10[c] == VEC_COMPARE) ||
+                         (vec_op_p10[c] == VEC_READ_SET && candidate_valid_q);
 
     assign vec_engine_read_p10[c] = respond && (vec_op_p10[c] != VEC_WRITE);
 
@@ -456,12 +464,19 @@ module dacl_tile_vectors
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        candidate_valid_q <= 1'b0;
+      end else if (respond && (vec_op_p10[c] == VEC_READ_SET)) begin
+        candidate_valid_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         tile_engine_vec_rsp[c] <= '0;
       end else begin
         tile_engine_vec_rsp[c].valid <= respond;
         if (respond) begin
-          tile_engine_vec_rsp[c].equal <= (vec_op_p10[c] == VEC_COMPARE) &&
-                                          (vec_data_p10[c] == candidate_q[c]);
+          tile_engine_vec_rsp[c].equal <= compare_now && (vec_data_p10[c] == candidate_q[c]);
           tile_engine_vec_rsp[c].changed <= (vec_op_p10[c] == VEC_READ_SET) &&
                                             (stored_bit != set_value_p10[c]);
           tile_engine_vec_rsp[c].uncorrectable <= (vec_op_p10[c] != VEC_WRITE) &&

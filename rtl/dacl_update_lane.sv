@@ -458,7 +458,8 @@ module dacl_update_lane
     VEC_WRITE_WAIT,
     VEC_DONE,
     VEC_FAIL,
-    VEC_CHECK
+    VEC_CHECK,
+    VEC_CHAIN_WAIT
   } vec_state_e;
 
   vec_state_e         vec_state_q;
@@ -487,22 +488,64 @@ module dacl_update_lane
   logic               pair_skip;
   logic               pair_stay;
   logic [VecIdW:0]    deferred_count_q;
+  logic [VecIds-1:0]  bit_known_q;
+  logic [VecIds-1:0]  bit_held_q;
+  logic [VecIds-1:0]  pair_excluded;
+  logic [VecIds-1:0]  chain_excluded;
+  logic [VecIds-1:0]  match_live;
+  logic [VecIds-1:0]  chain_live;
+  logic [VecIds-1:0]  next_onehot;
+  logic               chain_ok;
+  logic               chain_start;
+  logic               chain_now;
+  logic               chain_stay;
+  logic               chain_defer;
+  logic               chain_done;
+  logic [VecIdW-1:0]  chain_id_q;
+  logic               chain_bit_q;
+  logic [SigW-1:0]    chain_sig_q;
+  logic [VecIds-1:0]  chain_match_q;
   logic [VecIdW:0]    vacant_count_q;
   logic [1:0]         check_wait_q;
 
   assign rsp_now  = vec_wait_q && tile_lane_vec_rsp.valid;
   assign first_id = (touched_set_q != '0) ? lowest(touched_set_q) : lowest(touched_clear_q);
 
+  // A compare is left out when the slot bit already read from the stored
+  // vector differs from the candidate's, because it cannot be equal
+  assign pair_excluded  = bit_known_q & (bit_held_q ^ {VecIds{pair_bit_q}});
+  assign chain_excluded = bit_known_q & (bit_held_q ^ {VecIds{chain_bit_q}});
+  assign match_live     = match_q & ~pair_excluded;
+  assign chain_live     = chain_match_q & ~chain_excluded;
+
   always_comb begin
-    match_rest = match_q;
+    match_rest = match_live;
     match_rest[compare_id_q] = 1'b0;
   end
+
+  for (genvar id = 0; id < VecIds; id++) begin : g_next_onehot
+    assign next_onehot[id] = next_id_q == VecIdW'(id);
+  end
+
+  // When the only match left is the next pair's ID and a failed compare
+  // would defer the pair, the next pair's read stands in for the compare
+  assign chain_ok = !fill_q && !free_any_q && next_valid_q && next_age_q == 2'd2 &&
+                    next_id_q != pair_id_q && match_live == next_onehot;
+  assign chain_start = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
+                       vec_state_q == VEC_READ_WAIT && tile_lane_vec_rsp.changed && chain_ok;
+
+  assign chain_now   = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
+                       vec_state_q == VEC_CHAIN_WAIT;
+  assign chain_stay  = chain_now && !tile_lane_vec_rsp.changed;
+  assign chain_defer = chain_now && tile_lane_vec_rsp.changed && chain_live == '0 && !free_any_q;
+  assign chain_done  = chain_stay || chain_defer;
 
   // A pair that needs a new ID while the pool is empty is deferred to the
   // fill pass. There a partial purge leaves it as it is.
   assign no_room = rsp_now && !tile_lane_vec_rsp.uncorrectable && !free_any_q &&
-      ((vec_state_q == VEC_READ_WAIT && tile_lane_vec_rsp.changed && match_q == '0) ||
-       (vec_state_q == VEC_COMPARE_WAIT && !tile_lane_vec_rsp.equal && match_rest == '0));
+      ((vec_state_q == VEC_READ_WAIT && tile_lane_vec_rsp.changed && match_live == '0) ||
+       (vec_state_q == VEC_COMPARE_WAIT && !tile_lane_vec_rsp.equal && match_rest == '0) ||
+       (vec_state_q == VEC_CHAIN_WAIT && !tile_lane_vec_rsp.equal));
   assign pair_defer = no_room && !fill_q;
   assign pair_skip  = no_room && fill_q && engine_lane_greedy;
   assign pair_stay  = pair_skip || (rsp_now && !tile_lane_vec_rsp.uncorrectable &&
@@ -511,7 +554,8 @@ module dacl_update_lane
   assign pair_complete = pair_defer || pair_skip ||
       (rsp_now && !tile_lane_vec_rsp.uncorrectable &&
        ((vec_state_q == VEC_READ_WAIT && !tile_lane_vec_rsp.changed) ||
-        (vec_state_q == VEC_COMPARE_WAIT && tile_lane_vec_rsp.equal) ||
+        ((vec_state_q == VEC_COMPARE_WAIT || vec_state_q == VEC_CHAIN_WAIT) &&
+         tile_lane_vec_rsp.equal) ||
         vec_state_q == VEC_WRITE_WAIT));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -533,6 +577,7 @@ module dacl_update_lane
   // ==========================================================================
 
   logic              alloc_take;
+  logic              read_now;
   logic              map_write;
   logic [VecIdW-1:0] map_value;
   logic              adjust_apply;
@@ -541,9 +586,12 @@ module dacl_update_lane
   assign alloc_take   = vec_state_q == VEC_WRITE_WAIT && tile_lane_vec_take &&
                         vec_req_q.op == VEC_WRITE;
   assign map_write    = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
-                        ((vec_state_q == VEC_COMPARE_WAIT && tile_lane_vec_rsp.equal) ||
+                        (((vec_state_q == VEC_COMPARE_WAIT || vec_state_q == VEC_CHAIN_WAIT) &&
+                          tile_lane_vec_rsp.equal) ||
                          vec_state_q == VEC_WRITE_WAIT);
-  assign map_value    = (vec_state_q == VEC_COMPARE_WAIT) ? compare_id_q : write_id_q;
+  assign map_value    = (vec_state_q == VEC_WRITE_WAIT) ? write_id_q : compare_id_q;
+  assign read_now     = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
+                        vec_state_q == VEC_READ_WAIT;
   assign adjust_apply = engine_lane_adjust && engine_lane_adjust_inc != engine_lane_adjust_dec;
   assign load_word[0] = lane_meta_t'(meta_rd_data[0]);
   assign load_word[1] = lane_meta_t'(meta_rd_data[1]);
@@ -553,6 +601,7 @@ module dacl_update_lane
 
     logic                 load_hit;
     logic                 pair_hit;
+    logic                 chain_hit;
     logic [1:0]           walk_set;
     logic [1:0]           walk_clear;
     logic [1:0]           walk_keep;
@@ -562,6 +611,7 @@ module dacl_update_lane
 
     assign load_hit = meta_load_valid_q && meta_rd_addr_q[HalfIdW-1:0] == Id[VecIdW-1:1];
     assign pair_hit = pair_id_q == Id;
+    assign chain_hit = chain_id_q == Id;
 
     for (genvar entry = 0; entry < 2; entry++) begin : g_walk
       assign walk_set[entry]   = walk_q && !word_error_q[entry] && entry_old[entry] == Id &&
@@ -634,14 +684,16 @@ module dacl_update_lane
           touched_set_q[id] <= deferred_set_q[id];
         end else if (|walk_set) begin
           touched_set_q[id] <= 1'b1;
-        end else if (pair_complete && pair_hit && pair_bit_q) begin
+        end else if ((pair_complete && pair_hit && pair_bit_q) ||
+                     (chain_done && chain_hit && chain_bit_q)) begin
           touched_set_q[id] <= 1'b0;
         end
         if (engine_lane_vec_fill) begin
           touched_clear_q[id] <= deferred_clear_q[id];
         end else if (|walk_clear) begin
           touched_clear_q[id] <= 1'b1;
-        end else if (pair_complete && pair_hit && !pair_bit_q) begin
+        end else if ((pair_complete && pair_hit && !pair_bit_q) ||
+                     (chain_done && chain_hit && !chain_bit_q)) begin
           touched_clear_q[id] <= 1'b0;
         end
         if (map_write && pair_hit && pair_bit_q) begin
@@ -669,19 +721,42 @@ module dacl_update_lane
         if (engine_lane_vec_fill) begin
           deferred_set_q[id]   <= 1'b0;
           deferred_clear_q[id] <= 1'b0;
-        end else if (pair_defer && pair_hit) begin
-          if (pair_bit_q) begin
+        end else begin
+          if ((pair_defer && pair_hit && pair_bit_q) ||
+              (chain_defer && chain_hit && chain_bit_q)) begin
             deferred_set_q[id] <= 1'b1;
-          end else begin
+          end
+          if ((pair_defer && pair_hit && !pair_bit_q) ||
+              (chain_defer && chain_hit && !chain_bit_q)) begin
             deferred_clear_q[id] <= 1'b1;
           end
         end
-        if (|walk_keep || (pair_stay && pair_hit)) begin
+        if (|walk_keep || (pair_stay && pair_hit) || (chain_stay && chain_hit)) begin
           stay_q[id] <= 1'b1;
         end
         if (map_write && map_value == Id) begin
           target_q[id] <= 1'b1;
         end
+      end
+    end
+
+    // Slot bit of the stored vector, once read or written
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bit_known_q[id] <= 1'b0;
+        bit_held_q[id]  <= 1'b0;
+      end else if (engine_lane_load) begin
+        bit_known_q[id] <= 1'b0;
+        bit_held_q[id]  <= 1'b0;
+      end else if (alloc_take && write_id_q == Id) begin
+        bit_known_q[id] <= 1'b1;
+        bit_held_q[id]  <= pair_bit_q;
+      end else if (read_now && pair_hit) begin
+        bit_known_q[id] <= 1'b1;
+        bit_held_q[id]  <= pair_bit_q ^ tile_lane_vec_rsp.changed;
+      end else if (chain_now && chain_hit) begin
+        bit_known_q[id] <= 1'b1;
+        bit_held_q[id]  <= chain_bit_q ^ tile_lane_vec_rsp.changed;
       end
     end
   end
@@ -700,8 +775,9 @@ module dacl_update_lane
       vacant_count_q <= (VecIdW + 1)'($countones(vacant));
       if (engine_lane_load || engine_lane_vec_fill) begin
         deferred_count_q <= '0;
-      end else if (pair_defer) begin
-        deferred_count_q <= deferred_count_q + 1'b1;
+      end else if (pair_defer || chain_defer) begin
+        deferred_count_q <= deferred_count_q + (VecIdW + 1)'(pair_defer) +
+                            (VecIdW + 1)'(chain_defer);
       end
       if (vec_state_q == VEC_CHECK) begin
         check_wait_q <= check_wait_q + 1'b1;
@@ -732,6 +808,10 @@ module dacl_update_lane
       match_q      <= '0;
       compare_id_q <= '0;
       write_id_q   <= '0;
+      chain_id_q    <= '0;
+      chain_bit_q   <= 1'b0;
+      chain_sig_q   <= '0;
+      chain_match_q <= '0;
     end else begin
 
       // Read errors of this command
@@ -784,9 +864,18 @@ module dacl_update_lane
             if (tile_lane_vec_rsp.uncorrectable) begin
               vec_state_q <= VEC_DONE;
             end else if (tile_lane_vec_rsp.changed) begin
-              if (match_q != '0) begin
-                compare_id_q <= lowest(match_q);
-                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(match_q), bit_value: 1'b0,
+              if (chain_ok) begin
+                compare_id_q  <= next_id_q;
+                chain_id_q    <= next_id_q;
+                chain_bit_q   <= next_bit_q;
+                chain_sig_q   <= next_sig_q;
+                chain_match_q <= next_match_q;
+                vec_req_q     <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
+                                   slot: engine_lane_slot};
+                vec_state_q   <= VEC_CHAIN_WAIT;
+              end else if (match_live != '0) begin
+                compare_id_q <= lowest(match_live);
+                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(match_live), bit_value: 1'b0,
                                   slot: engine_lane_slot};
                 vec_state_q  <= VEC_COMPARE_WAIT;
               end else if (free_any_q) begin
@@ -826,6 +915,46 @@ module dacl_update_lane
         VEC_WRITE_WAIT: begin
         end
 
+        // The response confirms or refutes the earlier pair's match and
+        // carries the read of the chained pair, which then continues alone
+        VEC_CHAIN_WAIT: begin
+          if (rsp_now) begin
+            if (tile_lane_vec_rsp.uncorrectable) begin
+              vec_state_q <= VEC_DONE;
+            end else if (chain_done) begin
+              if (next_age_q == 2'd2 && !next_valid_q) begin
+                vec_state_q <= VEC_CHECK;
+              end else if (next_age_q == 2'd2) begin
+                pair_id_q    <= next_id_q;
+                pair_bit_q   <= next_bit_q;
+                target_sig_q <= next_sig_q;
+                match_q      <= next_match_q;
+                vec_req_q    <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
+                                  slot: engine_lane_slot};
+                vec_state_q  <= VEC_READ_WAIT;
+              end else begin
+                vec_state_q <= VEC_PICK;
+              end
+            end else begin
+              pair_id_q    <= chain_id_q;
+              pair_bit_q   <= chain_bit_q;
+              target_sig_q <= chain_sig_q;
+              match_q      <= chain_match_q;
+              if (chain_live != '0) begin
+                compare_id_q <= lowest(chain_live);
+                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(chain_live), bit_value: 1'b0,
+                                  slot: engine_lane_slot};
+                vec_state_q  <= VEC_COMPARE_WAIT;
+              end else begin
+                write_id_q  <= free_first_q;
+                vec_req_q   <= '{op: VEC_WRITE, id: free_first_q, bit_value: 1'b0,
+                                 slot: engine_lane_slot};
+                vec_state_q <= VEC_WRITE_WAIT;
+              end
+            end
+          end
+        end
+
         VEC_CHECK: begin
           if (check_wait_q == 2'd2) begin
             vec_state_q <= (deferred_count_q > vacant_count_q) ? VEC_FAIL : VEC_DONE;
@@ -847,7 +976,7 @@ module dacl_update_lane
 
       // Pair finished: the next pair's read goes out in the same cycle when
       // its signature matches are ready, else it is picked afresh
-      if (pair_complete) begin
+      if (pair_complete && vec_state_q != VEC_CHAIN_WAIT) begin
         if (next_age_q == 2'd2 && !next_valid_q) begin
           vec_state_q <= VEC_CHECK;
         end else if (next_age_q == 2'd2) begin
@@ -879,6 +1008,11 @@ module dacl_update_lane
     end else begin
       pending_clear[pair_id_q] = 1'b0;
     end
+    if (vec_state_q == VEC_CHAIN_WAIT && chain_bit_q) begin
+      pending_set[chain_id_q] = 1'b0;
+    end else if (vec_state_q == VEC_CHAIN_WAIT) begin
+      pending_clear[chain_id_q] = 1'b0;
+    end
   end
 
   for (genvar id = 0; id < VecIds; id++) begin : g_next_match
@@ -900,7 +1034,7 @@ module dacl_update_lane
       next_sig_q   <= sig_q[(pending_set != '0) ? lowest(pending_set) : lowest(pending_clear)] ^
                       engine_lane_slot_sig;
       next_match_q <= next_match;
-      if (vec_state_q == VEC_PICK || pair_complete) begin
+      if (vec_state_q == VEC_PICK || pair_complete || chain_start) begin
         next_age_q <= '0;
       end else if (next_age_q != 2'd2) begin
         next_age_q <= next_age_q + 1'b1;

@@ -446,13 +446,14 @@ module dacl_update_lane_formal
   localparam logic [3:0] VecWriteWait = 4'd5;
   localparam logic [3:0] VecDone = 4'd6;
   localparam logic [3:0] VecFail = 4'd7;
+  localparam logic [3:0] VecChainWait = 4'd9;
 
   logic in_vector;
   logic vec_waiting;
   logic vec_busy;
 
   assign vec_waiting = dut.vec_state_q == VecReadWait || dut.vec_state_q == VecCompareWait ||
-                       dut.vec_state_q == VecWriteWait;
+                       dut.vec_state_q == VecWriteWait || dut.vec_state_q == VecChainWait;
   assign in_vector = phase_q == PHASE_VECTOR || phase_q == PHASE_VECTOR_DONE ||
                      phase_q == PHASE_REWRITE;
   assign vec_busy  = dut.vec_state_q != VecIdle && dut.vec_state_q != VecDone &&
@@ -484,8 +485,8 @@ module dacl_update_lane_formal
       a_no_fill : assert (!dut.fill_q);
       a_alloc_in_phase : assert (dut.alloc_q == '0 || in_vector);
       a_free_fresh :
-      assert (!(dut.vec_state_q == VecReadWait ||
-          dut.vec_state_q == VecCompareWait) ||
+      assert (!(dut.vec_state_q == VecReadWait || dut.vec_state_q == VecCompareWait ||
+          dut.vec_state_q == VecChainWait) ||
           dut.free_any_q == (dut.free_ids != '0) &&
           (!dut.free_any_q || dut.free_ids[dut.free_first_q]));
     end

@@ -36,6 +36,7 @@ class TileModel:
         self.ids = [[[[0, 0], [0, 0]] for _ in range(WORDS)] for _ in range(TILE_CHUNKS)]
         self.vectors = [[0] * 64 for _ in range(TILE_CHUNKS)]
         self.candidate = [0] * TILE_CHUNKS
+        self.loaded = [False] * TILE_CHUNKS
 
     def chunk_values(self, profile, v6_chunks, v4_chunks):
         if profile == PROFILE_IPV6:
@@ -58,8 +59,10 @@ class TileModel:
         stored = self.vectors[chunk][vec_id]
         if op == VEC_READ_SET:
             changed = ((stored >> slot) & 1) != bit_value
+            equal = self.loaded[chunk] and stored == self.candidate[chunk]
             self.candidate[chunk] = (stored & ~(1 << slot)) | (bit_value << slot)
-            return {"valid": 1, "equal": 0, "changed": int(changed), "uncorrectable": 0}
+            self.loaded[chunk] = True
+            return {"valid": 1, "equal": int(equal), "changed": int(changed), "uncorrectable": 0}
         if op == VEC_COMPARE:
             return {"valid": 1, "equal": int(stored == self.candidate[chunk]), "changed": 0,
                     "uncorrectable": 0}
