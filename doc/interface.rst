@@ -887,11 +887,12 @@ or gang. If the full purge fits the budget in every chunk memory, the slot
 ends free and the completion is ``DONE``.
 
 Otherwise, in each chunk memory, the vectors that hold bit ``s`` are taken
-in ascending order of their current ID. Each is cleaned if the budget still
-holds after it, and skipped otherwise. Cleaning a vector moves every shadow
-entry that points at it to the vector equal to it with bit ``s`` cleared,
-an existing one if one is equal, else a new ID. The slot is then stale and
-the completion is ``DONE_STALE``.
+in ascending order of the lowest chunk value whose shadow entry points at
+each. Each is cleaned if the budget still holds after it, and skipped
+otherwise. Cleaning a vector moves every shadow entry that points at it to
+the vector equal to it with bit ``s`` cleared, an existing one if one is
+equal, else a new ID. The slot is then stale and the completion is
+``DONE_STALE``.
 
 8 Completions
 =============

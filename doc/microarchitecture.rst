@@ -109,9 +109,11 @@ Each chunk of a tile has a 256-bit candidate register. The operations are:
 * ``VEC_READ_SET``: the candidate is loaded with vector ``id``, with bit
   ``slot`` forced to ``bit_value``. The response ``changed`` bit is set when
   that bit of the stored vector differed from ``bit_value``, and
-  ``uncorrectable`` reports an uncorrectable read. A purge uses
-  ``bit_value = 0`` on every referenced vector, so it needs no copy of the
-  deleted rule.
+  ``uncorrectable`` reports an uncorrectable read. The ``equal`` bit is set
+  when the stored vector equals the candidate it replaces, which makes the
+  read a compare for the previous candidate as well. Before the first read
+  of a chunk after reset ``equal`` is clear. A purge uses ``bit_value = 0``
+  on every referenced vector, so it needs no copy of the deleted rule.
 * ``VEC_COMPARE``: the response ``equal`` bit is set when vector ``id``
   equals the candidate.
 * ``VEC_WRITE``: vector ``id`` is written with the candidate and fresh check
@@ -124,6 +126,19 @@ tile does not take a request in which any chunk asks for ``VEC_COMPARE`` or
 request stays pending and is taken by a later maintenance slot, so a
 compare or write always uses the loaded candidate. The bound checker asserts
 this rule (``assert_candidate_ready`` in ``dacl_tile_vectors_checker``).
+
+The update lane (``dacl_update_lane``) keeps one operation outstanding and
+decides the next one in the cycle the response arrives, from registered
+state. The next pair, its signature and its matches are prepared three
+cycles ahead. Under full lookup load a response arrives three cycles after
+the take, so the lane uses every maintenance slot. Two rules save slots
+without changing any outcome:
+
+* A match whose slot bit has already been read or written, and differs from
+  the candidate's, is not compared.
+* When the only match left is the ID of the next pair and a failed compare
+  would defer the pair, the next pair's ``VEC_READ_SET`` is sent instead and
+  its ``equal`` bit decides the match.
 
 5 Chunk-table engine port
 =========================
@@ -476,8 +491,8 @@ following table.
    * - Unit
      - Contents
    * - ``dacl_update_lane``
-     - One lane: metadata RAMs, reference counts, signatures and the vector
-       port sequence
+     - One lane: metadata RAMs, reference counts, signatures, the purge
+       order and the vector port sequence
    * - ``dacl_update_lane_config``
      - Key chunk value, mask and range mode of every lane for the current
        command

@@ -412,7 +412,9 @@ every lane of the target tile or gang.
    A purge touches every vector the shadow bank references, so no stored
    copy of the deleted rule is needed.
 2. Vectors. Each touched ID is loaded into the candidate with the slot bit
-   set (affected entries) or cleared (the others), in ascending ID order.
+   set (affected entries) or cleared (the others). An insert takes the IDs
+   in ascending order. A purge takes them in ascending order of the lowest
+   chunk value whose shadow entry holds each, the purge order.
    The new signature is looked up, and a match is confirmed by a compare.
    An unmatched candidate is written into an ID that no bank references.
    When none is left, the touched ID is deferred.
@@ -425,8 +427,8 @@ every lane of the target tile or gang.
    given up by the command, never one that a pending pair still has to
    read. No vector is ever written into an ID that the active bank
    references. A purge that does not fit in every lane fills as a partial
-   purge: a deferred ID may take only a given-up ID at or below its own,
-   and is left as it is when there is none.
+   purge. A deferred ID may then take only an ID given up by itself or by
+   an ID before it in purge order, and is left as it is when there is none.
 5. Rewrite. The remapped IDs are written into the shadow half of L and E,
    two entries per cycle, with the shadow counts and signatures.
 
@@ -453,7 +455,10 @@ command's start under full lookup load. The planned worst case is given in
 the following table, counting three slots per touched ID (read, a compare
 that may fail, write). A deferred ID takes a read in the vector phase and a
 read and a write in the fill, which is also three slots when its signature
-meets no false match. A deferred ID with a false match takes five.
+meets no false match. A deferred ID with a false match takes five, or four
+when the compare of the fill is left out because the slot bit of the
+matching vector is already known to differ. A compare with the ID of the
+next pair rides on that pair's read and takes no slot of its own.
 
 .. list-table::
    :header-rows: 1

@@ -121,8 +121,9 @@ module dacl_update_lane
   // once every pair is resolved, is free again within the command. It is
   // written only in the fill pass, after every lane has been found to fit
   // or the purge has been found partial, and never while a pending pair
-  // still has to read it. A partial purge takes only IDs up to the current
-  // pair, which gives the result of cleaning in ascending ID order.
+  // still has to read it. A partial purge takes only IDs given up by pairs
+  // at or before the current one in purge order, which gives the result of
+  // cleaning the vectors one by one in that order.
   for (genvar id = 1; id < VecIds; id++) begin : g_vacant
     assign vacant[id] = count_q[!engine_lane_shadow_bank][id] == '0 &&
                         count_q[engine_lane_shadow_bank][id] != '0 &&
@@ -130,11 +131,14 @@ module dacl_update_lane
   end
   assign vacant[0] = 1'b0;
 
-  logic [VecIds-1:0] upto_pair;
+  logic [VecIds-1:0]             upto_pair;
+  logic [VecIds-1:0][ChunkW-1:0] first_value_q;
+  logic [ChunkW-1:0]             pair_value;
 
+  assign pair_value   = first_value_q[pair_id_q];
   assign upto_pair[0] = 1'b1;
   for (genvar id = 1; id < VecIds; id++) begin : g_upto
-    assign upto_pair[id] = !engine_lane_greedy || VecIdW'(id) <= pair_id_q;
+    assign upto_pair[id] = !engine_lane_greedy || first_value_q[id] <= pair_value;
   end
 
   assign reuse_en  = fill_q;
@@ -150,6 +154,33 @@ module dacl_update_lane
       end
     end
     return index;
+  endfunction
+
+  // Marked ID with the lowest key, by a pairwise tree
+  function automatic logic [VecIdW-1:0] first_by_value(
+      input logic [VecIds-1:0] bits, input logic [VecIds-1:0][ChunkW-1:0] keys);
+    logic [VecIds-1:0]             marked;
+    logic [VecIds-1:0][ChunkW-1:0] key;
+    logic [VecIds-1:0][VecIdW-1:0] index;
+    marked = bits;
+    key    = keys;
+    for (int i = 0; i < VecIds; i++) begin
+      index[i] = VecIdW'(i);
+    end
+    for (int width = VecIds / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        if (marked[2*i+1] && (!marked[2*i] || key[2*i+1] < key[2*i])) begin
+          marked[i] = 1'b1;
+          key[i]    = key[2*i+1];
+          index[i]  = index[2*i+1];
+        end else begin
+          marked[i] = marked[2*i];
+          key[i]    = key[2*i];
+          index[i]  = index[2*i];
+        end
+      end
+    end
+    return index[0];
   endfunction
 
   // ==========================================================================
@@ -452,7 +483,6 @@ module dacl_update_lane
   typedef enum logic [3:0] {
     VEC_IDLE,
     VEC_PICK,
-    VEC_READ,
     VEC_READ_WAIT,
     VEC_COMPARE_WAIT,
     VEC_WRITE_WAIT,
@@ -462,13 +492,18 @@ module dacl_update_lane
     VEC_CHAIN_WAIT
   } vec_state_e;
 
+  // The next pair is chosen, its signature fetched and its matches found in
+  // three register stages, so the look-ahead is ready three cycles after
+  // the pending set last changed
+  localparam logic [1:0] LookAhead = 2'd3;
+
   vec_state_e         vec_state_q;
   vec_req_t           vec_req_q;
   logic               vec_wait_q;
   logic               pair_bit_q;
+  logic               pair_active;
   logic [SigW-1:0]    target_sig_q;
   logic [VecIds-1:0]  match_q;
-  logic [VecIds-1:0]  match_next;
   logic [VecIdW-1:0]  free_first_q;
   logic               free_any_q;
   logic [VecIdW-1:0]  compare_id_q;
@@ -476,7 +511,6 @@ module dacl_update_lane
   logic               rsp_now;
   logic               pair_complete;
   logic [VecIds-1:0]  match_rest;
-  logic [VecIdW-1:0]  first_id;
   logic               next_valid_q;
   logic [VecIdW-1:0]  next_id_q;
   logic               next_bit_q;
@@ -508,8 +542,9 @@ module dacl_update_lane
   logic [VecIdW:0]    vacant_count_q;
   logic [1:0]         check_wait_q;
 
-  assign rsp_now  = vec_wait_q && tile_lane_vec_rsp.valid;
-  assign first_id = (touched_set_q != '0) ? lowest(touched_set_q) : lowest(touched_clear_q);
+  assign rsp_now     = vec_wait_q && tile_lane_vec_rsp.valid;
+  assign pair_active = vec_state_q inside {VEC_READ_WAIT, VEC_COMPARE_WAIT, VEC_WRITE_WAIT,
+                                           VEC_CHAIN_WAIT};
 
   // A compare is left out when the slot bit already read from the stored
   // vector differs from the candidate's, because it cannot be equal
@@ -529,7 +564,7 @@ module dacl_update_lane
 
   // When the only match left is the next pair's ID and a failed compare
   // would defer the pair, the next pair's read stands in for the compare
-  assign chain_ok = !fill_q && !free_any_q && next_valid_q && next_age_q == 2'd2 &&
+  assign chain_ok = !fill_q && !free_any_q && next_valid_q && next_age_q == LookAhead &&
                     next_id_q != pair_id_q && match_live == next_onehot;
   assign chain_start = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
                        vec_state_q == VEC_READ_WAIT && tile_lane_vec_rsp.changed && chain_ok;
@@ -568,9 +603,6 @@ module dacl_update_lane
     end
   end
 
-  for (genvar id = 0; id < VecIds; id++) begin : g_match
-    assign match_next[id] = (referenced[id] || alloc_q[id]) && sig_q[id] == target_sig_q;
-  end
 
   // ==========================================================================
   // Working-set updates, one register group per ID
@@ -605,6 +637,7 @@ module dacl_update_lane
     logic [1:0]           walk_set;
     logic [1:0]           walk_clear;
     logic [1:0]           walk_keep;
+    logic [1:0]           walk_hit;
     logic [2:0]           count_up;
     logic [2:0]           count_down;
     logic [RefCountW-1:0] shadow_count;
@@ -614,6 +647,7 @@ module dacl_update_lane
     assign chain_hit = chain_id_q == Id;
 
     for (genvar entry = 0; entry < 2; entry++) begin : g_walk
+      assign walk_hit[entry]   = walk_q && !word_error_q[entry] && entry_old[entry] == Id;
       assign walk_set[entry]   = walk_q && !word_error_q[entry] && entry_old[entry] == Id &&
                                  entry_match[entry];
       assign walk_clear[entry] = walk_q && !word_error_q[entry] && entry_old[entry] == Id &&
@@ -740,6 +774,20 @@ module dacl_update_lane
       end
     end
 
+    // Lowest chunk value whose shadow entry holds the ID. Entry 0 of a word
+    // has the lower value, so it wins when both entries hold the ID.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        first_value_q[id] <= '1;
+      end else if (engine_lane_load) begin
+        first_value_q[id] <= '1;
+      end else if (walk_hit[0] && {1'b0, word_addr_q} < first_value_q[id]) begin
+        first_value_q[id] <= {1'b0, word_addr_q};
+      end else if (walk_hit[1] && {1'b1, word_addr_q} < first_value_q[id]) begin
+        first_value_q[id] <= {1'b1, word_addr_q};
+      end
+    end
+
     // Slot bit of the stored vector, once read or written
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -840,21 +888,17 @@ module dacl_update_lane
         end
 
         VEC_PICK: begin
-          if (touched_set_q != '0 || touched_clear_q != '0) begin
-            pair_id_q    <= first_id;
-            pair_bit_q   <= touched_set_q != '0;
-            target_sig_q <= sig_q[first_id] ^ engine_lane_slot_sig;
-            vec_state_q  <= VEC_READ;
-          end else begin
+          if (next_age_q == LookAhead && next_valid_q) begin
+            pair_id_q    <= next_id_q;
+            pair_bit_q   <= next_bit_q;
+            target_sig_q <= next_sig_q;
+            match_q      <= next_match_q;
+            vec_req_q    <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
+                              slot: engine_lane_slot};
+            vec_state_q  <= VEC_READ_WAIT;
+          end else if (next_age_q == LookAhead) begin
             vec_state_q <= VEC_CHECK;
           end
-        end
-
-        VEC_READ: begin
-          vec_req_q   <= '{op: VEC_READ_SET, id: pair_id_q, bit_value: pair_bit_q,
-                           slot: engine_lane_slot};
-          match_q     <= match_next;
-          vec_state_q <= VEC_READ_WAIT;
         end
 
         // A changed vector is confirmed against the first signature match,
@@ -922,9 +966,9 @@ module dacl_update_lane
             if (tile_lane_vec_rsp.uncorrectable) begin
               vec_state_q <= VEC_DONE;
             end else if (chain_done) begin
-              if (next_age_q == 2'd2 && !next_valid_q) begin
+              if (next_age_q == LookAhead && !next_valid_q) begin
                 vec_state_q <= VEC_CHECK;
-              end else if (next_age_q == 2'd2) begin
+              end else if (next_age_q == LookAhead) begin
                 pair_id_q    <= next_id_q;
                 pair_bit_q   <= next_bit_q;
                 target_sig_q <= next_sig_q;
@@ -977,9 +1021,9 @@ module dacl_update_lane
       // Pair finished: the next pair's read goes out in the same cycle when
       // its signature matches are ready, else it is picked afresh
       if (pair_complete && vec_state_q != VEC_CHAIN_WAIT) begin
-        if (next_age_q == 2'd2 && !next_valid_q) begin
+        if (next_age_q == LookAhead && !next_valid_q) begin
           vec_state_q <= VEC_CHECK;
-        end else if (next_age_q == 2'd2) begin
+        end else if (next_age_q == LookAhead) begin
           pair_id_q    <= next_id_q;
           pair_bit_q   <= next_bit_q;
           target_sig_q <= next_sig_q;
@@ -999,13 +1043,18 @@ module dacl_update_lane
   // ==========================================================================
 
   logic [VecIds-1:0] next_match;
+  logic              purge_order;
+
+  // A purge takes the vectors in ascending order of the lowest shadow entry
+  // that holds each, which the ports can see. An insert takes them by ID.
+  assign purge_order = engine_lane_purge_en && !engine_lane_match_en;
 
   always_comb begin
     pending_set   = touched_set_q;
     pending_clear = touched_clear_q;
-    if (pair_bit_q) begin
+    if (pair_active && pair_bit_q) begin
       pending_set[pair_id_q] = 1'b0;
-    end else begin
+    end else if (pair_active) begin
       pending_clear[pair_id_q] = 1'b0;
     end
     if (vec_state_q == VEC_CHAIN_WAIT && chain_bit_q) begin
@@ -1030,13 +1079,18 @@ module dacl_update_lane
     end else begin
       next_valid_q <= pending_set != '0 || pending_clear != '0;
       next_bit_q   <= pending_set != '0;
-      next_id_q    <= (pending_set != '0) ? lowest(pending_set) : lowest(pending_clear);
-      next_sig_q   <= sig_q[(pending_set != '0) ? lowest(pending_set) : lowest(pending_clear)] ^
-                      engine_lane_slot_sig;
+      if (pending_set != '0) begin
+        next_id_q <= lowest(pending_set);
+      end else if (purge_order) begin
+        next_id_q <= first_by_value(pending_clear, first_value_q);
+      end else begin
+        next_id_q <= lowest(pending_clear);
+      end
+      next_sig_q   <= sig_q[next_id_q] ^ engine_lane_slot_sig;
       next_match_q <= next_match;
-      if (vec_state_q == VEC_PICK || pair_complete || chain_start) begin
+      if (engine_lane_vec_start || engine_lane_vec_fill || pair_complete || chain_start) begin
         next_age_q <= '0;
-      end else if (next_age_q != 2'd2) begin
+      end else if (next_age_q != LookAhead) begin
         next_age_q <= next_age_q + 1'b1;
       end
     end

@@ -441,12 +441,12 @@ module dacl_update_lane_formal
 
   // Lane vector states
   localparam logic [3:0] VecIdle = 4'd0;
-  localparam logic [3:0] VecReadWait = 4'd3;
-  localparam logic [3:0] VecCompareWait = 4'd4;
-  localparam logic [3:0] VecWriteWait = 4'd5;
-  localparam logic [3:0] VecDone = 4'd6;
-  localparam logic [3:0] VecFail = 4'd7;
-  localparam logic [3:0] VecChainWait = 4'd9;
+  localparam logic [3:0] VecReadWait = 4'd2;
+  localparam logic [3:0] VecCompareWait = 4'd3;
+  localparam logic [3:0] VecWriteWait = 4'd4;
+  localparam logic [3:0] VecDone = 4'd5;
+  localparam logic [3:0] VecFail = 4'd6;
+  localparam logic [3:0] VecChainWait = 4'd8;
 
   logic in_vector;
   logic vec_waiting;
