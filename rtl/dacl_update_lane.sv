@@ -120,8 +120,9 @@ module dacl_update_lane
   // once every pair is resolved, is free again within the command. It is
   // written only in the fill pass, after every lane has been found to fit
   // or the purge has been found partial, and never while a pending pair
-  // still has to read it. A partial purge takes only IDs up to the current
-  // pair, which gives the result of cleaning in ascending ID order.
+  // still has to read it. A partial purge takes only IDs given up by pairs
+  // at or before the current one in purge order, which gives the result of
+  // cleaning the vectors one by one in that order.
   for (genvar id = 1; id < VecIds; id++) begin : g_vacant
     assign vacant[id] = count_q[!engine_lane_shadow_bank][id] == '0 &&
                         count_q[engine_lane_shadow_bank][id] != '0 &&
@@ -129,11 +130,14 @@ module dacl_update_lane
   end
   assign vacant[0] = 1'b0;
 
-  logic [VecIds-1:0] upto_pair;
+  logic [VecIds-1:0]             upto_pair;
+  logic [VecIds-1:0][ChunkW-1:0] first_value_q;
+  logic [ChunkW-1:0]             pair_value;
 
+  assign pair_value   = first_value_q[pair_id_q];
   assign upto_pair[0] = 1'b1;
   for (genvar id = 1; id < VecIds; id++) begin : g_upto
-    assign upto_pair[id] = !engine_lane_greedy || VecIdW'(id) <= pair_id_q;
+    assign upto_pair[id] = !engine_lane_greedy || first_value_q[id] <= pair_value;
   end
 
   assign reuse_en  = fill_q;
@@ -149,6 +153,33 @@ module dacl_update_lane
       end
     end
     return index;
+  endfunction
+
+  // Marked ID with the lowest key, by a pairwise tree
+  function automatic logic [VecIdW-1:0] first_by_value(
+      input logic [VecIds-1:0] bits, input logic [VecIds-1:0][ChunkW-1:0] keys);
+    logic [VecIds-1:0]             marked;
+    logic [VecIds-1:0][ChunkW-1:0] key;
+    logic [VecIds-1:0][VecIdW-1:0] index;
+    marked = bits;
+    key    = keys;
+    for (int i = 0; i < VecIds; i++) begin
+      index[i] = VecIdW'(i);
+    end
+    for (int width = VecIds / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        if (marked[2*i+1] && (!marked[2*i] || key[2*i+1] < key[2*i])) begin
+          marked[i] = 1'b1;
+          key[i]    = key[2*i+1];
+          index[i]  = index[2*i+1];
+        end else begin
+          marked[i] = marked[2*i];
+          key[i]    = key[2*i];
+          index[i]  = index[2*i];
+        end
+      end
+    end
+    return index[0];
   endfunction
 
   // ==========================================================================
@@ -293,22 +324,27 @@ module dacl_update_lane
   typedef enum logic [3:0] {
     VEC_IDLE,
     VEC_PICK,
-    VEC_READ,
     VEC_READ_WAIT,
     VEC_COMPARE_WAIT,
     VEC_WRITE_WAIT,
     VEC_DONE,
     VEC_FAIL,
-    VEC_CHECK
+    VEC_CHECK,
+    VEC_CHAIN_WAIT
   } vec_state_e;
+
+  // The next pair is chosen, its signature fetched and its matches found in
+  // three register stages, so the look-ahead is ready three cycles after
+  // the pending set last changed
+  localparam logic [1:0] LookAhead = 2'd3;
 
   vec_state_e         vec_state_q;
   vec_req_t           vec_req_q;
   logic               vec_wait_q;
   logic               pair_bit_q;
+  logic               pair_active;
   logic [SigW-1:0]    target_sig_q;
   logic [VecIds-1:0]  match_q;
-  logic [VecIds-1:0]  match_next;
   logic [VecIdW-1:0]  free_first_q;
   logic               free_any_q;
   logic [VecIdW-1:0]  compare_id_q;
@@ -316,7 +352,6 @@ module dacl_update_lane
   logic               rsp_now;
   logic               pair_complete;
   logic [VecIds-1:0]  match_rest;
-  logic [VecIdW-1:0]  first_id;
   logic               next_valid_q;
   logic [VecIdW-1:0]  next_id_q;
   logic               next_bit_q;
@@ -328,22 +363,65 @@ module dacl_update_lane
   logic               pair_skip;
   logic               pair_stay;
   logic [VecIdW:0]    deferred_count_q;
+  logic [VecIds-1:0]  bit_known_q;
+  logic [VecIds-1:0]  bit_held_q;
+  logic [VecIds-1:0]  pair_excluded;
+  logic [VecIds-1:0]  chain_excluded;
+  logic [VecIds-1:0]  match_live;
+  logic [VecIds-1:0]  chain_live;
+  logic [VecIds-1:0]  next_onehot;
+  logic               chain_ok;
+  logic               chain_start;
+  logic               chain_now;
+  logic               chain_stay;
+  logic               chain_defer;
+  logic               chain_done;
+  logic [VecIdW-1:0]  chain_id_q;
+  logic               chain_bit_q;
+  logic [SigW-1:0]    chain_sig_q;
+  logic [VecIds-1:0]  chain_match_q;
   logic [VecIdW:0]    vacant_count_q;
   logic [1:0]         check_wait_q;
 
-  assign rsp_now  = vec_wait_q && tile_lane_vec_rsp.valid;
-  assign first_id = (touched_set_q != '0) ? lowest(touched_set_q) : lowest(touched_clear_q);
+  assign rsp_now     = vec_wait_q && tile_lane_vec_rsp.valid;
+  assign pair_active = vec_state_q inside {VEC_READ_WAIT, VEC_COMPARE_WAIT, VEC_WRITE_WAIT,
+                                           VEC_CHAIN_WAIT};
+
+  // A compare is left out when the slot bit already read from the stored
+  // vector differs from the candidate's, because it cannot be equal
+  assign pair_excluded  = bit_known_q & (bit_held_q ^ {VecIds{pair_bit_q}});
+  assign chain_excluded = bit_known_q & (bit_held_q ^ {VecIds{chain_bit_q}});
+  assign match_live     = match_q & ~pair_excluded;
+  assign chain_live     = chain_match_q & ~chain_excluded;
 
   always_comb begin
-    match_rest = match_q;
+    match_rest = match_live;
     match_rest[compare_id_q] = 1'b0;
   end
+
+  for (genvar id = 0; id < VecIds; id++) begin : g_next_onehot
+    assign next_onehot[id] = next_id_q == VecIdW'(id);
+  end
+
+  // When the only match left is the next pair's ID and a failed compare
+  // would defer the pair, the next pair's read stands in for the compare
+  assign chain_ok = !fill_q && !free_any_q && next_valid_q && next_age_q == LookAhead &&
+                    next_id_q != pair_id_q && match_live == next_onehot;
+  assign chain_start = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
+                       vec_state_q == VEC_READ_WAIT && tile_lane_vec_rsp.changed && chain_ok;
+
+  assign chain_now   = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
+                       vec_state_q == VEC_CHAIN_WAIT;
+  assign chain_stay  = chain_now && !tile_lane_vec_rsp.changed;
+  assign chain_defer = chain_now && tile_lane_vec_rsp.changed && chain_live == '0 && !free_any_q;
+  assign chain_done  = chain_stay || chain_defer;
 
   // A pair that needs a new ID while the pool is empty is deferred to the
   // fill pass. There a partial purge leaves it as it is.
   assign no_room = rsp_now && !tile_lane_vec_rsp.uncorrectable && !free_any_q &&
-      ((vec_state_q == VEC_READ_WAIT && tile_lane_vec_rsp.changed && match_q == '0) ||
-       (vec_state_q == VEC_COMPARE_WAIT && !tile_lane_vec_rsp.equal && match_rest == '0));
+      ((vec_state_q == VEC_READ_WAIT && tile_lane_vec_rsp.changed && match_live == '0) ||
+       (vec_state_q == VEC_COMPARE_WAIT && !tile_lane_vec_rsp.equal && match_rest == '0) ||
+       (vec_state_q == VEC_CHAIN_WAIT && !tile_lane_vec_rsp.equal));
   assign pair_defer = no_room && !fill_q;
   assign pair_skip  = no_room && fill_q && engine_lane_greedy;
   assign pair_stay  = pair_skip || (rsp_now && !tile_lane_vec_rsp.uncorrectable &&
@@ -352,7 +430,8 @@ module dacl_update_lane
   assign pair_complete = pair_defer || pair_skip ||
       (rsp_now && !tile_lane_vec_rsp.uncorrectable &&
        ((vec_state_q == VEC_READ_WAIT && !tile_lane_vec_rsp.changed) ||
-        (vec_state_q == VEC_COMPARE_WAIT && tile_lane_vec_rsp.equal) ||
+        ((vec_state_q == VEC_COMPARE_WAIT || vec_state_q == VEC_CHAIN_WAIT) &&
+         tile_lane_vec_rsp.equal) ||
         vec_state_q == VEC_WRITE_WAIT));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -365,15 +444,13 @@ module dacl_update_lane
     end
   end
 
-  for (genvar id = 0; id < VecIds; id++) begin : g_match
-    assign match_next[id] = (referenced[id] || alloc_q[id]) && sig_q[id] == target_sig_q;
-  end
 
   // ==========================================================================
   // Working-set updates, one register group per ID
   // ==========================================================================
 
   logic              alloc_take;
+  logic              read_now;
   logic              map_write;
   logic [VecIdW-1:0] map_value;
   logic              adjust_apply;
@@ -381,9 +458,12 @@ module dacl_update_lane
   assign alloc_take   = vec_state_q == VEC_WRITE_WAIT && tile_lane_vec_take &&
                         vec_req_q.op == VEC_WRITE;
   assign map_write    = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
-                        ((vec_state_q == VEC_COMPARE_WAIT && tile_lane_vec_rsp.equal) ||
+                        (((vec_state_q == VEC_COMPARE_WAIT || vec_state_q == VEC_CHAIN_WAIT) &&
+                          tile_lane_vec_rsp.equal) ||
                          vec_state_q == VEC_WRITE_WAIT);
-  assign map_value    = (vec_state_q == VEC_COMPARE_WAIT) ? compare_id_q : write_id_q;
+  assign map_value    = (vec_state_q == VEC_WRITE_WAIT) ? write_id_q : compare_id_q;
+  assign read_now     = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
+                        vec_state_q == VEC_READ_WAIT;
   assign adjust_apply = engine_lane_adjust && engine_lane_adjust_inc != engine_lane_adjust_dec;
 
   for (genvar id = 0; id < VecIds; id++) begin : g_working_set
@@ -391,17 +471,21 @@ module dacl_update_lane
 
     logic                 load_hit;
     logic                 pair_hit;
+    logic                 chain_hit;
     logic [1:0]           walk_set;
     logic [1:0]           walk_clear;
     logic [1:0]           walk_keep;
+    logic [1:0]           walk_hit;
     logic [2:0]           count_up;
     logic [2:0]           count_down;
     logic [RefCountW-1:0] shadow_count;
 
     assign load_hit = meta_load_valid && meta_load_pair == Id[VecIdW-1:1];
     assign pair_hit = pair_id_q == Id;
+    assign chain_hit = chain_id_q == Id;
 
     for (genvar entry = 0; entry < 2; entry++) begin : g_walk
+      assign walk_hit[entry]   = walk_q && !word_error_q[entry] && entry_old[entry] == Id;
       assign walk_set[entry]   = walk_q && !word_error_q[entry] && entry_old[entry] == Id &&
                                  entry_match[entry];
       assign walk_clear[entry] = walk_q && !word_error_q[entry] && entry_old[entry] == Id &&
@@ -472,14 +556,16 @@ module dacl_update_lane
           touched_set_q[id] <= deferred_set_q[id];
         end else if (|walk_set) begin
           touched_set_q[id] <= 1'b1;
-        end else if (pair_complete && pair_hit && pair_bit_q) begin
+        end else if ((pair_complete && pair_hit && pair_bit_q) ||
+                     (chain_done && chain_hit && chain_bit_q)) begin
           touched_set_q[id] <= 1'b0;
         end
         if (engine_lane_vec_fill) begin
           touched_clear_q[id] <= deferred_clear_q[id];
         end else if (|walk_clear) begin
           touched_clear_q[id] <= 1'b1;
-        end else if (pair_complete && pair_hit && !pair_bit_q) begin
+        end else if ((pair_complete && pair_hit && !pair_bit_q) ||
+                     (chain_done && chain_hit && !chain_bit_q)) begin
           touched_clear_q[id] <= 1'b0;
         end
         if (map_write && pair_hit && pair_bit_q) begin
@@ -507,19 +593,56 @@ module dacl_update_lane
         if (engine_lane_vec_fill) begin
           deferred_set_q[id]   <= 1'b0;
           deferred_clear_q[id] <= 1'b0;
-        end else if (pair_defer && pair_hit) begin
-          if (pair_bit_q) begin
+        end else begin
+          if ((pair_defer && pair_hit && pair_bit_q) ||
+              (chain_defer && chain_hit && chain_bit_q)) begin
             deferred_set_q[id] <= 1'b1;
-          end else begin
+          end
+          if ((pair_defer && pair_hit && !pair_bit_q) ||
+              (chain_defer && chain_hit && !chain_bit_q)) begin
             deferred_clear_q[id] <= 1'b1;
           end
         end
-        if (|walk_keep || (pair_stay && pair_hit)) begin
+        if (|walk_keep || (pair_stay && pair_hit) || (chain_stay && chain_hit)) begin
           stay_q[id] <= 1'b1;
         end
         if (map_write && map_value == Id) begin
           target_q[id] <= 1'b1;
         end
+      end
+    end
+
+    // Lowest chunk value whose shadow entry holds the ID. Entry 0 of a word
+    // has the lower value, so it wins when both entries hold the ID.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        first_value_q[id] <= '1;
+      end else if (engine_lane_load) begin
+        first_value_q[id] <= '1;
+      end else if (walk_hit[0] && {1'b0, word_addr_q} < first_value_q[id]) begin
+        first_value_q[id] <= {1'b0, word_addr_q};
+      end else if (walk_hit[1] && {1'b1, word_addr_q} < first_value_q[id]) begin
+        first_value_q[id] <= {1'b1, word_addr_q};
+      end
+    end
+
+    // Slot bit of the stored vector, once read or written
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bit_known_q[id] <= 1'b0;
+        bit_held_q[id]  <= 1'b0;
+      end else if (engine_lane_load) begin
+        bit_known_q[id] <= 1'b0;
+        bit_held_q[id]  <= 1'b0;
+      end else if (alloc_take && write_id_q == Id) begin
+        bit_known_q[id] <= 1'b1;
+        bit_held_q[id]  <= pair_bit_q;
+      end else if (read_now && pair_hit) begin
+        bit_known_q[id] <= 1'b1;
+        bit_held_q[id]  <= pair_bit_q ^ tile_lane_vec_rsp.changed;
+      end else if (chain_now && chain_hit) begin
+        bit_known_q[id] <= 1'b1;
+        bit_held_q[id]  <= chain_bit_q ^ tile_lane_vec_rsp.changed;
       end
     end
   end
@@ -538,8 +661,9 @@ module dacl_update_lane
       vacant_count_q <= (VecIdW + 1)'($countones(vacant));
       if (engine_lane_load || engine_lane_vec_fill) begin
         deferred_count_q <= '0;
-      end else if (pair_defer) begin
-        deferred_count_q <= deferred_count_q + 1'b1;
+      end else if (pair_defer || chain_defer) begin
+        deferred_count_q <= deferred_count_q + (VecIdW + 1)'(pair_defer) +
+                            (VecIdW + 1)'(chain_defer);
       end
       if (vec_state_q == VEC_CHECK) begin
         check_wait_q <= check_wait_q + 1'b1;
@@ -570,6 +694,10 @@ module dacl_update_lane
       match_q      <= '0;
       compare_id_q <= '0;
       write_id_q   <= '0;
+      chain_id_q    <= '0;
+      chain_bit_q   <= 1'b0;
+      chain_sig_q   <= '0;
+      chain_match_q <= '0;
     end else begin
 
       // Read errors of this command
@@ -598,21 +726,17 @@ module dacl_update_lane
         end
 
         VEC_PICK: begin
-          if (touched_set_q != '0 || touched_clear_q != '0) begin
-            pair_id_q    <= first_id;
-            pair_bit_q   <= touched_set_q != '0;
-            target_sig_q <= sig_q[first_id] ^ engine_lane_slot_sig;
-            vec_state_q  <= VEC_READ;
-          end else begin
+          if (next_age_q == LookAhead && next_valid_q) begin
+            pair_id_q    <= next_id_q;
+            pair_bit_q   <= next_bit_q;
+            target_sig_q <= next_sig_q;
+            match_q      <= next_match_q;
+            vec_req_q    <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
+                              slot: engine_lane_slot};
+            vec_state_q  <= VEC_READ_WAIT;
+          end else if (next_age_q == LookAhead) begin
             vec_state_q <= VEC_CHECK;
           end
-        end
-
-        VEC_READ: begin
-          vec_req_q   <= '{op: VEC_READ_SET, id: pair_id_q, bit_value: pair_bit_q,
-                           slot: engine_lane_slot};
-          match_q     <= match_next;
-          vec_state_q <= VEC_READ_WAIT;
         end
 
         // A changed vector is confirmed against the first signature match,
@@ -622,9 +746,18 @@ module dacl_update_lane
             if (tile_lane_vec_rsp.uncorrectable) begin
               vec_state_q <= VEC_DONE;
             end else if (tile_lane_vec_rsp.changed) begin
-              if (match_q != '0) begin
-                compare_id_q <= lowest(match_q);
-                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(match_q), bit_value: 1'b0,
+              if (chain_ok) begin
+                compare_id_q  <= next_id_q;
+                chain_id_q    <= next_id_q;
+                chain_bit_q   <= next_bit_q;
+                chain_sig_q   <= next_sig_q;
+                chain_match_q <= next_match_q;
+                vec_req_q     <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
+                                   slot: engine_lane_slot};
+                vec_state_q   <= VEC_CHAIN_WAIT;
+              end else if (match_live != '0) begin
+                compare_id_q <= lowest(match_live);
+                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(match_live), bit_value: 1'b0,
                                   slot: engine_lane_slot};
                 vec_state_q  <= VEC_COMPARE_WAIT;
               end else if (free_any_q) begin
@@ -664,6 +797,46 @@ module dacl_update_lane
         VEC_WRITE_WAIT: begin
         end
 
+        // The response confirms or refutes the earlier pair's match and
+        // carries the read of the chained pair, which then continues alone
+        VEC_CHAIN_WAIT: begin
+          if (rsp_now) begin
+            if (tile_lane_vec_rsp.uncorrectable) begin
+              vec_state_q <= VEC_DONE;
+            end else if (chain_done) begin
+              if (next_age_q == LookAhead && !next_valid_q) begin
+                vec_state_q <= VEC_CHECK;
+              end else if (next_age_q == LookAhead) begin
+                pair_id_q    <= next_id_q;
+                pair_bit_q   <= next_bit_q;
+                target_sig_q <= next_sig_q;
+                match_q      <= next_match_q;
+                vec_req_q    <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
+                                  slot: engine_lane_slot};
+                vec_state_q  <= VEC_READ_WAIT;
+              end else begin
+                vec_state_q <= VEC_PICK;
+              end
+            end else begin
+              pair_id_q    <= chain_id_q;
+              pair_bit_q   <= chain_bit_q;
+              target_sig_q <= chain_sig_q;
+              match_q      <= chain_match_q;
+              if (chain_live != '0) begin
+                compare_id_q <= lowest(chain_live);
+                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(chain_live), bit_value: 1'b0,
+                                  slot: engine_lane_slot};
+                vec_state_q  <= VEC_COMPARE_WAIT;
+              end else begin
+                write_id_q  <= free_first_q;
+                vec_req_q   <= '{op: VEC_WRITE, id: free_first_q, bit_value: 1'b0,
+                                 slot: engine_lane_slot};
+                vec_state_q <= VEC_WRITE_WAIT;
+              end
+            end
+          end
+        end
+
         VEC_CHECK: begin
           if (check_wait_q == 2'd2) begin
             vec_state_q <= (deferred_count_q > vacant_count_q) ? VEC_FAIL : VEC_DONE;
@@ -685,10 +858,10 @@ module dacl_update_lane
 
       // Pair finished: the next pair's read goes out in the same cycle when
       // its signature matches are ready, else it is picked afresh
-      if (pair_complete) begin
-        if (next_age_q == 2'd2 && !next_valid_q) begin
+      if (pair_complete && vec_state_q != VEC_CHAIN_WAIT) begin
+        if (next_age_q == LookAhead && !next_valid_q) begin
           vec_state_q <= VEC_CHECK;
-        end else if (next_age_q == 2'd2) begin
+        end else if (next_age_q == LookAhead) begin
           pair_id_q    <= next_id_q;
           pair_bit_q   <= next_bit_q;
           target_sig_q <= next_sig_q;
@@ -708,14 +881,24 @@ module dacl_update_lane
   // ==========================================================================
 
   logic [VecIds-1:0] next_match;
+  logic              purge_order;
+
+  // A purge takes the vectors in ascending order of the lowest shadow entry
+  // that holds each, which the ports can see. An insert takes them by ID.
+  assign purge_order = engine_lane_purge_en && !engine_lane_match_en;
 
   always_comb begin
     pending_set   = touched_set_q;
     pending_clear = touched_clear_q;
-    if (pair_bit_q) begin
+    if (pair_active && pair_bit_q) begin
       pending_set[pair_id_q] = 1'b0;
-    end else begin
+    end else if (pair_active) begin
       pending_clear[pair_id_q] = 1'b0;
+    end
+    if (vec_state_q == VEC_CHAIN_WAIT && chain_bit_q) begin
+      pending_set[chain_id_q] = 1'b0;
+    end else if (vec_state_q == VEC_CHAIN_WAIT) begin
+      pending_clear[chain_id_q] = 1'b0;
     end
   end
 
@@ -734,13 +917,18 @@ module dacl_update_lane
     end else begin
       next_valid_q <= pending_set != '0 || pending_clear != '0;
       next_bit_q   <= pending_set != '0;
-      next_id_q    <= (pending_set != '0) ? lowest(pending_set) : lowest(pending_clear);
-      next_sig_q   <= sig_q[(pending_set != '0) ? lowest(pending_set) : lowest(pending_clear)] ^
-                      engine_lane_slot_sig;
+      if (pending_set != '0) begin
+        next_id_q <= lowest(pending_set);
+      end else if (purge_order) begin
+        next_id_q <= first_by_value(pending_clear, first_value_q);
+      end else begin
+        next_id_q <= lowest(pending_clear);
+      end
+      next_sig_q   <= sig_q[next_id_q] ^ engine_lane_slot_sig;
       next_match_q <= next_match;
-      if (vec_state_q == VEC_PICK || pair_complete) begin
+      if (engine_lane_vec_start || engine_lane_vec_fill || pair_complete || chain_start) begin
         next_age_q <= '0;
-      end else if (next_age_q != 2'd2) begin
+      end else if (next_age_q != LookAhead) begin
         next_age_q <= next_age_q + 1'b1;
       end
     end
