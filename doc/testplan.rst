@@ -526,21 +526,17 @@ the vector budget to the active bank and to the shadow bank as it will be
 after the command, so a vector that only the shadow bank held and that the
 command leaves unreferenced does not count. A purge that does not fit as a
 whole cleans the vectors that hold the slot bit one at a time, in ascending
-order of their current ID, and keeps each cleaning only if the budget still
-holds after it. The models record, for each stale slot, the chunk-table
-entries of every chunk memory that still hold its bit, and follow those
-entries through boundary splits and merges.
+order of the lowest shadow table entry that points at each, and keeps each
+cleaning only if the budget still holds after it. The models record, for
+each stale slot, the chunk-table entries of every chunk memory that still
+hold its bit, and follow those entries through boundary splits and merges.
 
-The ID of a vector is the engine's own choice and is not seen at the ports.
-The engine testbench reads the IDs from the engine copy of the chunk tables
-before each delete and gives the model that order. The top-level model
-takes the vectors in order of the first table entry that holds them, so
-the top-level tests below are built from rules that are alike in every
-vector, where no order changes a status or a result.
-``test_models_agree_on_purges`` in ``dv/tests/test_engine.py`` runs both
-models over 300 random commands in one crowded tile, with port ranges and
-boundary changes, and requires equal statuses and chunk vectors after every
-command.
+The order depends on the chunk tables alone, so both models decide it from
+the rule list. ``test_models_agree_on_purges`` in ``dv/tests/test_engine.py``
+runs both models over 300 random commands in one crowded tile, with port
+ranges and boundary changes, and requires equal statuses and chunk vectors
+after every command. It also requires a partial purge in which a vector was
+skipped and a later one cleaned, so that the order decides the outcome.
 
 8.2 Tests
 ---------
@@ -602,6 +598,30 @@ of the tables, counts and vectors comes from the engine model.
      - The same over 62 vectors that only the shadow bank holds, which the
        budget allows because the superseded vectors are free within the
        command
+   * - ``compare_chains_on_purge``
+     - Purge candidates whose signatures meet three stored vectors each,
+       with the equal vector built before its colliders, after them, or
+       ID 0 behind a vector of signature zero, then an insert candidate
+       that meets two colliders and no equal vector
+   * - ``stale_insert_unchanged_reads``
+     - A wildcard left stale by a partial purge over 48 committed vectors
+       takes a wildcard again, so its residue entries read back unchanged,
+       after two inserts that need the residue cleaned are refused
+   * - ``last_free_id_returned``
+     - Chunks 2 and 3 committed with one free ID each. Inserts that need
+       one new vector in one chunk and two in the other are refused, and an
+       insert that needs one in each then lands
+   * - ``insert_purge_back_to_back``
+     - Insert, delete, insert and delete of one slot queued back to back
+       over 63 shadow-only IDs under full lookup load and random output
+       stalls, with the tables checked after each completion
+   * - ``landing_plan_worst_case``
+     - Landing time of a wildcard insert over 63 shadow-only IDs of one
+       chunk memory, ID 0 among them, under full lookup load
+   * - ``engine_copy_rebuild``
+     - A double-bit flip in the E copy of one word only, which the next
+       insert meets in its walk and completes after the tile rebuilds the
+       word from L
 
 The wildcard insert over 30 colliding committed vectors landed in 689
 cycles under full lookup load, against the limit of 1,200 (``make test``,

@@ -43,6 +43,27 @@ OP_COMMIT          = 7
 OP_READ_COUNTERS   = 8
 
 
+def slot_signature(slot):
+    """Signature constant of a slot. The signature of a vector is the XOR of
+    the constants of its slots."""
+    mix = ((slot + 1) * 0x9E3779B1) & 0xFFFFFFFF
+    mix ^= mix >> 15
+    mix = (mix * 0x85EBCA6B) & 0xFFFFFFFF
+    sig = (mix >> 16) ^ (mix & 0xFFFF)
+    return sig or 1
+
+
+SLOT_SIGNATURES = [slot_signature(slot) for slot in range(SLOTS)]
+
+
+def signature(vector):
+    sig = 0
+    for slot in range(SLOTS):
+        if vector >> slot & 1:
+            sig ^= SLOT_SIGNATURES[slot]
+    return sig
+
+
 @dataclass
 class Rule:
     """A tile rule with byte-wise ternary fields and inclusive port ranges."""
@@ -159,6 +180,10 @@ class EngineModel:
             self.shadow.slots[t] = {}
         self.active = self.shadow.copy()
 
+        # Outcome of the last partial purge per chunk memory, one flag per
+        # holder in the order taken (True when cleaned)
+        self.purge_log = []
+
     # ------------------------------------------------------------------
     # Vector sets
     # ------------------------------------------------------------------
@@ -239,11 +264,9 @@ class EngineModel:
         self.shadow = after
         return DONE
 
-    def delete(self, tile, slot, order=None):
-        """Expected status of a delete. `order(tile, chunk)` gives the sort
-        key of the shadow vectors of one chunk memory by their current ID,
-        which only the tables show. Without it the model sorts them by the
-        first table entry that holds them."""
+    def delete(self, tile, slot):
+        """Expected status of a delete."""
+        self.purge_log = []
         cur = self.shadow.slots[tile].get(slot)
         if cur is None:
             return SLOT_EMPTY
@@ -259,7 +282,7 @@ class EngineModel:
             self.shadow = full
             return DONE
 
-        # Partial purge, vector by vector in ID order
+        # Partial purge, holders by their lowest shadow entry
         bit = 1 << slot
         residue = {}
         for t in tiles:
@@ -267,11 +290,14 @@ class EngineModel:
                 active = set(self.vectors(self.active, t, c)) | {0}
                 entries = self.vectors(self.shadow, t, c)
                 holders = {v for v in entries if v & bit}
-                key = order(t, c) if order else entries.index
-                for vec in sorted(holders, key=key):
+                outcome = []
+                for vec in sorted(holders, key=entries.index):
                     trial = [v & ~bit if v == vec else v for v in entries]
-                    if len(active | set(trial)) <= VEC_IDS:
+                    cleaned = len(active | set(trial)) <= VEC_IDS
+                    if cleaned:
                         entries = trial
+                    outcome.append(cleaned)
+                self.purge_log.append(((t, c), outcome))
                 residue[(t, c)] = frozenset(i for i, v in enumerate(entries) if v & bit)
         self.shadow.residue[(tile, slot)] = residue
         return DONE_STALE

@@ -27,6 +27,7 @@ from engine_model import (
     PROFILE_IPV4,
     PROFILE_IPV6,
     SLOT_EMPTY,
+    SLOT_SIGNATURES,
     SLOT_OCCUPIED,
     TCAM_ENTRY_BUSY,
     TABLE_WORDS,
@@ -36,6 +37,7 @@ from engine_model import (
     EngineModel,
     Rule,
     chunk_cover,
+    signature,
 )
 
 NUM_TILES      = 3
@@ -46,6 +48,7 @@ LANDING_LIMIT  = 1200
 WATCHDOG       = 20000
 HDR_BYTES      = 128
 FRAME_LEN      = 64
+TBL_CHUNK_E    = 1
 TBL_VECTOR     = 2
 TBL_LANE_META  = 3
 INJECT_TILE_W  = 4
@@ -151,6 +154,55 @@ class Bench:
             await RisingEdge(dut.clk)
         raise AssertionError("watchdog: no completion within %d cycles" % WATCHDOG)
 
+    async def command_stream(self, images, tile, banks):
+        """Queue command images back to back and return (status, cycles) of
+        each. The tile is checked one cycle after each completion against
+        banks[i], the model's (shadow, active) banks after command i, while
+        the next command is still in its walk."""
+        dut = self.dut
+        taken = []
+        cocotb.start_soon(self.feed(images, taken))
+        results = []
+        pending = None
+        for _ in range(WATCHDOG * len(images)):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if pending is not None:
+                shadow = self.shadow_bank()
+                model_shadow, model_active = banks[pending]
+                self.check_tile(tile, [(shadow, model_shadow), (1 - shadow, model_active)])
+                pending = None
+                if len(results) == len(images):
+                    await RisingEdge(dut.clk)
+                    return results
+            if int(dut.cpl_push.value):
+                index = len(results)
+                head = int(dut.cpl_image.value) & 0xFFFFFFFF
+                words = images[index]
+                assert head >> 31 == 1, "completion valid bit clear"
+                assert (head >> 8) & 0xF == words[0] & 0xF, "completion opcode"
+                assert (head >> 16) & 0xFFF == (words[0] >> 16) & 0xFFF, "completion rule ID"
+                results.append((head & 0x1F, self.cycle - taken[index]))
+                pending = index
+        raise AssertionError("watchdog: %d of %d completions" % (len(results), len(images)))
+
+    async def feed(self, images, taken):
+        dut = self.dut
+        for words in images:
+            image = 0
+            for i, w in enumerate(words):
+                image |= (w & 0xFFFFFFFF) << (32 * i)
+            dut.cmd_image.value = image
+            dut.cmd_valid.value = 1
+            while True:
+                await RisingEdge(dut.clk)
+                await ReadOnly()
+                if int(dut.cmd_pop.value):
+                    taken.append(self.cycle - 1)
+                    break
+            await RisingEdge(dut.clk)
+        dut.cmd_valid.value = 0
+
     # ------------------------------------------------------------------
     # Commands with model expectations
     # ------------------------------------------------------------------
@@ -166,7 +218,7 @@ class Bench:
                                  "insert %d.%d" % (tile, slot))
 
     async def delete(self, tile, slot):
-        expected = self.model.delete(tile, slot, order=self.id_order)
+        expected = self.model.delete(tile, slot)
         words = [0] * 32
         words[0] = OP_DELETE | ((256 * tile + slot) << 16)
         return await self.expect(words, expected, "delete %d.%d" % (tile, slot))
@@ -273,18 +325,6 @@ class Bench:
     def shadow_bank(self):
         return int(self.dut.epoch_unit_shadow_bank.value)
 
-    def id_order(self, tile, chunk):
-        """Sort key of the shadow vectors of one chunk memory by the ID that
-        holds them. A partial purge cleans in this order, and the IDs are
-        the engine's own choice."""
-        shadow = self.shadow_bank()
-        ids = self.table_entries(tile, chunk)
-        by_vector = {}
-        for v in range(256):
-            vid = ids[v][shadow]
-            by_vector.setdefault(self.vector(tile, chunk, vid), vid)
-        return lambda vector: by_vector.get(vector, VEC_IDS)
-
     def check_tile(self, tile, banks=None):
         """Tables against the model's vector sets, counts against tables."""
         shadow = self.shadow_bank()
@@ -315,6 +355,11 @@ class Bench:
             contents = [self.vector(tile, chunk, vid) for vid in referenced]
             assert len(set(contents)) == len(contents), (
                 "tile %d chunk %d: duplicate vectors among referenced IDs" % (tile, chunk))
+            _, sigs = self.lane_counts(tile, chunk)
+            for vid, content in zip(referenced, contents):
+                assert sigs[vid] == signature(content), (
+                    "tile %d chunk %d ID %d: signature %04x, model %04x" % (
+                        tile, chunk, vid, sigs[vid], signature(content)))
             assert self.vector(tile, chunk, 0) == 0, "ID 0 is not the empty vector"
 
     def snapshot(self, tiles):
@@ -797,19 +842,9 @@ async def lane_metadata_injection_selects_tile(dut):
     assert bench.inject_applied is not None, "injection not applied by the tile 0 insert"
 
 
-def slot_signature(slot):
-    """Signature constant of a slot, as the engine builds its table. Used
-    only to pick slots whose signatures collide."""
-    mix = ((slot + 1) * 0x9E3779B1) & 0xFFFFFFFF
-    mix ^= mix >> 15
-    mix = (mix * 0x85EBCA6B) & 0xFFFFFFFF
-    sig = (mix >> 16) ^ (mix & 0xFFFF)
-    return sig or 1
-
-
 def colliding_slots():
     """Slots x, a, b with sig(x) == sig(a) ^ sig(b), smallest first."""
-    sigs = [slot_signature(s) for s in range(256)]
+    sigs = SLOT_SIGNATURES
     for top in range(256):
         for x in range(top + 1):
             for a in range(top + 1):
@@ -1093,3 +1128,293 @@ async def collision_landing_full_chunk(dut):
     dut._log.info("MEASURED collision landing, 62 touched IDs: %d cycles (limit %d)",
                   cycles, LANDING_LIMIT)
     assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+
+
+# ============================================================================
+# Vector phase
+# ============================================================================
+
+# Eight last-byte rules (value, mask) that split chunk 3 into 62 distinct
+# vectors besides the empty one
+SPLIT_RULES = [(0x40, 0x44), (0x08, 0x0A), (0x02, 0x26), (0x0A, 0x0A),
+               (0x00, 0x11), (0x00, 0x61), (0x42, 0x42), (0x80, 0xA0)]
+
+
+def last_byte_rule(value, mask, prio=40, action=0):
+    return Rule(src_value=value, src_mask=mask, prio=prio, action=action)
+
+
+def zero_signature_slots(reserved):
+    """Three free slots whose signature constants XOR to zero."""
+    free = [slot for slot in range(256) if slot not in reserved]
+    pairs = {}
+    for i, a in enumerate(free):
+        for b in free[i + 1:]:
+            pairs.setdefault(SLOT_SIGNATURES[a] ^ SLOT_SIGNATURES[b], (a, b))
+    for third in free:
+        pair = pairs.get(SLOT_SIGNATURES[third])
+        if pair and third not in pair:
+            return sorted({third, *pair})
+    raise AssertionError("no three free slots with signature zero")
+
+
+def collider_pairs(count, reserved):
+    """A free slot and `count` disjoint pairs of free slots whose signature
+    constants XOR to the constant of that slot."""
+    free = [slot for slot in range(256) if slot not in reserved]
+    by_sum = {}
+    for i, a in enumerate(free):
+        for b in free[i + 1:]:
+            by_sum.setdefault(SLOT_SIGNATURES[a] ^ SLOT_SIGNATURES[b], []).append((a, b))
+    for slot in free:
+        taken = {slot}
+        pairs = []
+        for a, b in by_sum.get(SLOT_SIGNATURES[slot], []):
+            if not taken & {a, b}:
+                pairs.append([a, b])
+                taken |= {a, b}
+        if len(pairs) >= count:
+            return slot, pairs[:count]
+    raise AssertionError("no slot with %d colliding pairs" % count)
+
+
+def chunk_signature(bench, tile, chunk, value):
+    """Vector ID and signature of one shadow entry."""
+    ids = bench.table_entries(tile, chunk)
+    _, sigs = bench.lane_counts(tile, chunk)
+    vid = ids[value][bench.shadow_bank()]
+    return vid, sigs[vid]
+
+
+@cocotb.test()
+async def compare_chains_on_purge(dut):
+    """Purge candidates of chunk 3 whose signatures meet three stored
+    vectors each: the equal vector built before its two colliders, the equal
+    vector built after them, and ID 0 behind a vector of signature zero. An
+    insert candidate then meets two colliders and no equal vector."""
+    bench = Bench(dut)
+    await bench.start()
+    used = set()
+    chains = []
+    for _ in range(3):
+        slot, pairs = collider_pairs(2, used)
+        used |= {slot, *pairs[0], *pairs[1]}
+        chains.append((slot, pairs))
+    (y, (g1, g2)), (z, (h1, h2)), (w, (j1, j2)) = chains
+    k0 = zero_signature_slots(used)
+    used |= set(k0)
+    s = next(slot for slot in range(255, -1, -1) if slot not in used)
+    dut._log.info("colliders of %d: %s %s, of %d: %s %s, of %d: %s %s, zero: %s, purged %d",
+                  y, g1, g2, z, h1, h2, w, j1, j2, k0, s)
+
+    # Groups of 16 values by the upper nibble of the last byte. The first
+    # slot of k0 goes in just before z so that z takes no ID freed by the
+    # pairs before it.
+    await bench.insert(0, y, last_byte_rule(0x20, 0xE0))
+    for slots, value in ((g1, 0x00), (g2, 0x10), (h1, 0x40), (h2, 0x50)):
+        for slot in slots:
+            await bench.insert(0, slot, last_byte_rule(value, 0xF0))
+    await bench.insert(0, k0[0], last_byte_rule(0xC0, 0xF0))
+    await bench.insert(0, z, last_byte_rule(0x60, 0xE0))
+    for slots, value in ((k0[1:], 0xC0), (j1, 0x80), (j2, 0x90)):
+        for slot in slots:
+            await bench.insert(0, slot, last_byte_rule(value, 0xF0))
+    await bench.insert(0, s, last_byte_rule(0x30, 0x30))
+    await bench.commit()
+    bench.check_tile(0)
+
+    entries = {group: chunk_signature(bench, 0, 3, 16 * group) for group in range(16)}
+    dut._log.info("group ID and signature: %s",
+                  ", ".join("%d:%d/%04x" % (g, *entries[g]) for g in range(16)))
+    for colliders in ((0, 1, 2), (4, 5, 6), (8, 9)):
+        assert len({entries[g][1] for g in colliders}) == 1, (
+            "groups %s do not share a signature" % (colliders,))
+    assert entries[12][1] == 0 and entries[12][0] != 0, "group 12 is not a zero signature"
+
+    # Groups 3, 7, 11 and 15 lose slot s
+    await bench.delete(0, s)
+    bench.check_tile(0)
+    ids = bench.table_entries(0, 3)
+    shadow = bench.shadow_bank()
+    assert ids[16 * 3][shadow] == ids[16 * 2][shadow], "group 3 did not map onto group 2"
+    assert ids[16 * 7][shadow] == ids[16 * 6][shadow], "group 7 did not map onto group 6"
+    assert ids[16 * 15][shadow] == 0, "group 15 did not map onto ID 0"
+
+    # Candidate {w} meets groups 8 and 9
+    await bench.insert(0, w, last_byte_rule(0xA0, 0xF0))
+    bench.check_tile(0)
+    await bench.commit()
+    bench.check_tile(0)
+
+
+@cocotb.test()
+async def stale_insert_unchanged_reads(dut):
+    """A wildcard left stale over 48 committed vectors of chunk 3 takes a
+    wildcard again. Its residue entries read back unchanged and the cleaned
+    ones map back onto committed vectors. Two inserts that would need the
+    slot cleaned in half of the chunk are refused first."""
+    bench = Bench(dut)
+    await bench.start()
+    for bit in range(5):
+        await bench.insert(0, bit, last_byte_rule(1 << bit, 1 << bit))
+    await bench.insert(0, 5, last_byte_rule(0x21, 0x21))
+    await bench.insert(0, 200, Rule(prio=1, action=0xAB))
+    await bench.commit()
+    bench.check_tile(0)
+
+    cpl, _ = await bench.delete(0, 200)
+    assert cpl[0] & 0x1F == DONE_STALE, "model purges the wildcard fully"
+    bench.check_tile(0)
+
+    # Half-chunk rules need the residue cleaned
+    for value in (0x80, 0x40):
+        before = bench.snapshot([0])
+        cpl, _ = await bench.insert(0, 200, last_byte_rule(value, value, prio=2))
+        assert cpl[0] & 0x1F == NO_VECTOR_SPACE, "model takes the half-chunk insert"
+        assert bench.snapshot([0]) == before, "a refused insert changed tables or counts"
+
+    cpl, _ = await bench.insert(0, 200, Rule(prio=2, action=0xAC))
+    assert cpl[0] & 0x1F == DONE, "model refuses the wildcard into the stale slot"
+    bench.check_tile(0)
+    await bench.commit()
+    bench.check_tile(0)
+
+
+@cocotb.test()
+async def last_free_id_returned(dut):
+    """Chunks 2 and 3 are committed with one free ID each. Inserts that need
+    one new vector in one of them and two in the other take the last free
+    ID and are refused, and an insert that needs one new vector in each then
+    lands, which it can only do when the refused ones returned the ID."""
+    bench = Bench(dut)
+    await bench.start()
+    for slot, (value, mask) in enumerate(SPLIT_RULES):
+        await bench.insert(0, slot, Rule(src_value=(value << 8) | value,
+                                         src_mask=(mask << 8) | mask, prio=40))
+    await bench.commit()
+    for chunk in (2, 3):
+        referenced = set(bench.model.vectors(bench.model.shadow, 0, chunk)) | {0}
+        assert len(referenced) == VEC_IDS - 1, "chunk %d holds %d vectors" % (
+            chunk, len(referenced))
+    bench.check_tile(0)
+
+    # Values 0 and 1 hold different vectors, and both recur elsewhere
+    for slot, mask in ((100, 0xFEFF), (101, 0xFFFE)):
+        before = bench.snapshot([0])
+        cpl, _ = await bench.insert(0, slot, Rule(src_value=0, src_mask=mask, prio=5))
+        assert cpl[0] & 0x1F == NO_VECTOR_SPACE, "model takes the two-vector insert"
+        assert bench.snapshot([0]) == before, "a refused insert changed tables or counts"
+
+    cpl, _ = await bench.insert(0, 102, Rule(src_value=0, src_mask=0xFFFF, prio=5))
+    assert cpl[0] & 0x1F == DONE, "model refuses the one-vector insert"
+    bench.check_tile(0)
+    before = bench.snapshot([0])
+    cpl, _ = await bench.insert(0, 103, Rule(src_value=0x0101, src_mask=0xFFFF, prio=5))
+    assert cpl[0] & 0x1F == NO_VECTOR_SPACE, "model takes an insert with no free ID"
+    assert bench.snapshot([0]) == before, "a refused insert changed tables or counts"
+    await bench.commit()
+    bench.check_tile(0)
+
+
+async def stall_results(bench, seed):
+    """Random output stalls, with a long hold now and then."""
+    rng = random.Random(seed)
+    dut = bench.dut
+    while True:
+        if rng.random() < 0.003:
+            dut.m_axis_res_tready.value = 0
+            await ClockCycles(dut.clk, rng.randrange(20, 150))
+        dut.m_axis_res_tready.value = int(rng.random() < 0.6)
+        await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def insert_purge_back_to_back(dut):
+    """Insert, delete, insert and delete of one slot queued back to back
+    under full lookup load with output stalls, over 63 shadow-only IDs of
+    chunk 3. Every completion and the tables after it follow the model."""
+    bench = Bench(dut)
+    await bench.start()
+    for slot, (value, mask) in enumerate(SPLIT_RULES):
+        await bench.insert(0, slot, last_byte_rule(value, mask))
+    bench.check_tile(0)
+
+    w = 77
+    steps = [("insert", Rule(prio=1, action=0x11)), ("delete", None),
+             ("insert", Rule(prio=2, dst_value=0x0B000000, dst_mask=0xFF000000)),
+             ("delete", None)]
+    images = []
+    expected = []
+    for kind, rule in steps:
+        if kind == "insert":
+            expected.append(bench.model.insert(0, w, rule))
+            images.append(rule.words(OP_INSERT, w))
+        else:
+            expected.append(bench.model.delete(0, w))
+            words = [0] * 32
+            words[0] = OP_DELETE | (w << 16)
+            images.append(words)
+        expected[-1] = (expected[-1], bench.model.shadow.copy(), bench.model.active.copy())
+    assert [e[0] for e in expected] == [DONE] * 4, "model statuses %s" % [e[0] for e in expected]
+
+    bench.set_load(True)
+    stalls = cocotb.start_soon(stall_results(bench, "back_to_back"))
+    await ClockCycles(dut.clk, 20)
+    results = await bench.command_stream(images, tile=0, banks=[e[1:] for e in expected])
+    stalls.cancel()
+    dut.m_axis_res_tready.value = 1
+    bench.set_load(False)
+    for index, ((status, cycles), (want, _, _)) in enumerate(zip(results, expected)):
+        dut._log.info("command %d: %s in %d cycles", index, STATUS_NAMES[status], cycles)
+        assert status == want, "command %d: status %s, model %s" % (
+            index, STATUS_NAMES[status], STATUS_NAMES[want])
+    bench.check_tile(0)
+    await bench.commit()
+    bench.check_tile(0)
+
+
+@cocotb.test()
+async def landing_plan_worst_case(dut):
+    """Wildcard insert over 63 shadow-only IDs of chunk 3, ID 0 among them,
+    under full lookup load. Each ID but one is given up and taken again,
+    three slots each, and the insert lands within 1,200 cycles."""
+    bench = Bench(dut)
+    await bench.start()
+    for slot, (value, mask) in enumerate(SPLIT_RULES):
+        await bench.insert(0, slot, last_byte_rule(value, mask))
+    referenced = set(bench.model.vectors(bench.model.shadow, 0, 3)) | {0}
+    assert len(referenced) == VEC_IDS - 1, "chunk 3 holds %d vectors" % len(referenced)
+    bench.check_tile(0)
+
+    bench.set_load(True)
+    await ClockCycles(dut.clk, 20)
+    _, cycles = await bench.insert(0, 100, Rule(prio=1, action=0x55))
+    bench.set_load(False)
+    dut._log.info("MEASURED landing over 63 touched IDs: %d cycles (limit %d)",
+                  cycles, LANDING_LIMIT)
+    bench.check_tile(0)
+    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+
+
+# ============================================================================
+# Engine copy rebuild
+# ============================================================================
+
+@cocotb.test()
+async def engine_copy_rebuild(dut):
+    """A double-bit flip in the E copy of one tile 0 word only. The next
+    insert meets it in its walk, waits for the tile to rebuild the word from
+    L and completes as the model says."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.insert(0, 5, host_rule(1))
+    await bench.commit()
+    bench.arm_injection(TBL_CHUNK_E, 0, 0x03)
+    await bench.insert(0, 6, host_rule(2))
+    assert bench.inject_applied is not None, "E injection not applied"
+    await bench.insert(0, 7, host_rule(3))
+    bench.check_tile(0)
+    await bench.delete(0, 6)
+    bench.check_tile(0)
+    await bench.commit()
+    bench.check_tile(0)

@@ -35,6 +35,14 @@ GROUPS = {
     "stale_slot_insert": ["stale_slot_insert"],
     "collision_landing_committed": ["collision_landing_after_commit"],
     "collision_landing_full_chunk": ["collision_landing_full_chunk"],
+    "vector_phase": [
+        "compare_chains_on_purge",
+        "stale_insert_unchanged_reads",
+        "last_free_id_returned",
+        "insert_purge_back_to_back",
+        "landing_plan_worst_case",
+    ],
+    "engine_copy_rebuild": ["engine_copy_rebuild"],
 }
 
 # Failing groups kept in the suite, with the reason
@@ -99,6 +107,7 @@ def test_models_agree_on_purges():
     top = Model(1, 1)
     bounds = (80, 443, 1024, 8080)
     statuses = set()
+    decided_by_order = 0
     for value in bounds:
         assert top.execute(cmd.add_boundary_image(value, True)).status == \
             engine.add_boundary(True, value) == unit.DONE
@@ -122,6 +131,10 @@ def test_models_agree_on_purges():
         elif roll < 0.8:
             image = cmd.delete_image(slot)
             expected = engine.delete(0, slot)
+            # A holder skipped before one cleaned means the order decided
+            for _, outcome in engine.purge_log:
+                if False in outcome and True in outcome[outcome.index(False):]:
+                    decided_by_order += 1
         elif roll < 0.9:
             value = rng.choice(bounds)
             add = rng.random() < 0.6
@@ -138,3 +151,4 @@ def test_models_agree_on_purges():
             vectors = engine.vectors(engine.shadow, 0, chunk)[:len(entries)]
             assert vectors == entries, f"step {step}: chunk {chunk} vectors differ"
     assert {unit.DONE_STALE, unit.NO_VECTOR_SPACE, unit.BOUNDARY_IN_USE} <= statuses, statuses
+    assert decided_by_order, "no partial purge skipped a vector and cleaned a later one"
