@@ -626,8 +626,12 @@ of the tables, counts and vectors comes from the engine model.
 The wildcard insert over 30 colliding committed vectors landed in 689
 cycles under full lookup load, against the limit of 1,200 (``make test``,
 ``collision_landing_after_commit`` in ``dv/tests/test_engine.py``). The
-engine refuses the insert over 62 vectors with ``NO_VECTOR_SPACE``, so its
-landing time has not been measured.
+insert over 62 colliding vectors that only the shadow bank holds landed in
+1,571 cycles, over the limit (``collision_landing_full_chunk``, a known
+issue). The wildcard insert over 63 shadow-only IDs without forced
+collisions, which is the planned worst case of three slots per touched ID,
+landed in 1,091 cycles (``landing_plan_worst_case``). The three figures
+come from ``dv/tests/test_engine.py`` at 3 tiles, run by ``make test``.
 
 The collisions are built from the linearity of the signatures. The
 constant of each slot is read as the signature of a one-slot vector left by
