@@ -81,10 +81,14 @@ def test_twins_catch_planted_bug(mutant):
         result.stdout[-4000:]
 
 
-# The lane twins ride on the engine testbench, which drives real tiles. They
-# run its command and error cases. Each case runs in its own simulation, so
-# that the cases spread over the workers.
-@pytest.mark.parametrize("case", ENGINE_GROUPS["commands"] + ENGINE_GROUPS["errors"])
+# The lane twins ride on the engine testbench, which drives real tiles. Each
+# case runs in its own simulation, so that the cases spread over the workers.
+TWIN_CASES = (ENGINE_GROUPS["commands"] + ENGINE_GROUPS["errors"] +
+              ENGINE_GROUPS["partial_purge_39"] + ENGINE_GROUPS["partial_purge_commits"] +
+              ENGINE_GROUPS["stale_slot_insert"] + ["last_free_id_returned"])
+
+
+@pytest.mark.parametrize("case", TWIN_CASES)
 def test_lane_twins_in_engine_testbench(case):
     import sim
 
