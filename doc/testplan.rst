@@ -721,6 +721,13 @@ of the tables, counts and vectors comes from the engine model.
      - A double-bit flip in the E copy of one word only, which the next
        insert meets in its walk and completes after the tile rebuilds the
        word from L
+   * - ``lane_metadata_rebuild``
+     - A double-bit flip in the lane metadata word of IDs 0 and 1 of tile 0
+       in every lane. The delete that meets it leaves its slot stale and the
+       tables unchanged, inserts are refused until the word is rebuilt
+       (within 5,000 cycles of the first refusal, without the scrubber), and
+       then the tile takes commands with counts and signatures as the model
+       gives them
 
 The wildcard insert over 30 colliding committed vectors landed in 689
 cycles under full lookup load, against the limit of 1,200 (``make test``,

@@ -45,6 +45,7 @@ HALF_W         = 11
 ID_MASK        = 0x3F
 REF_W          = 9
 LANDING_LIMIT  = 1200
+REBUILD_LIMIT  = 5000
 WATCHDOG       = 20000
 HDR_BYTES      = 128
 FRAME_LEN      = 64
@@ -1417,4 +1418,77 @@ async def engine_copy_rebuild(dut):
     await bench.delete(0, 6)
     bench.check_tile(0)
     await bench.commit()
+    bench.check_tile(0)
+
+
+# ============================================================================
+# Lane metadata rebuild
+# ============================================================================
+
+async def retry_until_taken(bench, words, tiles, limit):
+    """Issue one command until it returns something other than
+    UNCORRECTABLE. Every refused attempt must leave tables and counts as
+    they were. Returns (status, cycles since the first attempt, attempts)."""
+    first = bench.cycle
+    before = bench.snapshot(tiles)
+    attempts = 0
+    while True:
+        status, _, _ = await bench.command(words)
+        attempts += 1
+        if status != UNCORRECTABLE:
+            return status, bench.cycle - first, attempts
+        assert bench.snapshot(tiles) == before, "a refused command changed tables or counts"
+        assert bench.cycle - first <= limit, "word not rebuilt within %d cycles" % limit
+        await ClockCycles(bench.dut.clk, 100)
+
+
+@cocotb.test()
+async def lane_metadata_rebuild(dut):
+    """An uncorrectable lane metadata word of tile 0 in every lane. The
+    delete that meets it leaves its slot stale and the tables as they were,
+    inserts are refused until the word is rebuilt, and then the tile takes
+    commands again with counts and signatures as the model gives them."""
+    bench = Bench(dut)
+    await bench.start()
+    cocotb.start_soon(bench.watch_errors())
+    for slot in range(4):
+        await bench.insert(0, slot, host_rule(slot + 1))
+    await bench.insert(0, 100, Rule(prio=9, dst_value=0x0C000000, dst_mask=0xFF000000))
+    await bench.insert(1, 5, host_rule(9))
+    await bench.commit()
+
+    # Flip lands in the word of IDs 0 and 1 of every lane of position 0
+    bench.arm_injection(TBL_LANE_META, 0, 0x03)
+    await bench.insert(0, 6, host_rule(7))
+    assert bench.inject_applied is not None, "lane metadata injection not applied"
+    bench.check_tile(0)
+
+    before = bench.snapshot([0, 1])
+    words = [0] * 32
+    words[0] = OP_DELETE | (100 << 16)
+    status, _, _ = await bench.command(words)
+    assert status == DONE_STALE, "delete over a bad word: %s" % STATUS_NAMES.get(status)
+    bench.model.shadow.slots[0][100] = (bench.model.shadow.slots[0][100][0], False)
+    assert bench.snapshot([0, 1]) == before, "a failed purge changed tables or counts"
+    assert TBL_LANE_META in bench.uncorrectable_tables, "no uncorrectable lane metadata report"
+
+    # Other positions keep working
+    await bench.insert(1, 6, host_rule(10))
+    bench.check_tile(1)
+
+    rule = host_rule(8)
+    expected = bench.model.insert(0, 7, rule)
+    status, cycles, attempts = await retry_until_taken(
+        bench, rule.words(OP_INSERT, 7), [0], REBUILD_LIMIT)
+    dut._log.info("insert taken after %d attempts, %d cycles after the first", attempts, cycles)
+    assert status == expected, "insert after the rebuild: status %s, model %s" % (
+        STATUS_NAMES.get(status), STATUS_NAMES.get(expected))
+    bench.check_tile(0)
+
+    # The stale slot is purged and the batch committed
+    await bench.delete(0, 100)
+    bench.check_tile(0)
+    await bench.commit()
+    bench.check_tile(0)
+    await bench.insert(0, 9, host_rule(11))
     bench.check_tile(0)

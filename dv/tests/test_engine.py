@@ -43,6 +43,7 @@ GROUPS = {
         "landing_plan_worst_case",
     ],
     "engine_copy_rebuild": ["engine_copy_rebuild"],
+    "lane_metadata_rebuild": ["lane_metadata_rebuild"],
 }
 
 # Failing groups kept in the suite, with the reason
