@@ -297,6 +297,35 @@ def test_stale_delete_and_later_purge():
     run(model, insert_image(200, host_rule(77, priority=0)), Status.DONE)
 
 
+def test_partial_purge_order():
+    """Vectors holding the slot bit are cleaned in ascending order of the
+    lowest shadow entry that points at each, while the budget holds."""
+    model = Model(num_tiles=1, tcam_entries=1)
+    run(model, insert_image(200, Rule(priority=1, action=0xAA)), Status.DONE)
+    for value in range(40):
+        run(model, insert_image(value, host_rule(value)), Status.DONE)
+    run(model, insert_image(51, Rule(priority=10, action=0x51, src_addr=(64 << 24, 0xC0 << 24))),
+        Status.DONE)
+    run(model, commit_image(), Status.DONE)
+    run(model, delete_image(200), Status.DONE_STALE)
+
+    # Chunk 0 holds 43 IDs in both banks. Entries 0 to 20 take 21 new
+    # vectors and fill the memory, so 21 to 39 are skipped. The {200} vector
+    # (lowest entry 40) moves to ID 0 and frees nothing, and {51, 200}
+    # (lowest entry 64) would need a new ID.
+    residue = model.shadow.slots[0][200].residue
+    assert residue[(0, 0)] == frozenset(range(21, 40)) | frozenset(range(64, 128))
+    for chunk in range(1, 13):
+        assert residue[(0, chunk)] == frozenset()
+    assert model.budget_usage(0) == 64
+
+    # The next delete of the stale slot goes on from the same order
+    run(model, delete_image(51), Status.DONE)
+    run(model, delete_image(200), Status.DONE_STALE)
+    residue = model.shadow.slots[0][200].residue
+    assert residue[(0, 0)] == frozenset(range(21, 40))
+
+
 # ============================================================================
 # Epochs and counters
 # ============================================================================

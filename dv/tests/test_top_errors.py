@@ -25,6 +25,7 @@ TESTS = [
     "VectorDoubleTest",
     "ChunkEngineSingleTest",
     "ChunkEngineDoubleTest",
+    "ChunkEngineRereadTest",
     "VectorMidUpdateTest",
     "LaneMetadataSingleTest",
     "LaneMetadataDoubleTest",
@@ -56,6 +57,8 @@ TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
+    "ChunkEngineRereadTest": "the engine refuses an insert whose walk meets an uncorrectable "
+                             "E word instead of reading it again after the rebuild",
 }
 
 

@@ -708,6 +708,40 @@ class ChunkEngineDoubleTest(ChunkEngineSingleTest):
 
 
 @pyuvm.test()
+class ChunkEngineRereadTest(ErrorTest):
+    """Double-bit error in an engine-copy chunk word met by the walk of the
+    next insert in the same batch: the tile rebuilds the word from L, the
+    engine reads it again and the insert completes."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_CHUNK_E, DOUBLE, tile=0)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+
+        # No commit in between, so no resync rewrites the word first
+        second = exact_rule(action=0x5A03, priority=3, protocol=6)
+        expect_status(await self.run(insert_image(10, second)), Status.DONE)
+        state = await self.expect_uncorrectable(TABLE_CHUNK_E)
+        check_tile_address(state.uncorr_log, TABLE_CHUNK_E, self.chunk_values())
+        await self.run_commit()
+        await self.cycles(300)
+
+        # Rebuilt word: the next walk over it finds nothing
+        await self.clear_errors()
+        expect_status(await self.run(delete_image(9)), Status.DONE)
+        expect_status(await self.run(insert_image(11, exact_rule(action=0x5A05, priority=5))),
+                      Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+
+@pyuvm.test()
 class VectorMidUpdateTest(ErrorTest):
     """Uncorrectable vector read in the middle of an update under traffic:
     the insert over the bad vector is refused and changes nothing, the
