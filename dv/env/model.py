@@ -728,10 +728,13 @@ class ErrorModel(Model):
         self.counter_flips = dict(counter_flips or {})
         self.bad_counters = set()
         self.bad_action_pending = False
+        self.bad_profile_pending = False
 
     def reset(self):
         super().reset()
         self.bad_counters = set()
+        self.bad_profiles = set()
+        self.active_bad_profiles = set()
 
     def error_result(self, bank=None, epoch=None):
         bank = self.active if bank is None else bank
@@ -747,6 +750,8 @@ class ErrorModel(Model):
         """Allowed results of one header, the preferred first, and whether any
         action word is allowed in an error result."""
         correct = self.classify(accepted.fields)
+        if self.active_bad_profiles:
+            return [self.error_result()], False, False
         if correct.hit and getattr(self.record(self.active, correct.rule_id), "bad_action",
                                    False):
             return [self.error_result()], False, False
@@ -792,6 +797,8 @@ class ErrorModel(Model):
     def execute(self, words):
         opcode = words[0] & 0xF
         rule_id = (words[0] >> 16) & 0xFFF
+        if self.needs_bad_profile(words):
+            return self.refuse(words)
         bad_action = self.bad_action_pending and opcode in (Op.INSERT, Op.MODIFY_ACTION)
         if bad_action:
             self.bad_action_pending = False
@@ -799,7 +806,43 @@ class ErrorModel(Model):
         if opcode in (Op.INSERT, Op.MODIFY_ACTION) and expected.status == Status.DONE \
                 and rule_id != DEFAULT_RULE:
             self.record(self.shadow, rule_id).bad_action = bad_action
+        if opcode == Op.ASSIGN_PROFILE and expected.status == Status.DONE:
+            tiles = self.gang_tiles(rule_id // SLOTS) if words[1] >> 2 & 1 \
+                else [rule_id // SLOTS]
+            self.bad_profiles -= set(tiles)
+            if self.bad_profile_pending:
+                self.bad_profile_pending = False
+                self.bad_profiles.add(min(tiles))
+        if opcode == Op.COMMIT:
+            # The resync copies the new active words, errors included, into
+            # the other bank, so both banks then hold the bad profiles
+            self.active_bad_profiles = set(self.bad_profiles)
         return expected
+
+    def needs_bad_profile(self, words):
+        """The command needs a shadow profile that is uncorrectable, after
+        the checks that come before it."""
+        if not self.bad_profiles:
+            return False
+        opcode = words[0] & 0xF
+        rule_id = (words[0] >> 16) & 0xFFF
+        tile = rule_id // SLOTS
+        if opcode == Op.INSERT:
+            priority_bad = words[1] >> PRIORITY_BITS != 0
+            ranges_bad = (words[3] & 0xFFFF) > words[3] >> 16 or \
+                (words[4] & 0xFFFF) > words[4] >> 16
+            return self.is_tile_rule(rule_id) and not priority_bad and not ranges_bad and \
+                tile in self.bad_profiles
+        if opcode == Op.DELETE:
+            return self.is_tile_rule(rule_id) and tile in self.bad_profiles
+        if opcode == Op.ADD_BOUNDARY:
+            return words[1] & 0xFFFF != 0
+        if opcode == Op.REMOVE_BOUNDARY:
+            return True
+        if opcode == Op.ASSIGN_PROFILE:
+            return tile < self.num_tiles and words[1] & 3 != 3 and not words[1] >> 2 & 1 and \
+                tile in self.bad_profiles
+        return False
 
     def _read_counters(self, words, rule_id):
         expected = super()._read_counters(words, rule_id)

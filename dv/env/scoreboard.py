@@ -199,6 +199,7 @@ class Scoreboard(uvm_component):
 # Notes a test puts on a command record
 NOTE_BAD_IMAGE = "image uncorrectable in the command queue"
 NOTE_BAD_ACTION = "writes an uncorrectable action word"
+NOTE_BAD_PROFILE = "writes an uncorrectable profile word"
 NOTE_BAD_COMPLETION = "completion uncorrectable in the completion queue"
 NOTE_MAY_REFUSE = "may be refused for an uncorrectable read"
 NOTE_MAY_STALE = "purge may meet an uncorrectable read"
@@ -256,6 +257,8 @@ class ErrorScoreboard(Scoreboard):
             return model.leave_stale(record.words)
         if NOTE_BAD_ACTION in record.notes:
             model.bad_action_pending = True
+        if NOTE_BAD_PROFILE in record.notes:
+            model.bad_profile_pending = True
         return model.execute(record.words)
 
     def compare_completion(self, record, expected):

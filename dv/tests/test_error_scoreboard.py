@@ -6,12 +6,13 @@ import pytest
 from cocotbext.axi import AxiResp
 
 from env.commands import (
-    DEFAULT_RULE, Completion, Op, Rule, Status, commit_image, counters_image, insert_image,
-    modify_image)
+    DEFAULT_RULE, PROFILE_IPV4, Completion, Op, Rule, Status, add_boundary_image, commit_image,
+    counters_image, delete_image, insert_image, modify_image, profile_image,
+    remove_boundary_image)
 from env.headers import ipv4
 from env.host import CommandRecord
-from env.model import ErrorWindow
-from env.scoreboard import NOTE_BAD_ACTION, NOTE_MAY_REFUSE, ErrorScoreboard
+from env.model import ErrorModel, ErrorWindow
+from env.scoreboard import NOTE_BAD_ACTION, NOTE_BAD_PROFILE, NOTE_MAY_REFUSE, ErrorScoreboard
 from env.stream import Accepted, Observed
 
 RULE = Rule(priority=1, action=0x55, protocol=(17, 0xFF))
@@ -159,3 +160,37 @@ def test_refused_insert_changes_nothing():
     errors = replay_errors(transcript([MISS] * HEADERS, insert_status=Status.UNCORRECTABLE,
                                       hits=0, gens=(0, 0)))
     assert errors, "a refused insert without the note passed"
+
+
+def test_bad_shadow_profile_refuses_its_commands():
+    model = ErrorModel(num_tiles=3, tcam_entries=4)
+    model.bad_profile_pending = True
+    assert model.execute(profile_image(2, PROFILE_IPV4)).status == Status.DONE
+    refused = [insert_image(512 + 5, RULE), delete_image(512 + 5), profile_image(2, PROFILE_IPV4),
+               add_boundary_image(80, True), remove_boundary_image(80, True)]
+    for image in refused:
+        assert model.execute(image).status == Status.UNCORRECTABLE, hex(image[0])
+    assert model.execute(insert_image(5, RULE)).status == Status.DONE
+    assert model.execute(add_boundary_image(0, True)).status == Status.MALFORMED
+
+    # A whole-gang command writes the word afresh
+    assert model.execute(profile_image(0, PROFILE_IPV4, whole_gang=True)).status == Status.DONE
+    assert model.execute(insert_image(512 + 5, RULE)).status == Status.DONE
+    assert model.execute(add_boundary_image(80, True)).status == Status.DONE
+
+
+def test_committed_bad_profile_gives_error_results():
+    scoreboard = transcript([ERROR] * HEADERS, hits=0, gens=(0, 0))
+    segment = scoreboard.segments[0]
+    segment.commands[0:1] = [
+        record(profile_image(0, PROFILE_IPV4), completion(Status.DONE, Op.ASSIGN_PROFILE, 0, 0, 0),
+               [NOTE_BAD_PROFILE]),
+        record(insert_image(4, RULE), completion(Status.UNCORRECTABLE, Op.INSERT, 4, 0, 0)),
+    ]
+    assert replay_errors(scoreboard) == []
+    scoreboard = transcript([HIT] * HEADERS, hits=0, gens=(0, 0))
+    scoreboard.segments[0].commands[0:0] = [
+        record(profile_image(0, PROFILE_IPV4), completion(Status.DONE, Op.ASSIGN_PROFILE, 0, 0, 0),
+               [NOTE_BAD_PROFILE]),
+    ]
+    assert len(replay_errors(scoreboard)) > HEADERS

@@ -48,6 +48,9 @@ TESTS = [
     "ActionWordScrubTest",
     "ChunkLookupScrubTest",
     "VectorScrubTest",
+    "LaneMetadataScrubTest",
+    "ProfileScrubSingleTest",
+    "ProfileScrubDoubleTest",
     "ScrubThroughputIdleTest",
     "ScrubThroughputUpdatesTest",
     "ScrubLandingTimeTest",
@@ -59,6 +62,9 @@ TESTS = [
 KNOWN_ISSUES = {
     "ChunkEngineRereadTest": "the engine refuses an insert whose walk meets an uncorrectable "
                              "E word instead of reading it again after the rebuild",
+    "LaneMetadataScrubTest": "the scrubber's engine walk is not built, so SCRUB_ERRORS stays 0",
+    "ProfileScrubSingleTest": "the scrubber's engine walk is not built, so SCRUB_ERRORS stays 0",
+    "ProfileScrubDoubleTest": "the scrubber's engine walk is not built, so SCRUB_ERRORS stays 0",
 }
 
 

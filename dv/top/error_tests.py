@@ -19,7 +19,8 @@ from env.commands import (
 from env.model import (
     Bank, ErrorWindow, header_chunks, reads_chunk_words, rule_chunk_words, tile_rule_matches)
 from env.scoreboard import (
-    NOTE_BAD_ACTION, NOTE_BAD_COMPLETION, NOTE_BAD_IMAGE, NOTE_MAY_REFUSE, NOTE_MAY_STALE,
+    NOTE_BAD_ACTION, NOTE_BAD_COMPLETION, NOTE_BAD_IMAGE, NOTE_BAD_PROFILE, NOTE_MAY_REFUSE,
+    NOTE_MAY_STALE,
     ErrorScoreboard)
 from env.host import CycleClock
 from env.stream import HeaderDriver, ResultMonitor
@@ -1379,6 +1380,117 @@ class VectorScrubTest(ScrubRepairTest):
     """Scrub repair of a single-bit error in a vector."""
 
     table = TABLE_VECTOR
+
+
+class EngineWalkTest(ScrubTest):
+    """Error in a word of the update engine's walk, left there until the
+    scrubber finds it."""
+
+    mask = SINGLE
+
+    async def scrub_until_found(self):
+        """Run the scrubber at its fastest until it reports an error of the
+        injected kind, then stop it. Returns SCRUB_ERRORS."""
+        await self.host.write(REG_SCRUB_ERRORS, 0)
+        await self.enable_scrubber()
+        limit = 2 * scrub_pass_limit(self.num_tiles, self.tcam_entries) + 200
+        start = self.clock.cycle
+        while True:
+            found = await self.host.read(REG_SCRUB_ERRORS)
+            if (found >> 16 if self.mask == DOUBLE else found & 0xFFFF) >= 1:
+                break
+            assert self.clock.cycle - start < limit, \
+                f"SCRUB_ERRORS {found:#010x} {limit} cycles after enabling the scrubber"
+        await self.host.write(REG_SCRUB_CONTROL, 0)
+        if self.mask == SINGLE:
+            assert found >> 16 == 0, f"SCRUB_ERRORS {found:#010x} for a single-bit error"
+        return found
+
+
+@pyuvm.test()
+class LaneMetadataScrubTest(EngineWalkTest):
+    """Single-bit error in the lane metadata of an insert, found by the
+    engine walk and corrected in place, so the next command on the tile
+    reports nothing."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_LANE_META, SINGLE, tile=0)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+        await self.scrub_until_found()
+        await self.expect_corrected(TABLE_LANE_META)
+
+        await self.clear_errors()
+        expect_status(await self.run(insert_image(10, exact_rule(action=0x5A03, priority=3,
+                                                                 protocol=6))), Status.DONE)
+        expect_status(await self.run(delete_image(9)), Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+
+class ProfileScrubTest(EngineWalkTest):
+    """Error in the shadow profile word of tile 2, found by the engine walk
+    before any command or commit uses it."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_PROFILE, self.mask)
+        record = await self.run(profile_image(2, PROFILE_IPV4))
+        expect_status(record, Status.DONE)
+        await self.wait_disarmed()
+        if self.mask == DOUBLE:
+            record.notes.append(NOTE_BAD_PROFILE)
+        await self.scrub_until_found()
+        if self.mask == SINGLE:
+            await self.expect_corrected(TABLE_PROFILE)
+        else:
+            await self.expect_uncorrectable(TABLE_PROFILE)
+            await self.refused_until_rewritten()
+
+        await self.clear_errors()
+        expect_status(await self.run(insert_image(512 + 5, exact_rule(action=0x5A07))),
+                      Status.DONE)
+        await self.run_commit()
+        await self.send([exact_header() for _ in range(10)])
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+    async def refused_until_rewritten(self):
+        """Commands that need the bad shadow profile are refused. A
+        whole-gang command writes the gang's profiles afresh, and clears its
+        shadow rules, which are then inserted again."""
+        expect_status(await self.run(insert_image(512 + 5, exact_rule(action=0x5A07))),
+                      Status.UNCORRECTABLE)
+        expect_status(await self.run(add_boundary_image(3000, True)), Status.UNCORRECTABLE)
+        expect_status(await self.run(profile_image(2, PROFILE_IPV4)), Status.UNCORRECTABLE)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        expect_status(await self.run(profile_image(0, PROFILE_IPV4, whole_gang=True)),
+                      Status.DONE)
+        for rule_id, rule in BACKGROUND_RULES[:2]:
+            expect_status(await self.run(insert_image(rule_id, rule)), Status.DONE)
+
+
+@pyuvm.test()
+class ProfileScrubSingleTest(ProfileScrubTest):
+    """Single-bit error in a shadow profile, corrected in place by the walk."""
+
+
+@pyuvm.test()
+class ProfileScrubDoubleTest(ProfileScrubTest):
+    """Double-bit error in a shadow profile, reported by the walk. Commands
+    that need the profile are refused until a whole-gang command writes it."""
+
+    mask = DOUBLE
 
 
 @pyuvm.test()
