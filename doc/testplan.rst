@@ -646,6 +646,10 @@ The error result is the default action of the header's epoch with
   test marks as meeting an uncorrectable read, completes with
   ``UNCORRECTABLE`` and changes nothing, and a delete whose purge meets one
   leaves its slot stale with ``DONE_STALE``,
+* a profile word written with an uncorrectable flip makes every command
+  that needs that shadow profile return ``UNCORRECTABLE`` until a profile
+  command writes it again, and once committed it gives every header of its
+  bank the error result,
 * error results and misses count against the default action in generation 0.
 
 Which header meets a bad word depends on the word that took the flip, so
@@ -714,6 +718,13 @@ are listed in the following table.
      - Vector memory
      - Flip in a vector of the insert. Double: as for L, the delete returns
        ``DONE_STALE``, and a profile command clears the tile.
+   * - ``ChunkEngineRereadTest``
+     - Chunk table E
+     - Flip of two check bits in a word of the insert, then a second insert
+       over the same words in the same batch. Its walk meets the bad word,
+       which the tile rebuilds from L, and the insert must complete
+       ``DONE`` with the error logged. A later insert over the words must
+       report nothing.
    * - ``VectorMidUpdateTest``
      - Vector memory
      - Uncorrectable vector read in the middle of an update under traffic.
@@ -793,6 +804,18 @@ are listed in the following table.
      - A single-bit error left in the word is found by two scrub passes at
        the fastest interval and corrected in place, so later lookups report
        no error.
+   * - ``LaneMetadataScrubTest``
+     - Lane metadata
+     - Single-bit flip in the metadata of an insert, left until the
+       engine walk finds it. The next command on the tile must report
+       nothing, so the word was corrected in place.
+   * - ``ProfileScrubSingleTest``, ``ProfileScrubDoubleTest``
+     - Tile profiles
+     - Flip in the shadow profile of tile 2, found by the engine walk
+       before any use. Single: the commit and the next insert report
+       nothing. Double: an insert into the tile, a boundary command and a
+       single-tile profile command return ``UNCORRECTABLE`` until a
+       whole-gang command writes the profiles again.
    * - ``ScrubPassTest``
      - All walked tables
      - Three passes at the fastest interval without traffic, each within the
