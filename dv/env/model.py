@@ -729,12 +729,14 @@ class ErrorModel(Model):
         self.bad_counters = set()
         self.bad_action_pending = False
         self.bad_profile_pending = False
+        self.bad_metadata_pending = False
 
     def reset(self):
         super().reset()
         self.bad_counters = set()
         self.bad_profiles = set()
         self.active_bad_profiles = set()
+        self.bad_metadata = set()
 
     def error_result(self, bank=None, epoch=None):
         bank = self.active if bank is None else bank
@@ -799,6 +801,8 @@ class ErrorModel(Model):
         rule_id = (words[0] >> 16) & 0xFFF
         if self.needs_bad_profile(words):
             return self.refuse(words)
+        if self.meets_bad_metadata(words):
+            return self.refuse_on_metadata(words)
         bad_action = self.bad_action_pending and opcode in (Op.INSERT, Op.MODIFY_ACTION)
         if bad_action:
             self.bad_action_pending = False
@@ -813,11 +817,40 @@ class ErrorModel(Model):
             if self.bad_profile_pending:
                 self.bad_profile_pending = False
                 self.bad_profiles.add(min(tiles))
+        if self.bad_metadata_pending and opcode == Op.INSERT and expected.status == Status.DONE:
+            self.bad_metadata_pending = False
+            self.bad_metadata |= set(self.target_tiles(self.shadow, rule_id // SLOTS))
         if opcode == Op.COMMIT:
             # The resync copies the new active words, errors included, into
             # the other bank, so both banks then hold the bad profiles
             self.active_bad_profiles = set(self.bad_profiles)
         return expected
+
+    def meets_bad_metadata(self, words):
+        """An insert or delete whose lanes load an uncorrectable metadata word."""
+        opcode = words[0] & 0xF
+        rule_id = (words[0] >> 16) & 0xFFF
+        if opcode not in (Op.INSERT, Op.DELETE) or not self.is_tile_rule(rule_id):
+            return False
+        tile = rule_id // SLOTS
+        return bool(self.bad_metadata & set(self.target_tiles(self.shadow, tile)))
+
+    def refuse_on_metadata(self, words):
+        """The checks before the table reads still apply. An insert that
+        passes them is refused, and a delete leaves its slot stale."""
+        shadow = self.shadow.copy()
+        counters = copy.deepcopy(self.counters)
+        expected = super().execute(words)
+        if expected.status not in (Status.DONE, Status.DONE_STALE, Status.NO_VECTOR_SPACE):
+            return expected
+        self.shadow = shadow
+        self.counters = counters
+        if words[0] & 0xF == Op.DELETE:
+            return self.leave_stale(words)
+        return self.refuse(words)
+
+    def rebuild_metadata(self):
+        self.bad_metadata = set()
 
     def needs_bad_profile(self, words):
         """The command needs a shadow profile that is uncorrectable, after

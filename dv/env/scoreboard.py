@@ -200,6 +200,8 @@ class Scoreboard(uvm_component):
 NOTE_BAD_IMAGE = "image uncorrectable in the command queue"
 NOTE_BAD_ACTION = "writes an uncorrectable action word"
 NOTE_BAD_PROFILE = "writes an uncorrectable profile word"
+NOTE_BAD_METADATA = "writes uncorrectable lane metadata"
+NOTE_METADATA_REBUILT = "runs after the lane metadata was rebuilt"
 NOTE_BAD_COMPLETION = "completion uncorrectable in the completion queue"
 NOTE_MAY_REFUSE = "may be refused for an uncorrectable read"
 NOTE_MAY_STALE = "purge may meet an uncorrectable read"
@@ -251,6 +253,10 @@ class ErrorScoreboard(Scoreboard):
         observed = record.completion.status
         if NOTE_BAD_IMAGE in record.notes:
             return model.refuse(record.words)
+        if NOTE_METADATA_REBUILT in record.notes:
+            model.rebuild_metadata()
+        if NOTE_BAD_METADATA in record.notes:
+            model.bad_metadata_pending = True
         if NOTE_MAY_REFUSE in record.notes and observed == Status.UNCORRECTABLE:
             return model.refuse(record.words)
         if NOTE_MAY_STALE in record.notes and observed == Status.DONE_STALE:

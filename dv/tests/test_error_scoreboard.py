@@ -194,3 +194,21 @@ def test_committed_bad_profile_gives_error_results():
                [NOTE_BAD_PROFILE]),
     ]
     assert len(replay_errors(scoreboard)) > HEADERS
+
+
+def test_bad_lane_metadata_refuses_until_rebuilt():
+    model = ErrorModel(num_tiles=3, tcam_entries=4)
+    model.bad_metadata_pending = True
+    assert model.execute(insert_image(4, RULE)).status == Status.DONE
+    other = Rule(priority=2, action=0x66, protocol=(6, 0xFF))
+    assert model.execute(insert_image(5, other)).status == Status.UNCORRECTABLE
+    assert model.execute(insert_image(4, other)).status == Status.SLOT_OCCUPIED
+    assert model.execute(delete_image(6)).status == Status.SLOT_EMPTY
+    assert model.execute(delete_image(4)).status == Status.DONE_STALE
+    assert model.execute(insert_image(256 + 5, other)).status == Status.DONE
+    assert model.execute(insert_image(3072, other)).status == Status.DONE
+    assert model.shadow.slots[0][5].state == "free"
+
+    model.rebuild_metadata()
+    assert model.execute(delete_image(4)).status == Status.DONE
+    assert model.execute(insert_image(5, other)).status == Status.DONE

@@ -49,6 +49,7 @@ TESTS = [
     "ChunkLookupScrubTest",
     "VectorScrubTest",
     "LaneMetadataScrubTest",
+    "LaneMetadataRebuildTest",
     "ProfileScrubSingleTest",
     "ProfileScrubDoubleTest",
     "ScrubThroughputIdleTest",
@@ -63,6 +64,7 @@ KNOWN_ISSUES = {
     "ChunkEngineRereadTest": "the engine refuses an insert whose walk meets an uncorrectable "
                              "E word instead of reading it again after the rebuild",
     "LaneMetadataScrubTest": "the scrubber's engine walk is not built, so SCRUB_ERRORS stays 0",
+    "LaneMetadataRebuildTest": "the lane metadata rebuild is not built",
     "ProfileScrubSingleTest": "the scrubber's engine walk is not built, so SCRUB_ERRORS stays 0",
     "ProfileScrubDoubleTest": "the scrubber's engine walk is not built, so SCRUB_ERRORS stays 0",
 }

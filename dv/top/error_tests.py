@@ -19,8 +19,8 @@ from env.commands import (
 from env.model import (
     Bank, ErrorWindow, header_chunks, reads_chunk_words, rule_chunk_words, tile_rule_matches)
 from env.scoreboard import (
-    NOTE_BAD_ACTION, NOTE_BAD_COMPLETION, NOTE_BAD_IMAGE, NOTE_BAD_PROFILE, NOTE_MAY_REFUSE,
-    NOTE_MAY_STALE,
+    NOTE_BAD_ACTION, NOTE_BAD_COMPLETION, NOTE_BAD_IMAGE, NOTE_BAD_METADATA, NOTE_BAD_PROFILE,
+    NOTE_MAY_REFUSE, NOTE_MAY_STALE, NOTE_METADATA_REBUILT,
     ErrorScoreboard)
 from env.host import CycleClock
 from env.stream import HeaderDriver, ResultMonitor
@@ -1426,6 +1426,50 @@ class LaneMetadataScrubTest(EngineWalkTest):
         await self.clear_errors()
         expect_status(await self.run(insert_image(10, exact_rule(action=0x5A03, priority=3,
                                                                  protocol=6))), Status.DONE)
+        expect_status(await self.run(delete_image(9)), Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+
+@pyuvm.test()
+class LaneMetadataRebuildTest(EngineWalkTest):
+    """Double-bit error in the lane metadata of an insert. Inserts on the
+    tile are refused and change nothing until the engine walk rebuilds the
+    word, other tiles are not affected, and after the rebuild every status
+    and result follows the model."""
+
+    mask = DOUBLE
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_LANE_META, DOUBLE, tile=0)
+        record = await self.run(insert_image(9, exact_rule()))
+        expect_status(record, Status.DONE)
+        record.notes.append(NOTE_BAD_METADATA)
+        await self.wait_disarmed()
+
+        second = exact_rule(action=0x5A03, priority=3, protocol=6)
+        expect_status(await self.run(insert_image(10, second)), Status.UNCORRECTABLE)
+        expect_status(await self.run(insert_image(256 + 10, second)), Status.DONE)
+        expect_status(await self.run(insert_image(10, second)), Status.UNCORRECTABLE)
+        state = await self.expect_uncorrectable(TABLE_LANE_META)
+        assert state.uncorr_log >> 12 & 0xF == 0, f"tile of the metadata error, {state.describe()}"
+
+        # Rebuild by the walk, given one more pass to finish
+        await self.scrub_until_found()
+        await self.host.write(REG_SCRUB_CONTROL, SCRUB_FASTEST)
+        await self.wait_passes(1, 2 * scrub_pass_limit(self.num_tiles, self.tcam_entries) + 200)
+        await self.host.write(REG_SCRUB_CONTROL, 0)
+        await self.clear_errors()
+
+        record = await self.run(insert_image(10, second))
+        record.notes.append(NOTE_METADATA_REBUILT)
+        expect_status(record, Status.DONE)
         expect_status(await self.run(delete_image(9)), Status.DONE)
         await self.run_commit()
         await self.cycles(300)
