@@ -17,7 +17,8 @@ from env.commands import (
     ipv4_address, modify_image, prefix, profile_image, remove_boundary_image, status_name,
     tcam_rule)
 from env.model import (
-    Bank, ErrorWindow, header_chunks, reads_chunk_words, rule_chunk_words, tile_rule_matches)
+    TILE_CHUNKS, Bank, ErrorWindow, header_chunks, reads_chunk_words, rule_chunk_words,
+    tile_rule_matches)
 from env.scoreboard import (
     NOTE_BAD_ACTION, NOTE_BAD_COMPLETION, NOTE_BAD_IMAGE, NOTE_BAD_METADATA, NOTE_BAD_PROFILE,
     NOTE_MAY_REFUSE, NOTE_MAY_STALE, NOTE_METADATA_REBUILT,
@@ -107,6 +108,13 @@ def check_tile_address(log, table, chunk_values):
         assert low == chunk_values[chunk] % 128, f"{text}, word {chunk_values[chunk] % 128}"
     else:
         assert 0 < low < 64, f"{text}, vector ID out of range"
+
+
+def check_lane_address(log):
+    """Address of a lane metadata error: the lane, 13 (t mod 3) + c, which
+    for tile 0 is the chunk."""
+    address = log & 0xFFFF
+    assert address < TILE_CHUNKS, f"lane metadata error address {address:#06x}, tile 0 expected"
 
 
 def expect_status(record, status):
@@ -1421,7 +1429,8 @@ class LaneMetadataScrubTest(EngineWalkTest):
         expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
         await self.wait_disarmed()
         await self.scrub_until_found()
-        await self.expect_corrected(TABLE_LANE_META)
+        state = await self.expect_corrected(TABLE_LANE_META)
+        check_lane_address(state.corr_log)
 
         await self.clear_errors()
         expect_status(await self.run(insert_image(10, exact_rule(action=0x5A03, priority=3,
@@ -1458,7 +1467,7 @@ class LaneMetadataRebuildTest(EngineWalkTest):
         expect_status(await self.run(insert_image(256 + 10, second)), Status.DONE)
         expect_status(await self.run(insert_image(10, second)), Status.UNCORRECTABLE)
         state = await self.expect_uncorrectable(TABLE_LANE_META)
-        assert state.uncorr_log >> 12 & 0xF == 0, f"tile of the metadata error, {state.describe()}"
+        check_lane_address(state.uncorr_log)
 
         # Rebuild by the walk, given one more pass to finish
         await self.scrub_until_found()
