@@ -257,9 +257,6 @@ class Model:
     def __init__(self, num_tiles=12, tcam_entries=64):
         self.num_tiles = num_tiles
         self.tcam_entries = tcam_entries
-        # Sort key of a chunk memory's shadow vectors by current ID, which
-        # the ports do not show: purge_order(tile, chunk) -> key function
-        self.purge_order = None
         self.reset()
 
     def reset(self):
@@ -496,10 +493,10 @@ class Model:
         return Status.DONE
 
     def _partial_purge(self, tiles, slot):
-        """Clean the vectors that hold the slot bit in ascending ID order,
-        each one only if the budget still holds after it. Returns the table
-        entries of every chunk memory that keep the bit. Without a
-        purge_order the vectors are taken by the first entry holding them."""
+        """Clean the vectors that hold the slot bit in ascending order of the
+        lowest chunk value whose shadow entry holds each, each one only if
+        the budget still holds after it. Returns the table entries of every
+        chunk memory that keep the bit."""
         bit = 1 << slot
         residue = {}
         for tile in tiles:
@@ -507,8 +504,7 @@ class Model:
                 active = self.active_vectors(tile, chunk)
                 entries = chunk_entries(self.shadow, tile, chunk)
                 holders = {vector for vector in entries if vector & bit}
-                key = self.purge_order(tile, chunk) if self.purge_order else entries.index
-                for vector in sorted(holders, key=key):
+                for vector in sorted(holders, key=entries.index):
                     trial = [v & ~bit if v == vector else v for v in entries]
                     if len(active | set(trial)) <= VECTORS_PER_CHUNK:
                         entries = trial
