@@ -560,6 +560,13 @@ entries.
        with no progress, and freed by the delete after the commit. A
        wildcard among 50 exact rules in a second tile takes one delete per
        commit until it is free, four in all.
+   * - ``PartialPurgeOrderTest``
+     - A wildcard over 40 rules on the first source byte, inserted from
+       byte 39 down to byte 0, and one rule over bytes 64 to 127, is
+       deleted with ``DONE_STALE``. Taken by the lowest chunk value, the
+       purge cleans bytes 0 to 20 and leaves 21 to 39, so an insert on
+       byte 5 is ``DONE`` and one on byte 30 ``NO_VECTOR_SPACE``. An order
+       by ID, which follows the insert order here, gives the opposite.
    * - ``StaleSlotInsertTest``
      - A stale slot whose leftover bits block its purge. An insert with an
        exact source address needs chunk 3 clean and is refused with

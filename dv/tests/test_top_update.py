@@ -12,12 +12,15 @@ TCAM_ENTRIES = 16
 
 TESTS = [
     "PartialPurgeTest",
+    "PartialPurgeOrderTest",
     "StaleSlotInsertTest",
     "StalledCounterReadTest",
 ]
 
 # Failing tests kept in the suite, with the reason
 KNOWN_ISSUES = {
+    "PartialPurgeOrderTest": "the engine cleans the vectors of a partial purge in ascending ID "
+                             "order, not by the lowest chunk value that holds each",
 }
 
 

@@ -76,6 +76,47 @@ class PartialPurgeTest(PurgeTest):
         assert len(statuses[1]) >= 3 and statuses[1][-1] == "DONE", f"tile 1 {statuses[1]}"
 
 
+def first_byte_rule(value, priority=10):
+    return Rule(priority=priority, action=0x2000 + value, src_addr=(value << 24, 0xFF << 24))
+
+
+@pyuvm.test()
+class PartialPurgeOrderTest(PurgeTest):
+    """Partial purge of a wildcard over 40 first-byte rules inserted in
+    descending order, so that an ID order and the chunk value order clean
+    different vectors. Two inserts after the purge tell the orders apart."""
+
+    async def body(self):
+        self.start_model()
+        await self.init()
+        await self.command(insert_image(WILDCARD_SLOT, Rule(priority=1, action=0xDA)))
+        for value in reversed(range(40)):
+            await self.command(insert_image(value, first_byte_rule(value)))
+        await self.command(insert_image(51, Rule(priority=10, action=0x51,
+                                                 src_addr=(64 << 24, 0xC0 << 24))))
+        await self.command(commit_image())
+        rng = random.Random("partial_purge_order")
+        traffic = [headers.ipv4(src=f"{rng.choice((5, 25, 30, 70, 200))}.1.2.3", dst="12.0.0.1",
+                                l4="udp", sport=1000, dport=80) for _ in range(1500)]
+        task = await self.send(traffic, wait=False)
+
+        # Chunk value order cleans first bytes 0 to 20 and leaves 21 to 39.
+        # Byte 5 then has a vector of the shadow bank alone and byte 30 does not.
+        statuses = [await self.command(delete_image(WILDCARD_SLOT)),
+                    await self.command(insert_image(60, first_byte_rule(5, priority=3))),
+                    await self.command(insert_image(61, first_byte_rule(30, priority=3)))]
+        names = [status_name(record.completion.status) for record in statuses]
+        assert names == ["DONE_STALE", "DONE", "NO_VECTOR_SPACE"], f"case statuses {names}"
+
+        await self.command(commit_image())
+        record = await self.command(delete_image(WILDCARD_SLOT))
+        assert record.completion.status == Status.DONE, "wildcard not purged after the commit"
+        await self.command(insert_image(61, first_byte_rule(30, priority=3)))
+        await self.command(commit_image())
+        await task
+        await self.send(traffic[:200])
+
+
 @pyuvm.test()
 class StaleSlotInsertTest(PurgeTest):
     """A stale slot whose leftover bits block its purge takes a rule whose
