@@ -565,8 +565,9 @@ entries.
        byte 39 down to byte 0, and one rule over bytes 64 to 127, is
        deleted with ``DONE_STALE``. Taken by the lowest chunk value, the
        purge cleans bytes 0 to 20 and leaves 21 to 39, so an insert on
-       byte 5 is ``DONE`` and one on byte 30 ``NO_VECTOR_SPACE``. An order
-       by ID, which follows the insert order here, gives the opposite.
+       byte 5 is ``DONE`` and one on byte 30 ``NO_VECTOR_SPACE``. A purge
+       in ascending ID order gives the opposite when the IDs follow the
+       insert order.
    * - ``StaleSlotInsertTest``
      - A stale slot whose leftover bits block its purge. An insert with an
        exact source address needs chunk 3 clean and is refused with
