@@ -53,6 +53,10 @@ TCAM_VALID_BIT = 0x04
 INJECT_ARMED = 1 << 0
 INJECT_DATA = 1 << 1
 
+# Rebuild of a lane metadata word under saturated input, from the
+# specification, and the polling of the error registers on top
+METADATA_REBUILD_LIMIT = 2300 + 100
+
 # Flop-table repair window and sweep period. The sweep period is the
 # specification's limit. The repair window is not yet stated in cycles, so
 # the plan's few cycles are read as at most 16.
@@ -1444,47 +1448,82 @@ class LaneMetadataScrubTest(EngineWalkTest):
 
 
 @pyuvm.test()
-class LaneMetadataRebuildTest(EngineWalkTest):
-    """Double-bit error in the lane metadata of an insert. Inserts on the
-    tile are refused and change nothing until the engine walk rebuilds the
-    word, other tiles are not affected, and after the rebuild every status
-    and result follows the model."""
-
-    mask = DOUBLE
+class LaneMetadataRebuildTest(ErrorTest):
+    """Double-bit errors in the lane metadata of tile 0, met first by an
+    insert, which is refused, and after a second injection by a delete,
+    which leaves its slot stale. The engine rebuilds the word once idle, and
+    every later status and result follows the model."""
 
     async def body(self):
         await self.setup_rules()
         self.start_traffic()
         await self.cycles(100)
-        await self.inject(TABLE_LANE_META, DOUBLE, tile=0)
-        record = await self.run(insert_image(9, exact_rule()))
-        expect_status(record, Status.DONE)
-        record.notes.append(NOTE_BAD_METADATA)
-        await self.wait_disarmed()
-
         second = exact_rule(action=0x5A03, priority=3, protocol=6)
-        expect_status(await self.run(insert_image(10, second)), Status.UNCORRECTABLE)
-        expect_status(await self.run(insert_image(256 + 10, second)), Status.DONE)
-        expect_status(await self.run(insert_image(10, second)), Status.UNCORRECTABLE)
-        state = await self.expect_uncorrectable(TABLE_LANE_META)
-        check_lane_address(state.uncorr_log)
+        third = exact_rule(action=0x5A05, priority=5, dst="20.4.5.8")
 
-        # Rebuild by the walk, given one more pass to finish
-        await self.scrub_until_found()
-        await self.host.write(REG_SCRUB_CONTROL, SCRUB_FASTEST)
-        await self.wait_passes(1, 2 * scrub_pass_limit(self.num_tiles, self.tcam_entries) + 200)
-        await self.host.write(REG_SCRUB_CONTROL, 0)
-        await self.clear_errors()
-
+        # Insert meets the bad word
+        await self.inject_metadata(insert_image(9, exact_rule()))
+        await self.run_and_rebuild(insert_image(10, second), Status.UNCORRECTABLE)
         record = await self.run(insert_image(10, second))
         record.notes.append(NOTE_METADATA_REBUILT)
         expect_status(record, Status.DONE)
-        expect_status(await self.run(delete_image(9)), Status.DONE)
+
+        # Delete meets the bad word
+        await self.inject_metadata(insert_image(11, third))
+        await self.run_and_rebuild(delete_image(9), Status.DONE_STALE)
+        record = await self.run(delete_image(9))
+        record.notes.append(NOTE_METADATA_REBUILT)
+        expect_status(record, Status.DONE)
+        await self.run_commit()
+
+        # Rebuilt words: the next commands on the tile report nothing
+        await self.clear_errors()
+        expect_status(await self.run(delete_image(11)), Status.DONE)
         await self.run_commit()
         await self.cycles(300)
         await self.stop_traffic()
         await self.settle()
         await self.expect_clean()
+
+    async def inject_metadata(self, image):
+        await self.inject(TABLE_LANE_META, DOUBLE, tile=0)
+        record = await self.run(image)
+        expect_status(record, Status.DONE)
+        record.notes.append(NOTE_BAD_METADATA)
+        await self.wait_disarmed()
+        await self.clear_errors()
+
+    async def run_and_rebuild(self, image, status):
+        """Run the first command that reads the bad word, then wait for the
+        rebuild, which is logged as a corrected error with one count per
+        lane. The exact rule's insert writes back all 13 lanes of tile 0."""
+        record = await self.run(image)
+        expect_status(record, status)
+        start = self.clock.cycle
+        while True:
+            state = await self.error_state()
+            if state.corrected:
+                break
+            assert self.clock.cycle - start < METADATA_REBUILD_LIMIT, \
+                f"no rebuild logged {METADATA_REBUILD_LIMIT} cycles after the refusal, " \
+                f"{state.describe()}"
+        await self.cycles(20)
+        state = await self.error_state()
+        self.logger.info(f"MEASURED lane metadata rebuild under traffic: at most "
+                         f"{self.clock.cycle - start} cycles after the completion "
+                         f"(limit {METADATA_REBUILD_LIMIT})")
+        text = state.describe()
+        assert state.irq_status & IRQ_UNCORRECTABLE and state.uncorrectable >= 1, \
+            "uncorrectable read not reported, " + text
+        assert log_valid(state.uncorr_log) and log_table(state.uncorr_log) == TABLE_LANE_META, \
+            "ERR_UNCORR_LOG, " + text
+        check_lane_address(state.uncorr_log)
+        assert state.irq_status & IRQ_CORRECTABLE and state.corrected == TILE_CHUNKS, \
+            f"rebuild of {TILE_CHUNKS} lanes not counted as corrected, " + text
+        assert log_valid(state.corr_log) and log_table(state.corr_log) == TABLE_LANE_META, \
+            "ERR_CORR_LOG, " + text
+        check_lane_address(state.corr_log)
+        await self.clear_errors()
 
 
 class ProfileScrubTest(EngineWalkTest):
