@@ -658,6 +658,10 @@ The error result is the default action of the header's epoch with
   that needs that shadow profile return ``UNCORRECTABLE`` until a profile
   command writes it again, and once committed it gives every header of its
   bank the error result,
+* lane metadata written with an uncorrectable flip refuses every insert
+  into the tile with ``UNCORRECTABLE`` and leaves the slot of every delete
+  stale with ``DONE_STALE``, changing nothing else, until the test notes
+  that the word has been rebuilt,
 * error results and misses count against the default action in generation 0.
 
 Which header meets a bad word depends on the word that took the flip, so
@@ -817,6 +821,13 @@ are listed in the following table.
      - Single-bit flip in the metadata of an insert, left until the
        engine walk finds it. The next command on the tile must report
        nothing, so the word was corrected in place.
+   * - ``LaneMetadataRebuildTest``
+     - Lane metadata
+     - Flip of two check bits in the metadata an insert writes back in all
+       13 lanes of tile 0. The next insert is refused, and after a second
+       injection the next delete leaves its slot stale. Each time the
+       engine must rebuild the words once idle, logged as 13 corrected
+       errors, and the command after it must complete as the model says.
    * - ``ProfileScrubSingleTest``, ``ProfileScrubDoubleTest``
      - Tile profiles
      - Flip in the shadow profile of tile 2, found by the engine walk
