@@ -6,9 +6,13 @@ import fcntl
 import hashlib
 import json
 import os
+import re
 import shutil
+import subprocess
 import sys
+import time
 import zlib
+from contextlib import contextmanager
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
@@ -21,6 +25,7 @@ BUILD = Path(os.environ.get("DACL_BUILD", ROOT / "build"))
 STAMP = "dacl_build.json"
 
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("DACL_BUILD_JOBS", "4"))
+JOBSERVER_OPTION = "--jobserver-auth=fifo:"
 
 # Compile through ccache when it is installed. Most C++ of a build, and all
 # of the Verilator runtime, is the same in every build and mutant copy.
@@ -39,6 +44,10 @@ BUILD_ARGS = [
 ]
 WAVE_ARGS = ["--trace-fst", "--trace-structs"]
 SOURCE_SUFFIXES = {".sv", ".svh", ".v", ".vlt"}
+
+# Memory held by one Verilator conversion. The 12-tile top level peaks at
+# about 2.5 GB, and the other large builds at 1 to 1.6 GB.
+CONVERSION_MB = 3000
 
 # C++ optimisation of the model's per-cycle code, in place of Verilator's
 # -Os. It takes about 40 % less compile time on the large builds, and the
@@ -69,8 +78,118 @@ class DaclVerilator(cocotb_tools.runner.Verilator):
         # cache.
         verilate = [relative_source(arg, self.build_dir) for arg in verilate]
 
+        # Under a shared jobserver the compile jobs come from its pool. A -j
+        # of our own would make this make leave the pool.
+        if joined_jobserver() and "-j" in compile_model:
+            index = compile_model.index("-j")
+            del compile_model[index:index + 2]
+
         compile_model.append(f"OPT_FAST={OPT_FAST}")
         return [verilate, compile_model]
+
+    def _execute_cmds(self, cmds, cwd, stdout=None):
+        if len(cmds) == 2 and cmds[1][:1] == ["make"]:
+            with conversion_slot():
+                super()._execute_cmds(cmds[:1], cwd, stdout)
+            super()._execute_cmds(cmds[1:], cwd, stdout)
+        else:
+            super()._execute_cmds(cmds, cwd, stdout)
+
+
+# ============================================================================
+# Shared compile jobs
+# ============================================================================
+
+def joined_jobserver():
+    """True when MAKEFLAGS names a jobserver FIFO that exists."""
+    flags = os.environ.get("MAKEFLAGS", "")
+    for word in flags.split():
+        if word.startswith(JOBSERVER_OPTION):
+            return Path(word[len(JOBSERVER_OPTION):]).exists()
+    return False
+
+
+def make_has_fifo_jobserver():
+    """GNU make takes a FIFO jobserver from version 4.4."""
+    try:
+        banner = subprocess.run(["make", "--version"], stdout=subprocess.PIPE,
+                                stderr=subprocess.DEVNULL, text=True).stdout
+    except OSError:
+        return False
+    version = re.match(r"GNU Make (\d+)\.(\d+)", banner)
+    return bool(version) and tuple(map(int, version.groups())) >= (4, 4)
+
+
+def start_jobserver(slots, folder):
+    """Open a make jobserver of the given slots and name it in MAKEFLAGS, so
+    that the model builds of this process and its children share one pool.
+    Returns None when a pool is already joined or make is too old.
+
+    The descriptor stays open until stop_jobserver, because a FIFO loses its
+    tokens when the last descriptor closes. Note that every make also runs
+    one job on its own implicit slot."""
+    if joined_jobserver() or not make_has_fifo_jobserver():
+        return None
+    folder.mkdir(parents=True, exist_ok=True)
+    fifo = folder / f"jobserver.{os.getpid()}"
+    fifo.unlink(missing_ok=True)
+    os.mkfifo(fifo)
+    descriptor = os.open(fifo, os.O_RDWR)
+    os.write(descriptor, b"+" * max(1, slots))
+    os.environ["MAKEFLAGS"] = f"-j{max(1, slots)} {JOBSERVER_OPTION}{fifo}"
+    return fifo, descriptor
+
+
+def stop_jobserver(jobserver):
+    if jobserver:
+        fifo, descriptor = jobserver
+        os.close(descriptor)
+        fifo.unlink(missing_ok=True)
+        os.environ.pop("MAKEFLAGS", None)
+
+
+# ============================================================================
+# Conversions at a time
+# ============================================================================
+
+def available_mb():
+    with open("/proc/meminfo") as meminfo:
+        for line in meminfo:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) // 1024
+    return 0
+
+
+def conversion_slots():
+    """Conversions that may run at once, from DACL_CONVERSIONS or else from
+    the memory available now."""
+    slots = os.environ.get("DACL_CONVERSIONS")
+    if slots:
+        return max(1, int(slots))
+    return max(1, min(os.cpu_count() or 1, available_mb() // CONVERSION_MB))
+
+
+@contextmanager
+def conversion_slot():
+    """Hold one of the conversion slots, which are lock files shared by
+    every process that names the same DACL_CONVERSION_DIR."""
+    folder = Path(os.environ.get("DACL_CONVERSION_DIR", BUILD))
+    folder.mkdir(parents=True, exist_ok=True)
+    slots = conversion_slots()
+    while True:
+        for index in range(slots):
+            handle = open(folder / f"conversion.{index}.lock", "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                handle.close()
+                continue
+            try:
+                yield
+            finally:
+                handle.close()
+            return
+        time.sleep(2)
 
 
 def relative_source(arg, build_dir):
