@@ -655,6 +655,14 @@ entries.
        with no progress, and freed by the delete after the commit. A
        wildcard among 50 exact rules in a second tile takes one delete per
        commit until it is free, four in all.
+   * - ``PartialPurgeOrderTest``
+     - A wildcard over 40 rules on the first source byte, inserted from
+       byte 39 down to byte 0, and one rule over bytes 64 to 127, is
+       deleted with ``DONE_STALE``. Taken by the lowest chunk value, the
+       purge cleans bytes 0 to 20 and leaves 21 to 39, so an insert on
+       byte 5 is ``DONE`` and one on byte 30 ``NO_VECTOR_SPACE``. A purge
+       in ascending ID order gives the opposite when the IDs follow the
+       insert order.
    * - ``StaleSlotInsertTest``
      - A stale slot whose leftover bits block its purge. An insert with an
        exact source address needs chunk 3 clean and is refused with
@@ -776,6 +784,14 @@ The error result is the default action of the header's epoch with
   test marks as meeting an uncorrectable read, completes with
   ``UNCORRECTABLE`` and changes nothing, and a delete whose purge meets one
   leaves its slot stale with ``DONE_STALE``,
+* a profile word written with an uncorrectable flip makes every command
+  that needs that shadow profile return ``UNCORRECTABLE`` until a profile
+  command writes it again, and once committed it gives every header of its
+  bank the error result,
+* lane metadata written with an uncorrectable flip refuses every insert
+  into the tile with ``UNCORRECTABLE`` and leaves the slot of every delete
+  stale with ``DONE_STALE``, changing nothing else, until the test notes
+  that the word has been rebuilt,
 * error results and misses count against the default action in generation 0.
 
 Which header meets a bad word depends on the word that took the flip, so
@@ -844,6 +860,13 @@ are listed in the following table.
      - Vector memory
      - Flip in a vector of the insert. Double: as for L, the delete returns
        ``DONE_STALE``, and a profile command clears the tile.
+   * - ``ChunkEngineRereadTest``
+     - Chunk table E
+     - Flip of two check bits in a word of the insert, then a second insert
+       over the same words in the same batch. Its walk meets the bad word,
+       which the tile rebuilds from L, and the insert must complete
+       ``DONE`` with the error logged. A later insert over the words must
+       report nothing.
    * - ``VectorMidUpdateTest``
      - Vector memory
      - Uncorrectable vector read in the middle of an update under traffic.
@@ -923,6 +946,25 @@ are listed in the following table.
      - A single-bit error left in the word is found by two scrub passes at
        the fastest interval and corrected in place, so later lookups report
        no error.
+   * - ``LaneMetadataScrubTest``
+     - Lane metadata
+     - Single-bit flip in the metadata of an insert, left until the
+       engine walk finds it. The next command on the tile must report
+       nothing, so the word was corrected in place.
+   * - ``LaneMetadataRebuildTest``
+     - Lane metadata
+     - Flip of two check bits in the metadata an insert writes back in all
+       13 lanes of tile 0. The next insert is refused, and after a second
+       injection the next delete leaves its slot stale. Each time the
+       engine must rebuild the words once idle, logged as 13 corrected
+       errors, and the command after it must complete as the model says.
+   * - ``ProfileScrubSingleTest``, ``ProfileScrubDoubleTest``
+     - Tile profiles
+     - Flip in the shadow profile of tile 2, found by the engine walk
+       before any use. Single: the commit and the next insert report
+       nothing. Double: an insert into the tile, a boundary command and a
+       single-tile profile command return ``UNCORRECTABLE`` until a
+       whole-gang command writes the profiles again.
    * - ``ScrubPassTest``
      - All walked tables
      - Three passes at the fastest interval without traffic, each within the

@@ -257,9 +257,6 @@ class Model:
     def __init__(self, num_tiles=12, tcam_entries=64):
         self.num_tiles = num_tiles
         self.tcam_entries = tcam_entries
-        # Sort key of a chunk memory's shadow vectors by current ID, which
-        # the ports do not show: purge_order(tile, chunk) -> key function
-        self.purge_order = None
         self.reset()
 
     def reset(self):
@@ -496,10 +493,10 @@ class Model:
         return Status.DONE
 
     def _partial_purge(self, tiles, slot):
-        """Clean the vectors that hold the slot bit in ascending ID order,
-        each one only if the budget still holds after it. Returns the table
-        entries of every chunk memory that keep the bit. Without a
-        purge_order the vectors are taken by the first entry holding them."""
+        """Clean the vectors that hold the slot bit in ascending order of the
+        lowest chunk value whose shadow entry holds each, each one only if
+        the budget still holds after it. Returns the table entries of every
+        chunk memory that keep the bit."""
         bit = 1 << slot
         residue = {}
         for tile in tiles:
@@ -507,8 +504,7 @@ class Model:
                 active = self.active_vectors(tile, chunk)
                 entries = chunk_entries(self.shadow, tile, chunk)
                 holders = {vector for vector in entries if vector & bit}
-                key = self.purge_order(tile, chunk) if self.purge_order else entries.index
-                for vector in sorted(holders, key=key):
+                for vector in sorted(holders, key=entries.index):
                     trial = [v & ~bit if v == vector else v for v in entries]
                     if len(active | set(trial)) <= VECTORS_PER_CHUNK:
                         entries = trial
@@ -728,10 +724,15 @@ class ErrorModel(Model):
         self.counter_flips = dict(counter_flips or {})
         self.bad_counters = set()
         self.bad_action_pending = False
+        self.bad_profile_pending = False
+        self.bad_metadata_pending = False
 
     def reset(self):
         super().reset()
         self.bad_counters = set()
+        self.bad_profiles = set()
+        self.active_bad_profiles = set()
+        self.bad_metadata = set()
 
     def error_result(self, bank=None, epoch=None):
         bank = self.active if bank is None else bank
@@ -747,6 +748,8 @@ class ErrorModel(Model):
         """Allowed results of one header, the preferred first, and whether any
         action word is allowed in an error result."""
         correct = self.classify(accepted.fields)
+        if self.active_bad_profiles:
+            return [self.error_result()], False, False
         if correct.hit and getattr(self.record(self.active, correct.rule_id), "bad_action",
                                    False):
             return [self.error_result()], False, False
@@ -792,6 +795,10 @@ class ErrorModel(Model):
     def execute(self, words):
         opcode = words[0] & 0xF
         rule_id = (words[0] >> 16) & 0xFFF
+        if self.needs_bad_profile(words):
+            return self.refuse(words)
+        if self.meets_bad_metadata(words):
+            return self.refuse_on_metadata(words)
         bad_action = self.bad_action_pending and opcode in (Op.INSERT, Op.MODIFY_ACTION)
         if bad_action:
             self.bad_action_pending = False
@@ -799,7 +806,72 @@ class ErrorModel(Model):
         if opcode in (Op.INSERT, Op.MODIFY_ACTION) and expected.status == Status.DONE \
                 and rule_id != DEFAULT_RULE:
             self.record(self.shadow, rule_id).bad_action = bad_action
+        if opcode == Op.ASSIGN_PROFILE and expected.status == Status.DONE:
+            tiles = self.gang_tiles(rule_id // SLOTS) if words[1] >> 2 & 1 \
+                else [rule_id // SLOTS]
+            self.bad_profiles -= set(tiles)
+            if self.bad_profile_pending:
+                self.bad_profile_pending = False
+                self.bad_profiles.add(min(tiles))
+        if self.bad_metadata_pending and opcode == Op.INSERT and expected.status == Status.DONE:
+            self.bad_metadata_pending = False
+            self.bad_metadata |= set(self.target_tiles(self.shadow, rule_id // SLOTS))
+        if opcode == Op.COMMIT:
+            # The resync copies the new active words, errors included, into
+            # the other bank, so both banks then hold the bad profiles
+            self.active_bad_profiles = set(self.bad_profiles)
         return expected
+
+    def meets_bad_metadata(self, words):
+        """An insert or delete whose lanes load an uncorrectable metadata word."""
+        opcode = words[0] & 0xF
+        rule_id = (words[0] >> 16) & 0xFFF
+        if opcode not in (Op.INSERT, Op.DELETE) or not self.is_tile_rule(rule_id):
+            return False
+        tile = rule_id // SLOTS
+        return bool(self.bad_metadata & set(self.target_tiles(self.shadow, tile)))
+
+    def refuse_on_metadata(self, words):
+        """The checks before the table reads still apply. An insert that
+        passes them is refused, and a delete leaves its slot stale."""
+        shadow = self.shadow.copy()
+        counters = copy.deepcopy(self.counters)
+        expected = super().execute(words)
+        if expected.status not in (Status.DONE, Status.DONE_STALE, Status.NO_VECTOR_SPACE):
+            return expected
+        self.shadow = shadow
+        self.counters = counters
+        if words[0] & 0xF == Op.DELETE:
+            return self.leave_stale(words)
+        return self.refuse(words)
+
+    def rebuild_metadata(self):
+        self.bad_metadata = set()
+
+    def needs_bad_profile(self, words):
+        """The command needs a shadow profile that is uncorrectable, after
+        the checks that come before it."""
+        if not self.bad_profiles:
+            return False
+        opcode = words[0] & 0xF
+        rule_id = (words[0] >> 16) & 0xFFF
+        tile = rule_id // SLOTS
+        if opcode == Op.INSERT:
+            priority_bad = words[1] >> PRIORITY_BITS != 0
+            ranges_bad = (words[3] & 0xFFFF) > words[3] >> 16 or \
+                (words[4] & 0xFFFF) > words[4] >> 16
+            return self.is_tile_rule(rule_id) and not priority_bad and not ranges_bad and \
+                tile in self.bad_profiles
+        if opcode == Op.DELETE:
+            return self.is_tile_rule(rule_id) and tile in self.bad_profiles
+        if opcode == Op.ADD_BOUNDARY:
+            return words[1] & 0xFFFF != 0
+        if opcode == Op.REMOVE_BOUNDARY:
+            return True
+        if opcode == Op.ASSIGN_PROFILE:
+            return tile < self.num_tiles and words[1] & 3 != 3 and not words[1] >> 2 & 1 and \
+                tile in self.bad_profiles
+        return False
 
     def _read_counters(self, words, rule_id):
         expected = super()._read_counters(words, rule_id)

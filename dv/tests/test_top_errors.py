@@ -25,6 +25,7 @@ TESTS = [
     "VectorDoubleTest",
     "ChunkEngineSingleTest",
     "ChunkEngineDoubleTest",
+    "ChunkEngineRereadTest",
     "VectorMidUpdateTest",
     "LaneMetadataSingleTest",
     "LaneMetadataDoubleTest",
@@ -47,6 +48,10 @@ TESTS = [
     "ActionWordScrubTest",
     "ChunkLookupScrubTest",
     "VectorScrubTest",
+    "LaneMetadataScrubTest",
+    "LaneMetadataRebuildTest",
+    "ProfileScrubSingleTest",
+    "ProfileScrubDoubleTest",
     "ScrubThroughputIdleTest",
     "ScrubThroughputUpdatesTest",
     "ScrubLandingTimeTest",
@@ -56,6 +61,12 @@ TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
+    "ChunkEngineRereadTest": "the engine refuses an insert whose walk meets an uncorrectable "
+                             "E word instead of reading it again after the rebuild",
+    "LaneMetadataScrubTest": "the scrubber's engine walk is not built, so SCRUB_ERRORS stays 0",
+    "LaneMetadataRebuildTest": "the lane metadata rebuild is not built",
+    "ProfileScrubSingleTest": "the scrubber's engine walk is not built, so SCRUB_ERRORS stays 0",
+    "ProfileScrubDoubleTest": "the scrubber's engine walk is not built, so SCRUB_ERRORS stays 0",
 }
 
 

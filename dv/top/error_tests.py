@@ -17,9 +17,11 @@ from env.commands import (
     ipv4_address, modify_image, prefix, profile_image, remove_boundary_image, status_name,
     tcam_rule)
 from env.model import (
-    Bank, ErrorWindow, header_chunks, reads_chunk_words, rule_chunk_words, tile_rule_matches)
+    TILE_CHUNKS, Bank, ErrorWindow, header_chunks, reads_chunk_words, rule_chunk_words,
+    tile_rule_matches)
 from env.scoreboard import (
-    NOTE_BAD_ACTION, NOTE_BAD_COMPLETION, NOTE_BAD_IMAGE, NOTE_MAY_REFUSE, NOTE_MAY_STALE,
+    NOTE_BAD_ACTION, NOTE_BAD_COMPLETION, NOTE_BAD_IMAGE, NOTE_BAD_METADATA, NOTE_BAD_PROFILE,
+    NOTE_MAY_REFUSE, NOTE_MAY_STALE, NOTE_METADATA_REBUILT,
     ErrorScoreboard)
 from env.host import CycleClock
 from env.stream import HeaderDriver, ResultMonitor
@@ -50,6 +52,10 @@ TCAM_VALID_BIT = 0x04
 
 INJECT_ARMED = 1 << 0
 INJECT_DATA = 1 << 1
+
+# Rebuild of a lane metadata word under saturated input, from the
+# specification, and the polling of the error registers on top
+METADATA_REBUILD_LIMIT = 2300 + 100
 
 # Flop-table repair window and sweep period. The sweep period is the
 # specification's limit. The repair window is not yet stated in cycles, so
@@ -106,6 +112,13 @@ def check_tile_address(log, table, chunk_values):
         assert low == chunk_values[chunk] % 128, f"{text}, word {chunk_values[chunk] % 128}"
     else:
         assert 0 < low < 64, f"{text}, vector ID out of range"
+
+
+def check_lane_address(log):
+    """Address of a lane metadata error: the lane, 13 (t mod 3) + c, which
+    for tile 0 is the chunk."""
+    address = log & 0xFFFF
+    assert address < TILE_CHUNKS, f"lane metadata error address {address:#06x}, tile 0 expected"
 
 
 def expect_status(record, status):
@@ -705,6 +718,40 @@ class ChunkEngineDoubleTest(ChunkEngineSingleTest):
     async def check_errors(self):
         state = await self.expect_uncorrectable(TABLE_CHUNK_E)
         check_tile_address(state.uncorr_log, TABLE_CHUNK_E, self.chunk_values())
+
+
+@pyuvm.test()
+class ChunkEngineRereadTest(ErrorTest):
+    """Double-bit error in an engine-copy chunk word met by the walk of the
+    next insert in the same batch: the tile rebuilds the word from L, the
+    engine reads it again and the insert completes."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_CHUNK_E, DOUBLE, tile=0)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+
+        # No commit in between, so no resync rewrites the word first
+        second = exact_rule(action=0x5A03, priority=3, protocol=6)
+        expect_status(await self.run(insert_image(10, second)), Status.DONE)
+        state = await self.expect_uncorrectable(TABLE_CHUNK_E)
+        check_tile_address(state.uncorr_log, TABLE_CHUNK_E, self.chunk_values())
+        await self.run_commit()
+        await self.cycles(300)
+
+        # Rebuilt word: the next walk over it finds nothing
+        await self.clear_errors()
+        expect_status(await self.run(delete_image(9)), Status.DONE)
+        expect_status(await self.run(insert_image(11, exact_rule(action=0x5A05, priority=5))),
+                      Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
 
 
 @pyuvm.test()
@@ -1345,6 +1392,197 @@ class VectorScrubTest(ScrubRepairTest):
     """Scrub repair of a single-bit error in a vector."""
 
     table = TABLE_VECTOR
+
+
+class EngineWalkTest(ScrubTest):
+    """Error in a word of the update engine's walk, left there until the
+    scrubber finds it."""
+
+    mask = SINGLE
+
+    async def scrub_until_found(self):
+        """Run the scrubber at its fastest until it reports an error of the
+        injected kind, then stop it. Returns SCRUB_ERRORS."""
+        await self.host.write(REG_SCRUB_ERRORS, 0)
+        await self.enable_scrubber()
+        limit = 2 * scrub_pass_limit(self.num_tiles, self.tcam_entries) + 200
+        start = self.clock.cycle
+        while True:
+            found = await self.host.read(REG_SCRUB_ERRORS)
+            if (found >> 16 if self.mask == DOUBLE else found & 0xFFFF) >= 1:
+                break
+            assert self.clock.cycle - start < limit, \
+                f"SCRUB_ERRORS {found:#010x} {limit} cycles after enabling the scrubber"
+        await self.host.write(REG_SCRUB_CONTROL, 0)
+        if self.mask == SINGLE:
+            assert found >> 16 == 0, f"SCRUB_ERRORS {found:#010x} for a single-bit error"
+        return found
+
+
+@pyuvm.test()
+class LaneMetadataScrubTest(EngineWalkTest):
+    """Single-bit error in the lane metadata of an insert, found by the
+    engine walk and corrected in place, so the next command on the tile
+    reports nothing."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_LANE_META, SINGLE, tile=0)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+        await self.scrub_until_found()
+        state = await self.expect_corrected(TABLE_LANE_META)
+        check_lane_address(state.corr_log)
+
+        await self.clear_errors()
+        expect_status(await self.run(insert_image(10, exact_rule(action=0x5A03, priority=3,
+                                                                 protocol=6))), Status.DONE)
+        expect_status(await self.run(delete_image(9)), Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+
+@pyuvm.test()
+class LaneMetadataRebuildTest(ErrorTest):
+    """Double-bit errors in the lane metadata of tile 0, met first by an
+    insert, which is refused, and after a second injection by a delete,
+    which leaves its slot stale. The engine rebuilds the word once idle, and
+    every later status and result follows the model."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        second = exact_rule(action=0x5A03, priority=3, protocol=6)
+        third = exact_rule(action=0x5A05, priority=5, dst="20.4.5.8")
+
+        # Insert meets the bad word
+        await self.inject_metadata(insert_image(9, exact_rule()))
+        await self.run_and_rebuild(insert_image(10, second), Status.UNCORRECTABLE)
+        record = await self.run(insert_image(10, second))
+        record.notes.append(NOTE_METADATA_REBUILT)
+        expect_status(record, Status.DONE)
+
+        # Delete meets the bad word
+        await self.inject_metadata(insert_image(11, third))
+        await self.run_and_rebuild(delete_image(9), Status.DONE_STALE)
+        record = await self.run(delete_image(9))
+        record.notes.append(NOTE_METADATA_REBUILT)
+        expect_status(record, Status.DONE)
+        await self.run_commit()
+
+        # Rebuilt words: the next commands on the tile report nothing
+        await self.clear_errors()
+        expect_status(await self.run(delete_image(11)), Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+    async def inject_metadata(self, image):
+        await self.inject(TABLE_LANE_META, DOUBLE, tile=0)
+        record = await self.run(image)
+        expect_status(record, Status.DONE)
+        record.notes.append(NOTE_BAD_METADATA)
+        await self.wait_disarmed()
+        await self.clear_errors()
+
+    async def run_and_rebuild(self, image, status):
+        """Run the first command that reads the bad word, then wait for the
+        rebuild, which is logged as a corrected error with one count per
+        lane. The exact rule's insert writes back all 13 lanes of tile 0."""
+        record = await self.run(image)
+        expect_status(record, status)
+        start = self.clock.cycle
+        while True:
+            state = await self.error_state()
+            if state.corrected:
+                break
+            assert self.clock.cycle - start < METADATA_REBUILD_LIMIT, \
+                f"no rebuild logged {METADATA_REBUILD_LIMIT} cycles after the refusal, " \
+                f"{state.describe()}"
+        await self.cycles(20)
+        state = await self.error_state()
+        self.logger.info(f"MEASURED lane metadata rebuild under traffic: at most "
+                         f"{self.clock.cycle - start} cycles after the completion "
+                         f"(limit {METADATA_REBUILD_LIMIT})")
+        text = state.describe()
+        assert state.irq_status & IRQ_UNCORRECTABLE and state.uncorrectable >= 1, \
+            "uncorrectable read not reported, " + text
+        assert log_valid(state.uncorr_log) and log_table(state.uncorr_log) == TABLE_LANE_META, \
+            "ERR_UNCORR_LOG, " + text
+        check_lane_address(state.uncorr_log)
+        assert state.irq_status & IRQ_CORRECTABLE and state.corrected == TILE_CHUNKS, \
+            f"rebuild of {TILE_CHUNKS} lanes not counted as corrected, " + text
+        assert log_valid(state.corr_log) and log_table(state.corr_log) == TABLE_LANE_META, \
+            "ERR_CORR_LOG, " + text
+        check_lane_address(state.corr_log)
+        await self.clear_errors()
+
+
+class ProfileScrubTest(EngineWalkTest):
+    """Error in the shadow profile word of tile 2, found by the engine walk
+    before any command or commit uses it."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(TABLE_PROFILE, self.mask)
+        record = await self.run(profile_image(2, PROFILE_IPV4))
+        expect_status(record, Status.DONE)
+        await self.wait_disarmed()
+        if self.mask == DOUBLE:
+            record.notes.append(NOTE_BAD_PROFILE)
+        await self.scrub_until_found()
+        if self.mask == SINGLE:
+            await self.expect_corrected(TABLE_PROFILE)
+        else:
+            await self.expect_uncorrectable(TABLE_PROFILE)
+            await self.refused_until_rewritten()
+
+        await self.clear_errors()
+        expect_status(await self.run(insert_image(512 + 5, exact_rule(action=0x5A07))),
+                      Status.DONE)
+        await self.run_commit()
+        await self.send([exact_header() for _ in range(10)])
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+    async def refused_until_rewritten(self):
+        """Commands that need the bad shadow profile are refused. A
+        whole-gang command writes the gang's profiles afresh, and clears its
+        shadow rules, which are then inserted again."""
+        expect_status(await self.run(insert_image(512 + 5, exact_rule(action=0x5A07))),
+                      Status.UNCORRECTABLE)
+        expect_status(await self.run(add_boundary_image(3000, True)), Status.UNCORRECTABLE)
+        expect_status(await self.run(profile_image(2, PROFILE_IPV4)), Status.UNCORRECTABLE)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        expect_status(await self.run(profile_image(0, PROFILE_IPV4, whole_gang=True)),
+                      Status.DONE)
+        for rule_id, rule in BACKGROUND_RULES[:2]:
+            expect_status(await self.run(insert_image(rule_id, rule)), Status.DONE)
+
+
+@pyuvm.test()
+class ProfileScrubSingleTest(ProfileScrubTest):
+    """Single-bit error in a shadow profile, corrected in place by the walk."""
+
+
+@pyuvm.test()
+class ProfileScrubDoubleTest(ProfileScrubTest):
+    """Double-bit error in a shadow profile, reported by the walk. Commands
+    that need the profile are refused until a whole-gang command writes it."""
+
+    mask = DOUBLE
 
 
 @pyuvm.test()
