@@ -465,16 +465,32 @@ counters and queues are not written by a resync and ignore it.
 11 Update engine units
 ======================
 
-``dacl_update_engine`` holds the command sequence, the lane generate loop
-and the wiring between the units below. Its ports are those of its
-instance in ``dacl_top``. The units it instantiates are listed in the
-following table.
+``dacl_update_engine`` holds the lane generate loop, the profile store, the
+table sequencer and the wiring between the units below. Its ports are
+those of its instance in ``dacl_top``. The units it instantiates are listed
+in the following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Contents
+   * - ``dacl_update_cmd``
+     - Command fetch, record, TCAM and port range reads, modify of a tile
+       rule's action, read and clear, commit and resync, and the completion
+       word. Holds the lane selection and the action and counter requests.
+   * - ``dacl_update_decode``
+     - Decode and status checks of the latched command, without state
+       (instantiated in ``dacl_update_cmd``)
+   * - ``dacl_update_vector_cmd``
+     - Insert and purge of tile rules: delete mark, walk, vector phase,
+       budget, fill, rewrite, writeback and the final record write
+   * - ``dacl_update_tcam_cmd``
+     - Insert, delete and modify of TCAM rules
+   * - ``dacl_update_bound_cmd``
+     - Boundary probe, scan, shift, zero, count edits and list edit
+   * - ``dacl_update_profile_cmd``
+     - Profile assignment with the slot-record clear and the lane clear
    * - ``dacl_update_lane``
      - One lane: metadata RAMs, reference counts, signatures and the vector
        port sequence
@@ -485,6 +501,7 @@ following table.
      - Chunk-table passes (walk, rewrite, resync copy, clear, scan and shift)
    * - ``dacl_update_bound_scan``
      - Port chunk of every tile and the IDs captured by a boundary scan
+       (instantiated in ``dacl_update_bound_cmd``)
    * - ``dacl_update_profile``
      - Tile profiles of both banks, their check bits and decode
    * - ``dacl_update_err_report``
@@ -492,3 +509,51 @@ following table.
 
 The lanes sit at ``g_position[p].g_chunk[c].g_lane.u_lane`` of the engine,
 and their metadata RAMs at ``g_meta_ram[h].u_meta_ram`` of each lane.
+
+11.1 Command hand-off
+---------------------
+
+``dacl_update_cmd`` runs every command from its fetch to its completion.
+After the decode and the reads it passes the command to one of the four
+command units with a one-cycle start strobe, asserted combinationally in
+the cycle in which it moves to its own wait state. The unit enters its
+first state at the same clock edge. In the cycle in which the unit takes
+its last step it asserts its done strobe with the final status, and the
+command unit moves to the completion in the same edge. The hand-off adds no
+cycle, so landing, commit and completion times are those of a single
+sequence. The hand-off points are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Started from
+     - Commands
+   * - ``dacl_update_vector_cmd``
+     - Status check passed
+     - ``INSERT`` and ``DELETE`` of a tile rule
+   * - ``dacl_update_tcam_cmd``
+     - TCAM bank bits read
+     - ``INSERT``, ``DELETE`` and ``MODIFY_ACTION`` of a TCAM rule
+   * - ``dacl_update_bound_cmd``
+     - Decode
+     - ``ADD_BOUNDARY`` and ``REMOVE_BOUNDARY``
+   * - ``dacl_update_profile_cmd``
+     - Decode
+     - ``ASSIGN_PROFILE``
+
+The latched command image, the records and TCAM bank bits read for it and
+the pending flags of the action and counter requests are driven to every
+unit. The command unit holds the registers that several units write: the
+lane selection (mode, active lanes, target, slot, signature and intervals),
+the table select and the action and counter requests. A unit changes the
+active lanes, the target or the table select through a set request
+(``lane_set_t``) in the cycle before the change, and loads an action or
+counter request by driving it with ``valid`` set for one cycle. The slot
+record writes, boundary table requests, lane strobes (``lane_strobe_t``)
+and sequencer starts (``seq_start_t``) are driven by each unit on its own
+and are merged in ``dacl_update_engine``. Only the running unit drives
+them, so the merge is an OR for the strobes and requests and a priority
+select for the sequencer start. The maintenance slot request is the OR of
+the pending action and counter requests, the counter read slot and the
+vector and fill phases of ``dacl_update_vector_cmd``.

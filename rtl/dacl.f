@@ -27,6 +27,12 @@ rtl/dacl_update_profile.sv
 rtl/dacl_update_lane_config.sv
 rtl/dacl_update_bound_scan.sv
 rtl/dacl_update_err_report.sv
+rtl/dacl_update_decode.sv
+rtl/dacl_update_cmd.sv
+rtl/dacl_update_vector_cmd.sv
+rtl/dacl_update_tcam_cmd.sv
+rtl/dacl_update_bound_cmd.sv
+rtl/dacl_update_profile_cmd.sv
 rtl/dacl_update_engine.sv
 rtl/dacl_epoch_ctrl.sv
 rtl/dacl_scrubber.sv

@@ -77,10 +77,6 @@ module dacl_update_engine
 
   localparam int unsigned Positions = GangTiles;
   localparam int unsigned LocalTiles = MaxGangs;
-  localparam int unsigned TileRules = NumTiles * Slots;
-  localparam int unsigned SlotTrackDepth = StageCounter + 1;
-
-  localparam logic [TableAddrW-1:0] LastWord = TableAddrW'(TableWords - 1);
 
   function automatic int unsigned position_tiles(input int unsigned position);
     int unsigned count;
@@ -93,113 +89,18 @@ module dacl_update_engine
     return count;
   endfunction
 
-  // Linear signature constant of slot s, nonzero for every slot. The table
-  // is built at elaboration so no multiplier reaches the netlist.
-  function automatic logic [SigW-1:0] slot_sig(input int unsigned slot);
-    logic [31:0]     mix;
-    logic [SigW-1:0] sig;
-    mix = (slot + 32'd1) * 32'h9E37_79B1;
-    mix = mix ^ (mix >> 15);
-    mix = mix * 32'h85EB_CA6B;
-    sig = mix[31:16] ^ mix[15:0];
-    return (sig == '0) ? SigW'(1) : sig;
-  endfunction
-
-  function automatic logic [Slots-1:0][SigW-1:0] build_slot_sigs();
-    logic [Slots-1:0][SigW-1:0] table_sigs;
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      table_sigs[slot] = slot_sig(slot);
-    end
-    return table_sigs;
-  endfunction
-
-  localparam logic [Slots-1:0][SigW-1:0] SlotSigs = build_slot_sigs();
-
   // ==========================================================================
-  // Command latch
+  // Command image
   // ==========================================================================
 
-  typedef enum logic [5:0] {
-    S_INIT,
-    S_IDLE,
-    S_DECODE,
-    S_REC_READ,
-    S_REC_WAIT,
-    S_TCAM_READ,
-    S_TCAM_WAIT,
-    S_RANGE_SRC,
-    S_RANGE_SRC_WAIT,
-    S_RANGE_DST,
-    S_RANGE_DST_WAIT,
-    S_CHECK,
-    S_DELETE_MARK,
-    S_WALK,
-    S_WALK_WAIT,
-    S_VECTOR,
-    S_BUDGET,
-    S_FILL,
-    S_REWRITE,
-    S_REWRITE_WAIT,
-    S_WRITEBACK,
-    S_WRITEBACK_WAIT,
-    S_FINISH,
-    S_MODIFY,
-    S_TCAM_WRITE,
-    S_BOUND_PROBE,
-    S_BOUND_PROBE_WAIT,
-    S_BOUND_SCAN,
-    S_BOUND_SCAN_WAIT,
-    S_BOUND_SHIFT,
-    S_BOUND_SHIFT_WAIT,
-    S_BOUND_ZERO,
-    S_BOUND_ZERO_WAIT,
-    S_BOUND_ADJUST,
-    S_BOUND_ADJUST_LOAD,
-    S_BOUND_ADJUST_APPLY,
-    S_BOUND_ADJUST_WB,
-    S_BOUND_EDIT,
-    S_BOUND_EDIT_WAIT,
-    S_PROFILE_CLEAR,
-    S_PROFILE_LOAD,
-    S_PROFILE_WB,
-    S_PROFILE_WAIT,
-    S_COMMIT_REQ,
-    S_COMMIT_WAIT,
-    S_RESYNC_WAIT,
-    S_RESYNC,
-    S_RESYNC_DRAIN,
-    S_COUNT_QUIET,
-    S_COUNT_SLOT,
-    S_COUNT_TAKE,
-    S_COUNT_WAIT,
-    S_CPL
-  } state_e;
+  cmd_image_t cmd_image;
+  cmd_head_t  head;
+  rule_key_t  key;
+  logic       shadow_bank;
 
-  state_e             state_q;
-  cmd_image_t         cmd_q;
-  cmd_head_t          head;
-  logic [RuleIdW-1:0] rule_id;
-  logic [TileIdW-1:0] cmd_tile;
-  logic [SlotW-1:0]   cmd_slot;
-  logic               rule_in_tiles;
-  logic               rule_in_tcam;
-  logic               rule_default;
-  logic [TcamIdxW-1:0] tcam_entry;
-  logic               shadow_bank;
-  logic               active_bank;
-  status_e            status_q;
-  logic               settle_q;
-
-  assign head          = cmd_head_t'(cmd_q.word[CmdWordHead]);
-  assign rule_id       = head.rule_id;
-  assign cmd_tile      = rule_id[RuleIdW-1 -: TileIdW];
-  assign cmd_slot      = rule_id[SlotW-1:0];
-  assign rule_in_tiles = 32'(rule_id) < TileRules;
-  assign rule_in_tcam  = 32'(rule_id) >= TcamRuleBase && 32'(rule_id) < TcamRuleBase + TcamEntries;
-  assign rule_default  = 32'(rule_id) == DefaultRuleId;
-  assign tcam_entry    = TcamIdxW'(32'(rule_id) - TcamRuleBase);
-  assign shadow_bank   = epoch_unit_shadow_bank;
-  assign active_bank   = !epoch_unit_shadow_bank;
+  assign head        = cmd_head_t'(cmd_image.word[CmdWordHead]);
+  assign key         = cmd_rule_key(cmd_image);
+  assign shadow_bank = epoch_unit_shadow_bank;
 
   // ==========================================================================
   // Profiles
@@ -209,11 +110,6 @@ module dacl_update_engine
   logic     [1:0][NumTiles-1:0] profile_bad;
   logic     [NumTiles-1:0]      profile_wr_en;
   logic                         profile_resync;
-  profile_e                     tile_profile;
-  profile_e                     new_profile;
-  logic                         tile_profile_bad;
-  logic                         tile_is_lead;
-  logic [1:0]                   target_local;
   logic                         profile_inject_done;
   err_report_t                  profile_err;
 
@@ -224,7 +120,7 @@ module dacl_update_engine
       .rst_n                      (rst_n),
       .shadow_bank                (shadow_bank),
       .engine_profile_wr_en       (profile_wr_en),
-      .engine_profile_wr_data     (new_profile),
+      .engine_profile_wr_data     (profile_e'(cmd_image.word[CmdWordArg][1:0])),
       .engine_profile_resync      (profile_resync),
       .profile_unit_value         (profile_q),
       .profile_unit_bad           (profile_bad),
@@ -235,54 +131,6 @@ module dacl_update_engine
   );
 
   assign engine_unit_profile = profile_q;
-  assign tile_profile  = (32'(cmd_tile) < NumTiles) ? profile_q[shadow_bank][cmd_tile] :
-                                                      PROFILE_DISABLED;
-
-  always_comb begin
-    tile_profile_bad = 1'b0;
-    for (int tile = 0; tile < NumTiles; tile++) begin
-      if (32'(cmd_tile) == tile) begin
-        tile_profile_bad = profile_bad[shadow_bank][tile];
-      end
-    end
-  end
-  assign tile_is_lead  = (32'(cmd_tile) % GangTiles) == 0;
-  assign target_local  = 2'(32'(cmd_tile) / GangTiles);
-
-  // ==========================================================================
-  // Lane configuration
-  // ==========================================================================
-
-  logic [AddrW-1:0] src_value;
-  logic [AddrW-1:0] src_mask;
-  logic [AddrW-1:0] dst_value;
-  logic [AddrW-1:0] dst_mask;
-  logic [PortW-1:0] src_port_lo;
-  logic [PortW-1:0] src_port_hi;
-  logic [PortW-1:0] dst_port_lo;
-  logic [PortW-1:0] dst_port_hi;
-  logic [ProtoW-1:0] proto_value;
-  logic [ProtoW-1:0] proto_mask;
-  logic [MetaW-1:0] meta_value;
-  logic [MetaW-1:0] meta_mask;
-
-  assign src_value   = {cmd_q.word[CmdWordSrcValue+3], cmd_q.word[CmdWordSrcValue+2],
-                        cmd_q.word[CmdWordSrcValue+1], cmd_q.word[CmdWordSrcValue]};
-  assign src_mask    = {cmd_q.word[CmdWordSrcMask+3], cmd_q.word[CmdWordSrcMask+2],
-                        cmd_q.word[CmdWordSrcMask+1], cmd_q.word[CmdWordSrcMask]};
-  assign dst_value   = {cmd_q.word[CmdWordDstValue+3], cmd_q.word[CmdWordDstValue+2],
-                        cmd_q.word[CmdWordDstValue+1], cmd_q.word[CmdWordDstValue]};
-  assign dst_mask    = {cmd_q.word[CmdWordDstMask+3], cmd_q.word[CmdWordDstMask+2],
-                        cmd_q.word[CmdWordDstMask+1], cmd_q.word[CmdWordDstMask]};
-  assign src_port_lo = cmd_q.word[CmdWordSrcPort][15:0];
-  assign src_port_hi = cmd_q.word[CmdWordSrcPort][31:16];
-  assign dst_port_lo = cmd_q.word[CmdWordDstPort][15:0];
-  assign dst_port_hi = cmd_q.word[CmdWordDstPort][31:16];
-  assign proto_value = cmd_q.word[CmdWordProto][7:0];
-  assign proto_mask  = cmd_q.word[CmdWordProto][15:8];
-  assign meta_value  = cmd_q.word[CmdWordProto][31:16];
-  assign meta_mask   = cmd_q.word[CmdWordMetaMask][15:0];
-
 
   // ==========================================================================
   // Table sequencer
@@ -348,14 +196,14 @@ module dacl_update_engine
 
   dacl_update_lane_config u_lane_config (
       .engine_config_ipv6        (lane_ipv6_q),
-      .engine_config_src_value   (src_value),
-      .engine_config_src_mask    (src_mask),
-      .engine_config_dst_value   (dst_value),
-      .engine_config_dst_mask    (dst_mask),
-      .engine_config_proto_value (proto_value),
-      .engine_config_proto_mask  (proto_mask),
-      .engine_config_meta_value  (meta_value),
-      .engine_config_meta_mask   (meta_mask),
+      .engine_config_src_value   (key.src_value),
+      .engine_config_src_mask    (key.src_mask),
+      .engine_config_dst_value   (key.dst_value),
+      .engine_config_dst_mask    (key.dst_mask),
+      .engine_config_proto_value (key.proto_value),
+      .engine_config_proto_mask  (key.proto_mask),
+      .engine_config_meta_value  (key.meta_value),
+      .engine_config_meta_mask   (key.meta_mask),
       .config_lane_setting       (lane_config)
   );
 
@@ -512,1116 +360,278 @@ module dacl_update_engine
   );
 
   // ==========================================================================
-  // Boundary scan captures
+  // Command units
   // ==========================================================================
 
-  logic [BoundaryIdxW-1:0]            bound_position_q;
-  logic                               field_dst;
-  logic [NumTiles-1:0]                port_eligible;
-  logic [NumTiles-1:0][ChunkIdxW-1:0] port_chunk;
-  logic [NumTiles-1:0][VecIdW-1:0]    capture_low;
-  logic [NumTiles-1:0][VecIdW-1:0]    capture_high;
-  logic [NumTiles-1:0][VecIdW-1:0]    capture_top;
-  logic                               scan_error;
-  logic                               scan_differ;
-  logic                               scan_reset;
+  slot_record_t    record_active;
+  slot_record_t    record_shadow;
+  tcam_bank_bits_t tcam_active;
+  tcam_bank_bits_t tcam_shadow;
+  logic            tcam_error;
+  logic            delete_cmd;
+  logic            action_pending;
+  logic            counter_pending;
 
-  assign field_dst = head.field_dst;
+  logic            vector_start;
+  logic            vector_done;
+  status_e         vector_status;
+  action_wr_t      vector_action;
+  counter_req_t    vector_counter;
+  logic            vector_slot_req;
+  lane_strobe_t    vector_strobe;
+  seq_start_t      vector_seq_start;
+  record_wr_t      vector_record_wr;
 
-  dacl_update_bound_scan #(
+  logic            tcam_start;
+  logic            tcam_done;
+  status_e         tcam_status;
+  action_wr_t      tcam_action;
+  counter_req_t    tcam_counter;
+
+  logic            bound_start;
+  logic            bound_done;
+  status_e         bound_status;
+  lane_set_t       bound_lane_set;
+  logic            bound_select_set;
+  logic [NumTiles-1:0][TileChunks-1:0] bound_select;
+  lane_strobe_t    bound_strobe;
+  seq_start_t      bound_seq_start;
+  bound_req_t      bound_range_req;
+
+  logic            profile_start;
+  logic            profile_done;
+  lane_set_t       profile_lane_set;
+  logic            profile_select_set;
+  logic [NumTiles-1:0][TileChunks-1:0] profile_select;
+  lane_strobe_t    profile_strobe;
+  seq_start_t      profile_seq_start;
+  record_wr_t      profile_record_wr;
+
+  logic            cmd_slot_req;
+  lane_strobe_t    cmd_strobe;
+  seq_start_t      cmd_seq_start;
+  record_wr_t      cmd_record_wr;
+  bound_req_t      cmd_range_req;
+
+  dacl_update_cmd #(
+      .NumTiles    (NumTiles),
+      .TcamEntries (TcamEntries)
+  ) u_cmd (
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .init_busy                      (init_busy),
+      .pipe_en                        (pipe_en),
+      .lane_cmd_init_done             (engine_top_init_done),
+      .cmd_regs_busy                  (engine_regs_busy),
+      .queue_engine_cmd_valid         (queue_engine_cmd_valid),
+      .queue_engine_cmd               (queue_engine_cmd),
+      .queue_engine_cmd_uncorrectable (queue_engine_cmd_uncorrectable),
+      .engine_queue_cmd_pop           (engine_queue_cmd_pop),
+      .engine_queue_cpl_push          (engine_queue_cpl_push),
+      .engine_queue_cpl               (engine_queue_cpl),
+      .queue_engine_cpl_full          (queue_engine_cpl_full),
+      .ingress_regs_hdr_seq           (ingress_regs_hdr_seq),
+      .cmd_ingress_slot_req           (cmd_slot_req),
+      .ingress_engine_slot_grant      (ingress_engine_slot_grant),
+      .engine_epoch_commit_req        (engine_epoch_commit_req),
+      .epoch_engine_commit_done       (epoch_engine_commit_done),
+      .epoch_engine_commit_epoch      (epoch_engine_commit_epoch),
+      .epoch_engine_commit_seq        (epoch_engine_commit_seq),
+      .epoch_engine_resync_start      (epoch_engine_resync_start),
+      .engine_epoch_resync_done       (engine_epoch_resync_done),
+      .shadow_bank                    (shadow_bank),
+      .profile_cmd_value              (profile_q),
+      .profile_cmd_bad                (profile_bad),
+      .cmd_profile_resync             (profile_resync),
+      .cmd_unit_image                 (cmd_image),
+      .cmd_unit_delete                (delete_cmd),
+      .cmd_unit_record_active         (record_active),
+      .cmd_unit_record_shadow         (record_shadow),
+      .cmd_unit_tcam_active           (tcam_active),
+      .cmd_unit_tcam_shadow           (tcam_shadow),
+      .cmd_unit_tcam_error            (tcam_error),
+      .cmd_unit_action_pending        (action_pending),
+      .cmd_unit_counter_pending       (counter_pending),
+      .cmd_vector_start               (vector_start),
+      .vector_cmd_done                (vector_done),
+      .vector_cmd_status              (vector_status),
+      .vector_cmd_action              (vector_action),
+      .vector_cmd_counter             (vector_counter),
+      .cmd_tcam_start                 (tcam_start),
+      .tcam_cmd_done                  (tcam_done),
+      .tcam_cmd_status                (tcam_status),
+      .tcam_cmd_action                (tcam_action),
+      .tcam_cmd_counter               (tcam_counter),
+      .cmd_bound_start                (bound_start),
+      .bound_cmd_done                 (bound_done),
+      .bound_cmd_status               (bound_status),
+      .bound_cmd_lane_set             (bound_lane_set),
+      .bound_cmd_select_set           (bound_select_set),
+      .bound_cmd_select               (bound_select),
+      .cmd_profile_start              (profile_start),
+      .profile_cmd_done               (profile_done),
+      .profile_cmd_lane_set           (profile_lane_set),
+      .profile_cmd_select_set         (profile_select_set),
+      .profile_cmd_select             (profile_select),
+      .cmd_lane_mode                  (lane_mode_q),
+      .cmd_lane_active                (lane_active_q),
+      .cmd_lane_target                (lane_target_q),
+      .cmd_lane_match_en              (lane_match_en_q),
+      .cmd_lane_purge_en              (lane_purge_en_q),
+      .cmd_lane_ipv6                  (lane_ipv6_q),
+      .cmd_lane_slot                  (lane_slot_q),
+      .cmd_lane_slot_sig              (lane_slot_sig_q),
+      .cmd_lane_src_lo                (src_lo_q),
+      .cmd_lane_src_hi                (src_hi_q),
+      .cmd_lane_dst_lo                (dst_lo_q),
+      .cmd_lane_dst_hi                (dst_hi_q),
+      .cmd_lane_strobe                (cmd_strobe),
+      .cmd_seq_select                 (table_select_q),
+      .cmd_seq_start                  (cmd_seq_start),
+      .seq_cmd_done                   (seq_done),
+      .lane_cmd_busy                  (lanes_busy),
+      .cmd_resolve_record_wr          (cmd_record_wr),
+      .engine_resolve_record_rd       (engine_resolve_record_rd),
+      .resolve_engine_record_rsp      (resolve_engine_record_rsp),
+      .engine_tcam_rd_en              (engine_tcam_rd_en),
+      .engine_tcam_rd_entry           (engine_tcam_rd_entry),
+      .tcam_engine_rsp                (tcam_engine_rsp),
+      .cmd_range_req                  (cmd_range_req),
+      .range_engine_rsp               (range_engine_rsp),
+      .engine_action_wr               (engine_action_wr),
+      .action_engine_wr_take          (action_engine_wr_take),
+      .engine_action_default_wr       (engine_action_default_wr),
+      .engine_action_default          (engine_action_default),
+      .engine_counter_req             (engine_counter_req),
+      .counter_engine_req_take        (counter_engine_req_take),
+      .counter_engine_rsp             (counter_engine_rsp)
+  );
+
+  dacl_update_vector_cmd u_vector_cmd (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .cmd_vector_start           (vector_start),
+      .cmd_vector_delete          (delete_cmd),
+      .cmd_vector_image           (cmd_image),
+      .cmd_vector_record_active   (record_active),
+      .cmd_vector_record_shadow   (record_shadow),
+      .cmd_vector_action_pending  (action_pending),
+      .cmd_vector_counter_pending (counter_pending),
+      .vector_cmd_done            (vector_done),
+      .vector_cmd_status          (vector_status),
+      .vector_cmd_action          (vector_action),
+      .vector_cmd_counter         (vector_counter),
+      .lane_vector_busy           (lanes_busy),
+      .lane_vector_done           (lanes_vec_done),
+      .lane_vector_fail           (lanes_vec_fail),
+      .lane_vector_error          (lanes_error),
+      .seq_vector_done            (seq_done),
+      .vector_lane_strobe         (vector_strobe),
+      .vector_lane_greedy         (lane_greedy_q),
+      .vector_seq_start           (vector_seq_start),
+      .vector_ingress_slot_req    (vector_slot_req),
+      .vector_resolve_record_wr   (vector_record_wr)
+  );
+
+  dacl_update_tcam_cmd u_tcam_cmd (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cmd_tcam_start           (tcam_start),
+      .cmd_tcam_image           (cmd_image),
+      .cmd_tcam_active          (tcam_active),
+      .cmd_tcam_shadow          (tcam_shadow),
+      .cmd_tcam_error           (tcam_error),
+      .cmd_tcam_action_pending  (action_pending),
+      .cmd_tcam_counter_pending (counter_pending),
+      .tcam_cmd_done            (tcam_done),
+      .tcam_cmd_status          (tcam_status),
+      .tcam_cmd_action          (tcam_action),
+      .tcam_cmd_counter         (tcam_counter),
+      .engine_tcam_wr           (engine_tcam_wr)
+  );
+
+  dacl_update_bound_cmd #(
       .NumTiles (NumTiles)
-  ) u_bound_scan (
+  ) u_bound_cmd (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cmd_bound_start          (bound_start),
+      .cmd_bound_image          (cmd_image),
+      .bound_cmd_done           (bound_done),
+      .bound_cmd_status         (bound_status),
+      .bound_cmd_lane_set       (bound_lane_set),
+      .bound_cmd_select_set     (bound_select_set),
+      .bound_cmd_select         (bound_select),
+      .bound_range_req          (bound_range_req),
+      .range_engine_rsp         (range_engine_rsp),
+      .shadow_bank              (shadow_bank),
+      .profile_bound_shadow     (profile_q[shadow_bank]),
+      .seq_bound_rsp            (seq_rsp_q),
+      .seq_bound_rsp_kind       (seq_rsp_kind_q),
+      .seq_bound_rsp_addr       (seq_rsp_addr_q),
+      .tile_bound_chunk_rsp     (tile_engine_chunk_rsp),
+      .lane_bound_busy          (lanes_busy),
+      .seq_bound_done           (seq_done),
+      .bound_lane_strobe        (bound_strobe),
+      .bound_lane_adjust_inc    (adjust_inc_q),
+      .bound_lane_adjust_dec    (adjust_dec_q),
+      .bound_seq_start          (bound_seq_start)
+  );
+
+  dacl_update_profile_cmd #(
+      .NumTiles (NumTiles)
+  ) u_profile_cmd (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .shadow_bank               (shadow_bank),
-      .engine_scan_profile       (profile_q[shadow_bank]),
-      .engine_scan_field_dst     (field_dst),
-      .engine_scan_position      (bound_position_q),
-      .engine_scan_reset         (scan_reset),
-      .seq_scan_rsp              (seq_rsp_q),
-      .seq_scan_rsp_kind         (seq_rsp_kind_q),
-      .seq_scan_rsp_addr         (seq_rsp_addr_q),
-      .tile_scan_chunk_rsp       (tile_engine_chunk_rsp),
-      .scan_engine_port_eligible (port_eligible),
-      .scan_engine_port_chunk    (port_chunk),
-      .scan_engine_low           (capture_low),
-      .scan_engine_high          (capture_high),
-      .scan_engine_top           (capture_top),
-      .scan_engine_error         (scan_error),
-      .scan_engine_differ        (scan_differ)
+      .cmd_profile_start         (profile_start),
+      .cmd_profile_image         (cmd_image),
+      .profile_cmd_done          (profile_done),
+      .profile_cmd_lane_set      (profile_lane_set),
+      .profile_cmd_select_set    (profile_select_set),
+      .profile_cmd_select        (profile_select),
+      .profile_store_wr_en       (profile_wr_en),
+      .profile_resolve_record_wr (profile_record_wr),
+      .lane_profile_busy         (lanes_busy),
+      .seq_profile_done          (seq_done),
+      .profile_lane_strobe       (profile_strobe),
+      .profile_seq_start         (profile_seq_start)
   );
 
   // ==========================================================================
-  // Slot tracking for read-and-clear
+  // Merged strobes and requests
   // ==========================================================================
 
-  // One bit per stage up to the counter stage, shifted with the stage
-  // enable. A read and clear must not ask for its slot while an earlier
-  // engine slot can still take its counter request.
-  logic [SlotTrackDepth-1:0] slot_track_q;
-  logic                      slots_in_flight;
+  // Only the running unit drives its strobes and requests, so they are ORed
+  lane_strobe_t lane_strobe;
+  seq_start_t   seq_start_any;
+
+  assign lane_strobe       = cmd_strobe | vector_strobe | bound_strobe | profile_strobe;
+  assign lane_load         = lane_strobe.load;
+  assign lane_vec_start    = lane_strobe.vec_start;
+  assign lane_vec_fill     = lane_strobe.vec_fill;
+  assign lane_discard      = lane_strobe.discard;
+  assign lane_writeback    = lane_strobe.writeback;
+  assign lane_clear_shadow = lane_strobe.clear_shadow;
+  assign lane_adjust       = lane_strobe.adjust;
+  assign lane_resync       = lane_strobe.resync;
+
+  assign seq_start_any   = vector_seq_start.valid  ? vector_seq_start  :
+                           bound_seq_start.valid   ? bound_seq_start   :
+                           profile_seq_start.valid ? profile_seq_start : cmd_seq_start;
+  assign seq_start       = seq_start_any.valid;
+  assign seq_start_kind  = seq_start_any.kind;
+  assign seq_start_first = seq_start_any.first;
+  assign seq_start_last  = seq_start_any.last;
+  assign seq_start_down  = seq_start_any.down;
+
+  assign engine_resolve_record_wr = cmd_record_wr | vector_record_wr | profile_record_wr;
+  assign engine_range_req         = cmd_range_req | bound_range_req;
+  assign engine_ingress_slot_req  = cmd_slot_req || vector_slot_req;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_track_q <= '0;
-    end else if (pipe_en) begin
-      slot_track_q <= {slot_track_q[SlotTrackDepth-2:0], ingress_engine_slot_grant};
-    end
-  end
-
-  assign slots_in_flight = slot_track_q != '0;
-
-  // ==========================================================================
-  // Main sequence
-  // ==========================================================================
-
-  slot_record_t        record_active_q;
-  slot_record_t        record_shadow_q;
-  logic                record_error_q;
-  tcam_bank_bits_t     tcam_active_q;
-  tcam_bank_bits_t     tcam_shadow_q;
-  logic                tcam_error_q;
-  logic                range_error_q;
-  logic                range_off_q;
-  logic                cmd_error_q;
-  logic [EpochW-1:0]   epoch_q;
-  logic [SeqW-1:0]     cpl_seq_q;
-  logic                cpl_seq_valid_q;
-  logic [1:0]          cpl_gen_q;
-  logic [1:0][PktCountW-1:0]  cpl_packets_q;
-  logic [1:0][ByteCountW-1:0] cpl_bytes_q;
-  logic                resync_pending_q;
-  logic                action_pending_q;
-  logic                counter_pending_q;
-  logic                slot_wanted_q;
-  logic [1:0]          adjust_local_q;
-  logic [TileIdW-1:0]  profile_tile_q;
-  logic [1:0]          profile_count_q;
-  logic [SlotW-1:0]    record_index_q;
-  logic                record_clear_q;
-  logic                commit_req_q;
-  logic                resync_done_q;
-  logic                default_wr_q;
-  logic                delete_q;
-  logic                pop_q;
-  logic                push_q;
-  cpl_image_t          cpl_q;
-  logic                whole_gang;
-
-  logic [NumTiles-1:0]                  profile_named;
-  logic [Positions-1:0][TileChunks-1:0] adjust_lanes;
-
-  assign new_profile    = profile_e'(cmd_q.word[CmdWordArg][1:0]);
-  assign profile_wr_en  = (state_q == S_PROFILE_CLEAR) ? profile_named : '0;
-  assign profile_resync = state_q == S_RESYNC_WAIT && resync_pending_q;
-
-  // Tiles named by a profile command and lanes of one boundary count edit
-  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_profile_named
-    assign profile_named[tile] =
-        (tile == 32'(cmd_tile)) ||
-        (whole_gang && tile >= 32'(cmd_tile) && tile < 32'(cmd_tile) + GangTiles);
-  end
-
-  always_comb begin
-    adjust_lanes = '0;
-    for (int tile = 0; tile < NumTiles; tile++) begin
-      if (32'(adjust_local_q) == tile / GangTiles && port_eligible[tile]) begin
-        adjust_lanes[tile%GangTiles][port_chunk[tile]] = 1'b1;
-      end
-    end
-  end
-  assign whole_gang  = cmd_q.word[CmdWordArg][2];
-
-  // Lane phase strobes
-  assign lane_load         = (state_q == S_WALK || state_q == S_PROFILE_LOAD ||
-                              state_q == S_BOUND_ADJUST_LOAD) && !settle_q;
-  assign lane_vec_start    = state_q == S_VECTOR && !settle_q;
-  assign lane_vec_fill     = state_q == S_FILL && !settle_q;
-  assign lane_discard      = state_q == S_BUDGET && (lanes_error || (lanes_vec_fail && !delete_q));
-  assign lane_writeback    = (state_q == S_WRITEBACK || state_q == S_PROFILE_WB ||
-                              state_q == S_BOUND_ADJUST_WB) && !settle_q;
-  assign lane_clear_shadow = state_q == S_PROFILE_WB && !settle_q;
-  assign lane_adjust       = state_q == S_BOUND_ADJUST_APPLY;
-  assign lane_resync       = state_q == S_RESYNC && !settle_q;
-  assign scan_reset        = state_q == S_BOUND_PROBE;
-
-  // Sequencer starts
-  always_comb begin
-    seq_start       = 1'b0;
-    seq_start_kind  = SEQ_WALK;
-    seq_start_first = '0;
-    seq_start_last  = LastWord;
-    seq_start_down  = 1'b0;
-    if (!settle_q) begin
-      unique case (state_q)
-        S_WALK: begin
-          seq_start = 1'b1;
-        end
-        S_REWRITE: begin
-          seq_start      = 1'b1;
-          seq_start_kind = SEQ_REWRITE;
-        end
-        S_RESYNC: begin
-          seq_start      = 1'b1;
-          seq_start_kind = SEQ_RESYNC;
-        end
-        S_PROFILE_CLEAR: begin
-          seq_start      = 1'b1;
-          seq_start_kind = SEQ_CLEAR;
-        end
-        S_BOUND_SCAN: begin
-          seq_start       = 1'b1;
-          seq_start_kind  = SEQ_SCAN;
-          seq_start_first = TableAddrW'(bound_position_q);
-        end
-        S_BOUND_SHIFT: begin
-          seq_start = 1'b1;
-          if (head.opcode == OP_ADD_BOUNDARY) begin
-            seq_start_kind  = SEQ_SHIFT_UP;
-            seq_start_first = LastWord - 1'b1;
-            seq_start_last  = TableAddrW'(bound_position_q);
-            seq_start_down  = 1'b1;
-          end else begin
-            seq_start_kind  = SEQ_SHIFT_DOWN;
-            seq_start_first = TableAddrW'(bound_position_q) + TableAddrW'(2);
-            // Removing the highest boundary leaves no word to move
-            if (bound_position_q == BoundaryIdxW'(Boundaries - 1)) begin
-              seq_start = 1'b0;
-            end
-          end
-        end
-        S_BOUND_ZERO: begin
-          seq_start       = 1'b1;
-          seq_start_kind  = SEQ_ZERO;
-          seq_start_first = LastWord;
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q           <= S_INIT;
-      cmd_q             <= '0;
-      status_q          <= ST_DONE;
-      settle_q          <= 1'b0;
-      lane_active_q     <= '0;
-      lane_mode_q       <= 1'b0;
-      lane_target_q     <= '0;
-      lane_match_en_q   <= 1'b0;
-      lane_purge_en_q   <= 1'b0;
-      lane_ipv6_q       <= 1'b0;
-      lane_greedy_q     <= 1'b0;
-      lane_slot_q       <= '0;
-      lane_slot_sig_q   <= '0;
-      src_lo_q          <= '0;
-      src_hi_q          <= '0;
-      dst_lo_q          <= '0;
-      dst_hi_q          <= '0;
-      table_select_q    <= '0;
-      adjust_inc_q      <= '0;
-      adjust_dec_q      <= '0;
-      bound_position_q  <= '0;
-      record_active_q   <= '0;
-      record_shadow_q   <= '0;
-      record_error_q    <= 1'b0;
-      tcam_active_q     <= '0;
-      tcam_shadow_q     <= '0;
-      tcam_error_q      <= 1'b0;
-      range_error_q     <= 1'b0;
-      range_off_q       <= 1'b0;
-      cmd_error_q       <= 1'b0;
-      epoch_q           <= '0;
-      cpl_seq_q         <= '0;
-      cpl_seq_valid_q   <= 1'b0;
-      cpl_gen_q         <= '0;
-      cpl_packets_q     <= '0;
-      cpl_bytes_q       <= '0;
-      resync_pending_q  <= 1'b0;
-      action_pending_q  <= 1'b0;
-      counter_pending_q <= 1'b0;
-      slot_wanted_q     <= 1'b0;
-      adjust_local_q    <= '0;
-      profile_tile_q    <= '0;
-      profile_count_q   <= '0;
-      record_index_q    <= '0;
-      record_clear_q    <= 1'b0;
-      commit_req_q      <= 1'b0;
-      resync_done_q     <= 1'b0;
-      default_wr_q      <= 1'b0;
-      delete_q          <= 1'b0;
-      pop_q             <= 1'b0;
-      push_q            <= 1'b0;
-      cpl_q             <= '0;
-      engine_resolve_record_wr <= '0;
-      engine_resolve_record_rd <= '0;
-      engine_tcam_wr    <= '0;
-      engine_tcam_rd_en <= 1'b0;
-      engine_tcam_rd_entry <= '0;
-      engine_range_req  <= '0;
-      engine_action_wr  <= '0;
-      engine_action_default <= '0;
-      engine_counter_req <= '0;
-    end else begin
-      settle_q      <= 1'b0;
-      pop_q         <= 1'b0;
-      push_q        <= 1'b0;
-      resync_done_q <= 1'b0;
-      default_wr_q  <= 1'b0;
-      engine_resolve_record_wr <= '0;
-      engine_resolve_record_rd <= '0;
-      engine_tcam_wr    <= '0;
-      engine_tcam_rd_en <= 1'b0;
-      engine_range_req  <= '0;
-
-      if (epoch_engine_resync_start) begin
-        resync_pending_q <= 1'b1;
-      end
-
-      // Action and counter requests wait for their maintenance slot
-      if (action_engine_wr_take) begin
-        engine_action_wr <= '0;
-        action_pending_q <= 1'b0;
-      end
-      if (counter_engine_req_take) begin
-        engine_counter_req <= '0;
-        counter_pending_q  <= 1'b0;
-      end
-
-      // Profile clear writes one slot record per cycle
-      if (record_clear_q) begin
-        engine_resolve_record_wr <= '{
-            wr_en: 1'b1,
-            tile: profile_tile_q,
-            slot: record_index_q,
-            record: '0
-        };
-        if (record_index_q == '1) begin
-          if (profile_count_q == '0) begin
-            record_clear_q <= 1'b0;
-          end else begin
-            profile_count_q <= profile_count_q - 1'b1;
-            profile_tile_q  <= profile_tile_q + 1'b1;
-          end
-        end
-        record_index_q <= record_index_q + 1'b1;
-      end
-
-      unique case (state_q)
-        S_INIT: begin
-          if (engine_top_init_done) begin
-            state_q <= S_IDLE;
-          end
-        end
-
-        // ------------------------------------------------------------------
-        // Fetch and decode
-        // ------------------------------------------------------------------
-        S_IDLE: begin
-          lane_mode_q   <= 1'b0;
-          lane_active_q <= '0;
-          if (queue_engine_cmd_valid && !init_busy && !pop_q) begin
-            cmd_q           <= queue_engine_cmd;
-            pop_q           <= 1'b1;
-            cmd_error_q     <= queue_engine_cmd_uncorrectable;
-            cpl_seq_valid_q <= 1'b0;
-            cpl_gen_q       <= '0;
-            cpl_packets_q   <= '0;
-            cpl_bytes_q     <= '0;
-            record_error_q  <= 1'b0;
-            tcam_error_q    <= 1'b0;
-            range_error_q   <= 1'b0;
-            range_off_q     <= 1'b0;
-            delete_q        <= 1'b0;
-            lane_greedy_q   <= 1'b0;
-            state_q         <= S_DECODE;
-          end
-        end
-
-        S_DECODE: begin
-          lane_slot_q     <= cmd_slot;
-          lane_slot_sig_q <= SlotSigs[cmd_slot];
-          lane_target_q   <= target_local;
-          if (cmd_error_q) begin
-            status_q <= ST_UNCORRECTABLE;
-            state_q  <= S_CPL;
-          end else begin
-            unique case (head.opcode)
-              OP_INSERT: begin
-                if (cmd_q.word[CmdWordArg][31:PrioW] != '0 ||
-                    (rule_in_tiles && (src_port_lo > src_port_hi || dst_port_lo > dst_port_hi)) ||
-                    !(rule_in_tiles || rule_in_tcam)) begin
-                  status_q <= ST_MALFORMED;
-                  state_q  <= S_CPL;
-                end else if (rule_in_tcam) begin
-                  state_q <= S_TCAM_READ;
-                end else if (tile_profile_bad) begin
-                  status_q <= ST_UNCORRECTABLE;
-                  state_q  <= S_CPL;
-                end else if (tile_profile == PROFILE_DISABLED ||
-                             (tile_profile == PROFILE_IPV4 && head.ipv6) ||
-                             (tile_profile == PROFILE_IPV6 && (!head.ipv6 || !tile_is_lead))) begin
-                  status_q <= ST_PROFILE_MISMATCH;
-                  state_q  <= S_CPL;
-                end else begin
-                  lane_ipv6_q <= head.ipv6;
-                  state_q     <= S_REC_READ;
-                end
-              end
-              OP_DELETE: begin
-                delete_q <= 1'b1;
-                if (rule_in_tcam) begin
-                  state_q <= S_TCAM_READ;
-                end else if (!rule_in_tiles) begin
-                  status_q <= ST_MALFORMED;
-                  state_q  <= S_CPL;
-                end else if (tile_profile_bad) begin
-                  status_q <= ST_UNCORRECTABLE;
-                  state_q  <= S_CPL;
-                end else if (tile_profile == PROFILE_DISABLED ||
-                             (tile_profile == PROFILE_IPV6 && !tile_is_lead)) begin
-                  status_q <= ST_SLOT_EMPTY;
-                  state_q  <= S_CPL;
-                end else begin
-                  lane_ipv6_q <= tile_profile == PROFILE_IPV6;
-                  state_q     <= S_REC_READ;
-                end
-              end
-              OP_MODIFY_ACTION: begin
-                if (rule_default) begin
-                  default_wr_q          <= 1'b1;
-                  engine_action_default <= action_t'(cmd_q.word[CmdWordAction]);
-                  status_q              <= ST_DONE;
-                  state_q               <= S_CPL;
-                end else if (rule_in_tcam) begin
-                  state_q <= S_TCAM_READ;
-                end else if (rule_in_tiles) begin
-                  state_q <= S_REC_READ;
-                end else begin
-                  status_q <= ST_MALFORMED;
-                  state_q  <= S_CPL;
-                end
-              end
-              OP_ADD_BOUNDARY, OP_REMOVE_BOUNDARY: begin
-                if (head.opcode == OP_ADD_BOUNDARY && cmd_q.word[CmdWordArg][15:0] == '0) begin
-                  status_q <= ST_MALFORMED;
-                  state_q  <= S_CPL;
-                end else if (profile_bad[shadow_bank] != '0) begin
-                  status_q <= ST_UNCORRECTABLE;
-                  state_q  <= S_CPL;
-                end else begin
-                  state_q <= S_BOUND_PROBE;
-                end
-              end
-              OP_ASSIGN_PROFILE: begin
-                if (32'(cmd_tile) >= NumTiles || cmd_q.word[CmdWordArg][1:0] == 2'd3) begin
-                  status_q <= ST_MALFORMED;
-                  state_q  <= S_CPL;
-                end else if (tile_profile_bad && !whole_gang) begin
-                  status_q <= ST_UNCORRECTABLE;
-                  state_q  <= S_CPL;
-                end else if ((new_profile == PROFILE_IPV6 && !whole_gang) ||
-                             (whole_gang && (!tile_is_lead ||
-                                             32'(cmd_tile) + GangTiles > NumTiles)) ||
-                             (!whole_gang && tile_profile == PROFILE_IPV6)) begin
-                  status_q <= ST_GANG_NOT_ALIGNED;
-                  state_q  <= S_CPL;
-                end else begin
-                  state_q <= S_PROFILE_CLEAR;
-                end
-              end
-              OP_COMMIT: begin
-                state_q <= S_COMMIT_REQ;
-              end
-              OP_READ_COUNTERS: begin
-                if (rule_in_tiles) begin
-                  state_q <= S_REC_READ;
-                end else if (rule_in_tcam) begin
-                  state_q <= S_TCAM_READ;
-                end else if (rule_default) begin
-                  state_q <= S_COUNT_QUIET;
-                end else begin
-                  status_q <= ST_MALFORMED;
-                  state_q  <= S_CPL;
-                end
-              end
-              default: begin
-                status_q <= ST_MALFORMED;
-                state_q  <= S_CPL;
-              end
-            endcase
-          end
-        end
-
-        // ------------------------------------------------------------------
-        // Record and TCAM reads
-        // ------------------------------------------------------------------
-        S_REC_READ: begin
-          engine_resolve_record_rd <= '{rd_en: 1'b1, tile: cmd_tile, slot: cmd_slot};
-          state_q <= S_REC_WAIT;
-        end
-
-        S_REC_WAIT: begin
-          if (resolve_engine_record_rsp.valid) begin
-            record_active_q <= resolve_engine_record_rsp.bank[active_bank];
-            record_shadow_q <= resolve_engine_record_rsp.bank[shadow_bank];
-            record_error_q  <= resolve_engine_record_rsp.uncorrectable;
-            cpl_gen_q       <= {resolve_engine_record_rsp.bank[shadow_bank].counter_gen,
-                                resolve_engine_record_rsp.bank[active_bank].counter_gen};
-            unique case (head.opcode)
-              OP_INSERT: begin
-                state_q <= S_RANGE_SRC;
-              end
-              OP_READ_COUNTERS: begin
-                state_q <= S_COUNT_QUIET;
-              end
-              default: begin
-                state_q <= S_CHECK;
-              end
-            endcase
-          end
-        end
-
-        S_TCAM_READ: begin
-          engine_tcam_rd_en    <= 1'b1;
-          engine_tcam_rd_entry <= tcam_entry;
-          state_q              <= S_TCAM_WAIT;
-        end
-
-        S_TCAM_WAIT: begin
-          if (tcam_engine_rsp.valid) begin
-            tcam_active_q <= tcam_engine_rsp.bank[active_bank];
-            tcam_shadow_q <= tcam_engine_rsp.bank[shadow_bank];
-            tcam_error_q  <= tcam_engine_rsp.uncorrectable;
-            cpl_gen_q     <= {tcam_engine_rsp.bank[shadow_bank].counter_gen,
-                              tcam_engine_rsp.bank[active_bank].counter_gen};
-            state_q       <= (head.opcode == OP_READ_COUNTERS) ? S_COUNT_QUIET : S_TCAM_WRITE;
-          end
-        end
-
-        // ------------------------------------------------------------------
-        // Port range translation
-        // ------------------------------------------------------------------
-        S_RANGE_SRC: begin
-          engine_range_req <= '{valid: 1'b1, op: BOUND_TRANSLATE, field: PORT_FIELD_SRC,
-                                value: src_port_lo, value_hi: src_port_hi};
-          state_q <= S_RANGE_SRC_WAIT;
-        end
-
-        S_RANGE_SRC_WAIT: begin
-          if (range_engine_rsp.valid) begin
-            src_lo_q      <= range_engine_rsp.lo_index;
-            src_hi_q      <= range_engine_rsp.hi_index;
-            range_off_q   <= !range_engine_rsp.on_boundaries;
-            range_error_q <= range_engine_rsp.uncorrectable;
-            state_q       <= S_RANGE_DST;
-          end
-        end
-
-        S_RANGE_DST: begin
-          engine_range_req <= '{valid: 1'b1, op: BOUND_TRANSLATE, field: PORT_FIELD_DST,
-                                value: dst_port_lo, value_hi: dst_port_hi};
-          state_q <= S_RANGE_DST_WAIT;
-        end
-
-        S_RANGE_DST_WAIT: begin
-          if (range_engine_rsp.valid) begin
-            dst_lo_q <= range_engine_rsp.lo_index;
-            dst_hi_q <= range_engine_rsp.hi_index;
-            if (!range_engine_rsp.on_boundaries) begin
-              range_off_q <= 1'b1;
-            end
-            if (range_engine_rsp.uncorrectable) begin
-              range_error_q <= 1'b1;
-            end
-            state_q <= S_CHECK;
-          end
-        end
-
-        // ------------------------------------------------------------------
-        // Status checks before any table changes
-        // ------------------------------------------------------------------
-        S_CHECK: begin
-          unique case (head.opcode)
-            OP_INSERT: begin
-              if (!record_error_q && record_shadow_q.valid) begin
-                status_q <= ST_SLOT_OCCUPIED;
-                state_q  <= S_CPL;
-              end else if (range_off_q && !range_error_q) begin
-                status_q <= ST_RANGE_NOT_ON_BOUNDARIES;
-                state_q  <= S_CPL;
-              end else if (record_error_q || range_error_q) begin
-                status_q <= ST_UNCORRECTABLE;
-                state_q  <= S_CPL;
-              end else begin
-                lane_match_en_q <= 1'b1;
-                lane_purge_en_q <= record_shadow_q.stale;
-                state_q         <= S_WALK;
-                settle_q        <= 1'b0;
-              end
-            end
-            OP_DELETE: begin
-              if (record_error_q) begin
-                status_q <= ST_UNCORRECTABLE;
-                state_q  <= S_CPL;
-              end else if (!record_shadow_q.valid && !record_shadow_q.stale) begin
-                status_q <= ST_SLOT_EMPTY;
-                state_q  <= S_CPL;
-              end else begin
-                lane_match_en_q <= 1'b0;
-                lane_purge_en_q <= 1'b1;
-                state_q         <= S_DELETE_MARK;
-              end
-            end
-            default: begin
-              // Modify action of a tile rule
-              if (record_error_q) begin
-                status_q <= ST_UNCORRECTABLE;
-                state_q  <= S_CPL;
-              end else if (!record_shadow_q.valid) begin
-                status_q <= ST_SLOT_EMPTY;
-                state_q  <= S_CPL;
-              end else begin
-                engine_action_wr <= '{valid: 1'b1, rule_id: rule_id,
-                                      column: !record_active_q.action_col,
-                                      action: action_t'(cmd_q.word[CmdWordAction])};
-                action_pending_q <= 1'b1;
-                state_q          <= S_MODIFY;
-              end
-            end
-          endcase
-          for (int position = 0; position < Positions; position++) begin
-            if (lane_ipv6_q || 32'(position) == 32'(cmd_tile) % GangTiles) begin
-              for (int chunk = 0; chunk < TileChunks; chunk++) begin
-                lane_active_q[position][chunk] <= 32'(position) < NumTiles;
-              end
-            end
-          end
-          lane_mode_q <= 1'b1;
-        end
-
-        S_DELETE_MARK: begin
-          engine_resolve_record_wr <= '{wr_en: 1'b1, tile: cmd_tile, slot: cmd_slot,
-                                        record: '{valid: 1'b0, stale: 1'b1,
-                                                  prio: record_shadow_q.prio,
-                                                  action_col: record_shadow_q.action_col,
-                                                  counter_gen: record_shadow_q.counter_gen}};
-          state_q <= S_WALK;
-        end
-
-        // ------------------------------------------------------------------
-        // Insert and purge
-        // ------------------------------------------------------------------
-        S_WALK: begin
-          state_q  <= S_WALK_WAIT;
-          settle_q <= 1'b1;
-        end
-
-        S_WALK_WAIT: begin
-          if (!settle_q && seq_done && !lanes_busy) begin
-            state_q <= S_VECTOR;
-          end
-        end
-
-        S_VECTOR: begin
-          if (!settle_q) begin
-            settle_q <= 1'b1;
-          end else if (lanes_vec_done) begin
-            state_q <= S_BUDGET;
-          end else begin
-            settle_q <= 1'b1;
-          end
-        end
-
-        // A purge that does not fit whole in every lane is filled as a
-        // partial purge instead
-        S_BUDGET: begin
-          if (lanes_error) begin
-            status_q <= delete_q ? ST_DONE_STALE : ST_UNCORRECTABLE;
-            state_q  <= S_CPL;
-          end else if (lanes_vec_fail && delete_q) begin
-            status_q      <= ST_DONE_STALE;
-            lane_greedy_q <= 1'b1;
-            state_q       <= S_FILL;
-          end else if (lanes_vec_fail) begin
-            status_q <= ST_NO_VECTOR_SPACE;
-            state_q  <= S_CPL;
-          end else begin
-            status_q <= ST_DONE;
-            if (!delete_q) begin
-              engine_action_wr   <= '{valid: 1'b1, rule_id: rule_id,
-                                      column: !record_active_q.action_col,
-                                      action: action_t'(cmd_q.word[CmdWordAction])};
-              engine_counter_req <= '{valid: 1'b1, read_clear: 1'b0, rule_id: rule_id,
-                                      column: !record_active_q.counter_gen};
-              action_pending_q   <= 1'b1;
-              counter_pending_q  <= 1'b1;
-            end
-            state_q <= S_FILL;
-          end
-        end
-
-        S_FILL: begin
-          if (!settle_q) begin
-            settle_q <= 1'b1;
-          end else if (!lanes_vec_done) begin
-            settle_q <= 1'b1;
-          end else if (lanes_error || lanes_vec_fail) begin
-            status_q <= delete_q ? ST_DONE_STALE : ST_UNCORRECTABLE;
-            state_q  <= delete_q ? S_REWRITE : S_CPL;
-          end else begin
-            state_q <= S_REWRITE;
-          end
-        end
-
-        S_REWRITE: begin
-          state_q  <= S_REWRITE_WAIT;
-          settle_q <= 1'b1;
-        end
-
-        S_REWRITE_WAIT: begin
-          if (!settle_q && seq_done) begin
-            state_q <= S_WRITEBACK;
-          end
-        end
-
-        S_WRITEBACK: begin
-          state_q  <= S_WRITEBACK_WAIT;
-          settle_q <= 1'b1;
-        end
-
-        S_WRITEBACK_WAIT: begin
-          if (!settle_q && !lanes_busy) begin
-            state_q <= S_FINISH;
-          end
-        end
-
-        S_FINISH: begin
-          if (!action_pending_q && !counter_pending_q && rule_in_tcam) begin
-            engine_tcam_wr <= '{content_wr: 1'b0, bank_wr: 1'b1, entry: tcam_entry,
-                                content: '0, bank_bits: tcam_shadow_q};
-            state_q        <= S_CPL;
-          end else if (!action_pending_q && !counter_pending_q) begin
-            engine_resolve_record_wr <= '{wr_en: 1'b1, tile: cmd_tile, slot: cmd_slot,
-                                          record: delete_q ?
-                                              '{valid: 1'b0, stale: status_q == ST_DONE_STALE,
-                                                prio: record_shadow_q.prio,
-                                                action_col: record_shadow_q.action_col,
-                                                counter_gen: record_shadow_q.counter_gen} :
-                                              '{valid: 1'b1, stale: 1'b0,
-                                                prio: cmd_q.word[CmdWordArg][PrioW-1:0],
-                                                action_col: !record_active_q.action_col,
-                                                counter_gen: !record_active_q.counter_gen}};
-            state_q <= S_CPL;
-          end
-        end
-
-        // ------------------------------------------------------------------
-        // Modify action and TCAM rules
-        // ------------------------------------------------------------------
-        S_MODIFY: begin
-          if (!action_pending_q) begin
-            engine_resolve_record_wr <= '{wr_en: 1'b1, tile: cmd_tile, slot: cmd_slot,
-                                          record: '{valid: 1'b1, stale: 1'b0,
-                                                    prio: record_shadow_q.prio,
-                                                    action_col: !record_active_q.action_col,
-                                                    counter_gen: record_shadow_q.counter_gen}};
-            status_q <= ST_DONE;
-            state_q  <= S_CPL;
-          end
-        end
-
-        S_TCAM_WRITE: begin
-          if (tcam_error_q) begin
-            status_q <= ST_UNCORRECTABLE;
-            state_q  <= S_CPL;
-          end else if (head.opcode == OP_INSERT) begin
-            if (tcam_shadow_q.valid) begin
-              status_q <= ST_SLOT_OCCUPIED;
-              state_q  <= S_CPL;
-            end else if (tcam_active_q.valid) begin
-              status_q <= ST_TCAM_ENTRY_BUSY;
-              state_q  <= S_CPL;
-            end else begin
-              engine_tcam_wr <= '{content_wr: 1'b1, bank_wr: 1'b0, entry: tcam_entry,
-                                  content: '{l3: head.ipv6 ? L3_IPV6 : L3_IPV4,
-                                             prio: cmd_q.word[CmdWordArg][PrioW-1:0],
-                                             value: {meta_value, proto_value, dst_port_lo,
-                                                     src_port_lo,
-                                                     head.ipv6 ? dst_value : {96'd0, dst_value[31:0]},
-                                                     head.ipv6 ? src_value : {96'd0, src_value[31:0]}},
-                                             mask: {meta_mask, proto_mask, dst_port_hi,
-                                                    src_port_hi,
-                                                    head.ipv6 ? dst_mask : {96'd0, dst_mask[31:0]},
-                                                    head.ipv6 ? src_mask : {96'd0, src_mask[31:0]}}},
-                                  bank_bits: '0};
-              engine_action_wr   <= '{valid: 1'b1, rule_id: rule_id,
-                                      column: !tcam_active_q.action_col,
-                                      action: action_t'(cmd_q.word[CmdWordAction])};
-              engine_counter_req <= '{valid: 1'b1, read_clear: 1'b0, rule_id: rule_id,
-                                      column: !tcam_active_q.counter_gen};
-              action_pending_q   <= 1'b1;
-              counter_pending_q  <= 1'b1;
-              tcam_shadow_q      <= '{valid: 1'b1, action_col: !tcam_active_q.action_col,
-                                      counter_gen: !tcam_active_q.counter_gen};
-              status_q           <= ST_DONE;
-              state_q            <= S_FINISH;
-            end
-          end else if (head.opcode == OP_DELETE) begin
-            if (!tcam_shadow_q.valid) begin
-              status_q <= ST_SLOT_EMPTY;
-              state_q  <= S_CPL;
-            end else begin
-              engine_tcam_wr <= '{content_wr: 1'b0, bank_wr: 1'b1, entry: tcam_entry,
-                                  content: '0,
-                                  bank_bits: '{valid: 1'b0,
-                                               action_col: tcam_shadow_q.action_col,
-                                               counter_gen: tcam_shadow_q.counter_gen}};
-              status_q <= ST_DONE;
-              state_q  <= S_CPL;
-            end
-          end else begin
-            if (!tcam_shadow_q.valid) begin
-              status_q <= ST_SLOT_EMPTY;
-              state_q  <= S_CPL;
-            end else begin
-              engine_action_wr <= '{valid: 1'b1, rule_id: rule_id,
-                                    column: !tcam_active_q.action_col,
-                                    action: action_t'(cmd_q.word[CmdWordAction])};
-              action_pending_q <= 1'b1;
-              tcam_shadow_q    <= '{valid: 1'b1, action_col: !tcam_active_q.action_col,
-                                    counter_gen: tcam_shadow_q.counter_gen};
-              status_q         <= ST_DONE;
-              state_q          <= S_FINISH;
-            end
-          end
-        end
-
-        // ------------------------------------------------------------------
-        // Port boundaries
-        // ------------------------------------------------------------------
-        S_BOUND_PROBE: begin
-          engine_range_req <= '{
-              valid: 1'b1,
-              op: BOUND_PROBE,
-              field: field_dst ? PORT_FIELD_DST : PORT_FIELD_SRC,
-              value: cmd_q.word[CmdWordArg][15:0],
-              value_hi: '0
-          };
-          for (int tile = 0; tile < NumTiles; tile++) begin
-            for (int chunk = 0; chunk < TileChunks; chunk++) begin
-              table_select_q[tile][chunk] <= port_eligible[tile] &&
-                                             port_chunk[tile] == ChunkIdxW'(chunk);
-            end
-          end
-          state_q <= S_BOUND_PROBE_WAIT;
-        end
-
-        S_BOUND_PROBE_WAIT: begin
-          if (range_engine_rsp.valid) begin
-            bound_position_q <= range_engine_rsp.position;
-            if (range_engine_rsp.uncorrectable) begin
-              status_q <= ST_UNCORRECTABLE;
-              state_q  <= S_CPL;
-            end else if (head.opcode == OP_ADD_BOUNDARY && range_engine_rsp.present) begin
-              status_q <= ST_BOUNDARY_PRESENT;
-              state_q  <= S_CPL;
-            end else if (head.opcode == OP_ADD_BOUNDARY && range_engine_rsp.full) begin
-              status_q <= ST_BOUNDARY_LIST_FULL;
-              state_q  <= S_CPL;
-            end else if (head.opcode == OP_REMOVE_BOUNDARY && !range_engine_rsp.present) begin
-              status_q <= ST_BOUNDARY_ABSENT;
-              state_q  <= S_CPL;
-            end else begin
-              state_q <= S_BOUND_SCAN;
-            end
-          end
-        end
-
-        S_BOUND_SCAN: begin
-          state_q  <= S_BOUND_SCAN_WAIT;
-          settle_q <= 1'b1;
-        end
-
-        S_BOUND_SCAN_WAIT: begin
-          if (!settle_q && seq_done) begin
-            if (scan_error) begin
-              status_q <= ST_UNCORRECTABLE;
-              state_q  <= S_CPL;
-            end else if (head.opcode == OP_REMOVE_BOUNDARY && scan_differ) begin
-              status_q <= ST_BOUNDARY_IN_USE;
-              state_q  <= S_CPL;
-            end else begin
-              adjust_local_q <= '0;
-              for (int tile = 0; tile < NumTiles; tile++) begin
-                if (head.opcode == OP_ADD_BOUNDARY) begin
-                  adjust_inc_q[tile] <= capture_low[tile];
-                  adjust_dec_q[tile] <= capture_top[tile];
-                end else begin
-                  adjust_inc_q[tile] <= '0;
-                  adjust_dec_q[tile] <= capture_high[tile];
-                end
-              end
-              state_q <= S_BOUND_SHIFT;
-            end
-          end
-        end
-
-        S_BOUND_SHIFT: begin
-          state_q  <= S_BOUND_SHIFT_WAIT;
-          settle_q <= 1'b1;
-        end
-
-        S_BOUND_SHIFT_WAIT: begin
-          if (!settle_q && seq_done) begin
-            state_q <= (head.opcode == OP_ADD_BOUNDARY) ? S_BOUND_ADJUST : S_BOUND_ZERO;
-          end
-        end
-
-        S_BOUND_ZERO: begin
-          state_q  <= S_BOUND_ZERO_WAIT;
-          settle_q <= 1'b1;
-        end
-
-        S_BOUND_ZERO_WAIT: begin
-          if (!settle_q && seq_done) begin
-            adjust_local_q <= '0;
-            state_q        <= S_BOUND_ADJUST;
-          end
-        end
-
-        // Count edits run one local tile index at a time
-        S_BOUND_ADJUST: begin
-          lane_target_q <= adjust_local_q;
-          lane_active_q <= adjust_lanes;
-          state_q       <= S_BOUND_ADJUST_LOAD;
-        end
-
-        S_BOUND_ADJUST_LOAD: begin
-          if (!settle_q) begin
-            settle_q <= 1'b1;
-          end else if (!lanes_busy) begin
-            state_q <= S_BOUND_ADJUST_APPLY;
-          end else begin
-            settle_q <= 1'b1;
-          end
-        end
-
-        S_BOUND_ADJUST_APPLY: begin
-          state_q <= S_BOUND_ADJUST_WB;
-        end
-
-        S_BOUND_ADJUST_WB: begin
-          if (!settle_q) begin
-            settle_q <= 1'b1;
-          end else if (!lanes_busy) begin
-            if (32'(adjust_local_q) * GangTiles + GangTiles >= NumTiles) begin
-              lane_active_q <= '0;
-              state_q       <= S_BOUND_EDIT;
-            end else begin
-              adjust_local_q <= adjust_local_q + 1'b1;
-              state_q        <= S_BOUND_ADJUST;
-            end
-          end else begin
-            settle_q <= 1'b1;
-          end
-        end
-
-        S_BOUND_EDIT: begin
-          engine_range_req <= '{valid: 1'b1,
-                                op: (head.opcode == OP_ADD_BOUNDARY) ? BOUND_INSERT : BOUND_REMOVE,
-                                field: field_dst ? PORT_FIELD_DST : PORT_FIELD_SRC,
-                                value: cmd_q.word[CmdWordArg][15:0], value_hi: '0};
-          state_q <= S_BOUND_EDIT_WAIT;
-        end
-
-        S_BOUND_EDIT_WAIT: begin
-          if (range_engine_rsp.valid) begin
-            status_q <= range_engine_rsp.uncorrectable ? ST_UNCORRECTABLE : ST_DONE;
-            state_q  <= S_CPL;
-          end
-        end
-
-        // ------------------------------------------------------------------
-        // Profiles
-        // ------------------------------------------------------------------
-        S_PROFILE_CLEAR: begin
-          for (int tile = 0; tile < NumTiles; tile++) begin
-            for (int chunk = 0; chunk < TileChunks; chunk++) begin
-              table_select_q[tile][chunk] <= profile_named[tile];
-            end
-          end
-          for (int position = 0; position < Positions; position++) begin
-            if (whole_gang || 32'(position) == 32'(cmd_tile) % GangTiles) begin
-              for (int chunk = 0; chunk < TileChunks; chunk++) begin
-                lane_active_q[position][chunk] <= 32'(position) < NumTiles;
-              end
-            end
-          end
-          profile_tile_q  <= cmd_tile;
-          profile_count_q <= whole_gang ? 2'd2 : 2'd0;
-          record_index_q  <= '0;
-          record_clear_q  <= 1'b1;
-          state_q         <= S_PROFILE_LOAD;
-        end
-
-        S_PROFILE_LOAD: begin
-          if (!settle_q) begin
-            settle_q <= 1'b1;
-          end else if (!lanes_busy) begin
-            state_q <= S_PROFILE_WB;
-          end else begin
-            settle_q <= 1'b1;
-          end
-        end
-
-        S_PROFILE_WB: begin
-          state_q  <= S_PROFILE_WAIT;
-          settle_q <= 1'b1;
-        end
-
-        S_PROFILE_WAIT: begin
-          if (!settle_q && !lanes_busy && seq_done && !record_clear_q) begin
-            status_q <= ST_DONE;
-            state_q  <= S_CPL;
-          end
-        end
-
-        // ------------------------------------------------------------------
-        // Commit and resync
-        // ------------------------------------------------------------------
-        S_COMMIT_REQ: begin
-          commit_req_q <= 1'b1;
-          state_q      <= S_COMMIT_WAIT;
-        end
-
-        S_COMMIT_WAIT: begin
-          if (epoch_engine_commit_done) begin
-            commit_req_q    <= 1'b0;
-            epoch_q         <= epoch_engine_commit_epoch;
-            cpl_seq_q       <= epoch_engine_commit_seq;
-            cpl_seq_valid_q <= 1'b1;
-            status_q        <= ST_DONE;
-            state_q         <= S_CPL;
-          end
-        end
-
-        S_RESYNC_WAIT: begin
-          if (resync_pending_q) begin
-            resync_pending_q <= 1'b0;
-            table_select_q   <= '1;
-            state_q <= S_RESYNC;
-          end
-        end
-
-        S_RESYNC: begin
-          state_q  <= S_RESYNC_DRAIN;
-          settle_q <= 1'b1;
-        end
-
-        S_RESYNC_DRAIN: begin
-          if (!settle_q && seq_done && !lanes_busy) begin
-            resync_done_q  <= 1'b1;
-            table_select_q <= '0;
-            state_q        <= S_IDLE;
-          end
-        end
-
-        // ------------------------------------------------------------------
-        // Read and clear counters
-        // ------------------------------------------------------------------
-        S_COUNT_QUIET: begin
-          if (record_error_q || tcam_error_q) begin
-            status_q <= ST_UNCORRECTABLE;
-            state_q  <= S_CPL;
-          end else if (!slots_in_flight && !ingress_engine_slot_grant) begin
-            slot_wanted_q <= 1'b1;
-            state_q       <= S_COUNT_SLOT;
-          end
-        end
-
-        S_COUNT_SLOT: begin
-          if (ingress_engine_slot_grant) begin
-            slot_wanted_q      <= 1'b0;
-            cpl_seq_q          <= ingress_regs_hdr_seq;
-            cpl_seq_valid_q    <= 1'b1;
-            engine_counter_req <= '{valid: 1'b1, read_clear: 1'b1, rule_id: rule_id,
-                                    column: 1'b0};
-            counter_pending_q  <= 1'b1;
-            state_q            <= S_COUNT_TAKE;
-          end
-        end
-
-        S_COUNT_TAKE: begin
-          if (!counter_pending_q) begin
-            state_q <= S_COUNT_WAIT;
-          end
-        end
-
-        S_COUNT_WAIT: begin
-          if (counter_engine_rsp.valid) begin
-            cpl_packets_q <= counter_engine_rsp.packets;
-            cpl_bytes_q   <= counter_engine_rsp.bytes;
-            status_q      <= counter_engine_rsp.uncorrectable ? ST_UNCORRECTABLE : ST_DONE;
-            state_q       <= S_CPL;
-          end
-        end
-
-        // ------------------------------------------------------------------
-        // Completion
-        // ------------------------------------------------------------------
-        S_CPL: begin
-          lane_mode_q     <= 1'b0;
-          lane_active_q   <= '0;
-          lane_match_en_q <= 1'b0;
-          lane_purge_en_q <= 1'b0;
-          table_select_q  <= '0;
-          if (!queue_engine_cpl_full && !push_q) begin
-            cpl_q <= '0;
-            cpl_q.word[CplWordHead] <= 32'(cpl_head_t'{valid: 1'b1, reserved_hi: '0,
-                                                        rule_id: rule_id, reserved_mid: '0,
-                                                        opcode: head.opcode,
-                                                        reserved_lo: '0, status: status_q});
-            cpl_q.word[CplWordSeq]     <= cpl_seq_valid_q ? cpl_seq_q : ingress_regs_hdr_seq;
-            cpl_q.word[CplWordInfo]    <= {22'd0,
-                                           (head.opcode == OP_READ_COUNTERS) ? cpl_gen_q : 2'b00,
-                                           epoch_q};
-            cpl_q.word[CplWordPkts0]   <= cpl_packets_q[0];
-            cpl_q.word[CplWordBytes0]  <= cpl_bytes_q[0][31:0];
-            cpl_q.word[CplWordBytesHi] <= {cpl_bytes_q[1][47:32], cpl_bytes_q[0][47:32]};
-            cpl_q.word[CplWordPkts1]   <= cpl_packets_q[1];
-            cpl_q.word[CplWordBytes1]  <= cpl_bytes_q[1][31:0];
-            push_q  <= 1'b1;
-            state_q <= (head.opcode == OP_COMMIT) ? S_RESYNC_WAIT : S_IDLE;
-          end
-        end
-
-        default: begin
-          state_q <= S_IDLE;
-        end
-      endcase
-    end
-  end
-
-  // ==========================================================================
-  // Outputs
-  // ==========================================================================
-
-  assign engine_queue_cmd_pop     = pop_q;
-  assign engine_queue_cpl_push    = push_q;
-  assign engine_queue_cpl         = cpl_q;
-  assign engine_epoch_commit_req  = commit_req_q;
-  assign engine_epoch_resync_done = resync_done_q;
-  assign engine_action_default_wr = default_wr_q;
-  assign engine_regs_busy         = state_q != S_IDLE && state_q != S_INIT;
   logic unused_bits;
-  assign unused_bits = ^{regs_unit_inject.data,
-                         tile_engine_chunk_rsp, lane_config, head.reserved_hi, head.reserved_lo, record_active_q.valid,
-                         record_active_q.stale, record_active_q.prio, tcam_shadow_q.counter_gen};
-
-  assign engine_ingress_slot_req  = (lane_mode_q && (state_q == S_VECTOR || state_q == S_FILL)) ||
-                                    action_pending_q || counter_pending_q || slot_wanted_q;
+  assign unused_bits = ^{regs_unit_inject.data, tile_engine_chunk_rsp, lane_config,
+                         head.reserved_hi, head.reserved_lo, head.rule_id, head.ipv6,
+                         head.opcode, head.field_dst, tcam_shadow.counter_gen, key.src_port_lo, key.src_port_hi,
+                         key.dst_port_lo, key.dst_port_hi};
 
 endmodule
