@@ -868,6 +868,12 @@ names a rule returns ``MALFORMED`` before any other check when the rule ID
 names no slot of an existing tile, no existing TCAM entry and, for modify
 action and read and clear, not the default (4095).
 
+A chunk-table read that the tile answers as uncorrectable while it rebuilds
+the word from its lookup copy is not final. The engine reads the word again
+after the rebuild, at most twice in one command, and a read counts as
+uncorrectable only when it is still uncorrectable. A word that is bad in
+both copies therefore still refuses the command with ``UNCORRECTABLE``.
+
 * **Insert, tile rule** (rule ID below ``256 * NumTiles``). ``MALFORMED``
   when the priority has bits above 13 set or a port range has ``lo > hi``.
   ``UNCORRECTABLE`` when the tile's shadow profile is uncorrectable.

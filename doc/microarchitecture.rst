@@ -624,5 +624,35 @@ and sequencer starts (``seq_start_t``) are driven by each unit on its own
 and are merged in ``dacl_update_engine``. Only the running unit drives
 them, so the merge is an OR for the strobes and requests and a priority
 select for the sequencer start. The maintenance slot request is the OR of
-the pending action and counter requests, the counter read slot and the
-vector and fill phases of ``dacl_update_vector_cmd``.
+the pending action and counter requests, the counter read slot, the
+vector and fill phases of ``dacl_update_vector_cmd`` and the rebuild waits
+of section 11.2.
+
+The checker ``dacl_update_cmd_checker``, bound to ``dacl_update_engine``,
+asserts that at most one unit starts in a cycle and only while no unit
+runs, that a done strobe comes only from the running unit, and that at most
+one unit drives the lane strobes, a sequencer start, a slot-record write or
+a boundary table request in any cycle, with every idle request at zero.
+
+11.2 Re-read after a rebuild
+----------------------------
+
+``dacl_update_vector_cmd`` marks a walk for repetition when a chunk-table
+response of an active lane carries ``rd_valid``, ``repair_busy`` and an
+uncorrectable half of the shadow bank. The lane itself counts that read as
+an error. When the walk ends with the mark set, the unit waits in its
+repair state until ``repair_busy`` is low on every active lane and then
+walks again. The new walk starts with a lane load, which clears the lane's
+read error and the mark. ``dacl_update_bound_scan`` keeps the same mark for
+the port chunks read by a boundary scan, and ``dacl_update_bound_cmd``
+repeats the scan after waiting in the same way. Both units request a
+maintenance slot in every cycle of the wait, because the tile reads L only
+in a slot without a header.
+
+Each unit repeats at most twice in one command. A third walk or scan that
+still carries the mark is treated like any other uncorrectable read, so a
+word that is bad in both copies refuses the command. Each repeat adds one
+walk or scan and the rebuild time to the command, so a command that meets
+a rebuild can take longer than the landing time of section 6.4 of the
+specification.
+

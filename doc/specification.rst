@@ -447,6 +447,14 @@ with the interrupt raised. A delete of a stale slot continues the purge, and
 an insert into a stale slot purges and sets in one pass, judged on its final
 state. No committed rule set ever depends on the budget for a delete.
 
+An uncorrectable read of E that arrives while the tile reports
+``repair_busy`` is not final, because the tile is rebuilding that word of E
+from L. The engine waits until the rebuild has ended, requesting
+maintenance slots meanwhile because L is read only in a slot without a
+header, and then loads the lanes and walks again. A boundary scan is
+repeated in the same way. At most two repeats are made in one command, and
+a word that is still uncorrectable after them refuses the command as above.
+
 6.4 Landing time
 ----------------
 

@@ -16,5 +16,6 @@ rtl/dacl_slot_records_checker.sv
 rtl/dacl_tcam_checker.sv
 rtl/dacl_tile_checker.sv
 rtl/dacl_tile_vectors_checker.sv
+rtl/dacl_update_cmd_checker.sv
 rtl/dacl_update_engine_checker.sv
 rtl/dacl_update_lane_meta_checker.sv

@@ -38,10 +38,14 @@ module dacl_update_bound_cmd
     output lane_strobe_t                                bound_lane_strobe,
     output logic         [MaxTiles-1:0][VecIdW-1:0]     bound_lane_adjust_inc,
     output logic         [MaxTiles-1:0][VecIdW-1:0]     bound_lane_adjust_dec,
-    output seq_start_t                                  bound_seq_start
+    output seq_start_t                                  bound_seq_start,
+    output logic                                        bound_ingress_slot_req
 );
 
   localparam logic [TableAddrW-1:0] LastWord = TableAddrW'(TableWords - 1);
+
+  // Scans repeated after a rebuild of the engine copy
+  localparam logic [1:0] RepairRetries = 2'd2;
 
   // ==========================================================================
   // Command fields
@@ -53,6 +57,7 @@ module dacl_update_bound_cmd
     B_PROBE_WAIT,
     B_SCAN,
     B_SCAN_WAIT,
+    B_REPAIR,
     B_SHIFT,
     B_SHIFT_WAIT,
     B_ZERO,
@@ -69,6 +74,7 @@ module dacl_update_bound_cmd
   logic                    settle_q;
   logic [BoundaryIdxW-1:0] position_q;
   logic [1:0]              adjust_local_q;
+  logic [1:0]              retry_count_q;
   cmd_head_t               head;
   logic                    add_boundary;
   logic [PortW-1:0]        port_value;
@@ -91,7 +97,10 @@ module dacl_update_bound_cmd
   logic [NumTiles-1:0][VecIdW-1:0]    capture_high;
   logic [NumTiles-1:0][VecIdW-1:0]    capture_top;
   logic                               scan_error;
+  logic                               scan_retry;
+  logic                               scan_repair_busy;
   logic                               scan_differ;
+  logic                               scan_repeat;
 
   dacl_update_bound_scan #(
       .NumTiles (NumTiles)
@@ -102,7 +111,7 @@ module dacl_update_bound_cmd
       .engine_scan_profile       (profile_bound_shadow),
       .engine_scan_field_dst     (head.field_dst),
       .engine_scan_position      (position_q),
-      .engine_scan_reset         (state_q == B_PROBE),
+      .engine_scan_reset         (state_q == B_PROBE || state_q == B_REPAIR),
       .seq_scan_rsp              (seq_bound_rsp),
       .seq_scan_rsp_kind         (seq_bound_rsp_kind),
       .seq_scan_rsp_addr         (seq_bound_rsp_addr),
@@ -113,8 +122,12 @@ module dacl_update_bound_cmd
       .scan_engine_high          (capture_high),
       .scan_engine_top           (capture_top),
       .scan_engine_error         (scan_error),
+      .scan_engine_retry         (scan_retry),
+      .scan_engine_repair_busy   (scan_repair_busy),
       .scan_engine_differ        (scan_differ)
   );
+
+  assign scan_repeat = scan_retry && retry_count_q != RepairRetries;
 
   // ==========================================================================
   // Completion
@@ -141,9 +154,9 @@ module dacl_update_bound_cmd
         end
       end
       B_SCAN_WAIT: begin
-        if (!settle_q && seq_bound_done) begin
-          bound_cmd_done   = scan_error || (!add_boundary && scan_differ);
-          bound_cmd_status = scan_error ? ST_UNCORRECTABLE : ST_BOUNDARY_IN_USE;
+        if (!settle_q && seq_bound_done && !scan_repeat) begin
+          bound_cmd_done   = scan_error || scan_retry || (!add_boundary && scan_differ);
+          bound_cmd_status = (scan_error || scan_retry) ? ST_UNCORRECTABLE : ST_BOUNDARY_IN_USE;
         end
       end
       B_EDIT_WAIT: begin
@@ -191,6 +204,8 @@ module dacl_update_bound_cmd
                                              port_chunk[tile] == ChunkIdxW'(chunk);
     end
   end
+
+  assign bound_ingress_slot_req = state_q == B_REPAIR;
 
   always_comb begin
     bound_lane_strobe           = '0;
@@ -245,6 +260,7 @@ module dacl_update_bound_cmd
       settle_q              <= 1'b0;
       position_q            <= '0;
       adjust_local_q        <= '0;
+      retry_count_q         <= '0;
       bound_lane_adjust_inc <= '0;
       bound_lane_adjust_dec <= '0;
       bound_range_req       <= '0;
@@ -255,7 +271,8 @@ module dacl_update_bound_cmd
       unique case (state_q)
         B_IDLE: begin
           if (cmd_bound_start) begin
-            state_q <= B_PROBE;
+            retry_count_q <= '0;
+            state_q       <= B_PROBE;
           end
         end
 
@@ -283,6 +300,8 @@ module dacl_update_bound_cmd
         B_SCAN_WAIT: begin
           if (bound_cmd_done) begin
             state_q <= B_IDLE;
+          end else if (!settle_q && seq_bound_done && scan_repeat) begin
+            state_q <= B_REPAIR;
           end else if (!settle_q && seq_bound_done) begin
             adjust_local_q <= '0;
             for (int tile = 0; tile < NumTiles; tile++) begin
@@ -295,6 +314,15 @@ module dacl_update_bound_cmd
               end
             end
             state_q <= B_SHIFT;
+          end
+        end
+
+        // The tile reads the lookup copy only in a maintenance slot, so
+        // slots are requested until every rebuild has ended
+        B_REPAIR: begin
+          if (!scan_repair_busy) begin
+            retry_count_q <= retry_count_q + 1'b1;
+            state_q       <= B_SCAN;
           end
         end
 

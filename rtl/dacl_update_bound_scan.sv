@@ -31,6 +31,8 @@ module dacl_update_bound_scan
     output logic       [NumTiles-1:0][VecIdW-1:0]     scan_engine_high,
     output logic       [NumTiles-1:0][VecIdW-1:0]     scan_engine_top,
     output logic                                      scan_engine_error,
+    output logic                                      scan_engine_retry,
+    output logic                                      scan_engine_repair_busy,
     output logic                                      scan_engine_differ
 );
 
@@ -56,16 +58,19 @@ module dacl_update_bound_scan
 
   logic [NumTiles-1:0][VecIdW-1:0] rsp_id;
   logic [NumTiles-1:0]             rsp_error;
+  logic [NumTiles-1:0]             rsp_repair;
   logic [NumTiles-1:0][VecIdW-1:0] low_q;
   logic [NumTiles-1:0][VecIdW-1:0] high_q;
   logic [NumTiles-1:0][VecIdW-1:0] top_q;
   logic                            error_q;
+  logic                            retry_q;
 
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_port_rsp
     assign rsp_id[tile] =
         tile_scan_chunk_rsp[tile][scan_engine_port_chunk[tile]].rd_data[0][shadow_bank];
     assign rsp_error[tile] =
         tile_scan_chunk_rsp[tile][scan_engine_port_chunk[tile]].rd_uncorrectable[0][shadow_bank];
+    assign rsp_repair[tile] = tile_scan_chunk_rsp[tile][scan_engine_port_chunk[tile]].repair_busy;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,12 +79,17 @@ module dacl_update_bound_scan
       high_q  <= '0;
       top_q   <= '0;
       error_q <= 1'b0;
+      retry_q <= 1'b0;
     end else if (engine_scan_reset) begin
       error_q <= 1'b0;
+      retry_q <= 1'b0;
     end else if (seq_scan_rsp && seq_scan_rsp_kind == SEQ_SCAN) begin
       for (int tile = 0; tile < NumTiles; tile++) begin
         if (scan_engine_port_eligible[tile]) begin
-          if (rsp_error[tile]) begin
+          // A word read while the tile rebuilds it is read again later
+          if (rsp_error[tile] && rsp_repair[tile]) begin
+            retry_q <= 1'b1;
+          end else if (rsp_error[tile]) begin
             error_q <= 1'b1;
           end
           if (seq_scan_rsp_addr == TableAddrW'(engine_scan_position)) begin
@@ -109,5 +119,8 @@ module dacl_update_bound_scan
   assign scan_engine_high  = high_q;
   assign scan_engine_top   = top_q;
   assign scan_engine_error = error_q;
+  assign scan_engine_retry = retry_q;
+
+  assign scan_engine_repair_busy = |(rsp_repair & scan_engine_port_eligible);
 
 endmodule

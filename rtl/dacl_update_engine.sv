@@ -494,6 +494,7 @@ module dacl_update_engine
   lane_strobe_t    bound_strobe;
   seq_start_t      bound_seq_start;
   bound_req_t      bound_range_req;
+  logic            bound_slot_req;
 
   logic            profile_start;
   logic            profile_done;
@@ -604,7 +605,9 @@ module dacl_update_engine
       .counter_engine_rsp             (counter_engine_rsp)
   );
 
-  dacl_update_vector_cmd u_vector_cmd (
+  dacl_update_vector_cmd #(
+      .NumTiles (NumTiles)
+  ) u_vector_cmd (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .cmd_vector_start           (vector_start),
@@ -623,6 +626,12 @@ module dacl_update_engine
       .lane_vector_fail           (lanes_vec_fail),
       .lane_vector_error          (lanes_error),
       .seq_vector_done            (seq_done),
+      .seq_vector_rsp             (seq_rsp_q),
+      .seq_vector_rsp_kind        (seq_rsp_kind_q),
+      .shadow_bank                (shadow_bank),
+      .lane_vector_active         (lane_active_q),
+      .lane_vector_target         (lane_target_q),
+      .tile_vector_chunk_rsp      (tile_engine_chunk_rsp),
       .vector_lane_strobe         (vector_strobe),
       .vector_lane_greedy         (lane_greedy_q),
       .vector_seq_start           (vector_seq_start),
@@ -672,7 +681,8 @@ module dacl_update_engine
       .bound_lane_strobe        (bound_strobe),
       .bound_lane_adjust_inc    (adjust_inc_q),
       .bound_lane_adjust_dec    (adjust_dec_q),
-      .bound_seq_start          (bound_seq_start)
+      .bound_seq_start          (bound_seq_start),
+      .bound_ingress_slot_req   (bound_slot_req)
   );
 
   dacl_update_profile_cmd #(
@@ -723,7 +733,8 @@ module dacl_update_engine
 
   assign engine_resolve_record_wr = cmd_record_wr | vector_record_wr | profile_record_wr;
   assign engine_range_req         = cmd_range_req | bound_range_req;
-  assign engine_ingress_slot_req  = cmd_slot_req || vector_slot_req || rebuild_slot_req;
+  assign engine_ingress_slot_req  = cmd_slot_req || vector_slot_req || bound_slot_req ||
+                                    rebuild_slot_req;
 
   logic unused_bits;
   assign unused_bits = ^{regs_unit_inject.data, tile_engine_chunk_rsp, lane_config,

@@ -5,36 +5,44 @@
 module dacl_update_vector_cmd
   import dacl_pkg::*;
   import dacl_update_pkg::*;
-(
-    input  logic         clk,
-    input  logic         rst_n,
+#(
+    parameter int unsigned NumTiles = 12
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
 
     // Command unit
-    input  logic         cmd_vector_start,
-    input  logic         cmd_vector_delete,
-    input  cmd_image_t   cmd_vector_image,
-    input  slot_record_t cmd_vector_record_active,
-    input  slot_record_t cmd_vector_record_shadow,
-    input  logic         cmd_vector_action_pending,
-    input  logic         cmd_vector_counter_pending,
-    output logic         vector_cmd_done,
-    output status_e      vector_cmd_status,
-    output action_wr_t   vector_cmd_action,
-    output counter_req_t vector_cmd_counter,
+    input  logic                                         cmd_vector_start,
+    input  logic                                         cmd_vector_delete,
+    input  cmd_image_t                                   cmd_vector_image,
+    input  slot_record_t                                 cmd_vector_record_active,
+    input  slot_record_t                                 cmd_vector_record_shadow,
+    input  logic                                         cmd_vector_action_pending,
+    input  logic                                         cmd_vector_counter_pending,
+    output logic                                         vector_cmd_done,
+    output status_e                                      vector_cmd_status,
+    output action_wr_t                                   vector_cmd_action,
+    output counter_req_t                                 vector_cmd_counter,
 
     // Lanes and table sequencer
-    input  logic         lane_vector_busy,
-    input  logic         lane_vector_done,
-    input  logic         lane_vector_fail,
-    input  logic         lane_vector_error,
-    input  logic         seq_vector_done,
-    output lane_strobe_t vector_lane_strobe,
-    output logic         vector_lane_greedy,
-    output seq_start_t   vector_seq_start,
-    output logic         vector_ingress_slot_req,
+    input  logic                                         lane_vector_busy,
+    input  logic                                         lane_vector_done,
+    input  logic                                         lane_vector_fail,
+    input  logic                                         lane_vector_error,
+    input  logic                                         seq_vector_done,
+    input  logic                                         seq_vector_rsp,
+    input  seq_kind_e                                    seq_vector_rsp_kind,
+    input  logic                                         shadow_bank,
+    input  logic         [GangTiles-1:0][TileChunks-1:0] lane_vector_active,
+    input  logic         [1:0]                           lane_vector_target,
+    input  chunk_rsp_t   [NumTiles-1:0][TileChunks-1:0]  tile_vector_chunk_rsp,
+    output lane_strobe_t                                 vector_lane_strobe,
+    output logic                                         vector_lane_greedy,
+    output seq_start_t                                   vector_seq_start,
+    output logic                                         vector_ingress_slot_req,
 
     // Slot records
-    output record_wr_t   vector_resolve_record_wr
+    output record_wr_t                                   vector_resolve_record_wr
 );
 
   // ==========================================================================
@@ -46,6 +54,7 @@ module dacl_update_vector_cmd
     V_DELETE_MARK,
     V_WALK,
     V_WALK_WAIT,
+    V_REPAIR_WAIT,
     V_VECTOR,
     V_BUDGET,
     V_FILL,
@@ -75,6 +84,37 @@ module dacl_update_vector_cmd
   assign delete_cmd      = cmd_vector_delete;
   assign record_active = cmd_vector_record_active;
   assign record_shadow = cmd_vector_record_shadow;
+
+  // ==========================================================================
+  // Walk reads answered during a rebuild
+  // ==========================================================================
+
+  localparam logic [1:0] RepairRetries = 2'd2;
+
+  logic       walk_repair;
+  logic       repair_busy;
+  logic       walk_retry_q;
+  logic [1:0] retry_count_q;
+
+  always_comb begin
+    walk_repair = 1'b0;
+    repair_busy = 1'b0;
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      for (int chunk = 0; chunk < TileChunks; chunk++) begin
+        if (32'(lane_vector_target) == tile / GangTiles &&
+            lane_vector_active[tile%GangTiles][chunk]) begin
+          repair_busy = repair_busy || tile_vector_chunk_rsp[tile][chunk].repair_busy;
+          if (tile_vector_chunk_rsp[tile][chunk].rd_valid &&
+              tile_vector_chunk_rsp[tile][chunk].repair_busy &&
+              (tile_vector_chunk_rsp[tile][chunk].rd_uncorrectable[0][shadow_bank] ||
+               tile_vector_chunk_rsp[tile][chunk].rd_uncorrectable[1][shadow_bank])) begin
+            walk_repair = 1'b1;
+          end
+        end
+      end
+    end
+    walk_repair = walk_repair && seq_vector_rsp && seq_vector_rsp_kind == SEQ_WALK;
+  end
 
   // ==========================================================================
   // Completion
@@ -136,7 +176,8 @@ module dacl_update_vector_cmd
                                 rule_id: rule_id, column: !record_active.counter_gen};
 
   assign vector_lane_greedy      = greedy_q;
-  assign vector_ingress_slot_req = state_q == V_VECTOR || state_q == V_FILL;
+  assign vector_ingress_slot_req = state_q == V_VECTOR || state_q == V_FILL ||
+                                   state_q == V_REPAIR_WAIT;
 
   // ==========================================================================
   // Sequence
@@ -148,16 +189,25 @@ module dacl_update_vector_cmd
       status_q                 <= ST_DONE;
       settle_q                 <= 1'b0;
       greedy_q                 <= 1'b0;
+      walk_retry_q             <= 1'b0;
+      retry_count_q            <= '0;
       vector_resolve_record_wr <= '0;
     end else begin
       settle_q                 <= 1'b0;
       vector_resolve_record_wr <= '0;
 
+      if (vector_lane_strobe.load) begin
+        walk_retry_q <= 1'b0;
+      end else if (walk_repair) begin
+        walk_retry_q <= 1'b1;
+      end
+
       unique case (state_q)
         V_IDLE: begin
           if (cmd_vector_start) begin
-            greedy_q <= 1'b0;
-            state_q  <= delete_cmd ? V_DELETE_MARK : V_WALK;
+            greedy_q      <= 1'b0;
+            retry_count_q <= '0;
+            state_q       <= delete_cmd ? V_DELETE_MARK : V_WALK;
           end
         end
 
@@ -180,7 +230,17 @@ module dacl_update_vector_cmd
 
         V_WALK_WAIT: begin
           if (!settle_q && seq_vector_done && !lane_vector_busy) begin
-            state_q <= V_VECTOR;
+            state_q <= (walk_retry_q && retry_count_q != RepairRetries) ? V_REPAIR_WAIT : V_VECTOR;
+          end
+        end
+
+        // The tile reads the lookup copy only in a maintenance slot, so
+        // slots are requested until every rebuild has ended. The lanes are
+        // then loaded again, which clears the read error of the first walk.
+        V_REPAIR_WAIT: begin
+          if (!repair_busy) begin
+            retry_count_q <= retry_count_q + 1'b1;
+            state_q       <= V_WALK;
           end
         end
 
@@ -275,6 +335,7 @@ module dacl_update_vector_cmd
   logic unused_bits;
   assign unused_bits = ^{head.reserved_hi, head.reserved_lo, head.field_dst, head.ipv6,
                          head.opcode, record_active.valid, record_active.stale,
-                         record_active.prio, record_shadow.valid, record_shadow.stale};
+                         record_active.prio, record_shadow.valid, record_shadow.stale,
+                         tile_vector_chunk_rsp};
 
 endmodule
