@@ -936,8 +936,9 @@ are listed in the following table.
        whole-gang command writes the profiles again.
    * - ``ScrubPassTest``
      - All walked tables
-     - Three passes at the fastest interval without traffic, each within the
-       pass length of the design specification.
+     - ``WALKS`` reads 0b11111, and three passes at the fastest interval
+       without traffic take the pass length of the design specification,
+       at most 16 cycles less each.
 
 9.3 Scrubber Targets
 --------------------
@@ -971,8 +972,8 @@ completion.
      - Starvation guard at 16 and 4 cycles under saturated input with no
        update, costing at most one header in ``max(G, 4)`` cycles
    * - ``ScrubPassTest``
-     - ``4 (2 (256 NumTiles + TcamEntries) + 2) + 3`` cycles per pass
-       without traffic
+     - ``max(2432, 4 (2 (256 NumTiles + TcamEntries) + 2), 1664 NumTiles +
+       4996) + 3`` cycles per pass without traffic (9,991 at 3 tiles)
 
 9.4 Readings
 ------------

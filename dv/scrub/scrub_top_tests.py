@@ -22,14 +22,15 @@ SCRUB_ERRORS = 0x06C
 STATUS_INIT_BUSY = 1
 INIT_LIMIT = 4000
 
-# Walks built in this block: tiles, action RAM, counters, queues
-WALKS_BUILT = 0b01111
+# Walks built in this block: tiles, action RAM, counters, queues, engine
+WALKS_BUILT = 0b11111
 
 # Pass length at the fastest interval with no traffic, from the design
-# specification: the longer of the tile walk and the action walk, plus three
+# specification: the longest of the tile, action and engine walks, plus three
 TILE_WALK_CYCLES = 8 * (128 + 128) + 6 * 64
 ACTION_WALK_CYCLES = 4 * (2 * (256 * NUM_TILES + TCAM_ENTRIES) + 2)
-PASS_CYCLES_MAX = max(TILE_WALK_CYCLES, ACTION_WALK_CYCLES) + 3
+ENGINE_WALK_CYCLES = 64 * 13 * (6 + 2 * NUM_TILES) + 4
+PASS_CYCLES_MAX = max(TILE_WALK_CYCLES, ACTION_WALK_CYCLES, ENGINE_WALK_CYCLES) + 3
 
 
 class Cycles:

@@ -1296,16 +1296,19 @@ REG_SCRUB_PASSES = 0x068
 REG_SCRUB_ERRORS = 0x06C
 
 SCRUB_FASTEST = 0x00000001
+WALKS_BUILT = 0b11111
 UPDATE_THROUGHPUT_MIN = 2 / 3
 LANDING_LIMIT = 1200
 
 
 def scrub_pass_limit(tiles, entries):
     """Longest pass without traffic at the fastest interval: the tile walk
-    (chunk tables L and E, then the vector memories) or the action RAM walk."""
+    (chunk tables L and E, then the vector memories), the action RAM walk or
+    the update engine walk (lane metadata, then the profiles)."""
     tile_walk = 8 * (128 + 128) + 6 * 64
     action_walk = 4 * (2 * (256 * tiles + entries) + 2)
-    return max(tile_walk, action_walk) + 3
+    engine_walk = 64 * 13 * (6 + 2 * tiles) + 4
+    return max(tile_walk, action_walk, engine_walk) + 3
 
 
 class ScrubTest(ErrorTest):
@@ -1336,12 +1339,15 @@ class ScrubPassTest(ScrubTest):
     async def body(self):
         await self.setup_rules()
         limit = scrub_pass_limit(self.num_tiles, self.tcam_entries)
+        control = await self.host.read(REG_SCRUB_CONTROL)
+        assert control >> 8 & 0x1F == WALKS_BUILT, f"SCRUB_CONTROL reads {control:#010x}"
         await self.enable_scrubber()
         await self.wait_passes(1, 2 * limit + 200)
         cycles = await self.wait_passes(3, 4 * limit)
         self.logger.info(f"MEASURED scrub pass without traffic: {cycles / 3:.0f} cycles "
                          f"(limit {limit})")
-        assert cycles <= 3 * limit + 3 * 20, f"three scrub passes took {cycles} cycles"
+        assert 3 * (limit - 16) <= cycles <= 3 * limit + 3 * 20, \
+            f"three scrub passes took {cycles} cycles"
         await self.expect_clean()
 
 
