@@ -512,8 +512,12 @@ in the following table.
    * - ``dacl_update_profile_cmd``
      - Profile assignment with the slot-record clear and the lane clear
    * - ``dacl_update_lane``
-     - One lane: reference counts, signatures, the purge order and the
-       vector port sequence of the target tile
+     - One lane: working set of the target tile (reference counts,
+       signatures, allocations, remaps and purge order keys), the walk and
+       rewrite stage and the free ID pool
+   * - ``dacl_update_lane_vector``
+     - Vector port sequence of one lane, the budget check of deferred pairs
+       and the next pair look-ahead (instantiated in ``dacl_update_lane``)
    * - ``dacl_update_lane_meta``
      - Metadata RAMs of one lane, their initialization, and the load and
        write-back of the lane's working set
@@ -536,7 +540,18 @@ in the following table.
        the vectors
 
 The lanes sit at ``g_position[p].g_chunk[c].g_lane.u_lane`` of the engine,
-and their metadata RAMs at ``u_meta.g_meta_ram[h].u_meta_ram`` of each lane.
+their metadata RAMs at ``u_meta.g_meta_ram[h].u_meta_ram`` of each lane and
+their vector sequences at ``u_vector`` of each lane.
+
+``dacl_update_lane_vector`` works through the touched ID pairs of the
+working set and issues their reads, compares and writes on the vector port
+of the target tile. Every response is decoded into one set of strobes
+(``lane_vec_step_t``), which the working set applies in the same cycle.
+The working set drives the touched, owned, vacant and known-bit masks of
+every ID (``lane_id_state_t``), the purge order keys, the signatures and
+the first free ID back to the sequence. No register is placed at the
+boundary, so the split adds no cycle. The types and the two ID pickers
+used by both units are placed in ``dacl_update_lane_pkg``.
 
 ``dacl_update_lane_meta`` holds the metadata of one lane for every tile of
 its position in two 1R1W RAMs of 128 words, one for the even and one for

@@ -21,7 +21,9 @@ rtl/dacl_regs_errors.sv
 rtl/dacl_regs.sv
 rtl/dacl_cmd_queue.sv
 rtl/dacl_update_pkg.sv
+rtl/dacl_update_lane_pkg.sv
 rtl/dacl_update_lane_meta.sv
+rtl/dacl_update_lane_vector.sv
 rtl/dacl_update_lane.sv
 rtl/dacl_update_scrub.sv
 rtl/dacl_update_rebuild.sv

@@ -4,6 +4,7 @@
 
 module dacl_update_lane
   import dacl_pkg::*;
+  import dacl_update_lane_pkg::*;
 #(
     parameter int unsigned LaneTiles = 4
 ) (
@@ -108,8 +109,13 @@ module dacl_update_lane
   logic [VecIds-1:0]                     pending_set;
   logic [VecIds-1:0]                     pending_clear;
   logic                                  fill_q;
-  logic [VecIdW-1:0]                     pair_id_q;
-  logic                                  error_q;
+  logic [VecIds-1:0]                     bit_known_q;
+  logic [VecIds-1:0]                     bit_held_q;
+  logic [VecIds-1:0][ChunkW-1:0]         first_value_q;
+  logic [VecIdW-1:0]                     free_first_q;
+  logic                                  free_any_q;
+  lane_pair_t                            vector_pair;
+  lane_vec_step_t                        vector_step;
 
   for (genvar id = 0; id < VecIds; id++) begin : g_ref
     assign referenced[id] = (id == 0) || (count_q[0][id] != '0) || (count_q[1][id] != '0);
@@ -130,11 +136,10 @@ module dacl_update_lane
   end
   assign vacant[0] = 1'b0;
 
-  logic [VecIds-1:0]             upto_pair;
-  logic [VecIds-1:0][ChunkW-1:0] first_value_q;
-  logic [ChunkW-1:0]             pair_value;
+  logic [VecIds-1:0] upto_pair;
+  logic [ChunkW-1:0] pair_value;
 
-  assign pair_value   = first_value_q[pair_id_q];
+  assign pair_value   = first_value_q[vector_pair.pair_id];
   assign upto_pair[0] = 1'b1;
   for (genvar id = 1; id < VecIds; id++) begin : g_upto
     assign upto_pair[id] = !engine_lane_greedy || first_value_q[id] <= pair_value;
@@ -143,44 +148,6 @@ module dacl_update_lane
   assign reuse_en  = fill_q;
   assign reuse_ids = reuse_en ? vacant & ~pending_set & ~pending_clear & upto_pair : '0;
   assign pool_ids  = free_ids | reuse_ids;
-
-  function automatic logic [VecIdW-1:0] lowest(input logic [VecIds-1:0] bits);
-    logic [VecIdW-1:0] index;
-    index = '0;
-    for (int i = VecIds - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        index = VecIdW'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  // Marked ID with the lowest key, by a pairwise tree
-  function automatic logic [VecIdW-1:0] first_by_value(
-      input logic [VecIds-1:0] bits, input logic [VecIds-1:0][ChunkW-1:0] keys);
-    logic [VecIds-1:0]             marked;
-    logic [VecIds-1:0][ChunkW-1:0] key;
-    logic [VecIds-1:0][VecIdW-1:0] index;
-    marked = bits;
-    key    = keys;
-    for (int i = 0; i < VecIds; i++) begin
-      index[i] = VecIdW'(i);
-    end
-    for (int width = VecIds / 2; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) begin
-        if (marked[2*i+1] && (!marked[2*i] || key[2*i+1] < key[2*i])) begin
-          marked[i] = 1'b1;
-          key[i]    = key[2*i+1];
-          index[i]  = index[2*i+1];
-        end else begin
-          marked[i] = marked[2*i];
-          key[i]    = key[2*i];
-          index[i]  = index[2*i];
-        end
-      end
-    end
-    return index[0];
-  endfunction
 
   // ==========================================================================
   // Metadata RAMs, even and odd IDs
@@ -318,122 +285,53 @@ module dacl_update_lane
   end
 
   // ==========================================================================
-  // Vector phase
+  // Vector sequence and next pair look-ahead
   // ==========================================================================
 
-  typedef enum logic [3:0] {
-    VEC_IDLE,
-    VEC_PICK,
-    VEC_READ_WAIT,
-    VEC_COMPARE_WAIT,
-    VEC_WRITE_WAIT,
-    VEC_DONE,
-    VEC_FAIL,
-    VEC_CHECK,
-    VEC_CHAIN_WAIT
-  } vec_state_e;
+  lane_id_state_t vector_ids;
 
-  // The next pair is chosen, its signature fetched and its matches found in
-  // three register stages, so the look-ahead is ready three cycles after
-  // the pending set last changed
-  localparam logic [1:0] LookAhead = 2'd3;
+  assign vector_ids = '{
+      touched_set:   touched_set_q,
+      touched_clear: touched_clear_q,
+      owned:         referenced | alloc_q,
+      vacant:        vacant,
+      bit_known:     bit_known_q,
+      bit_held:      bit_held_q
+  };
 
-  vec_state_e         vec_state_q;
-  vec_req_t           vec_req_q;
-  logic               vec_wait_q;
-  logic               pair_bit_q;
-  logic               pair_active;
-  logic [SigW-1:0]    target_sig_q;
-  logic [VecIds-1:0]  match_q;
-  logic [VecIdW-1:0]  free_first_q;
-  logic               free_any_q;
-  logic [VecIdW-1:0]  compare_id_q;
-  logic [VecIdW-1:0]  write_id_q;
-  logic               rsp_now;
-  logic               pair_complete;
-  logic [VecIds-1:0]  match_rest;
-  logic               next_valid_q;
-  logic [VecIdW-1:0]  next_id_q;
-  logic               next_bit_q;
-  logic [SigW-1:0]    next_sig_q;
-  logic [VecIds-1:0]  next_match_q;
-  logic [1:0]         next_age_q;
-  logic               no_room;
-  logic               pair_defer;
-  logic               pair_skip;
-  logic               pair_stay;
-  logic [VecIdW:0]    deferred_count_q;
-  logic [VecIds-1:0]  bit_known_q;
-  logic [VecIds-1:0]  bit_held_q;
-  logic [VecIds-1:0]  pair_excluded;
-  logic [VecIds-1:0]  chain_excluded;
-  logic [VecIds-1:0]  match_live;
-  logic [VecIds-1:0]  chain_live;
-  logic [VecIds-1:0]  next_onehot;
-  logic               chain_ok;
-  logic               chain_start;
-  logic               chain_now;
-  logic               chain_stay;
-  logic               chain_defer;
-  logic               chain_done;
-  logic [VecIdW-1:0]  chain_id_q;
-  logic               chain_bit_q;
-  logic [SigW-1:0]    chain_sig_q;
-  logic [VecIds-1:0]  chain_match_q;
-  logic [VecIdW:0]    vacant_count_q;
-  logic [1:0]         check_wait_q;
+  dacl_update_lane_vector u_vector (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .lane_vector_slot          (engine_lane_slot),
+      .lane_vector_slot_sig      (engine_lane_slot_sig),
+      .lane_vector_match_en      (engine_lane_match_en),
+      .lane_vector_purge_en      (engine_lane_purge_en),
+      .lane_vector_greedy        (engine_lane_greedy),
+      .lane_vector_load          (engine_lane_load),
+      .lane_vector_start         (engine_lane_vec_start),
+      .lane_vector_fill          (engine_lane_vec_fill),
+      .lane_vector_discard       (engine_lane_discard),
+      .lane_vector_writeback     (engine_lane_writeback),
+      .lane_vector_read_error    (meta_load_error || (walk_q && |word_error_q)),
+      .lane_vector_ids           (vector_ids),
+      .lane_vector_first_value   (first_value_q),
+      .lane_vector_sig           (sig_q),
+      .lane_vector_free_first    (free_first_q),
+      .lane_vector_free_any      (free_any_q),
+      .lane_vector_fill_pass     (fill_q),
+      .vector_lane_pair          (vector_pair),
+      .vector_lane_step          (vector_step),
+      .vector_lane_pending_set   (pending_set),
+      .vector_lane_pending_clear (pending_clear),
+      .vector_tile_req           (lane_tile_vec_req),
+      .tile_vector_take          (tile_lane_vec_take),
+      .tile_vector_rsp           (tile_lane_vec_rsp),
+      .vector_lane_done          (lane_engine_vec_done),
+      .vector_lane_fail          (lane_engine_vec_fail),
+      .vector_lane_error         (lane_engine_error)
+  );
 
-  assign rsp_now     = vec_wait_q && tile_lane_vec_rsp.valid;
-  assign pair_active = vec_state_q inside {VEC_READ_WAIT, VEC_COMPARE_WAIT, VEC_WRITE_WAIT,
-                                           VEC_CHAIN_WAIT};
-
-  // A compare is left out when the slot bit already read from the stored
-  // vector differs from the candidate's, because it cannot be equal
-  assign pair_excluded  = bit_known_q & (bit_held_q ^ {VecIds{pair_bit_q}});
-  assign chain_excluded = bit_known_q & (bit_held_q ^ {VecIds{chain_bit_q}});
-  assign match_live     = match_q & ~pair_excluded;
-  assign chain_live     = chain_match_q & ~chain_excluded;
-
-  always_comb begin
-    match_rest = match_live;
-    match_rest[compare_id_q] = 1'b0;
-  end
-
-  for (genvar id = 0; id < VecIds; id++) begin : g_next_onehot
-    assign next_onehot[id] = next_id_q == VecIdW'(id);
-  end
-
-  // When the only match left is the next pair's ID and a failed compare
-  // would defer the pair, the next pair's read stands in for the compare
-  assign chain_ok = !fill_q && !free_any_q && next_valid_q && next_age_q == LookAhead &&
-                    next_id_q != pair_id_q && match_live == next_onehot;
-  assign chain_start = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
-                       vec_state_q == VEC_READ_WAIT && tile_lane_vec_rsp.changed && chain_ok;
-
-  assign chain_now   = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
-                       vec_state_q == VEC_CHAIN_WAIT;
-  assign chain_stay  = chain_now && !tile_lane_vec_rsp.changed;
-  assign chain_defer = chain_now && tile_lane_vec_rsp.changed && chain_live == '0 && !free_any_q;
-  assign chain_done  = chain_stay || chain_defer;
-
-  // A pair that needs a new ID while the pool is empty is deferred to the
-  // fill pass. There a partial purge leaves it as it is.
-  assign no_room = rsp_now && !tile_lane_vec_rsp.uncorrectable && !free_any_q &&
-      ((vec_state_q == VEC_READ_WAIT && tile_lane_vec_rsp.changed && match_live == '0) ||
-       (vec_state_q == VEC_COMPARE_WAIT && !tile_lane_vec_rsp.equal && match_rest == '0) ||
-       (vec_state_q == VEC_CHAIN_WAIT && !tile_lane_vec_rsp.equal));
-  assign pair_defer = no_room && !fill_q;
-  assign pair_skip  = no_room && fill_q && engine_lane_greedy;
-  assign pair_stay  = pair_skip || (rsp_now && !tile_lane_vec_rsp.uncorrectable &&
-                                    vec_state_q == VEC_READ_WAIT && !tile_lane_vec_rsp.changed);
-
-  assign pair_complete = pair_defer || pair_skip ||
-      (rsp_now && !tile_lane_vec_rsp.uncorrectable &&
-       ((vec_state_q == VEC_READ_WAIT && !tile_lane_vec_rsp.changed) ||
-        ((vec_state_q == VEC_COMPARE_WAIT || vec_state_q == VEC_CHAIN_WAIT) &&
-         tile_lane_vec_rsp.equal) ||
-        vec_state_q == VEC_WRITE_WAIT));
-
+  // Free pool
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_first_q <= '0;
@@ -444,26 +342,12 @@ module dacl_update_lane
     end
   end
 
-
   // ==========================================================================
   // Working-set updates, one register group per ID
   // ==========================================================================
 
-  logic              alloc_take;
-  logic              read_now;
-  logic              map_write;
-  logic [VecIdW-1:0] map_value;
-  logic              adjust_apply;
+  logic adjust_apply;
 
-  assign alloc_take   = vec_state_q == VEC_WRITE_WAIT && tile_lane_vec_take &&
-                        vec_req_q.op == VEC_WRITE;
-  assign map_write    = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
-                        (((vec_state_q == VEC_COMPARE_WAIT || vec_state_q == VEC_CHAIN_WAIT) &&
-                          tile_lane_vec_rsp.equal) ||
-                         vec_state_q == VEC_WRITE_WAIT);
-  assign map_value    = (vec_state_q == VEC_WRITE_WAIT) ? write_id_q : compare_id_q;
-  assign read_now     = rsp_now && !tile_lane_vec_rsp.uncorrectable &&
-                        vec_state_q == VEC_READ_WAIT;
   assign adjust_apply = engine_lane_adjust && engine_lane_adjust_inc != engine_lane_adjust_dec;
 
   for (genvar id = 0; id < VecIds; id++) begin : g_working_set
@@ -481,8 +365,8 @@ module dacl_update_lane
     logic [RefCountW-1:0] shadow_count;
 
     assign load_hit = meta_load_valid && meta_load_pair == Id[VecIdW-1:1];
-    assign pair_hit = pair_id_q == Id;
-    assign chain_hit = chain_id_q == Id;
+    assign pair_hit = vector_pair.pair_id == Id;
+    assign chain_hit = vector_pair.chain_id == Id;
 
     for (genvar entry = 0; entry < 2; entry++) begin : g_walk
       assign walk_hit[entry]   = walk_q && !word_error_q[entry] && entry_old[entry] == Id;
@@ -527,8 +411,8 @@ module dacl_update_lane
         sig_q[id] <= '0;
       end else if (load_hit) begin
         sig_q[id] <= meta_load_sig[id%2];
-      end else if (alloc_take && write_id_q == Id) begin
-        sig_q[id] <= target_sig_q;
+      end else if (vector_step.alloc_take && vector_step.alloc_id == Id) begin
+        sig_q[id] <= vector_step.alloc_sig;
       end
     end
 
@@ -549,30 +433,30 @@ module dacl_update_lane
       end else begin
         if (engine_lane_discard || engine_lane_writeback) begin
           alloc_q[id] <= 1'b0;
-        end else if (alloc_take && write_id_q == Id) begin
+        end else if (vector_step.alloc_take && vector_step.alloc_id == Id) begin
           alloc_q[id] <= 1'b1;
         end
         if (engine_lane_vec_fill) begin
           touched_set_q[id] <= deferred_set_q[id];
         end else if (|walk_set) begin
           touched_set_q[id] <= 1'b1;
-        end else if ((pair_complete && pair_hit && pair_bit_q) ||
-                     (chain_done && chain_hit && chain_bit_q)) begin
+        end else if ((vector_step.pair_complete && pair_hit && vector_pair.pair_bit) ||
+                     (vector_step.chain_done && chain_hit && vector_pair.chain_bit)) begin
           touched_set_q[id] <= 1'b0;
         end
         if (engine_lane_vec_fill) begin
           touched_clear_q[id] <= deferred_clear_q[id];
         end else if (|walk_clear) begin
           touched_clear_q[id] <= 1'b1;
-        end else if ((pair_complete && pair_hit && !pair_bit_q) ||
-                     (chain_done && chain_hit && !chain_bit_q)) begin
+        end else if ((vector_step.pair_complete && pair_hit && !vector_pair.pair_bit) ||
+                     (vector_step.chain_done && chain_hit && !vector_pair.chain_bit)) begin
           touched_clear_q[id] <= 1'b0;
         end
-        if (map_write && pair_hit && pair_bit_q) begin
-          map_set_q[id] <= map_value;
+        if (vector_step.map_write && pair_hit && vector_pair.pair_bit) begin
+          map_set_q[id] <= vector_step.map_value;
         end
-        if (map_write && pair_hit && !pair_bit_q) begin
-          map_clear_q[id] <= map_value;
+        if (vector_step.map_write && pair_hit && !vector_pair.pair_bit) begin
+          map_clear_q[id] <= vector_step.map_value;
         end
       end
     end
@@ -594,19 +478,20 @@ module dacl_update_lane
           deferred_set_q[id]   <= 1'b0;
           deferred_clear_q[id] <= 1'b0;
         end else begin
-          if ((pair_defer && pair_hit && pair_bit_q) ||
-              (chain_defer && chain_hit && chain_bit_q)) begin
+          if ((vector_step.pair_defer && pair_hit && vector_pair.pair_bit) ||
+              (vector_step.chain_defer && chain_hit && vector_pair.chain_bit)) begin
             deferred_set_q[id] <= 1'b1;
           end
-          if ((pair_defer && pair_hit && !pair_bit_q) ||
-              (chain_defer && chain_hit && !chain_bit_q)) begin
+          if ((vector_step.pair_defer && pair_hit && !vector_pair.pair_bit) ||
+              (vector_step.chain_defer && chain_hit && !vector_pair.chain_bit)) begin
             deferred_clear_q[id] <= 1'b1;
           end
         end
-        if (|walk_keep || (pair_stay && pair_hit) || (chain_stay && chain_hit)) begin
+        if (|walk_keep || (vector_step.pair_stay && pair_hit) ||
+            (vector_step.chain_stay && chain_hit)) begin
           stay_q[id] <= 1'b1;
         end
-        if (map_write && map_value == Id) begin
+        if (vector_step.map_write && vector_step.map_value == Id) begin
           target_q[id] <= 1'b1;
         end
       end
@@ -634,312 +519,35 @@ module dacl_update_lane
       end else if (engine_lane_load) begin
         bit_known_q[id] <= 1'b0;
         bit_held_q[id]  <= 1'b0;
-      end else if (alloc_take && write_id_q == Id) begin
+      end else if (vector_step.alloc_take && vector_step.alloc_id == Id) begin
         bit_known_q[id] <= 1'b1;
-        bit_held_q[id]  <= pair_bit_q;
-      end else if (read_now && pair_hit) begin
+        bit_held_q[id]  <= vector_pair.pair_bit;
+      end else if (vector_step.read_now && pair_hit) begin
         bit_known_q[id] <= 1'b1;
-        bit_held_q[id]  <= pair_bit_q ^ tile_lane_vec_rsp.changed;
-      end else if (chain_now && chain_hit) begin
+        bit_held_q[id]  <= vector_pair.pair_bit ^ tile_lane_vec_rsp.changed;
+      end else if (vector_step.chain_now && chain_hit) begin
         bit_known_q[id] <= 1'b1;
-        bit_held_q[id]  <= chain_bit_q ^ tile_lane_vec_rsp.changed;
+        bit_held_q[id]  <= vector_pair.chain_bit ^ tile_lane_vec_rsp.changed;
       end
     end
   end
 
+
   // ==========================================================================
-  // Budget check of the deferred pairs
+  // Fill pass
   // ==========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      deferred_count_q <= '0;
-      vacant_count_q   <= '0;
-      check_wait_q     <= '0;
-      fill_q           <= 1'b0;
-    end else begin
-      vacant_count_q <= (VecIdW + 1)'($countones(vacant));
-      if (engine_lane_load || engine_lane_vec_fill) begin
-        deferred_count_q <= '0;
-      end else if (pair_defer || chain_defer) begin
-        deferred_count_q <= deferred_count_q + (VecIdW + 1)'(pair_defer) +
-                            (VecIdW + 1)'(chain_defer);
-      end
-      if (vec_state_q == VEC_CHECK) begin
-        check_wait_q <= check_wait_q + 1'b1;
-      end else begin
-        check_wait_q <= '0;
-      end
-      if (engine_lane_vec_fill) begin
-        fill_q <= 1'b1;
-      end else if (engine_lane_load || engine_lane_discard || engine_lane_writeback) begin
-        fill_q <= 1'b0;
-      end
+      fill_q <= 1'b0;
+    end else if (engine_lane_vec_fill) begin
+      fill_q <= 1'b1;
+    end else if (engine_lane_load || engine_lane_discard || engine_lane_writeback) begin
+      fill_q <= 1'b0;
     end
   end
 
-  // ==========================================================================
-  // Vector sequence
-  // ==========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      error_q      <= 1'b0;
-      vec_state_q  <= VEC_IDLE;
-      vec_req_q    <= '0;
-      vec_wait_q   <= 1'b0;
-      pair_id_q    <= '0;
-      pair_bit_q   <= 1'b0;
-      target_sig_q <= '0;
-      match_q      <= '0;
-      compare_id_q <= '0;
-      write_id_q   <= '0;
-      chain_id_q    <= '0;
-      chain_bit_q   <= 1'b0;
-      chain_sig_q   <= '0;
-      chain_match_q <= '0;
-    end else begin
-
-      // Read errors of this command
-      if (engine_lane_load) begin
-        error_q <= 1'b0;
-      end else if (meta_load_error ||
-                   (walk_q && |word_error_q) ||
-                   (rsp_now && tile_lane_vec_rsp.uncorrectable)) begin
-        error_q <= 1'b1;
-      end
-
-      if (tile_lane_vec_take && vec_req_q.op != VEC_NOP) begin
-        vec_wait_q <= 1'b1;
-      end else if (tile_lane_vec_rsp.valid) begin
-        vec_wait_q <= 1'b0;
-      end
-      if (tile_lane_vec_take) begin
-        vec_req_q.op <= VEC_NOP;
-      end
-
-      unique case (vec_state_q)
-        VEC_IDLE: begin
-          if (engine_lane_vec_start) begin
-            vec_state_q <= error_q ? VEC_DONE : VEC_PICK;
-          end
-        end
-
-        VEC_PICK: begin
-          if (next_age_q == LookAhead && next_valid_q) begin
-            pair_id_q    <= next_id_q;
-            pair_bit_q   <= next_bit_q;
-            target_sig_q <= next_sig_q;
-            match_q      <= next_match_q;
-            vec_req_q    <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
-                              slot: engine_lane_slot};
-            vec_state_q  <= VEC_READ_WAIT;
-          end else if (next_age_q == LookAhead) begin
-            vec_state_q <= VEC_CHECK;
-          end
-        end
-
-        // A changed vector is confirmed against the first signature match,
-        // otherwise written into a free ID, without waiting a cycle
-        VEC_READ_WAIT: begin
-          if (rsp_now) begin
-            if (tile_lane_vec_rsp.uncorrectable) begin
-              vec_state_q <= VEC_DONE;
-            end else if (tile_lane_vec_rsp.changed) begin
-              if (chain_ok) begin
-                compare_id_q  <= next_id_q;
-                chain_id_q    <= next_id_q;
-                chain_bit_q   <= next_bit_q;
-                chain_sig_q   <= next_sig_q;
-                chain_match_q <= next_match_q;
-                vec_req_q     <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
-                                   slot: engine_lane_slot};
-                vec_state_q   <= VEC_CHAIN_WAIT;
-              end else if (match_live != '0) begin
-                compare_id_q <= lowest(match_live);
-                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(match_live), bit_value: 1'b0,
-                                  slot: engine_lane_slot};
-                vec_state_q  <= VEC_COMPARE_WAIT;
-              end else if (free_any_q) begin
-                write_id_q  <= free_first_q;
-                vec_req_q   <= '{op: VEC_WRITE, id: free_first_q, bit_value: 1'b0,
-                                 slot: engine_lane_slot};
-                vec_state_q <= VEC_WRITE_WAIT;
-              end else if (fill_q && !engine_lane_greedy) begin
-                vec_state_q <= VEC_FAIL;
-              end
-            end
-          end
-        end
-
-        VEC_COMPARE_WAIT: begin
-          if (rsp_now) begin
-            if (tile_lane_vec_rsp.uncorrectable) begin
-              vec_state_q <= VEC_DONE;
-            end else if (!tile_lane_vec_rsp.equal) begin
-              match_q[compare_id_q] <= 1'b0;
-              if (match_rest != '0) begin
-                compare_id_q <= lowest(match_rest);
-                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(match_rest), bit_value: 1'b0,
-                                  slot: engine_lane_slot};
-              end else if (free_any_q) begin
-                write_id_q  <= free_first_q;
-                vec_req_q   <= '{op: VEC_WRITE, id: free_first_q, bit_value: 1'b0,
-                                 slot: engine_lane_slot};
-                vec_state_q <= VEC_WRITE_WAIT;
-              end else if (fill_q && !engine_lane_greedy) begin
-                vec_state_q <= VEC_FAIL;
-              end
-            end
-          end
-        end
-
-        VEC_WRITE_WAIT: begin
-        end
-
-        // The response confirms or refutes the earlier pair's match and
-        // carries the read of the chained pair, which then continues alone
-        VEC_CHAIN_WAIT: begin
-          if (rsp_now) begin
-            if (tile_lane_vec_rsp.uncorrectable) begin
-              vec_state_q <= VEC_DONE;
-            end else if (chain_done) begin
-              if (next_age_q == LookAhead && !next_valid_q) begin
-                vec_state_q <= VEC_CHECK;
-              end else if (next_age_q == LookAhead) begin
-                pair_id_q    <= next_id_q;
-                pair_bit_q   <= next_bit_q;
-                target_sig_q <= next_sig_q;
-                match_q      <= next_match_q;
-                vec_req_q    <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
-                                  slot: engine_lane_slot};
-                vec_state_q  <= VEC_READ_WAIT;
-              end else begin
-                vec_state_q <= VEC_PICK;
-              end
-            end else begin
-              pair_id_q    <= chain_id_q;
-              pair_bit_q   <= chain_bit_q;
-              target_sig_q <= chain_sig_q;
-              match_q      <= chain_match_q;
-              if (chain_live != '0) begin
-                compare_id_q <= lowest(chain_live);
-                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(chain_live), bit_value: 1'b0,
-                                  slot: engine_lane_slot};
-                vec_state_q  <= VEC_COMPARE_WAIT;
-              end else begin
-                write_id_q  <= free_first_q;
-                vec_req_q   <= '{op: VEC_WRITE, id: free_first_q, bit_value: 1'b0,
-                                 slot: engine_lane_slot};
-                vec_state_q <= VEC_WRITE_WAIT;
-              end
-            end
-          end
-        end
-
-        VEC_CHECK: begin
-          if (check_wait_q == 2'd2) begin
-            vec_state_q <= (deferred_count_q > vacant_count_q) ? VEC_FAIL : VEC_DONE;
-          end
-        end
-
-        VEC_DONE, VEC_FAIL: begin
-          if (engine_lane_discard || engine_lane_writeback || engine_lane_load) begin
-            vec_state_q <= VEC_IDLE;
-          end else if (engine_lane_vec_fill && !error_q) begin
-            vec_state_q <= VEC_PICK;
-          end
-        end
-
-        default: begin
-          vec_state_q <= VEC_IDLE;
-        end
-      endcase
-
-      // Pair finished: the next pair's read goes out in the same cycle when
-      // its signature matches are ready, else it is picked afresh
-      if (pair_complete && vec_state_q != VEC_CHAIN_WAIT) begin
-        if (next_age_q == LookAhead && !next_valid_q) begin
-          vec_state_q <= VEC_CHECK;
-        end else if (next_age_q == LookAhead) begin
-          pair_id_q    <= next_id_q;
-          pair_bit_q   <= next_bit_q;
-          target_sig_q <= next_sig_q;
-          match_q      <= next_match_q;
-          vec_req_q    <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
-                            slot: engine_lane_slot};
-          vec_state_q  <= VEC_READ_WAIT;
-        end else begin
-          vec_state_q <= VEC_PICK;
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Next pair look-ahead
-  // ==========================================================================
-
-  logic [VecIds-1:0] next_match;
-  logic              purge_order;
-
-  // A purge takes the vectors in ascending order of the lowest shadow entry
-  // that holds each, which the ports can see. An insert takes them by ID.
-  assign purge_order = engine_lane_purge_en && !engine_lane_match_en;
-
-  always_comb begin
-    pending_set   = touched_set_q;
-    pending_clear = touched_clear_q;
-    if (pair_active && pair_bit_q) begin
-      pending_set[pair_id_q] = 1'b0;
-    end else if (pair_active) begin
-      pending_clear[pair_id_q] = 1'b0;
-    end
-    if (vec_state_q == VEC_CHAIN_WAIT && chain_bit_q) begin
-      pending_set[chain_id_q] = 1'b0;
-    end else if (vec_state_q == VEC_CHAIN_WAIT) begin
-      pending_clear[chain_id_q] = 1'b0;
-    end
-  end
-
-  for (genvar id = 0; id < VecIds; id++) begin : g_next_match
-    assign next_match[id] = (referenced[id] || alloc_q[id]) && sig_q[id] == next_sig_q;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_valid_q <= 1'b0;
-      next_id_q    <= '0;
-      next_bit_q   <= 1'b0;
-      next_sig_q   <= '0;
-      next_match_q <= '0;
-      next_age_q   <= '0;
-    end else begin
-      next_valid_q <= pending_set != '0 || pending_clear != '0;
-      next_bit_q   <= pending_set != '0;
-      if (pending_set != '0) begin
-        next_id_q <= lowest(pending_set);
-      end else if (purge_order) begin
-        next_id_q <= first_by_value(pending_clear, first_value_q);
-      end else begin
-        next_id_q <= lowest(pending_clear);
-      end
-      next_sig_q   <= sig_q[next_id_q] ^ engine_lane_slot_sig;
-      next_match_q <= next_match;
-      if (engine_lane_vec_start || engine_lane_vec_fill || pair_complete || chain_start) begin
-        next_age_q <= '0;
-      end else if (next_age_q != LookAhead) begin
-        next_age_q <= next_age_q + 1'b1;
-      end
-    end
-  end
-
-  // Outputs
-  assign lane_tile_vec_req    = vec_req_q;
-  assign lane_engine_vec_done = vec_state_q == VEC_DONE || vec_state_q == VEC_FAIL;
-  assign lane_engine_vec_fail = vec_state_q == VEC_FAIL;
-  assign lane_engine_error    = error_q;
-  assign lane_engine_busy     = meta_busy;
+  assign lane_engine_busy = meta_busy;
 
   logic unused_tiles;
   assign unused_tiles = tile_lane_chunk_rsp.repair_busy ^ stay_q[0] ^ target_q[0];

@@ -448,16 +448,23 @@ module dacl_update_lane_formal
   localparam logic [3:0] VecFail = 4'd6;
   localparam logic [3:0] VecChainWait = 4'd8;
 
-  logic in_vector;
-  logic vec_waiting;
-  logic vec_busy;
+  logic [3:0]        vec_state;
+  logic              vec_wait;
+  logic [VecIdW-1:0] vec_write_id;
+  logic              in_vector;
+  logic              vec_waiting;
+  logic              vec_busy;
 
-  assign vec_waiting = dut.vec_state_q == VecReadWait || dut.vec_state_q == VecCompareWait ||
-                       dut.vec_state_q == VecWriteWait || dut.vec_state_q == VecChainWait;
+  assign vec_state    = dut.u_vector.vec_state_q;
+  assign vec_wait     = dut.u_vector.vec_wait_q;
+  assign vec_write_id = dut.u_vector.write_id_q;
+
+  assign vec_waiting = vec_state == VecReadWait || vec_state == VecCompareWait ||
+                       vec_state == VecWriteWait || vec_state == VecChainWait;
   assign in_vector = phase_q == PHASE_VECTOR || phase_q == PHASE_VECTOR_DONE ||
                      phase_q == PHASE_REWRITE;
-  assign vec_busy  = dut.vec_state_q != VecIdle && dut.vec_state_q != VecDone &&
-                     dut.vec_state_q != VecFail;
+  assign vec_busy  = vec_state != VecIdle && vec_state != VecDone &&
+                     vec_state != VecFail;
 
   always_comb begin
     if (check) begin
@@ -470,12 +477,12 @@ module dacl_update_lane_formal
 
   always_comb begin
     if (check && Vectors) begin
-      a_wait_agrees : assert (vec_outstanding_q == dut.vec_wait_q);
-      a_one_request : assert (lane_tile_vec_req.op == VEC_NOP || !dut.vec_wait_q);
-      a_request_waits : assert (lane_tile_vec_req.op == VEC_NOP && !dut.vec_wait_q || vec_waiting);
+      a_wait_agrees : assert (vec_outstanding_q == vec_wait);
+      a_one_request : assert (lane_tile_vec_req.op == VEC_NOP || !vec_wait);
+      a_request_waits : assert (lane_tile_vec_req.op == VEC_NOP && !vec_wait || vec_waiting);
       a_write_pending :
       assert (lane_tile_vec_req.op != VEC_WRITE ||
-          dut.vec_state_q == VecWriteWait && lane_tile_vec_req.id == dut.write_id_q);
+          vec_state == VecWriteWait && lane_tile_vec_req.id == vec_write_id);
       a_write_id_free :
       assert (lane_tile_vec_req.op != VEC_WRITE || write_id != '0 &&
           dut.count_q[0][write_id] == '0 && dut.count_q[1][write_id] == '0 &&
@@ -485,8 +492,8 @@ module dacl_update_lane_formal
       a_no_fill : assert (!dut.fill_q);
       a_alloc_in_phase : assert (dut.alloc_q == '0 || in_vector);
       a_free_fresh :
-      assert (!(dut.vec_state_q == VecReadWait || dut.vec_state_q == VecCompareWait ||
-          dut.vec_state_q == VecChainWait) ||
+      assert (!(vec_state == VecReadWait || vec_state == VecCompareWait ||
+          vec_state == VecChainWait) ||
           dut.free_any_q == (dut.free_ids != '0) &&
           (!dut.free_any_q || dut.free_ids[dut.free_first_q]));
     end

@@ -1,0 +1,495 @@
+// ============================================================================
+// dacl_update_lane_vector.sv : vector phase sequence of the update lane
+// ============================================================================
+
+module dacl_update_lane_vector
+  import dacl_pkg::*;
+  import dacl_update_lane_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+
+    // Command context and phase strobes
+    input  logic [SlotW-1:0]              lane_vector_slot,
+    input  logic [SigW-1:0]               lane_vector_slot_sig,
+    input  logic                          lane_vector_match_en,
+    input  logic                          lane_vector_purge_en,
+    input  logic                          lane_vector_greedy,
+    input  logic                          lane_vector_load,
+    input  logic                          lane_vector_start,
+    input  logic                          lane_vector_fill,
+    input  logic                          lane_vector_discard,
+    input  logic                          lane_vector_writeback,
+    input  logic                          lane_vector_read_error,
+
+    // Working set
+    input  lane_id_state_t                lane_vector_ids,
+    input  logic [VecIds-1:0][ChunkW-1:0] lane_vector_first_value,
+    input  logic [VecIds-1:0][SigW-1:0]   lane_vector_sig,
+    input  logic [VecIdW-1:0]             lane_vector_free_first,
+    input  logic                          lane_vector_free_any,
+    input  logic                          lane_vector_fill_pass,
+    output lane_pair_t                    vector_lane_pair,
+    output lane_vec_step_t                vector_lane_step,
+    output logic [VecIds-1:0]             vector_lane_pending_set,
+    output logic [VecIds-1:0]             vector_lane_pending_clear,
+
+    // Target tile vector port
+    output vec_req_t                      vector_tile_req,
+    input  logic                          tile_vector_take,
+    input  vec_rsp_t                      tile_vector_rsp,
+
+    // Status
+    output logic                          vector_lane_done,
+    output logic                          vector_lane_fail,
+    output logic                          vector_lane_error
+);
+
+  typedef enum logic [3:0] {
+    VEC_IDLE,
+    VEC_PICK,
+    VEC_READ_WAIT,
+    VEC_COMPARE_WAIT,
+    VEC_WRITE_WAIT,
+    VEC_DONE,
+    VEC_FAIL,
+    VEC_CHECK,
+    VEC_CHAIN_WAIT
+  } vec_state_e;
+
+  // The next pair is chosen, its signature fetched and its matches found in
+  // three register stages, so the look-ahead is ready three cycles after
+  // the pending set last changed
+  localparam logic [1:0] LookAhead = 2'd3;
+
+  vec_state_e         vec_state_q;
+  vec_req_t           vec_req_q;
+  logic               vec_wait_q;
+  logic               error_q;
+  logic [VecIdW-1:0]  pair_id_q;
+  logic               pair_bit_q;
+  logic               pair_active;
+  logic [SigW-1:0]    target_sig_q;
+  logic [VecIds-1:0]  match_q;
+  logic [VecIdW-1:0]  compare_id_q;
+  logic [VecIdW-1:0]  write_id_q;
+  logic               rsp_now;
+  logic               pair_complete;
+  logic [VecIds-1:0]  match_rest;
+  logic               next_valid_q;
+  logic [VecIdW-1:0]  next_id_q;
+  logic               next_bit_q;
+  logic [SigW-1:0]    next_sig_q;
+  logic [VecIds-1:0]  next_match_q;
+  logic [1:0]         next_age_q;
+  logic               no_room;
+  logic               pair_defer;
+  logic               pair_skip;
+  logic               pair_stay;
+  logic [VecIdW:0]    deferred_count_q;
+  logic [VecIds-1:0]  pair_excluded;
+  logic [VecIds-1:0]  chain_excluded;
+  logic [VecIds-1:0]  match_live;
+  logic [VecIds-1:0]  chain_live;
+  logic [VecIds-1:0]  next_onehot;
+  logic               chain_ok;
+  logic               chain_start;
+  logic               chain_now;
+  logic               chain_stay;
+  logic               chain_defer;
+  logic               chain_done;
+  logic [VecIdW-1:0]  chain_id_q;
+  logic               chain_bit_q;
+  logic [SigW-1:0]    chain_sig_q;
+  logic [VecIds-1:0]  chain_match_q;
+  logic [VecIdW:0]    vacant_count_q;
+  logic [1:0]         check_wait_q;
+  logic [VecIds-1:0]  pending_set;
+  logic [VecIds-1:0]  pending_clear;
+
+  assign rsp_now     = vec_wait_q && tile_vector_rsp.valid;
+  assign pair_active = vec_state_q inside {VEC_READ_WAIT, VEC_COMPARE_WAIT, VEC_WRITE_WAIT,
+                                           VEC_CHAIN_WAIT};
+
+  // A compare is left out when the slot bit already read from the stored
+  // vector differs from the candidate's, because it cannot be equal
+  assign pair_excluded  = lane_vector_ids.bit_known &
+                          (lane_vector_ids.bit_held ^ {VecIds{pair_bit_q}});
+  assign chain_excluded = lane_vector_ids.bit_known &
+                          (lane_vector_ids.bit_held ^ {VecIds{chain_bit_q}});
+  assign match_live     = match_q & ~pair_excluded;
+  assign chain_live     = chain_match_q & ~chain_excluded;
+
+  always_comb begin
+    match_rest = match_live;
+    match_rest[compare_id_q] = 1'b0;
+  end
+
+  for (genvar id = 0; id < VecIds; id++) begin : g_next_onehot
+    assign next_onehot[id] = next_id_q == VecIdW'(id);
+  end
+
+  // When the only match left is the next pair's ID and a failed compare
+  // would defer the pair, the next pair's read stands in for the compare
+  assign chain_ok = !lane_vector_fill_pass && !lane_vector_free_any && next_valid_q &&
+                    next_age_q == LookAhead &&
+                    next_id_q != pair_id_q && match_live == next_onehot;
+  assign chain_start = rsp_now && !tile_vector_rsp.uncorrectable &&
+                       vec_state_q == VEC_READ_WAIT && tile_vector_rsp.changed && chain_ok;
+
+  assign chain_now   = rsp_now && !tile_vector_rsp.uncorrectable &&
+                       vec_state_q == VEC_CHAIN_WAIT;
+  assign chain_stay  = chain_now && !tile_vector_rsp.changed;
+  assign chain_defer = chain_now && tile_vector_rsp.changed && chain_live == '0 &&
+                       !lane_vector_free_any;
+  assign chain_done  = chain_stay || chain_defer;
+
+  // A pair that needs a new ID while the pool is empty is deferred to the
+  // fill pass. There a partial purge leaves it as it is.
+  assign no_room = rsp_now && !tile_vector_rsp.uncorrectable && !lane_vector_free_any &&
+      ((vec_state_q == VEC_READ_WAIT && tile_vector_rsp.changed && match_live == '0) ||
+       (vec_state_q == VEC_COMPARE_WAIT && !tile_vector_rsp.equal && match_rest == '0) ||
+       (vec_state_q == VEC_CHAIN_WAIT && !tile_vector_rsp.equal));
+  assign pair_defer = no_room && !lane_vector_fill_pass;
+  assign pair_skip  = no_room && lane_vector_fill_pass && lane_vector_greedy;
+  assign pair_stay  = pair_skip || (rsp_now && !tile_vector_rsp.uncorrectable &&
+                                    vec_state_q == VEC_READ_WAIT && !tile_vector_rsp.changed);
+
+  assign pair_complete = pair_defer || pair_skip ||
+      (rsp_now && !tile_vector_rsp.uncorrectable &&
+       ((vec_state_q == VEC_READ_WAIT && !tile_vector_rsp.changed) ||
+        ((vec_state_q == VEC_COMPARE_WAIT || vec_state_q == VEC_CHAIN_WAIT) &&
+         tile_vector_rsp.equal) ||
+        vec_state_q == VEC_WRITE_WAIT));
+
+  // Working-set strobes
+  logic              alloc_take;
+  logic              read_now;
+  logic              map_write;
+  logic [VecIdW-1:0] map_value;
+
+  assign alloc_take   = vec_state_q == VEC_WRITE_WAIT && tile_vector_take &&
+                        vec_req_q.op == VEC_WRITE;
+  assign map_write    = rsp_now && !tile_vector_rsp.uncorrectable &&
+                        (((vec_state_q == VEC_COMPARE_WAIT || vec_state_q == VEC_CHAIN_WAIT) &&
+                          tile_vector_rsp.equal) ||
+                         vec_state_q == VEC_WRITE_WAIT);
+  assign map_value    = (vec_state_q == VEC_WRITE_WAIT) ? write_id_q : compare_id_q;
+  assign read_now     = rsp_now && !tile_vector_rsp.uncorrectable &&
+                        vec_state_q == VEC_READ_WAIT;
+
+  // ==========================================================================
+  // Budget check of the deferred pairs
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deferred_count_q <= '0;
+      vacant_count_q   <= '0;
+      check_wait_q     <= '0;
+    end else begin
+      vacant_count_q <= (VecIdW + 1)'($countones(lane_vector_ids.vacant));
+      if (lane_vector_load || lane_vector_fill) begin
+        deferred_count_q <= '0;
+      end else if (pair_defer || chain_defer) begin
+        deferred_count_q <= deferred_count_q + (VecIdW + 1)'(pair_defer) +
+                            (VecIdW + 1)'(chain_defer);
+      end
+      if (vec_state_q == VEC_CHECK) begin
+        check_wait_q <= check_wait_q + 1'b1;
+      end else begin
+        check_wait_q <= '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Vector sequence
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_q      <= 1'b0;
+      vec_state_q  <= VEC_IDLE;
+      vec_req_q    <= '0;
+      vec_wait_q   <= 1'b0;
+      pair_id_q    <= '0;
+      pair_bit_q   <= 1'b0;
+      target_sig_q <= '0;
+      match_q      <= '0;
+      compare_id_q <= '0;
+      write_id_q   <= '0;
+      chain_id_q    <= '0;
+      chain_bit_q   <= 1'b0;
+      chain_sig_q   <= '0;
+      chain_match_q <= '0;
+    end else begin
+
+      // Read errors of this command
+      if (lane_vector_load) begin
+        error_q <= 1'b0;
+      end else if (lane_vector_read_error ||
+                   (rsp_now && tile_vector_rsp.uncorrectable)) begin
+        error_q <= 1'b1;
+      end
+
+      if (tile_vector_take && vec_req_q.op != VEC_NOP) begin
+        vec_wait_q <= 1'b1;
+      end else if (tile_vector_rsp.valid) begin
+        vec_wait_q <= 1'b0;
+      end
+      if (tile_vector_take) begin
+        vec_req_q.op <= VEC_NOP;
+      end
+
+      unique case (vec_state_q)
+        VEC_IDLE: begin
+          if (lane_vector_start) begin
+            vec_state_q <= error_q ? VEC_DONE : VEC_PICK;
+          end
+        end
+
+        VEC_PICK: begin
+          if (next_age_q == LookAhead && next_valid_q) begin
+            pair_id_q    <= next_id_q;
+            pair_bit_q   <= next_bit_q;
+            target_sig_q <= next_sig_q;
+            match_q      <= next_match_q;
+            vec_req_q    <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
+                              slot: lane_vector_slot};
+            vec_state_q  <= VEC_READ_WAIT;
+          end else if (next_age_q == LookAhead) begin
+            vec_state_q <= VEC_CHECK;
+          end
+        end
+
+        // A changed vector is confirmed against the first signature match,
+        // otherwise written into a free ID, without waiting a cycle
+        VEC_READ_WAIT: begin
+          if (rsp_now) begin
+            if (tile_vector_rsp.uncorrectable) begin
+              vec_state_q <= VEC_DONE;
+            end else if (tile_vector_rsp.changed) begin
+              if (chain_ok) begin
+                compare_id_q  <= next_id_q;
+                chain_id_q    <= next_id_q;
+                chain_bit_q   <= next_bit_q;
+                chain_sig_q   <= next_sig_q;
+                chain_match_q <= next_match_q;
+                vec_req_q     <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
+                                   slot: lane_vector_slot};
+                vec_state_q   <= VEC_CHAIN_WAIT;
+              end else if (match_live != '0) begin
+                compare_id_q <= lowest(match_live);
+                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(match_live), bit_value: 1'b0,
+                                  slot: lane_vector_slot};
+                vec_state_q  <= VEC_COMPARE_WAIT;
+              end else if (lane_vector_free_any) begin
+                write_id_q  <= lane_vector_free_first;
+                vec_req_q   <= '{op: VEC_WRITE, id: lane_vector_free_first, bit_value: 1'b0,
+                                 slot: lane_vector_slot};
+                vec_state_q <= VEC_WRITE_WAIT;
+              end else if (lane_vector_fill_pass && !lane_vector_greedy) begin
+                vec_state_q <= VEC_FAIL;
+              end
+            end
+          end
+        end
+
+        VEC_COMPARE_WAIT: begin
+          if (rsp_now) begin
+            if (tile_vector_rsp.uncorrectable) begin
+              vec_state_q <= VEC_DONE;
+            end else if (!tile_vector_rsp.equal) begin
+              match_q[compare_id_q] <= 1'b0;
+              if (match_rest != '0) begin
+                compare_id_q <= lowest(match_rest);
+                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(match_rest), bit_value: 1'b0,
+                                  slot: lane_vector_slot};
+              end else if (lane_vector_free_any) begin
+                write_id_q  <= lane_vector_free_first;
+                vec_req_q   <= '{op: VEC_WRITE, id: lane_vector_free_first, bit_value: 1'b0,
+                                 slot: lane_vector_slot};
+                vec_state_q <= VEC_WRITE_WAIT;
+              end else if (lane_vector_fill_pass && !lane_vector_greedy) begin
+                vec_state_q <= VEC_FAIL;
+              end
+            end
+          end
+        end
+
+        VEC_WRITE_WAIT: begin
+        end
+
+        // The response confirms or refutes the earlier pair's match and
+        // carries the read of the chained pair, which then continues alone
+        VEC_CHAIN_WAIT: begin
+          if (rsp_now) begin
+            if (tile_vector_rsp.uncorrectable) begin
+              vec_state_q <= VEC_DONE;
+            end else if (chain_done) begin
+              if (next_age_q == LookAhead && !next_valid_q) begin
+                vec_state_q <= VEC_CHECK;
+              end else if (next_age_q == LookAhead) begin
+                pair_id_q    <= next_id_q;
+                pair_bit_q   <= next_bit_q;
+                target_sig_q <= next_sig_q;
+                match_q      <= next_match_q;
+                vec_req_q    <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
+                                  slot: lane_vector_slot};
+                vec_state_q  <= VEC_READ_WAIT;
+              end else begin
+                vec_state_q <= VEC_PICK;
+              end
+            end else begin
+              pair_id_q    <= chain_id_q;
+              pair_bit_q   <= chain_bit_q;
+              target_sig_q <= chain_sig_q;
+              match_q      <= chain_match_q;
+              if (chain_live != '0) begin
+                compare_id_q <= lowest(chain_live);
+                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(chain_live), bit_value: 1'b0,
+                                  slot: lane_vector_slot};
+                vec_state_q  <= VEC_COMPARE_WAIT;
+              end else begin
+                write_id_q  <= lane_vector_free_first;
+                vec_req_q   <= '{op: VEC_WRITE, id: lane_vector_free_first, bit_value: 1'b0,
+                                 slot: lane_vector_slot};
+                vec_state_q <= VEC_WRITE_WAIT;
+              end
+            end
+          end
+        end
+
+        VEC_CHECK: begin
+          if (check_wait_q == 2'd2) begin
+            vec_state_q <= (deferred_count_q > vacant_count_q) ? VEC_FAIL : VEC_DONE;
+          end
+        end
+
+        VEC_DONE, VEC_FAIL: begin
+          if (lane_vector_discard || lane_vector_writeback || lane_vector_load) begin
+            vec_state_q <= VEC_IDLE;
+          end else if (lane_vector_fill && !error_q) begin
+            vec_state_q <= VEC_PICK;
+          end
+        end
+
+        default: begin
+          vec_state_q <= VEC_IDLE;
+        end
+      endcase
+
+      // Pair finished: the next pair's read goes out in the same cycle when
+      // its signature matches are ready, else it is picked afresh
+      if (pair_complete && vec_state_q != VEC_CHAIN_WAIT) begin
+        if (next_age_q == LookAhead && !next_valid_q) begin
+          vec_state_q <= VEC_CHECK;
+        end else if (next_age_q == LookAhead) begin
+          pair_id_q    <= next_id_q;
+          pair_bit_q   <= next_bit_q;
+          target_sig_q <= next_sig_q;
+          match_q      <= next_match_q;
+          vec_req_q    <= '{op: VEC_READ_SET, id: next_id_q, bit_value: next_bit_q,
+                            slot: lane_vector_slot};
+          vec_state_q  <= VEC_READ_WAIT;
+        end else begin
+          vec_state_q <= VEC_PICK;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Next pair look-ahead
+  // ==========================================================================
+
+  logic [VecIds-1:0] next_match;
+  logic              purge_order;
+
+  // A purge takes the vectors in ascending order of the lowest shadow entry
+  // that holds each, which the ports can see. An insert takes them by ID.
+  assign purge_order = lane_vector_purge_en && !lane_vector_match_en;
+
+  always_comb begin
+    pending_set   = lane_vector_ids.touched_set;
+    pending_clear = lane_vector_ids.touched_clear;
+    if (pair_active && pair_bit_q) begin
+      pending_set[pair_id_q] = 1'b0;
+    end else if (pair_active) begin
+      pending_clear[pair_id_q] = 1'b0;
+    end
+    if (vec_state_q == VEC_CHAIN_WAIT && chain_bit_q) begin
+      pending_set[chain_id_q] = 1'b0;
+    end else if (vec_state_q == VEC_CHAIN_WAIT) begin
+      pending_clear[chain_id_q] = 1'b0;
+    end
+  end
+
+  for (genvar id = 0; id < VecIds; id++) begin : g_next_match
+    assign next_match[id] = lane_vector_ids.owned[id] && lane_vector_sig[id] == next_sig_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+      next_id_q    <= '0;
+      next_bit_q   <= 1'b0;
+      next_sig_q   <= '0;
+      next_match_q <= '0;
+      next_age_q   <= '0;
+    end else begin
+      next_valid_q <= pending_set != '0 || pending_clear != '0;
+      next_bit_q   <= pending_set != '0;
+      if (pending_set != '0) begin
+        next_id_q <= lowest(pending_set);
+      end else if (purge_order) begin
+        next_id_q <= first_by_value(pending_clear, lane_vector_first_value);
+      end else begin
+        next_id_q <= lowest(pending_clear);
+      end
+      next_sig_q   <= lane_vector_sig[next_id_q] ^ lane_vector_slot_sig;
+      next_match_q <= next_match;
+      if (lane_vector_start || lane_vector_fill || pair_complete || chain_start) begin
+        next_age_q <= '0;
+      end else if (next_age_q != LookAhead) begin
+        next_age_q <= next_age_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign vector_lane_pair = '{
+      pair_id:   pair_id_q,
+      pair_bit:  pair_bit_q,
+      chain_id:  chain_id_q,
+      chain_bit: chain_bit_q
+  };
+
+  assign vector_lane_step = '{
+      read_now:      read_now,
+      chain_now:     chain_now,
+      pair_complete: pair_complete,
+      pair_defer:    pair_defer,
+      pair_stay:     pair_stay,
+      chain_done:    chain_done,
+      chain_defer:   chain_defer,
+      chain_stay:    chain_stay,
+      map_write:     map_write,
+      map_value:     map_value,
+      alloc_take:    alloc_take,
+      alloc_id:      write_id_q,
+      alloc_sig:     target_sig_q
+  };
+
+  assign vector_lane_pending_set   = pending_set;
+  assign vector_lane_pending_clear = pending_clear;
+  assign vector_tile_req           = vec_req_q;
+  assign vector_lane_done          = vec_state_q == VEC_DONE || vec_state_q == VEC_FAIL;
+  assign vector_lane_fail          = vec_state_q == VEC_FAIL;
+  assign vector_lane_error         = error_q;
+
+endmodule
