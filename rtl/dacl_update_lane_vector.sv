@@ -45,6 +45,10 @@ module dacl_update_lane_vector
     output logic                          vector_lane_error
 );
 
+  // ==========================================================================
+  // Pair state and response decode
+  // ==========================================================================
+
   typedef enum logic [3:0] {
     VEC_IDLE,
     VEC_PICK,
