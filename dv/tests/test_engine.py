@@ -48,8 +48,8 @@ GROUPS = {
 
 # Failing groups kept in the suite, with the reason
 KNOWN_ISSUES = {
-    "collision_landing_full_chunk": "wildcard insert over 62 colliding shadow-only vectors "
-                                    "lands in 1,571 cycles, over the 1,200-cycle limit",
+    "lane_metadata_rebuild": "inserts retried every 100 cycles stop the rebuild each time, "
+                             "so the tile takes commands only after more than 5,000 cycles",
 }
 
 
