@@ -512,6 +512,13 @@ M06, M10, M17, M18, M19, M21 to M24, M27 to M31 and M40 were set to the
 lines where their statements now stand. For M18 and M22, whose text occurs
 more than once, the statement was found by its surrounding lines.
 
+The engine's command sequence and the lane's vector sequence were later
+moved into units of their own, again without removing a row's line. M27
+now stands in ``dacl_update_cmd.sv`` (line 456), M28 in
+``dacl_update_engine.sv`` (line 309), and M29 and M30 in
+``dacl_update_lane_vector.sv`` (lines 309 and 237). Their texts are
+unchanged apart from the alignment of M30, which the runner ignores.
+
 6 Equivalent Mutants
 ====================
 
