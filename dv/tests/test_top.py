@@ -56,10 +56,7 @@ FULL_TESTS = [
 
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
-KNOWN_ISSUES = {
-    "RandomBudgetTest": "the model cleans the vectors of a partial purge in the order "
-                        "of their first table entry, the engine in ascending ID order",
-}
+KNOWN_ISSUES = {}
 
 
 def cases(tests, module):

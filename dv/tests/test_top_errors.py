@@ -61,12 +61,10 @@ TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
-    "ChunkEngineRereadTest": "the engine refuses an insert whose walk meets an uncorrectable "
-                             "E word instead of reading it again after the rebuild",
-    "LaneMetadataScrubTest": "the scrubber's engine walk is not built, so SCRUB_ERRORS stays 0",
-    "LaneMetadataRebuildTest": "the lane metadata rebuild is not built",
-    "ProfileScrubSingleTest": "the scrubber's engine walk is not built, so SCRUB_ERRORS stays 0",
-    "ProfileScrubDoubleTest": "the scrubber's engine walk is not built, so SCRUB_ERRORS stays 0",
+    "LaneMetadataScrubTest": "a corrected lane metadata error is reported again after the "
+                             "scrub walk repaired the word",
+    "ProfileScrubSingleTest": "the profile word corrects a single-bit error by itself, so the "
+                              "scrub walk finds none and SCRUB_ERRORS stays 0",
 }
 
 

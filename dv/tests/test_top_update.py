@@ -18,10 +18,7 @@ TESTS = [
 ]
 
 # Failing tests kept in the suite, with the reason
-KNOWN_ISSUES = {
-    "PartialPurgeOrderTest": "the engine cleans the vectors of a partial purge in ascending ID "
-                             "order, not by the lowest chunk value that holds each",
-}
+KNOWN_ISSUES = {}
 
 
 def cases():

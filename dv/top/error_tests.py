@@ -839,6 +839,7 @@ class LaneMetadataDoubleTest(LaneMetadataTest):
     async def check(self, records):
         records[0].notes.append(NOTE_MAY_REFUSE)
         records[1].notes.append(NOTE_MAY_REFUSE)
+        records[1].notes.append(NOTE_MAY_STALE)
         await self.expect_uncorrectable(TABLE_LANE_META)
         await self.clear_errors()
         await self.cycles(2 * SWEEP_PERIOD)
