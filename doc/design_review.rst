@@ -43,8 +43,10 @@ repository.
      - High
      - The L and E copies back each other up, and only a word bad in both
        is poisoned.
-     - ``ChunkEngineSingleTest`` and ``ChunkEngineDoubleTest`` (top level)
-       and the tile unit tests of E rebuilt from L
+     - ``ChunkEngineSingleTest``, ``ChunkEngineDoubleTest`` and
+       ``ChunkEngineRereadTest`` (top level), ``engine_copy_rebuild`` in
+       ``test_engine.py`` (the engine reads the word again after the tile
+       rebuilds E), and the tile unit tests of E rebuilt from L
        and L rebuilt from E (``test_tile.py``). A word bad in both copies
        cannot be made through ``ERR_INJECT``, because one injection reaches
        one copy, and is tested only in ``test_tile.py``.
@@ -91,10 +93,14 @@ repository.
      - Flop tables had no check bits, so a flipped reference count frees a
        referenced vector.
      - Medium
-     - Check bits on every table. Engine reads check before use.
+     - Check bits on every table. Engine reads check before use. An
+       uncorrectable lane metadata word is rebuilt from the chunk table and
+       the vector while the engine is idle.
      - Unit tests with injected errors in ``test_tile.py`` and
-       ``test_edge.py``. ``VectorMidUpdateTest`` and ``SlotMasterDoubleTest``
-       (top level).
+       ``test_edge.py``. ``VectorMidUpdateTest``, ``SlotMasterDoubleTest``,
+       ``LaneMetadataRebuildTest`` and ``LaneMetadataScrubTest`` (top
+       level), ``lane_metadata_rebuild`` in ``test_engine.py`` (fails, see
+       the known issues).
    * - R-9
      - An uncorrectable counter word is rewritten with fresh check bits by
        the next hit, and read-and-clear returns wrong counts as good.
@@ -123,12 +129,14 @@ repository.
        before a commit it passed 1,200.
      - Medium
      - The budget counts three slots per touched ID, and the landing time is
-       measured from the command's start.
-     - ``LandingTimeTest`` (top level) and ``collision_landing_after_commit``
-       in ``test_engine.py`` (689 cycles with 30 colliding committed
-       vectors). ``collision_landing_full_chunk`` (62 colliding vectors that
-       only the shadow bank holds) lands in 1,571 cycles and fails (known
-       issues).
+       measured from the command's start. A vector read also compares the
+       stored vector with the candidate it replaces, so fewer compares are
+       needed.
+     - ``LandingTimeTest`` (top level), and in ``test_engine.py``
+       ``collision_landing_after_commit`` (698 cycles with 30 colliding
+       committed vectors), ``collision_landing_full_chunk`` (1,083 cycles
+       with 62 colliding vectors that only the shadow bank holds) and
+       ``landing_plan_worst_case`` (1,091 cycles over 63 touched IDs)
    * - R-13
      - The tile merge and the TCAM merge are five compare levels planned
        into two stages.
@@ -167,11 +175,14 @@ repository.
        deleted wildcard rule's slot stays stale for as long as those rules
        remain.
      - Medium
-     - A purge over the budget cleans whole vectors in ascending ID order while
-       the budget holds, and leaves the slot stale.
+     - A purge over the budget cleans whole vectors, in ascending order of
+       the lowest shadow table entry that points at each, while the budget
+       holds, and leaves the slot stale.
      - ``PartialPurgeTest`` and ``MaintenanceShareDenseTest`` (top level),
-       ``partial_purge_39``, ``partial_purge_commits``, ``stale_wildcards``
-       and ``stale_slot_insert`` in ``test_engine.py``
+       ``PartialPurgeOrderTest`` and ``RandomBudgetTest`` (top level),
+       ``partial_purge_39``, ``partial_purge_commits``, ``stale_wildcards``,
+       ``stale_insert_unchanged_reads`` and ``stale_slot_insert`` in
+       ``test_engine.py``
    * - R-18
      - A batch that writes one slot twice flips the shadow counter
        generation back onto the live rule's column and clears its counts.
