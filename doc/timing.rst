@@ -217,8 +217,9 @@ and ends inside the unit, are given in the following table.
 4 Not Measured
 ==============
 
-The runs in the following table have no timing result, so these parts have
-not been shown to meet 450 MHz.
+The units in the following table have not been timed as a whole, so they
+have not been shown to meet 450 MHz. The lane of the update engine is the
+one part of them with a timing result.
 
 .. list-table::
    :header-rows: 1
@@ -243,12 +244,22 @@ not been shown to meet 450 MHz.
        neither had finished it after 14 and more than 50 minutes, so the
        resolver has no mapped cell count and no slack.
    * - ``dacl_update_engine``
-     - Not finished. A run of ``make synth-unit UNIT=dacl_update_engine``
-       with the parameters written by ``make synth`` (12 tiles) stayed in
-       the constant folding after flattening (``opt_expr``) for about 90
-       minutes without output and was stopped. It synthesized the engine
-       before its lane configuration, boundary scan and error report became
-       units of their own.
+     - Synthesized, not timed. ``make synth-unit UNIT=dacl_update_engine
+       PARAMS="NumTiles=12 TcamEntries=64"`` with ``SYN_UNITS=dacl_update_lane``,
+       which keeps the 39 lanes as black boxes, finishes with 85,146 cells
+       and 9,604 flops. Its timing run stops, because the timer needs a
+       layout view of the black-box lane. One earlier run, before the
+       command sequence was split into units, timed the engine netlist
+       together with the lane netlist and was stopped after an hour of
+       fanout buffering at 8 GB. The lane itself is timed below.
+   * - ``dacl_update_lane``
+     - Meets 450 MHz alone. ``make synth-unit UNIT=dacl_update_lane
+       NAME=lane PARAMS="LaneTiles=4"`` gives 50,019 cells, 4,806 flops and
+       two ``fakeregfile_128x64`` macros, with a worst slack of 28.5 ps on
+       ``vec_state_q`` to ``next_id_q`` (56 levels, the next-pair search by
+       lowest table entry). The run was made on the lane before its vector
+       sequence moved into ``dacl_update_lane_vector``, which moved the
+       logic unchanged.
    * - ``dacl_top``, full size (``make synth``)
-     - Not timed as a whole, because the resolver and engine netlists are
-       missing.
+     - Not timed as a whole, because the resolver netlist is missing and
+       the engine has not been timed with its lanes.

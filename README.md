@@ -103,13 +103,13 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 | Lookup latency | Fixed, at most 28 cycles | 23 cycles for every header |
 | Throughput, no update | 1 header per cycle | 1.000, also with the scrubber at its fastest interval |
 | Throughput, back-to-back updates | At least 2/3 header per cycle | 0.984, 0.936 with denser batches, 0.859 with the engine busy 99.9 % of the time |
-| Insert or delete landing, full load | At most 1,200 cycles | 418 cycles worst, 689 with 30 forced signature collisions; not met with 62 collisions on shadow-only vectors (1,571 cycles, `test_engine.py`) |
+| Insert or delete landing, full load | At most 1,200 cycles | 418 cycles worst; in `test_engine.py` 698 with 30 forced signature collisions, 1,083 with 62 on shadow-only vectors and 1,091 for three slot operations over 63 touched IDs |
 | Commit drain and resync | At most 330 cycles | At most 168 cycles |
-| Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Every unit that finished synthesis meets it alone before placement, 156 ps or more (`make synth`); the 12-tile resolver and the joined netlist are not timed |
+| Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Every unit that finished synthesis meets it alone before placement, 156 ps or more (`make synth`), the engine lane 28.5 ps (`make synth-unit`); the 12-tile resolver, the engine with its lanes and the joined netlist are not timed |
 
 The full design has not been laid out, and `make synth` does not complete
-(neither the 12-tile resolver nor the update engine has finished logic
-mapping). The open items are listed in `doc/known_issues.rst`.
+(the 12-tile resolver has not finished logic mapping, and the update engine
+has been synthesized but not timed with its lanes). The open items are listed in `doc/known_issues.rst`.
 
 CI (`bash .ci/run`) was measured stage by stage on a clean clone on an
 8-core, 24 GB machine at about 85 minutes, which is past the aim of half an
