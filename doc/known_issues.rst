@@ -19,19 +19,25 @@ marked as expected failures in pytest (``strict=False``), so they do not stop
 
    * - Test
      - Failure and reason
-   * - ``RandomBudgetTest`` (``test_top.py``)
-     - At command 233 (insert of rule 55, priority 1) the engine returns
-       ``DONE`` and the model ``NO_VECTOR_SPACE``. Tile 0 is crowded with
-       wildcard rules, so deletes end in partial purges. The engine cleans
-       the vectors of a partial purge in ascending order of their IDs, as
-       section 7.3 of the interface specification states, and the top-level
-       model in the order of the first table entry that holds each, because
-       the IDs are not seen at the ports. Replayed offline with random
-       cleaning orders, the status of this command changes for 4 of 8
-       orders, so the ports alone cannot decide it (section 5).
-   * - ``collision_landing_full_chunk`` (``test_engine.py``)
-     - A wildcard insert over 62 colliding vectors that only the shadow bank
-       holds lands in 1,571 cycles, over the limit of 1,200 cycles.
+   * - ``lane_metadata_rebuild`` (``test_engine.py``)
+     - After an uncorrectable lane metadata word, the case retries an insert
+       on the tile every 100 cycles and expects it to be taken within 5,000
+       cycles. Each retry stops the rebuild, which starts again from the
+       beginning once the engine is idle (interface specification, section
+       6.4), so the insert is still refused 5,192 cycles after the first
+       retry. ``LaneMetadataRebuildTest`` at the top level, which leaves the
+       engine idle, sees the rebuild.
+   * - ``LaneMetadataScrubTest`` (``test_top_errors.py``)
+     - A single-bit error in a lane metadata word is found and corrected by
+       the scrubber's engine walk, but a corrected lane metadata error
+       (``ERR_CORR_LOG`` 0x8003000C) is reported again after the repair,
+       where the test expects no further report. Not yet traced.
+   * - ``ProfileScrubSingleTest`` (``test_top_errors.py``)
+     - The profile store corrects a single-bit error of a profile word by
+       itself in the next cycle, so the scrub walk finds nothing and
+       ``SCRUB_ERRORS`` stays 0 for 20,182 cycles, where the test expects
+       the walk to count the error. The interface text and the test
+       disagree on who reports it (section 5).
 
 2 Targets
 =========
@@ -66,11 +72,14 @@ make target that measured it.
    * - Insert or delete landing time under full load
      - At most 1,200 cycles
      - 418 cycles worst (``LandingTimeTest``), 348 with the scrubber running
-       (``ScrubLandingTimeTest``), 689 for a wildcard insert over 30
-       colliding committed vectors (``collision_landing_after_commit`` in
-       ``test_engine.py``). Not met for a wildcard insert over 62 colliding
-       vectors that only the shadow bank holds: 1,571 cycles
-       (``collision_landing_full_chunk`` in ``test_engine.py``).
+       (``ScrubLandingTimeTest``). In ``test_engine.py``: 698 cycles for a
+       wildcard insert over 30 colliding committed vectors
+       (``collision_landing_after_commit``), 1,083 over 62 colliding vectors
+       that only the shadow bank holds (``collision_landing_full_chunk``)
+       and 1,091 for the plan's worst case of three slot operations for
+       each of 63 touched IDs (``landing_plan_worst_case``). A command that
+       meets an E word the tile is rebuilding walks again after the rebuild
+       and can take longer (section 4).
    * - Commit drain and resynchronization
      - At most 330 cycles
      - At most 168 cycles from the push (``CommitTimeTest``)
@@ -98,43 +107,29 @@ built only in part.
 
    * - Feature
      - State
-   * - Engine split
-     - In part. The lane configuration, the boundary scan captures and the
-       error report are units of their own, but ``dacl_update_engine.sv``
-       still holds 1,414 lines of logic, most of it the command sequence in
-       one process of about 800 lines, and ``dacl_update_lane.sv`` holds
-       774. Both are past the split limit of the house style. The engine
-       testbench reads the lane loop and the lane metadata memories by
-       their paths, so a split must keep them in place or move those paths.
-   * - Engine re-read after an L and E rebuild
-     - The tile rebuilds an E word from L and holds ``repair_busy``, but the
-       engine does not read the word again, so it refuses the command with
-       ``UNCORRECTABLE``.
-   * - Lane metadata scrub and rebuild
-     - Not built. The scrubber's engine walk is left out
-       (``SCRUB_CONTROL.WALKS`` reads 0b01111), and after an uncorrectable
-       metadata word commands on that tile return ``UNCORRECTABLE`` until
-       reset.
    * - Full-design synthesis
      - ``make synth`` does not complete. The 12-tile resolver, rebuilt from
-       generate blocks, now passes generic synthesis below 3.6 GB (912,577
+       generate blocks, passes generic synthesis below 3.6 GB (912,577
        generic cells, 148,408 flops), but no run has finished its logic
-       mapping. Two runs of the update engine at 12 tiles stayed in the
-       constant folding after flattening for more than an hour and were
-       stopped. The joined netlist has not been timed.
+       mapping. The update engine and its lane now finish synthesis as
+       separate units (``doc/timing.rst``, section 4). The joined netlist
+       has not been timed.
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` do not exist yet.
    * - CI duration
-     - Not within the aim of half an hour. Measured stage by stage on a
-       clean clone on the 8-core machine, CI takes about 85 minutes, and
-       lint and ``make test`` alone take about 218 minutes of CPU time, so
-       on a 2-core machine CI is expected to exceed 120 minutes (section 7.5
-       of the test plan).
+     - CI_DURATION_TEXT
    * - Formal under load
      - The planted-bug checks of ``make formal`` end on SymbiYosys time-outs,
-       which are wall-clock limits. On a machine loaded by other work two of
-       them (``free_ignores_alloc``, ``count_keeps_old``) timed out before
-       their expected failure, which fails the stage.
+       which are wall-clock limits. On a machine loaded by other work three
+       proofs (``counts`` of ``lane_vectors`` and the planted bugs
+       ``free_ignores_alloc`` and ``count_keeps_old``) have timed out, which
+       fails the stage. CI runs the tests at a lower priority than the
+       proofs for this reason.
+   * - Update engine file size
+     - ``dacl_update_engine.sv`` holds 635 lines of logic (lanes, scrub and
+       rebuild wiring and the merged unit strobes), a little past the split
+       limit of about 600. Every other engine and lane file is below it
+       (largest ``dacl_update_cmd.sv``, 591).
 
 4 Weaknesses
 ============
@@ -208,6 +203,38 @@ unit designers and are not covered by a failing test.
      - The scrubber's L reads need a slot without a header, so under
        saturated input the tile walk has no bound unless ``SCRUB_GUARD`` is
        set.
+   * - Lane metadata rebuild under a stream of commands
+     - A command stops a rebuild, which starts again from the beginning
+       once the engine is idle. A host that keeps the engine busy, or
+       retries a refused insert at short intervals, delays the rebuild
+       without bound (``lane_metadata_rebuild``).
+   * - One held word per lane
+     - Each lane holds only the first uncorrectable metadata word it reads.
+       A second bad word of the same lane is rebuilt only after it is read
+       again following the first rebuild.
+   * - Rebuild slots
+     - A rebuild reads each signature bit through a vector read in a
+       pipeline slot, so while it runs it can take one slot in four cycles
+       from headers, with no update active.
+   * - Scrub counts of the lane metadata
+     - A scrub correction and a rebuild write in the same cycle are counted
+       as one corrected error. A profile scrub step only adds the
+       uncorrectable profile words to ``SCRUB_ERRORS`` and does not log them
+       again, because a profile word corrects a single-bit error itself in
+       the next cycle.
+   * - Landing time of a command that meets an E rebuild
+     - The engine waits for the tile to rebuild the word from L, reloads the
+       lanes and walks again, at most twice, so such a command can take
+       longer than 1,200 cycles.
+   * - Vector operations at low load
+     - The lane keeps one vector operation outstanding, so without traffic
+       it issues one every four cycles rather than one in every slot.
+   * - Engine testbench
+     - The engine harness leaves the new scrub port of the engine undriven,
+       and the model's slot signature constants are the engine's own table,
+       so the testbench checks that each stored signature fits its vector
+       under that table but not the table itself. The lane proof harness
+       ties the fill pass inputs to 0, so the fill pass is not proven.
 
 5 Open Points in the Specification
 ==================================
@@ -234,19 +261,16 @@ specification is silent.
      - Not checked.
    * - Queue level at which a push is refused
      - 64, the level read just before the refused push.
-   * - Order of a partial purge at the ports
-     - The vector IDs that order a partial purge are not seen at the ports.
-       The top-level model takes the vectors in the order of the first
-       table entry that holds each. The engine testbench reads the IDs from
-       the engine copy and gives the model that order. Where the order
-       changes a later status the top-level model cannot follow the engine
-       (``RandomBudgetTest``). An order defined by the first table entry
-       would make the outcome decidable from the ports.
    * - Repair window of flop tables
      - The top-level error tests allow 16 cycles. The unit designs state 4
        (boundaries), 5 (slot records) and 8 cycles (TCAM).
    * - A command whose queued image is uncorrectable
      - Its completion carries the pushed opcode and rule ID.
+   * - Single-bit errors of profile words
+     - The interface lets the profile store correct them in place, and a
+       profile scrub step counts only uncorrectable words.
+       ``ProfileScrubSingleTest`` expects the scrub walk to count a
+       single-bit error as well.
 
 6 Not Yet Tested
 ================
