@@ -117,7 +117,7 @@ built only in part.
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` do not exist yet.
    * - CI duration
-     - CI_DURATION_TEXT
+     - Not within the aim of half an hour (section 7.5 of the test plan).
    * - Formal under load
      - The planted-bug checks of ``make formal`` end on SymbiYosys time-outs,
        which are wall-clock limits. On a machine loaded by other work three
