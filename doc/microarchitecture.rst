@@ -587,10 +587,11 @@ IDs. For each ID that needs a signature (not ID 0, and referenced by an
 entry of a member chunk) it then issues 256 ``VEC_READ_SET`` operations
 with a bit value of 0, one per slot, asking for slots through
 ``engine_ingress_slot_req``. The ``changed`` bit of each answer is the
-stored bit, and the signature is the XOR of ``slot_signature(s)`` over the
-set bits. These reads also load the tile's candidate, which every command
-loads again before it uses it. The counts and signatures then go to every member lane, which
-writes the word in the next free cycle of its port. The rebuild stops when
+stored bit, and the signature is the XOR of the slot constants of
+``dacl_update_pkg`` over the set bits. These reads also load the tile's
+candidate, which every command loads again before it uses it. The counts
+and signatures then go to every member lane, which writes the word in the
+next free cycle of its port. The rebuild stops when
 the engine leaves the idle condition, and drops its lanes' words when a read
 is uncorrectable.
 

@@ -98,23 +98,6 @@ package dacl_pkg;
   endfunction
 
   // ==========================================================================
-  // Slot signatures
-  // ==========================================================================
-
-  // Signature constant of slot s, nonzero for every slot. A vector's
-  // signature is the XOR of the constants of its set bits. Callers build a
-  // table at elaboration so no multiplier reaches the netlist.
-  function automatic logic [SigW-1:0] slot_signature(input int unsigned slot);
-    logic [31:0]     mix;
-    logic [SigW-1:0] sig;
-    mix = (slot + 32'd1) * 32'h9E37_79B1;
-    mix = mix ^ (mix >> 15);
-    mix = mix * 32'h85EB_CA6B;
-    sig = mix[31:16] ^ mix[15:0];
-    return (sig == '0) ? SigW'(1) : sig;
-  endfunction
-
-  // ==========================================================================
   // Encodings
   // ==========================================================================
 

@@ -37,16 +37,8 @@ module dacl_update_rebuild
   localparam logic [TableAddrW-1:0] LastWord = TableAddrW'(TableWords - 1);
   localparam logic [ReadW-1:0]      LastRead = ReadW'(2 * Slots - 1);
 
-  // Same slot constants as the command sequence, built at elaboration
-  function automatic logic [Slots-1:0][SigW-1:0] build_slot_sigs();
-    logic [Slots-1:0][SigW-1:0] table_sigs;
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      table_sigs[slot] = slot_signature(slot);
-    end
-    return table_sigs;
-  endfunction
-
-  localparam logic [Slots-1:0][SigW-1:0] SlotSigs = build_slot_sigs();
+  // Same slot constants as the command sequence
+  localparam logic [Slots-1:0][SigW-1:0] SlotSigs = dacl_update_pkg::build_slot_sigs();
 
   // ==========================================================================
   // Target choice
