@@ -133,10 +133,10 @@ repository.
        stored vector with the candidate it replaces, so fewer compares are
        needed.
      - ``LandingTimeTest`` (top level), and in ``test_engine.py``
-       ``collision_landing_after_commit`` (698 cycles with 30 colliding
-       committed vectors), ``collision_landing_full_chunk`` (1,083 cycles
+       ``collision_landing_after_commit`` (641 cycles with 30 colliding
+       committed vectors), ``collision_landing_full_chunk`` (1,087 cycles
        with 62 colliding vectors that only the shadow bank holds) and
-       ``landing_plan_worst_case`` (1,091 cycles over 63 touched IDs)
+       ``landing_plan_worst_case`` (1,095 cycles over 63 touched IDs)
    * - R-13
      - The tile merge and the TCAM merge are five compare levels planned
        into two stages.

@@ -72,11 +72,11 @@ make target that measured it.
    * - Insert or delete landing time under full load
      - At most 1,200 cycles
      - 418 cycles worst (``LandingTimeTest``), 348 with the scrubber running
-       (``ScrubLandingTimeTest``). In ``test_engine.py``: 698 cycles for a
+       (``ScrubLandingTimeTest``). In ``test_engine.py``: 641 cycles for a
        wildcard insert over 30 colliding committed vectors
-       (``collision_landing_after_commit``), 1,083 over 62 colliding vectors
+       (``collision_landing_after_commit``), 1,087 over 62 colliding vectors
        that only the shadow bank holds (``collision_landing_full_chunk``)
-       and 1,091 for the plan's worst case of three slot operations for
+       and 1,095 for the plan's worst case of three slot operations for
        each of 63 touched IDs (``landing_plan_worst_case``). A command that
        meets an E word the tile is rebuilding walks again after the rebuild
        and can take longer (section 4).

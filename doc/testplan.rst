@@ -737,14 +737,14 @@ of the tables, counts and vectors comes from the engine model.
        then the tile takes commands with counts and signatures as the model
        gives them
 
-The wildcard insert over 30 colliding committed vectors landed in 689
+The wildcard insert over 30 colliding committed vectors landed in 641
 cycles under full lookup load, against the limit of 1,200 (``make test``,
 ``collision_landing_after_commit`` in ``dv/tests/test_engine.py``). The
 insert over 62 colliding vectors that only the shadow bank holds landed in
-1,571 cycles, over the limit (``collision_landing_full_chunk``, a known
-issue). The wildcard insert over 63 shadow-only IDs without forced
-collisions, which is the planned worst case of three slots per touched ID,
-landed in 1,091 cycles (``landing_plan_worst_case``). The three figures
+1,087 cycles (``collision_landing_full_chunk``). The wildcard insert over 63
+shadow-only IDs without forced collisions, which is the planned worst case
+of three slots per touched ID, landed in 1,095 cycles
+(``landing_plan_worst_case``). The three figures
 come from ``dv/tests/test_engine.py`` at 3 tiles, run by ``make test``.
 
 The collisions are built from the linearity of the signatures. The

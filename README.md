@@ -103,7 +103,7 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 | Lookup latency | Fixed, at most 28 cycles | 23 cycles for every header |
 | Throughput, no update | 1 header per cycle | 1.000, also with the scrubber at its fastest interval |
 | Throughput, back-to-back updates | At least 2/3 header per cycle | 0.984, 0.936 with denser batches, 0.859 with the engine busy 99.9 % of the time |
-| Insert or delete landing, full load | At most 1,200 cycles | 418 cycles worst; in `test_engine.py` 698 with 30 forced signature collisions, 1,083 with 62 on shadow-only vectors and 1,091 for three slot operations over 63 touched IDs |
+| Insert or delete landing, full load | At most 1,200 cycles | 418 cycles worst; in `test_engine.py` 641 with 30 forced signature collisions, 1,087 with 62 on shadow-only vectors and 1,095 for three slot operations over 63 touched IDs |
 | Commit drain and resync | At most 330 cycles | At most 168 cycles |
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Every unit that finished synthesis meets it alone before placement, 156 ps or more (`make synth`), the engine lane 28.5 ps (`make synth-unit`); the 12-tile resolver, the engine with its lanes and the joined netlist are not timed |
 
