@@ -117,7 +117,10 @@ built only in part.
    * - Coverage and layout targets
      - ``make coverage`` and ``make pnr`` do not exist yet.
    * - CI duration
-     - Not within the aim of half an hour (section 7.5 of the test plan).
+     - Not within the aim of half an hour. ``bash .ci/run`` took 3,277 s
+       on the 8-core machine, and about 22,800 s of CPU time, so a 2-core
+       machine would need more than 150 minutes (section 7.5 of the test
+       plan).
    * - Formal under load
      - The planted-bug checks of ``make formal`` end on SymbiYosys time-outs,
        which are wall-clock limits. On a machine loaded by other work three

@@ -547,8 +547,48 @@ the last 800 s, while each build compiled with two jobs and several cores
 stood idle. The scheduling and the compile pool of section 7.1 were made
 for this, and their effect has not yet been measured.
 
-The overlapped stages of section 7.1 have not yet been timed from start to
-end. One run of ``bash .ci/run`` on a clean clone was made while other
+The overlapped stages of section 7.1 were then timed by one run of ``bash
+.ci/run`` on a clean clone with ``CI=true`` on the 8-core machine, beside
+which three engine simulations and one lint run used up to four cores for
+about 20 minutes. The figures below are those that ``.ci/run`` printed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Start (s)
+     - Wall time (s)
+     - CPU time (s)
+   * - ``make test`` (213 passed, 3 expected failures)
+     - 6
+     - 2,493
+     - 15,267
+   * - ``make formal``
+     - 6
+     - 556
+     - 891
+   * - ``make lint``
+     - 562
+     - 232
+     - 408
+   * - ``make elab``
+     - 794
+     - 798
+     - 1,590
+   * - ``make mutants``
+     - 2,499
+     - 778 (30 killed, 2 waived)
+     - 4,644
+
+CI took 3,277 s (55 minutes) on this machine, still past the aim of half an hour.
+The tests set the length: the longest cases (``RandomBudgetTest``, the
+engine collision cases and the lane twins over the purge landing case) run
+for 25 to 31 minutes each at this load, and the mutants can only start
+once the tests have ended. The stages other than the mutants take about
+18,200 s of CPU time, so a 2-core machine would need more than 150
+minutes, past the 120-minute limit.
+
+An earlier run of ``bash .ci/run`` on a clean clone was made while other
 jobs shared the machine. The kernel's autogroup scheduling shares the
 cores equally between the process groups of the machine, so the run
 received about 1.4 of the 8 cores (1,317 s of CPU time over all its
