@@ -308,8 +308,8 @@ same property as in the proofs (``drain_stuck`` trips ``a_own_cycles``).
 The lane properties are written again in ``dv/formal/dacl_formal_sva_lane.sv``
 and bound to ``dacl_update_lane``. They run inside the update engine
 testbench (``dv/engine``, 3 tiles), which ``test_formal_sva.py`` builds again
-with the lane twins added. In the last run its 9 tests passed with the twins
-in place. How many allocations and table writes the twins saw was not
+with the lane twins added. It runs 16 engine cases, and in the last run of
+``bash .ci/run`` they passed with the twins in place. How many allocations and table writes the twins saw was not
 measured, and the planted lane bugs were not run against them.
 
 7 Limits
