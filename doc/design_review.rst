@@ -99,8 +99,8 @@ repository.
      - Unit tests with injected errors in ``test_tile.py`` and
        ``test_edge.py``. ``VectorMidUpdateTest``, ``SlotMasterDoubleTest``,
        ``LaneMetadataRebuildTest`` and ``LaneMetadataScrubTest`` (top
-       level), ``lane_metadata_rebuild`` in ``test_engine.py`` (fails, see
-       the known issues).
+       level), ``lane_metadata_rebuild`` in ``test_engine.py``. The last two
+       fail (known issues).
    * - R-9
      - An uncorrectable counter word is rewritten with fresh check bits by
        the next hit, and read-and-clear returns wrong counts as good.
