@@ -699,8 +699,8 @@ left to the head buffer, which reports its error when it leaves the queue.
 An uncorrectable lane metadata word is rebuilt by the update engine from
 the engine copy of the chunk table and from the vector memory. Each lane
 holds the first uncorrectable word that it reads, whether in a command's
-load, a resync or a scrub step, and the engine rebuilds it while no command
-runs and none waits in the command queue. The per-bank counts of the word's
+load, a resync or a scrub step, and the engine rebuilds it in cycles in
+which no command runs and none waits in the command queue. The per-bank counts of the word's
 two vector IDs are counted from the 128 words of that tile's and chunk's
 chunk table (engine copy, both banks). Each signature is read from its
 vector one slot bit at a time, in 256 vector reads that each take a
@@ -731,17 +731,38 @@ table.
    * - Other commands
      - Completed as usual
 
-A command that arrives during a rebuild stops it, and the rebuild starts
-again from the beginning once the engine is idle again. If a chunk-table
-word or a vector read by the rebuild is uncorrectable, the lane drops the
-word, which stays uncorrectable until a command, a resync or a scrub step
-reads it again and the rebuild starts anew.
+A command that arrives during a rebuild pauses it. The rebuild hands the
+ports of its tile back at once, and when the engine is idle again it
+continues from the first chunk-table word or vector read that had not been
+answered. The rebuild starts again from the beginning only if, while it is
+paused, the engine writes a chunk table or a vector memory of the rebuilt
+tile, writes that tile's profile, or resynchronizes the banks. These are
+the commands that change what the rebuild counts or reads (a commit, a
+profile or boundary command on the tile, and an insert or delete that
+changes the tile). A refused command (an insert answered ``UNCORRECTABLE``
+or a delete answered ``DONE_STALE`` on the tile) and every command that
+writes only other tiles keep the rebuild's progress.
 
-Without traffic a rebuild ends within 800 cycles after the engine becomes
-idle, and the tile then takes commands again. The vector reads ask for
-slots as the engine does during a command's vector phase, so under
-saturated input they take one slot in four cycles, and the rebuild takes up
-to 2,300 cycles.
+A rebuild is pending from the cycle in which a lane holds its word until
+the word is written or dropped. Once it has been pending for 1,024 cycles,
+the engine completes the command that is running and takes no further
+command from the queue until the rebuild has ended. The rebuild runs
+without pausing in that time and can restart at most once, after the
+command that was running.
+
+Without traffic a rebuild runs for at most 800 cycles, and the tile then
+takes commands again. The vector reads ask for slots as the engine does
+during a command's vector phase, so under saturated input they take one
+slot in four cycles, and a rebuild runs for up to 2,300 cycles. Under any
+stream of commands the word is therefore rebuilt within 1,824 cycles of
+being held without traffic and 3,324 cycles under saturated input, plus
+the rest of the command that is running when the 1,024 cycles are reached.
+A second word held by another lane waits for the first rebuild to end and
+then for its own.
+
+If a chunk-table word or a vector read by the rebuild is uncorrectable,
+the lane drops the word, which stays uncorrectable until a command, a
+resync or a scrub step reads it again and the rebuild starts anew.
 
 7 Commands
 ==========
