@@ -580,7 +580,7 @@ A profile step is answered from ``profile_unit_bad`` of its bank.
 cycle after the error appears, unless the engine writes that word then.
 
 ``dacl_update_rebuild`` runs one rebuild at a time, under the same idle
-condition. It takes the ports of the rebuilt tile from the table sequencer
+condition or while it holds the queue. It takes the ports of the rebuilt tile from the table sequencer
 (``rebuild_tile_select``), reads the 128 E words of every member chunk in
 128 cycles and counts the entries of both banks equal to each of the two
 IDs. For each ID that needs a signature (not ID 0, and referenced by an
@@ -591,9 +591,22 @@ stored bit, and the signature is the XOR of the slot constants of
 ``dacl_update_pkg`` over the set bits. These reads also load the tile's
 candidate, which every command loads again before it uses it. The counts
 and signatures then go to every member lane, which writes the word in the
-next free cycle of its port. The rebuild stops when
-the engine leaves the idle condition, and drops its lanes' words when a read
-is uncorrectable.
+next free cycle of its port. The rebuild drops its lanes' words when a
+read is uncorrectable.
+
+When a command runs or waits, the rebuild releases the tile's ports in the
+next cycle and stops issuing. It rewinds the walk to the first E word not
+answered and the vector reads to the first read not answered, because the
+answers still in flight are no longer seen. Once the engine is idle it waits
+four cycles for those answers to pass before it takes the ports back. It
+watches the table sequencer's requests to the tile (chunk-table writes and
+``VEC_WRITE``), the tile's profile write enable and the lanes' resync
+strobe, and any of them while it is under way sends it back to its idle
+state, from which it starts again with a fresh walk. A counter runs from
+the cycle in which a lane offers a word until the rebuild writes or drops
+it. At 1,024 it raises ``rebuild_cmd_hold``, which keeps
+``dacl_update_cmd`` from fetching a command, and the rebuild then runs
+whenever no command runs.
 
 11.1 Command hand-off
 ---------------------

@@ -20,6 +20,7 @@ module dacl_update_cmd
     input  logic                                 queue_engine_cmd_valid,
     input  cmd_image_t                           queue_engine_cmd,
     input  logic                                 queue_engine_cmd_uncorrectable,
+    input  logic                                 rebuild_cmd_hold,
     output logic                                 engine_queue_cmd_pop,
     output logic                                 engine_queue_cpl_push,
     output cpl_image_t                           engine_queue_cpl,
@@ -375,7 +376,7 @@ module dacl_update_cmd
         S_IDLE: begin
           cmd_lane_mode   <= 1'b0;
           cmd_lane_active <= '0;
-          if (queue_engine_cmd_valid && !init_busy && !pop_q) begin
+          if (queue_engine_cmd_valid && !init_busy && !pop_q && !rebuild_cmd_hold) begin
             cmd_q           <= queue_engine_cmd;
             pop_q           <= 1'b1;
             cmd_error_q     <= queue_engine_cmd_uncorrectable;

@@ -357,21 +357,32 @@ module dacl_update_engine
   assign engine_regs_inject_done = |lane_inject_done || profile_inject_done;
 
   // Scrub steps and rebuilds start only while no command runs or waits, and
-  // a rebuild stops when one arrives
+  // a rebuild pauses when one arrives
   logic                                      engine_idle;
+  logic                                      engine_ready;
+  logic                                      rebuild_hold;
+  chunk_req_t [NumTiles-1:0][TileChunks-1:0] seq_chunk_req;
+  vec_req_t   [NumTiles-1:0][TileChunks-1:0] seq_vec_req;
   logic                                      rebuild_slot_req;
   logic       [NumTiles-1:0]                 rebuild_select;
   chunk_req_t [NumTiles-1:0][TileChunks-1:0] rebuild_chunk_req;
   vec_req_t   [NumTiles-1:0][TileChunks-1:0] rebuild_vec_req;
 
-  assign engine_idle = engine_top_init_done && !engine_regs_busy && !queue_engine_cmd_valid;
+  assign engine_ready = engine_top_init_done && !engine_regs_busy;
+  assign engine_idle  = engine_ready && !queue_engine_cmd_valid;
 
   dacl_update_rebuild #(
       .NumTiles (NumTiles)
   ) u_rebuild (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .engine_rebuild_idle      (engine_idle),
+      .engine_rebuild_ready     (engine_ready),
+      .queue_rebuild_cmd_valid  (queue_engine_cmd_valid),
+      .rebuild_cmd_hold         (rebuild_hold),
+      .seq_rebuild_chunk_req    (seq_chunk_req),
+      .seq_rebuild_vec_req      (seq_vec_req),
+      .profile_rebuild_wr_en    (profile_wr_en),
+      .lane_rebuild_resync      (lane_resync),
       .lane_rebuild_req         (lane_rebuild_req),
       .lane_rebuild_tile        (lane_rebuild_tile),
       .lane_rebuild_pair        (lane_rebuild_pair),
@@ -416,8 +427,6 @@ module dacl_update_engine
   // ==========================================================================
 
   logic [NumTiles-1:0][TileChunks-1:0] table_select_q;
-  chunk_req_t [NumTiles-1:0][TileChunks-1:0] seq_chunk_req;
-  vec_req_t   [NumTiles-1:0][TileChunks-1:0] seq_vec_req;
 
   dacl_update_table_seq #(
       .NumTiles (NumTiles)
@@ -524,6 +533,7 @@ module dacl_update_engine
       .queue_engine_cmd_valid         (queue_engine_cmd_valid),
       .queue_engine_cmd               (queue_engine_cmd),
       .queue_engine_cmd_uncorrectable (queue_engine_cmd_uncorrectable),
+      .rebuild_cmd_hold               (rebuild_hold),
       .engine_queue_cmd_pop           (engine_queue_cmd_pop),
       .engine_queue_cpl_push          (engine_queue_cpl_push),
       .engine_queue_cpl               (engine_queue_cpl),

@@ -9,7 +9,15 @@ module dacl_update_rebuild
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
-    input  logic                                         engine_rebuild_idle,
+    input  logic                                         engine_rebuild_ready,
+    input  logic                                         queue_rebuild_cmd_valid,
+    output logic                                         rebuild_cmd_hold,
+
+    // Engine writes that change the rebuilt tile
+    input  chunk_req_t [NumTiles-1:0][TileChunks-1:0]    seq_rebuild_chunk_req,
+    input  vec_req_t   [NumTiles-1:0][TileChunks-1:0]    seq_rebuild_vec_req,
+    input  logic       [NumTiles-1:0]                    profile_rebuild_wr_en,
+    input  logic                                         lane_rebuild_resync,
 
     // Lanes holding an uncorrectable word
     input  logic [GangTiles-1:0][TileChunks-1:0]         lane_rebuild_req,
@@ -37,6 +45,11 @@ module dacl_update_rebuild
   localparam logic [TableAddrW-1:0] LastWord = TableAddrW'(TableWords - 1);
   localparam logic [ReadW-1:0]      LastRead = ReadW'(2 * Slots - 1);
 
+  localparam int unsigned HoldCycles  = 1024;
+  localparam int unsigned PendingW    = $clog2(HoldCycles + 1);
+  localparam int unsigned SettleCycles = 4;
+  localparam int unsigned SettleW     = $clog2(SettleCycles + 1);
+
   // Same slot constants as the command sequence
   localparam logic [Slots-1:0][SigW-1:0] SlotSigs = dacl_update_pkg::build_slot_sigs();
 
@@ -50,6 +63,7 @@ module dacl_update_rebuild
   logic [1:0]                   first_tile;
   logic [VecIdW-2:0]            first_pair;
   logic [TileChunks-1:0]        first_members;
+  logic [NumTiles-1:0]          first_target;
 
   always_comb begin
     logic found;
@@ -73,6 +87,10 @@ module dacl_update_rebuild
                              lane_rebuild_tile[first_position][chunk] == first_tile &&
                              lane_rebuild_pair[first_position][chunk] == first_pair;
     end
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      first_target[tile] = 32'(tile) % Positions == 32'(first_position) &&
+                           32'(tile) / Positions == 32'(first_tile);
+    end
   end
 
   // ==========================================================================
@@ -93,7 +111,11 @@ module dacl_update_rebuild
   logic [1:0]                   tile_q;
   logic [VecIdW-2:0]            pair_q;
   logic [TileChunks-1:0]        members_q;
+  logic [NumTiles-1:0]          target_q;
   logic [NumTiles-1:0]          select_q;
+  logic [SettleW-1:0]           settle_q;
+  logic                         restart_q;
+  logic                         tile_changed;
   logic [TableAddrW-1:0]        walk_addr_q;
   logic [TableAddrW:0]          walk_left_q;
   logic [ReadW-1:0]             issue_q;
@@ -101,7 +123,9 @@ module dacl_update_rebuild
   logic [ReadW-1:0]             last_q;
   logic [1:0]                   needed;
   logic                         failed_q;
-  logic                         abort;
+  logic                         run;
+  logic                         active;
+  logic                         running;
   logic                         walk_rsp;
   logic                         vec_rsp;
   logic                         vec_take;
@@ -110,7 +134,25 @@ module dacl_update_rebuild
   chunk_rsp_t [TileChunks-1:0]  chunk_rsp;
   vec_rsp_t   [TileChunks-1:0]  tile_vec_rsp;
 
-  assign abort = state_q != REB_IDLE && !engine_rebuild_idle;
+  // A rebuild runs while no command runs and none waits, or while it holds
+  // the queue. It owns the ports of its tile only while it runs.
+  assign run     = engine_rebuild_ready && (!queue_rebuild_cmd_valid || rebuild_cmd_hold);
+  assign active  = state_q inside {REB_WALK, REB_WALK_WAIT, REB_VECTORS, REB_VECTORS_WAIT};
+  assign running = active && run && select_q != '0;
+
+  // Writes by the engine to the rebuilt tile
+  always_comb begin
+    tile_changed = lane_rebuild_resync;
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      if (target_q[tile]) begin
+        tile_changed = tile_changed || profile_rebuild_wr_en[tile];
+        for (int chunk = 0; chunk < TileChunks; chunk++) begin
+          tile_changed = tile_changed || seq_rebuild_chunk_req[tile][chunk].wr_en ||
+                         seq_rebuild_vec_req[tile][chunk].op == VEC_WRITE;
+        end
+      end
+    end
+  end
 
   // Responses of the selected tile
   always_comb begin
@@ -129,15 +171,15 @@ module dacl_update_rebuild
   logic [TileChunks-1:0] walk_valid;
   logic [TileChunks-1:0] vec_valid;
 
-  assign walk_rsp = |(members_q & walk_valid);
-  assign vec_rsp  = |(members_q & vec_valid);
+  assign walk_rsp = running && |(members_q & walk_valid);
+  assign vec_rsp  = running && |(members_q & vec_valid);
 
   for (genvar chunk = 0; chunk < TileChunks; chunk++) begin : g_error
     assign walk_valid[chunk] = chunk_rsp[chunk].rd_valid;
     assign vec_valid[chunk]  = tile_vec_rsp[chunk].valid;
-    assign walk_error[chunk] = members_q[chunk] && chunk_rsp[chunk].rd_valid &&
+    assign walk_error[chunk] = running && members_q[chunk] && chunk_rsp[chunk].rd_valid &&
                                chunk_rsp[chunk].rd_uncorrectable != '0;
-    assign vec_error[chunk]  = members_q[chunk] && tile_vec_rsp[chunk].valid &&
+    assign vec_error[chunk]  = running && members_q[chunk] && tile_vec_rsp[chunk].valid &&
                                tile_vec_rsp[chunk].uncorrectable;
   end
 
@@ -148,87 +190,117 @@ module dacl_update_rebuild
       tile_q      <= '0;
       pair_q      <= '0;
       members_q   <= '0;
+      target_q    <= '0;
       select_q    <= '0;
+      settle_q    <= '0;
+      restart_q   <= 1'b0;
       walk_addr_q <= '0;
       walk_left_q <= '0;
       issue_q     <= '0;
       answer_q    <= '0;
       last_q      <= '0;
       failed_q    <= 1'b0;
-    end else if (abort) begin
-      state_q   <= REB_IDLE;
-      members_q <= '0;
-      select_q  <= '0;
     end else begin
       if (walk_error != '0 || vec_error != '0) begin
         failed_q <= 1'b1;
       end
 
-      unique case (state_q)
-        REB_IDLE: begin
-          failed_q <= 1'b0;
-          if (engine_rebuild_idle && lane_rebuild_req != '0) begin
-            position_q  <= first_position;
-            tile_q      <= first_tile;
-            pair_q      <= first_pair;
-            members_q   <= first_members;
-            walk_addr_q <= '0;
-            walk_left_q <= (TableAddrW + 1)'(TableWords);
-            issue_q     <= '0;
-            answer_q    <= '0;
-            for (int tile = 0; tile < NumTiles; tile++) begin
-              select_q[tile] <= 32'(tile) % Positions == 32'(first_position) &&
-                                32'(tile) / Positions == 32'(first_tile);
+      if (active && !run) begin
+
+        // Pause, rewound to the first read not answered
+        select_q <= '0;
+        settle_q <= SettleW'(SettleCycles);
+        if (state_q inside {REB_WALK, REB_WALK_WAIT} && walk_left_q != '0) begin
+          state_q     <= REB_WALK;
+          walk_addr_q <= TableAddrW'((TableAddrW + 1)'(TableWords) - walk_left_q);
+        end
+        if (state_q inside {REB_VECTORS, REB_VECTORS_WAIT}) begin
+          state_q <= REB_VECTORS;
+          issue_q <= answer_q;
+        end
+
+      end else if (active && restart_q) begin
+        state_q   <= REB_IDLE;
+        members_q <= '0;
+        target_q  <= '0;
+        select_q  <= '0;
+
+      end else if (active && select_q == '0) begin
+
+        // Answers to reads issued before the pause arrive up to three cycles
+        // later, so the ports are taken back only after they have passed.
+        if (settle_q != '0) begin
+          settle_q <= settle_q - 1'b1;
+        end else begin
+          select_q <= target_q;
+        end
+
+      end else begin
+        unique case (state_q)
+          REB_IDLE: begin
+            failed_q <= 1'b0;
+            if (run && lane_rebuild_req != '0) begin
+              position_q  <= first_position;
+              tile_q      <= first_tile;
+              pair_q      <= first_pair;
+              members_q   <= first_members;
+              walk_addr_q <= '0;
+              walk_left_q <= (TableAddrW + 1)'(TableWords);
+              issue_q     <= '0;
+              answer_q    <= '0;
+              target_q    <= first_target;
+              select_q    <= first_target;
+              state_q <= REB_WALK;
             end
-            state_q <= REB_WALK;
           end
-        end
 
-        // One E word of every member chunk per cycle
-        REB_WALK: begin
-          walk_addr_q <= walk_addr_q + 1'b1;
-          if (walk_addr_q == LastWord) begin
-            state_q <= REB_WALK_WAIT;
-          end
-        end
-
-        // An ID that no entry of a member chunk references needs no
-        // signature, and ID 0 is never written
-        REB_WALK_WAIT: begin
-          if (walk_left_q == '0) begin
-            issue_q  <= needed[0] ? '0 : ReadW'(Slots);
-            answer_q <= needed[0] ? '0 : ReadW'(Slots);
-            last_q   <= needed[1] ? LastRead : ReadW'(Slots - 1);
-            state_q  <= (needed != '0) ? REB_VECTORS : REB_WRITE;
-          end
-        end
-
-        // Each read returns one slot bit of the vector, both IDs in turn
-        REB_VECTORS: begin
-          if (vec_take) begin
-            issue_q <= issue_q + 1'b1;
-            if (issue_q == last_q) begin
-              state_q <= REB_VECTORS_WAIT;
+          // One E word of every member chunk per cycle
+          REB_WALK: begin
+            walk_addr_q <= walk_addr_q + 1'b1;
+            if (walk_addr_q == LastWord) begin
+              state_q <= REB_WALK_WAIT;
             end
           end
-        end
 
-        REB_VECTORS_WAIT: begin
-          if (vec_rsp && answer_q == last_q) begin
-            state_q <= REB_WRITE;
+          // An ID that no entry of a member chunk references needs no
+          // signature, and ID 0 is never written
+          REB_WALK_WAIT: begin
+            if (walk_left_q == '0) begin
+              issue_q  <= needed[0] ? '0 : ReadW'(Slots);
+              answer_q <= needed[0] ? '0 : ReadW'(Slots);
+              last_q   <= needed[1] ? LastRead : ReadW'(Slots - 1);
+              state_q  <= (needed != '0) ? REB_VECTORS : REB_WRITE;
+            end
           end
-        end
 
-        REB_WRITE: begin
-          members_q <= '0;
-          select_q  <= '0;
-          state_q   <= REB_IDLE;
-        end
+          // Each read returns one slot bit of the vector, both IDs in turn
+          REB_VECTORS: begin
+            if (vec_take) begin
+              issue_q <= issue_q + 1'b1;
+              if (issue_q == last_q) begin
+                state_q <= REB_VECTORS_WAIT;
+              end
+            end
+          end
 
-        default: begin
-          state_q <= REB_IDLE;
-        end
-      endcase
+          REB_VECTORS_WAIT: begin
+            if (vec_rsp && answer_q == last_q) begin
+              state_q <= REB_WRITE;
+            end
+          end
+
+          REB_WRITE: begin
+            members_q <= '0;
+            target_q  <= '0;
+            select_q  <= '0;
+            state_q   <= REB_IDLE;
+          end
+
+          default: begin
+            state_q <= REB_IDLE;
+          end
+        endcase
+      end
 
       if (walk_rsp) begin
         walk_left_q <= walk_left_q - 1'b1;
@@ -236,8 +308,34 @@ module dacl_update_rebuild
       if (vec_rsp) begin
         answer_q <= answer_q + 1'b1;
       end
+
+      // A write to the tile or a resync while the rebuild is under way
+      // changes what it has counted or read
+      if (state_q == REB_IDLE) begin
+        restart_q <= 1'b0;
+      end else if (tile_changed) begin
+        restart_q <= 1'b1;
+      end
     end
   end
+
+  // ==========================================================================
+  // Queue hold
+  // ==========================================================================
+
+  logic [PendingW-1:0] pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else if (state_q == REB_WRITE || (state_q == REB_IDLE && lane_rebuild_req == '0)) begin
+      pending_q <= '0;
+    end else if (pending_q != PendingW'(HoldCycles)) begin
+      pending_q <= pending_q + 1'b1;
+    end
+  end
+
+  assign rebuild_cmd_hold = pending_q == PendingW'(HoldCycles);
 
   // ==========================================================================
   // Counts and signatures
@@ -310,10 +408,10 @@ module dacl_update_rebuild
     rebuild_tile_vec_req   = '0;
     for (int tile = 0; tile < NumTiles; tile++) begin
       for (int chunk = 0; chunk < TileChunks; chunk++) begin
-        rebuild_tile_chunk_req[tile][chunk].rd_en   = select_q[tile] && members_q[chunk] &&
-                                                      state_q == REB_WALK;
+        rebuild_tile_chunk_req[tile][chunk].rd_en   = running && select_q[tile] &&
+                                                      members_q[chunk] && state_q == REB_WALK;
         rebuild_tile_chunk_req[tile][chunk].rd_addr = walk_addr_q;
-        if (select_q[tile] && members_q[chunk] && state_q == REB_VECTORS) begin
+        if (running && select_q[tile] && members_q[chunk] && state_q == REB_VECTORS) begin
           rebuild_tile_vec_req[tile][chunk] = '{op: VEC_READ_SET,
                                                 id: {pair_q, issue_q[SlotW]},
                                                 bit_value: 1'b0,
@@ -324,7 +422,7 @@ module dacl_update_rebuild
   end
 
   assign rebuild_tile_select      = select_q;
-  assign rebuild_ingress_slot_req = state_q == REB_VECTORS;
+  assign rebuild_ingress_slot_req = running && state_q == REB_VECTORS;
 
   for (genvar position = 0; position < Positions; position++) begin : g_result_position
     for (genvar chunk = 0; chunk < TileChunks; chunk++) begin : g_result_chunk
