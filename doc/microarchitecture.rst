@@ -594,8 +594,8 @@ and signatures then go to every member lane, which writes the word in the
 next free cycle of its port. The rebuild drops its lanes' words when a
 read is uncorrectable.
 
-When a command runs or waits, the rebuild releases the tile's ports in the
-next cycle and stops issuing. It rewinds the walk to the first E word not
+When a command runs or waits, the rebuild stops issuing at once and
+releases the tile's ports at the next clock edge. It rewinds the walk to the first E word not
 answered and the vector reads to the first read not answered, because the
 answers still in flight are no longer seen. Once the engine is idle it waits
 four cycles for those answers to pass before it takes the ports back. It
