@@ -112,6 +112,8 @@ module dacl_update_engine
 
   profile_e [1:0][NumTiles-1:0] profile_q;
   logic     [1:0][NumTiles-1:0] profile_bad;
+  logic     [1:0][NumTiles-1:0] profile_single;
+  logic     [1:0]               profile_repair;
   logic     [NumTiles-1:0]      profile_wr_en;
   logic                         profile_resync;
   logic                         profile_inject_done;
@@ -129,6 +131,8 @@ module dacl_update_engine
       .profile_unit_value         (profile_q),
       .profile_unit_bad           (profile_bad),
       .engine_resolve_profile_bad (engine_resolve_profile_bad),
+      .profile_scrub_single       (profile_single),
+      .scrub_profile_repair       (profile_repair),
       .regs_unit_inject           (regs_unit_inject),
       .profile_regs_inject_done   (profile_inject_done),
       .profile_regs_err           (profile_err)
@@ -401,7 +405,9 @@ module dacl_update_engine
       .lane_scrub_done          (lane_scrub_done),
       .lane_scrub_corrected     (lane_scrub_corrected),
       .lane_scrub_uncorrectable (lane_scrub_uncorrectable),
-      .profile_scrub_bad        (profile_bad)
+      .profile_scrub_single     (profile_single),
+      .profile_scrub_bad        (profile_bad),
+      .scrub_profile_repair     (profile_repair)
   );
 
   dacl_update_err_report u_err_report (

@@ -21,6 +21,10 @@ module dacl_update_profile
     output logic     [1:0][NumTiles-1:0]      profile_unit_bad,
     output logic     [1:0]                    engine_resolve_profile_bad,
 
+    // Scrub repair
+    output logic     [1:0][NumTiles-1:0]      profile_scrub_single,
+    input  logic     [1:0]                    scrub_profile_repair,
+
     // Error injection and reports
     input  err_inject_t                       regs_unit_inject,
     output logic                              profile_regs_inject_done,
@@ -83,13 +87,23 @@ module dacl_update_profile
   profile_word_t [NumTiles-1:0]      written;
   profile_word_t [1:0][NumTiles-1:0] fixed;
   logic          [1:0][NumTiles-1:0] repair;
+  logic          [1:0][NumTiles-1:0] single;
+  logic          [1:0][NumTiles-1:0] double;
 
-  // An injection flips the lowest tile written in its cycle
+  // A resync copies a single-bit word of the active bank corrected, and an
+  // uncorrectable one as it is so that the shadow copy stays bad. An
+  // injection flips the lowest tile written in its cycle.
   always_comb begin
     logic taken;
     taken = 1'b0;
     for (int tile = 0; tile < NumTiles; tile++) begin
-      written[tile] = engine_profile_resync ? word_q[!shadow_bank][tile] : wr_word;
+      if (!engine_profile_resync) begin
+        written[tile] = wr_word;
+      end else if (double[!shadow_bank][tile]) begin
+        written[tile] = word_q[!shadow_bank][tile];
+      end else begin
+        written[tile] = fixed[!shadow_bank][tile];
+      end
       if (flip && !taken && (engine_profile_resync || engine_profile_wr_en[tile])) begin
         taken = 1'b1;
         if (regs_unit_inject.data) begin
@@ -120,8 +134,6 @@ module dacl_update_profile
   // Decode on every use
   // ==========================================================================
 
-  logic [1:0][NumTiles-1:0] single;
-  logic [1:0][NumTiles-1:0] double;
   logic [1:0][NumTiles-1:0] seen_q;
   logic [1:0][NumTiles-1:0] report_new;
 
@@ -146,11 +158,10 @@ module dacl_update_profile
           .check (fixed[bank][tile].check)
       );
 
-      // A single-bit error is written back corrected in the next cycle,
-      // unless the engine writes that word then
+      // A single-bit error stays in the word until a scrub step of its bank
+      // writes it back. An engine write of the word in that cycle wins.
       assign fixed[bank][tile].data  = corrected;
-      assign repair[bank][tile]      = single[bank][tile] &&
-          !(shadow_bank == 1'(bank) && (engine_profile_resync || engine_profile_wr_en[tile]));
+      assign repair[bank][tile]      = single[bank][tile] && scrub_profile_repair[bank];
 
       assign profile_unit_value[bank][tile] = profile_e'(corrected);
       assign profile_unit_bad[bank][tile]   = double[bank][tile];
@@ -158,6 +169,8 @@ module dacl_update_profile
 
     assign engine_resolve_profile_bad[bank] = |double[bank];
   end
+
+  assign profile_scrub_single = single;
 
   // A word is reported once per error, in the first cycle it is seen
   always_ff @(posedge clk or negedge rst_n) begin

@@ -22,8 +22,10 @@ module dacl_update_scrub
     input  logic [GangTiles-1:0][TileChunks-1:0][2:0] lane_scrub_corrected,
     input  logic [GangTiles-1:0][TileChunks-1:0][2:0] lane_scrub_uncorrectable,
 
-    // Uncorrectable profile words
-    input  logic [1:0][NumTiles-1:0]             profile_scrub_bad
+    // Profile words
+    input  logic [1:0][NumTiles-1:0]             profile_scrub_single,
+    input  logic [1:0][NumTiles-1:0]             profile_scrub_bad,
+    output logic [1:0]                           scrub_profile_repair
 );
 
   localparam int unsigned Positions = GangTiles;
@@ -105,22 +107,30 @@ module dacl_update_scrub
   // Profiles and response
   // ==========================================================================
 
-  // Profile words are flops that correct a single-bit error by themselves,
-  // so a profile step only counts the uncorrectable words of its bank
+  // A profile step reads the words of its bank and has the single-bit ones
+  // written back in the same cycle. Both kinds were logged when they
+  // appeared, so the step only counts them.
   scrub_rsp_t profile_rsp_q;
   logic       profile_take;
+  logic       profile_bank;
 
   assign profile_take = scrub_engine_req.valid && scrub_engine_req.table_id == TBL_PROFILE &&
                         !profile_rsp_q.done;
+  assign profile_bank = scrub_engine_req.address[0];
+
+  assign scrub_profile_repair = profile_take ? 2'(1 << profile_bank) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       profile_rsp_q <= '0;
     end else begin
-      profile_rsp_q.done          <= profile_take;
-      profile_rsp_q.corrected     <= '0;
-      profile_rsp_q.uncorrectable <=
-          ErrReportCountW'($countones(profile_scrub_bad[scrub_engine_req.address[0]]));
+      profile_rsp_q.done <= profile_take;
+      if (profile_take) begin
+        profile_rsp_q.corrected     <=
+            ErrReportCountW'($countones(profile_scrub_single[profile_bank]));
+        profile_rsp_q.uncorrectable <=
+            ErrReportCountW'($countones(profile_scrub_bad[profile_bank]));
+      end
     end
   end
 
@@ -131,6 +141,7 @@ module dacl_update_scrub
       engine_scrub_rsp.corrected     = ErrReportCountW'(found_corrected);
       engine_scrub_rsp.uncorrectable = ErrReportCountW'(found_uncorrectable);
     end else if (!profile_rsp_q.done) begin
+      engine_scrub_rsp.corrected     = '0;
       engine_scrub_rsp.uncorrectable = '0;
     end
   end
