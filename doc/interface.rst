@@ -657,12 +657,17 @@ while no command runs and none waits in the command queue. A step reads
 the metadata RAM only in cycles that a command leaves free, so a command
 that arrives during a step is not delayed by it.
 
-The tile profiles are flops decoded on every use. An error in a profile
-word is logged and counted in ``ERR_COUNTS`` when it appears, and a
-single-bit error is corrected in the next cycle unless the engine writes
-that word then. The two profile steps (bank 0, then bank 1) add the number
-of uncorrectable profile words of their bank to ``SCRUB_ERRORS``, without
-logging them again, and find no single-bit errors.
+The tile profiles are flops decoded in full on every use, so every result
+uses the corrected value. An error in a profile word is logged and counted
+in ``ERR_COUNTS`` when it appears. The word is not rewritten by itself and
+keeps the error until it is written. The two profile steps (bank 0, then
+bank 1) read every profile word of their bank. A single-bit word is written
+back corrected in the cycle of that read, and the correction is dropped
+when the engine writes the word in the same cycle. Each step adds its
+single-bit words to the low half of ``SCRUB_ERRORS`` and its uncorrectable
+words to the high half, without logging them a second time. A resync
+copies a single-bit word of the active bank corrected, and an
+uncorrectable one as it is.
 
 Setting ``SCRUB_CONTROL.ENABLE`` starts a pass after initialization. Each
 walk takes one step at a time. After a step it waits ``INTERVAL`` cycles

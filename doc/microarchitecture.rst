@@ -575,9 +575,15 @@ pulses ``engine_lane_scrub_start`` to one lane, which reads word
 ``{t, ID[5:1]}`` of each of its tiles ``t`` in turn, checks half ``ID[0]``
 and answers with its counts. A correction is held until the write port is
 free and dropped if a sequence writes that word first or a resync starts.
-A profile step is answered from ``profile_unit_bad`` of its bank.
-``dacl_update_profile`` writes back a word with a single-bit error in the
-cycle after the error appears, unless the engine writes that word then.
+A profile step counts the words of its bank flagged in
+``profile_scrub_single`` and ``profile_scrub_bad`` and raises that bank's
+bit of ``scrub_profile_repair`` in the same cycle, and answers one cycle
+later. ``dacl_update_profile`` then writes every single-bit word of the
+bank back from its decoder output, re-encoded. An engine write of the word
+in that cycle takes priority, so the correction is dropped. The resync
+writes the shadow word from the same re-encoded value of the active word
+unless that word is uncorrectable, so a single-bit error is not copied
+into the other bank.
 
 ``dacl_update_rebuild`` runs one rebuild at a time, under the same idle
 condition. It takes the ports of the rebuilt tile from the table sequencer

@@ -506,8 +506,10 @@ and every use decodes it in full. An uncorrectable profile word raises
 ``engine_resolve_profile_bad`` for its bank, so every header of that bank
 gets the error result. A command that needs the shadow profile of such a
 tile, or a boundary command while any shadow profile is uncorrectable,
-returns ``UNCORRECTABLE``. A profile command writes the word afresh, and a
-resync copies each active word as it is, error included.
+returns ``UNCORRECTABLE``. A single-bit error stays in the word until the
+scrubber's profile step of that bank writes it back corrected. A profile
+command writes the word afresh. A resync copies each active word, a
+single-bit error corrected and an uncorrectable word as it is.
 
 Modify action writes the free action column and the shadow record. Rule
 4095 names the default action, which is held per bank in flops.
