@@ -43,6 +43,12 @@ BUILD_ARGS = [
     "-Wno-MULTIDRIVEN",
 ]
 WAVE_ARGS = ["--trace-fst", "--trace-structs"]
+
+# Line and branch coverage, with one data file per simulation
+COVERAGE = os.environ.get("DACL_COVERAGE", "0") == "1"
+COVERAGE_ARGS = ["--coverage-line"]
+COVERAGE_DATA = BUILD / "coverage_data"
+coverage_runs = 0
 SOURCE_SUFFIXES = {".sv", ".svh", ".v", ".vlt"}
 
 # Memory held by one Verilator conversion. The 12-tile top level peaks at
@@ -227,11 +233,22 @@ def build_key(toplevel, sources, parameters, build_args):
             "build_args": build_args, "sources": digest.hexdigest()}
 
 
+def coverage_stem():
+    """Data file stem of one simulation, from the pytest test, the worker and
+    a count, so that no two simulations of a session share a file."""
+    global coverage_runs
+    coverage_runs += 1
+    test = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
+    name = re.sub(r"[^\w.-]+", "_", test).strip("_") or "run"
+    COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
+    return COVERAGE_DATA / f"{name}.{os.getpid()}.{coverage_runs}"
+
+
 def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=False):
     """Build toplevel into build_dir unless the same build is already there.
     Test processes on other pytest workers wait on the lock, so one build
     serves every test of a configuration."""
-    build_args = BUILD_ARGS + (WAVE_ARGS if waves else [])
+    build_args = BUILD_ARGS + (COVERAGE_ARGS if COVERAGE else []) + (WAVE_ARGS if waves else [])
     key = build_key(toplevel, sources, parameters, build_args)
     key["ports_only"] = ports_only
     key["opt_fast"] = OPT_FAST
@@ -273,6 +290,12 @@ def run(toplevel, test_module, test_dir, sources=None, parameters=None,
     # Each pytest test writes its own results file into the shared build
     runner = get_runner("verilator")
     state_seed = reset_seed(test_module, testcase)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{state_seed}"]
+    extra_env = dict(extra_env or {})
+    if COVERAGE:
+        data = coverage_stem()
+        plusargs.append(f"+verilator+coverage+file+{data}.dat")
+        extra_env["DACL_COVER_POINTS"] = f"{data}.xml"
     results_xml = runner.test(
         hdl_toplevel=toplevel,
         hdl_toplevel_lang="verilog",
@@ -281,8 +304,8 @@ def run(toplevel, test_module, test_dir, sources=None, parameters=None,
         build_dir=str(build_dir),
         testcase=testcase,
         parameters=parameters,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{state_seed}"],
-        extra_env=dict(extra_env or {}),
+        plusargs=plusargs,
+        extra_env=extra_env,
         seed=seed if seed is not None else state_seed,
         timescale=("1ns", "1ps"),
         waves=waves,
