@@ -131,7 +131,9 @@ class TopTest(uvm_test):
 
     def report_phase(self):
         build = Path(os.environ.get("DACL_COVERAGE_DIR", "."))
-        coverage.report(self.logger, build / f"coverage_{type(self).__name__}.xml")
+        database = os.environ.get("DACL_COVER_POINTS",
+                                  build / f"coverage_{type(self).__name__}.xml")
+        coverage.report(self.logger, database)
 
     async def body(self):
         raise NotImplementedError
