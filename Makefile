@@ -24,11 +24,12 @@ FULL_UNITS   := dacl_reset_sync dacl_ingress dacl_key_extract dacl_port_range da
                 dacl_cmd_queue dacl_update_engine dacl_epoch_ctrl dacl_scrubber
 FULL_DIR     := $(SYN_DIR)/full
 SYNTH_JOBS   ?= $(shell echo $$(( $(CORES) > 5 ? 4 : 1 )))
+COVERAGE_DIR := $(BUILD_DIR)/coverage
 
 # One compiler cache for the test builds and every mutant copy
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: all lint test test-full elab formal mutants synth synth-unit clean
+.PHONY: all lint test test-full coverage elab formal mutants synth synth-unit clean
 
 all: lint test elab
 
@@ -61,6 +62,23 @@ test:
 test-full:
 	DACL_BUILD_JOBS=$(BUILD_JOBS) $(PYTEST) -q -rxX -n $(TEST_JOBS) --dist load \
 	  -m full dv/tests
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+# The tests of make test with every build instrumented, in a build folder of
+# their own. The report runs after failed tests too, and either fails the
+# target.
+coverage:
+	rm -rf $(COVERAGE_DIR)/coverage_data $(COVERAGE_DIR)/report
+	DACL_COVERAGE=1 DACL_BUILD=$(abspath $(COVERAGE_DIR)) DACL_BUILD_JOBS=$(BUILD_JOBS) \
+	  $(PYTEST) -q -rxX -n $(TEST_JOBS) --dist load --durations 30 -m "not full" dv/tests; \
+	  tests=$$?; \
+	  python3 dv/coverage/report.py --data $(COVERAGE_DIR)/coverage_data \
+	    --out $(COVERAGE_DIR)/report; \
+	  report=$$?; \
+	  test $$tests -eq 0 -a $$report -eq 0
 
 # ============================================================================
 # Elaboration

@@ -1,0 +1,221 @@
+#!/usr/bin/env python3
+# ============================================================================
+# report.py : merge and check RTL and cover-point coverage
+# ============================================================================
+
+import argparse
+import re
+import subprocess
+import sys
+import textwrap
+from pathlib import Path
+from xml.etree import ElementTree
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+EXCLUSIONS = Path(__file__).resolve().parent / "exclusions.txt"
+KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
+LCOV_RC = ["--rc", "branch_coverage=1"]
+
+# Target, percent, row of the known-issues targets table that lists a miss
+TARGETS = [
+    ("lines", 90.0, "RTL line coverage"),
+    ("branches", 90.0, "RTL branch coverage"),
+]
+
+LIST_HEADER = re.compile(r"^\s*\|Lines\s+\|Functions\s+\|Branches\s*$|^Filename\s+\|Rate")
+LIST_RULE = re.compile(r"^=+$")
+LIST_FOLDER = re.compile(r"^\[(?P<folder>[^\]]+)\]$")
+LIST_ROW = re.compile(r"^\s*(?P<name>\S.*?)\s*\|\s*(?P<line_rate>\S+)\s+(?P<lines>\d+)\|"
+                      r"\s*\S+\s+\d+\|\s*(?P<branch_rate>\S+)\s+(?P<branches>\d+)\s*$")
+SUMMARY = re.compile(r"^\s+(?P<kind>lines|branches)\.+: (?P<rate>[\d.]+)% "
+                     r"\((?P<hit>\d+) of (?P<total>\d+) \w+\)$")
+
+
+class CoverageError(Exception):
+    pass
+
+
+def run(command, cwd=ROOT):
+    result = subprocess.run(command, cwd=cwd, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0:
+        raise CoverageError(f"{command[0]} exited {result.returncode}:\n{result.stdout}")
+    return result.stdout
+
+
+def read_exclusions():
+    exclusions = []
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        pattern, _, reason = line.strip().partition(" ")
+        if not reason.strip():
+            raise CoverageError(f"{EXCLUSIONS.name}:{number}: {pattern} has no reason")
+        exclusions.append((pattern, reason.strip()))
+    return exclusions
+
+
+def listed_targets():
+    """First cells of the rows of the targets table in the known issues."""
+    text = KNOWN_ISSUES.read_text()
+    section = re.search(r"^\d+ Targets\n=+\n(.*?)(?=^\d+ [^\n]+\n=+\n|\Z)", text, re.M | re.S)
+    if section is None:
+        raise CoverageError(f"{KNOWN_ISSUES.name}: no targets section")
+    return {cell.strip() for cell in re.findall(r"^\s*\* - (.+)$", section.group(1), re.M)}
+
+
+# ============================================================================
+# Lines and branches
+# ============================================================================
+
+def merge_rtl(data, out):
+    files = sorted(data.glob("*.dat"))
+    if not files:
+        raise CoverageError(f"no coverage data in {data}")
+    print(f"RTL coverage from {len(files)} simulations")
+    raw = out / "merged.info"
+    run(["verilator_coverage", "--write", str(out / "merged.dat"),
+         "--write-info", str(raw)] + [str(f) for f in files])
+
+    # Sources are named relative to each build folder, so the leading ../
+    # steps differ between builds and are removed before lcov merges them
+    named = out / "named.info"
+    run(["lcov", "--quiet", "--add-tracefile", str(raw), "--substitute", r"s#^(\.\./)+##",
+         "--output-file", str(named)] + LCOV_RC)
+
+    # A pattern may match nothing in a run of part of the tests
+    design = out / "design.info"
+    command = ["lcov", "--quiet", "--ignore-errors", "unused", "--remove", str(named)]
+    for pattern, reason in read_exclusions():
+        print(f"  excluded {pattern:20} {reason}")
+        command.append(pattern)
+    run(command + ["--output-file", str(design)] + LCOV_RC)
+    return design
+
+
+def list_files(design):
+    """Per-file rows of lcov --list. Every line of its output must parse."""
+    rows = []
+    folder = None
+    output = run(["lcov", "--list", str(design)] + LCOV_RC)
+    lines = iter(output.splitlines())
+    for line in lines:
+        if line.startswith("Message summary:"):
+            rest = [text.strip() for text in lines if text.strip()]
+            if rest != ["no messages were reported"]:
+                raise CoverageError("lcov reported messages:\n" + "\n".join(rest))
+            break
+        if LIST_HEADER.match(line) or LIST_RULE.match(line):
+            continue
+        match = LIST_FOLDER.match(line)
+        if match:
+            folder = match.group("folder")
+            continue
+        match = LIST_ROW.match(line)
+        if match and match.group("name") == "Total:":
+            continue
+        if match and folder is not None:
+            rows.append((folder + match.group("name"), match.group("line_rate"),
+                         int(match.group("lines")), match.group("branch_rate"),
+                         int(match.group("branches"))))
+            continue
+        raise CoverageError(f"unparsed lcov --list line: {line!r}")
+    if not rows:
+        raise CoverageError("lcov --list gave no files")
+    outside = [row[0] for row in rows if not row[0].startswith("rtl/")]
+    if outside:
+        raise CoverageError("files outside rtl/ are neither design nor excluded: "
+                            + ", ".join(outside))
+    return rows
+
+
+def summarize(design):
+    totals = {}
+    output = run(["lcov", "--summary", str(design)] + LCOV_RC)
+    for line in output.splitlines():
+        match = SUMMARY.match(line)
+        if match:
+            totals[match.group("kind")] = (int(match.group("hit")), int(match.group("total")))
+    for kind, _, _ in TARGETS:
+        if kind not in totals or totals[kind][1] == 0:
+            raise CoverageError(f"lcov --summary gave no {kind} figure:\n{output}")
+    return totals
+
+
+def check_rtl(data, out):
+    design = merge_rtl(data, out)
+    rows = list_files(design)
+    totals = summarize(design)
+
+    print()
+    print(f"{'File':40} {'Lines':>8} {'of':>6} {'Branches':>9} {'of':>6}")
+    for name, line_rate, lines, branch_rate, branches in rows:
+        print(f"{name:40} {line_rate:>8} {lines:6} {branch_rate:>9} {branches:6}")
+
+    failures = 0
+    listed = listed_targets()
+    print()
+    for kind, target, row in TARGETS:
+        hit, total = totals[kind]
+        percent = 100.0 * hit / total
+        verdict = "meets"
+        if percent < target:
+            verdict = "below"
+            if row in listed:
+                verdict += f", listed as '{row}' in {KNOWN_ISSUES.name}"
+            else:
+                failures += 1
+        print(f"RTL {kind:9} {percent:6.2f} % ({hit} of {total}), target {target:.0f} %, "
+              f"{verdict}")
+    return failures
+
+
+# ============================================================================
+# Cover points
+# ============================================================================
+
+def check_cover_points(data, out):
+    from cocotb_coverage.coverage import merge_coverage
+
+    files = sorted(str(f) for f in data.glob("*.xml"))
+    if not files:
+        raise CoverageError(f"no cover-point database in {data}")
+    merged = out / "cover_points.xml"
+    merge_coverage(lambda message: None, str(merged), *files)
+    print(f"\nCover points from {len(files)} top-level simulations")
+
+    items = [element for element in ElementTree.parse(merged).getroot().iter()
+             if "at_least" in element.attrib]
+    if not items:
+        raise CoverageError(f"{merged.name} holds no cover points")
+    hit_bins = all_bins = 0
+    for item in items:
+        at_least = int(item.attrib["at_least"])
+        bins = [(element.attrib["bin"], int(element.attrib["hits"])) for element in item]
+        missed = [name for name, hits in bins if hits < at_least]
+        hit_bins += len(bins) - len(missed)
+        all_bins += len(bins)
+        print(f"  {item.attrib['abs_name']:32} {len(bins) - len(missed):4} of {len(bins):4} bins")
+        if missed:
+            print(textwrap.indent(textwrap.fill("missed: " + "  ".join(missed), 76),
+                                  " " * 4))
+    print(f"Cover points {hit_bins} of {all_bins} bins hit")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", type=Path, required=True)
+    parser.add_argument("--out", type=Path, required=True)
+    args = parser.parse_args()
+    args.out.mkdir(parents=True, exist_ok=True)
+    try:
+        failures = check_rtl(args.data.resolve(), args.out.resolve())
+        check_cover_points(args.data.resolve(), args.out.resolve())
+    except CoverageError as error:
+        print(f"coverage: {error}")
+        return 1
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
