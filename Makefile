@@ -67,16 +67,16 @@ test-full:
 # Coverage
 # ============================================================================
 
-# The tests of make test with every build instrumented, in a build folder of
-# their own. The report runs after failed tests too, and either fails the
-# target.
+# The tests of make test with every build instrumented. The builds stay in
+# the folders of make test, because the mutant copies reuse their objects
+# only when the sources have the same path relative to the build. The report
+# runs after failed tests too, and either fails the target.
 coverage:
-	rm -rf $(COVERAGE_DIR)/coverage_data $(COVERAGE_DIR)/report
-	DACL_COVERAGE=1 DACL_BUILD=$(abspath $(COVERAGE_DIR)) DACL_BUILD_JOBS=$(BUILD_JOBS) \
+	rm -rf $(COVERAGE_DIR)
+	DACL_COVERAGE=1 DACL_BUILD=$(abspath $(BUILD_DIR)) DACL_BUILD_JOBS=$(BUILD_JOBS) \
 	  $(PYTEST) -q -rxX -n $(TEST_JOBS) --dist load --durations 30 -m "not full" dv/tests; \
 	  tests=$$?; \
-	  python3 dv/coverage/report.py --data $(COVERAGE_DIR)/coverage_data \
-	    --out $(COVERAGE_DIR)/report; \
+	  python3 dv/coverage/report.py --data $(COVERAGE_DIR)/data --out $(COVERAGE_DIR)/report; \
 	  report=$$?; \
 	  test $$tests -eq 0 -a $$report -eq 0
 

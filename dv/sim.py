@@ -47,7 +47,7 @@ WAVE_ARGS = ["--trace-fst", "--trace-structs"]
 # Line and branch coverage, with one data file per simulation
 COVERAGE = os.environ.get("DACL_COVERAGE", "0") == "1"
 COVERAGE_ARGS = ["--coverage-line"]
-COVERAGE_DATA = BUILD / "coverage_data"
+COVERAGE_DATA = BUILD / "coverage" / "data"
 coverage_runs = 0
 SOURCE_SUFFIXES = {".sv", ".svh", ".v", ".vlt"}
 
