@@ -14,6 +14,7 @@ from xml.etree import ElementTree
 ROOT = Path(__file__).resolve().parent.parent.parent
 EXCLUSIONS = Path(__file__).resolve().parent / "exclusions.txt"
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
+DESIGN_LIST = ROOT / "rtl" / "dacl.f"
 LCOV_RC = ["--rc", "branch_coverage=1"]
 
 # Target, percent, row of the known-issues targets table that lists a miss
@@ -151,6 +152,14 @@ def check_rtl(data, out):
     print(f"{'File':40} {'Lines':>8} {'of':>6} {'Branches':>9} {'of':>6}")
     for name, line_rate, lines, branch_rate, branches in rows:
         print(f"{name:40} {line_rate:>8} {lines:6} {branch_rate:>9} {branches:6}")
+
+    # A package of types alone has no coverage point, and a unit that no
+    # simulated build holds has none either, so both are named here
+    design = [word for word in DESIGN_LIST.read_text().split() if word.endswith(".sv")]
+    reported = {row[0] for row in rows}
+    for name in design:
+        if name not in reported:
+            print(f"{name:40} no coverage point in any build")
 
     failures = 0
     listed = listed_targets()
