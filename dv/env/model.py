@@ -5,6 +5,7 @@
 import bisect
 import copy
 from dataclasses import dataclass, field
+from functools import lru_cache
 
 from env.commands import (
     BOUNDARIES, DEFAULT_RULE, FIELD_DST, FIELD_SRC, GANG_TILES, PORT_MAX,
@@ -47,6 +48,16 @@ class SlotRecord:
     gen: int = 0
     residue: dict = None
 
+    def copy(self):
+        # Rules are never changed once decoded, so the copy shares them. The
+        # residue dict is renumbered in place and gets a copy of its own.
+        # Attributes added by a subclass model (bad_action) come along.
+        twin = SlotRecord.__new__(SlotRecord)
+        twin.__dict__.update(self.__dict__)
+        if self.residue is not None:
+            twin.residue = dict(self.residue)
+        return twin
+
 
 @dataclass
 class Bank:
@@ -64,7 +75,11 @@ class Bank:
                    tcam=[SlotRecord() for _ in range(tcam_entries)])
 
     def copy(self):
-        return copy.deepcopy(self)
+        return Bank(profiles=list(self.profiles),
+                    slots=[[record.copy() for record in records] for records in self.slots],
+                    tcam=[record.copy() for record in self.tcam],
+                    boundaries=[list(points) for points in self.boundaries],
+                    default_action=self.default_action)
 
     def interval(self, field_index, port):
         """Interval index of a port: the number of boundaries at or below it."""
@@ -221,18 +236,26 @@ def chunk_entries(bank, tile, local_chunk):
         key = chunk_cover(record.rule, chunk, ipv6, bank)
         groups[key] = groups.get(key, 0) | (1 << slot)
     if chunk in ports:
-        values = range(bank.interval_count(ports[chunk]))
+        count = bank.interval_count(ports[chunk])
     else:
-        values = range(CHUNK_VALUES)
-    entries = []
-    items = list(groups.items())
-    for chunk_value in values:
-        vector = leftovers.get(chunk_value, 0)
-        for key, slot_mask in items:
-            if _covers(key, chunk_value):
-                vector |= slot_mask
-        entries.append(vector)
+        count = CHUNK_VALUES
+    entries = [0] * count
+    for entry, slot_mask in leftovers.items():
+        if entry < count:
+            entries[entry] = slot_mask
+    for key, slot_mask in groups.items():
+        for chunk_value in _covered_values(key, count):
+            entries[chunk_value] |= slot_mask
     return entries
+
+
+@lru_cache(maxsize=4096)
+def _covered_values(key, count):
+    """Chunk values below count that a coverage key covers, in order."""
+    kind, first, second = key
+    if kind == "range":
+        return range(first, min(second, count - 1) + 1)
+    return tuple(value for value in range(count) if (value & second) == first)
 
 
 # ============================================================================
