@@ -90,11 +90,14 @@ class HeaderDriver(uvm_driver):
 
     async def run_phase(self):
         dut = self.dut
+        edge = RisingEdge(dut.clk)
+        rst_n = dut.rst_n
+        tready = dut.s_axis_hdr_tready
         while True:
             item = await self.seq_item_port.get_next_item()
             self.busy = True
             for _ in range(item.gap):
-                await RisingEdge(dut.clk)
+                await edge
             header = item.header
             dut.s_axis_hdr_tdata.value = header.tdata
             dut.s_axis_hdr_tkeep.value = header.tkeep
@@ -102,8 +105,8 @@ class HeaderDriver(uvm_driver):
             dut.s_axis_hdr_tlast.value = 1
             dut.s_axis_hdr_tvalid.value = 1
             while True:
-                await RisingEdge(dut.clk)
-                if int(dut.rst_n.value) and int(dut.s_axis_hdr_tready.value):
+                await edge
+                if int(rst_n.value) and int(tready.value):
                     break
             accepted = Accepted(self.accepted, header, self.clock.cycle)
             self.log_accepted.append(accepted)
@@ -142,7 +145,7 @@ class ResultMonitor(uvm_monitor):
         tready.value = ready
         while True:
             await edge
-            if ready and int(rst_n.value) and int(tvalid.value):
+            if ready and int(tvalid.value) and int(rst_n.value):
                 raw = int(tdata.value)
                 observed = Observed(self.count, raw, self.clock.cycle)
                 self.observed.append(observed)

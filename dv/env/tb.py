@@ -47,10 +47,13 @@ class IrqWatch:
         self.rises = []
 
     async def run(self):
+        edge = RisingEdge(self.dut.clk)
+        irq = self.dut.irq
         previous = 0
         while True:
-            await RisingEdge(self.dut.clk)
-            level = int(self.dut.irq.value) if self.dut.irq.value.is_resolvable else 0
+            await edge
+            value = irq.value
+            level = int(value) if value.is_resolvable else 0
             if level and not previous:
                 self.rises.append(self.clock.cycle)
             previous = level
