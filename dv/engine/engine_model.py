@@ -56,11 +56,22 @@ def slot_signature(slot):
 SLOT_SIGNATURES = [slot_signature(slot) for slot in range(SLOTS)]
 
 
+def _byte_signatures(base):
+    table = [0] * 256
+    for value in range(1, 256):
+        low = value & -value
+        table[value] = table[value ^ low] ^ SLOT_SIGNATURES[base + low.bit_length() - 1]
+    return table
+
+
+# Signature of every byte value at every byte position of a vector
+BYTE_SIGNATURES = [_byte_signatures(8 * position) for position in range(SLOTS // 8)]
+
+
 def signature(vector):
     sig = 0
-    for slot in range(SLOTS):
-        if vector >> slot & 1:
-            sig ^= SLOT_SIGNATURES[slot]
+    for position, table in enumerate(BYTE_SIGNATURES):
+        sig ^= table[(vector >> (8 * position)) & 0xFF]
     return sig
 
 

@@ -113,10 +113,12 @@ class Bench:
         self.dut.s_axis_hdr_tvalid.value = int(load)
 
     async def count_cycles(self):
+        edge = RisingEdge(self.dut.clk)
+        grant = self.dut.slot_grant
         while True:
-            await RisingEdge(self.dut.clk)
+            await edge
             self.cycle += 1
-            if int(self.dut.slot_grant.value):
+            if int(grant.value):
                 self.grants.append(self.cycle)
 
     async def command(self, words):
@@ -332,7 +334,7 @@ class Bench:
         banks = banks or [(shadow, self.model.shadow), (1 - shadow, self.model.active)]
         for chunk in range(TILE_CHUNKS):
             ids = self.table_entries(tile, chunk)
-            counts, _ = self.lane_counts(tile, chunk)
+            counts, sigs = self.lane_counts(tile, chunk)
             cache = {}
             for bank, model_bank in banks:
                 expected = self.model.vectors(model_bank, tile, chunk)
@@ -353,10 +355,10 @@ class Bench:
                             tile, chunk, vid, bank, counts[vid][bank], table_count[vid]))
             # Exact deduplication: referenced IDs hold distinct vectors
             referenced = {ids[v][b] for v in range(256) for b in range(2)}
-            contents = [self.vector(tile, chunk, vid) for vid in referenced]
+            contents = [cache[vid] if vid in cache else self.vector(tile, chunk, vid)
+                        for vid in referenced]
             assert len(set(contents)) == len(contents), (
                 "tile %d chunk %d: duplicate vectors among referenced IDs" % (tile, chunk))
-            _, sigs = self.lane_counts(tile, chunk)
             for vid, content in zip(referenced, contents):
                 assert sigs[vid] == signature(content), (
                     "tile %d chunk %d ID %d: signature %04x, model %04x" % (
