@@ -58,19 +58,21 @@ OPT_FAST = os.environ.get("DACL_OPT_FAST", "-O1")
 class DaclVerilator(cocotb_tools.runner.Verilator):
     """Verilator runner with the project's build settings."""
 
-    def __init__(self, ports_only=False):
+    def __init__(self, ports_only=False, public=None):
         super().__init__()
         self.ports_only = ports_only
+        self.public = public
 
     def _build_command(self):
         verilate, compile_model = super()._build_command()
 
         # A testbench that touches only the top-level ports gets a build
         # without every internal signal made public, which compiles and runs
-        # faster.
-        if self.ports_only:
+        # faster. One that reads a few internal signals names them in a
+        # control file.
+        if self.ports_only or self.public:
             verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
-            verilate[1:1] = ["--public-depth", "1"]
+            verilate[1:1] = ["--public-depth", "1"] + ([str(self.public)] if self.public else [])
 
         # Sources are named relative to the build folder. Assertion messages
         # in the C++ carry the file name, so the same build in a mutant copy
@@ -227,13 +229,15 @@ def build_key(toplevel, sources, parameters, build_args):
             "build_args": build_args, "sources": digest.hexdigest()}
 
 
-def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=False):
+def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=False, public=None):
     """Build toplevel into build_dir unless the same build is already there.
     Test processes on other pytest workers wait on the lock, so one build
     serves every test of a configuration."""
     build_args = BUILD_ARGS + (WAVE_ARGS if waves else [])
     key = build_key(toplevel, sources, parameters, build_args)
     key["ports_only"] = ports_only
+    if public:
+        key["public"] = public.read_text()
     key["opt_fast"] = OPT_FAST
     build_dir.parent.mkdir(parents=True, exist_ok=True)
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
@@ -243,7 +247,7 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
         if binary.is_file() and stamp.is_file() and json.loads(stamp.read_text()) == key:
             return
         stamp.unlink(missing_ok=True)
-        runner = DaclVerilator(ports_only)
+        runner = DaclVerilator(ports_only, public)
         runner.build(
             sources=[str(s) for s in sources],
             hdl_toplevel=toplevel,
@@ -268,7 +272,11 @@ def run(toplevel, test_module, test_dir, sources=None, parameters=None,
     sources = sources if sources is not None else file_list()
     parameters = parameters or {}
     build_dir = BUILD / (build_name or toplevel)
-    build(toplevel, sources, parameters, build_dir, waves, ports_only)
+
+    # Internal signals the testbench reads, named in <toplevel>.vlt beside it
+    public = Path(test_dir) / f"{toplevel}.vlt"
+    build(toplevel, sources, parameters, build_dir, waves, ports_only,
+          public if public.is_file() else None)
 
     # Each pytest test writes its own results file into the shared build
     runner = get_runner("verilator")
