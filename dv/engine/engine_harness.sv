@@ -38,6 +38,10 @@ module engine_harness
   output logic                 engine_busy,
   output logic                 ready,
 
+  // Engine walk steps
+  input  scrub_req_t           scrub_req,
+  output scrub_rsp_t           scrub_rsp,
+
   // Host registers (unused)
   input  logic                 s_axil_awvalid,
   output logic                 s_axil_awready,
@@ -452,7 +456,9 @@ module engine_harness
     .engine_regs_busy               (engine_regs_busy),
     .regs_unit_inject               (regs_unit_inject),
     .engine_regs_inject_done        (unit_regs_inject_done[ErrSrcEngine]),
-    .engine_regs_err                (unit_regs_err[ErrSrcEngine])
+    .engine_regs_err                (unit_regs_err[ErrSrcEngine]),
+    .scrub_engine_req               (scrub_req),
+    .engine_scrub_rsp               (scrub_rsp)
   );
 
   dacl_epoch_ctrl u_epoch_ctrl (

@@ -84,6 +84,7 @@ class Bench:
         dut.cmd_uncorrectable.value = 0
         dut.cpl_full.value = 0
         dut.inject.value = 0
+        dut.scrub_req.value = 0
         dut.s_axis_hdr_tdata.value = 0
         dut.s_axis_hdr_tkeep.value = (1 << HDR_BYTES) - 1
         dut.s_axis_hdr_tlast.value = 1
@@ -1492,3 +1493,416 @@ async def lane_metadata_rebuild(dut):
     bench.check_tile(0)
     await bench.insert(0, 9, host_rule(11))
     bench.check_tile(0)
+
+
+# ============================================================================
+# Engine walk steps
+# ============================================================================
+
+TBL_PROFILE        = 11
+LANE_TILES         = 1
+REBUILD_IDLE_LIMIT = 800
+POSITION_LANES     = TILE_CHUNKS
+
+
+def step_limit(tiles):
+    return 2 + 2 * tiles
+
+
+class EngineReports:
+    """Every error report of the engine, with the cycle it appeared in."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.seen = []
+        self.steps = []
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        report = self.bench.dut.u_update_engine.engine_regs_err
+        while True:
+            await RisingEdge(self.bench.dut.clk)
+            await ReadOnly()
+            word = int(report.value)
+            if (word >> 20) & 3 or word >> 22:
+                self.seen.append({
+                    "cycle":         self.bench.cycle,
+                    "address":       word & 0xFFFF,
+                    "table":         (word >> 16) & 0xF,
+                    "uncorrectable": (word >> 20) & 1,
+                    "correctable":   (word >> 21) & 1,
+                    "uncorr_count":  (word >> 22) & 0x3F,
+                    "corr_count":    (word >> 28) & 0x3F,
+                })
+
+    def since(self, cycle):
+        return [r for r in self.seen if r["cycle"] >= cycle]
+
+    def totals(self, cycle):
+        """(corrected, uncorrectable) counts reported from a cycle on."""
+        found = self.since(cycle)
+        return sum(r["corr_count"] for r in found), sum(r["uncorr_count"] for r in found)
+
+    def check_lane(self, cycle, lane, corrected, uncorrectable, what):
+        """Counts reported from a cycle on, each flagged report logging the
+        lane metadata table and the lane."""
+        found = self.since(cycle)
+        assert self.totals(cycle) == (corrected, uncorrectable), (
+            "%s: reported (corrected, uncorrectable) %s, expected %s, reports %s" % (
+                what, self.totals(cycle), (corrected, uncorrectable), found))
+        for r in found:
+            assert r["table"] == TBL_LANE_META and r["address"] == lane, (
+                "%s: report logs table %d address %d, expected table %d lane %d" % (
+                    what, r["table"], r["address"], TBL_LANE_META, lane))
+            assert r["correctable"] == (r["corr_count"] > 0), "%s: flag and count differ" % what
+            assert r["uncorrectable"] == (r["uncorr_count"] > 0), "%s: flag and count differ" % what
+
+
+async def walk_step(bench, table, address):
+    """Present one engine walk step and hold it until done. Returns a dict
+    of the answer's counts, the cycles from the request to done and the
+    cycle of done."""
+    dut = bench.dut
+    dut.scrub_req.value = (1 << 20) | (table << 16) | address
+    edges = 0
+    for _ in range(WATCHDOG):
+        await ReadOnly()
+        rsp = int(dut.scrub_rsp.value)
+        if rsp >> 12 & 1:
+            done = bench.cycle
+            await RisingEdge(dut.clk)
+            dut.scrub_req.value = 0
+            return {"corrected": (rsp >> 6) & 0x3F, "uncorrectable": rsp & 0x3F,
+                    "latency": edges, "done": done}
+        await RisingEdge(dut.clk)
+        edges += 1
+    raise AssertionError("watchdog: walk step %d:%04x not answered" % (table, address))
+
+
+async def lane_step(bench, reports, lane, vec_id, corrected, uncorrectable, tiles=LANE_TILES):
+    """One lane-metadata step with the engine idle, its answer and its
+    reports checked."""
+    mark = bench.cycle
+    step = await walk_step(bench, TBL_LANE_META, (lane << 6) | vec_id)
+    what = "lane %d ID %d step" % (lane, vec_id)
+    assert (step["corrected"], step["uncorrectable"]) == (corrected, uncorrectable), (
+        "%s: answered (corrected, uncorrectable) (%d, %d), expected (%d, %d)" % (
+            what, step["corrected"], step["uncorrectable"], corrected, uncorrectable))
+    kind = "uncorrectable" if uncorrectable else "corrected" if corrected else "clean"
+    reports.steps.append((what, kind, step["latency"], step_limit(tiles)))
+    await ClockCycles(bench.dut.clk, 2)
+    reports.check_lane(mark, lane, corrected, uncorrectable, what)
+    return step
+
+
+def check_step_times(bench, reports):
+    """Idle-engine step times against 2 + 2 L cycles, checked after the
+    rest of a case so that a slow step does not hide its other results."""
+    for kind in ("clean", "corrected", "uncorrectable", "other"):
+        times = [latency for _, k, latency, _ in reports.steps if k == kind]
+        if times:
+            bench.dut._log.info("%s steps: %d, %d to %d cycles from request to done",
+                                kind, len(times), min(times), max(times))
+    slow = [(what, latency, limit) for what, _, latency, limit in reports.steps
+            if latency > limit]
+    assert not slow, "%d lane steps over their time, first %s" % (len(slow), slow[:3])
+
+
+async def wait_rebuild(bench, reports, idle_since, lanes, what):
+    """Rebuild of an idle engine: one corrected count per lane rebuilt,
+    logged within 800 cycles of the cycle the engine went idle, and nothing
+    further in the next 200 cycles."""
+    mark = bench.cycle
+    while not reports.totals(mark)[0] and bench.cycle - idle_since <= REBUILD_IDLE_LIMIT:
+        await RisingEdge(bench.dut.clk)
+    found = reports.since(mark)
+    took = found[0]["cycle"] - idle_since if found else None
+    await ClockCycles(bench.dut.clk, 200)
+    found = reports.since(mark)
+    assert took is not None and took <= REBUILD_IDLE_LIMIT, (
+        "%s: no rebuild logged within %d cycles of going idle" % (what, REBUILD_IDLE_LIMIT))
+    assert reports.totals(mark) == (len(lanes), 0), (
+        "%s: rebuild reported (corrected, uncorrectable) %s, expected (%d, 0), reports %s" % (
+            what, reports.totals(mark), len(lanes), found))
+    for r in found:
+        assert r["table"] == TBL_LANE_META and r["address"] in lanes, (
+            "%s: rebuild logs table %d address %d" % (what, r["table"], r["address"]))
+    bench.dut._log.info("%s: rebuild logged %d cycles after the engine went idle", what, took)
+
+
+async def walk_setup(bench, mask):
+    """Rules in tiles 0 and 1, a commit, then a flip in the metadata word of
+    IDs 0 and 1 that the next tile 0 insert writes in all 13 lanes."""
+    for slot in range(4):
+        await bench.insert(0, slot, host_rule(slot + 1))
+    await bench.insert(0, 100, Rule(prio=9, dst_value=0x0C000000, dst_mask=0xFF000000))
+    await bench.insert(1, 5, host_rule(9))
+    await bench.commit()
+    bench.arm_injection(TBL_LANE_META, 0, mask)
+    await bench.insert(0, 6, host_rule(7))
+    assert bench.inject_applied is not None, "lane metadata injection not applied"
+    await ClockCycles(bench.dut.clk, 2)
+
+
+@cocotb.test()
+async def walk_single_bit_lane_metadata(dut):
+    """Single-bit errors in the metadata of IDs 0 and 1 of every tile 0
+    lane, found by walk steps of an idle engine. Each step answers and
+    reports one corrected error with its lane, and the word is corrected in
+    place, so later steps and commands find nothing."""
+    bench = Bench(dut)
+    await bench.start()
+    reports = EngineReports(bench)
+    await walk_setup(bench, 0x01)
+    assert reports.totals(0) == (0, 0), "error reported before any read: %s" % reports.seen
+
+    await single_bit_passes(bench, reports)
+
+    # Commands on the corrected tile report nothing
+    bench.check_tile(0)
+    mark = bench.cycle
+    await bench.insert(0, 7, host_rule(8))
+    await bench.delete(0, 100)
+    await bench.commit()
+    await ClockCycles(dut.clk, 20)
+    assert reports.totals(mark) == (0, 0), "reports after the correction: %s" % reports.since(mark)
+    bench.check_tile(0)
+    bench.check_tile(1)
+
+
+async def single_bit_passes(bench, reports):
+    """Steps over the flipped words of walk_setup(0x01): a first pass that
+    finds each flipped half once, a second that finds nothing, then a step
+    without a lane and both profile banks."""
+    mark = bench.cycle
+    for lane in range(POSITION_LANES):
+        for vec_id in range(3):
+            found = 1 if vec_id < 2 else 0
+            await lane_step(bench, reports, lane, vec_id, found, 0)
+    assert reports.totals(mark) == (2 * POSITION_LANES, 0), "pass reported %s" % (
+        reports.totals(mark),)
+
+    # Second pass finds nothing
+    for lane in range(POSITION_LANES):
+        for vec_id in range(2):
+            await lane_step(bench, reports, lane, vec_id, 0, 0)
+    for lane in range(POSITION_LANES, 2 * POSITION_LANES):
+        await lane_step(bench, reports, lane, 0, 0, 0)
+
+    # No lane at the address, then both profile banks
+    mark = bench.cycle
+    step = await walk_step(bench, TBL_LANE_META, (45 << 6) | 1)
+    assert (step["corrected"], step["uncorrectable"]) == (0, 0), "step without a lane: %s" % step
+    reports.steps.append(("step without a lane", "other", step["latency"], step_limit(0)))
+    for bank in range(2):
+        step = await walk_step(bench, TBL_PROFILE, bank)
+        assert (step["corrected"], step["uncorrectable"]) == (0, 0), "profile step: %s" % step
+        reports.steps.append(("profile bank %d step" % bank, "other", step["latency"],
+                              step_limit(0)))
+    await ClockCycles(bench.dut.clk, 2)
+    assert reports.totals(mark) == (0, 0), "reports without errors: %s" % reports.since(mark)
+
+
+@cocotb.test()
+async def walk_step_times(dut):
+    """Steps of an idle engine over clean words, over words with a
+    single-bit error, without a lane and over the profile banks each take
+    at most 2 + 2 L cycles from request to done, L tiles per lane."""
+    bench = Bench(dut)
+    await bench.start()
+    reports = EngineReports(bench)
+    await walk_setup(bench, 0x01)
+    await single_bit_passes(bench, reports)
+    check_step_times(bench, reports)
+
+
+@cocotb.test()
+async def walk_double_bit_lane_metadata(dut):
+    """Double-bit errors in the metadata word of IDs 0 and 1 of every tile 0
+    lane. A walk step reports one uncorrectable error, the idle engine
+    rebuilds that lane's word only and logs one corrected error, and an
+    insert that meets the other lanes is refused until they are rebuilt."""
+    bench = Bench(dut)
+    await bench.start()
+    reports = EngineReports(bench)
+    await walk_setup(bench, 0x03)
+    assert reports.totals(0) == (0, 0), "error reported before any read: %s" % reports.seen
+
+    # Lane 3, found through ID 1
+    step = await lane_step(bench, reports, 3, 1, 0, 1)
+    await wait_rebuild(bench, reports, step["done"], [3], "lane 3")
+    await lane_step(bench, reports, 3, 1, 0, 0)
+    await lane_step(bench, reports, 3, 0, 0, 0)
+
+    # Lane 4, found through ID 0
+    step = await lane_step(bench, reports, 4, 0, 0, 1)
+    await wait_rebuild(bench, reports, step["done"], [4], "lane 4")
+    await lane_step(bench, reports, 4, 1, 0, 0)
+    await lane_step(bench, reports, 5, 2, 0, 0)
+    bench.check_tile(0)
+
+    # Insert meets the other eleven lanes
+    before = bench.snapshot([0, 1])
+    mark = bench.cycle
+    status, _, _ = await bench.command(host_rule(8).words(OP_INSERT, 7))
+    assert status == UNCORRECTABLE, "insert over bad words: %s" % STATUS_NAMES.get(status)
+    assert bench.snapshot([0, 1]) == before, "a refused insert changed tables or counts"
+    others = [lane for lane in range(POSITION_LANES) if lane not in (3, 4)]
+    found = reports.since(mark)
+    assert sum(r["uncorr_count"] for r in found) >= 1, "refused insert reported nothing"
+    await wait_rebuild(bench, reports, bench.cycle, others, "eleven lanes")
+
+    for lane in range(POSITION_LANES):
+        for vec_id in range(2):
+            await lane_step(bench, reports, lane, vec_id, 0, 0)
+    bench.check_tile(0)
+    await bench.insert(0, 7, host_rule(8))
+    await bench.delete(0, 100)
+    await bench.commit()
+    bench.check_tile(0)
+    bench.check_tile(1)
+    check_step_times(bench, reports)
+
+
+async def completions(bench, count, seen):
+    """Cycle and status of the next completions."""
+    dut = bench.dut
+    while len(seen) < count:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.cpl_push.value):
+            seen.append((bench.cycle, int(dut.cpl_image.value) & 0x1F))
+
+
+async def timed_command(bench, words):
+    """Raise one command and return (status, cycles to its pop, cycles to
+    its completion), counted from the cycle it was raised."""
+    dut = bench.dut
+    image = 0
+    for i, w in enumerate(words):
+        image |= (w & 0xFFFFFFFF) << (32 * i)
+    dut.cmd_image.value = image
+    dut.cmd_valid.value = 1
+    edges = 0
+    popped = None
+    for _ in range(WATCHDOG):
+        await ReadOnly()
+        if popped is None and int(dut.cmd_pop.value):
+            popped = edges
+        if int(dut.cpl_push.value):
+            status = int(dut.cpl_image.value) & 0x1F
+            await RisingEdge(dut.clk)
+            return status, popped, edges
+        await RisingEdge(dut.clk)
+        edges += 1
+        if popped is not None:
+            dut.cmd_valid.value = 0
+    raise AssertionError("watchdog: no completion within %d cycles" % WATCHDOG)
+
+
+async def idle_cycles(bench, idle):
+    """Cycles in which the engine runs no command and none waits."""
+    dut = bench.dut
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if not int(dut.engine_busy.value) and not int(dut.cmd_valid.value):
+            idle.append(bench.cycle)
+
+
+async def wait_engine_idle(bench):
+    for _ in range(WATCHDOG):
+        await RisingEdge(bench.dut.clk)
+        if not int(bench.dut.engine_busy.value):
+            return bench.cycle
+    raise AssertionError("watchdog: engine still busy")
+
+
+@cocotb.test()
+async def walk_step_waits_for_commands(dut):
+    """A lane-metadata step raised while a command runs and two more wait
+    starts only after the last of them, and then takes its idle time."""
+    bench = Bench(dut)
+    await bench.start()
+    reports = EngineReports(bench)
+    for slot in range(4):
+        await bench.insert(0, slot, host_rule(slot + 1))
+    await bench.commit()
+
+    rules = [(0, 10, host_rule(20)), (0, 11, Rule(prio=4, proto_value=17, proto_mask=0xFF)),
+             (1, 12, host_rule(21))]
+    images = [rule.words(OP_INSERT, 256 * tile + slot) for tile, slot, rule in rules]
+    expected = [bench.model.insert(tile, slot, rule) for tile, slot, rule in rules]
+    taken = []
+    seen = []
+    idle = []
+    watcher = cocotb.start_soon(completions(bench, len(images), seen))
+    cocotb.start_soon(idle_cycles(bench, idle))
+    cocotb.start_soon(bench.feed(images, taken))
+    while not taken:
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 5)
+    raised = bench.cycle
+    step = await walk_step(bench, TBL_LANE_META, (3 << 6) | 1)
+    await watcher
+    statuses = [status for _, status in seen]
+    assert statuses == expected, "statuses %s, model %s" % (
+        [STATUS_NAMES.get(s) for s in statuses], [STATUS_NAMES.get(s) for s in expected])
+    last = seen[-1][0]
+    dut._log.info("step raised in cycle %d, completions in %s, done in cycle %d",
+                  raised, [c for c, _ in seen], step["done"])
+    assert step["done"] > last, "step done in cycle %d, before the last completion in %d" % (
+        step["done"], last)
+    assert (step["corrected"], step["uncorrectable"]) == (0, 0), "step answer %s" % step
+    start = min(cycle for cycle in idle if cycle >= last)
+    assert step["done"] - start <= step_limit(LANE_TILES), (
+        "step done %d cycles after the engine went idle in cycle %d, limit %d" % (
+            step["done"] - start, start, step_limit(LANE_TILES)))
+    for tile in range(2):
+        bench.check_tile(tile)
+    assert reports.totals(0) == (0, 0), "reports: %s" % reports.seen
+
+
+@cocotb.test()
+async def walk_step_meets_command(dut):
+    """A command that arrives while a lane-metadata step of its own lanes
+    is in progress is taken and completed in exactly the cycles it takes
+    with no step, for commands raised 0 to 24 cycles after the step."""
+    bench = Bench(dut)
+    await bench.start()
+    reports = EngineReports(bench)
+    for i in range(32):
+        await bench.insert(0, i, host_rule(i + 1))
+    await bench.commit()
+    assert bench.model.insert(0, 100, Rule(prio=5)) == NO_VECTOR_SPACE, \
+        "model does not refuse the wildcard insert"
+    refused = Rule(prio=5).words(OP_INSERT, 100)
+    before = bench.snapshot([0])
+
+    # Reference timing with no step
+    reference = []
+    for _ in range(2):
+        reference.append(await timed_command(bench, refused))
+        await wait_engine_idle(bench)
+        await ClockCycles(dut.clk, 10)
+    assert reference[0] == reference[1], "timing differs without a step: %s" % reference
+    assert reference[0][0] == NO_VECTOR_SPACE, "status %s" % STATUS_NAMES.get(reference[0][0])
+    dut._log.info("refused insert: pop after %d, completion after %d cycles", *reference[0][1:])
+
+    # Same command raised during a step
+    for offset in (0, 1, 2, 3, 4, 6, 9, 16, 24):
+        vec_id = (1 + 7 * offset) % VEC_IDS
+        step = cocotb.start_soon(walk_step(bench, TBL_LANE_META, (3 << 6) | vec_id))
+        if offset:
+            await ClockCycles(dut.clk, offset)
+        got = await timed_command(bench, refused)
+        answer = await step
+        assert got == reference[0], (
+            "command raised %d cycles after the step on ID %d: (status, pop, completion) %s, "
+            "without a step %s" % (offset, vec_id, got, reference[0]))
+        assert (answer["corrected"], answer["uncorrectable"]) == (0, 0), "step %s" % answer
+        await wait_engine_idle(bench)
+        await ClockCycles(dut.clk, 10)
+    assert bench.snapshot([0]) == before, "refused inserts changed tables or counts"
+    bench.check_tile(0)
+    assert reports.totals(0) == (0, 0), "reports: %s" % reports.seen

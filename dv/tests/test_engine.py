@@ -44,12 +44,20 @@ GROUPS = {
     ],
     "engine_copy_rebuild": ["engine_copy_rebuild"],
     "lane_metadata_rebuild": ["lane_metadata_rebuild"],
+    "walk_single_bit": ["walk_single_bit_lane_metadata"],
+    "walk_double_bit": ["walk_double_bit_lane_metadata"],
+    "walk_step_times": ["walk_step_times"],
+    "walk_waits_for_commands": ["walk_step_waits_for_commands"],
+    "walk_meets_command": ["walk_step_meets_command"],
 }
 
 # Failing groups kept in the suite, with the reason
 KNOWN_ISSUES = {
     "lane_metadata_rebuild": "inserts retried every 100 cycles stop the rebuild each time, "
                              "so the tile takes commands only after more than 5,000 cycles",
+    "walk_step_times": "a lane-metadata step over a word with a single-bit error answers 5 cycles "
+                       "after the request, past the 2 + 2 L = 4 cycles of a step of a "
+                       "one-tile lane (clean steps take 3)",
 }
 
 
@@ -153,3 +161,4 @@ def test_models_agree_on_purges():
             assert vectors == entries, f"step {step}: chunk {chunk} vectors differ"
     assert {unit.DONE_STALE, unit.NO_VECTOR_SPACE, unit.BOUNDARY_IN_USE} <= statuses, statuses
     assert decided_by_order, "no partial purge skipped a vector and cleaned a later one"
+
