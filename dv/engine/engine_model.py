@@ -43,25 +43,35 @@ OP_COMMIT          = 7
 OP_READ_COUNTERS   = 8
 
 
-def slot_signature(slot):
-    """Signature constant of a slot. The signature of a vector is the XOR of
-    the constants of its slots."""
-    mix = ((slot + 1) * 0x9E3779B1) & 0xFFFFFFFF
-    mix ^= mix >> 15
-    mix = (mix * 0x85EBCA6B) & 0xFFFFFFFF
-    sig = (mix >> 16) ^ (mix & 0xFFFF)
-    return sig or 1
+class SignatureSystem:
+    """Stored signatures as equations in the slot constants. Signatures are
+    linear over GF(2) with one constant per slot, so every stored
+    (vector, signature) pair says that the constants of the vector's slots
+    XOR to the signature. The constants themselves are not given, so a pair
+    is checked against the pairs taken before it, from every lane and tile."""
 
+    def __init__(self):
+        self.rows = {}
+        self.pairs = []
 
-SLOT_SIGNATURES = [slot_signature(slot) for slot in range(SLOTS)]
-
-
-def signature(vector):
-    sig = 0
-    for slot in range(SLOTS):
-        if vector >> slot & 1:
-            sig ^= SLOT_SIGNATURES[slot]
-    return sig
+    def add(self, vector, sig):
+        """Take one pair. Returns None when it agrees with the earlier pairs,
+        else the earlier pairs whose vectors XOR to this vector."""
+        original = (vector, sig)
+        combo = 0
+        while vector:
+            top = vector.bit_length() - 1
+            if top not in self.rows:
+                self.rows[top] = (vector, sig, combo | 1 << len(self.pairs))
+                self.pairs.append(original)
+                return None
+            row_vector, row_sig, row_combo = self.rows[top]
+            vector ^= row_vector
+            sig ^= row_sig
+            combo ^= row_combo
+        if sig == 0:
+            return None
+        return [self.pairs[i] for i in range(len(self.pairs)) if combo >> i & 1]
 
 
 @dataclass

@@ -27,7 +27,6 @@ from engine_model import (
     PROFILE_IPV4,
     PROFILE_IPV6,
     SLOT_EMPTY,
-    SLOT_SIGNATURES,
     SLOT_OCCUPIED,
     TCAM_ENTRY_BUSY,
     TABLE_WORDS,
@@ -36,8 +35,8 @@ from engine_model import (
     VEC_IDS,
     EngineModel,
     Rule,
+    SignatureSystem,
     chunk_cover,
-    signature,
 )
 
 NUM_TILES      = 3
@@ -74,6 +73,7 @@ class Bench:
         self.model = EngineModel(NUM_TILES)
         self.cycle = 0
         self.grants = []
+        self.signatures = SignatureSystem()
 
     async def start(self, load=False):
         dut = self.dut
@@ -359,9 +359,12 @@ class Bench:
                 "tile %d chunk %d: duplicate vectors among referenced IDs" % (tile, chunk))
             _, sigs = self.lane_counts(tile, chunk)
             for vid, content in zip(referenced, contents):
-                assert sigs[vid] == signature(content), (
-                    "tile %d chunk %d ID %d: signature %04x, model %04x" % (
-                        tile, chunk, vid, sigs[vid], signature(content)))
+                against = self.signatures.add(content, sigs[vid])
+                assert against is None, (
+                    "tile %d chunk %d ID %d: signature %04x of vector %x is not the XOR of "
+                    "the signatures of the %d stored vectors that XOR to it: %s" % (
+                        tile, chunk, vid, sigs[vid], content, len(against),
+                        ["%x:%04x" % pair for pair in against]))
             assert self.vector(tile, chunk, 0) == 0, "ID 0 is not the empty vector"
 
     def snapshot(self, tiles):
@@ -842,6 +845,20 @@ async def lane_metadata_injection_selects_tile(dut):
     await bench.insert(1, 7, host_rule(3))
     await bench.insert(0, 6, host_rule(4))
     assert bench.inject_applied is not None, "injection not applied by the tile 0 insert"
+
+
+# The engine's slot signature constants, copied from its package, only to
+# pick slots whose signatures collide. The cases that use them check the
+# collision on the stored signatures.
+def engine_slot_signature(slot):
+    mix = ((slot + 1) * 0x9E3779B1) & 0xFFFFFFFF
+    mix ^= mix >> 15
+    mix = (mix * 0x85EBCA6B) & 0xFFFFFFFF
+    sig = (mix >> 16) ^ (mix & 0xFFFF)
+    return sig or 1
+
+
+SLOT_SIGNATURES = [engine_slot_signature(slot) for slot in range(256)]
 
 
 def colliding_slots():

@@ -162,3 +162,36 @@ def test_models_agree_on_purges():
     assert {unit.DONE_STALE, unit.NO_VECTOR_SPACE, unit.BOUNDARY_IN_USE} <= statuses, statuses
     assert decided_by_order, "no partial purge skipped a vector and cleaned a later one"
 
+
+def test_signature_system_finds_nonlinear_signatures():
+    """Signatures from a random table of slot constants always agree, and one
+    stored signature off by one bit is found once its vector depends on
+    earlier ones."""
+    import random
+    import sys
+    sys.path.insert(0, str(ENGINE_DIR))
+    from engine_model import SignatureSystem
+
+    rng = random.Random("signature_system")
+    constants = [rng.getrandbits(16) for _ in range(256)]
+
+    def signature(vector):
+        sig = 0
+        for slot in range(256):
+            if vector >> slot & 1:
+                sig ^= constants[slot]
+        return sig
+
+    system = SignatureSystem()
+    vectors = [rng.getrandbits(256) & rng.getrandbits(256) for _ in range(300)]
+    for vector in vectors:
+        assert system.add(vector, signature(vector)) is None
+    assert system.add(0, 0) is None
+    assert system.add(0, 1) == []
+    bad = vectors[5] ^ vectors[9] ^ vectors[200]
+    against = system.add(bad, signature(bad) ^ 0x0100)
+    assert against, "a signature one bit off was taken"
+    combined = 0
+    for vector, _ in against:
+        combined ^= vector
+    assert combined == bad
