@@ -24,6 +24,7 @@ from engine_model import (
     OP_MODIFY_ACTION,
     OP_READ_COUNTERS,
     OP_REMOVE_BOUNDARY,
+    PROFILE_DISABLED,
     PROFILE_IPV4,
     PROFILE_IPV6,
     SLOT_EMPTY,
@@ -1923,3 +1924,77 @@ async def walk_step_meets_command(dut):
     assert bench.snapshot([0]) == before, "refused inserts changed tables or counts"
     bench.check_tile(0)
     assert reports.totals(0) == (0, 0), "reports: %s" % reports.seen
+
+
+async def arm_engine_injection(bench, table, flip_mask):
+    """Arm one injection into an engine table and disarm it on the engine's
+    done pulse."""
+    bench.inject_applied = None
+    bench.dut.inject.value = ((1 << (12 + INJECT_TILE_W)) | (table << (8 + INJECT_TILE_W)) |
+                              flip_mask)
+    cocotb.start_soon(bench.watch_injection(DONE_ENGINE))
+
+
+def profile_reports(reports, cycle):
+    found = [r for r in reports.since(cycle) if r["table"] == TBL_PROFILE]
+    return (sum(r["corr_count"] for r in found), sum(r["uncorr_count"] for r in found))
+
+
+async def profile_step(bench, reports, bank, uncorrectable):
+    mark = bench.cycle
+    step = await walk_step(bench, TBL_PROFILE, bank)
+    await ClockCycles(bench.dut.clk, 2)
+    assert (step["corrected"], step["uncorrectable"]) == (0, uncorrectable), (
+        "profile bank %d step: answered (corrected, uncorrectable) (%d, %d), expected (0, %d)" % (
+            bank, step["corrected"], step["uncorrectable"], uncorrectable))
+    assert reports.totals(mark) == (0, 0), "profile bank %d step logged %s" % (
+        bank, reports.since(mark))
+
+
+@cocotb.test()
+async def walk_profile_steps(dut):
+    """A single-bit error in a profile word is logged once when it appears
+    and corrected, so no profile step finds it. An uncorrectable profile
+    word is logged once when it appears, and every step of its bank then
+    counts it without logging it again, until a gang command rewrites it."""
+    bench = Bench(dut)
+    await bench.start()
+    reports = EngineReports(bench)
+    await bench.insert(1, 5, host_rule(9))
+    await bench.commit()
+
+    # Single-bit error in the profile word of tile 1
+    await arm_engine_injection(bench, TBL_PROFILE, 0x01)
+    mark = bench.cycle
+    await bench.profile(1, PROFILE_IPV4, False)
+    assert bench.inject_applied is not None, "profile injection not applied"
+    await ClockCycles(dut.clk, 4)
+    assert profile_reports(reports, mark) == (1, 0), "single-bit profile error reported %s" % (
+        reports.since(mark),)
+    for bank in range(2):
+        await profile_step(bench, reports, bank, 0)
+
+    # Double-bit error in the profile word of tile 2
+    await arm_engine_injection(bench, TBL_PROFILE, 0x03)
+    mark = bench.cycle
+    await bench.profile(2, PROFILE_DISABLED, False)
+    assert bench.inject_applied is not None, "profile injection not applied"
+    await ClockCycles(dut.clk, 4)
+    assert profile_reports(reports, mark) == (0, 1), "double-bit profile error reported %s" % (
+        reports.since(mark),)
+    shadow = bench.shadow_bank()
+    for bank in (shadow, 1 - shadow, shadow):
+        await profile_step(bench, reports, bank, int(bank == shadow))
+
+    # Insert refused, then the gang command rewrites the word
+    before = bench.snapshot([2])
+    status, _, _ = await bench.command(host_rule(3).words(OP_INSERT, 512 + 4))
+    assert status == UNCORRECTABLE, "insert on the bad profile: %s" % STATUS_NAMES.get(status)
+    assert bench.snapshot([2]) == before, "a refused insert changed tables or counts"
+    await bench.profile(0, PROFILE_IPV4, True)
+    for bank in range(2):
+        await profile_step(bench, reports, bank, 0)
+    await bench.insert(2, 4, host_rule(3))
+    await bench.commit()
+    for tile in range(3):
+        bench.check_tile(tile)

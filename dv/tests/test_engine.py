@@ -49,6 +49,7 @@ GROUPS = {
     "walk_step_times": ["walk_step_times"],
     "walk_waits_for_commands": ["walk_step_waits_for_commands"],
     "walk_meets_command": ["walk_step_meets_command"],
+    "walk_profile_steps": ["walk_profile_steps"],
 }
 
 # Failing groups kept in the suite, with the reason
