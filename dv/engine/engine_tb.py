@@ -1998,3 +1998,66 @@ async def walk_profile_steps(dut):
     await bench.commit()
     for tile in range(3):
         bench.check_tile(tile)
+
+
+async def timed_commit(bench):
+    """Commit through timed_command, then (status, cycles to the pop, cycles
+    to the completion, cycles to the end of the resync), all from the cycle
+    it was raised."""
+    bench.model.commit()
+    raised = bench.cycle
+    status, popped, completed = await timed_command(bench, simple_words(OP_COMMIT, 0))
+    idle = await wait_engine_idle(bench)
+    return status, popped, completed, idle - raised
+
+
+@cocotb.test()
+async def walk_step_meets_commit(dut):
+    """A step over a lane 3 word with a single-bit error is met by a commit
+    raised 0 to 8 cycles after it. The commit and its resync take exactly
+    the cycles of a commit with no step, and the word ends corrected with
+    the counts the tables give."""
+    bench = Bench(dut)
+    await bench.start()
+    reports = EngineReports(bench)
+    for slot in range(4):
+        await bench.insert(0, slot, host_rule(slot + 1))
+    await bench.commit()
+
+    async def flip(slot):
+        bench.arm_injection(TBL_LANE_META, 0, 0x01)
+        await bench.insert(0, slot, host_rule(slot + 1))
+        assert bench.inject_applied is not None, "lane metadata injection not applied"
+        await ClockCycles(dut.clk, 10)
+
+    # Reference timing with no step
+    reference = []
+    for slot in (10, 11):
+        await flip(slot)
+        reference.append(await timed_commit(bench))
+        await ClockCycles(dut.clk, 10)
+    assert reference[0] == reference[1], "commit timing differs without a step: %s" % reference
+    assert reference[0][0] == DONE, "commit status %s" % STATUS_NAMES.get(reference[0][0])
+    dut._log.info("commit: pop after %d, completion after %d, resync over after %d cycles",
+                  *reference[0][1:])
+
+    for index, offset in enumerate((0, 1, 2, 3, 5, 8)):
+        await flip(20 + index)
+        step = cocotb.start_soon(walk_step(bench, TBL_LANE_META, (3 << 6) | 0))
+        if offset:
+            await ClockCycles(dut.clk, offset)
+        got = await timed_commit(bench)
+        answer = await step
+        assert got == reference[0], (
+            "commit raised %d cycles after the step: (status, pop, completion, resync) %s, "
+            "without a step %s" % (offset, got, reference[0]))
+        assert answer["uncorrectable"] == 0 and answer["corrected"] <= 1, "step %s" % answer
+        dut._log.info("commit raised %d cycles after the step: step answered %s", offset, answer)
+        await ClockCycles(dut.clk, 10)
+        for vec_id in range(2):
+            await lane_step(bench, reports, 3, vec_id, 0, 0)
+        bench.check_tile(0)
+    assert sum(r["uncorr_count"] for r in reports.seen) == 0, "uncorrectable reports %s" % (
+        reports.seen,)
+    for r in reports.seen:
+        assert r["table"] == TBL_LANE_META, "report of table %d" % r["table"]

@@ -50,6 +50,7 @@ GROUPS = {
     "walk_waits_for_commands": ["walk_step_waits_for_commands"],
     "walk_meets_command": ["walk_step_meets_command"],
     "walk_profile_steps": ["walk_profile_steps"],
+    "walk_meets_commit": ["walk_step_meets_commit"],
 }
 
 # Failing groups kept in the suite, with the reason
