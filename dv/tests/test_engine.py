@@ -44,12 +44,22 @@ GROUPS = {
     ],
     "engine_copy_rebuild": ["engine_copy_rebuild"],
     "lane_metadata_rebuild": ["lane_metadata_rebuild"],
+    "walk_single_bit": ["walk_single_bit_lane_metadata"],
+    "walk_double_bit": ["walk_double_bit_lane_metadata"],
+    "walk_step_times": ["walk_step_times"],
+    "walk_waits_for_commands": ["walk_step_waits_for_commands"],
+    "walk_meets_command": ["walk_step_meets_command"],
+    "walk_profile_steps": ["walk_profile_steps"],
+    "walk_meets_commit": ["walk_step_meets_commit"],
 }
 
 # Failing groups kept in the suite, with the reason
 KNOWN_ISSUES = {
     "lane_metadata_rebuild": "inserts retried every 100 cycles stop the rebuild each time, "
                              "so the tile takes commands only after more than 5,000 cycles",
+    "walk_step_times": "a lane-metadata step over a word with a single-bit error answers 5 cycles "
+                       "after the request, past the 2 + 2 L = 4 cycles of a step of a "
+                       "one-tile lane (clean steps take 3)",
 }
 
 
@@ -153,3 +163,37 @@ def test_models_agree_on_purges():
             assert vectors == entries, f"step {step}: chunk {chunk} vectors differ"
     assert {unit.DONE_STALE, unit.NO_VECTOR_SPACE, unit.BOUNDARY_IN_USE} <= statuses, statuses
     assert decided_by_order, "no partial purge skipped a vector and cleaned a later one"
+
+
+def test_signature_system_finds_nonlinear_signatures():
+    """Signatures from a random table of slot constants always agree, and one
+    stored signature off by one bit is found once its vector depends on
+    earlier ones."""
+    import random
+    import sys
+    sys.path.insert(0, str(ENGINE_DIR))
+    from engine_model import SignatureSystem
+
+    rng = random.Random("signature_system")
+    constants = [rng.getrandbits(16) for _ in range(256)]
+
+    def signature(vector):
+        sig = 0
+        for slot in range(256):
+            if vector >> slot & 1:
+                sig ^= constants[slot]
+        return sig
+
+    system = SignatureSystem()
+    vectors = [rng.getrandbits(256) & rng.getrandbits(256) for _ in range(300)]
+    for vector in vectors:
+        assert system.add(vector, signature(vector)) is None
+    assert system.add(0, 0) is None
+    assert system.add(0, 1) == []
+    bad = vectors[5] ^ vectors[9] ^ vectors[200]
+    against = system.add(bad, signature(bad) ^ 0x0100)
+    assert against, "a signature one bit off was taken"
+    combined = 0
+    for vector, _ in against:
+        combined ^= vector
+    assert combined == bad
