@@ -705,6 +705,16 @@ def reads_rule_vectors(rule):
     return depends
 
 
+def reads_rule_vector(rule, chunk):
+    """Predicate: the header reads the vector that holds the rule's slot bit
+    in one chunk of the rule's tile."""
+    def depends(fields, bank, model):
+        values = header_chunks(fields, bank)
+        return chunk < len(values) and _covers(chunk_cover(rule, chunk, False, bank),
+                                               values[chunk])
+    return depends
+
+
 def in_bank(bank_index):
     """Predicate: the header is classified under the given bank."""
     def depends(fields, bank, model):
@@ -726,6 +736,7 @@ class ErrorModel(Model):
         self.bad_action_pending = False
         self.bad_profile_pending = False
         self.bad_metadata_pending = False
+        self.bad_vector_pending = False
 
     def reset(self):
         super().reset()
@@ -733,6 +744,7 @@ class ErrorModel(Model):
         self.bad_profiles = set()
         self.active_bad_profiles = set()
         self.bad_metadata = set()
+        self.bad_vector_tiles = set()
 
     def error_result(self, bank=None, epoch=None):
         bank = self.active if bank is None else bank
@@ -797,7 +809,7 @@ class ErrorModel(Model):
         rule_id = (words[0] >> 16) & 0xFFF
         if self.needs_bad_profile(words):
             return self.refuse(words)
-        if self.meets_bad_metadata(words):
+        if self.meets_bad_metadata(words) or self.meets_bad_vector(words):
             return self.refuse_on_metadata(words)
         bad_action = self.bad_action_pending and opcode in (Op.INSERT, Op.MODIFY_ACTION)
         if bad_action:
@@ -810,12 +822,16 @@ class ErrorModel(Model):
             tiles = self.gang_tiles(rule_id // SLOTS) if words[1] >> 2 & 1 \
                 else [rule_id // SLOTS]
             self.bad_profiles -= set(tiles)
+            self.bad_vector_tiles -= set(tiles)
             if self.bad_profile_pending:
                 self.bad_profile_pending = False
                 self.bad_profiles.add(min(tiles))
         if self.bad_metadata_pending and opcode == Op.INSERT and expected.status == Status.DONE:
             self.bad_metadata_pending = False
             self.bad_metadata |= set(self.target_tiles(self.shadow, rule_id // SLOTS))
+        if self.bad_vector_pending and opcode == Op.INSERT and expected.status == Status.DONE:
+            self.bad_vector_pending = False
+            self.bad_vector_tiles |= set(self.target_tiles(self.shadow, rule_id // SLOTS))
         if opcode == Op.COMMIT:
             # The resync copies the new active words, errors included, into
             # the other bank, so both banks then hold the bad profiles
@@ -830,6 +846,18 @@ class ErrorModel(Model):
             return False
         tile = rule_id // SLOTS
         return bool(self.bad_metadata & set(self.target_tiles(self.shadow, tile)))
+
+    def meets_bad_vector(self, words):
+        """A delete in a tile whose shadow bank references an uncorrectable
+        vector. A purge reads every vector the shadow bank references. An
+        insert reads only the vectors of its own entries, which the model does
+        not track, so the tests insert nothing into such a tile."""
+        opcode = words[0] & 0xF
+        rule_id = (words[0] >> 16) & 0xFFF
+        if opcode != Op.DELETE or not self.is_tile_rule(rule_id):
+            return False
+        tile = rule_id // SLOTS
+        return bool(self.bad_vector_tiles & set(self.target_tiles(self.shadow, tile)))
 
     def refuse_on_metadata(self, words):
         """The checks before the table reads still apply. An insert that

@@ -27,6 +27,7 @@ TESTS = [
     "ChunkEngineDoubleTest",
     "ChunkEngineRereadTest",
     "VectorMidUpdateTest",
+    "PurgeVectorDoubleTest",
     "LaneMetadataSingleTest",
     "LaneMetadataDoubleTest",
     "SlotLookupSingleTest",

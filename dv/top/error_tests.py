@@ -17,8 +17,8 @@ from env.commands import (
     ipv4_address, modify_image, prefix, profile_image, remove_boundary_image, status_name,
     tcam_rule)
 from env.model import (
-    TILE_CHUNKS, Bank, ErrorWindow, header_chunks, reads_chunk_words, rule_chunk_words,
-    tile_rule_matches)
+    TILE_CHUNKS, Bank, ErrorWindow, header_chunks, reads_chunk_words, reads_rule_vector,
+    rule_chunk_words, tile_rule_matches)
 from env.scoreboard import (
     NOTE_BAD_ACTION, NOTE_BAD_COMPLETION, NOTE_BAD_IMAGE, NOTE_BAD_METADATA, NOTE_BAD_PROFILE,
     NOTE_MAY_REFUSE, NOTE_MAY_STALE, NOTE_METADATA_REBUILT,
@@ -212,13 +212,15 @@ def uses_default(fields, bank, model):
 # ============================================================================
 
 class ErrorEnv(TopEnv):
+    scoreboard_class = ErrorScoreboard
+
     def build_phase(self):
         self.dut = cocotb.top
         self.clock = CycleClock(self.dut, CLOCK_NS)
         self.sequencer = uvm_sequencer("sequencer", self)
         self.driver = HeaderDriver("driver", self)
         self.monitor = ResultMonitor("monitor", self)
-        self.scoreboard = ErrorScoreboard("scoreboard", self)
+        self.scoreboard = self.scoreboard_class("scoreboard", self)
 
 
 class ErrorTest(TopTest):
@@ -227,9 +229,10 @@ class ErrorTest(TopTest):
     watchdog_cycles = 300000
     traffic_seed = "error_traffic"
     make_header = staticmethod(mixed_header)
+    env_class = ErrorEnv
 
     def build_phase(self):
-        self.env = ErrorEnv("env", self)
+        self.env = self.env_class("env", self)
         self.num_tiles = int(os.environ.get("DACL_NUM_TILES", "3"))
         self.tcam_entries = int(os.environ.get("DACL_TCAM_ENTRIES", "16"))
 
@@ -791,6 +794,125 @@ class VectorMidUpdateTest(ErrorTest):
         await self.cycles(300)
         await self.stop_traffic()
         await self.settle()
+
+
+# ============================================================================
+# Purge over an uncorrectable vector
+# ============================================================================
+
+NOTE_BAD_VECTOR = "writes an uncorrectable vector"
+
+OTHER_SRC_PORTS = (SRC_PORT + 1, 0xFFFF)
+OTHER_DST_PORTS = (DST_PORT + 1, 0xFFFF)
+OTHER_META = (10 << 10) | 3
+OTHER_META_MASK = 0xFCFF
+
+
+def other_rule(action=0x6B01, priority=6):
+    """IPv4 rule on tile 0 that shares no chunk value with the exact rule."""
+    return Rule(priority=priority, action=action,
+                src_addr=(ipv4_address("11.9.8.7"), 0xFFFFFFFF),
+                dst_addr=(ipv4_address("30.1.2.3"), 0xFFFFFFFF),
+                src_port=OTHER_SRC_PORTS, dst_port=OTHER_DST_PORTS,
+                protocol=(6, 0xFF), meta=(OTHER_META, OTHER_META_MASK))
+
+
+def other_header():
+    # SYN and ACK fall outside the rule's metadata mask
+    return headers.ipv4(src="11.9.8.7", dst="30.1.2.3", l4="tcp", sport=5000, dport=6000,
+                        dscp=10, in_port=3, name="other")
+
+
+def purge_header(rng):
+    draw = rng.random()
+    if draw < 0.3:
+        return exact_header()
+    if draw < 0.6:
+        return other_header()
+    if draw < 0.7:
+        return near_miss_header(rng)
+    return background_header(rng)
+
+
+class VectorErrorScoreboard(ErrorScoreboard):
+    def execute_command(self, model, record):
+        if NOTE_BAD_VECTOR in record.notes:
+            model.bad_vector_pending = True
+        return super().execute_command(model, record)
+
+
+class VectorErrorEnv(ErrorEnv):
+    scoreboard_class = VectorErrorScoreboard
+
+
+@pyuvm.test()
+class PurgeVectorDoubleTest(ErrorTest):
+    """Delete whose purge reads an uncorrectable vector, under traffic. The
+    bad vector is written by a second rule's insert into the shadow bank
+    only, so no header reads it before the commit, and the delete's purge,
+    which reads every vector of the shadow bank, is the first read. The
+    delete clears the record and leaves the slot stale with DONE_STALE, the
+    tables unchanged and the interrupt raised. Until a profile command
+    clears the tile, headers reading the vector get the error result."""
+
+    env_class = VectorErrorEnv
+    make_header = staticmethod(purge_header)
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.run_commit()
+        await self.cycles(200)
+
+        # Bad vector in the shadow bank only
+        await self.inject(TABLE_VECTOR, DOUBLE, tile=0)
+        record = await self.run(insert_image(10, other_rule()))
+        record.notes.append(NOTE_BAD_VECTOR)
+        expect_status(record, Status.DONE)
+        await self.wait_disarmed()
+        await self.cycles(200)
+        await self.expect_clean()
+
+        # Purge meets the bad vector
+        expect_status(await self.run(delete_image(9)), Status.DONE_STALE)
+        state = await self.expect_uncorrectable(TABLE_VECTOR)
+        check_tile_address(state.uncorr_log, TABLE_VECTOR, self.chunk_values())
+        chunk = (state.uncorr_log >> 8) & 0xF
+        self.logger.info(f"purge read the bad vector {state.uncorr_log & 0x3F} of chunk {chunk}")
+        await self.clear_errors()
+        await self.cycles(200)
+        await self.expect_clean()
+        stale = await self.run_commit()
+        await self.cycles(400)
+
+        # Stale slots: each delete purges again and meets the vector again
+        expect_status(await self.run(delete_image(9)), Status.DONE_STALE)
+        expect_status(await self.run(delete_image(10)), Status.DONE_STALE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.expect_uncorrectable(TABLE_VECTOR)
+
+        # Profile command clears the tile
+        expect_status(await self.run(profile_image(0, PROFILE_IPV4)), Status.DONE)
+        cleared = await self.run_commit()
+        self.add_window(ErrorWindow("bad vector of the stale batch", stale, cleared - 1,
+                                    depends=reads_rule_vector(other_rule(), chunk),
+                                    certain=True))
+        await self.cycles(300)
+        await self.clear_errors()
+        expect_status(await self.run(delete_image(9)), Status.SLOT_EMPTY)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        expect_status(await self.run(insert_image(10, other_rule())), Status.DONE)
+        await self.run_commit()
+        await self.cycles(400)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+        for name in ("exact", "other"):
+            assert self.headers_between(stale, cleared - 1, lambda a: a.header.name == name), \
+                f"no {name} header between the stale commit and the clearing commit"
 
 
 # ============================================================================
