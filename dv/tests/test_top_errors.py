@@ -38,6 +38,7 @@ TESTS = [
     "TcamSingleTest",
     "TcamDoubleTest",
     "TcamValidBitTest",
+    "TcamValidBitCommitTest",
     "BoundarySingleTest",
     "BoundaryDoubleTest",
     "ProfileSingleTest",
@@ -49,6 +50,8 @@ TESTS = [
     "ActionWordScrubTest",
     "ChunkLookupScrubTest",
     "VectorScrubTest",
+    "ChunkEngineScrubTest",
+    "DefaultActionScrubTest",
     "LaneMetadataScrubTest",
     "LaneMetadataRebuildTest",
     "ProfileScrubSingleTest",
@@ -66,6 +69,9 @@ KNOWN_ISSUES = {
                              "scrub walk repaired the word",
     "ProfileScrubSingleTest": "the profile word corrects a single-bit error by itself, so the "
                               "scrub walk finds none and SCRUB_ERRORS stays 0",
+    "DefaultActionScrubTest": "the default action reports a single-bit error once when it is "
+                              "written and corrects it by itself, so the action walk finds none "
+                              "and SCRUB_ERRORS stays 0",
 }
 
 

@@ -1214,6 +1214,41 @@ class TcamValidBitTest(ErrorTest):
         assert not cycles, f"error results from a shadow bank upset, first at cycle {cycles[0]}"
 
 
+@pyuvm.test()
+class TcamValidBitCommitTest(ErrorTest):
+    """Single-bit upset in the shadow valid bit of a deny TCAM entry, written
+    by a modify action and committed at once, so the commit may make the
+    upset bank active before the repair. Headers may get the error result for
+    at most the repair window, then the deny with the new action, and never
+    a missed deny without the error flag."""
+
+    make_header = staticmethod(lambda rng: background_header(random.Random(1))
+                               if rng.random() < 0.6 else background_header(rng))
+
+    async def body(self):
+        await self.setup_rules()
+        deny = tcam_rule(1, 0x0001, src_addr=prefix(ipv4_address("198.51.100.0"), 24),
+                         protocol=(6, 0xFF))
+        expect_status(await self.run(insert_image(3072 + 6, deny)), Status.DONE)
+        await self.run_commit()
+        self.start_traffic(gaps=(0,))
+        await self.cycles(100)
+        await self.inject(TABLE_TCAM, TCAM_VALID_BIT, data=True)
+        modify = await self.push(modify_image(3072 + 6, 0x0003))
+        commit = await self.push(commit_image())
+        await self.drain_commands()
+        expect_status(modify, Status.DONE)
+        expect_status(commit, Status.DONE)
+        await self.wait_disarmed()
+        self.add_window(ErrorWindow("TCAM valid bit repair", modify.push_cycle,
+                                    commit.pop_cycle + REPAIR_WINDOW, by_cycle=True))
+        await self.cycles(600)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_corrected(TABLE_TCAM, error_results=True)
+        check_repair_window(self, modify, "TCAM valid bit")
+
+
 # ============================================================================
 # Port boundaries
 # ============================================================================
@@ -1480,12 +1515,15 @@ class ScrubRepairTest(ScrubTest):
 
     table = TABLE_ACTION
 
+    def write(self):
+        return insert_image(9, exact_rule())
+
     async def body(self):
         await self.setup_rules()
         self.start_traffic(gaps=(0, 2, 4))
         await self.cycles(100)
         await self.inject(self.table, SINGLE, tile=0)
-        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        expect_status(await self.run(self.write()), Status.DONE)
         await self.wait_disarmed()
         await self.run_commit()
         await self.cycles(300)
@@ -1521,6 +1559,52 @@ class VectorScrubTest(ScrubRepairTest):
     """Scrub repair of a single-bit error in a vector."""
 
     table = TABLE_VECTOR
+
+
+@pyuvm.test()
+class ChunkEngineScrubTest(ScrubTest):
+    """Single-bit error in an engine-copy chunk word, left until two scrub
+    passes have walked E and corrected it in place, so the next walks of the
+    engine over the word report nothing."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic(gaps=(0, 2, 4))
+        await self.cycles(100)
+        await self.inject(TABLE_CHUNK_E, SINGLE, tile=0)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+        await self.host.write(REG_SCRUB_ERRORS, 0)
+        await self.enable_scrubber()
+        await self.wait_passes(2, 8 * scrub_pass_limit(self.num_tiles, self.tcam_entries))
+        await self.host.write(REG_SCRUB_CONTROL, 0)
+        found = await self.host.read(REG_SCRUB_ERRORS)
+        assert found & 0xFFFF >= 1 and found >> 16 == 0, \
+            f"SCRUB_ERRORS {found:#010x} after two passes over a single-bit error"
+        state = await self.expect_corrected(TABLE_CHUNK_E)
+        check_tile_address(state.corr_log, TABLE_CHUNK_E, self.chunk_values())
+
+        # Walks over the repaired words
+        await self.clear_errors()
+        expect_status(await self.run(insert_image(10, exact_rule(action=0x5A03, priority=3,
+                                                                 protocol=6))), Status.DONE)
+        expect_status(await self.run(delete_image(9)), Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+
+@pyuvm.test()
+class DefaultActionScrubTest(ScrubRepairTest):
+    """Scrub repair of a single-bit error in the default action, which the
+    action RAM walk visits after the two columns."""
+
+    table = TABLE_DEFAULT
+
+    def write(self):
+        return modify_image(DEFAULT_RULE, 0x0705)
 
 
 class EngineWalkTest(ScrubTest):
