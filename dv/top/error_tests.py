@@ -57,6 +57,12 @@ INJECT_DATA = 1 << 1
 # specification, and the polling of the error registers on top
 METADATA_REBUILD_LIMIT = 2300 + 100
 
+# Rebuild under a stream of commands, from the cycle the word is held, under
+# saturated input. The command running when the engine stops taking
+# commands adds at most one landing time.
+METADATA_HELD_LIMIT = 3324
+RETRY_INTERVAL = 100
+
 # Flop-table repair window and sweep period. The sweep period is the
 # specification's limit. The repair window is not yet stated in cycles, so
 # the plan's few cycles are read as at most 16.
@@ -1737,6 +1743,74 @@ class LaneMetadataRebuildTest(ErrorTest):
             "ERR_CORR_LOG, " + text
         check_lane_address(state.corr_log)
         await self.clear_errors()
+
+
+@pyuvm.test()
+class LaneMetadataRetryTest(LaneMetadataRebuildTest):
+    """Double-bit error in the lane metadata of tile 0, met by an insert that
+    the host pushes again every 100 cycles under traffic. Refused retries
+    keep the rebuild's progress, so the word is rebuilt within the bound
+    under a stream of commands, the first retry after it is taken, and every
+    later status and result follows the model."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject_metadata(insert_image(9, exact_rule()))
+
+        # Retries until the insert is taken
+        image = insert_image(10, exact_rule(action=0x5A03, priority=3, protocol=6))
+        rebuild_limit = METADATA_HELD_LIMIT + LANDING_LIMIT
+        start = None
+        rebuilt = None
+        refused = 0
+        while True:
+            record = await self.run(image)
+            start = record.push_cycle if start is None else start
+            if record.completion and record.completion.status == Status.DONE:
+                break
+            expect_status(record, Status.UNCORRECTABLE)
+            refused += 1
+            assert rebuilt is None, (f"insert pushed at cycle {record.push_cycle} refused after "
+                                     f"the rebuild was logged at cycle {rebuilt}")
+            assert self.clock.cycle - start <= rebuild_limit + RETRY_INTERVAL, \
+                f"insert still refused {self.clock.cycle - start} cycles after the first push"
+            while self.clock.cycle < record.push_cycle + RETRY_INTERVAL:
+                if rebuilt is None and await self.host.read(Reg.ERR_COUNTS) & 0xFFFF:
+                    rebuilt = self.clock.cycle
+                await self.cycles(1)
+        record.notes.append(NOTE_METADATA_REBUILT)
+        taken = record.pop_cycle - start
+        seen = f"{rebuilt - start}" if rebuilt is not None else "not seen before the insert"
+        self.logger.info(f"MEASURED lane metadata rebuild under retries every {RETRY_INTERVAL} "
+                         f"cycles: logged {seen} cycles after the first push, insert taken "
+                         f"after {taken} cycles and {refused} refusals (limit {rebuild_limit})")
+        assert rebuilt is None or rebuilt - start <= rebuild_limit, \
+            f"rebuild logged {rebuilt - start} cycles after the first push"
+        assert taken <= rebuild_limit + RETRY_INTERVAL + LANDING_LIMIT, \
+            f"insert taken {taken} cycles after the first push"
+
+        state = await self.error_state()
+        text = state.describe()
+        assert state.irq_status & IRQ_UNCORRECTABLE and state.uncorrectable >= 1, \
+            "uncorrectable read not reported, " + text
+        assert log_valid(state.uncorr_log) and log_table(state.uncorr_log) == TABLE_LANE_META, \
+            "ERR_UNCORR_LOG, " + text
+        assert state.irq_status & IRQ_CORRECTABLE and state.corrected == TILE_CHUNKS, \
+            f"rebuild of {TILE_CHUNKS} lanes not counted as corrected, " + text
+        assert log_valid(state.corr_log) and log_table(state.corr_log) == TABLE_LANE_META, \
+            "ERR_CORR_LOG, " + text
+
+        # Rebuilt words: the next commands on the tile report nothing
+        await self.run_commit()
+        await self.clear_errors()
+        expect_status(await self.run(delete_image(9)), Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
 
 
 class ProfileScrubTest(EngineWalkTest):
