@@ -197,7 +197,7 @@ repository.
      - The record stays cleared, the slot is left stale, the completion is
        ``DONE_STALE`` and the interrupt is raised.
      - ``vector_double_error`` and ``lane_metadata_double_error`` in
-       ``test_engine.py``. Top-level test not yet written.
+       ``test_engine.py``, and ``PurgeVectorDoubleTest`` (top level).
    * - R-20
      - Action column and counter generation are moved to a RAM that every
        lookup reads, so the resync cannot copy them through its busy port
@@ -218,7 +218,7 @@ repository.
      - Repair and sweep leave a table alone while a resync runs on it, and
        a write-back is dropped if either copy was written after the read.
        The same holds for the L and E copies of chunk tables.
-     - ``ResyncInjectionTest`` (top level, failing, known issues). The unit
+     - ``ResyncInjectionTest`` (top level). The unit
        tests of ``test_tile.py`` drop write-backs during a resync and after
        a newer write.
    * - R-22
@@ -228,7 +228,7 @@ repository.
      - High
      - Every header depends on every TCAM entry, whatever its valid and
        type bits.
-     - ``TcamValidBitTest`` (top level, failing, known issues) and the TCAM
+     - ``TcamValidBitTest`` and ``TcamValidBitCommitTest`` (top level) and the TCAM
        unit tests of bad flags on invalid entries (``test_edge.py``)
    * - R-23
      - One correctable upset in a boundary or TCAM entry turns every header

@@ -1641,8 +1641,8 @@ class EngineWalkTest(ScrubTest):
 @pyuvm.test()
 class LaneMetadataScrubTest(EngineWalkTest):
     """Single-bit error in the lane metadata of an insert, found by the
-    engine walk and corrected in place, so the next command on the tile
-    reports nothing."""
+    engine walk and corrected in place, so once the pass has ended the next
+    command on the tile reports nothing."""
 
     async def body(self):
         await self.setup_rules()
@@ -1654,6 +1654,12 @@ class LaneMetadataScrubTest(EngineWalkTest):
         await self.scrub_until_found()
         state = await self.expect_corrected(TABLE_LANE_META)
         check_lane_address(state.corr_log)
+
+        # The insert put the flip into all 13 lanes and a step checks one
+        # lane, so the pass that found the first word runs to its end
+        await self.enable_scrubber()
+        await self.wait_passes(1, 2 * scrub_pass_limit(self.num_tiles, self.tcam_entries) + 200)
+        await self.host.write(REG_SCRUB_CONTROL, 0)
 
         await self.clear_errors()
         expect_status(await self.run(insert_image(10, exact_rule(action=0x5A03, priority=3,
