@@ -485,8 +485,8 @@ counters and queues are not written by a resync and ignore it.
 11 Update engine units
 ======================
 
-``dacl_update_engine`` holds the lane generate loop, the profile store, the
-table sequencer and the wiring between the units below. Its ports are
+``dacl_update_engine`` holds the lane generate loop, the profile store and
+the wiring between the units below. Its ports are
 those of its instance in ``dacl_top``. The units it instantiates are listed
 in the following table.
 
@@ -524,8 +524,12 @@ in the following table.
    * - ``dacl_update_lane_config``
      - Key chunk value, mask and range mode of every lane for the current
        command
+   * - ``dacl_update_tile_port``
+     - Chunk-table and vector ports of the engine to the tiles, shared by the
+       table sequencer and the lane metadata rebuild
    * - ``dacl_update_table_seq``
      - Chunk-table passes (walk, rewrite, resync copy, clear, scan and shift)
+       (instantiated in ``dacl_update_tile_port``)
    * - ``dacl_update_bound_scan``
      - Port chunk of every tile and the IDs captured by a boundary scan
        (instantiated in ``dacl_update_bound_cmd``)
@@ -537,7 +541,7 @@ in the following table.
      - Scrub port: lane-metadata steps and profile steps
    * - ``dacl_update_rebuild``
      - Rebuild of uncorrectable lane metadata words from the chunk table and
-       the vectors
+       the vectors (instantiated in ``dacl_update_tile_port``)
 
 The lanes sit at ``g_position[p].g_chunk[c].g_lane.u_lane`` of the engine,
 their metadata RAMs at ``u_meta.g_meta_ram[h].u_meta_ram`` of each lane and

@@ -28,6 +28,7 @@ rtl/dacl_update_lane.sv
 rtl/dacl_update_scrub.sv
 rtl/dacl_update_rebuild.sv
 rtl/dacl_update_table_seq.sv
+rtl/dacl_update_tile_port.sv
 rtl/dacl_update_profile.sv
 rtl/dacl_update_lane_config.sv
 rtl/dacl_update_bound_scan.sv

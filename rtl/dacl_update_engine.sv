@@ -82,17 +82,6 @@ module dacl_update_engine
   localparam int unsigned Positions = GangTiles;
   localparam int unsigned LocalTiles = MaxGangs;
 
-  function automatic int unsigned position_tiles(input int unsigned position);
-    int unsigned count;
-    count = 0;
-    for (int unsigned local_tile = 0; local_tile < LocalTiles; local_tile++) begin
-      if (local_tile * Positions + position < NumTiles) begin
-        count++;
-      end
-    end
-    return count;
-  endfunction
-
   // ==========================================================================
   // Command image
   // ==========================================================================
@@ -139,12 +128,6 @@ module dacl_update_engine
   // ==========================================================================
   // Table sequencer
   // ==========================================================================
-
-  logic                  seq_start;
-  seq_kind_e             seq_start_kind;
-  logic [TableAddrW-1:0] seq_start_first;
-  logic [TableAddrW-1:0] seq_start_last;
-  logic                  seq_start_down;
 
   logic                  seq_done;
   logic                  seq_rsp_q;
@@ -195,15 +178,8 @@ module dacl_update_engine
   logic [IntervalW-1:0]  src_hi_q;
   logic [IntervalW-1:0]  dst_lo_q;
   logic [IntervalW-1:0]  dst_hi_q;
-  logic                  lane_load;
-  logic                  lane_vec_start;
-  logic                  lane_vec_fill;
   logic                  lane_greedy_q;
-  logic                  lane_discard;
-  logic                  lane_writeback;
-  logic                  lane_clear_shadow;
-  logic                  lane_adjust;
-  logic                  lane_resync;
+  lane_strobe_t          lane_strobe;
   logic [MaxTiles-1:0][VecIdW-1:0] adjust_inc_q;
   logic [MaxTiles-1:0][VecIdW-1:0] adjust_dec_q;
   logic                  inject_lane;
@@ -251,7 +227,7 @@ module dacl_update_engine
         end
 
         dacl_update_lane #(
-            .LaneTiles(position_tiles(position))
+            .LaneTiles((NumTiles - position + Positions - 1) / Positions)
         ) u_lane (
             .clk                       (clk),
             .rst_n                     (rst_n),
@@ -267,20 +243,20 @@ module dacl_update_engine
             .engine_lane_mask          (lane_config[position][chunk].mask),
             .engine_lane_range_lo      (lane_config[position][chunk].range_dst ? dst_lo_q : src_lo_q),
             .engine_lane_range_hi      (lane_config[position][chunk].range_dst ? dst_hi_q : src_hi_q),
-            .engine_lane_load          (lane_load && active),
+            .engine_lane_load          (lane_strobe.load && active),
             .engine_lane_walk_rsp      (active && seq_rsp_q && seq_rsp_kind_q == SEQ_WALK),
             .engine_lane_rewrite_rsp   (active && seq_rsp_q && seq_rsp_kind_q == SEQ_REWRITE),
             .engine_lane_rsp_addr      (seq_rsp_addr_q),
-            .engine_lane_vec_start     (lane_vec_start && active),
-            .engine_lane_vec_fill      (lane_vec_fill && active),
+            .engine_lane_vec_start     (lane_strobe.vec_start && active),
+            .engine_lane_vec_fill      (lane_strobe.vec_fill && active),
             .engine_lane_greedy        (lane_greedy_q),
-            .engine_lane_discard       (lane_discard && active),
-            .engine_lane_writeback     (lane_writeback && active),
-            .engine_lane_clear_shadow  (lane_clear_shadow && active),
-            .engine_lane_adjust        (lane_adjust && active),
+            .engine_lane_discard       (lane_strobe.discard && active),
+            .engine_lane_writeback     (lane_strobe.writeback && active),
+            .engine_lane_clear_shadow  (lane_strobe.clear_shadow && active),
+            .engine_lane_adjust        (lane_strobe.adjust && active),
             .engine_lane_adjust_inc    (adjust_inc_q[target_tile]),
             .engine_lane_adjust_dec    (adjust_dec_q[target_tile]),
-            .engine_lane_resync        (lane_resync),
+            .engine_lane_resync        (lane_strobe.resync),
             .tile_lane_chunk_rsp       (table_rsp),
             .lane_tile_wr_en           (lane_wr_en[position][chunk]),
             .lane_tile_wr_addr         (lane_wr_addr[position][chunk]),
@@ -358,46 +334,13 @@ module dacl_update_engine
 
   // Scrub steps and rebuilds start only while no command runs or waits, and
   // a rebuild pauses when one arrives
-  logic                                      engine_idle;
-  logic                                      engine_ready;
-  logic                                      rebuild_hold;
-  chunk_req_t [NumTiles-1:0][TileChunks-1:0] seq_chunk_req;
-  vec_req_t   [NumTiles-1:0][TileChunks-1:0] seq_vec_req;
-  logic                                      rebuild_slot_req;
-  logic       [NumTiles-1:0]                 rebuild_select;
-  chunk_req_t [NumTiles-1:0][TileChunks-1:0] rebuild_chunk_req;
-  vec_req_t   [NumTiles-1:0][TileChunks-1:0] rebuild_vec_req;
+  logic engine_idle;
+  logic engine_ready;
+  logic rebuild_hold;
+  logic rebuild_slot_req;
 
   assign engine_ready = engine_top_init_done && !engine_regs_busy;
   assign engine_idle  = engine_ready && !queue_engine_cmd_valid;
-
-  dacl_update_rebuild #(
-      .NumTiles (NumTiles)
-  ) u_rebuild (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .engine_rebuild_ready     (engine_ready),
-      .queue_rebuild_cmd_valid  (queue_engine_cmd_valid),
-      .rebuild_cmd_hold         (rebuild_hold),
-      .seq_rebuild_chunk_req    (seq_chunk_req),
-      .seq_rebuild_vec_req      (seq_vec_req),
-      .profile_rebuild_wr_en    (profile_wr_en),
-      .lane_rebuild_resync      (lane_resync),
-      .lane_rebuild_req         (lane_rebuild_req),
-      .lane_rebuild_tile        (lane_rebuild_tile),
-      .lane_rebuild_pair        (lane_rebuild_pair),
-      .rebuild_lane_write       (lane_rebuild_write),
-      .rebuild_lane_drop        (lane_rebuild_drop),
-      .rebuild_lane_count       (lane_rebuild_count),
-      .rebuild_lane_sig         (lane_rebuild_sig),
-      .rebuild_tile_select      (rebuild_select),
-      .rebuild_tile_chunk_req   (rebuild_chunk_req),
-      .tile_rebuild_chunk_rsp   (tile_engine_chunk_rsp),
-      .rebuild_tile_vec_req     (rebuild_vec_req),
-      .tile_rebuild_vec_take    (tile_engine_vec_take),
-      .tile_rebuild_vec_rsp     (tile_engine_vec_rsp),
-      .rebuild_ingress_slot_req (rebuild_slot_req)
-  );
 
   dacl_update_scrub #(
       .NumTiles (NumTiles)
@@ -427,43 +370,47 @@ module dacl_update_engine
   // ==========================================================================
 
   logic [NumTiles-1:0][TileChunks-1:0] table_select_q;
+  seq_start_t                          seq_start_any;
 
-  dacl_update_table_seq #(
+  dacl_update_tile_port #(
       .NumTiles (NumTiles)
-  ) u_table_seq (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .seq_start             (seq_start),
-      .seq_start_kind        (seq_start_kind),
-      .seq_start_first       (seq_start_first),
-      .seq_start_last        (seq_start_last),
-      .seq_start_down        (seq_start_down),
-      .seq_done              (seq_done),
-      .seq_rsp_q             (seq_rsp_q),
-      .seq_rsp_kind_q        (seq_rsp_kind_q),
-      .seq_rsp_addr_q        (seq_rsp_addr_q),
-      .shadow_bank           (shadow_bank),
-      .table_select_q        (table_select_q),
-      .lane_mode_q           (lane_mode_q),
-      .lane_active_q         (lane_active_q),
-      .lane_target_q         (lane_target_q),
-      .lane_wr_en            (lane_wr_en),
-      .lane_wr_addr          (lane_wr_addr),
-      .lane_wr_mask          (lane_wr_mask),
-      .lane_wr_data          (lane_wr_data),
-      .lane_vec_req          (lane_vec_req),
-      .engine_tile_chunk_req (seq_chunk_req),
-      .tile_engine_chunk_rsp (tile_engine_chunk_rsp),
-      .engine_tile_vec_req   (seq_vec_req)
+  ) u_tile_port (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .seq_start_any            (seq_start_any),
+      .seq_done                 (seq_done),
+      .seq_rsp_q                (seq_rsp_q),
+      .seq_rsp_kind_q           (seq_rsp_kind_q),
+      .seq_rsp_addr_q           (seq_rsp_addr_q),
+      .shadow_bank              (shadow_bank),
+      .table_select_q           (table_select_q),
+      .lane_mode_q              (lane_mode_q),
+      .lane_active_q            (lane_active_q),
+      .lane_target_q            (lane_target_q),
+      .lane_wr_en               (lane_wr_en),
+      .lane_wr_addr             (lane_wr_addr),
+      .lane_wr_mask             (lane_wr_mask),
+      .lane_wr_data             (lane_wr_data),
+      .lane_vec_req             (lane_vec_req),
+      .engine_rebuild_ready     (engine_ready),
+      .queue_rebuild_cmd_valid  (queue_engine_cmd_valid),
+      .rebuild_cmd_hold         (rebuild_hold),
+      .profile_rebuild_wr_en    (profile_wr_en),
+      .lane_rebuild_resync      (lane_strobe.resync),
+      .lane_rebuild_req         (lane_rebuild_req),
+      .lane_rebuild_tile        (lane_rebuild_tile),
+      .lane_rebuild_pair        (lane_rebuild_pair),
+      .rebuild_lane_write       (lane_rebuild_write),
+      .rebuild_lane_drop        (lane_rebuild_drop),
+      .rebuild_lane_count       (lane_rebuild_count),
+      .rebuild_lane_sig         (lane_rebuild_sig),
+      .rebuild_ingress_slot_req (rebuild_slot_req),
+      .engine_tile_chunk_req    (engine_tile_chunk_req),
+      .tile_engine_chunk_rsp    (tile_engine_chunk_rsp),
+      .engine_tile_vec_req      (engine_tile_vec_req),
+      .tile_engine_vec_take     (tile_engine_vec_take),
+      .tile_engine_vec_rsp      (tile_engine_vec_rsp)
   );
-
-  // A rebuild takes the ports of its tile
-  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_rebuild_port
-    assign engine_tile_chunk_req[tile] = rebuild_select[tile] ? rebuild_chunk_req[tile] :
-                                                                 seq_chunk_req[tile];
-    assign engine_tile_vec_req[tile]   = rebuild_select[tile] ? rebuild_vec_req[tile] :
-                                                                 seq_vec_req[tile];
-  end
 
   // ==========================================================================
   // Command units
@@ -719,27 +666,11 @@ module dacl_update_engine
   // ==========================================================================
 
   // Only the running unit drives its strobes and requests, so they are ORed
-  lane_strobe_t lane_strobe;
-  seq_start_t   seq_start_any;
-
   assign lane_strobe       = cmd_strobe | vector_strobe | bound_strobe | profile_strobe;
-  assign lane_load         = lane_strobe.load;
-  assign lane_vec_start    = lane_strobe.vec_start;
-  assign lane_vec_fill     = lane_strobe.vec_fill;
-  assign lane_discard      = lane_strobe.discard;
-  assign lane_writeback    = lane_strobe.writeback;
-  assign lane_clear_shadow = lane_strobe.clear_shadow;
-  assign lane_adjust       = lane_strobe.adjust;
-  assign lane_resync       = lane_strobe.resync;
 
   assign seq_start_any   = vector_seq_start.valid  ? vector_seq_start  :
                            bound_seq_start.valid   ? bound_seq_start   :
                            profile_seq_start.valid ? profile_seq_start : cmd_seq_start;
-  assign seq_start       = seq_start_any.valid;
-  assign seq_start_kind  = seq_start_any.kind;
-  assign seq_start_first = seq_start_any.first;
-  assign seq_start_last  = seq_start_any.last;
-  assign seq_start_down  = seq_start_any.down;
 
   assign engine_resolve_record_wr = cmd_record_wr | vector_record_wr | profile_record_wr;
   assign engine_range_req         = cmd_range_req | bound_range_req;
