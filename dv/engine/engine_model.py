@@ -53,6 +53,7 @@ class SignatureSystem:
     def __init__(self):
         self.rows = {}
         self.pairs = []
+        self.compared = 0
 
     def add(self, vector, sig):
         """Take one pair. Returns None when it agrees with the earlier pairs,
@@ -69,6 +70,7 @@ class SignatureSystem:
             vector ^= row_vector
             sig ^= row_sig
             combo ^= row_combo
+        self.compared += 1
         if sig == 0:
             return None
         return [self.pairs[i] for i in range(len(self.pairs)) if combo >> i & 1]

@@ -1925,6 +1925,11 @@ async def walk_step_meets_command(dut):
     bench.check_tile(0)
     assert reports.totals(0) == (0, 0), "reports: %s" % reports.seen
 
+    # Chunk 0 holds the XOR of the 32 one-slot vectors of chunk 3
+    dut._log.info("stored signatures compared with earlier ones: %d, rank %d",
+                  bench.signatures.compared, len(bench.signatures.rows))
+    assert bench.signatures.compared, "no stored signature was compared with earlier ones"
+
 
 async def arm_engine_injection(bench, table, flip_mask):
     """Arm one injection into an engine table and disarm it on the engine's
