@@ -2066,3 +2066,292 @@ async def walk_step_meets_commit(dut):
         reports.seen,)
     for r in reports.seen:
         assert r["table"] == TBL_LANE_META, "report of table %d" % r["table"]
+
+
+# ============================================================================
+# Lane metadata rebuild under commands
+# ============================================================================
+
+REBUILD_HOLD_AFTER = 1024
+REBUILD_HELD_LIMIT = 1824
+STREAM_LIMIT       = 300
+STREAM_PAST_END    = 3
+STREAM_FIRST_SLOT  = 20
+
+
+class CommandTrace:
+    """Pops and completions of the command port, by cycle."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.pops = []
+        self.done = []
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        dut = self.bench.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.cmd_pop.value):
+                self.pops.append(self.bench.cycle)
+            if int(dut.cpl_push.value):
+                self.done.append((self.bench.cycle, int(dut.cpl_image.value) & 0xFFFFFFFF))
+
+    def running_at(self, cycle):
+        """Completion cycle of the command running in a cycle, or None. A
+        command runs from the cycle before its pop."""
+        for pop, (done, _) in zip(self.pops, self.done):
+            if pop - 1 <= cycle < done:
+                return done
+        return None
+
+
+def rebuild_end(reports, since):
+    rebuilt = [r for r in reports.since(since) if r["corr_count"]]
+    return rebuilt[0]["cycle"] if rebuilt else None
+
+
+def check_rebuild_bound(bench, trace, reports, held, what):
+    """Rebuild end against 1,824 cycles from the held word plus the rest of
+    the command running at 1,024 pending cycles, and no pop from the end of
+    that command to the rebuild's end. Returns (end, hold start or None)."""
+    end = rebuild_end(reports, held)
+    assert end is not None, "%s: no rebuild logged" % what
+    reach = held + REBUILD_HOLD_AFTER
+    running = trace.running_at(reach)
+    hold = reach if running is None else running
+    limit = held + REBUILD_HELD_LIMIT + (hold - reach)
+    bench.dut._log.info("%s: word held by cycle %d, rebuild logged in cycle %d (%d cycles), "
+                        "limit %d", what, held, end, end - held, limit - held)
+    assert end <= limit, "%s: rebuild logged %d cycles after the word was held, limit %d" % (
+        what, end - held, limit - held)
+    if end <= reach:
+        return end, None
+
+    bench.dut._log.info("%s: hold from cycle %d, %d cycles from the hold to the rebuild's end",
+                        what, hold, end - hold)
+    assert end - hold <= REBUILD_IDLE_LIMIT, (
+        "%s: rebuild ended %d cycles after the hold, more than %d" % (
+            what, end - hold, REBUILD_IDLE_LIMIT))
+    popped = [pop for pop in trace.pops if hold < pop < end]
+    assert not popped, "%s: commands popped during the hold, in cycles %s (hold %d, end %d)" % (
+        what, popped[:5], hold, end)
+    return end, hold
+
+
+async def check_lanes_clean(bench, reports):
+    for lane in range(POSITION_LANES):
+        for vec_id in range(2):
+            await lane_step(bench, reports, lane, vec_id, 0, 0)
+
+
+def check_rebuild_reports(reports, since, what):
+    """One corrected count per lane of the position, every report naming a
+    lane of the lane metadata table."""
+    found = reports.since(since)
+    corrected = sum(r["corr_count"] for r in found)
+    assert corrected == POSITION_LANES, "%s: %d corrected counts, expected %d" % (
+        what, corrected, POSITION_LANES)
+    for r in found:
+        assert r["table"] == TBL_LANE_META and r["address"] < POSITION_LANES, (
+            "%s: report logs table %d address %d" % (what, r["table"], r["address"]))
+
+
+async def rebuild_under_retries(dut, interval):
+    """A refused insert on tile 0 retried every interval cycles: refused
+    with nothing changed until the word is rebuilt, then taken as the model
+    gives it."""
+    bench = Bench(dut)
+    await bench.start()
+    reports = EngineReports(bench)
+    trace = CommandTrace(bench)
+    await walk_setup(bench, 0x03)
+    mark = bench.cycle
+
+    rule = host_rule(8)
+    words = rule.words(OP_INSERT, 7)
+    before = bench.snapshot([0, 1])
+    expected = bench.model.insert(0, 7, rule)
+    held = None
+    attempts = []
+    while True:
+        status, _, _ = await bench.command(words)
+        attempts.append((trace.pops[-1], status))
+        if status != UNCORRECTABLE:
+            break
+        if held is None:
+            held = trace.done[-1][0]
+        assert bench.snapshot([0, 1]) == before, "a refused insert changed tables or counts"
+        assert bench.cycle - held <= REBUILD_LIMIT, (
+            "insert still refused %d cycles after the word was held" % (bench.cycle - held))
+        await ClockCycles(dut.clk, interval)
+
+    what = "retries every %d cycles" % interval
+    assert held is not None, "%s: insert over the bad word taken at once" % what
+    assert status == expected, "%s: insert after the rebuild: status %s, model %s" % (
+        what, STATUS_NAMES.get(status), STATUS_NAMES.get(expected))
+    end, _ = check_rebuild_bound(bench, trace, reports, held, what)
+    late = [pop for pop, refused in attempts[:-1] if pop >= end]
+    assert not late, "%s: inserts popped after the rebuild and refused, cycles %s" % (what, late)
+    dut._log.info("%s: %d attempts, insert taken %d cycles after the rebuild was logged",
+                  what, len(attempts), attempts[-1][0] - end)
+
+    await ClockCycles(dut.clk, 2)
+    check_rebuild_reports(reports, mark, what)
+    bench.check_tile(0)
+    bench.check_tile(1)
+    await check_lanes_clean(bench, reports)
+    await bench.delete(0, 100)
+    await bench.commit()
+    bench.check_tile(0)
+
+
+@cocotb.test()
+async def lane_metadata_rebuild_retry_20(dut):
+    await rebuild_under_retries(dut, 20)
+
+
+@cocotb.test()
+async def lane_metadata_rebuild_retry_100(dut):
+    await rebuild_under_retries(dut, 100)
+
+
+def other_tile_command(bench, index):
+    """Inserts on tiles 1 and 2 in turn, every third one per tile a delete
+    of an earlier slot. Returns (words, model status)."""
+    tile = 1 + index % 2
+    step = index // 2
+    if step % 3 == 2:
+        slot = STREAM_FIRST_SLOT + step - 2
+        words = [0] * 32
+        words[0] = OP_DELETE | ((256 * tile + slot) << 16)
+        return words, bench.model.delete(tile, slot)
+    slot = STREAM_FIRST_SLOT + step
+    rule = host_rule(1 + step % 40, prio=50 + step % 64)
+    return rule.words(OP_INSERT, 256 * tile + slot), bench.model.insert(tile, slot, rule)
+
+
+async def feed_other_tiles(bench, reports, held, issued):
+    """Keep a command on tiles 1 and 2 waiting in every cycle until a few
+    have been taken after the rebuild is logged."""
+    dut = bench.dut
+    past_end = 0
+    while past_end < STREAM_PAST_END:
+        assert len(issued) < STREAM_LIMIT, (
+            "%d commands on other tiles and no rebuild logged" % STREAM_LIMIT)
+        words, status = other_tile_command(bench, len(issued))
+        issued.append((words, status))
+        image = 0
+        for i, w in enumerate(words):
+            image |= (w & 0xFFFFFFFF) << (32 * i)
+        dut.cmd_image.value = image
+        dut.cmd_valid.value = 1
+        for _ in range(WATCHDOG):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.cmd_pop.value):
+                break
+        else:
+            raise AssertionError("watchdog: command %d of the stream not taken" % len(issued))
+        if rebuild_end(reports, held) is not None:
+            past_end += 1
+        await RisingEdge(dut.clk)
+    dut.cmd_valid.value = 0
+
+
+@cocotb.test()
+async def lane_metadata_rebuild_other_tiles(dut):
+    """A refused insert on tile 0, then commands on tiles 1 and 2 with one
+    always waiting. The engine holds the queue after 1,024 pending cycles,
+    the rebuild ends within its bound, and every completion follows the
+    model in order."""
+    bench = Bench(dut)
+    await bench.start()
+    reports = EngineReports(bench)
+    trace = CommandTrace(bench)
+    await walk_setup(bench, 0x03)
+    mark = bench.cycle
+
+    rule = host_rule(8)
+    before = bench.snapshot([0])
+    status, _, _ = await bench.command(rule.words(OP_INSERT, 7))
+    assert status == UNCORRECTABLE, "insert over bad words: %s" % STATUS_NAMES.get(status)
+    assert bench.snapshot([0]) == before, "a refused insert changed tables or counts"
+    held = trace.done[-1][0]
+
+    # Stream on tiles 1 and 2
+    first = len(trace.done)
+    issued = []
+    await feed_other_tiles(bench, reports, held, issued)
+    for _ in range(WATCHDOG):
+        if len(trace.done) >= first + len(issued):
+            break
+        await RisingEdge(dut.clk)
+    else:
+        raise AssertionError("watchdog: %d of %d stream completions" % (
+            len(trace.done) - first, len(issued)))
+    await RisingEdge(dut.clk)
+
+    for index, ((words, expected), (_, head)) in enumerate(zip(issued, trace.done[first:])):
+        assert (head >> 8) & 0xF == words[0] & 0xF, "command %d: completion opcode" % index
+        assert (head >> 16) & 0xFFF == (words[0] >> 16) & 0xFFF, (
+            "command %d: completion rule ID %d, issued %d" % (
+                index, (head >> 16) & 0xFFF, (words[0] >> 16) & 0xFFF))
+        assert head & 0x1F == expected, "command %d: status %s, model %s" % (
+            index, STATUS_NAMES.get(head & 0x1F), STATUS_NAMES.get(expected))
+    dut._log.info("%d commands on tiles 1 and 2, statuses %s", len(issued),
+                  sorted({STATUS_NAMES.get(s, s) for _, s in issued}))
+
+    # Hold and bound
+    end, hold = check_rebuild_bound(bench, trace, reports, held, "other tiles")
+    assert hold is not None, (
+        "other tiles: rebuild logged %d cycles after the word was held, before the hold "
+        "although a command waited in every cycle" % (end - held))
+    assert trace.pops[-1] > end, "other tiles: stream ended before the rebuild"
+
+    await ClockCycles(dut.clk, 2)
+    check_rebuild_reports(reports, mark, "other tiles")
+    for tile in range(NUM_TILES):
+        bench.check_tile(tile)
+    await check_lanes_clean(bench, reports)
+    await bench.insert(0, 7, rule)
+    bench.check_tile(0)
+
+
+@cocotb.test()
+async def lane_metadata_rebuild_restarted(dut):
+    """A commit pauses a running rebuild and its resync restarts it. The
+    rebuild still ends within 800 idle cycles and the word is right."""
+    bench = Bench(dut)
+    await bench.start()
+    reports = EngineReports(bench)
+    await walk_setup(bench, 0x03)
+
+    rule = host_rule(8)
+    status, _, _ = await bench.command(rule.words(OP_INSERT, 7))
+    assert status == UNCORRECTABLE, "insert over bad words: %s" % STATUS_NAMES.get(status)
+    held = bench.cycle
+
+    # The two IDs take at least 256 vector reads, so the rebuild still runs
+    await wait_engine_idle(bench)
+    await ClockCycles(dut.clk, 200)
+    assert rebuild_end(reports, held) is None, "rebuild ended before the commit"
+
+    # Commit pauses the rebuild, its resync restarts it
+    mark = bench.cycle
+    await bench.commit()
+    idle = bench.cycle
+    found = reports.since(mark)
+    assert sum(r["uncorr_count"] for r in found if r["table"] == TBL_LANE_META) >= 1, (
+        "resync did not log the word again: %s" % found)
+    assert not sum(r["corr_count"] for r in found), "rebuild logged during the commit: %s" % found
+    await wait_rebuild(bench, reports, idle, list(range(POSITION_LANES)), "after the commit")
+
+    await check_lanes_clean(bench, reports)
+    bench.check_tile(0)
+    await bench.insert(0, 7, rule)
+    bench.check_tile(0)
+    await bench.delete(0, 100)
+    await bench.commit()
+    bench.check_tile(0)
