@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -28,6 +29,7 @@ TASKS = [
     ("epoch_drain.sby", "cover"),
     ("lane_vectors.sby", "counts"),
     ("lane_vectors.sby", "vectors"),
+    ("lane_vectors.sby", "fill"),
 ]
 
 # ============================================================================
@@ -66,7 +68,8 @@ MUTANTS = [
 
 # Deliberate test bugs in the update lane. Its metadata initialization takes
 # 128 cycles, so these show up as a failed induction step (UNKNOWN) rather
-# than as a trace from reset.
+# than as a trace from reset. The base case is left out for them, because
+# within its depth the lane is still initializing and takes no command.
 LANE_MUTANTS = [
     ("free_ignores_alloc", "dacl_update_lane.sv",
      "assign free_ids[id]   = !referenced[id] && !alloc_q[id];",
@@ -76,12 +79,21 @@ LANE_MUTANTS = [
      "3'(count_change_q[1] && count_old_q[1] == Id) +",
      "3'(1'b0) +",
      "lane_vectors.sby", "counts"),
+    ("reuse_while_pending", "dacl_update_lane.sv",
+     "assign reuse_ids = reuse_en ? vacant & ~pending_set & ~pending_clear & upto_pair : '0;",
+     "assign reuse_ids = reuse_en ? vacant & upto_pair : '0;",
+     "lane_vectors.sby", "fill"),
+    ("fill_drops_clear", "dacl_update_lane.sv",
+     "touched_clear_q[id] <= deferred_clear_q[id];",
+     "touched_clear_q[id] <= 1'b0;",
+     "lane_vectors.sby", "fill"),
 ]
 
 
 def run_sby(sby_file, task, workdir, cwd):
-    """Run one sby task and return its status word and failed properties."""
+    """Run one sby task. Returns its status word, failed properties and seconds."""
     log = Path(f"{workdir}_{task}") / "logfile.txt"
+    start = time.monotonic()
     result = subprocess.run(
         ["sby", "-f", "-j", "1", "--prefix", str(workdir), str(sby_file), task],
         cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
@@ -89,15 +101,17 @@ def run_sby(sby_file, task, workdir, cwd):
     done = re.search(r"DONE \((\w+), rc=(\d+)\)", text)
     status = done.group(1) if done else "ERROR"
     failed = re.findall(r"failed assertion \S+\.(\w+) ", text)
-    return status, sorted(set(failed))
+    return status, sorted(set(failed)), time.monotonic() - start
 
 
-def mutant_sby(sby_text, rtl_name, mutant_path):
+def mutant_sby(sby_text, rtl_name, mutant_path, task, induction_only):
     """Point the [files] entry of one RTL file at the mutated copy."""
     lines = []
     for line in sby_text.splitlines():
         if line.strip() == f"../../rtl/{rtl_name}":
             line = f"{rtl_name} {mutant_path}"
+        if induction_only and line.startswith(f"{task}: smtbmc "):
+            line = line.replace("smtbmc ", "smtbmc --induction ", 1)
         lines.append(line)
     return "\n".join(lines) + "\n"
 
@@ -112,12 +126,15 @@ def planted_bug(build, name, rtl_name, old, new, sby_file, task):
     folder.mkdir(parents=True)
     mutant_path = folder / rtl_name
     mutant_path.write_text(source.replace(old, new))
+    lane = sby_file == "lane_vectors.sby"
     sby_copy = folder / sby_file
-    sby_copy.write_text(mutant_sby((HERE / sby_file).read_text(), rtl_name, mutant_path))
-    status, failed = run_sby(sby_copy, task, folder / "run", HERE)
-    expected = ("FAIL", "UNKNOWN") if sby_file == "lane_vectors.sby" else ("FAIL",)
+    sby_copy.write_text(mutant_sby((HERE / sby_file).read_text(), rtl_name, mutant_path,
+                                   task, lane))
+    status, failed, seconds = run_sby(sby_copy, task, folder / "run", HERE)
+    expected = ("FAIL", "UNKNOWN") if lane else ("FAIL",)
     caught = bool(status in expected and failed)
-    return f"mutant {name:20} {task:9} {status:8} {' '.join(failed)}", caught
+    return (f"mutant {name:20} {task:9} {status:8} {seconds:5.0f} s {' '.join(failed)}",
+            caught)
 
 
 def proof(build, sby_file, task):
@@ -126,8 +143,9 @@ def proof(build, sby_file, task):
     stem = Path(sby_file).stem
     workdir = build / f"{stem}_{task}" / stem
     workdir.parent.mkdir(parents=True, exist_ok=True)
-    status, failed = run_sby(sby_file, task, workdir, HERE)
-    return f"{sby_file:18} {task:9} {status:8} {' '.join(failed)}", status == "PASS"
+    status, failed, seconds = run_sby(sby_file, task, workdir, HERE)
+    return (f"{sby_file:18} {task:9} {status:8} {seconds:5.0f} s {' '.join(failed)}",
+            status == "PASS")
 
 
 def main():
@@ -154,6 +172,7 @@ def main():
             print(line, flush=True)
             errors += not passed
 
+    print(f"formal: load average {os.getloadavg()[0]:.1f} at the end")
     print("formal: " + ("PASS" if errors == 0 else f"FAIL ({errors})"))
     return 1 if errors else 0
 
