@@ -149,12 +149,17 @@ may bring any counts and signatures.
 
 The harness models the engine as a sequence of phases: a load, then either a
 walk followed by the vector phase, a boundary adjust, or a profile clear,
-and then a write-back or a discard. A resync runs on its own. At most one
-strobe is raised per cycle, except that a profile clear comes with its
-write-back. The shadow bank, target, slot and slot signature hold from the
-load to the end of the write-back. The vector port takes a presented
-operation in any cycle and answers it once, at least two cycles later, with
-free response bits.
+and then a write-back or a discard. A vector phase that the lane ends
+without a read error may be followed by one fill pass (``engine_lane_vec_fill``)
+before the rewrite, and the harness then waits for the lane's done again. A
+resync runs on its own. At most one strobe is raised per cycle, except that
+a profile clear comes with its write-back. The shadow bank, target, slot and
+slot signature hold from the load to the end of the write-back. The greedy
+flag (``engine_lane_greedy``) is free at the fill strobe, must be set there
+when the lane failed the budget, and holds until the write-back. The key
+inputs, the scrub inputs and the rebuild inputs are free in every cycle. The
+vector port takes a presented operation in any cycle and answers it once,
+at least two cycles later, with free response bits.
 
 The chunk-table entries that the counts stand for are held in the tile, not
 in the lane, so the harness cannot count them. What they give the lane is
@@ -168,8 +173,13 @@ are proved.
    * - Property
      - Statement
    * - ``a_write_free_id``
-     - A ``VEC_WRITE`` is taken only for an ID other than 0 whose counts in
-       both banks are zero and that no earlier allocation of the command holds
+     - A ``VEC_WRITE`` is taken only for an ID other than 0 that the active
+       bank does not reference and that no earlier allocation of the command
+       holds. In the vector phase the shadow bank must not reference it
+       either. In the fill pass it may instead be an ID given up by the
+       command (no entry keeps it and no pair is remapped to it) that no
+       pending pair still has to read, and in a partial purge only one whose
+       lowest entry comes no later than the pair's in purge order
    * - ``a_count_moves``
      - From one cycle to the next, the counts of both banks change exactly by
        the references moved by the lane's own table writes (one from the old
@@ -183,14 +193,55 @@ are proved.
      - The count update uses the same entry, old ID and new ID as the table
        write
 
+``a_count_moves`` is checked for one ID (``watch_id``), which the solver
+chooses freely and then holds, so the property holds for every ID. A check
+of all 128 counts at once made the induction step several times slower
+under the same load.
+
 Because every table write moves one reference and an adjust moves one, the
 total of a bank's counts stays at the value loaded or set by a profile clear
 (256). This last step is arithmetic and is not a solver result. The lemmas
 ``a_meta_quiet``, ``a_counts_still``, ``a_wait_agrees``, ``a_one_request``,
 ``a_request_waits``, ``a_write_pending``, ``a_write_id_free``,
-``a_vec_in_phase``, ``a_alloc_in_phase`` and ``a_free_fresh`` tie the
+``a_vec_in_phase``, ``a_filled_phase``, ``a_fill_in_phase``,
+``a_no_chain_in_fill``, ``a_alloc_in_phase`` and ``a_free_fresh`` tie the
 harness phase to the lane state so that k-induction closes. They are
 assertions and are proved with the rest.
+
+4.1 Fill pass
+-------------
+
+The harness records every pair (an ID with the slot bit set or cleared) that
+the vector phase defers and every pair that the command resolves, by a remap
+or by keeping its ID. The ``fill`` task proves the properties in the
+following table on top of those of the ``vectors`` task.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``a_defer_once``
+     - A pair is deferred at most once in a command
+   * - ``a_resolve_once``
+     - A pair is resolved at most once in a command
+   * - ``a_deferred_in_fill``
+     - A deferred pair is resolved only in the fill pass
+   * - ``a_vector_complete``
+     - A vector phase that ends without a read error leaves no touched pair
+       that is neither resolved nor deferred
+   * - ``a_fill_complete``
+     - A fill pass that ends without a read error or a failure has resolved
+       every deferred pair
+   * - ``a_partial_never_fails``
+     - A greedy fill pass (partial purge) never ends in a failure
+
+The lemmas ``a_next_fresh``, ``a_pair_pending``, ``a_chain_apart``,
+``a_chain_no_room``, ``a_chain_pending``, ``a_resolved_left``,
+``a_walk_in_phase``, ``a_loaded_clean``, ``a_deferred_agrees``,
+``a_fill_pending``, ``a_fill_uncounted``, ``a_fill_checked`` and
+``a_vector_checked`` relate the recorded pairs to the lane's touched and
+deferred masks and to its next-pair look-ahead.
 
 5 Results
 =========
@@ -239,8 +290,19 @@ table.
    * - ``lane_vectors.sby vectors``
      - ``dacl_update_lane``
      - smtbmc bitwuzla, k-induction
-     - Unbounded (k = 6)
+     - Unbounded (k = 3)
      - Pass
+   * - ``lane_vectors.sby fill``
+     - ``dacl_update_lane``
+     - smtbmc bitwuzla, k-induction
+     - Unbounded (k = 3)
+     - Pass
+
+The depth k of a lane task is the length of its base case from reset and of
+the induction window. The induction steps of all three lane tasks close with
+two assumed cycles, so k = 3 gives an unbounded result. A larger k would only
+lengthen the base case, which cannot reach a command within the 128 cycles
+of the lane's metadata initialization.
 
 The planted bugs in the following table are deliberate test bugs. Each is
 applied by ``run_formal.py`` to a copy of one RTL file under
@@ -277,11 +339,99 @@ task must fail on the copy.
    * - ``count_keeps_old``
      - The old ID of table entry 1 is not decremented
      - ``a_count_moves`` (induction step)
+   * - ``reuse_while_pending``
+     - The fill pass reuses a given-up ID that a pending pair still has to
+       read
+     - ``a_write_id_free`` (induction step)
+   * - ``fill_drops_clear``
+     - The fill strobe drops the deferred pairs whose slot bit is cleared
+     - ``a_fill_pending`` (induction step)
 
-The two lane bugs are shown by a failed induction step (``UNKNOWN``), not by
+The four lane bugs are shown by a failed induction step (``UNKNOWN``), not by
 a trace from reset, because the lane spends 128 cycles initializing its
 metadata before it takes a command and a trace of that depth was not reached
-in the time limit.
+in the time limit. For the same reason ``run_formal.py`` runs only the
+induction step on them (``smtbmc --induction``). The base case, at depth 3
+from reset, cannot reach a command and so cannot fail.
+
+5.1 Run times
+-------------
+
+Every task runs as one single-threaded SymbiYosys job, and ``make formal``
+runs as many at a time as there are cores. The wall-clock seconds of each
+task in two runs of ``make formal`` on an 8-core machine are listed in the
+following table. In the first run the machine was shared with other builds
+(one-minute load average 19.8 at the end). In the second run a further
+``make formal`` and four busy loops ran beside it (load average 23.8 at the
+end). Each task has a limit of 900 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task or planted bug
+     - Shared machine (s)
+     - Loaded machine (s)
+   * - ``action_order.sby prove``
+     - 35
+     - 70
+   * - ``action_order.sby cover``
+     - 18
+     - 48
+   * - ``epoch_drain.sby drain``
+     - 26
+     - 57
+   * - ``epoch_drain.sby progress``
+     - 31
+     - 74
+   * - ``epoch_drain.sby cover``
+     - 5
+     - 10
+   * - ``lane_vectors.sby counts``
+     - 281
+     - 583
+   * - ``lane_vectors.sby vectors``
+     - 275
+     - 563
+   * - ``lane_vectors.sby fill``
+     - 304
+     - 731
+   * - planted bug ``queue_overfill``
+     - 14
+     - 30
+   * - planted bug ``head_skip``
+     - 18
+     - 31
+   * - planted bug ``push_while_stalled``
+     - 19
+     - 35
+   * - planted bug ``resync_wrong_bank``
+     - 8
+     - 19
+   * - planted bug ``resync_not_awaited``
+     - 10
+     - 15
+   * - planted bug ``drain_stuck``
+     - 10
+     - 17
+   * - planted bug ``free_ignores_alloc``
+     - 224
+     - 449
+   * - planted bug ``count_keeps_old``
+     - 216
+     - 435
+   * - planted bug ``reuse_while_pending``
+     - 255
+     - 604
+   * - planted bug ``fill_drops_clear``
+     - 248
+     - 531
+
+The lane tasks spend most of their time in elaboration and in the induction
+step, and both stretch with the load. ``a_count_moves`` watches one ID
+(section 4) and the planted lane bugs skip the base case and write no VCD,
+which keeps the lane tasks within the limit under load. The ``fill`` task
+has the least margin, 731 of 900 seconds in the loaded run. Neither run had
+the test stage of ``.ci/run`` beside it.
 
 6 Concurrent twins
 ==================
@@ -310,7 +460,10 @@ and bound to ``dacl_update_lane``. They run inside the update engine
 testbench (``dv/engine``, 3 tiles), which ``test_formal_sva.py`` builds again
 with the lane twins added. It runs 16 engine cases, and in the last run of
 ``bash .ci/run`` they passed with the twins in place. How many allocations and table writes the twins saw was not
-measured, and the planted lane bugs were not run against them.
+measured, and the planted lane bugs were not run against them. The twin of
+``a_write_free_id`` allows any ID that only the shadow bank references once
+the fill pass has begun, so it is weaker than the proved statement of
+section 4, and the fill properties of section 4.1 have no twins.
 
 7 Limits
 ========
@@ -324,6 +477,11 @@ assumptions are not shown to leave a reachable command from reset. A wrong
 assumption could make a lane proof pass without meaning. The planted bugs
 only show that the properties depend on the lane logic they name.
 
+The fill properties use the lane's own record of which IDs the command gives
+up (entries kept, remap targets), so they do not show that this record
+matches the tables. That a fill pass after a budget check that passed never
+fails, and a bound on the length of a fill pass, are not proved.
+
 
 The action RAM and the lane metadata RAMs are free in the proofs, so no
 property depends on stored data. The epoch harness holds at most 4 headers
@@ -333,7 +491,10 @@ in flight, and the twin testbench holds up to 40.
 =========
 
 ``make formal`` runs ``dv/formal/run_formal.py``, which runs every task of
-section 5 and every planted bug, and then ``dv/tests/test_formal_sva.py``.
-Work folders go to ``build/formal/``. The script prints one line per task
-and ends with ``formal: PASS`` or ``formal: FAIL`` and the number of
-failures.
+section 5 and every planted bug. ``dv/tests/test_formal_sva.py`` runs with
+``make test``. Work folders go to ``build/formal/``. The script prints one line per task
+with its status and wall-clock seconds, the one-minute load average at the
+end, and ``formal: PASS`` or ``formal: FAIL`` with the number of failures.
+The lane tasks write no counterexample VCD, because writing one took
+minutes on a loaded machine. The Yosys witness file (``.yw``) in the
+engine folder holds the trace instead.
