@@ -292,9 +292,13 @@ measured cycles and a relative slot rate of at least 0.5.
 5 Coverage
 ==========
 
+5.1 Cover Points
+----------------
+
 The cover points are sampled by the scoreboard while it replays a test.
-They are listed in the following table. Each test writes its database to
-``coverage_<test>.xml`` in its build folder.
+They are listed in the following table. Each top-level test writes its
+database to ``coverage_<test>.xml`` in its build folder, and under ``make
+coverage`` to the data folder of section 5.2.
 
 .. list-table::
    :header-rows: 1
@@ -311,6 +315,130 @@ They are listed in the following table. Each test writes its database to
        tile hit and TCAM hit
    * - ``top.commit.under_traffic``
      - Commit with and without headers accepted while it was pending
+
+5.2 RTL Line and Branch Coverage
+--------------------------------
+
+``make coverage`` runs the tests of ``make test`` with every simulation
+build made with Verilator's ``--coverage-line`` (``DACL_COVERAGE=1``).
+Verilator counts each block of statements that executes, reported per
+source line, and each arm of an ``if``, a ``case`` and a conditional
+operator, reported as branches. The builds use the folders of ``make
+test`` and are rebuilt when the mode changes. Each simulation writes its
+counts, and a top-level test also its cover-point database, to
+``build/coverage/data`` under a name made from the pytest test, the worker
+process and a count, so that no two simulations share a file.
+
+``dv/coverage/report.py`` then merges the counts with ``verilator_coverage``
+and converts them to an lcov trace. Sources are named relative to their
+build folder, so the leading ``../`` steps are removed before lcov merges
+the builds. The excluded files are removed, and ``lcov --list`` and ``lcov
+--summary`` give the figures of each file of ``rtl/`` and the totals. The
+cover-point databases of the top-level tests are merged with
+cocotb-coverage, and each cover point is printed with every bin that no
+test hit. The merged files are kept in ``build/coverage/report``.
+
+The targets apply to the totals over ``rtl/`` and are given in the
+following table with the row of the targets table of
+``doc/known_issues.rst`` that lists a miss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Row that lists a miss
+   * - RTL lines
+     - At least 90 %
+     - RTL line coverage
+   * - RTL branches
+     - At least 90 %
+     - RTL branch coverage
+
+``make coverage`` fails when a test fails (an expected failure excepted,
+as in ``make test``), when no count file or no cover-point database is
+found, when a line of the lcov output does not parse, when a file outside
+``rtl/`` is neither design nor excluded, or when a total is below its
+target and its row is missing. A missed bin of a cover point is printed
+but does not fail the target, because no bin has yet been marked as
+unreachable.
+
+5.3 Exclusions
+--------------
+
+The files left out of the figures are listed with their reasons in
+``dv/coverage/exclusions.txt`` and in the following table. No region of a
+design file is excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Files
+     - Reason
+   * - ``rtl/*_checker.sv``
+     - Bound assertion checkers, not design
+   * - ``rtl/asap7/*``
+     - Behavioural models of the ASAP7 memory macros
+   * - ``dv/*``
+     - Testbench harnesses, probes and the macro selection file
+
+5.4 Measured Coverage
+---------------------
+
+``make coverage`` has not yet been run to its end. On the 8-core machine,
+shared with other simulations, the coverage builds of the 12-tile top
+level, the engine testbench and its lane twins were still compiling after
+38 minutes, and the run was stopped. Part of its tests was then run with
+``DACL_COVERAGE=1 python3 -m pytest`` and reported with
+``dv/coverage/report.py``. That part held every unit testbench of
+``test_ingress.py``, ``test_key_extract.py``, ``test_edge.py``,
+``test_tile.py``, ``test_common.py``, ``test_host.py`` and
+``test_update_profile.py``, the scrubber unit test, ``FiveRuleTest`` and
+``RandomSeedDogwood`` at one tile, and 12 top-level tests at three tiles
+(``RandomSeedAlder``, ``CommitUnderTrafficTest``, ``BoundarySplitTest``,
+``BudgetRefusalTest``, ``StaleDeleteTest``, ``QueueOverflowTest``,
+``ResetTest``, ``Ipv6BeyondWindowTest``, ``RuleIdEdgesTest``,
+``CounterGenerationTest``, ``SlotRewriteTest`` and ``TcamModifyTest``), 45
+simulations in all, every one of which passed. The engine testbench, its
+lane twins, the error tests, the update tests and the other top-level tests
+were not run. The figures of that part are given in the following table.
+They are not the figures of ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Part run
+     - Target
+   * - RTL lines
+     - 92.74 % (4,192 of 4,520)
+     - 90 %
+   * - RTL branches
+     - 83.00 % (12,110 of 14,591)
+     - 90 %
+   * - Cover-point bins
+     - 70 of 183, from 14 top-level tests
+     - None set
+
+The lowest files of that part were ``dacl_secded_enc.sv`` and
+``dacl_secded_dec.sv`` (about 20 % and 27 % of their lines), the RAM
+wrappers (27 % of their lines), and the update command units, whose own
+testbench was not run. The low figures of the SECDED and RAM files have not
+been explained.
+
+The instrumentation was timed on ``test_ingress.py`` with the compiler
+cache turned off, from the CPU time of a build with its run and of a second
+run on the same build. The build took 36.4 s of CPU time against 35.7 s for
+a plain build, and the run 11.2 s against 8.4 s, about a third more. The
+same comparison on ``test_top_update.py`` was stopped before the
+instrumented build finished. The plain 3-tile build and the four runs took
+2,024 s of CPU time.
+
+CI runs ``make coverage`` in place of ``make test``, and ``make mutants``
+with ``DACL_COVERAGE=1``, so that the mutant builds reuse the objects of the
+coverage builds. The mutant simulations then carry the cost of the
+instrumentation, and their wall-clock limit has not been checked against
+it.
 
 6 Not Covered
 =============
