@@ -15,6 +15,8 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 EXCLUSIONS = Path(__file__).resolve().parent / "exclusions.txt"
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 DESIGN_LIST = ROOT / "rtl" / "dacl.f"
+# Verilator can count a line as run while no branch on it was taken, which
+# lcov rejects as inconsistent, so its consistency check is turned off
 LCOV_RC = ["--rc", "branch_coverage=1", "--rc", "check_data_consistency=0"]
 
 # Target, percent, row of the known-issues targets table that lists a miss
