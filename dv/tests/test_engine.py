@@ -59,8 +59,6 @@ GROUPS = {
 
 # Failing groups kept in the suite, with the reason
 KNOWN_ISSUES = {
-    "lane_metadata_rebuild": "inserts retried every 100 cycles stop the rebuild each time, "
-                             "so the tile takes commands only after more than 5,000 cycles",
     "walk_step_times": "a lane-metadata step over a word with a single-bit error answers 5 cycles "
                        "after the request, past the 2 + 2 L = 4 cycles of a step of a "
                        "one-tile lane (clean steps take 3)",

@@ -66,10 +66,6 @@ TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
-    "LaneMetadataScrubTest": "a corrected lane metadata error is reported again after the "
-                             "scrub walk repaired the word",
-    "ProfileScrubSingleTest": "the profile word corrects a single-bit error by itself, so the "
-                              "scrub walk finds none and SCRUB_ERRORS stays 0",
     "DefaultActionScrubTest": "the default action reports a single-bit error once when it is "
                               "written and corrects it by itself, so the action walk finds none "
                               "and SCRUB_ERRORS stays 0",
