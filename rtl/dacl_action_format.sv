@@ -332,24 +332,16 @@ module dacl_action_format
   );
 
   // The default action of the header's bank, decoded in full
-  action_word_t default_word_p20;
-  action_t      default_fixed_p20;
-  logic         default_single_p20;
-  logic         default_double_p20;
-  action_t      default_action_p21;
-  logic         default_double_p21;
+  action_t [Banks-1:0] default_fixed;
+  logic    [Banks-1:0] default_single;
+  logic    [Banks-1:0] default_double;
+  action_t             default_fixed_p20;
+  logic                default_double_p20;
+  action_t             default_action_p21;
+  logic                default_double_p21;
 
-  assign default_word_p20 = default_q[tag_p20.epoch[0]];
-
-  dacl_secded_dec #(
-      .DataW(ActionW)
-  ) u_default_dec (
-      .data          (default_word_p20.action),
-      .check         (default_word_p20.check),
-      .data_corrected(default_fixed_p20),
-      .single_error  (default_single_p20),
-      .double_error  (default_double_p20)
-  );
+  assign default_fixed_p20  = default_fixed[tag_p20.epoch[0]];
+  assign default_double_p20 = default_double[tag_p20.epoch[0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -387,10 +379,20 @@ module dacl_action_format
   // Default action
   // ==========================================================================
 
-  logic [       Banks-1:0] default_poisoned_q;
-  logic [ActionCheckW-1:0] default_check;
-  logic                    shadow_bank;
-  logic                    active_bank;
+  logic                               shadow_bank;
+  logic                               active_bank;
+  logic         [   ActionCheckW-1:0] default_check;
+  logic         [          Banks-1:0] default_written;
+  logic         [          Banks-1:0] default_repair;
+  logic         [          Banks-1:0] default_seen_q;
+  logic         [          Banks-1:0] default_new;
+  logic         [          Banks-1:0] default_new_single;
+  logic         [          Banks-1:0] default_new_double;
+  logic         [ErrReportCountW-1:0] default_corrected_count;
+  logic         [ErrReportCountW-1:0] default_uncorrectable_count;
+  logic                               scrub_default_bank;
+  logic                               scrub_default_take;
+  action_word_t                       resync_word;
 
   assign shadow_bank = epoch_unit_shadow_bank;
   assign active_bank = !epoch_unit_shadow_bank;
@@ -402,67 +404,44 @@ module dacl_action_format
       .check(default_check)
   );
 
-  // Sweep: one bank per cycle, repaired in the next
-  logic                            sweep_bank_q;
-  logic                            sweep_loaded_q;
-  logic                            default_written;
-  logic                            default_written_q;
-  action_word_t                    sweep_word_q;
-  action_t                         sweep_fixed;
-  logic         [ActionCheckW-1:0] sweep_recheck;
-  logic                            sweep_single;
-  logic                            sweep_double;
-  logic                            sweep_repair;
-  logic                            sweep_poison;
-  logic                            sweep_stale;
-  logic                            sweep_new_poison;
-  logic                            ram_single;
-  logic                            ram_double;
-  logic                            ram_report;
+  // Decode both banks
+  action_word_t [Banks-1:0] default_recoded;
 
-  assign default_written = engine_action_default_wr || epoch_unit_resync;
+  for (genvar b = 0; b < Banks; b++) begin : g_default_bank
+    dacl_secded_dec #(
+        .DataW(ActionW)
+    ) u_default_dec (
+        .data          (default_q[b].action),
+        .check         (default_q[b].check),
+        .data_corrected(default_fixed[b]),
+        .single_error  (default_single[b]),
+        .double_error  (default_double[b])
+    );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_bank_q      <= 1'b0;
-      sweep_loaded_q    <= 1'b0;
-      default_written_q <= 1'b0;
-      sweep_word_q      <= '0;
-    end else begin
-      sweep_bank_q      <= !sweep_bank_q;
-      sweep_loaded_q    <= 1'b1;
-      default_written_q <= default_written;
-      sweep_word_q      <= default_q[sweep_bank_q];
-    end
+    dacl_secded_enc #(
+        .DataW(ActionW)
+    ) u_default_fix_enc (
+        .data (default_fixed[b]),
+        .check(default_recoded[b].check)
+    );
+
+    assign default_recoded[b].action = default_fixed[b];
+    assign default_written[b] = (engine_action_default_wr || epoch_unit_resync) &&
+                                shadow_bank == 1'(b);
   end
 
-  dacl_secded_dec #(
-      .DataW(ActionW)
-  ) u_sweep_dec (
-      .data          (sweep_word_q.action),
-      .check         (sweep_word_q.check),
-      .data_corrected(sweep_fixed),
-      .single_error  (sweep_single),
-      .double_error  (sweep_double)
-  );
+  // Scrub step: the bank is read, checked and written back in one cycle. A
+  // single-bit word is kept until then, and an engine write or resync of that
+  // bank in the same cycle wins over the correction.
+  assign scrub_default_bank = scrub_action_req.address[RuleIdW];
+  assign scrub_default_take = scrub_default_req && scrub_state_q == SCRUB_IDLE &&
+                              !action_scrub_rsp.done;
+  assign scrub_default_done = scrub_default_take;
 
-  dacl_secded_enc #(
-      .DataW(ActionW)
-  ) u_sweep_enc (
-      .data (sweep_fixed),
-      .check(sweep_recheck)
-  );
-
-  // The word under repair is the bank read in the previous cycle
-  assign sweep_stale = default_written || default_written_q;
-  assign sweep_repair = sweep_loaded_q && sweep_single && !sweep_stale;
-  assign sweep_poison = sweep_loaded_q && sweep_double && !sweep_stale;
-  assign sweep_new_poison = sweep_poison && !default_poisoned_q[!sweep_bank_q];
-
-  // A default scrub request is answered by the sweep's check of that bank
-  assign scrub_default_done = scrub_default_req && scrub_state_q == SCRUB_IDLE &&
-                              !action_scrub_rsp.done && sweep_loaded_q && !sweep_stale &&
-                              (!sweep_bank_q == scrub_action_req.address[RuleIdW]);
+  for (genvar b = 0; b < Banks; b++) begin : g_default_repair
+    assign default_repair[b] = scrub_default_take && scrub_default_bank == 1'(b) &&
+                               default_single[b] && !default_written[b];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -470,58 +449,90 @@ module dacl_action_format
     end else begin
       action_scrub_rsp.done <= scrub_ram_done || scrub_default_done;
       action_scrub_rsp.corrected <= ErrReportCountW'(
-          scrub_ram_done ? scrub_single_q && !scrub_double_q : sweep_repair);
+          scrub_ram_done ? scrub_single_q && !scrub_double_q :
+                           default_single[scrub_default_bank]);
       action_scrub_rsp.uncorrectable <= ErrReportCountW'(
-          scrub_ram_done ? scrub_double_q : sweep_new_poison);
+          scrub_ram_done ? scrub_double_q : default_double[scrub_default_bank]);
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      default_q          <= '0;
-      default_poisoned_q <= '0;
-    end else if (epoch_unit_resync) begin
-      default_q[shadow_bank]          <= default_q[active_bank];
-      default_poisoned_q[shadow_bank] <= default_poisoned_q[active_bank];
-    end else if (engine_action_default_wr) begin
-      default_q[shadow_bank].action <= engine_action_default ^
-          (inject_default ? inject_data_flip : '0);
-      default_q[shadow_bank].check <= default_check ^ (inject_default ? inject_check_flip : '0);
-      default_poisoned_q[shadow_bank] <= 1'b0;
-    end else if (sweep_repair) begin
-      default_q[!sweep_bank_q].action <= sweep_fixed;
-      default_q[!sweep_bank_q].check  <= sweep_recheck;
-    end else if (sweep_poison) begin
-      default_poisoned_q[!sweep_bank_q] <= 1'b1;
+  // A resync copies a single-bit word corrected, and an uncorrectable word
+  // as it is so that the shadow bank keeps the error
+  assign resync_word = default_double[active_bank] ? default_q[active_bank] :
+                                                     default_recoded[active_bank];
+
+  for (genvar b = 0; b < Banks; b++) begin : g_default_store
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        default_q[b] <= '0;
+      end else if (epoch_unit_resync && shadow_bank == 1'(b)) begin
+        default_q[b] <= resync_word;
+      end else if (engine_action_default_wr && shadow_bank == 1'(b)) begin
+        default_q[b].action <= engine_action_default ^ (inject_default ? inject_data_flip : '0);
+        default_q[b].check  <= default_check ^ (inject_default ? inject_check_flip : '0);
+      end else if (default_repair[b]) begin
+        default_q[b] <= default_recoded[b];
+      end
     end
   end
+
+  // Report once per error
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      default_seen_q <= '0;
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        if (epoch_unit_resync && shadow_bank == 1'(b)) begin
+          default_seen_q[b] <= default_double[active_bank];
+        end else if (engine_action_default_wr && shadow_bank == 1'(b)) begin
+          default_seen_q[b] <= 1'b0;
+        end else begin
+          default_seen_q[b] <= default_single[b] || default_double[b];
+        end
+      end
+    end
+  end
+
+  assign default_new                 = (default_single | default_double) & ~default_seen_q;
+  assign default_new_single          = default_new & default_single;
+  assign default_new_double          = default_new & default_double;
+  assign default_corrected_count     = ErrReportCountW'($countones(default_new_single));
+  assign default_uncorrectable_count = ErrReportCountW'($countones(default_new_double));
 
   // ==========================================================================
   // Error reports
   // ==========================================================================
 
+  logic ram_single;
+  logic ram_double;
+  logic ram_report;
+
   assign ram_single = pipe_en && read_p20 && read_single_p20;
   assign ram_double = pipe_en && read_p20 && read_double_p20;
   assign ram_report = ram_single || ram_double;
 
-  // Lookup, scrub and sweep errors of one cycle are all counted. The log
+  // Lookup, scrub and default errors of one cycle are all counted. The log
   // names the lookup word first, then the scrubbed word, then the default.
   logic scrub_found_single;
   logic scrub_found_double;
+  logic default_log_bank;
 
   assign scrub_found_single = scrub_check_report && scrub_single_q && !scrub_double_q;
   assign scrub_found_double = scrub_check_report && scrub_double_q;
+  assign default_log_bank   = !default_new[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       action_regs_err <= '0;
     end else begin
-      action_regs_err.correctable <= ram_single || scrub_found_single || sweep_repair;
-      action_regs_err.uncorrectable <= ram_double || scrub_found_double || sweep_new_poison;
+      action_regs_err.correctable <= ram_single || scrub_found_single || |default_new_single;
+      action_regs_err.uncorrectable <= ram_double || scrub_found_double || |default_new_double;
       action_regs_err.corrected_count <= ErrReportCountW'(ram_single) +
-          ErrReportCountW'(scrub_found_single) + ErrReportCountW'(sweep_repair);
+          ErrReportCountW'(scrub_found_single) +
+          default_corrected_count;
       action_regs_err.uncorrectable_count <= ErrReportCountW'(ram_double) +
-          ErrReportCountW'(scrub_found_double) + ErrReportCountW'(sweep_new_poison);
+          ErrReportCountW'(scrub_found_double) +
+          default_uncorrectable_count;
       if (ram_report) begin
         action_regs_err.table_id <= TBL_ACTION;
         action_regs_err.address <= 16'({
@@ -532,7 +543,7 @@ module dacl_action_format
         action_regs_err.address  <= 16'({scrub_column_q, RuleIdW'(scrub_addr_q)});
       end else begin
         action_regs_err.table_id <= TBL_DEFAULT;
-        action_regs_err.address  <= 16'({!sweep_bank_q, RuleIdW'(DefaultRuleId)});
+        action_regs_err.address  <= 16'({default_log_bank, RuleIdW'(DefaultRuleId)});
       end
     end
   end
@@ -542,10 +553,8 @@ module dacl_action_format
   // ==========================================================================
 
   result_t result_p21;
-  logic    bank_p21;
   logic    push;
 
-  assign bank_p21 = tag_p21.epoch[0];
   assign push     = pipe_en && tag_p21.hdr_valid;
 
   always_comb begin
@@ -556,7 +565,7 @@ module dacl_action_format
       result_p21.rule_id = rule_id_p21;
       result_p21.action  = action_p21;
     end else begin
-      result_p21.error   = error_p21 || default_poisoned_q[bank_p21] || default_double_p21;
+      result_p21.error   = error_p21 || default_double_p21;
       result_p21.rule_id = RuleIdW'(DefaultRuleId);
       result_p21.action  = default_action_p21;
     end
@@ -619,6 +628,6 @@ module dacl_action_format
   logic unused_inputs;
   assign unused_inputs = ^{regs_unit_inject.tile, winner_p20.prio, winner_p20.counter_gen,
                            tag_p21.maint_valid, tag_p21.l3, tag_p21.frame_len, tag_p21.error,
-                           default_single_p20, scrub_action_req.address[15:RuleIdW+1]};
+                           scrub_action_req.address[15:RuleIdW+1]};
 
 endmodule
