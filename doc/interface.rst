@@ -509,9 +509,15 @@ table.
 
 The default action takes an injection for table 13, or for table 7 when the
 engine writes the default before any action RAM word. The default action is
-decoded on every use. A header that uses a default action with an
-uncorrectable error gets the error flag, and its action field holds the
-stored word unchanged.
+held per bank in flops and decoded in full on every use, so a single-bit
+error never reaches a result. An error in a default word is logged and
+counted in ``ERR_COUNTS`` once, when it appears, with the bank in bit 12 of
+the log address. The word is not rewritten by itself and keeps a single-bit
+error until the scrubber corrects it (section 6.3). A header that uses a
+default action with an uncorrectable error gets the error flag, and its
+action field holds the stored word unchanged. A resync copies a single-bit
+default word corrected, and an uncorrectable one as it is, without logging
+the copy.
 
 For the slot records (tables 4 and 12) the tile field of ``ERR_INJECT``
 selects the tile, and the injection applies to the next record the engine
@@ -692,6 +698,15 @@ which returns the uncorrectable status. An uncorrectable queue entry is
 reported once, by the scrubber or when it leaves the queue. A queue entry
 that moves to the two-entry head buffer while its scrub is in flight is
 left to the head buffer, which reports its error when it leaves the queue.
+
+A default step of the action walk reads the default action of its bank.
+A single-bit word is written back corrected in the cycle of that read, and
+the correction is dropped when the engine or a resync writes that bank in
+the same cycle. The step reports a single-bit word as corrected and an
+uncorrectable word as uncorrectable, so both are counted in
+``SCRUB_ERRORS``. Both were logged when they appeared and are not logged
+again. An uncorrectable default is left as it is and is counted again at
+every step of its bank until it is written.
 
 6.4 Lane metadata rebuild
 -------------------------

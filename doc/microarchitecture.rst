@@ -438,8 +438,8 @@ own ``done``. The ports and their owners are listed in the following table.
      - ``dacl_action_format``
      - ``TBL_ACTION``, ``TBL_DEFAULT``
      - A cycle without a lookup read or an engine write to that column and
-       without a p20 read held by a stall. The default is answered by the
-       repair sweep's check of that bank.
+       without a p20 read held by a stall. A default step reads the flops of
+       its bank in the cycle of the request.
    * - ``scrub_counter_req``
      - ``dacl_counters``
      - ``TBL_COUNTER``

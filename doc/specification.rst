@@ -510,7 +510,11 @@ returns ``UNCORRECTABLE``. A profile command writes the word afresh, and a
 resync copies each active word as it is, error included.
 
 Modify action writes the free action column and the shadow record. Rule
-4095 names the default action, which is held per bank in flops.
+4095 names the default action, which is held per bank in flops with SECDED
+check bits and decoded in full on every use. A single-bit error stays in the
+word until the scrubber's default step of that bank writes it back
+corrected. A resync copies a single-bit default word corrected, and an
+uncorrectable one as it is.
 
 6.6 TCAM
 --------
