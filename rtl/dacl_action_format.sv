@@ -430,9 +430,8 @@ module dacl_action_format
                                 shadow_bank == 1'(b);
   end
 
-  // Scrub step: the bank is read, checked and written back in one cycle. A
-  // single-bit word is kept until then, and an engine write or resync of that
-  // bank in the same cycle wins over the correction.
+  // A scrub step reads, checks and corrects its bank in one cycle. An engine
+  // write or resync of that bank in the same cycle wins over the correction.
   assign scrub_default_bank = scrub_action_req.address[RuleIdW];
   assign scrub_default_take = scrub_default_req && scrub_state_q == SCRUB_IDLE &&
                               !action_scrub_rsp.done;
