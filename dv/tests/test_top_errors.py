@@ -66,9 +66,6 @@ TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
-    "DefaultActionScrubTest": "the default action reports a single-bit error once when it is "
-                              "written and corrects it by itself, so the action walk finds none "
-                              "and SCRUB_ERRORS stays 0",
     "LaneMetadataRetryTest": "with the insert retried every 100 cycles no rebuild is logged, "
                              "and the insert is still refused 4,700 cycles after the first "
                              "push, past the bound of the rebuild under a stream of commands",
