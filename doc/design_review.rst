@@ -43,8 +43,8 @@ repository.
      - High
      - The L and E copies back each other up, and only a word bad in both
        is poisoned.
-     - ``ChunkEngineSingleTest``, ``ChunkEngineDoubleTest`` and
-       ``ChunkEngineRereadTest`` (top level), ``engine_copy_rebuild`` in
+     - ``ChunkEngineSingleTest``, ``ChunkEngineDoubleTest``,
+       ``ChunkEngineScrubTest`` and ``ChunkEngineRereadTest`` (top level), ``engine_copy_rebuild`` in
        ``test_engine.py`` (the engine reads the word again after the tile
        rebuilds E), and the tile unit tests of E rebuilt from L
        and L rebuilt from E (``test_tile.py``). A word bad in both copies
@@ -99,8 +99,8 @@ repository.
      - Unit tests with injected errors in ``test_tile.py`` and
        ``test_edge.py``. ``VectorMidUpdateTest``, ``SlotMasterDoubleTest``,
        ``LaneMetadataRebuildTest`` and ``LaneMetadataScrubTest`` (top
-       level), ``lane_metadata_rebuild`` in ``test_engine.py``. The last two
-       fail (known issues).
+       level), ``lane_metadata_rebuild`` and the ``rebuild`` cases of
+       ``test_engine.py``.
    * - R-9
      - An uncorrectable counter word is rewritten with fresh check bits by
        the next hit, and read-and-clear returns wrong counts as good.

@@ -61,7 +61,8 @@ make target that measured it.
        fastest interval (``ScrubThroughputIdleTest``)
    * - Throughput with back-to-back updates
      - At least 2/3 header per cycle
-     - 0.984 (``ThroughputUpdatesTest``, ``ScrubThroughputUpdatesTest``).
+     - 0.984 (``ThroughputUpdatesTest``), 0.977 with the scrubber at its
+       fastest interval (``ScrubThroughputUpdatesTest``).
        0.936 with denser batches, where 6.4 % of the cycles with a header
        waiting went to maintenance slots (``MaintenanceShareTest``). 0.859
        with batches of stale deletes, inserts into the stale slot, a port
@@ -71,7 +72,7 @@ make target that measured it.
        cycles (``MaintenanceShareDenseTest``). All in ``make test``.
    * - Insert or delete landing time under full load
      - At most 1,200 cycles
-     - 418 cycles worst (``LandingTimeTest``), 348 with the scrubber running
+     - 418 cycles worst (``LandingTimeTest``), 360 with the scrubber running
        (``ScrubLandingTimeTest``). In ``test_engine.py``: 641 cycles for a
        wildcard insert over 30 colliding committed vectors
        (``collision_landing_after_commit``), 1,087 over 62 colliding vectors
@@ -85,7 +86,7 @@ make target that measured it.
      - At most 168 cycles from the push (``CommitTimeTest``)
    * - Scrub pass at the fastest interval without traffic
      - As stated in section 8.1 of the specification
-     - 2,432 and 2,436 cycles at 1 tile (``test_scrub.py``), 6,280 cycles
+     - 2,432 and 2,436 cycles at 1 tile (``test_scrub.py``), 9,991 cycles
        at 3 tiles (``ScrubPassTest``). The 12-tile figure (25,099 cycles)
        is stated from the formula and not measured.
    * - Clock
@@ -114,25 +115,20 @@ built only in part.
        mapping. The update engine and its lane now finish synthesis as
        separate units (``doc/timing.rst``, section 4). The joined netlist
        has not been timed.
-   * - Coverage and layout targets
-     - ``make coverage`` and ``make pnr`` do not exist yet.
+   * - Layout target
+     - ``make pnr`` does not exist yet, so no unit has been placed and
+       routed.
    * - CI duration
      - Not within the aim of half an hour. ``bash .ci/run`` took 3,277 s
        on the 8-core machine, and about 22,800 s of CPU time, so a 2-core
        machine would need more than 150 minutes (section 7.5 of the test
        plan).
    * - Formal under load
-     - The planted-bug checks of ``make formal`` end on SymbiYosys time-outs,
-       which are wall-clock limits. On a machine loaded by other work three
-       proofs (``counts`` of ``lane_vectors`` and the planted bugs
-       ``free_ignores_alloc`` and ``count_keeps_old``) have timed out, which
-       fails the stage. CI runs the tests at a lower priority than the
-       proofs for this reason.
-   * - Update engine file size
-     - ``dacl_update_engine.sv`` holds 635 lines of logic (lanes, scrub and
-       rebuild wiring and the merged unit strobes), a little past the split
-       limit of about 600. Every other engine and lane file is below it
-       (largest ``dacl_update_cmd.sv``, 591).
+     - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
+       time-out fails the stage. Beside a second ``make formal`` and four
+       busy loops the slowest task (``fill`` of ``lane_vectors``) took
+       731 s, so a machine loaded harder than that can still fail the stage.
+       CI runs the tests at a lower priority than the proofs for this reason.
 
 4 Weaknesses
 ============
@@ -206,11 +202,6 @@ unit designers and are not covered by a failing test.
      - The scrubber's L reads need a slot without a header, so under
        saturated input the tile walk has no bound unless ``SCRUB_GUARD`` is
        set.
-   * - Lane metadata rebuild under a stream of commands
-     - A command stops a rebuild, which starts again from the beginning
-       once the engine is idle. A host that keeps the engine busy, or
-       retries a refused insert at short intervals, delays the rebuild
-       without bound (``lane_metadata_rebuild``).
    * - One held word per lane
      - Each lane holds only the first uncorrectable metadata word it reads.
        A second bad word of the same lane is rebuilt only after it is read
@@ -221,10 +212,13 @@ unit designers and are not covered by a failing test.
        from headers, with no update active.
    * - Scrub counts of the lane metadata
      - A scrub correction and a rebuild write in the same cycle are counted
-       as one corrected error. A profile scrub step only adds the
-       uncorrectable profile words to ``SCRUB_ERRORS`` and does not log them
-       again, because a profile word corrects a single-bit error itself in
-       the next cycle.
+       as one corrected error.
+   * - Errors of profile words and default actions reported once
+     - A profile word or default action is logged when an error appears in
+       it and again only after the engine writes it. A word that already
+       holds a single-bit error and takes a second flip before the scrub
+       walk reaches it is not logged again, although it is then counted by
+       the walk as uncorrectable.
    * - Landing time of a command that meets an E rebuild
      - The engine waits for the tile to rebuild the word from L, reloads the
        lanes and walks again, at most twice, so such a command can take
@@ -233,11 +227,35 @@ unit designers and are not covered by a failing test.
      - The lane keeps one vector operation outstanding, so without traffic
        it issues one every four cycles rather than one in every slot.
    * - Engine testbench
-     - The engine harness leaves the new scrub port of the engine undriven,
-       and the model's slot signature constants are the engine's own table,
-       so the testbench checks that each stored signature fits its vector
-       under that table but not the table itself. The lane proof harness
-       ties the fill pass inputs to 0, so the fill pass is not proven.
+     - The specification does not give the slot signature constants, so the
+       engine testbench checks only that the stored signatures are linear in
+       one constant per slot (every stored pair agrees with the pairs before
+       it), and picks colliding slots from a copy of the engine's table. The
+       lane proof covers the fill pass without a progress bound, without the
+       claim that a fill after a passed budget never fails, and without
+       matching the lane's given-up IDs to the tables (``doc/formal.rst``).
+       Every planted lane bug is caught by a failed induction step, never by
+       a trace from reset.
+   * - Rebuild hold without slots
+     - Once a rebuild has been pending for 1,024 cycles the command queue is
+       held until it ends. Its vector reads need pipeline slots, so while no
+       slot is granted the queue stays held, and under saturated input
+       commands can wait about 1,300 cycles more behind the rebuild.
+   * - Rebuild restart per tile
+     - An engine write to any chunk table of the rebuilt tile restarts the
+       rebuild, also one to a chunk the rebuild does not read.
+   * - TCAM valid-bit upset in the active bank
+     - The case of the design review in which an upset of the active bank
+       gives error results until its repair cannot be made through
+       ``ERR_INJECT``, which reaches the shadow bank. ``TcamValidBitCommitTest``
+       commits the entry after the injection, and the repair always ends
+       before the commit, so no error result was seen.
+   * - Coverage figures
+     - Verilator counts coverage points per instance, so the branch total
+       grows with the builds that ran (2,161 branches for the unit builds
+       alone, 14,591 with the top-level builds). lcov's consistency check is
+       off, because Verilator can count a line as run with none of its
+       branches taken.
 
 5 Open Points in the Specification
 ==================================
@@ -269,16 +287,16 @@ specification is silent.
        (boundaries), 5 (slot records) and 8 cycles (TCAM).
    * - A command whose queued image is uncorrectable
      - Its completion carries the pushed opcode and rule ID.
-   * - Single-bit errors of profile words
-     - The interface lets the profile store correct them in place, and a
-       profile scrub step counts only uncorrectable words.
-       ``ProfileScrubSingleTest`` expects the scrub walk to count a
-       single-bit error as well.
+   * - Scrub step address of a profile bank
+     - The bank number (0 or 1) in the address field of the engine walk's
+       profile step.
 
 6 Not Yet Tested
 ================
 
 A chunk-table word bad in both copies cannot be made through ``ERR_INJECT``,
 because one injection reaches one copy, so that case of the L and E backup is
-tested only in the tile unit testbench. The full-size tests other than
+tested only in the tile unit testbench. The lane metadata rebuild bound under
+saturated lookup input (3,324 cycles) is not tested, and of the commands that
+restart a paused rebuild only a commit is. The full-size tests other than
 ``FullSizeMergeTest`` run under ``make test-full``, outside CI.
