@@ -461,12 +461,14 @@ billion cycles, and the top level has no port that writes a counter.
 7.1 Stages and Worker Counts
 ----------------------------
 
-CI (``bash .ci/run``) starts ``make test`` and ``make formal`` together.
+CI (``bash .ci/run``) starts ``make coverage``, which runs the tests of
+``make test`` on instrumented builds (section 5.2), and ``make formal``
+together.
 Lint follows the proofs and ``make elab`` follows lint, so that lint, the
 elaboration and the Verilator conversions of the test builds, each of which
 holds gigabytes, do not all run at once. ``make mutants`` starts when the
-tests end, so that its builds find the objects of the test builds in the
-compiler cache. The tests run at ``nice`` 10 below the other stages,
+tests end, and builds its copies with the same instrumentation, so that
+they find the objects of the test builds in the compiler cache. The tests run at ``nice`` 10 below the other stages,
 because every proof has a wall-clock limit of 900 s and can run out of it
 when it shares its core with the test builds. Every stage runs to its end
 with a log of its own under ``build/ci``, and CI fails if any stage failed.
@@ -482,8 +484,8 @@ table.
    * - Lint
      - ``make -j$(nproc) lint``
      - Verilator at 1, 3 and 12 tiles and slang, side by side
-   * - Test
-     - ``make test``
+   * - Coverage
+     - ``make coverage``
      - ``pytest -n $(nproc)``, and one pool of ``$(nproc)`` compile jobs
        shared by every simulation build
    * - Elaboration
@@ -1133,6 +1135,34 @@ are listed in the following table.
        nothing. Double: an insert into the tile, a boundary command and a
        single-tile profile command return ``UNCORRECTABLE`` until a
        whole-gang command writes the profiles again.
+   * - ``LaneMetadataRetryTest``
+     - Lane metadata
+     - Flip of two check bits in the metadata an insert writes back in tile
+       0, then the insert retried every 100 cycles under traffic. The
+       rebuild must be logged and the insert taken within the bound of the
+       interface specification (section 6.4) counted from the first push,
+       with one landing time allowed for the command running when the
+       queue is held.
+   * - ``PurgeVectorDoubleTest``
+     - Vector memory
+     - A vector written with two flipped bits is read by the purge of a
+       delete. The delete completes ``DONE_STALE``, the record is cleared,
+       and every later delete in that tile is stale until a profile command
+       clears the tile, as the model gives it.
+   * - ``TcamValidBitCommitTest``
+     - TCAM
+     - Flip of the valid bit of a shadow TCAM entry, then a commit at once.
+       The results follow the model around the repair.
+   * - ``ChunkEngineScrubTest``
+     - Chunk table E
+     - Single-bit flip in the engine copy, found and corrected by the tile
+       walk, after which the next commands report nothing.
+   * - ``DefaultActionScrubTest``
+     - Default action
+     - Check-bit flip of the default action written by a modify of rule
+       4095, committed, then found by the action walk, counted in
+       ``SCRUB_ERRORS`` and corrected, after which nothing more is
+       reported.
    * - ``ScrubPassTest``
      - All walked tables
      - ``WALKS`` reads 0b11111, and three passes at the fastest interval
@@ -1145,14 +1175,14 @@ are listed in the following table.
 The scrubber runs at its fastest interval (``SCRUB_CONTROL`` = 1) in the
 tests of the following table. The figures are printed with the prefix
 ``MEASURED``. Those measured so far by ``make test`` at 3 tiles and 16 TCAM
-entries are a pass of 6,280 cycles without traffic (``ScrubPassTest``),
-1.000 header per cycle with no update (``ScrubThroughputIdleTest``), 0.984
+entries are a pass of 9,991 cycles without traffic (``ScrubPassTest``),
+1.000 header per cycle with no update (``ScrubThroughputIdleTest``), 0.977
 header per cycle with updates back to back (``ScrubThroughputUpdatesTest``),
-a worst landing time of 348 cycles (``ScrubLandingTimeTest``) and no cost of
-the guard at 16 and 4 cycles, because no walk built in this release asks
-for a slot (``ScrubGuardSixteenTest``, ``ScrubGuardFourTest``). ``SweepPeriodTest`` measured wrong results
-of the upset record over 543 cycles, the last 468 cycles after the commit
-completion.
+a worst landing time of 360 cycles (``ScrubLandingTimeTest``) and a guard
+cost of 0.0458 of the headers at 16 cycles and 0.0884 at 4 cycles under
+saturated input (``ScrubGuardSixteenTest``, ``ScrubGuardFourTest``).
+``SweepPeriodTest`` measured wrong results of the upset record over 503
+cycles, the last 428 after the commit completion.
 
 .. list-table::
    :header-rows: 1
