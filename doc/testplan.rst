@@ -906,6 +906,36 @@ of the tables, counts and vectors comes from the engine model.
        (within 5,000 cycles of the first refusal, without the scrubber), and
        then the tile takes commands with counts and signatures as the model
        gives them
+   * - ``lane_metadata_rebuild_retry_20``, ``lane_metadata_rebuild_retry_100``
+     - The same flip, with the refused insert retried every 20 or 100
+       cycles. Every refusal changes nothing, and the rebuild must end
+       within the bound of the interface specification (section 6.4)
+   * - ``lane_metadata_rebuild_other_tiles``
+     - The same flip, then inserts and deletes on tiles 1 and 2 with a
+       command always waiting. The queue must be held after 1,024 cycles,
+       no command may be taken between the hold and the end of the rebuild,
+       and every completion follows the model in order
+   * - ``lane_metadata_rebuild_restarted``
+     - A commit while a rebuild is paused logs the word again, and the
+       rebuild then ends within 800 idle cycles
+   * - ``walk_single_bit_lane_metadata``, ``walk_double_bit_lane_metadata``,
+       ``walk_profile_steps``
+     - Engine walk steps through the scrub port over single-bit and
+       uncorrectable lane metadata and profile words: what is corrected,
+       logged and counted
+   * - ``walk_step_times``
+     - Time of each walk step against the pass length of the design
+       specification
+   * - ``walk_step_waits_for_commands``, ``walk_step_meets_command``,
+       ``walk_step_meets_commit``
+     - A step waits while a command runs or waits, and a command or commit
+       that meets a step is not delayed
+
+The rebuild under retries ended 1,342 cycles (every 20 cycles) and 1,055
+cycles (every 100 cycles) after the first refusal, and under a stream of
+commands on other tiles 1,452 cycles after it, 404 of them after the hold,
+against the bound of 1,824 cycles plus the rest of the running command
+(``make test``, ``dv/tests/test_engine.py``).
 
 The wildcard insert over 30 colliding committed vectors landed in 641
 cycles under full lookup load, against the limit of 1,200 (``make test``,
