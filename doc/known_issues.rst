@@ -86,8 +86,8 @@ make target that measured it.
      - At most 168 cycles from the push (``CommitTimeTest``)
    * - Scrub pass at the fastest interval without traffic
      - As stated in section 8.1 of the specification
-     - 2,432 and 2,436 cycles at 1 tile (``test_scrub.py``), 9,991 cycles
-       at 3 tiles (``ScrubPassTest``). The 12-tile figure (25,099 cycles)
+     - 9,991 cycles at 3 tiles (``ScrubPassTest``). The 1-tile case of
+       ``test_scrub.py`` passes against 6,663 cycles. The 12-tile figure (25,099 cycles)
        is stated from the formula and not measured.
    * - Clock
      - 450 MHz on ASAP7
