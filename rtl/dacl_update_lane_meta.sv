@@ -163,7 +163,10 @@ module dacl_update_lane_meta
   // ==========================================================================
 
   // A scrub reads one word per tile and checks the half of its ID. It reads
-  // only in idle cycles, so a command is never held up by it.
+  // only in idle cycles, so a command is never held up by it. Done and the
+  // next read do not wait for a correction. A read overlaps the correction
+  // write only at another address, because the RAM returns old data on a
+  // read of the word being written.
   logic                  scrub_active_q;
   logic                  scrub_more_q;
   logic [VecIdW-1:0]     scrub_id_q;
@@ -183,9 +186,13 @@ module dacl_update_lane_meta
   logic                  rebuild_write;
   logic                  fix_write;
   logic                  fix_overwritten;
+  logic [MetaAddrW-1:0]  scrub_rd_addr;
+  logic                  fix_clear;
 
-  assign scrub_rd_en = scrub_active_q && scrub_more_q && !scrub_check_q && !fix_valid_q &&
-                       meta_state_q == META_IDLE;
+  assign scrub_rd_addr = {scrub_tile_q, scrub_id_q[VecIdW-1:1]};
+  assign fix_clear     = !fix_valid_q || (fix_write && fix_addr_q != scrub_rd_addr);
+  assign scrub_rd_en   = scrub_active_q && scrub_more_q && !scrub_check_q && fix_clear &&
+                         meta_state_q == META_IDLE;
   assign scrub_single = scrub_check_q && meta_single[scrub_id_q[0]];
   assign scrub_double = scrub_check_q && meta_double[scrub_id_q[0]];
   assign fix_start    = scrub_single && !(meta_wr_en && meta_wr_addr == meta_rd_addr_q);
@@ -223,7 +230,7 @@ module dacl_update_lane_meta
         if (scrub_double) begin
           scrub_uncorrectable_q <= scrub_uncorrectable_q + 1'b1;
         end
-        if (!scrub_more_q && !fix_valid_q && !(scrub_check_q && fix_start)) begin
+        if (!scrub_more_q && !fix_valid_q) begin
           scrub_active_q <= 1'b0;
           scrub_done_q   <= 1'b1;
         end
@@ -337,7 +344,7 @@ module dacl_update_lane_meta
       meta_rd_addr = meta_index_q[MetaAddrW-1:0];
     end else if (scrub_rd_en) begin
       meta_rd_en   = 1'b1;
-      meta_rd_addr = {scrub_tile_q, scrub_id_q[VecIdW-1:1]};
+      meta_rd_addr = scrub_rd_addr;
     end
   end
 
