@@ -461,8 +461,13 @@ cycles after the request appears (``done`` is a flop), and the queue one
 cycle after it for an address without a word. The engine raises ``done``
 ``2 L + 1`` cycles after a lane-metadata request for a lane with ``L``
 tiles, one cycle after it for an address without a lane and one cycle after
-a profile request. The tiles take seven cycles
-for a chunk-table word and five for a vector (section 5.2). A queue word with more than one corrected slice is
+a profile request. A lane-metadata correction does not add to this time.
+It is written in the cycle after its check, which for the last tile is the
+cycle of ``done``, and the read of the next tile goes ahead in that cycle.
+A command write or a rebuild write in that cycle takes the write port first.
+The correction then waits, and scrub reads wait with it, until it is written
+or dropped (a command write to its word or a resync). The tiles take seven
+cycles for a chunk-table word and five for a vector (section 5.2). A queue word with more than one corrected slice is
 read again for each slice before ``done``. The counter write-back is planned
 one cycle ahead, for a cycle in which p23 writes nothing, because the RAM
 write mask comes from flops (one per column and group of eight mask bits).

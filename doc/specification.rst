@@ -600,7 +600,8 @@ a vector, and every tile answers in the same cycle, so the tile walk takes
 of the action RAM and counter walks takes four cycles, a default-action
 step at most four, and a queue step two cycles for an address without an
 entry and four for one with an entry. A step of the update engine walk takes
-``2 + 2 L`` cycles for a lane with ``L`` tiles, two cycles for a lane
+``2 + 2 L`` cycles for a lane with ``L`` tiles, also when it corrects a
+word, two cycles for a lane
 position without tiles and two cycles for a profile bank, so the engine
 walk takes ``64 x 13 (6 + 2 NumTiles) + 4`` cycles. A pass takes at most
 
