@@ -1947,13 +1947,13 @@ def profile_reports(reports, cycle):
     return (sum(r["corr_count"] for r in found), sum(r["uncorr_count"] for r in found))
 
 
-async def profile_step(bench, reports, bank, uncorrectable):
+async def profile_step(bench, reports, bank, uncorrectable, corrected=0):
     mark = bench.cycle
     step = await walk_step(bench, TBL_PROFILE, bank)
     await ClockCycles(bench.dut.clk, 2)
-    assert (step["corrected"], step["uncorrectable"]) == (0, uncorrectable), (
-        "profile bank %d step: answered (corrected, uncorrectable) (%d, %d), expected (0, %d)" % (
-            bank, step["corrected"], step["uncorrectable"], uncorrectable))
+    assert (step["corrected"], step["uncorrectable"]) == (corrected, uncorrectable), (
+        "profile bank %d step: answered (corrected, uncorrectable) (%d, %d), expected (%d, %d)" % (
+            bank, step["corrected"], step["uncorrectable"], corrected, uncorrectable))
     assert reports.totals(mark) == (0, 0), "profile bank %d step logged %s" % (
         bank, reports.since(mark))
 
@@ -1961,7 +1961,8 @@ async def profile_step(bench, reports, bank, uncorrectable):
 @cocotb.test()
 async def walk_profile_steps(dut):
     """A single-bit error in a profile word is logged once when it appears
-    and corrected, so no profile step finds it. An uncorrectable profile
+    and stays until the step of its bank counts it and writes it back, so a
+    second step finds nothing. An uncorrectable profile
     word is logged once when it appears, and every step of its bank then
     counts it without logging it again, until a gang command rewrites it."""
     bench = Bench(dut)
@@ -1978,8 +1979,9 @@ async def walk_profile_steps(dut):
     await ClockCycles(dut.clk, 4)
     assert profile_reports(reports, mark) == (1, 0), "single-bit profile error reported %s" % (
         reports.since(mark),)
-    for bank in range(2):
-        await profile_step(bench, reports, bank, 0)
+    shadow = bench.shadow_bank()
+    for bank, corrected in ((1 - shadow, 0), (shadow, 1), (shadow, 0)):
+        await profile_step(bench, reports, bank, 0, corrected)
 
     # Double-bit error in the profile word of tile 2
     await arm_engine_injection(bench, TBL_PROFILE, 0x03)

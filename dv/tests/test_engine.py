@@ -59,9 +59,6 @@ GROUPS = {
 
 # Failing groups kept in the suite, with the reason
 KNOWN_ISSUES = {
-    "walk_step_times": "a lane-metadata step over a word with a single-bit error answers 5 cycles "
-                       "after the request, past the 2 + 2 L = 4 cycles of a step of a "
-                       "one-tile lane (clean steps take 3)",
 }
 
 
