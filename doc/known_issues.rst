@@ -19,25 +19,13 @@ marked as expected failures in pytest (``strict=False``), so they do not stop
 
    * - Test
      - Failure and reason
-   * - ``lane_metadata_rebuild`` (``test_engine.py``)
-     - After an uncorrectable lane metadata word, the case retries an insert
-       on the tile every 100 cycles and expects it to be taken within 5,000
-       cycles. Each retry stops the rebuild, which starts again from the
-       beginning once the engine is idle (interface specification, section
-       6.4), so the insert is still refused 5,192 cycles after the first
-       retry. ``LaneMetadataRebuildTest`` at the top level, which leaves the
-       engine idle, sees the rebuild.
-   * - ``LaneMetadataScrubTest`` (``test_top_errors.py``)
-     - A single-bit error in a lane metadata word is found and corrected by
-       the scrubber's engine walk, but a corrected lane metadata error
-       (``ERR_CORR_LOG`` 0x8003000C) is reported again after the repair,
-       where the test expects no further report. Not yet traced.
-   * - ``ProfileScrubSingleTest`` (``test_top_errors.py``)
-     - The profile store corrects a single-bit error of a profile word by
-       itself in the next cycle, so the scrub walk finds nothing and
-       ``SCRUB_ERRORS`` stays 0 for 20,182 cycles, where the test expects
-       the walk to count the error. The interface text and the test
-       disagree on who reports it (section 5).
+   * - ``LaneMetadataRetryTest`` (``test_top_errors.py``)
+     - A double-bit lane metadata error is met by an insert, which is then
+       retried every 100 cycles under lookup traffic. The simulation stops
+       on the tile's vector checker (``assume_vec_req_held``), because a
+       rebuild that pauses for a command withdraws a vector read that is
+       still waiting for a pipeline slot. Without traffic the engine cases
+       of the same retries pass.
 
 2 Targets
 =========
@@ -89,6 +77,17 @@ make target that measured it.
      - 9,991 cycles at 3 tiles (``ScrubPassTest``). The 1-tile case of
        ``test_scrub.py`` passes against 6,663 cycles. The 12-tile figure (25,099 cycles)
        is stated from the formula and not measured.
+   * - RTL line coverage
+     - At least 90 % of the lines of ``rtl/``, less the files excluded in
+       ``dv/coverage/exclusions.txt``
+     - 92.74 % (4,192 of 4,520) on part of the tests: the unit testbenches
+       other than the engine and the lane twins, and 14 top-level tests
+       (``dv/coverage/report.py`` after the tests ran with
+       ``DACL_COVERAGE=1``). ``make coverage`` gives the figure of every
+       test.
+   * - RTL branch coverage
+     - At least 90 % of the branches of ``rtl/``, less the same files
+     - 83.00 % (12,110 of 14,591) on the same part of the tests. Missed.
    * - Clock
      - 450 MHz on ASAP7
      - See ``doc/timing.rst``. Every unit that finished ``make synth-unit``
