@@ -66,9 +66,9 @@ TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
-    "LaneMetadataRetryTest": "with the insert retried every 100 cycles no rebuild is logged, "
-                             "and the insert is still refused 4,700 cycles after the first "
-                             "push, past the bound of the rebuild under a stream of commands",
+    "LaneMetadataRetryTest": "a rebuild that pauses for a retried insert withdraws a vector "
+                             "read still waiting for a slot, which stops the simulation on "
+                             "the tile's vector checker",
 }
 
 
