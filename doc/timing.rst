@@ -168,6 +168,13 @@ stored bit, and were judged in line with the job. The TCAM's 342,475 cells
 serve 64 entries of 624 content bits with per-bank bits, check bits, parity
 flags and a four-stage minimum tree.
 
+The action formatter changed after that run, when its default action lost
+its background sweep. ``make synth-unit UNIT=dacl_action_format
+PARAMS="NumTiles=12 TcamEntries=64"`` then gave 5,131 cells, 592 flops and a
+worst slack of 739.5 ps (``pipe_en`` to ``action_regs_inject_done``, 11
+levels), and 1,190.7 ps inside the unit (``default_q`` to ``default_q``, 23
+levels). The table keeps the figures of the ``make synth`` run.
+
 3 Worst Paths
 =============
 
