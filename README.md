@@ -71,19 +71,21 @@ commits under traffic without any lookup seeing a half-applied change.
 
 ## Building and testing
 
-The test command is `make lint test elab`. It needs Verilator, slang, Yosys
-with `read_slang`, Python 3 and the Python packages pinned in `.ci/run`,
-which installs them (and ccache for the simulation builds) and runs the same
-three targets, then `make formal` and `make mutants`. Worker counts follow
-the number of cores.
+The test command is `make lint coverage elab formal mutants`. It needs
+Verilator, slang, Yosys with `read_slang`, SymbiYosys, lcov, Python 3 and the
+Python packages pinned in `.ci/run`, which installs them (and ccache for the
+simulation builds) and runs these five targets side by side. `make coverage`
+runs the tests of `make test` on instrumented builds, so CI runs every test
+once. Worker counts follow the number of cores.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the 1, 3 and 12 tile builds |
 | `make test` | Unit and top-level cocotb tests under pytest, at 1, 3 and 12 tiles |
+| `make coverage` | The same tests with line and branch coverage of `rtl/` and the cover points of the test plan (`doc/testplan.rst`, section 5) |
 | `make elab` | Yosys elaboration of each build, failing on latches, loops and undriven or multiply driven nets |
 
-Further targets, run outside `make test`:
+Further targets:
 
 | Target | What it runs |
 |---|---|
@@ -102,7 +104,7 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 |---|---|---|
 | Lookup latency | Fixed, at most 28 cycles | 23 cycles for every header |
 | Throughput, no update | 1 header per cycle | 1.000, also with the scrubber at its fastest interval |
-| Throughput, back-to-back updates | At least 2/3 header per cycle | 0.984, 0.936 with denser batches, 0.859 with the engine busy 99.9 % of the time |
+| Throughput, back-to-back updates | At least 2/3 header per cycle | 0.984, 0.977 with the scrubber at its fastest interval, 0.936 with denser batches, 0.859 with the engine busy 99.9 % of the time |
 | Insert or delete landing, full load | At most 1,200 cycles | 418 cycles worst; in `test_engine.py` 641 with 30 forced signature collisions, 1,087 with 62 on shadow-only vectors and 1,095 for three slot operations over 63 touched IDs |
 | Commit drain and resync | At most 330 cycles | At most 168 cycles |
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Every unit that finished synthesis meets it alone before placement, 156 ps or more (`make synth`), the engine lane 28.5 ps (`make synth-unit`); the 12-tile resolver, the engine with its lanes and the joined netlist are not timed |
