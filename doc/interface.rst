@@ -751,10 +751,15 @@ table.
    * - Other commands
      - Completed as usual
 
-A command that arrives during a rebuild pauses it. The rebuild hands the
-ports of its tile back at once, and when the engine is idle again it
-continues from the first chunk-table word or vector read that had not been
-answered. The rebuild starts again from the beginning only if, while it is
+A command that arrives during a rebuild pauses it. The rebuild issues no
+further read, and it hands the ports of its tile back once a vector read
+already offered to the tile has been taken and every read it issued has
+been answered. The command is fetched from the queue in the next cycle.
+This delays the command by 1 cycle in the chunk-table walk and by at most
+15 cycles in the vector reads, plus every cycle in which the pipeline is
+stalled. When the engine is idle again, the rebuild continues with the
+first chunk-table word or vector read that it had not issued. The rebuild
+starts again from the beginning only if, while it is
 paused, the engine writes a chunk table or a vector memory of the rebuilt
 tile, writes that tile's profile, or resynchronizes the banks. These are
 the commands that change what the rebuild counts or reads (a commit, a

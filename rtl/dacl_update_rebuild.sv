@@ -46,6 +46,7 @@ module dacl_update_rebuild
   localparam logic [ReadW-1:0]      LastRead = ReadW'(2 * Slots - 1);
 
   localparam int unsigned HoldCycles  = 1024;
+  localparam int unsigned FlightW     = 4;
   localparam int unsigned PendingW    = $clog2(HoldCycles + 1);
   localparam int unsigned SettleCycles = 4;
   localparam int unsigned SettleW     = $clog2(SettleCycles + 1);
@@ -126,6 +127,15 @@ module dacl_update_rebuild
   logic                         run;
   logic                         active;
   logic                         running;
+  logic                         issuing;
+  logic                         drained;
+  logic                         walk_issue;
+  logic                         vec_issue;
+  logic                         vec_taken;
+  logic                         vec_held_q;
+  logic [FlightW-1:0]           flight_q;
+  logic [FlightW-1:0]           flight_next;
+  logic                         hold_queue;
   logic                         walk_rsp;
   logic                         vec_rsp;
   logic                         vec_take;
@@ -135,10 +145,14 @@ module dacl_update_rebuild
   vec_rsp_t   [TileChunks-1:0]  tile_vec_rsp;
 
   // A rebuild runs while no command runs and none waits, or while it holds
-  // the queue. It owns the ports of its tile only while it runs.
-  assign run     = engine_rebuild_ready && (!queue_rebuild_cmd_valid || rebuild_cmd_hold);
+  // the queue. Once it stops running it issues nothing new, but it keeps the
+  // ports of its tile until a vector request already offered has been taken
+  // and every read has been answered. The command waits for that.
+  assign run     = engine_rebuild_ready && (!queue_rebuild_cmd_valid || hold_queue);
   assign active  = state_q inside {REB_WALK, REB_WALK_WAIT, REB_VECTORS, REB_VECTORS_WAIT};
-  assign running = active && run && select_q != '0;
+  assign running = active && select_q != '0;
+  assign issuing = running && run && !restart_q;
+  assign drained = !vec_held_q && flight_next == '0;
 
   // Writes by the engine to the rebuilt tile
   always_comb begin
@@ -200,36 +214,43 @@ module dacl_update_rebuild
       answer_q    <= '0;
       last_q      <= '0;
       failed_q    <= 1'b0;
+      flight_q    <= '0;
+      vec_held_q  <= 1'b0;
     end else begin
       if (walk_error != '0 || vec_error != '0) begin
         failed_q <= 1'b1;
       end
 
-      if (active && !run) begin
+      if (running && !issuing) begin
 
-        // Pause, rewound to the first read not answered
-        select_q <= '0;
-        settle_q <= SettleW'(SettleCycles);
-        if (state_q inside {REB_WALK, REB_WALK_WAIT} && walk_left_q != '0) begin
-          state_q     <= REB_WALK;
-          walk_addr_q <= TableAddrW'((TableAddrW + 1)'(TableWords) - walk_left_q);
+        // Drain, then restart or pause
+        if (vec_taken) begin
+          issue_q <= issue_q + 1'b1;
+          if (issue_q == last_q) begin
+            state_q <= REB_VECTORS_WAIT;
+          end
         end
-        if (state_q inside {REB_VECTORS, REB_VECTORS_WAIT}) begin
-          state_q <= REB_VECTORS;
-          issue_q <= answer_q;
+        if (drained && restart_q) begin
+          state_q   <= REB_IDLE;
+          members_q <= '0;
+          target_q  <= '0;
+          select_q  <= '0;
+        end else if (drained) begin
+          select_q <= '0;
+          settle_q <= SettleW'(SettleCycles);
         end
-
-      end else if (active && restart_q) begin
-        state_q   <= REB_IDLE;
-        members_q <= '0;
-        target_q  <= '0;
-        select_q  <= '0;
 
       end else if (active && select_q == '0) begin
 
-        // Answers to reads issued before the pause arrive up to three cycles
-        // later, so the ports are taken back only after they have passed.
-        if (settle_q != '0) begin
+        // Answers to reads of the command arrive up to three cycles after it
+        // ends, so the ports are taken back only after they have passed.
+        if (restart_q) begin
+          state_q   <= REB_IDLE;
+          members_q <= '0;
+          target_q  <= '0;
+        end else if (!run) begin
+          settle_q <= SettleW'(SettleCycles);
+        end else if (settle_q != '0) begin
           settle_q <= settle_q - 1'b1;
         end else begin
           select_q <= target_q;
@@ -254,7 +275,7 @@ module dacl_update_rebuild
             end
           end
 
-          // One E word of every member chunk per cycle
+          // One E word of every member chunk per cycle, the rest after a pause
           REB_WALK: begin
             walk_addr_q <= walk_addr_q + 1'b1;
             if (walk_addr_q == LastWord) begin
@@ -275,7 +296,7 @@ module dacl_update_rebuild
 
           // Each read returns one slot bit of the vector, both IDs in turn
           REB_VECTORS: begin
-            if (vec_take) begin
+            if (vec_taken) begin
               issue_q <= issue_q + 1'b1;
               if (issue_q == last_q) begin
                 state_q <= REB_VECTORS_WAIT;
@@ -284,7 +305,7 @@ module dacl_update_rebuild
           end
 
           REB_VECTORS_WAIT: begin
-            if (vec_rsp && answer_q == last_q) begin
+            if ((vec_rsp && answer_q == last_q) || flight_q == '0) begin
               state_q <= REB_WRITE;
             end
           end
@@ -308,6 +329,9 @@ module dacl_update_rebuild
       if (vec_rsp) begin
         answer_q <= answer_q + 1'b1;
       end
+
+      flight_q   <= flight_next;
+      vec_held_q <= vec_issue && !vec_take;
 
       // A write to the tile or a resync while the rebuild is under way
       // changes what it has counted or read
@@ -335,7 +359,9 @@ module dacl_update_rebuild
     end
   end
 
-  assign rebuild_cmd_hold = pending_q == PendingW'(HoldCycles);
+  // A command is also held off while the rebuild still has the tile ports
+  assign hold_queue       = pending_q == PendingW'(HoldCycles);
+  assign rebuild_cmd_hold = hold_queue || select_q != '0;
 
   // ==========================================================================
   // Counts and signatures
@@ -401,6 +427,21 @@ module dacl_update_rebuild
   // Requests and results
   // ==========================================================================
 
+  // Reads issued and not yet answered
+  always_comb begin
+    flight_next = flight_q;
+    if ((walk_issue || vec_taken) && !(walk_rsp || vec_rsp)) begin
+      flight_next = flight_q + 1'b1;
+    end else if (!(walk_issue || vec_taken) && (walk_rsp || vec_rsp)) begin
+      flight_next = flight_q - 1'b1;
+    end
+  end
+
+  // A vector request once offered stays until the tile takes it
+  assign walk_issue = issuing && state_q == REB_WALK;
+  assign vec_issue  = running && state_q == REB_VECTORS && (issuing || vec_held_q);
+  assign vec_taken  = vec_issue && vec_take;
+
   // A read with the bit value 0 reports the stored bit as changed. It loads
   // the tile's candidate, which the next command reloads before any use.
   always_comb begin
@@ -408,10 +449,10 @@ module dacl_update_rebuild
     rebuild_tile_vec_req   = '0;
     for (int tile = 0; tile < NumTiles; tile++) begin
       for (int chunk = 0; chunk < TileChunks; chunk++) begin
-        rebuild_tile_chunk_req[tile][chunk].rd_en   = running && select_q[tile] &&
-                                                      members_q[chunk] && state_q == REB_WALK;
+        rebuild_tile_chunk_req[tile][chunk].rd_en   = walk_issue && select_q[tile] &&
+                                                      members_q[chunk];
         rebuild_tile_chunk_req[tile][chunk].rd_addr = walk_addr_q;
-        if (running && select_q[tile] && members_q[chunk] && state_q == REB_VECTORS) begin
+        if (vec_issue && select_q[tile] && members_q[chunk]) begin
           rebuild_tile_vec_req[tile][chunk] = '{op: VEC_READ_SET,
                                                 id: {pair_q, issue_q[SlotW]},
                                                 bit_value: 1'b0,
@@ -422,7 +463,7 @@ module dacl_update_rebuild
   end
 
   assign rebuild_tile_select      = select_q;
-  assign rebuild_ingress_slot_req = running && state_q == REB_VECTORS;
+  assign rebuild_ingress_slot_req = vec_issue;
 
   for (genvar position = 0; position < Positions; position++) begin : g_result_position
     for (genvar chunk = 0; chunk < TileChunks; chunk++) begin : g_result_chunk
