@@ -19,3 +19,4 @@ rtl/dacl_tile_vectors_checker.sv
 rtl/dacl_update_cmd_checker.sv
 rtl/dacl_update_engine_checker.sv
 rtl/dacl_update_lane_meta_checker.sv
+rtl/dacl_update_rebuild_checker.sv

@@ -1,5 +1,5 @@
 // ============================================================================
-// dacl_update_engine_checker.sv : update lane and rebuild port assertions
+// dacl_update_engine_checker.sv : update lane reference and free-list assertions
 // ============================================================================
 
 module dacl_update_engine_checker
@@ -143,95 +143,4 @@ bind dacl_update_lane dacl_update_engine_checker u_update_engine_checker (
     .count_new      (count_new_q),
     .writeback      (engine_lane_writeback),
     .lane_init_done (lane_init_done)
-);
-
-// ============================================================================
-// Rebuild tile port assertions
-// ============================================================================
-
-module dacl_update_rebuild_checker
-  import dacl_pkg::*;
-#(
-    parameter int unsigned NumTiles = 12,
-    parameter int unsigned FlightW  = 4
-) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic [NumTiles-1:0]                       select_q,
-    input logic                                      issuing,
-    input logic                                      vec_held_q,
-    input logic [FlightW-1:0]                        flight_q,
-    input logic                                      vec_issue,
-    input logic                                      vec_take,
-    input logic                                      walk_issue,
-    input vec_req_t [NumTiles-1:0][TileChunks-1:0]   vec_req
-);
-
-  logic check_en_q;
-
-  initial begin
-    check_en_q = 1'b0;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_en_q <= 1'b0;
-    end else begin
-      check_en_q <= 1'b1;
-    end
-  end
-
-  // Ports given up only with every read answered
-  property p_release_drained;
-    @(posedge clk) disable iff (!check_en_q)
-      select_q != '0 ##1 select_q == '0 |-> flight_q == '0 && !vec_held_q;
-  endproperty
-  a_release_drained :
-  assert property (p_release_drained);
-
-  // Ports kept only to issue or drain
-  property p_hold_needed;
-    @(posedge clk) disable iff (!check_en_q)
-      select_q != '0 && !issuing && flight_q == '0 && !vec_held_q |=> select_q == '0;
-  endproperty
-  a_hold_needed :
-  assert property (p_hold_needed);
-
-  // Vector request held until taken
-  property p_vec_req_held;
-    @(posedge clk) disable iff (!check_en_q)
-      vec_issue && !vec_take |=> vec_issue && $stable(vec_req) && $stable(select_q);
-  endproperty
-  a_vec_req_held :
-  assert property (p_vec_req_held);
-
-  // Requests only on owned ports
-  property p_issue_selected;
-    @(posedge clk) disable iff (!check_en_q) walk_issue || vec_issue |-> select_q != '0;
-  endproperty
-  a_issue_selected :
-  assert property (p_issue_selected);
-
-  property p_flight_no_wrap;
-    @(posedge clk) disable iff (!check_en_q) flight_q != '1;
-  endproperty
-  a_flight_no_wrap :
-  assert property (p_flight_no_wrap);
-
-endmodule
-
-bind dacl_update_rebuild dacl_update_rebuild_checker #(
-    .NumTiles (NumTiles),
-    .FlightW  (FlightW)
-) u_update_rebuild_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .select_q   (select_q),
-    .issuing    (issuing),
-    .vec_held_q (vec_held_q),
-    .flight_q   (flight_q),
-    .vec_issue  (vec_issue),
-    .vec_take   (vec_take),
-    .walk_issue (walk_issue),
-    .vec_req    (rebuild_tile_vec_req)
 );
