@@ -9,23 +9,10 @@ Driffield-ACL Known Issues
 1 Failing Tests
 ===============
 
-The tests in the following table fail and are kept in the suite. They are
-marked as expected failures in pytest (``strict=False``), so they do not stop
-``make test``, and a test that starts to pass is reported as XPASS.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Failure and reason
-   * - ``LaneMetadataRetryTest`` (``test_top_errors.py``)
-     - A double-bit lane metadata error is met by an insert, which is then
-       retried every 100 cycles under lookup traffic. The simulation stops
-       on the tile's vector checker (``assume_vec_req_held``), because a
-       rebuild that pauses for a command withdraws a vector read that is
-       still waiting for a pipeline slot. Without traffic the engine cases
-       of the same retries pass.
+No test of ``make test`` fails at present. A test that fails is kept in the
+suite, listed here with its failure and reason, and marked as an expected
+failure in pytest (``strict=False``), so that it does not stop ``make test``
+and is reported as XPASS once it passes.
 
 2 Targets
 =========
@@ -240,6 +227,13 @@ unit designers and are not covered by a failing test.
        held until it ends. Its vector reads need pipeline slots, so while no
        slot is granted the queue stays held, and under saturated input
        commands can wait about 1,300 cycles more behind the rebuild.
+   * - Rebuild port handover
+     - A rebuild that starts from idle takes the tile's ports at once, so an
+       answer to a read of the last command that is still in flight would
+       be counted by the rebuild. Whether such an answer can arrive has not
+       been checked. While the pipeline stalls, a command waiting for a
+       paused rebuild to hand over the ports waits with it, so its start has
+       no fixed bound then.
    * - Rebuild restart per tile
      - An engine write to any chunk table of the rebuilt tile restarts the
        rebuild, also one to a chunk the rebuild does not read.

@@ -609,11 +609,14 @@ and signatures then go to every member lane, which writes the word in the
 next free cycle of its port. The rebuild drops its lanes' words when a
 read is uncorrectable.
 
-When a command runs or waits, the rebuild stops issuing at once and
-releases the tile's ports at the next clock edge. It rewinds the walk to the first E word not
-answered and the vector reads to the first read not answered, because the
-answers still in flight are no longer seen. Once the engine is idle it waits
-four cycles for those answers to pass before it takes the ports back. It
+When a command runs or waits, the rebuild issues no new read. A vector
+read it has already offered stays as it is, with its slot request, until
+the tile takes it, and a counter of the reads not yet answered lets every
+answer in flight reach the rebuild. The ports go back to the table
+sequencer only when that counter is zero, and ``rebuild_cmd_hold`` stays
+high until then, so the command is fetched one cycle after the handover.
+The rebuild continues from the first read it has not issued. Once the
+engine is idle it waits four cycles before it takes the ports back. It
 watches the table sequencer's requests to the tile (chunk-table writes and
 ``VEC_WRITE``), the tile's profile write enable and the lanes' resync
 strobe, and any of them while it is under way sends it back to its idle

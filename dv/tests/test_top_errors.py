@@ -66,9 +66,6 @@ TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
-    "LaneMetadataRetryTest": "a rebuild that pauses for a retried insert withdraws a vector "
-                             "read still waiting for a slot, which stops the simulation on "
-                             "the tile's vector checker",
 }
 
 
