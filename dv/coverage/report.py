@@ -30,6 +30,7 @@ LIST_RULE = re.compile(r"^=+$")
 LIST_FOLDER = re.compile(r"^\[(?P<folder>[^\]]+)\]$")
 LIST_ROW = re.compile(r"^\s*(?P<name>\S.*?)\s*\|\s*(?P<line_rate>\S+)\s+(?P<lines>\d+)\|"
                       r"\s*\S+\s+\d+\|\s*(?P<branch_rate>\S+)\s+(?P<branches>\d+)\s*$")
+POINT = re.compile(r"^C '(?P<keys>[^']*)' (?P<count>\d+)$")
 SUMMARY = re.compile(r"^\s+(?P<kind>lines|branches)\.+: (?P<rate>[\d.]+)% "
                      r"\((?P<hit>\d+) of (?P<total>\d+) \w+\)$")
 
@@ -71,20 +72,67 @@ def listed_targets():
 # Lines and branches
 # ============================================================================
 
+def coverage_points(merged):
+    """Counts of the merged Verilator data, summed over the instances and
+    builds that hold each source point. A point is one column of one line,
+    and the hierarchy is dropped, so every build counts the same points."""
+    points = {}
+    for text in merged.read_text().splitlines():
+        if text.startswith("#"):
+            continue
+        match = POINT.match(text)
+        if match is None:
+            raise CoverageError(f"unparsed coverage data line: {text!r}")
+        keys = dict(field.split("\x02", 1) for field in match.group("keys").split("\x01")[1:])
+        source = re.sub(r"^(\.\./)+", "", keys["f"])
+        key = (source, int(keys["l"]), int(keys["n"]), keys["t"], keys["o"])
+        points[key] = points.get(key, 0) + int(match.group("count"))
+    return points
+
+
+def write_info(points, info):
+    """One lcov record per source file, with a line count per line and a
+    branch count per branch point of the line."""
+    files = {}
+    for (source, line, column, kind, name), count in points.items():
+        lines, branches = files.setdefault(source, ({}, {}))
+        if kind == "line":
+            lines[line] = lines.get(line, 0) + count
+        elif kind == "branch":
+            branches[(line, column, name)] = count
+        else:
+            raise CoverageError(f"coverage point of unknown type {kind!r} in {source}")
+
+    # A line that holds only branch points ran as often as its branches
+    for lines, branches in files.values():
+        taken = {}
+        for (line, _, _), count in branches.items():
+            taken[line] = taken.get(line, 0) + count
+        for line, count in taken.items():
+            lines.setdefault(line, count)
+    with open(info, "w") as out:
+        for source in sorted(files):
+            lines, branches = files[source]
+            out.write(f"SF:{source}\n")
+            for (line, column, name), count in sorted(branches.items()):
+                out.write(f"BRDA:{line},0,{name}_{column},{count}\n")
+            for line in sorted(lines):
+                out.write(f"DA:{line},{lines[line]}\n")
+            out.write("end_of_record\n")
+
+
 def merge_rtl(data, out):
     files = sorted(data.glob("*.dat"))
     if not files:
         raise CoverageError(f"no coverage data in {data}")
     print(f"RTL coverage from {len(files)} simulations")
-    raw = out / "merged.info"
-    run(["verilator_coverage", "--write", str(out / "merged.dat"),
-         "--write-info", str(raw)] + [str(f) for f in files])
+    merged = out / "merged.dat"
+    run(["verilator_coverage", "--write", str(merged)] + [str(f) for f in files])
 
-    # Sources are named relative to each build folder, so the leading ../
-    # steps differ between builds and are removed before lcov merges them
+    # Sources are named relative to each build folder and every instance has
+    # its own points, so the points are summed per source point first
     named = out / "named.info"
-    run(["lcov", "--quiet", "--add-tracefile", str(raw), "--substitute", r"s#^(\.\./)+##",
-         "--output-file", str(named)] + LCOV_RC)
+    write_info(coverage_points(merged), named)
 
     # A pattern may match nothing in a run of part of the tests
     design = out / "design.info"
