@@ -67,14 +67,11 @@ make target that measured it.
    * - RTL line coverage
      - At least 90 % of the lines of ``rtl/``, less the files excluded in
        ``dv/coverage/exclusions.txt``
-     - 92.74 % (4,192 of 4,520) on part of the tests: the unit testbenches
-       other than the engine and the lane twins, and 14 top-level tests
-       (``dv/coverage/report.py`` after the tests ran with
-       ``DACL_COVERAGE=1``). ``make coverage`` gives the figure of every
-       test.
+     - 96.78 % (1,652 of 1,707 lines with points), from the tests of ``make
+       coverage`` (``doc/testplan.rst``, section 5.4)
    * - RTL branch coverage
      - At least 90 % of the branches of ``rtl/``, less the same files
-     - 83.00 % (12,110 of 14,591) on the same part of the tests. Missed.
+     - 95.67 % (1,349 of 1,410), from the same run
    * - Clock
      - 450 MHz on ASAP7
      - See ``doc/timing.rst``. Every unit that finished ``make synth-unit``
@@ -244,11 +241,11 @@ unit designers and are not covered by a failing test.
        commits the entry after the injection, and the repair always ends
        before the commit, so no error result was seen.
    * - Coverage figures
-     - Verilator counts coverage points per instance, so the branch total
-       grows with the builds that ran (2,161 branches for the unit builds
-       alone, 14,591 with the top-level builds). lcov's consistency check is
-       off, because Verilator can count a line as run with none of its
-       branches taken.
+     - Verilator gives coverage points only to procedural code, so
+       continuous assignments are not in the line figures. lcov's
+       consistency check is off, because Verilator can count a line as run
+       with none of its branches taken. 101 of the 183 cover-point bins were
+       not hit, and none has been marked as unreachable.
 
 5 Open Points in the Specification
 ==================================

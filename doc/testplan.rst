@@ -329,10 +329,14 @@ counts, and a top-level test also its cover-point database, to
 ``build/coverage/data`` under a name made from the pytest test, the worker
 process and a count, so that no two simulations share a file.
 
-``dv/coverage/report.py`` then merges the counts with ``verilator_coverage``
-and converts them to an lcov trace. Sources are named relative to their
-build folder, so the leading ``../`` steps are removed before lcov merges
-the builds. The excluded files are removed, and ``lcov --list`` and ``lcov
+``dv/coverage/report.py`` then merges the counts with ``verilator_coverage``.
+Every instance of a unit and every build has points of its own, and sources
+are named relative to their build folder, so the script sums the counts of
+each source point (file, line and column) over instances and builds and
+writes one lcov record per file. A point counts as covered when any
+instance in any build reached it, and the totals do not depend on which
+builds ran. A line that holds only branch points takes the sum of their
+counts. The excluded files are removed, and ``lcov --list`` and ``lcov
 --summary`` give the figures of each file of ``rtl/`` and the totals. The
 cover-point databases of the top-level tests are merged with
 cocotb-coverage, and each cover point is printed with every bin that no
@@ -385,54 +389,40 @@ design file is excluded.
 5.4 Measured Coverage
 ---------------------
 
-``make coverage`` has not yet been run to its end. On the 8-core machine,
-shared with other simulations, the coverage builds of the 12-tile top
-level, the engine testbench and its lane twins were still compiling after
-38 minutes, and the run was stopped. Part of its tests was then run with
-``DACL_COVERAGE=1 python3 -m pytest`` and reported with
-``dv/coverage/report.py``. That part held every unit testbench of
-``test_ingress.py``, ``test_key_extract.py``, ``test_edge.py``,
-``test_tile.py``, ``test_common.py``, ``test_host.py`` and
-``test_update_profile.py``, the scrubber unit test, ``FiveRuleTest`` and
-``RandomSeedDogwood`` at one tile, and 12 top-level tests at three tiles
-(``RandomSeedAlder``, ``CommitUnderTrafficTest``, ``BoundarySplitTest``,
-``BudgetRefusalTest``, ``StaleDeleteTest``, ``QueueOverflowTest``,
-``ResetTest``, ``Ipv6BeyondWindowTest``, ``RuleIdEdgesTest``,
-``CounterGenerationTest``, ``SlotRewriteTest`` and ``TcamModifyTest``), 45
-simulations in all, every one of which passed. The engine testbench, its
-lane twins, the error tests, the update tests and the other top-level tests
-were not run. The figures of that part are given in the following table.
-They are not the figures of ``make coverage``.
+The figures of the following table come from the tests of ``make
+coverage`` in one run of ``bash .ci/run`` on a clean clone (232 passed, one
+expected failure that has passed since), reported by
+``dv/coverage/report.py`` on the data of that run after the merge of
+section 5.2 replaced an lcov merge that refused the points of different
+builds. Verilator gives points only to procedural code, so a continuous
+assignment has no line of its own in these figures.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Part run
+     - Measured
      - Target
    * - RTL lines
-     - 92.74 % (4,192 of 4,520)
+     - 96.78 % (1,652 of 1,707)
      - 90 %
    * - RTL branches
-     - 83.00 % (12,110 of 14,591)
+     - 95.67 % (1,349 of 1,410)
      - 90 %
    * - Cover-point bins
-     - 70 of 183, from 14 top-level tests
+     - 82 of 183, from 85 top-level simulations
      - None set
 
-The lowest files of that part were ``dacl_secded_enc.sv`` and
-``dacl_secded_dec.sv`` (about 20 % and 27 % of their lines), the RAM
-wrappers (27 % of their lines), and the update command units, whose own
-testbench was not run. The low figures of the SECDED and RAM files have not
-been explained.
+The lowest files are the SECDED encoder and decoder (33 % and 40 % of their
+lines), the two RAM wrappers (53 % of their lines and 56 % of their
+branches, because simulation takes the behavioural memory and never the
+macro arrangements) and the scrubber (78 % of its lines and 67 % of its
+branches). The low SECDED figures have not been explained, and the missed
+cover-point bins have not been sorted into reachable and unreachable.
 
 The instrumentation was timed on ``test_ingress.py`` with the compiler
-cache turned off, from the CPU time of a build with its run and of a second
-run on the same build. The build took 36.4 s of CPU time against 35.7 s for
-a plain build, and the run 11.2 s against 8.4 s, about a third more. The
-same comparison on ``test_top_update.py`` was stopped before the
-instrumented build finished. The plain 3-tile build and the four runs took
-2,024 s of CPU time.
+cache turned off. The build took 36.4 s of CPU time against 35.7 s for a
+plain build, and the run 11.2 s against 8.4 s, about a third more.
 
 CI runs ``make coverage`` in place of ``make test``, and ``make mutants``
 with ``DACL_COVERAGE=1``, so that the mutant builds reuse the objects of the
