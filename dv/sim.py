@@ -243,7 +243,7 @@ def coverage_stem():
     test = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
     name = re.sub(r"[^\w.-]+", "_", test).strip("_") or "run"
     COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
-    return COVERAGE_DATA / f"{name}.{os.getpid()}.{coverage_runs}"
+    return (COVERAGE_DATA / f"{name}.{os.getpid()}.{coverage_runs}").absolute()
 
 
 def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=False, public=None):

@@ -107,6 +107,7 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 | Throughput, back-to-back updates | At least 2/3 header per cycle | 0.984, 0.977 with the scrubber at its fastest interval, 0.936 with denser batches, 0.859 with the engine busy 99.9 % of the time |
 | Insert or delete landing, full load | At most 1,200 cycles | 418 cycles worst; in `test_engine.py` 641 with 30 forced signature collisions, 1,087 with 62 on shadow-only vectors and 1,095 for three slot operations over 63 touched IDs |
 | Commit drain and resync | At most 330 cycles | At most 168 cycles |
+| RTL coverage | 90 % of lines and branches | 96.78 % of lines and 95.67 % of branches (`make coverage`) |
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Every unit that finished synthesis meets it alone before placement, 156 ps or more (`make synth`), the engine lane 28.5 ps (`make synth-unit`); the 12-tile resolver, the engine with its lanes and the joined netlist are not timed |
 
 The full design has not been laid out, and `make synth` does not complete
