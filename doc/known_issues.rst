@@ -102,10 +102,10 @@ built only in part.
      - ``make pnr`` does not exist yet, so no unit has been placed and
        routed.
    * - CI duration
-     - Not within the aim of half an hour. ``bash .ci/run`` took 3,277 s
-       on the 8-core machine, and about 22,800 s of CPU time, so a 2-core
-       machine would need more than 150 minutes (section 7.5 of the test
-       plan).
+     - Not within the aim of half an hour. The coverage stage alone took
+       4,825 s of tests and 25,483 s of CPU time in its last run on the
+       8-core machine (section 7.5 of the test plan), so a 2-core machine
+       would need far more than the 120-minute limit.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four

@@ -708,6 +708,23 @@ once the tests have ended. The stages other than the mutants take about
 18,200 s of CPU time, so a 2-core machine would need more than 150
 minutes, past the 120-minute limit.
 
+With the coverage stage in place of ``make test``, one run of ``bash
+.ci/run`` on a clean clone with ``CI=true`` shared the 8-core machine with
+up to six other simulations for its first 45 minutes. Its tests took 4,825 s
+(232 passed, one expected failure) and the coverage stage 25,483 s of CPU
+time, against 15,267 s for the plain tests above, because the instrumented
+builds compile and run more slowly. Lint took 484 s, the elaboration 1,755 s
+and the proofs 534 s of CPU time, and all three passed. That run's report
+step failed on an lcov merge and its mutant simulations hung on a coverage
+file name that did not exist in the mutant copies. Both were mended (section
+5.2 and the coverage file names of ``dv/sim.py``), the report was made again
+from the run's data, and ``DACL_COVERAGE=1 make mutants`` was then run alone
+on the same clone. When this was written, 19 of its 32 rows had ended after
+26 minutes (18 killed, and M08 survived under its waiver), and the rows of
+the engine and top-level builds were still building. A complete run with these
+changes has not been timed, and CI stays well past the aim of half an
+hour.
+
 An earlier run of ``bash .ci/run`` on a clean clone was made while other
 jobs shared the machine. The kernel's autogroup scheduling shares the
 cores equally between the process groups of the machine, so the run

@@ -114,6 +114,7 @@ The full design has not been laid out, and `make synth` does not complete
 (the 12-tile resolver has not finished logic mapping, and the update engine
 has been synthesized but not timed with its lanes). The open items are listed in `doc/known_issues.rst`.
 
-CI (`bash .ci/run`) runs its stages side by side and took 55 minutes on
-a clean clone on an 8-core, 24 GB machine, which is past the aim of half an
-hour. Section 7.5 of `doc/testplan.rst` gives the stage times.
+CI (`bash .ci/run`) runs its stages side by side. On a clean clone on an
+8-core, 24 GB machine its coverage stage alone took 81 minutes while other
+simulations shared the machine, which is far past the aim of half an hour.
+Section 7.5 of `doc/testplan.rst` gives the stage times.
