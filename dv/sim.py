@@ -237,7 +237,7 @@ def build_key(toplevel, sources, parameters, build_args):
 
 def coverage_stem():
     """Data file stem of one simulation, from the pytest test, the worker and
-    a count, so that no two simulations of a session share a file."""
+    a count, so that no two simulations of a run share a file."""
     global coverage_runs
     coverage_runs += 1
     test = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
