@@ -316,6 +316,72 @@ coverage`` to the data folder of section 5.2.
    * - ``top.commit.under_traffic``
      - Commit with and without headers accepted while it was pending
 
+Bins that no correct design can reach are listed in the following table
+with their reasons. Every command can also return ``UNCORRECTABLE`` for an
+image that is uncorrectable in the command queue, so that status is
+reachable for every opcode. The bins of the command cross are written as
+(opcode, status code), with the codes of section 8 of the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Cover point
+     - Unreachable bins
+     - Reason
+   * - ``top.command.opcode_x_status``
+     - ``(1, 1)`` ``(1, 3)`` ``(1, 6)`` ``(1, 7)`` ``(1, 8)`` ``(1, 9)``
+       ``(1, 11)``
+     - An insert never returns a delete, boundary or profile status (section
+       7.2 of the interface specification).
+   * - ``top.command.opcode_x_status``
+     - ``(2, 2)`` ``(2, 4)`` ``(2, 5)`` ``(2, 6)`` ``(2, 7)`` ``(2, 8)``
+       ``(2, 9)`` ``(2, 10)`` ``(2, 11)`` ``(2, 12)``
+     - A delete returns only ``DONE``, ``DONE_STALE``, ``SLOT_EMPTY``,
+       ``UNCORRECTABLE`` and ``MALFORMED``. A purge over the budget ends
+       stale and never with ``NO_VECTOR_SPACE``.
+   * - ``top.command.opcode_x_status``
+     - ``(3, 1)`` ``(3, 2)`` ``(3, 4)`` ``(3, 5)`` ``(3, 6)`` ``(3, 7)``
+       ``(3, 8)`` ``(3, 9)`` ``(3, 10)`` ``(3, 11)`` ``(3, 12)``
+     - A modify action returns only ``DONE``, ``SLOT_EMPTY``,
+       ``UNCORRECTABLE`` and ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(4, 1)`` ``(4, 2)`` ``(4, 3)`` ``(4, 4)`` ``(4, 5)`` ``(4, 8)``
+       ``(4, 9)`` ``(4, 10)`` ``(4, 11)`` ``(4, 12)``
+     - An added boundary duplicates the entry of the split interval, so no
+       vector changes. It returns only ``DONE``, ``BOUNDARY_PRESENT``,
+       ``BOUNDARY_LIST_FULL``, ``UNCORRECTABLE`` and ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(5, 1)`` ``(5, 2)`` ``(5, 3)`` ``(5, 4)`` ``(5, 5)`` ``(5, 6)``
+       ``(5, 7)`` ``(5, 10)`` ``(5, 11)`` ``(5, 12)`` ``(5, 14)``
+     - A removal returns only ``DONE``, ``BOUNDARY_ABSENT``,
+       ``BOUNDARY_IN_USE`` and ``UNCORRECTABLE``. Value 0 is never a
+       boundary, so it gets ``BOUNDARY_ABSENT`` and not ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(6, 1)`` ``(6, 2)`` ``(6, 3)`` ``(6, 4)`` ``(6, 5)`` ``(6, 6)``
+       ``(6, 7)`` ``(6, 8)`` ``(6, 9)`` ``(6, 10)`` ``(6, 12)``
+     - A profile command returns only ``DONE``, ``GANG_NOT_ALIGNED``,
+       ``UNCORRECTABLE`` and ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(7, 1)`` ``(7, 2)`` ``(7, 3)`` ``(7, 4)`` ``(7, 5)`` ``(7, 6)``
+       ``(7, 7)`` ``(7, 8)`` ``(7, 9)`` ``(7, 10)`` ``(7, 11)`` ``(7, 12)``
+       ``(7, 14)``
+     - A commit always returns ``DONE``, and ``UNCORRECTABLE`` only when its
+       image is uncorrectable in the command queue.
+   * - ``top.command.opcode_x_status``
+     - ``(8, 1)`` ``(8, 2)`` ``(8, 3)`` ``(8, 4)`` ``(8, 5)`` ``(8, 6)``
+       ``(8, 7)`` ``(8, 8)`` ``(8, 9)`` ``(8, 10)`` ``(8, 11)`` ``(8, 12)``
+     - A read and clear returns only ``DONE``, ``UNCORRECTABLE`` and
+       ``MALFORMED``.
+   * - ``top.profile.profile_x_gang``
+     - ``(2, False)``
+     - An IPv6 profile without the whole-gang bit returns
+       ``GANG_NOT_ALIGNED``, and only executed profile commands are sampled.
+   * - ``top.header.kind_x_result``
+     - ``('non_ip', 'tile')`` ``('non_ip', 'tcam')``
+     - A non-IP header matches no rule.
+
 5.2 RTL Line and Branch Coverage
 --------------------------------
 
@@ -340,7 +406,9 @@ counts. The excluded files are removed, and ``lcov --list`` and ``lcov
 --summary`` give the figures of each file of ``rtl/`` and the totals. The
 cover-point databases of the top-level tests are merged with
 cocotb-coverage, and each cover point is printed with every bin that no
-test hit. The merged files are kept in ``build/coverage/report``.
+test hit. Bins marked unreachable in section 5.1 are counted apart and
+read from that table. The merged files are kept in
+``build/coverage/report``.
 
 The targets apply to the totals over ``rtl/`` and are given in the
 following table with the row of the targets table of
@@ -363,9 +431,10 @@ following table with the row of the targets table of
 as in ``make test``), when no count file or no cover-point database is
 found, when a line of the lcov output does not parse, when a file outside
 ``rtl/`` is neither design nor excluded, or when a total is below its
-target and its row is missing. A missed bin of a cover point is printed
-but does not fail the target, because no bin has yet been marked as
-unreachable.
+target and its row is missing. It also fails when a bin of a cover point
+is missed and not marked unreachable in section 5.1, when a bin marked
+unreachable is hit, and when that table names a bin that no cover point
+has or a row that does not parse.
 
 5.3 Exclusions
 --------------

@@ -14,6 +14,7 @@ from xml.etree import ElementTree
 ROOT = Path(__file__).resolve().parent.parent.parent
 EXCLUSIONS = Path(__file__).resolve().parent / "exclusions.txt"
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
+TEST_PLAN = ROOT / "doc" / "testplan.rst"
 DESIGN_LIST = ROOT / "rtl" / "dacl.f"
 # Verilator can count a line as run while no branch on it was taken, which
 # lcov rejects as inconsistent, so its consistency check is turned off
@@ -31,6 +32,7 @@ LIST_FOLDER = re.compile(r"^\[(?P<folder>[^\]]+)\]$")
 LIST_ROW = re.compile(r"^\s*(?P<name>\S.*?)\s*\|\s*(?P<line_rate>\S+)\s+(?P<lines>\d+)\|"
                       r"\s*\S+\s+\d+\|\s*(?P<branch_rate>\S+)\s+(?P<branches>\d+)\s*$")
 POINT = re.compile(r"^C '(?P<keys>[^']*)' (?P<count>\d+)$")
+UNREACHABLE_HEADER = ["Cover point", "Unreachable bins", "Reason"]
 SUMMARY = re.compile(r"^\s+(?P<kind>lines|branches)\.+: (?P<rate>[\d.]+)% "
                      r"\((?P<hit>\d+) of (?P<total>\d+) \w+\)$")
 
@@ -233,6 +235,49 @@ def check_rtl(data, out):
 # Cover points
 # ============================================================================
 
+def list_table_rows(text):
+    """Rows of the first list-table of text, each a list of cell texts with
+    their lines joined."""
+    rows = []
+    for line in text.splitlines():
+        if line.startswith("   * - "):
+            rows.append([line[7:].strip()])
+        elif line.startswith("     - ") and rows:
+            rows[-1].append(line[7:].strip())
+        elif line.startswith("       ") and rows and line.strip():
+            rows[-1][-1] += " " + line.strip()
+        elif line.strip() and not line.startswith("   :") and rows:
+            break
+    return rows
+
+
+def unreachable_bins():
+    """Bins the test plan marks unreachable, as {cover point: {bin: reason}}."""
+    text = TEST_PLAN.read_text()
+    section = re.search(r"^5\.1 Cover Points\n-+\n(.*?)(?=^\d+(\.\d+)* [^\n]+\n[-=]+\n)",
+                        text, re.M | re.S)
+    if section is None:
+        raise CoverageError(f"{TEST_PLAN.name}: no section 5.1")
+    for table in section.group(1).split(".. list-table::")[1:]:
+        rows = list_table_rows(table)
+        if rows and rows[0] == UNREACHABLE_HEADER:
+            break
+    else:
+        raise CoverageError(f"{TEST_PLAN.name}: no table of unreachable bins in section 5.1")
+    marked = {}
+    for row in rows[1:]:
+        if len(row) != 3:
+            raise CoverageError(f"{TEST_PLAN.name}: unreachable-bin row {row!r} has "
+                                f"{len(row)} cells")
+        point = re.fullmatch(r"``([\w.]+)``", row[0])
+        bins = re.findall(r"``([^`]+)``", row[1])
+        if point is None or not bins or not row[2]:
+            raise CoverageError(f"{TEST_PLAN.name}: unparsed unreachable-bin row {row!r}")
+        for name in bins:
+            marked.setdefault(point.group(1), {})[name] = row[2]
+    return marked
+
+
 def check_cover_points(data, out):
     from cocotb_coverage.coverage import merge_coverage
 
@@ -247,18 +292,42 @@ def check_cover_points(data, out):
              if "at_least" in element.attrib]
     if not items:
         raise CoverageError(f"{merged.name} holds no cover points")
-    hit_bins = all_bins = 0
+    marked = unreachable_bins()
+    unknown = [f"{point} {name}" for point, names in marked.items() for name in names
+               if point not in {item.attrib["abs_name"] for item in items}]
+    failures = 0
+    hit_bins = all_bins = unreachable = 0
     for item in items:
+        point = item.attrib["abs_name"]
         at_least = int(item.attrib["at_least"])
         bins = [(element.attrib["bin"], int(element.attrib["hits"])) for element in item]
-        missed = [name for name, hits in bins if hits < at_least]
-        hit_bins += len(bins) - len(missed)
+        names = {name for name, _ in bins}
+        marks = marked.get(point, {})
+        unknown += [f"{point} {name}" for name in marks if name not in names]
+        missed = [name for name, hits in bins if hits < at_least and name not in marks]
+        reached = [name for name, hits in bins if hits >= at_least and name in marks]
+        hit_bins += sum(1 for _, hits in bins if hits >= at_least)
         all_bins += len(bins)
-        print(f"  {item.attrib['abs_name']:32} {len(bins) - len(missed):4} of {len(bins):4} bins")
+        unreachable += sum(1 for name in names if name in marks)
+        reachable_hit = sum(1 for name, hits in bins if hits >= at_least and name not in marks)
+        print(f"  {point:32} {reachable_hit:4} of {len(names - set(marks)):4} reachable bins "
+              f"hit, {len(names & set(marks))} unreachable")
         if missed:
+            failures += len(missed)
             print(textwrap.indent(textwrap.fill("missed: " + "  ".join(missed), 76),
                                   " " * 4))
-    print(f"Cover points {hit_bins} of {all_bins} bins hit")
+        if reached:
+            failures += len(reached)
+            print(textwrap.indent(textwrap.fill("hit but marked unreachable: " +
+                                                "  ".join(reached), 76), " " * 4))
+    if unknown:
+        raise CoverageError(f"{TEST_PLAN.name} marks bins that no cover point has: "
+                            + ", ".join(unknown))
+    print(f"Cover points {hit_bins} of {all_bins} bins hit, {unreachable} bins marked "
+          f"unreachable in {TEST_PLAN.name}")
+    if failures:
+        print(f"Cover points fail: {failures} bins missed or hit against their mark")
+    return failures
 
 
 def main():
@@ -269,7 +338,7 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     try:
         failures = check_rtl(args.data.resolve(), args.out.resolve())
-        check_cover_points(args.data.resolve(), args.out.resolve())
+        failures += check_cover_points(args.data.resolve(), args.out.resolve())
     except CoverageError as error:
         print(f"coverage: {error}")
         return 1
