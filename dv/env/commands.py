@@ -17,6 +17,7 @@ TCAM_RULE_BASE = 3072
 DEFAULT_RULE = 4095
 PRIORITY_BITS = 14
 BOUNDARIES = 127
+COUNT_POSITION = 127
 PORT_MAX = 0xFFFF
 LOOKUP_LATENCY = 23
 LATENCY_LIMIT = 28
@@ -39,6 +40,7 @@ class Op(IntEnum):
     ASSIGN_PROFILE = 6
     COMMIT = 7
     READ_COUNTERS = 8
+    RESTORE_BOUNDARY = 9
 
 
 class Status(IntEnum):
@@ -57,6 +59,7 @@ class Status(IntEnum):
     TCAM_ENTRY_BUSY = 12
     UNCORRECTABLE = 13
     MALFORMED = 14
+    OUT_OF_ORDER = 15
 
 
 def status_name(code):
@@ -201,6 +204,12 @@ def add_boundary_image(value, field_dst):
 
 def remove_boundary_image(value, field_dst):
     return simple_image(Op.REMOVE_BOUNDARY, word1=value, field_dst=field_dst)
+
+
+def restore_boundary_image(value, position, field_dst):
+    """Position 127 names the count of the list, and value is then the count."""
+    return simple_image(Op.RESTORE_BOUNDARY, word1=(value & 0xFFFF) | ((position & 0x7F) << 16),
+                        field_dst=field_dst)
 
 
 def profile_image(tile, profile, whole_gang=False):

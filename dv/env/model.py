@@ -8,7 +8,7 @@ from dataclasses import dataclass, field
 from functools import lru_cache
 
 from env.commands import (
-    BOUNDARIES, DEFAULT_RULE, FIELD_DST, FIELD_SRC, GANG_TILES, PORT_MAX,
+    BOUNDARIES, COUNT_POSITION, DEFAULT_RULE, FIELD_DST, FIELD_SRC, GANG_TILES, PORT_MAX,
     PRIORITY_BITS, PROFILE_DISABLED, PROFILE_IPV4, PROFILE_IPV6, SLOTS,
     TCAM_RULE_BASE, Op, Result, Rule, Status)
 
@@ -289,6 +289,9 @@ class Model:
         self.commits = 0
         self.counters = {}
         self._active_vectors = {}
+        # Boundary records of the shadow bank marked known-uncorrectable, as
+        # (field, position) with position 127 for the count
+        self.boundary_marks = set()
 
     # ------------------------------------------------------------------------
     # Rule IDs
@@ -416,6 +419,7 @@ class Model:
             Op.ASSIGN_PROFILE: self._assign_profile,
             Op.COMMIT: self._commit,
             Op.READ_COUNTERS: self._read_counters,
+            Op.RESTORE_BOUNDARY: self._restore_boundary,
         }.get(opcode)
         expected = Expected(Status.MALFORMED, opcode, rule_id, self.epoch)
         if handler is not None:
@@ -471,6 +475,8 @@ class Model:
         record = self.shadow.slots[tile][slot]
         if record.state == LIVE:
             return Status.SLOT_OCCUPIED
+        if self.marked_field(FIELD_SRC) or self.marked_field(FIELD_DST):
+            return Status.UNCORRECTABLE
         if not (self.shadow.on_boundaries(FIELD_SRC, *rule.src_port) and
                 self.shadow.on_boundaries(FIELD_DST, *rule.dst_port)):
             return Status.RANGE_NOT_ON_BOUNDARIES
@@ -553,6 +559,8 @@ class Model:
         points = self.shadow.boundaries[field_index]
         if value == 0:
             return Status.MALFORMED
+        if self.marked_field(field_index):
+            return Status.UNCORRECTABLE
         if value in points:
             return Status.BOUNDARY_PRESENT
         if len(points) >= BOUNDARIES:
@@ -583,12 +591,55 @@ class Model:
         field_index = FIELD_DST if words[0] >> 5 & 1 else FIELD_SRC
         value = words[1] & 0xFFFF
         points = self.shadow.boundaries[field_index]
+        if self.marked_field(field_index):
+            return Status.UNCORRECTABLE
         if value not in points:
             return Status.BOUNDARY_ABSENT
         if self.boundary_in_use(self.shadow, field_index, value):
             return Status.BOUNDARY_IN_USE
         self._renumber_residues(field_index, merge=points.index(value))
         points.remove(value)
+        return Status.DONE
+
+    def marked_field(self, field_index):
+        return any(marked_field == field_index for marked_field, _ in self.boundary_marks)
+
+    def _restore_boundary(self, words, rule_id):
+        """Rewrite a marked record of the shadow list. The model keeps the
+        list as its sorted values, so only the lost value itself can be
+        restored, which leaves the list as it was."""
+        field_index = FIELD_DST if words[0] >> 5 & 1 else FIELD_SRC
+        value = words[1] & 0xFFFF
+        position = (words[1] >> 16) & 0x7F
+        points = self.shadow.boundaries[field_index]
+        if words[1] >> 23 or (position == COUNT_POSITION and value > BOUNDARIES):
+            return Status.MALFORMED
+        if (field_index, position) not in self.boundary_marks:
+            return Status.BOUNDARY_PRESENT
+
+        def record(index):
+            return points[index] if index < len(points) else 0
+
+        def usable(index):
+            return (field_index, index) not in self.boundary_marks
+
+        if position == COUNT_POSITION:
+            intact = all(usable(index) for index in range(BOUNDARIES))
+            in_order = intact and (value == 0 or record(value - 1) != 0) and \
+                (value == BOUNDARIES or record(value) == 0)
+        else:
+            below_ok = position == 0 or not usable(position - 1) or \
+                (record(position - 1) != 0 and record(position - 1) < value)
+            above = record(position + 1) if position + 1 < BOUNDARIES else 0
+            above_ok = not usable(position + 1) or above == 0 or value < above
+            zero_ok = value != 0 or above == 0
+            in_order = below_ok and above_ok and zero_ok
+        if not in_order:
+            return Status.OUT_OF_ORDER
+        lost = len(points) if position == COUNT_POSITION else record(position)
+        assert value == lost, (f"model: restore of {value} at position {position} of field "
+                               f"{field_index}, which held {lost}, is not modelled")
+        self.boundary_marks.discard((field_index, position))
         return Status.DONE
 
     def port_chunk_of(self, bank, tile, field_index):
@@ -920,8 +971,9 @@ class ErrorModel(Model):
         if opcode == Op.REMOVE_BOUNDARY:
             return True
         if opcode == Op.ASSIGN_PROFILE:
+            in_gang = tile < self.num_tiles // GANG_TILES * GANG_TILES
             return tile < self.num_tiles and words[1] & 3 != 3 and not words[1] >> 2 & 1 and \
-                tile in self.bad_profiles
+                tile in self.bad_profiles and in_gang
         return False
 
     def _read_counters(self, words, rule_id):

@@ -10,7 +10,7 @@ from env.commands import (
     DEFAULT_RULE, PROFILE_DISABLED, PROFILE_IPV4, PROFILE_IPV6, Rule, Status,
     add_boundary_image, commit_image, counters_image, delete_image, insert_image,
     ipv4_address, modify_image, prefix, profile_image, remove_boundary_image,
-    simple_image, tcam_rule)
+    restore_boundary_image, simple_image, tcam_rule)
 from env.five_rule import FIVE_RULE_BOUNDARIES, FIVE_RULE_CASES, five_rules
 from env.headers import L3_IPV4, L3_IPV6, HdrFields, dissect, ipv4
 from env.model import Model, chunk_vectors
@@ -368,8 +368,28 @@ def test_counters_two_generations():
 
 def test_unknown_opcode():
     model = Model(num_tiles=1, tcam_entries=1)
-    for opcode in (0, 9, 15):
+    for opcode in (0, 10, 15):
         run(model, simple_image(opcode), Status.MALFORMED)
+
+
+def test_restore_boundary():
+    model = Model(num_tiles=1, tcam_entries=1)
+    for value in (1000, 1001, 3000):
+        run(model, add_boundary_image(value, field_dst=False), Status.DONE)
+    run(model, restore_boundary_image(3000, 2, field_dst=False), Status.BOUNDARY_PRESENT)
+    model.boundary_marks.add((0, 2))
+    run(model, add_boundary_image(4000, field_dst=False), Status.UNCORRECTABLE)
+    run(model, remove_boundary_image(3000, field_dst=False), Status.UNCORRECTABLE)
+    run(model, add_boundary_image(4000, field_dst=True), Status.DONE)
+    run(model, simple_image(9, word1=3000 | 2 << 16 | 1 << 23), Status.MALFORMED)
+    run(model, restore_boundary_image(500, 2, field_dst=False), Status.OUT_OF_ORDER)
+    run(model, restore_boundary_image(0, 1, field_dst=False), Status.BOUNDARY_PRESENT)
+    run(model, restore_boundary_image(3000, 2, field_dst=False), Status.DONE)
+    run(model, remove_boundary_image(3000, field_dst=False), Status.DONE)
+    model.boundary_marks.add((0, 127))
+    run(model, restore_boundary_image(3, 127, field_dst=False), Status.OUT_OF_ORDER)
+    run(model, restore_boundary_image(200, 127, field_dst=False), Status.MALFORMED)
+    run(model, restore_boundary_image(2, 127, field_dst=False), Status.DONE)
 
 
 def test_dissected_header_reaches_rule():

@@ -13,8 +13,9 @@ from pyuvm import uvm_sequencer
 from env import headers
 from env.commands import (
     DEFAULT_RULE, IRQ_COMPLETION, IRQ_CORRECTABLE, IRQ_UNCORRECTABLE, PROFILE_IPV4,
-    STATUS_ENGINE_BUSY, STATUS_EPOCH_BUSY, Reg, Rule, Status, add_boundary_image, commit_image, counters_image, delete_image, insert_image,
-    ipv4_address, modify_image, prefix, profile_image, remove_boundary_image, status_name,
+    FIELD_SRC, STATUS_ENGINE_BUSY, STATUS_EPOCH_BUSY, Reg, Rule, Status, add_boundary_image,
+    commit_image, counters_image, delete_image, insert_image, ipv4_address, modify_image,
+    prefix, profile_image, remove_boundary_image, restore_boundary_image, status_name,
     tcam_rule)
 from env.model import (
     TILE_CHUNKS, Bank, ErrorWindow, header_chunks, reads_chunk_words, reads_rule_vector,
@@ -1281,32 +1282,71 @@ class BoundarySingleTest(ErrorTest):
         check_repair_window(self, record, "boundary")
 
 
+class RecoveryScoreboard(ErrorScoreboard):
+    """Marks in the model the boundary records that a command leaves
+    known-uncorrectable, listed by the test on the command's record as
+    lost_boundaries, (field, position) pairs."""
+
+    def execute_command(self, model, record):
+        expected = super().execute_command(model, record)
+        model.boundary_marks |= set(getattr(record, "lost_boundaries", ()))
+        return expected
+
+
+class RecoveryEnv(ErrorEnv):
+    scoreboard_class = RecoveryScoreboard
+
+
+def boundary_position(log):
+    return log & 0x7F
+
+
+def boundary_field(log):
+    return (log >> 7) & 1
+
+
 @pyuvm.test()
 class BoundaryDoubleTest(ErrorTest):
-    """Double-bit boundary error, left for the sweep to find and poison in the
-    shadow list. The commit makes the list active and its resync copies the
-    record and its mark into the other bank, so from the commit on every
-    header gets the error result and a boundary command is refused."""
+    """Double-bit error in a boundary written by an insert, which the sweep
+    finds and marks in the shadow list. The commit makes the list active
+    and its resync copies the record with its mark, so from the commit every
+    header gets the error result and a boundary command is refused. A
+    restore of the lost value and a commit end the error results."""
+
+    env_class = RecoveryEnv
 
     async def body(self):
         await self.setup_rules()
         self.start_traffic()
         await self.cycles(100)
         await self.inject(TABLE_BOUNDARY, DOUBLE)
-        expect_status(await self.run(add_boundary_image(3000, field_dst=False)), Status.DONE)
+        added = await self.run(add_boundary_image(3000, field_dst=False))
+        expect_status(added, Status.DONE)
+        added.lost_boundaries = [(FIELD_SRC, 2)]
         await self.wait_disarmed()
         await self.cycles(SWEEP_PERIOD + 200)
         first = await self.run_commit()
         await self.cycles(300)
-        await self.expect_uncorrectable(TABLE_BOUNDARY)
-        record = await self.run(remove_boundary_image(3000, field_dst=False))
-        record.notes.append(NOTE_MAY_REFUSE)
-        expect_status(record, Status.UNCORRECTABLE)
+        state = await self.expect_uncorrectable(TABLE_BOUNDARY)
+        assert (boundary_field(state.uncorr_log), boundary_position(state.uncorr_log)) == \
+            (FIELD_SRC, 2), f"boundary error address, {state.describe()}"
+        expect_status(await self.run(remove_boundary_image(3000, field_dst=False)),
+                      Status.UNCORRECTABLE)
+
+        restore = await self.run(restore_boundary_image(3000, 2, field_dst=False))
+        expect_status(restore, Status.DONE)
+        recovered = await self.run_commit()
+        await self.wait_idle()
+        await self.cycles(300)
+        await self.clear_errors()
+        expect_status(await self.run(remove_boundary_image(3000, field_dst=False)), Status.DONE)
         await self.run_commit()
         await self.cycles(300)
         await self.stop_traffic()
         await self.settle()
-        self.add_window(ErrorWindow("poisoned boundary list", first, certain=True))
+        await self.expect_clean()
+        self.add_window(ErrorWindow("poisoned boundary list", first, recovered - 1,
+                                    certain=True))
 
 
 # ============================================================================

@@ -1,0 +1,43 @@
+# ============================================================================
+# test_top_recovery.py : top-level recovery and rebuild tests
+# ============================================================================
+
+import pytest
+
+from test_top import run_top
+
+MODULE = "recovery_tests"
+TILES = 3
+TCAM_ENTRIES = 16
+
+TESTS = [
+    "ChunkBothCopiesTest",
+    "TcamContentRecoveryTest",
+    "TcamBankBitsRecoveryTest",
+    "BoundaryShadowRestoreTest",
+    "BoundaryActiveRestoreTest",
+    "BoundaryMarkedRepairTest",
+    "MetadataSaturatedBoundTest",
+    "MetadataRestartCommitTest",
+    "MetadataRestartAddBoundaryTest",
+    "MetadataRestartRemoveBoundaryTest",
+    "MetadataRestartOtherTileTest",
+]
+
+# Failing tests kept in the suite, each listed in doc/known_issues.rst
+KNOWN_ISSUES = {
+}
+
+
+def cases():
+    for name in TESTS:
+        marks = []
+        if name in KNOWN_ISSUES:
+            marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        yield pytest.param(name, id=name, marks=marks)
+
+
+# Same build as test_top_errors.py
+@pytest.mark.parametrize("name", list(cases()))
+def test_top_recovery(name):
+    run_top(MODULE, name, TILES, TCAM_ENTRIES)

@@ -1,0 +1,508 @@
+# ============================================================================
+# recovery_tests.py : flop-table recovery and rebuild bounds at the top
+# ============================================================================
+
+import random
+
+import pyuvm
+
+from env.commands import (
+    COUNT_POSITION, FIELD_SRC, PROFILE_IPV4, Reg, Status, add_boundary_image, commit_image,
+    delete_image, insert_image, modify_image, profile_image, remove_boundary_image,
+    restore_boundary_image, tcam_rule)
+from env.model import TILE_CHUNKS, ErrorWindow, reads_chunk_words, rule_chunk_words
+from env.scoreboard import NOTE_BAD_METADATA, NOTE_MAY_REFUSE, NOTE_METADATA_REBUILT
+from error_tests import (
+    DOUBLE, METADATA_HELD_LIMIT, REPAIR_WINDOW, SINGLE, SWEEP_PERIOD, TABLE_BOUNDARY,
+    TABLE_CHUNK_E, TABLE_CHUNK_L, TABLE_LANE_META, TABLE_TCAM, ErrorTest, RecoveryEnv,
+    background_header, boundary_field, boundary_position, check_tile_address, exact_header,
+    exact_rule, expect_status, inject_word, log_table, log_valid, matches_rule,
+    near_miss_header)
+
+INJECT_BOTH_COPIES = 1 << 2
+
+# TCAM sweep reach at the test's 16 entries, four cycles per entry
+TCAM_SWEEP = 4 * 16 + 4
+
+COMMIT_LIMIT = 330
+STREAM_DEPTH = 4
+RESTART_SHARE = 0.75
+
+
+# ============================================================================
+# Chunk table bad in both copies
+# ============================================================================
+
+@pyuvm.test()
+class ChunkBothCopiesTest(ErrorTest):
+    """Double-bit error in both copies of the chunk words the exact rule's
+    insert writes in tile 0. Headers that read the words get the error
+    result, an insert over them is refused, and a profile command that
+    rewrites the tile ends both."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.wait_idle()
+        armed = self.accepted()
+        word = inject_word(TABLE_CHUNK_L, DOUBLE, tile=0) | INJECT_BOTH_COPIES
+        await self.host.write(Reg.ERR_INJECT, word)
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.wait_disarmed()
+        first = await self.run_commit()
+        await self.cycles(800)
+
+        state = await self.error_state()
+        text = state.describe()
+        assert log_valid(state.uncorr_log) and \
+            log_table(state.uncorr_log) in (TABLE_CHUNK_L, TABLE_CHUNK_E), \
+            "no uncorrectable chunk-table error logged, " + text
+        check_tile_address(state.uncorr_log, log_table(state.uncorr_log), self.chunk_values())
+        refused = await self.run(insert_image(10, exact_rule(action=0x5A03, priority=3,
+                                                             protocol=6)))
+        refused.notes.append(NOTE_MAY_REFUSE)
+        expect_status(refused, Status.UNCORRECTABLE)
+
+        expect_status(await self.run(profile_image(0, PROFILE_IPV4)), Status.DONE)
+        repaired = await self.run_commit()
+        await self.cycles(400)
+        await self.stop_traffic()
+        await self.settle()
+        self.add_window(ErrorWindow("chunk word bad in both copies", armed, repaired - 1,
+                                    depends=self.touched()))
+        self.add_window(ErrorWindow("chunk word bad in both copies, read by the rule", first,
+                                    repaired - 1, depends=matches_rule(exact_rule()),
+                                    certain=True))
+
+        await self.clear_errors()
+        await self.send([exact_header() for _ in range(10)] +
+                        [near_miss_header(random.Random(n)) for n in range(10)])
+        await self.settle()
+        await self.expect_clean()
+
+    def touched(self):
+        return reads_chunk_words(rule_chunk_words(exact_rule(), self.shadow_bank()))
+
+
+# ============================================================================
+# Poisoned TCAM content
+# ============================================================================
+
+TCAM_ENTRY = 3072 + 5
+TCAM_RULE = tcam_rule(2, 0x0500, dst_port=(9, 0xFFFF), protocol=(17, 0xFF))
+
+
+@pyuvm.test()
+class TcamContentRecoveryTest(ErrorTest):
+    """Double-bit error in the content of a TCAM entry valid in both banks,
+    poisoned by the sweep. Every header gets the error result until a delete
+    and a commit make the entry invalid in the active bank, and the entry
+    takes a new rule after the resync."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic(gaps=(0,))
+        await self.cycles(100)
+        armed = await self.inject(TABLE_TCAM, DOUBLE)
+        insert = await self.push(insert_image(TCAM_ENTRY, TCAM_RULE))
+        commit = await self.push(commit_image())
+        await self.drain_commands()
+        expect_status(insert, Status.DONE)
+        expect_status(commit, Status.DONE)
+        await self.wait_idle()
+        await self.cycles(2 * TCAM_SWEEP + 200)
+        await self.expect_uncorrectable(TABLE_TCAM)
+
+        poisoned_until = self.clock.cycle
+        delete = await self.run(delete_image(TCAM_ENTRY))
+        expect_status(delete, Status.DONE)
+        recovered = await self.run_commit()
+        await self.wait_idle()
+        await self.cycles(200)
+        rewrite = await self.run(insert_image(TCAM_ENTRY, TCAM_RULE))
+        expect_status(rewrite, Status.DONE)
+        await self.run_commit()
+        await self.wait_idle()
+        await self.clear_errors()
+        await self.cycles(400)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+        self.add_window(ErrorWindow("poisoned TCAM content", armed, recovered - 1))
+        self.add_window(ErrorWindow("poisoned TCAM content", commit.pop_cycle + COMMIT_LIMIT +
+                                    TCAM_SWEEP, poisoned_until, certain=True, by_cycle=True))
+        late = [accepted.seq for accepted, observed in self.results()
+                if observed.result.error and accepted.seq >= recovered]
+        assert not late, (f"{len(late)} error results after the commit that made the entry "
+                          f"invalid in the active bank, the first for header {late[0]}")
+
+
+@pyuvm.test()
+class TcamBankBitsRecoveryTest(ErrorTest):
+    """Double-bit error in the shadow bank bits of a live TCAM entry, written
+    by a modify action and marked by the sweep. A modify and an insert on the
+    entry are refused, a delete writes the bits invalid and succeeds, and
+    after the commit the entry takes a new rule. No header sees the shadow
+    bits, so every result stays exact."""
+
+    async def body(self):
+        await self.setup_rules()
+        expect_status(await self.run(insert_image(TCAM_ENTRY, TCAM_RULE)), Status.DONE)
+        await self.run_commit()
+        self.start_traffic(gaps=(0,))
+        await self.cycles(100)
+        await self.inject(TABLE_TCAM, DOUBLE)
+        expect_status(await self.run(modify_image(TCAM_ENTRY, 0x0501)), Status.DONE)
+        await self.wait_disarmed()
+        await self.cycles(2 * TCAM_SWEEP + 100)
+        await self.expect_uncorrectable(TABLE_TCAM)
+
+        for image in (modify_image(TCAM_ENTRY, 0x0502), insert_image(TCAM_ENTRY, TCAM_RULE)):
+            record = await self.run(image)
+            record.notes.append(NOTE_MAY_REFUSE)
+            expect_status(record, Status.UNCORRECTABLE)
+        expect_status(await self.run(delete_image(TCAM_ENTRY)), Status.DONE)
+        await self.run_commit()
+        await self.wait_idle()
+        await self.clear_errors()
+        expect_status(await self.run(insert_image(TCAM_ENTRY, TCAM_RULE)), Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+
+# ============================================================================
+# Poisoned port boundaries
+# ============================================================================
+
+class BoundaryRecoveryTest(ErrorTest):
+    env_class = RecoveryEnv
+
+    async def arm_resync(self, mask):
+        """Arm a boundary injection for the next resync, which writes the
+        count of the source list in the shadow bank."""
+        await self.inject(TABLE_BOUNDARY, mask)
+
+    def check_count_address(self, log, state):
+        assert log_valid(log) and log_table(log) == TABLE_BOUNDARY and \
+            (boundary_field(log), boundary_position(log)) == (FIELD_SRC, COUNT_POSITION), \
+            f"no error logged for the count of the source list, {state.describe()}"
+
+
+@pyuvm.test()
+class BoundaryShadowRestoreTest(BoundaryRecoveryTest):
+    """Double-bit error in the count of the source list of the shadow bank,
+    written by a resync and so not written since it: the repair restores it
+    from the active bank without a command. The next commit makes it live
+    with no error result, and a boundary command on the list succeeds."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic(gaps=(0,))
+        await self.cycles(100)
+        await self.arm_resync(DOUBLE)
+        await self.run_commit()
+        await self.wait_disarmed()
+        await self.wait_idle()
+        await self.cycles(SWEEP_PERIOD)
+        state = await self.error_state()
+        log = state.corr_log if log_valid(state.corr_log) else state.uncorr_log
+        self.check_count_address(log, state)
+
+        await self.run_commit()
+        await self.cycles(300)
+        await self.clear_errors()
+        expect_status(await self.run(add_boundary_image(3000, field_dst=False)), Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
+
+@pyuvm.test()
+class BoundaryActiveRestoreTest(BoundaryRecoveryTest):
+    """Double-bit error in the count of the source list, written by the
+    resync of a commit that a second commit follows at once, so the second
+    flip can make the record active before the repair. Either bank is
+    restored from the other without a command, and error results last at
+    most the repair window."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic(gaps=(0,))
+        await self.cycles(100)
+        await self.arm_resync(DOUBLE)
+        first = await self.push(commit_image())
+        second = await self.push(commit_image())
+        await self.drain_commands()
+        expect_status(first, Status.DONE)
+        expect_status(second, Status.DONE)
+        await self.wait_disarmed()
+        await self.wait_idle()
+        self.add_window(ErrorWindow("count restored from the other bank", first.push_cycle,
+                                    second.pop_cycle + COMMIT_LIMIT + REPAIR_WINDOW,
+                                    by_cycle=True))
+        await self.cycles(SWEEP_PERIOD)
+        state = await self.error_state()
+        log = state.corr_log if log_valid(state.corr_log) else state.uncorr_log
+        self.check_count_address(log, state)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+
+        cycles = self.error_cycles(first.push_cycle)
+        span = cycles[-1] - cycles[0] + 1 if cycles else 0
+        self.logger.info(f"MEASURED count restore: error results over {span} cycles "
+                         f"({len(cycles)} headers, limit {REPAIR_WINDOW}). With none, the "
+                         f"record was restored while its bank was still the shadow bank.")
+        assert span <= REPAIR_WINDOW, f"count error results over {span} cycles"
+
+
+@pyuvm.test()
+class BoundaryMarkedRepairTest(BoundaryRecoveryTest):
+    """A poisoned boundary of the source list, committed, so both banks hold
+    it marked and every header gets the error result. A single-bit error that
+    the next resync writes into the count of the same list is still repaired
+    within the window. A restore out of order or at an unmarked position is
+    refused, and the restore of the lost value and a commit end the error
+    results."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic(gaps=(0,))
+        await self.cycles(100)
+        await self.inject(TABLE_BOUNDARY, DOUBLE)
+        added = await self.run(add_boundary_image(3000, field_dst=False))
+        expect_status(added, Status.DONE)
+        added.lost_boundaries = [(FIELD_SRC, 2)]
+        await self.wait_disarmed()
+        await self.cycles(SWEEP_PERIOD + 200)
+        first = await self.run_commit()
+        await self.wait_idle()
+        await self.cycles(100)
+        await self.clear_errors()
+
+        await self.arm_resync(SINGLE)
+        second = await self.run(commit_image())
+        expect_status(second, Status.DONE)
+        start = second.pop_cycle
+        limit = COMMIT_LIMIT + REPAIR_WINDOW
+        while not await self.host.read(Reg.ERR_COUNTS) & 0xFFFF:
+            assert self.clock.cycle - start <= limit + SWEEP_PERIOD, \
+                f"single-bit count error not corrected {limit + SWEEP_PERIOD} cycles " \
+                f"after the commit completion, beside a marked boundary"
+        corrected = self.clock.cycle - start
+        self.logger.info(f"MEASURED single-bit repair beside a marked boundary: corrected "
+                         f"{corrected} cycles after the commit completion (limit {limit})")
+        assert corrected <= limit, f"corrected {corrected} cycles after the commit completion"
+        state = await self.error_state()
+        self.check_count_address(state.corr_log, state)
+
+        for image, status in ((restore_boundary_image(500, 2, field_dst=False),
+                               Status.OUT_OF_ORDER),
+                              (restore_boundary_image(1001, 1, field_dst=False),
+                               Status.BOUNDARY_PRESENT),
+                              (restore_boundary_image(3000, 2, field_dst=False), Status.DONE)):
+            expect_status(await self.run(image), status)
+        recovered = await self.run_commit()
+        await self.wait_idle()
+        await self.cycles(300)
+        await self.clear_errors()
+        expect_status(await self.run(remove_boundary_image(3000, field_dst=False)), Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+        self.add_window(ErrorWindow("marked boundary", first, recovered - 1, certain=True))
+
+
+# ============================================================================
+# Lane metadata rebuild
+# ============================================================================
+
+class MetadataRebuildTest(ErrorTest):
+
+    async def hold_word(self, rule_id, rule, refused_id):
+        """Insert a rule whose metadata write-back takes a double-bit flip,
+        then have a second insert on the tile load the word, which the lane
+        holds for the rebuild. Returns the refused record."""
+        await self.inject(TABLE_LANE_META, DOUBLE, tile=0)
+        record = await self.run(insert_image(rule_id, rule))
+        expect_status(record, Status.DONE)
+        record.notes.append(NOTE_BAD_METADATA)
+        await self.wait_disarmed()
+        await self.clear_errors()
+        refused = await self.run(insert_image(refused_id, exact_rule(
+            action=0x5A20 + refused_id, priority=20, dst="20.4.6.1")))
+        expect_status(refused, Status.UNCORRECTABLE)
+        return refused
+
+    async def rebuilt(self):
+        return await self.host.read(Reg.ERR_COUNTS) & 0xFFFF
+
+    async def wait_rebuilt(self, start, limit):
+        while not await self.rebuilt():
+            assert self.clock.cycle - start <= limit, \
+                f"no rebuild logged {limit} cycles after cycle {start}"
+        return self.clock.cycle
+
+    async def check_rebuilt(self):
+        state = await self.error_state()
+        assert log_valid(state.corr_log) and log_table(state.corr_log) == TABLE_LANE_META and \
+            state.corrected == TILE_CHUNKS, \
+            f"rebuild of {TILE_CHUNKS} lanes not logged, {state.describe()}"
+        await self.clear_errors()
+
+
+@pyuvm.test()
+class MetadataSaturatedBoundTest(MetadataRebuildTest):
+    """A held lane metadata word under saturated input and a stream of
+    commands on another tile that keeps the queue full: the engine stops
+    taking commands after 1,024 cycles and the word is rebuilt within 3,324
+    cycles of being held, plus the rest of the command then running."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic(gaps=(0,))
+        await self.cycles(100)
+        refused = await self.hold_word(9, exact_rule(), 10)
+        start = refused.push_cycle
+
+        # Modify stream on tile 1, kept a few commands deep
+        longest = 0
+        action = 0x0100
+        rebuilt = None
+        while rebuilt is None:
+            while len(self.host.pending) < STREAM_DEPTH:
+                action += 1
+                await self.push(modify_image(256 + 3, action))
+            if await self.host.completion_level():
+                record = self.host.pending[0]
+                await self.host.pop(self.accepted)
+                longest = max(longest, record.pop_cycle - record.push_cycle)
+            if await self.rebuilt():
+                rebuilt = self.clock.cycle
+            assert self.clock.cycle - start <= 2 * METADATA_HELD_LIMIT, \
+                f"no rebuild logged {2 * METADATA_HELD_LIMIT} cycles after the word was held"
+        await self.drain_commands()
+        limit = METADATA_HELD_LIMIT + longest
+        self.logger.info(f"MEASURED lane metadata rebuild under saturated input and a command "
+                         f"stream: logged {rebuilt - start} cycles after the refused insert was "
+                         f"pushed (limit {METADATA_HELD_LIMIT} plus {longest} for the running "
+                         f"command)")
+        assert rebuilt - start <= limit, f"rebuild logged {rebuilt - start} cycles after the " \
+                                         f"word was held, limit {limit}"
+        await self.check_rebuilt()
+
+        record = await self.run(insert_image(11, exact_rule(action=0x5A05, priority=5,
+                                                            dst="20.4.5.8")))
+        record.notes.append(NOTE_METADATA_REBUILT)
+        expect_status(record, Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+
+
+class MetadataRestartTest(MetadataRebuildTest):
+    """A held word is first rebuilt undisturbed without traffic, which gives
+    the rebuild time. A second held word is then interrupted three quarters
+    of the way by the command under test. A command that restarts the
+    rebuild leaves it at least half a rebuild to run after its completion,
+    and a command that keeps the progress leaves it less."""
+
+    restarts = True
+
+    def interrupt(self):
+        raise NotImplementedError
+
+    async def prepare(self):
+        pass
+
+    async def body(self):
+        await self.setup_rules()
+        await self.prepare()
+        refused = await self.hold_word(9, exact_rule(), 10)
+        rebuilt = await self.wait_rebuilt(refused.pop_cycle, METADATA_HELD_LIMIT)
+        duration = rebuilt - refused.pop_cycle
+        await self.check_rebuilt()
+        record = await self.run(insert_image(11, exact_rule(action=0x5A05, priority=5,
+                                                            dst="20.4.5.8")))
+        record.notes.append(NOTE_METADATA_REBUILT)
+        expect_status(record, Status.DONE)
+
+        refused = await self.hold_word(12, exact_rule(action=0x5A06, priority=6,
+                                                      dst="20.4.5.9"), 10)
+        await self.cycles(max(0, int(RESTART_SHARE * duration) -
+                              (self.clock.cycle - refused.pop_cycle)))
+        assert not await self.rebuilt(), \
+            f"second rebuild ended before three quarters of the first ({duration} cycles)"
+        command = await self.run(self.interrupt())
+        expect_status(command, Status.DONE)
+        rebuilt = await self.wait_rebuilt(command.pop_cycle, METADATA_HELD_LIMIT)
+        rest = rebuilt - command.pop_cycle
+        self.logger.info(f"MEASURED lane metadata rebuild: {duration} cycles undisturbed, "
+                         f"{rest} cycles after the completion of "
+                         f"{type(self).__name__.removeprefix('MetadataRestart')}")
+        if self.restarts:
+            assert rest >= duration // 2, \
+                f"rebuild ended {rest} cycles after a restarting command, a full rebuild " \
+                f"takes {duration}"
+        else:
+            assert rest < duration // 2, \
+                f"rebuild ended {rest} cycles after a command that keeps its progress, a full " \
+                f"rebuild takes {duration}"
+        await self.check_rebuilt()
+
+        record = await self.run(delete_image(12))
+        record.notes.append(NOTE_METADATA_REBUILT)
+        expect_status(record, Status.DONE)
+        await self.run_commit()
+        await self.send([exact_header() for _ in range(10)] +
+                        [background_header(random.Random(n)) for n in range(10)])
+        await self.settle()
+
+
+@pyuvm.test()
+class MetadataRestartCommitTest(MetadataRestartTest):
+    """Commit during a paused rebuild restarts it."""
+
+    def interrupt(self):
+        return commit_image()
+
+
+@pyuvm.test()
+class MetadataRestartAddBoundaryTest(MetadataRestartTest):
+    """Boundary insert, which writes the port chunks of every tile, restarts
+    a paused rebuild."""
+
+    def interrupt(self):
+        return add_boundary_image(3000, field_dst=False)
+
+
+@pyuvm.test()
+class MetadataRestartRemoveBoundaryTest(MetadataRestartTest):
+    """Removal of a boundary that no rule uses restarts a paused rebuild."""
+
+    async def prepare(self):
+        expect_status(await self.run(add_boundary_image(3000, field_dst=False)), Status.DONE)
+
+    def interrupt(self):
+        return remove_boundary_image(3000, field_dst=False)
+
+
+@pyuvm.test()
+class MetadataRestartOtherTileTest(MetadataRestartTest):
+    """Insert into another tile keeps the progress of a paused rebuild."""
+
+    restarts = False
+
+    def interrupt(self):
+        return insert_image(256 + 20, exact_rule(action=0x5A30, priority=30, dst="20.4.7.1"))
