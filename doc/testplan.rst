@@ -306,7 +306,7 @@ coverage`` to the data folder of section 5.2.
    * - Cover point
      - Bins
    * - ``top.command.opcode_x_status``
-     - Every opcode against every status
+     - Every opcode (1 to 9) against every status (0 to 15)
    * - ``top.profile.profile_x_gang``
      - Profile (disabled, IPv4, IPv6) against the whole-gang bit, for
        executed profile commands
@@ -317,11 +317,11 @@ coverage`` to the data folder of section 5.2.
      - Commit with and without headers accepted while it was pending
 
 Bins that no correct design can reach are listed in the following table
-with their reasons. Every command can also return ``UNCORRECTABLE`` for an
-image that is uncorrectable in the command queue, so that status is
-reachable for every opcode. The bins of the command cross are written as
-(opcode, status code), with the codes of section 8 of the interface
-specification.
+with their reasons, taken from section 7.2 of the interface specification.
+Every command can also return ``UNCORRECTABLE`` for an image that is
+uncorrectable in the command queue, so that status is reachable for every
+opcode. The bins of the command cross are written as (opcode, status code),
+with the codes of section 8 of the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -332,48 +332,54 @@ specification.
      - Reason
    * - ``top.command.opcode_x_status``
      - ``(1, 1)`` ``(1, 3)`` ``(1, 6)`` ``(1, 7)`` ``(1, 8)`` ``(1, 9)``
-       ``(1, 11)``
-     - An insert never returns a delete, boundary or profile status (section
-       7.2 of the interface specification).
+       ``(1, 11)`` ``(1, 15)``
+     - An insert never returns a delete, boundary or profile status.
    * - ``top.command.opcode_x_status``
      - ``(2, 2)`` ``(2, 4)`` ``(2, 5)`` ``(2, 6)`` ``(2, 7)`` ``(2, 8)``
-       ``(2, 9)`` ``(2, 10)`` ``(2, 11)`` ``(2, 12)``
+       ``(2, 9)`` ``(2, 10)`` ``(2, 11)`` ``(2, 12)`` ``(2, 15)``
      - A delete returns only ``DONE``, ``DONE_STALE``, ``SLOT_EMPTY``,
        ``UNCORRECTABLE`` and ``MALFORMED``. A purge over the budget ends
        stale and never with ``NO_VECTOR_SPACE``.
    * - ``top.command.opcode_x_status``
      - ``(3, 1)`` ``(3, 2)`` ``(3, 4)`` ``(3, 5)`` ``(3, 6)`` ``(3, 7)``
-       ``(3, 8)`` ``(3, 9)`` ``(3, 10)`` ``(3, 11)`` ``(3, 12)``
+       ``(3, 8)`` ``(3, 9)`` ``(3, 10)`` ``(3, 11)`` ``(3, 12)`` ``(3, 15)``
      - A modify action returns only ``DONE``, ``SLOT_EMPTY``,
        ``UNCORRECTABLE`` and ``MALFORMED``.
    * - ``top.command.opcode_x_status``
      - ``(4, 1)`` ``(4, 2)`` ``(4, 3)`` ``(4, 4)`` ``(4, 5)`` ``(4, 8)``
-       ``(4, 9)`` ``(4, 10)`` ``(4, 11)`` ``(4, 12)``
+       ``(4, 9)`` ``(4, 10)`` ``(4, 11)`` ``(4, 12)`` ``(4, 15)``
      - An added boundary duplicates the entry of the split interval, so no
        vector changes. It returns only ``DONE``, ``BOUNDARY_PRESENT``,
        ``BOUNDARY_LIST_FULL``, ``UNCORRECTABLE`` and ``MALFORMED``.
    * - ``top.command.opcode_x_status``
      - ``(5, 1)`` ``(5, 2)`` ``(5, 3)`` ``(5, 4)`` ``(5, 5)`` ``(5, 6)``
-       ``(5, 7)`` ``(5, 10)`` ``(5, 11)`` ``(5, 12)`` ``(5, 14)``
+       ``(5, 7)`` ``(5, 10)`` ``(5, 11)`` ``(5, 12)`` ``(5, 14)`` ``(5,
+       15)``
      - A removal returns only ``DONE``, ``BOUNDARY_ABSENT``,
        ``BOUNDARY_IN_USE`` and ``UNCORRECTABLE``. Value 0 is never a
        boundary, so it gets ``BOUNDARY_ABSENT`` and not ``MALFORMED``.
    * - ``top.command.opcode_x_status``
      - ``(6, 1)`` ``(6, 2)`` ``(6, 3)`` ``(6, 4)`` ``(6, 5)`` ``(6, 6)``
-       ``(6, 7)`` ``(6, 8)`` ``(6, 9)`` ``(6, 10)`` ``(6, 12)``
+       ``(6, 7)`` ``(6, 8)`` ``(6, 9)`` ``(6, 10)`` ``(6, 12)`` ``(6, 15)``
      - A profile command returns only ``DONE``, ``GANG_NOT_ALIGNED``,
        ``UNCORRECTABLE`` and ``MALFORMED``.
    * - ``top.command.opcode_x_status``
      - ``(7, 1)`` ``(7, 2)`` ``(7, 3)`` ``(7, 4)`` ``(7, 5)`` ``(7, 6)``
        ``(7, 7)`` ``(7, 8)`` ``(7, 9)`` ``(7, 10)`` ``(7, 11)`` ``(7, 12)``
-       ``(7, 14)``
+       ``(7, 14)`` ``(7, 15)``
      - A commit always returns ``DONE``, and ``UNCORRECTABLE`` only when its
        image is uncorrectable in the command queue.
    * - ``top.command.opcode_x_status``
      - ``(8, 1)`` ``(8, 2)`` ``(8, 3)`` ``(8, 4)`` ``(8, 5)`` ``(8, 6)``
        ``(8, 7)`` ``(8, 8)`` ``(8, 9)`` ``(8, 10)`` ``(8, 11)`` ``(8, 12)``
+       ``(8, 15)``
      - A read and clear returns only ``DONE``, ``UNCORRECTABLE`` and
        ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(9, 1)`` ``(9, 2)`` ``(9, 3)`` ``(9, 4)`` ``(9, 5)`` ``(9, 6)``
+       ``(9, 8)`` ``(9, 9)`` ``(9, 10)`` ``(9, 11)`` ``(9, 12)``
+     - A restore boundary returns only ``DONE``, ``BOUNDARY_PRESENT``,
+       ``UNCORRECTABLE``, ``MALFORMED`` and ``OUT_OF_ORDER``.
    * - ``top.profile.profile_x_gang``
      - ``(2, False)``
      - An IPv6 profile without the whole-gang bit returns
