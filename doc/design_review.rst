@@ -2,9 +2,9 @@
 .. design_review.rst : faults found in the plan and their fixes
 .. ===========================================================================
 
-=========================
+===========================
 Driffield-ACL Design Review
-=========================
+===========================
 
 1 Findings
 ==========
@@ -14,7 +14,8 @@ working concrete cases through it: operations that meet on the same state,
 full queues, errors and resets in mid-operation, and the cycle budgets. A
 second reading of the plan added cases R-15 to R-19, and a review of the
 revised slot-record storage, flop-table checks and scrubber added R-20 to
-R-24. Each finding is listed in the following table with the failing case,
+R-24. A review of the flop-table recovery without reset and of the
+per-tile resolver added R-25 to R-28. Each finding is listed in the following table with the failing case,
 its severity, the fix taken into the specification (or the reason for none)
 and the test or run that covers it. A covering test named "not yet written" does not exist in the
 repository.
@@ -48,8 +49,8 @@ repository.
        ``test_engine.py`` (the engine reads the word again after the tile
        rebuilds E), and the tile unit tests of E rebuilt from L
        and L rebuilt from E (``test_tile.py``). A word bad in both copies
-       cannot be made through ``ERR_INJECT``, because one injection reaches
-       one copy, and is tested only in ``test_tile.py``.
+       is made with ``ERR_INJECT.BOTH_COPIES`` in ``ChunkBothCopiesTest``
+       (top level) and also tested in ``test_tile.py``.
    * - R-3
      - Modify action on a TCAM rule is either visible before the commit or
        lost.
@@ -100,7 +101,11 @@ repository.
        ``test_edge.py``. ``VectorMidUpdateTest``, ``SlotMasterDoubleTest``,
        ``LaneMetadataRebuildTest`` and ``LaneMetadataScrubTest`` (top
        level), ``lane_metadata_rebuild`` and the ``rebuild`` cases of
-       ``test_engine.py``.
+       ``test_engine.py``. The rebuild bound under saturated input and a
+       command stream is measured by ``MetadataSaturatedBoundTest``, and its
+       restart by a commit and by each boundary command, against an insert
+       into another tile that keeps its progress, by the
+       ``MetadataRestart`` tests (top level).
    * - R-9
      - An uncorrectable counter word is rewritten with fresh check bits by
        the next hit, and read-and-clear returns wrong counts as good.
@@ -229,7 +234,11 @@ repository.
      - Every header depends on every TCAM entry, whatever its valid and
        type bits.
      - ``TcamValidBitTest`` and ``TcamValidBitCommitTest`` (top level) and the TCAM
-       unit tests of bad flags on invalid entries (``test_edge.py``)
+       unit tests of bad flags on invalid entries (``test_edge.py``).
+       ``ERR_INJECT`` reaches only the bank bits that the engine writes,
+       which are those of the shadow bank, so the active bank's valid bit is
+       upset at the top level only when the commit of
+       ``TcamValidBitCommitTest`` flips the banks before the repair.
    * - R-23
      - One correctable upset in a boundary or TCAM entry turns every header
        of its bank or family into an error result until the sweep arrives,
@@ -238,7 +247,9 @@ repository.
      - Each flop table has its own repair port (priority encoder over the
        bad flags, one decoder, write-back) that needs no pipeline slot.
      - ``TcamSingleTest`` and ``BoundarySingleTest`` (top level), and the
-       repair windows measured in ``test_edge.py`` and ``test_tile.py``
+       repair windows measured in ``test_edge.py`` and ``test_tile.py``.
+       ``BoundaryMarkedRepairTest`` (top level) measures the window beside
+       a poisoned boundary (R-27).
    * - R-24
      - A two-bit upset in one lookup record keeps its parity, so a changed
        priority picks the wrong rule with no error flag.
@@ -248,3 +259,51 @@ repository.
        window is a stated limit (known issues). A master word with a
        double-bit error is rebuilt from the lookup copy.
      - ``SweepPeriodTest`` and ``SlotMasterDoubleTest`` (top level)
+   * - R-25
+     - A three-bit upset poisons the content of a TCAM entry valid in both
+       banks, so every header gets the error result, and the delete is
+       refused because the shadow valid bit shares the entry's check bits.
+       Only a reset ends the outage.
+     - High
+     - The bank bits carry check bits of their own. A header depends on the
+       bank bits of its bank of every entry and on the content only of
+       entries valid in its bank. A delete writes poisoned bank bits
+       invalid, so a delete and a commit end the error results, and an
+       insert after the resync rewrites the content.
+     - ``TcamContentRecoveryTest`` and ``TcamBankBitsRecoveryTest`` (top
+       level)
+   * - R-26
+     - A boundary of the shadow bank that was not written since the last
+       resync is poisoned. The next commit makes it live, every header gets
+       the error result, and the resync copies it over the only clean copy.
+     - High
+     - Every versioned flop record has a written flag, cleared by the
+       resync. While it is clear, the repair restores a poisoned record from
+       the other bank, and the resync copies only written records.
+     - ``BoundaryShadowRestoreTest`` and ``BoundaryActiveRestoreTest`` (top
+       level). Profiles and the default action are written by the engine
+       before any injection reaches them, so their restore from the other
+       bank is not reached at the top level.
+   * - R-27
+     - A poisoned boundary waits for software with its bad flag set, so the
+       repair's priority encoder returns it every time, and a later
+       single-bit upset in another boundary of the field gives error results
+       until the sweep.
+     - High
+     - A known-uncorrectable mark per record, set by the repair and cleared
+       by any write. The repair skips marked records and headers still see
+       them. The restore boundary command rewrites a lost boundary or count,
+       checked against the sorted order.
+     - ``BoundaryMarkedRepairTest`` and ``BoundaryDoubleTest`` (top level),
+       and for the other tables ``ProfileDoubleTest``,
+       ``DefaultActionDoubleTest``, ``SlotMasterDoubleTest`` and
+       ``TcamBankBitsRecoveryTest`` (top level)
+   * - R-28
+     - The bad flag is registered, so an upset of the winner's action column
+       in the cycle of its selection is read while the flag is still clear,
+       and the action is wrong with the error flag clear.
+     - Low
+     - The selected bits are registered with the slot index, and the
+       record's bad flag is checked one stage later.
+     - Unit test of the resolver slice with an upset in the selection cycle:
+       not yet written
