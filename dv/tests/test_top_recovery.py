@@ -22,6 +22,8 @@ TESTS = [
     "MetadataRestartAddBoundaryTest",
     "MetadataRestartRemoveBoundaryTest",
     "MetadataRestartOtherTileTest",
+    "BadImageEveryOpcodeTest",
+    "MalformedEveryOpcodeTest",
 ]
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst

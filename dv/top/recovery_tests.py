@@ -7,13 +7,15 @@ import random
 import pyuvm
 
 from env.commands import (
-    COUNT_POSITION, FIELD_SRC, PROFILE_IPV4, Reg, Status, add_boundary_image, commit_image,
-    delete_image, insert_image, modify_image, profile_image, remove_boundary_image,
-    restore_boundary_image, tcam_rule)
+    COUNT_POSITION, DEFAULT_RULE, FIELD_SRC, PROFILE_IPV4, Op, Reg, Status, add_boundary_image,
+    commit_image, counters_image, delete_image, insert_image, modify_image, profile_image,
+    remove_boundary_image, restore_boundary_image, simple_image, tcam_rule)
 from env.model import TILE_CHUNKS, ErrorWindow, reads_chunk_words, rule_chunk_words
-from env.scoreboard import NOTE_BAD_METADATA, NOTE_MAY_REFUSE, NOTE_METADATA_REBUILT
+from env.scoreboard import (
+    NOTE_BAD_IMAGE, NOTE_BAD_METADATA, NOTE_MAY_REFUSE, NOTE_METADATA_REBUILT)
 from error_tests import (
     DOUBLE, METADATA_HELD_LIMIT, REPAIR_WINDOW, SINGLE, SWEEP_PERIOD, TABLE_BOUNDARY,
+    TABLE_CMD_QUEUE,
     TABLE_CHUNK_E, TABLE_CHUNK_L, TABLE_LANE_META, TABLE_TCAM, ErrorTest, RecoveryEnv,
     background_header, boundary_field, boundary_position, check_tile_address, exact_header,
     exact_rule, expect_status, inject_word, log_table, log_valid, matches_rule,
@@ -506,3 +508,57 @@ class MetadataRestartOtherTileTest(MetadataRestartTest):
 
     def interrupt(self):
         return insert_image(256 + 20, exact_rule(action=0x5A30, priority=30, dst="20.4.7.1"))
+
+
+# ============================================================================
+# Refused commands
+# ============================================================================
+
+@pyuvm.test()
+class BadImageEveryOpcodeTest(ErrorTest):
+    """Double-bit error in the queued image of one command of every opcode:
+    each is refused with UNCORRECTABLE and changes nothing."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        images = [insert_image(9, exact_rule()), delete_image(256 + 3),
+                  modify_image(256 + 4, 0x0207), add_boundary_image(3000, field_dst=False),
+                  remove_boundary_image(1001, field_dst=False), profile_image(1, PROFILE_IPV4),
+                  commit_image(), counters_image(256 + 3),
+                  restore_boundary_image(3000, 2, field_dst=False)]
+        assert sorted(image[0] & 0xF for image in images) == sorted(int(op) for op in Op)
+        for image in images:
+            await self.inject(TABLE_CMD_QUEUE, DOUBLE)
+            record = await self.run(image)
+            record.notes.append(NOTE_BAD_IMAGE)
+            await self.wait_disarmed(limit=200)
+            expect_status(record, Status.UNCORRECTABLE)
+        await self.expect_uncorrectable(TABLE_CMD_QUEUE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+
+
+@pyuvm.test()
+class MalformedEveryOpcodeTest(ErrorTest):
+    """Every opcode that can return MALFORMED, given a rule ID, value, tile
+    or reserved bits that the interface refuses, and opcodes 0 and 10."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        images = [insert_image(3000, exact_rule()), delete_image(DEFAULT_RULE),
+                  modify_image(3000, 0x0207), add_boundary_image(0, field_dst=True),
+                  profile_image(self.num_tiles + 2, PROFILE_IPV4), counters_image(3000),
+                  simple_image(Op.RESTORE_BOUNDARY, word1=3000 | 2 << 16 | 1 << 23),
+                  restore_boundary_image(200, COUNT_POSITION, field_dst=False),
+                  simple_image(0), simple_image(10)]
+        for image in images:
+            expect_status(await self.run(image), Status.MALFORMED)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
