@@ -1202,9 +1202,11 @@ are listed in the following table.
    * - ``BoundaryDoubleTest``
      - Port boundaries
      - The commit follows one sweep period after the add, when the record
-       is poisoned. The resync copies the record and its mark into the
+       is marked. The resync copies the record and its mark into the
        other bank, so every header from the commit on must get the error
-       result and a removal of the boundary returns ``UNCORRECTABLE``.
+       result and a removal of the boundary returns ``UNCORRECTABLE``. A
+       restore of the lost value and a commit must end the error results,
+       and the removal then succeeds.
    * - ``ProfileSingleTest``, ``ProfileDoubleTest``
      - Tile profiles
      - Flip in a profile command. Double: every header must get the error
@@ -1348,5 +1350,90 @@ table. The tests take the readings given there.
      - 16 cycles, read from the plan's few cycles
    * - Rebuild of an uncorrectable lane metadata word
      - Within two sweep periods
-   * - Engine command over a poisoned boundary, TCAM entry or profile
-     - ``DONE``, since the engine rewrites the record
+
+9.5 Recovery and Rebuild Tests
+------------------------------
+
+The tests of ``dv/top/recovery_tests.py``, run by
+``dv/tests/test_top_recovery.py`` on the build of section 9.1, check that
+every poisoned flop record ends without a reset, the lane metadata rebuild
+bounds, and the refusal of a bad or malformed command of every opcode. The
+model keeps the boundary records that a test marks as lost, refuses a
+boundary command or a range translation on their field with
+``UNCORRECTABLE`` and answers the restore boundary command. It restores
+only the value that was lost, and any other restored value stops the
+replay. The tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``ChunkBothCopiesTest``
+     - Double-bit flip with ``ERR_INJECT.BOTH_COPIES`` in the chunk words
+       of the exact rule's insert. Headers of the rule must get the error
+       result after the commit, an insert over the words returns
+       ``UNCORRECTABLE``, and a profile command on the tile and a commit
+       end both.
+   * - ``TcamContentRecoveryTest``
+     - Double-bit flip in the content of an inserted and committed entry
+       under saturated input. Every header must get the error result until
+       a delete and a commit, none after that commit, and the entry takes
+       the rule again after the resync.
+   * - ``TcamBankBitsRecoveryTest``
+     - Double-bit flip in the shadow bank bits written by a modify action of
+       a live entry. A modify and an insert on the entry return
+       ``UNCORRECTABLE``, the delete returns ``DONE``, and the entry takes
+       the rule again after the commit. No result may change.
+   * - ``BoundaryShadowRestoreTest``
+     - Double-bit flip in the source count that a resync writes into the
+       shadow bank. The record must be restored with no command, the next
+       commit must give no error result, and an added boundary returns
+       ``DONE``.
+   * - ``BoundaryActiveRestoreTest``
+     - As above with a second commit right behind the first, so the record
+       may become active before the repair. Error results may last at most
+       the repair window.
+   * - ``BoundaryMarkedRepairTest``
+     - A marked boundary committed into both banks, then a single-bit flip
+       in the source count by the next resync, which must be corrected
+       within the resync bound plus the repair window of the commit's
+       completion. A restore below its lower neighbour returns
+       ``OUT_OF_ORDER``, one at an unmarked position ``BOUNDARY_PRESENT``,
+       and the restore of the lost value and a commit end the error
+       results.
+   * - ``MetadataSaturatedBoundTest``
+     - Held lane metadata word under saturated input and a queue kept four
+       modify actions deep on tile 1. The rebuild must be logged within
+       3,324 cycles of the push of the refused insert, plus the longest
+       command of the stream.
+   * - ``MetadataRestartCommitTest``, ``MetadataRestartAddBoundaryTest``,
+       ``MetadataRestartRemoveBoundaryTest``, ``MetadataRestartOtherTileTest``
+     - Without traffic, one rebuild runs undisturbed and gives its length.
+       A second is interrupted three quarters of the way by a commit, an
+       added boundary, the removal of an unused boundary or an insert into
+       tile 1. After a restarting command at least half a rebuild must
+       remain, and after the insert into tile 1 less than half.
+   * - ``BadImageEveryOpcodeTest``
+     - Double-bit flip in the queued image of one command of each of the
+       nine opcodes. Each returns ``UNCORRECTABLE`` and changes nothing.
+   * - ``MalformedEveryOpcodeTest``
+     - A malformed command of every opcode that can return ``MALFORMED``,
+       and opcodes 0 and 10.
+
+The following cases are not reached at the top level, for the reasons
+given.
+
+* An upset of the active bank's TCAM valid bit. ``ERR_INJECT`` reaches only
+  the bank bits that the engine writes, which belong to the shadow bank.
+  ``TcamValidBitCommitTest`` makes them active only if its commit flips the
+  banks before the repair.
+* A restart of the rebuild by an insert or delete that changes the tile.
+  While a lane holds a word, every insert into its tile is refused and
+  every delete leaves its slot stale, so neither changes the tile.
+* A restart by a profile command on the tile. The command clears the tile,
+  so the rebuild after it reads no vector and is shorter than half of an
+  undisturbed one whether or not it restarted.
+* The restore of a poisoned profile or default action from the other bank.
+  An injection reaches these words only when the engine writes them, which
+  sets their written flag.
