@@ -24,6 +24,7 @@ TESTS = [
     "MetadataRestartOtherTileTest",
     "BadImageEveryOpcodeTest",
     "MalformedEveryOpcodeTest",
+    "HeaderKindsTest",
 ]
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst

@@ -2,15 +2,19 @@
 # recovery_tests.py : flop-table recovery and rebuild bounds at the top
 # ============================================================================
 
+import ipaddress
 import random
 
 import pyuvm
 
+from env import headers
 from env.commands import (
-    COUNT_POSITION, DEFAULT_RULE, FIELD_SRC, PROFILE_IPV4, Op, Reg, Status, add_boundary_image,
+    COUNT_POSITION, DEFAULT_RULE, FIELD_SRC, PROFILE_DISABLED, PROFILE_IPV4, PROFILE_IPV6, Op,
+    Reg, Rule, Status, add_boundary_image, ipv4_address, prefix,
     commit_image, counters_image, delete_image, insert_image, modify_image, profile_image,
     remove_boundary_image, restore_boundary_image, simple_image, tcam_rule)
 from env.model import TILE_CHUNKS, ErrorWindow, reads_chunk_words, rule_chunk_words
+from env.tb import TopTest
 from env.scoreboard import (
     NOTE_BAD_IMAGE, NOTE_BAD_METADATA, NOTE_MAY_REFUSE, NOTE_METADATA_REBUILT)
 from error_tests import (
@@ -562,3 +566,75 @@ class MalformedEveryOpcodeTest(ErrorTest):
         await self.stop_traffic()
         await self.settle()
         await self.expect_clean()
+
+
+# ============================================================================
+# Header kinds and profiles
+# ============================================================================
+
+V6_PREFIX = ((1 << 48) - 1) << 80
+
+
+def v6(text):
+    return int(ipaddress.IPv6Address(text))
+
+
+def ipv4_kinds(src):
+    """Plain, non-first fragment and truncated IPv4 headers from one source.
+    The truncated one ends two bytes into its TCP header."""
+    return [headers.ipv4(src=src, name="ipv4"),
+            headers.ipv4(src=src, frag_offset=10, name="ipv4_fragment"),
+            headers.ipv4(src=src, n=14 + 20 + 2, name="truncated")]
+
+
+def ipv6_kinds(src):
+    return [headers.ipv6(src=src, name="ipv6"),
+            headers.ipv6(src=src, ext=(headers.ext_header("fragment", frag_offset=5),),
+                         name="ipv6_fragment"),
+            headers.ipv6(src=src, n=14 + 40 + 2, name="truncated")]
+
+
+@pyuvm.test()
+class HeaderKindsTest(TopTest):
+    """Every header kind against a tile hit, a TCAM hit and a miss, in IPv4
+    tiles and then in an IPv6 gang, with the profile commands of every
+    profile with and without the whole-gang bit, and commits with and
+    without traffic."""
+
+    async def body(self):
+        await self.init()
+        tile_v4 = Rule(priority=10, action=0x0901, src_addr=prefix(ipv4_address("10.9.0.0"), 16))
+        tcam_v4 = tcam_rule(5, 0x0801, src_addr=prefix(ipv4_address("10.8.0.0"), 16))
+        tcam_v6 = tcam_rule(5, 0x0802, ipv6=True, src_addr=(v6("2001:db8:8::"), V6_PREFIX))
+        tile_v6 = Rule(priority=10, action=0x0902, ipv6=True,
+                       src_addr=(v6("2001:db8:9::"), V6_PREFIX))
+        expect_status(await self.run(insert_image(1, tile_v4)), Status.DONE)
+        expect_status(await self.run(insert_image(3072 + 1, tcam_v4)), Status.DONE)
+        expect_status(await self.run(insert_image(3072 + 2, tcam_v6)), Status.DONE)
+        expect_status(await self.run(profile_image(2, PROFILE_DISABLED)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+
+        mixed = []
+        for src in ("10.9.1.1", "10.8.1.1", "10.7.1.1"):
+            mixed += ipv4_kinds(src)
+        for src in ("2001:db8:8::5", "2001:db8:7::5"):
+            mixed += ipv6_kinds(src)
+        mixed.append(headers.arp())
+        task = await self.send(mixed * 4, gaps=lambda _: 1, wait=False)
+        await self.cycles(10)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await task
+
+        # IPv6 gang over all three tiles
+        expect_status(await self.run(profile_image(0, PROFILE_IPV6, whole_gang=True)), Status.DONE)
+        expect_status(await self.run(insert_image(3, tile_v6)), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await self.send(ipv6_kinds("2001:db8:9::5") + ipv6_kinds("2001:db8:8::5"))
+
+        for image in (profile_image(0, PROFILE_DISABLED, whole_gang=True),
+                      profile_image(0, PROFILE_IPV4, whole_gang=True),
+                      profile_image(1, PROFILE_IPV4)):
+            expect_status(await self.run(image), Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await self.send(ipv4_kinds("10.8.1.1") + ipv6_kinds("2001:db8:8::5"))
+        await self.settle()
