@@ -9,10 +9,43 @@ Driffield-ACL Known Issues
 1 Failing Tests
 ===============
 
-No test of ``make test`` fails at present. A test that fails is kept in the
-suite, listed here with its failure and reason, and marked as an expected
-failure in pytest (``strict=False``), so that it does not stop ``make test``
-and is reported as XPASS once it passes.
+A test that fails is kept in the suite, listed here with its failure and
+reason, and marked as an expected failure in pytest (``strict=False``), so
+that it does not stop ``make test`` and is reported as XPASS once it
+passes. The tests of the following table fail because the recovery of
+poisoned flop records and the injection into both chunk-table copies
+(interface specification, sections 6, 7.2 and 7.4) are specified but not
+yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - ``BoundaryDoubleTest``
+     - The restore boundary command (opcode 9) completes ``MALFORMED``
+       instead of ``DONE``, so the error results of the poisoned boundary
+       do not end.
+   * - ``BoundaryShadowRestoreTest``, ``BoundaryActiveRestoreTest``
+     - A boundary injection armed before a commit is not taken by its
+       resync, so ``ERR_INJECT`` still reads armed 4,000 cycles later.
+   * - ``BoundaryMarkedRepairTest``
+     - For the same reason the single-bit error meant for the count is never
+       written, and no correction is logged within 1,370 cycles of the
+       commit's completion.
+   * - ``TcamContentRecoveryTest``
+     - After the delete of the entry with poisoned content and its commit,
+       headers still get the error result (389 of them, until the entry is
+       written again), because they depend on the content of an entry that
+       is invalid in their bank.
+   * - ``TcamBankBitsRecoveryTest``
+     - The delete of an entry whose shadow bank bits are poisoned completes
+       ``UNCORRECTABLE`` instead of ``DONE``.
+   * - ``ChunkBothCopiesTest``
+     - ``ERR_INJECT.BOTH_COPIES`` is not built, so only L takes the flip,
+       and the insert over the words reads a good E and completes ``DONE``
+       instead of ``UNCORRECTABLE``.
 
 2 Targets
 =========
