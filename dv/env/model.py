@@ -978,7 +978,8 @@ class ErrorModel(Model):
 
     def _read_counters(self, words, rule_id):
         expected = super()._read_counters(words, rule_id)
-        if expected.status == Status.DONE and rule_id in self.bad_counters:
+        if isinstance(expected, Expected) and expected.status == Status.DONE and \
+                rule_id in self.bad_counters:
             self.bad_counters.discard(rule_id)
             return Expected(Status.UNCORRECTABLE, Op.READ_COUNTERS, rule_id, self.epoch)
         return expected

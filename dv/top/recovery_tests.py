@@ -529,8 +529,8 @@ class BadImageEveryOpcodeTest(ErrorTest):
         images = [insert_image(9, exact_rule()), delete_image(256 + 3),
                   modify_image(256 + 4, 0x0207), add_boundary_image(3000, field_dst=False),
                   remove_boundary_image(1001, field_dst=False), profile_image(1, PROFILE_IPV4),
-                  commit_image(), counters_image(256 + 3),
-                  restore_boundary_image(3000, 2, field_dst=False)]
+                  counters_image(256 + 3), restore_boundary_image(3000, 2, field_dst=False),
+                  commit_image()]
         assert sorted(image[0] & 0xF for image in images) == sorted(int(op) for op in Op)
         for image in images:
             await self.inject(TABLE_CMD_QUEUE, DOUBLE)
@@ -538,6 +538,7 @@ class BadImageEveryOpcodeTest(ErrorTest):
             record.notes.append(NOTE_BAD_IMAGE)
             await self.wait_disarmed(limit=200)
             expect_status(record, Status.UNCORRECTABLE)
+        await self.wait_idle()
         await self.expect_uncorrectable(TABLE_CMD_QUEUE)
         await self.run_commit()
         await self.cycles(300)
