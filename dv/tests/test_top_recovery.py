@@ -14,6 +14,7 @@ TESTS = [
     "ChunkBothCopiesTest",
     "TcamContentRecoveryTest",
     "TcamBankBitsRecoveryTest",
+    "MasterRebuildMatchingTest",
     "BoundaryShadowRestoreTest",
     "BoundaryActiveRestoreTest",
     "BoundaryMarkedRepairTest",

@@ -19,7 +19,7 @@ from env.scoreboard import (
     NOTE_BAD_IMAGE, NOTE_BAD_METADATA, NOTE_MAY_REFUSE, NOTE_METADATA_REBUILT)
 from error_tests import (
     DOUBLE, METADATA_HELD_LIMIT, REPAIR_WINDOW, SINGLE, SWEEP_PERIOD, TABLE_BOUNDARY,
-    TABLE_CMD_QUEUE,
+    TABLE_CMD_QUEUE, TABLE_SLOT_MASTER,
     TABLE_CHUNK_E, TABLE_CHUNK_L, TABLE_LANE_META, TABLE_TCAM, ErrorTest, RecoveryEnv,
     background_header, boundary_field, boundary_position, check_tile_address, exact_header,
     exact_rule, expect_status, inject_word, log_table, log_valid, matches_rule,
@@ -31,6 +31,12 @@ INJECT_BOTH_COPIES = 1 << 2
 TCAM_SWEEP = 4 * 16 + 4
 
 COMMIT_LIMIT = 330
+
+# Master sweep pass with no update, the rebuild's write bound after it
+# starts, and the polling of ERR_COUNTS on top
+MASTER_SWEEP_PASS = 512
+MASTER_REBUILD_LIMIT = 32
+POLL_MARGIN = 16
 STREAM_DEPTH = 4
 RESTART_SHARE = 0.75
 
@@ -179,6 +185,50 @@ class TcamBankBitsRecoveryTest(ErrorTest):
         await self.stop_traffic()
         await self.settle()
         await self.expect_clean()
+
+
+# ============================================================================
+# Slot-record master rebuild
+# ============================================================================
+
+@pyuvm.test()
+class MasterRebuildMatchingTest(ErrorTest):
+    """Double-bit error in the master slot record of the exact rule, under
+    saturated input in which every header matches in tile 0 through a
+    catch-all rule. The sweep finds the record and the rebuild from the
+    lookup copy must still be written within the sweep pass and the
+    rebuild bound, after which a modify action on the slot succeeds."""
+
+    async def body(self):
+        await self.setup_rules()
+        catch_all = Rule(priority=60, action=0x0C01)
+        expect_status(await self.run(insert_image(20, catch_all)), Status.DONE)
+        await self.run_commit()
+        self.start_traffic(gaps=(0,))
+        await self.cycles(100)
+        await self.inject(TABLE_SLOT_MASTER, DOUBLE)
+        record = await self.run(insert_image(9, exact_rule()))
+        expect_status(record, Status.DONE)
+        await self.wait_disarmed()
+
+        start = record.pop_cycle
+        limit = MASTER_SWEEP_PASS + MASTER_REBUILD_LIMIT + POLL_MARGIN
+        while not await self.host.read(Reg.ERR_COUNTS) & 0xFFFF:
+            assert self.clock.cycle - start <= 4 * limit, \
+                f"master record not rebuilt {4 * limit} cycles after the insert"
+        rebuilt = self.clock.cycle - start
+        self.logger.info(f"MEASURED master rebuild under matching saturated input: logged "
+                         f"{rebuilt} cycles after the insert completion (limit {limit})")
+        assert rebuilt <= limit, f"master record rebuilt {rebuilt} cycles after the insert"
+        await self.expect_corrected(TABLE_SLOT_MASTER)
+
+        expect_status(await self.run(modify_image(9, 0x5A07)), Status.DONE)
+        await self.run_commit()
+        expect_status(await self.run(delete_image(9)), Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
 
 
 # ============================================================================
