@@ -258,7 +258,11 @@ repository.
        master, at least every 1,024 cycles with no update. The remaining
        window is a stated limit (known issues). A master word with a
        double-bit error is rebuilt from the lookup copy.
-     - ``SweepPeriodTest`` and ``SlotMasterDoubleTest`` (top level)
+     - ``SweepPeriodTest`` and ``SlotMasterDoubleTest`` (top level). The
+       master rebuild under saturated input that matches in the tile is
+       measured by ``MasterRebuildMatchingTest`` (top level) and by
+       ``rebuild_under_matching_traffic`` in
+       ``test_tile.py::test_prio_resolve``, which is not yet merged.
    * - R-25
      - A three-bit upset poisons the content of a TCAM entry valid in both
        banks, so every header gets the error result, and the delete is
@@ -305,5 +309,5 @@ repository.
      - Low
      - The selected bits are registered with the slot index, and the
        record's bad flag is checked one stage later.
-     - Unit test of the resolver slice with an upset in the selection cycle:
-       not yet written
+     - ``upset_in_selection_cycle`` in ``test_tile.py::test_prio_resolve``,
+       written with the per-tile resolver slice and not yet merged

@@ -1385,6 +1385,13 @@ replay. The tests are listed in the following table.
        a live entry. A modify and an insert on the entry return
        ``UNCORRECTABLE``, the delete returns ``DONE``, and the entry takes
        the rule again after the commit. No result may change.
+   * - ``MasterRebuildMatchingTest``
+     - Double-bit flip in the master slot record of an insert, under
+       saturated input in which a catch-all rule makes every header match in
+       tile 0. The rebuild must be logged as a corrected error within one
+       sweep pass (512 cycles) and the rebuild bound (32 cycles) of the
+       insert's completion, plus 16 cycles of polling, and a modify action
+       on the slot then returns ``DONE``.
    * - ``BoundaryShadowRestoreTest``
      - Double-bit flip in the source count that a resync writes into the
        shadow bank. The record must be restored with no command, the next
@@ -1420,6 +1427,12 @@ replay. The tests are listed in the following table.
    * - ``MalformedEveryOpcodeTest``
      - A malformed command of every opcode that can return ``MALFORMED``,
        and opcodes 0 and 10.
+   * - ``HeaderKindsTest``
+     - Plain, fragment and truncated IPv4 and IPv6 headers and a non-IP
+       header against a tile rule, a TCAM rule and a miss, first in IPv4
+       tiles with one tile disabled and then in an IPv6 gang, with a commit
+       under traffic and profile commands of every profile with and without
+       the whole-gang bit.
 
 The following cases are not reached at the top level, for the reasons
 given.
