@@ -15,6 +15,7 @@ TESTS = [
     "TcamContentRecoveryTest",
     "TcamBankBitsRecoveryTest",
     "MasterRebuildMatchingTest",
+    "ProfileRestoreTest",
     "BoundaryShadowRestoreTest",
     "BoundaryActiveRestoreTest",
     "BoundaryMarkedRepairTest",

@@ -19,7 +19,8 @@ from env.scoreboard import (
     NOTE_BAD_IMAGE, NOTE_BAD_METADATA, NOTE_MAY_REFUSE, NOTE_METADATA_REBUILT)
 from error_tests import (
     DOUBLE, METADATA_HELD_LIMIT, REPAIR_WINDOW, SINGLE, SWEEP_PERIOD, TABLE_BOUNDARY,
-    TABLE_CMD_QUEUE, TABLE_SLOT_MASTER,
+    TABLE_CMD_QUEUE, TABLE_PROFILE, TABLE_SLOT_MASTER, REG_SCRUB_CONTROL, ScrubTest,
+    scrub_pass_limit,
     TABLE_CHUNK_E, TABLE_CHUNK_L, TABLE_LANE_META, TABLE_TCAM, ErrorTest, RecoveryEnv,
     background_header, boundary_field, boundary_position, check_tile_address, exact_header,
     exact_rule, expect_status, inject_word, log_table, log_valid, matches_rule,
@@ -229,6 +230,42 @@ class MasterRebuildMatchingTest(ErrorTest):
         await self.cycles(300)
         await self.stop_traffic()
         await self.settle()
+
+
+# ============================================================================
+# Poisoned profile restored by the scrubber
+# ============================================================================
+
+@pyuvm.test()
+class ProfileRestoreTest(ScrubTest):
+    """Double-bit flip in the shadow profile of tile 0 written by a resync,
+    so not written since it. The profile step of the scrubber restores it
+    from the active bank, and the next commit and an insert into the tile
+    then report nothing and change no result."""
+
+    async def body(self):
+        await self.setup_rules()
+        await self.inject(TABLE_PROFILE, DOUBLE)
+        await self.run_commit()
+        await self.wait_disarmed()
+        await self.wait_idle()
+        state = await self.error_state()
+        assert log_valid(state.uncorr_log) and log_table(state.uncorr_log) == TABLE_PROFILE, \
+            f"no uncorrectable profile logged after the resync, {state.describe()}"
+
+        await self.enable_scrubber()
+        limit = scrub_pass_limit(self.num_tiles, self.tcam_entries)
+        await self.wait_passes(2, 3 * limit + 200)
+        await self.host.write(REG_SCRUB_CONTROL, 0)
+        await self.clear_errors()
+        self.start_traffic()
+        await self.run_commit()
+        expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
 
 
 # ============================================================================
