@@ -284,10 +284,10 @@ repository.
      - Every versioned flop record has a written flag, cleared by the
        resync. While it is clear, the repair restores a poisoned record from
        the other bank, and the resync copies only written records.
-     - ``BoundaryShadowRestoreTest`` and ``BoundaryActiveRestoreTest`` (top
-       level). Profiles and the default action are written by the engine
-       before any injection reaches them, so their restore from the other
-       bank is not reached at the top level.
+     - ``BoundaryShadowRestoreTest``, ``BoundaryActiveRestoreTest`` and
+       ``ProfileRestoreTest`` (top level). An injection reaches the default
+       action only in an engine write, so its restore from the other bank
+       is not reached at the top level.
    * - R-27
      - A poisoned boundary waits for software with its bad flag set, so the
        repair's priority encoder returns it every time, and a later

@@ -1392,6 +1392,11 @@ replay. The tests are listed in the following table.
        sweep pass (512 cycles) and the rebuild bound (32 cycles) of the
        insert's completion, plus 16 cycles of polling, and a modify action
        on the slot then returns ``DONE``.
+   * - ``ProfileRestoreTest``
+     - Double-bit flip in the profile of tile 0 that a resync writes into
+       the shadow bank, logged as uncorrectable. Two scrub passes at the
+       fastest interval must restore it, so the next commit, an insert
+       into the tile and the traffic report nothing.
    * - ``BoundaryShadowRestoreTest``
      - Double-bit flip in the source count that a resync writes into the
        shadow bank. The record must be restored with no command, the next
@@ -1447,6 +1452,6 @@ given.
 * A restart by a profile command on the tile. The command clears the tile,
   so the rebuild after it reads no vector and is shorter than half of an
   undisturbed one whether or not it restarted.
-* The restore of a poisoned profile or default action from the other bank.
-  An injection reaches these words only when the engine writes them, which
-  sets their written flag.
+* The restore of a poisoned default action from the other bank. An
+  injection reaches the default action only when the engine writes it,
+  which sets its written flag.
