@@ -47,11 +47,11 @@ yet built.
        and the insert over the words reads a good E and completes ``DONE``
        instead of ``UNCORRECTABLE``.
 
-``BadImageEveryOpcodeTest`` fails on the design as built, not for a missing
+``BadCommitImageTest`` fails on the design as built, not for a missing
 feature. A commit whose queued image is uncorrectable completes
 ``UNCORRECTABLE`` as it should, but ``STATUS.ENGINE_BUSY`` then stays set
-for at least 4,000 cycles, so no later injection can be armed. The refused
-images of the other eight opcodes leave ``STATUS`` clear.
+for at least 4,000 cycles. The refused images of the other eight opcodes
+leave ``STATUS`` clear (``BadImageEveryOpcodeTest``).
 
 2 Targets
 =========

@@ -1426,9 +1426,10 @@ replay. The tests are listed in the following table.
        added boundary, the removal of an unused boundary or an insert into
        tile 1. After a restarting command at least half a rebuild must
        remain, and after the insert into tile 1 less than half.
-   * - ``BadImageEveryOpcodeTest``
+   * - ``BadImageEveryOpcodeTest``, ``BadCommitImageTest``
      - Double-bit flip in the queued image of one command of each of the
-       nine opcodes. Each returns ``UNCORRECTABLE`` and changes nothing.
+       eight opcodes other than the commit, and of a commit. Each returns
+       ``UNCORRECTABLE``, changes nothing and leaves ``STATUS`` idle.
    * - ``MalformedEveryOpcodeTest``
      - A malformed command of every opcode that can return ``MALFORMED``,
        and opcodes 0 and 10.

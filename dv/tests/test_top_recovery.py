@@ -25,6 +25,7 @@ TESTS = [
     "MetadataRestartRemoveBoundaryTest",
     "MetadataRestartOtherTileTest",
     "BadImageEveryOpcodeTest",
+    "BadCommitImageTest",
     "MalformedEveryOpcodeTest",
     "HeaderKindsTest",
 ]
@@ -39,8 +40,8 @@ KNOWN_ISSUES = {
     "BoundaryShadowRestoreTest": "a resync does not take a boundary injection",
     "BoundaryActiveRestoreTest": "a resync does not take a boundary injection",
     "BoundaryMarkedRepairTest": "a resync does not take a boundary injection",
-    "BadImageEveryOpcodeTest": "ENGINE_BUSY stays set after a commit refused for an "
-                               "uncorrectable image",
+    "BadCommitImageTest": "ENGINE_BUSY stays set after a commit refused for an "
+                          "uncorrectable image",
 }
 
 

@@ -605,21 +605,18 @@ class MetadataRestartOtherTileTest(MetadataRestartTest):
 # Refused commands
 # ============================================================================
 
-@pyuvm.test()
-class BadImageEveryOpcodeTest(ErrorTest):
-    """Double-bit error in the queued image of one command of every opcode:
-    each is refused with UNCORRECTABLE and changes nothing."""
+class BadImageTest(ErrorTest):
+    """Double-bit error in the queued image of each command in turn: each is
+    refused with UNCORRECTABLE and changes nothing, and the engine is idle
+    again after it."""
+
+    def images(self):
+        raise NotImplementedError
 
     async def body(self):
         await self.setup_rules()
         self.start_traffic()
-        images = [insert_image(9, exact_rule()), delete_image(256 + 3),
-                  modify_image(256 + 4, 0x0207), add_boundary_image(3000, field_dst=False),
-                  remove_boundary_image(1001, field_dst=False), profile_image(1, PROFILE_IPV4),
-                  counters_image(256 + 3), restore_boundary_image(3000, 2, field_dst=False),
-                  commit_image()]
-        assert sorted(image[0] & 0xF for image in images) == sorted(int(op) for op in Op)
-        for image in images:
+        for image in self.images():
             await self.inject(TABLE_CMD_QUEUE, DOUBLE)
             record = await self.run(image)
             record.notes.append(NOTE_BAD_IMAGE)
@@ -627,10 +624,33 @@ class BadImageEveryOpcodeTest(ErrorTest):
             expect_status(record, Status.UNCORRECTABLE)
         await self.wait_idle()
         await self.expect_uncorrectable(TABLE_CMD_QUEUE)
+        await self.clear_errors()
         await self.run_commit()
         await self.cycles(300)
         await self.stop_traffic()
         await self.settle()
+
+
+@pyuvm.test()
+class BadImageEveryOpcodeTest(BadImageTest):
+    """Every opcode but the commit, which has a test of its own."""
+
+    def images(self):
+        images = [insert_image(9, exact_rule()), delete_image(256 + 3),
+                  modify_image(256 + 4, 0x0207), add_boundary_image(3000, field_dst=False),
+                  remove_boundary_image(1001, field_dst=False), profile_image(1, PROFILE_IPV4),
+                  counters_image(256 + 3), restore_boundary_image(3000, 2, field_dst=False)]
+        assert sorted(image[0] & 0xF for image in images) == \
+            sorted(int(op) for op in Op if op != Op.COMMIT)
+        return images
+
+
+@pyuvm.test()
+class BadCommitImageTest(BadImageTest):
+    """A commit refused for its image, which must leave the engine idle."""
+
+    def images(self):
+        return [commit_image()]
 
 
 @pyuvm.test()
