@@ -13,9 +13,10 @@ A test that fails is kept in the suite, listed here with its failure and
 reason, and marked as an expected failure in pytest (``strict=False``), so
 that it does not stop ``make test`` and is reported as XPASS once it
 passes. The tests of the following table fail because the recovery of
-poisoned flop records and the injection into both chunk-table copies
-(interface specification, sections 6, 7.2 and 7.4) are specified but not
-yet built.
+poisoned flop records, the injection into both chunk-table copies
+(interface specification, sections 6, 7.2 and 7.4) and the master rebuild
+through a maintenance slot (design specification, section 4) are specified
+but not yet built.
 
 .. list-table::
    :header-rows: 1
@@ -42,6 +43,16 @@ yet built.
    * - ``TcamBankBitsRecoveryTest``
      - The delete of an entry whose shadow bank bits are poisoned completes
        ``UNCORRECTABLE`` instead of ``DONE``.
+   * - ``ProfileRestoreTest``
+     - After two scrub passes and a commit, an insert into tile 0 completes
+       ``UNCORRECTABLE``, so the profile poisoned by the resync was not
+       restored from the other bank.
+   * - ``MasterRebuildMatchingTest``
+     - Under saturated input that matches in tile 0 on every header, no
+       rebuild of the poisoned master record is logged within 2,240 cycles
+       of the insert (bound 560), because the rebuild waits for a header
+       whose AND vector is empty in the tile. The per-tile resolver slice
+       specifies a maintenance slot for it.
    * - ``ChunkBothCopiesTest``
      - ``ERR_INJECT.BOTH_COPIES`` is not built, so only L takes the flip,
        and the insert over the words reads a good E and completes ``DONE``

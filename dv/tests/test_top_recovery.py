@@ -40,6 +40,10 @@ KNOWN_ISSUES = {
     "BoundaryShadowRestoreTest": "a resync does not take a boundary injection",
     "BoundaryActiveRestoreTest": "a resync does not take a boundary injection",
     "BoundaryMarkedRepairTest": "a resync does not take a boundary injection",
+    "MasterRebuildMatchingTest": "the master rebuild waits for a header with an empty AND "
+                                 "vector in the tile",
+    "ProfileRestoreTest": "the scrubber does not restore an unwritten profile from the other "
+                          "bank",
     "BadCommitImageTest": "ENGINE_BUSY stays set after a commit refused for an "
                           "uncorrectable image",
 }
