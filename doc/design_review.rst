@@ -311,3 +311,44 @@ repository.
        record's bad flag is checked one stage later.
      - ``upset_in_selection_cycle`` in ``test_tile.py::test_prio_resolve``,
        written with the per-tile resolver slice and not yet merged
+
+2 Covering Tests Not Passing
+============================
+
+Every test named in section 1 is defined in the test lists of
+``dv/tests``, except ``upset_in_selection_cycle`` and
+``rebuild_under_matching_traffic``, which are written with the per-tile
+resolver slice and not yet merged. The named tests that fail on the
+current design are listed in the following table. They are marked as
+expected failures and described in section 1 of ``doc/known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Finding
+     - Test
+     - Cause
+   * - R-2
+     - ``ChunkBothCopiesTest``
+     - ``ERR_INJECT.BOTH_COPIES`` not yet built
+   * - R-24
+     - ``MasterRebuildMatchingTest``
+     - Master rebuild through a maintenance slot not yet built
+   * - R-25
+     - ``TcamContentRecoveryTest``, ``TcamBankBitsRecoveryTest``
+     - Recovery of poisoned TCAM records not yet built
+   * - R-26
+     - ``BoundaryShadowRestoreTest``, ``BoundaryActiveRestoreTest``,
+       ``ProfileRestoreTest``
+     - Restore from the other bank and the boundary injection at the resync
+       not yet built
+   * - R-27
+     - ``BoundaryMarkedRepairTest``, ``BoundaryDoubleTest``
+     - Known-uncorrectable marks and the restore boundary command not yet
+       built
+
+The other named tests were not run for this table. Whether each of them
+passes on the current design is taken from the last full run of ``make
+coverage``, which had not ended when the table was written, so it is not
+stated here.

@@ -486,14 +486,25 @@ assignment has no line of its own in these figures.
      - 90 %
    * - Cover-point bins
      - 82 of 183, from 85 top-level simulations
-     - None set
+     - Every bin not marked unreachable in section 5.1
 
 The lowest files are the SECDED encoder and decoder (33 % and 40 % of their
 lines), the two RAM wrappers (53 % of their lines and 56 % of their
 branches, because simulation takes the behavioural memory and never the
 macro arrangements) and the scrubber (78 % of its lines and 67 % of its
-branches). The low SECDED figures have not been explained, and the missed
-cover-point bins have not been sorted into reachable and unreachable.
+branches). The low SECDED figures have not been explained.
+
+The cover-point figure was taken before the restore boundary command and
+the ``OUT_OF_ORDER`` status were added, which raised the bins to 209, of
+which 107 are marked unreachable. It has not been measured again with
+``make coverage``. Merged with the databases of ``HeaderKindsTest``,
+``MalformedEveryOpcodeTest`` and the lane metadata tests of section 9.5,
+run at 3 tiles on the current design, every header, profile and commit bin
+is hit. The bins of the restore boundary command (``DONE``,
+``BOUNDARY_PRESENT``, ``OUT_OF_ORDER``) and the commit refused for its
+image are hit only by tests that fail on the current design (section 1 of
+``doc/known_issues.rst``), and a failing test writes no database, so
+``make coverage`` fails on those bins until the fixes are built.
 
 The instrumentation was timed on ``test_ingress.py`` with the compiler
 cache turned off. The build took 36.4 s of CPU time against 35.7 s for a
