@@ -51,8 +51,9 @@ but not yet built.
      - Under saturated input that matches in tile 0 on every header, no
        rebuild of the poisoned master record is logged within 2,240 cycles
        of the insert (bound 560), because the rebuild waits for a header
-       whose AND vector is empty in the tile. The per-tile resolver slice
-       specifies a maintenance slot for it.
+       whose AND vector is empty in the tile. With the per-tile resolver
+       slice, which asks for a maintenance slot, the test passes (224
+       cycles).
    * - ``ChunkBothCopiesTest``
      - ``ERR_INJECT.BOTH_COPIES`` is not built, so only L takes the flip,
        and the insert over the words reads a good E and completes ``DONE``

@@ -1451,6 +1451,33 @@ replay. The tests are listed in the following table.
        under traffic and profile commands of every profile with and without
        the whole-gang bit.
 
+The figures measured so far by these tests of ``make test`` at 3 tiles and
+16 TCAM entries, printed with the prefix ``MEASURED``, are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Measured
+     - Limit
+   * - Lane metadata rebuild under saturated input and a command stream
+       (``MetadataSaturatedBoundTest``)
+     - 1,720 cycles from the push of the refused insert
+     - 3,324 cycles plus the running command (204 cycles)
+   * - Undisturbed rebuild without traffic (``MetadataRestart`` tests)
+     - 364 cycles
+     - 800 cycles
+   * - Rebuild left after a commit, an added boundary, a removed boundary
+       and an insert into tile 1
+     - 504, 364, 364 and 40 cycles
+     - At least 182 after the first three, below 182 after the last
+   * - Master rebuild under matching saturated input
+       (``MasterRebuildMatchingTest``), with the per-tile resolver slice
+     - 224 cycles from the insert's completion
+     - 560 cycles
+
 The following cases are not reached at the top level, for the reasons
 given.
 
