@@ -38,6 +38,7 @@ COMMIT_LIMIT = 330
 MASTER_SWEEP_PASS = 512
 MASTER_REBUILD_LIMIT = 32
 POLL_MARGIN = 16
+IDLE_REBUILD_LIMIT = 800
 STREAM_DEPTH = 4
 RESTART_SHARE = 0.75
 
@@ -525,6 +526,8 @@ class MetadataRestartTest(MetadataRebuildTest):
         refused = await self.hold_word(9, exact_rule(), 10)
         rebuilt = await self.wait_rebuilt(refused.pop_cycle, METADATA_HELD_LIMIT)
         duration = rebuilt - refused.pop_cycle
+        assert duration <= IDLE_REBUILD_LIMIT + POLL_MARGIN, \
+            f"rebuild without traffic logged after {duration} cycles"
         await self.check_rebuilt()
         record = await self.run(insert_image(11, exact_rule(action=0x5A05, priority=5,
                                                             dst="20.4.5.8")))
