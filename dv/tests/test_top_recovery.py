@@ -27,6 +27,7 @@ TESTS = [
     "BadImageEveryOpcodeTest",
     "BadCommitImageTest",
     "MalformedEveryOpcodeTest",
+    "CommandStatusesTest",
     "HeaderKindsTest",
 ]
 

@@ -9,7 +9,7 @@ import pyuvm
 
 from env import headers
 from env.commands import (
-    COUNT_POSITION, DEFAULT_RULE, FIELD_SRC, PROFILE_DISABLED, PROFILE_IPV4, PROFILE_IPV6, Op,
+    BOUNDARIES, COUNT_POSITION, DEFAULT_RULE, FIELD_SRC, PROFILE_DISABLED, PROFILE_IPV4, PROFILE_IPV6, Op,
     Reg, Rule, Status, add_boundary_image, ipv4_address, prefix,
     commit_image, counters_image, delete_image, insert_image, modify_image, profile_image,
     remove_boundary_image, restore_boundary_image, simple_image, tcam_rule)
@@ -22,7 +22,7 @@ from error_tests import (
     TABLE_CMD_QUEUE, TABLE_PROFILE, TABLE_SLOT_MASTER, REG_SCRUB_CONTROL, ScrubTest,
     scrub_pass_limit,
     TABLE_CHUNK_E, TABLE_CHUNK_L, TABLE_LANE_META, TABLE_TCAM, ErrorTest, RecoveryEnv,
-    background_header, boundary_field, boundary_position, check_tile_address, exact_header,
+    BACKGROUND_RULES, background_header, boundary_field, boundary_position, check_tile_address, exact_header,
     exact_rule, expect_status, inject_word, log_table, log_valid, matches_rule,
     near_miss_header)
 
@@ -677,6 +677,44 @@ class MalformedEveryOpcodeTest(ErrorTest):
         await self.stop_traffic()
         await self.settle()
         await self.expect_clean()
+
+
+@pyuvm.test()
+class CommandStatusesTest(ErrorTest):
+    """A command refused with each status that a tile, TCAM or boundary
+    command can return besides the error statuses, under traffic."""
+
+    async def body(self):
+        await self.setup_rules()
+        self.start_traffic()
+        tcam_id, tcam = BACKGROUND_RULES[2]
+        cases = [
+            (insert_image(*BACKGROUND_RULES[0]), Status.SLOT_OCCUPIED),
+            (insert_image(9, Rule(priority=4, action=0x5A01, src_port=(1000, 1500))),
+             Status.RANGE_NOT_ON_BOUNDARIES),
+            (delete_image(tcam_id), Status.DONE),
+            (insert_image(tcam_id, tcam), Status.TCAM_ENTRY_BUSY),
+            (delete_image(5), Status.SLOT_EMPTY),
+            (modify_image(6, 0x0207), Status.SLOT_EMPTY),
+            (add_boundary_image(1000, field_dst=False), Status.BOUNDARY_PRESENT),
+            (remove_boundary_image(1500, field_dst=False), Status.BOUNDARY_ABSENT),
+            (insert_image(9, exact_rule()), Status.DONE),
+            (remove_boundary_image(1001, field_dst=False), Status.BOUNDARY_IN_USE),
+            (profile_image(1, PROFILE_IPV6), Status.GANG_NOT_ALIGNED),
+            (counters_image(BACKGROUND_RULES[0][0]), Status.DONE),
+        ]
+        for image, status in cases:
+            expect_status(await self.run(image), status)
+
+        # Destination list filled to its 127 boundaries
+        for value in range(3000, 3000 + BOUNDARIES - 2):
+            expect_status(await self.run(add_boundary_image(value, field_dst=True)), Status.DONE)
+        expect_status(await self.run(add_boundary_image(5000, field_dst=True)),
+                      Status.BOUNDARY_LIST_FULL)
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
 
 
 # ============================================================================
