@@ -500,7 +500,8 @@ which 107 are marked unreachable. It has not been measured again with
 ``make coverage``. Merged with the databases of ``HeaderKindsTest``,
 ``MalformedEveryOpcodeTest`` and the lane metadata tests of section 9.5,
 run at 3 tiles on the current design, every header, profile and commit bin
-is hit. The bins of the restore boundary command (``DONE``,
+is hit. ``CommandStatusesTest`` is written to hit the refusal statuses of
+the tile, TCAM and boundary commands at the top level. The bins of the restore boundary command (``DONE``,
 ``BOUNDARY_PRESENT``, ``OUT_OF_ORDER``) and the commit refused for its
 image are hit only by tests that fail on the current design (section 1 of
 ``doc/known_issues.rst``), and a failing test writes no database, so
@@ -1444,6 +1445,13 @@ replay. The tests are listed in the following table.
    * - ``MalformedEveryOpcodeTest``
      - A malformed command of every opcode that can return ``MALFORMED``,
        and opcodes 0 and 10.
+   * - ``CommandStatusesTest``
+     - One command refused with each of ``SLOT_OCCUPIED``,
+       ``RANGE_NOT_ON_BOUNDARIES``, ``TCAM_ENTRY_BUSY``, ``SLOT_EMPTY`` (delete
+       and modify), ``BOUNDARY_PRESENT``, ``BOUNDARY_ABSENT``,
+       ``BOUNDARY_IN_USE``, ``GANG_NOT_ALIGNED`` and ``BOUNDARY_LIST_FULL``
+       (after the destination list is filled to 127 boundaries), and a read
+       and clear that completes ``DONE``.
    * - ``HeaderKindsTest``
      - Plain, fragment and truncated IPv4 and IPv6 headers and a non-IP
        header against a tile rule, a TCAM rule and a miss, first in IPv4
