@@ -1406,7 +1406,7 @@ replay. The tests are listed in the following table.
        on the slot then returns ``DONE``.
    * - ``ProfileRestoreTest``
      - Double-bit flip in the profile of tile 0 that a resync writes into
-       the shadow bank, logged as uncorrectable. Two scrub passes at the
+       the shadow bank, logged as uncorrectable. One scrub pass at the
        fastest interval must restore it, so the next commit, an insert
        into the tile and the traffic report nothing.
    * - ``BoundaryShadowRestoreTest``

@@ -256,7 +256,7 @@ class ProfileRestoreTest(ScrubTest):
 
         await self.enable_scrubber()
         limit = scrub_pass_limit(self.num_tiles, self.tcam_entries)
-        await self.wait_passes(2, 3 * limit + 200)
+        await self.wait_passes(1, 2 * limit + 200)
         await self.host.write(REG_SCRUB_CONTROL, 0)
         await self.clear_errors()
         self.start_traffic()
