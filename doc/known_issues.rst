@@ -44,7 +44,7 @@ but not yet built.
      - The delete of an entry whose shadow bank bits are poisoned completes
        ``UNCORRECTABLE`` instead of ``DONE``.
    * - ``ProfileRestoreTest``
-     - After two scrub passes and a commit, an insert into tile 0 completes
+     - After two full scrub passes and a commit, an insert into tile 0 completes
        ``UNCORRECTABLE``, so the profile poisoned by the resync was not
        restored from the other bank.
    * - ``MasterRebuildMatchingTest``
