@@ -1449,9 +1449,9 @@ replay. The tests are listed in the following table.
      - One command refused with each of ``SLOT_OCCUPIED``,
        ``RANGE_NOT_ON_BOUNDARIES``, ``TCAM_ENTRY_BUSY``, ``SLOT_EMPTY`` (delete
        and modify), ``BOUNDARY_PRESENT``, ``BOUNDARY_ABSENT``,
-       ``BOUNDARY_IN_USE``, ``GANG_NOT_ALIGNED`` and ``BOUNDARY_LIST_FULL``
-       (after the destination list is filled to 127 boundaries), and a read
-       and clear that completes ``DONE``.
+       ``BOUNDARY_IN_USE`` and ``GANG_NOT_ALIGNED``, and a read and clear
+       that completes ``DONE``. ``BOUNDARY_LIST_FULL`` is left to
+       ``BoundaryListFullTest``, because filling a list takes 125 commands.
    * - ``HeaderKindsTest``
      - Plain, fragment and truncated IPv4 and IPv6 headers and a non-IP
        header against a tile rule, a TCAM rule and a miss, first in IPv4

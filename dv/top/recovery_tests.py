@@ -9,7 +9,7 @@ import pyuvm
 
 from env import headers
 from env.commands import (
-    BOUNDARIES, COUNT_POSITION, DEFAULT_RULE, FIELD_SRC, PROFILE_DISABLED, PROFILE_IPV4, PROFILE_IPV6, Op,
+    COUNT_POSITION, DEFAULT_RULE, FIELD_SRC, PROFILE_DISABLED, PROFILE_IPV4, PROFILE_IPV6, Op,
     Reg, Rule, Status, add_boundary_image, ipv4_address, prefix,
     commit_image, counters_image, delete_image, insert_image, modify_image, profile_image,
     remove_boundary_image, restore_boundary_image, simple_image, tcam_rule)
@@ -682,7 +682,8 @@ class MalformedEveryOpcodeTest(ErrorTest):
 @pyuvm.test()
 class CommandStatusesTest(ErrorTest):
     """A command refused with each status that a tile, TCAM or boundary
-    command can return besides the error statuses, under traffic."""
+    command can return besides the error statuses and the full boundary
+    list, which BoundaryListFullTest reaches, under traffic."""
 
     async def body(self):
         await self.setup_rules()
@@ -705,12 +706,6 @@ class CommandStatusesTest(ErrorTest):
         ]
         for image, status in cases:
             expect_status(await self.run(image), status)
-
-        # Destination list filled to its 127 boundaries
-        for value in range(3000, 3000 + BOUNDARIES - 2):
-            expect_status(await self.run(add_boundary_image(value, field_dst=True)), Status.DONE)
-        expect_status(await self.run(add_boundary_image(5000, field_dst=True)),
-                      Status.BOUNDARY_LIST_FULL)
         await self.run_commit()
         await self.cycles(300)
         await self.stop_traffic()
