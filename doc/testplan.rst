@@ -306,7 +306,7 @@ coverage`` to the data folder of section 5.2.
    * - Cover point
      - Bins
    * - ``top.command.opcode_x_status``
-     - Every opcode against every status
+     - Every opcode (1 to 9) against every status (0 to 15)
    * - ``top.profile.profile_x_gang``
      - Profile (disabled, IPv4, IPv6) against the whole-gang bit, for
        executed profile commands
@@ -315,6 +315,78 @@ coverage`` to the data folder of section 5.2.
        tile hit and TCAM hit
    * - ``top.commit.under_traffic``
      - Commit with and without headers accepted while it was pending
+
+Bins that no correct design can reach are listed in the following table
+with their reasons, taken from section 7.2 of the interface specification.
+Every command can also return ``UNCORRECTABLE`` for an image that is
+uncorrectable in the command queue, so that status is reachable for every
+opcode. The bins of the command cross are written as (opcode, status code),
+with the codes of section 8 of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Cover point
+     - Unreachable bins
+     - Reason
+   * - ``top.command.opcode_x_status``
+     - ``(1, 1)`` ``(1, 3)`` ``(1, 6)`` ``(1, 7)`` ``(1, 8)`` ``(1, 9)``
+       ``(1, 11)`` ``(1, 15)``
+     - An insert never returns a delete, boundary or profile status.
+   * - ``top.command.opcode_x_status``
+     - ``(2, 2)`` ``(2, 4)`` ``(2, 5)`` ``(2, 6)`` ``(2, 7)`` ``(2, 8)``
+       ``(2, 9)`` ``(2, 10)`` ``(2, 11)`` ``(2, 12)`` ``(2, 15)``
+     - A delete returns only ``DONE``, ``DONE_STALE``, ``SLOT_EMPTY``,
+       ``UNCORRECTABLE`` and ``MALFORMED``. A purge over the budget ends
+       stale and never with ``NO_VECTOR_SPACE``.
+   * - ``top.command.opcode_x_status``
+     - ``(3, 1)`` ``(3, 2)`` ``(3, 4)`` ``(3, 5)`` ``(3, 6)`` ``(3, 7)``
+       ``(3, 8)`` ``(3, 9)`` ``(3, 10)`` ``(3, 11)`` ``(3, 12)`` ``(3, 15)``
+     - A modify action returns only ``DONE``, ``SLOT_EMPTY``,
+       ``UNCORRECTABLE`` and ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(4, 1)`` ``(4, 2)`` ``(4, 3)`` ``(4, 4)`` ``(4, 5)`` ``(4, 8)``
+       ``(4, 9)`` ``(4, 10)`` ``(4, 11)`` ``(4, 12)`` ``(4, 15)``
+     - An added boundary duplicates the entry of the split interval, so no
+       vector changes. It returns only ``DONE``, ``BOUNDARY_PRESENT``,
+       ``BOUNDARY_LIST_FULL``, ``UNCORRECTABLE`` and ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(5, 1)`` ``(5, 2)`` ``(5, 3)`` ``(5, 4)`` ``(5, 5)`` ``(5, 6)``
+       ``(5, 7)`` ``(5, 10)`` ``(5, 11)`` ``(5, 12)`` ``(5, 14)`` ``(5,
+       15)``
+     - A removal returns only ``DONE``, ``BOUNDARY_ABSENT``,
+       ``BOUNDARY_IN_USE`` and ``UNCORRECTABLE``. Value 0 is never a
+       boundary, so it gets ``BOUNDARY_ABSENT`` and not ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(6, 1)`` ``(6, 2)`` ``(6, 3)`` ``(6, 4)`` ``(6, 5)`` ``(6, 6)``
+       ``(6, 7)`` ``(6, 8)`` ``(6, 9)`` ``(6, 10)`` ``(6, 12)`` ``(6, 15)``
+     - A profile command returns only ``DONE``, ``GANG_NOT_ALIGNED``,
+       ``UNCORRECTABLE`` and ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(7, 1)`` ``(7, 2)`` ``(7, 3)`` ``(7, 4)`` ``(7, 5)`` ``(7, 6)``
+       ``(7, 7)`` ``(7, 8)`` ``(7, 9)`` ``(7, 10)`` ``(7, 11)`` ``(7, 12)``
+       ``(7, 14)`` ``(7, 15)``
+     - A commit always returns ``DONE``, and ``UNCORRECTABLE`` only when its
+       image is uncorrectable in the command queue.
+   * - ``top.command.opcode_x_status``
+     - ``(8, 1)`` ``(8, 2)`` ``(8, 3)`` ``(8, 4)`` ``(8, 5)`` ``(8, 6)``
+       ``(8, 7)`` ``(8, 8)`` ``(8, 9)`` ``(8, 10)`` ``(8, 11)`` ``(8, 12)``
+       ``(8, 15)``
+     - A read and clear returns only ``DONE``, ``UNCORRECTABLE`` and
+       ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(9, 1)`` ``(9, 2)`` ``(9, 3)`` ``(9, 4)`` ``(9, 5)`` ``(9, 6)``
+       ``(9, 8)`` ``(9, 9)`` ``(9, 10)`` ``(9, 11)`` ``(9, 12)``
+     - A restore boundary returns only ``DONE``, ``BOUNDARY_PRESENT``,
+       ``UNCORRECTABLE``, ``MALFORMED`` and ``OUT_OF_ORDER``.
+   * - ``top.profile.profile_x_gang``
+     - ``(2, False)``
+     - An IPv6 profile without the whole-gang bit returns
+       ``GANG_NOT_ALIGNED``, and only executed profile commands are sampled.
+   * - ``top.header.kind_x_result``
+     - ``('non_ip', 'tile')`` ``('non_ip', 'tcam')``
+     - A non-IP header matches no rule.
 
 5.2 RTL Line and Branch Coverage
 --------------------------------
@@ -340,7 +412,9 @@ counts. The excluded files are removed, and ``lcov --list`` and ``lcov
 --summary`` give the figures of each file of ``rtl/`` and the totals. The
 cover-point databases of the top-level tests are merged with
 cocotb-coverage, and each cover point is printed with every bin that no
-test hit. The merged files are kept in ``build/coverage/report``.
+test hit. Bins marked unreachable in section 5.1 are counted apart and
+read from that table. The merged files are kept in
+``build/coverage/report``.
 
 The targets apply to the totals over ``rtl/`` and are given in the
 following table with the row of the targets table of
@@ -363,9 +437,10 @@ following table with the row of the targets table of
 as in ``make test``), when no count file or no cover-point database is
 found, when a line of the lcov output does not parse, when a file outside
 ``rtl/`` is neither design nor excluded, or when a total is below its
-target and its row is missing. A missed bin of a cover point is printed
-but does not fail the target, because no bin has yet been marked as
-unreachable.
+target and its row is missing. It also fails when a bin of a cover point
+is missed and not marked unreachable in section 5.1, when a bin marked
+unreachable is hit, and when that table names a bin that no cover point
+has or a row that does not parse.
 
 5.3 Exclusions
 --------------
@@ -411,14 +486,26 @@ assignment has no line of its own in these figures.
      - 90 %
    * - Cover-point bins
      - 82 of 183, from 85 top-level simulations
-     - None set
+     - Every bin not marked unreachable in section 5.1
 
 The lowest files are the SECDED encoder and decoder (33 % and 40 % of their
 lines), the two RAM wrappers (53 % of their lines and 56 % of their
 branches, because simulation takes the behavioural memory and never the
 macro arrangements) and the scrubber (78 % of its lines and 67 % of its
-branches). The low SECDED figures have not been explained, and the missed
-cover-point bins have not been sorted into reachable and unreachable.
+branches). The low SECDED figures have not been explained.
+
+The cover-point figure was taken before the restore boundary command and
+the ``OUT_OF_ORDER`` status were added, which raised the bins to 209, of
+which 107 are marked unreachable. It has not been measured again with
+``make coverage``. Merged with the databases of ``HeaderKindsTest``,
+``MalformedEveryOpcodeTest`` and the lane metadata tests of section 9.5,
+run at 3 tiles on the current design, every header, profile and commit bin
+is hit. ``CommandStatusesTest`` is written to hit the refusal statuses of
+the tile, TCAM and boundary commands at the top level. The bins of the restore boundary command (``DONE``,
+``BOUNDARY_PRESENT``, ``OUT_OF_ORDER``) and the commit refused for its
+image are hit only by tests that fail on the current design (section 1 of
+``doc/known_issues.rst``), and a failing test writes no database, so
+``make coverage`` fails on those bins until the fixes are built.
 
 The instrumentation was timed on ``test_ingress.py`` with the compiler
 cache turned off. The build took 36.4 s of CPU time against 35.7 s for a
@@ -1127,9 +1214,11 @@ are listed in the following table.
    * - ``BoundaryDoubleTest``
      - Port boundaries
      - The commit follows one sweep period after the add, when the record
-       is poisoned. The resync copies the record and its mark into the
+       is marked. The resync copies the record and its mark into the
        other bank, so every header from the commit on must get the error
-       result and a removal of the boundary returns ``UNCORRECTABLE``.
+       result and a removal of the boundary returns ``UNCORRECTABLE``. A
+       restore of the lost value and a commit must end the error results,
+       and the removal then succeeds.
    * - ``ProfileSingleTest``, ``ProfileDoubleTest``
      - Tile profiles
      - Flip in a profile command. Double: every header must get the error
@@ -1273,5 +1362,143 @@ table. The tests take the readings given there.
      - 16 cycles, read from the plan's few cycles
    * - Rebuild of an uncorrectable lane metadata word
      - Within two sweep periods
-   * - Engine command over a poisoned boundary, TCAM entry or profile
-     - ``DONE``, since the engine rewrites the record
+
+9.5 Recovery and Rebuild Tests
+------------------------------
+
+The tests of ``dv/top/recovery_tests.py``, run by
+``dv/tests/test_top_recovery.py`` on the build of section 9.1, check that
+every poisoned flop record ends without a reset, the lane metadata rebuild
+bounds, and the refusal of a bad or malformed command of every opcode. The
+model keeps the boundary records that a test marks as lost, refuses a
+boundary command or a range translation on their field with
+``UNCORRECTABLE`` and answers the restore boundary command. It restores
+only the value that was lost, and any other restored value stops the
+replay. The tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``ChunkBothCopiesTest``
+     - Double-bit flip with ``ERR_INJECT.BOTH_COPIES`` in the chunk words
+       of the exact rule's insert. Headers of the rule must get the error
+       result after the commit, an insert over the words returns
+       ``UNCORRECTABLE``, and a profile command on the tile and a commit
+       end both.
+   * - ``TcamContentRecoveryTest``
+     - Double-bit flip in the content of an inserted and committed entry
+       under saturated input. Every header must get the error result until
+       a delete and a commit, none after that commit, and the entry takes
+       the rule again after the resync.
+   * - ``TcamBankBitsRecoveryTest``
+     - Double-bit flip in the shadow bank bits written by a modify action of
+       a live entry. A modify and an insert on the entry return
+       ``UNCORRECTABLE``, the delete returns ``DONE``, and the entry takes
+       the rule again after the commit. No result may change.
+   * - ``MasterRebuildMatchingTest``
+     - Double-bit flip in the master slot record of an insert, under
+       saturated input in which a catch-all rule makes every header match in
+       tile 0. The rebuild must be logged as a corrected error within one
+       sweep pass (512 cycles) and the rebuild bound (32 cycles) of the
+       insert's completion, plus 16 cycles of polling, and a modify action
+       on the slot then returns ``DONE``.
+   * - ``ProfileRestoreTest``
+     - Double-bit flip in the profile of tile 0 that a resync writes into
+       the shadow bank, logged as uncorrectable. One scrub pass at the
+       fastest interval must restore it, so the next commit, an insert
+       into the tile and the traffic report nothing.
+   * - ``BoundaryShadowRestoreTest``
+     - Double-bit flip in the source count that a resync writes into the
+       shadow bank. The record must be restored with no command, the next
+       commit must give no error result, and an added boundary returns
+       ``DONE``.
+   * - ``BoundaryActiveRestoreTest``
+     - As above with a second commit right behind the first, so the record
+       may become active before the repair. Error results may last at most
+       the repair window.
+   * - ``BoundaryMarkedRepairTest``
+     - A marked boundary committed into both banks, then a single-bit flip
+       in the source count by the next resync, which must be corrected
+       within the resync bound plus the repair window of the commit's
+       completion. A restore below its lower neighbour returns
+       ``OUT_OF_ORDER``, one at an unmarked position ``BOUNDARY_PRESENT``,
+       and the restore of the lost value and a commit end the error
+       results.
+   * - ``MetadataSaturatedBoundTest``
+     - Held lane metadata word under saturated input and a queue kept four
+       modify actions deep on tile 1. The rebuild must be logged within
+       3,324 cycles of the push of the refused insert, plus the longest
+       command of the stream.
+   * - ``MetadataRestartCommitTest``, ``MetadataRestartAddBoundaryTest``,
+       ``MetadataRestartRemoveBoundaryTest``, ``MetadataRestartOtherTileTest``
+     - Without traffic, one rebuild runs undisturbed and gives its length.
+       A second is interrupted three quarters of the way by a commit, an
+       added boundary, the removal of an unused boundary or an insert into
+       tile 1. After a restarting command at least half a rebuild must
+       remain, and after the insert into tile 1 less than half.
+   * - ``BadImageEveryOpcodeTest``, ``BadCommitImageTest``
+     - Double-bit flip in the queued image of one command of each of the
+       eight opcodes other than the commit, and of a commit. Each returns
+       ``UNCORRECTABLE``, changes nothing and leaves ``STATUS`` idle.
+   * - ``MalformedEveryOpcodeTest``
+     - A malformed command of every opcode that can return ``MALFORMED``,
+       and opcodes 0 and 10.
+   * - ``CommandStatusesTest``
+     - One command refused with each of ``SLOT_OCCUPIED``,
+       ``RANGE_NOT_ON_BOUNDARIES``, ``TCAM_ENTRY_BUSY``, ``SLOT_EMPTY`` (delete
+       and modify), ``BOUNDARY_PRESENT``, ``BOUNDARY_ABSENT``,
+       ``BOUNDARY_IN_USE`` and ``GANG_NOT_ALIGNED``, and a read and clear
+       that completes ``DONE``. ``BOUNDARY_LIST_FULL`` is left to
+       ``BoundaryListFullTest``, because filling a list takes 125 commands.
+   * - ``HeaderKindsTest``
+     - Plain, fragment and truncated IPv4 and IPv6 headers and a non-IP
+       header against a tile rule, a TCAM rule and a miss, first in IPv4
+       tiles with one tile disabled and then in an IPv6 gang, with a commit
+       under traffic and profile commands of every profile with and without
+       the whole-gang bit.
+
+The figures measured so far by these tests of ``make test`` at 3 tiles and
+16 TCAM entries, printed with the prefix ``MEASURED``, are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Measured
+     - Limit
+   * - Lane metadata rebuild under saturated input and a command stream
+       (``MetadataSaturatedBoundTest``)
+     - 1,720 cycles from the push of the refused insert
+     - 3,324 cycles plus the running command (204 cycles)
+   * - Undisturbed rebuild without traffic (``MetadataRestart`` tests)
+     - 364 cycles
+     - 800 cycles
+   * - Rebuild left after a commit, an added boundary, a removed boundary
+       and an insert into tile 1
+     - 504, 364, 364 and 40 cycles
+     - At least 182 after the first three, below 182 after the last
+   * - Master rebuild under matching saturated input
+       (``MasterRebuildMatchingTest``), with the per-tile resolver slice
+     - 224 cycles from the insert's completion
+     - 560 cycles
+
+The following cases are not reached at the top level, for the reasons
+given.
+
+* An upset of the active bank's TCAM valid bit. ``ERR_INJECT`` reaches only
+  the bank bits that the engine writes, which belong to the shadow bank.
+  ``TcamValidBitCommitTest`` makes them active only if its commit flips the
+  banks before the repair.
+* A restart of the rebuild by an insert or delete that changes the tile.
+  While a lane holds a word, every insert into its tile is refused and
+  every delete leaves its slot stale, so neither changes the tile.
+* A restart by a profile command on the tile. The command clears the tile,
+  so the rebuild after it reads no vector and is shorter than half of an
+  undisturbed one whether or not it restarted.
+* The restore of a poisoned default action from the other bank. An
+  injection reaches the default action only when the engine writes it,
+  which sets its written flag.
