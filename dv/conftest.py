@@ -15,7 +15,6 @@ import sim
 LARGEST_BUILDS = [
     ("top", 12, 64),
     ("engine",),
-    ("engine_twins",),
     ("top", 3, 16),
     ("top", 1, 16),
     "dv/tests/test_tile.py::test_prio_resolve",
@@ -30,7 +29,6 @@ LARGEST_BUILDS = [
 LONG_FIRST = [
     "test_engine[collision_landing",
     "test_engine",
-    "test_lane_twins_in_engine_testbench[purge_landing_many_vectors",
     "test_top[RandomBudgetTest",
     "test_top_errors[ScrubThroughputUpdatesTest",
     "test_tile",
@@ -84,7 +82,7 @@ def build_group(item):
     if item.path.stem == "test_engine" and callspec:
         return ("engine",)
     if item.originalname == "test_lane_twins_in_engine_testbench":
-        return ("engine_twins",)
+        return ("engine",)
     return item.nodeid
 
 
@@ -109,13 +107,19 @@ def pytest_collection_modifyitems(config, items):
     # first tests of the largest builds lead.
     items.sort(key=rank)
     groups = set()
-    first, rest = [], []
+    first, rest, shared = [], [], []
     for item in items:
         group = build_group(item)
-        (rest if group in groups else first).append(item)
-        groups.add(group)
+        if item.originalname == "test_lane_twins_in_engine_testbench":
+            shared.append(item)
+        else:
+            (rest if group in groups else first).append(item)
+            groups.add(group)
     first.sort(key=build_rank)
-    items[:] = first + rest
+
+    # A lane-twin case takes the outcome of the engine case of its test, so
+    # it goes last and rarely waits for that simulation
+    items[:] = first + rest + shared
 
 
 # ============================================================================

@@ -279,7 +279,7 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
 
 def run(toplevel, test_module, test_dir, sources=None, parameters=None,
         build_name=None, testcase=None, extra_env=None, waves=False, seed=None,
-        ports_only=False):
+        ports_only=False, plusargs=None):
     """Build toplevel with assertions on, run one cocotb test module and
     fail unless at least one test ran and none failed."""
     test_dir = str(Path(test_dir).resolve())
@@ -298,7 +298,7 @@ def run(toplevel, test_module, test_dir, sources=None, parameters=None,
     # Each pytest test writes its own results file into the shared build
     runner = get_runner("verilator")
     state_seed = reset_seed(test_module, testcase)
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{state_seed}"]
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{state_seed}"] + list(plusargs or [])
     extra_env = dict(extra_env or {})
     if COVERAGE:
         data = coverage_stem()

@@ -26,18 +26,22 @@ module dacl_update_lane_vector_sva
 );
 
   // Checks start one cycle after reset. The initial value covers a clock
-  // edge at time zero, before any reset, under random initial state.
+  // edge at time zero, before any reset, under random initial state. The
+  // engine testbench build carries the twins for every case, and the cases
+  // that run without them pass +lane_twins_off.
   logic check_en_q;
+  logic twins_on;
 
   initial begin
     check_en_q = 1'b0;
+    twins_on   = !$test$plusargs("lane_twins_off");
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_en_q <= 1'b0;
     end else begin
-      check_en_q <= 1'b1;
+      check_en_q <= twins_on;
     end
   end
 

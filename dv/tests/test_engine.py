@@ -2,7 +2,11 @@
 # test_engine.py : update engine testbench entry point
 # ============================================================================
 
+import fcntl
+import json
+import os
 import re
+import uuid
 from pathlib import Path
 
 import pytest
@@ -10,6 +14,12 @@ import pytest
 import sim
 
 ENGINE_DIR = Path(__file__).resolve().parent.parent / "engine"
+FORMAL_DIR = Path(__file__).resolve().parent.parent / "formal"
+CASE_RECORDS = sim.BUILD / "engine_cases"
+
+# Simulations are shared only inside one pytest session. Workers of one
+# pytest-xdist run share its run ID, and a lone pytest process has its own.
+SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 
 # Groups of engine_tb tests, run on one build
 GROUPS = {
@@ -61,6 +71,57 @@ GROUPS = {
 KNOWN_ISSUES = {
 }
 
+# Cases checked by the lane twins of the update lane proofs as well
+LANE_TWIN_CASES = (GROUPS["commands"] + GROUPS["errors"] + GROUPS["partial_purge_39"] +
+                   GROUPS["partial_purge_commits"] + GROUPS["stale_slot_insert"] +
+                   ["last_free_id_returned"])
+
+
+def engine_sources():
+    """The design, every bound checker of the lookup units, which guard the
+    engine's handshakes, the harness and the lane twins."""
+    sources = sim.file_list()
+    for checker in sorted(sim.RTL.glob("dacl_*_checker.sv")):
+        if checker not in sources:
+            sources.append(checker)
+    return sources + [ENGINE_DIR / "engine_harness.sv", FORMAL_DIR / "dacl_formal_sva_lane.sv"]
+
+
+def simulate(test):
+    plusargs = [] if test in LANE_TWIN_CASES else ["+lane_twins_off"]
+    return sim.run(
+        toplevel="engine_harness",
+        test_module="engine_tb",
+        test_dir=ENGINE_DIR,
+        sources=engine_sources(),
+        parameters={"NumTiles": 3, "TcamEntries": 16},
+        build_name="engine",
+        testcase=[test],
+        plusargs=plusargs,
+    )
+
+
+def run_case(test):
+    """Run one engine_tb test with the lane twins on where they apply. A
+    lane-twin case and the engine case of the same test need the same
+    simulation, so the first of the two in a session runs it and the other
+    takes its outcome from a record under a lock. Only a finished simulation
+    is recorded, so a build error is met again by the second test."""
+    CASE_RECORDS.mkdir(parents=True, exist_ok=True)
+    with open(CASE_RECORDS / f"{test}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        record = CASE_RECORDS / f"{test}.json"
+        outcome = json.loads(record.read_text()) if record.is_file() else {}
+        if outcome.get("session") != SESSION:
+            try:
+                outcome = {"ran": simulate(test), "failure": None}
+            except AssertionError as error:
+                outcome = {"ran": 0, "failure": str(error)}
+            outcome["session"] = SESSION
+            record.write_text(json.dumps(outcome) + "\n")
+    assert outcome["failure"] is None, outcome["failure"]
+    return outcome["ran"]
+
 
 # Each test runs in its own simulation, so that pytest-xdist spreads the long
 # command tests over the workers
@@ -76,21 +137,7 @@ def cases():
 
 @pytest.mark.parametrize("tests", list(cases()))
 def test_engine(tests):
-    # Every bound checker of the lookup units guards the engine's handshakes
-    sources = sim.file_list()
-    for checker in sorted(sim.RTL.glob("dacl_*_checker.sv")):
-        if checker not in sources:
-            sources.append(checker)
-    sources.append(ENGINE_DIR / "engine_harness.sv")
-    ran = sim.run(
-        toplevel="engine_harness",
-        test_module="engine_tb",
-        test_dir=ENGINE_DIR,
-        sources=sources,
-        parameters={"NumTiles": 3, "TcamEntries": 16},
-        build_name="engine",
-        testcase=tests,
-    )
+    ran = sum(run_case(test) for test in tests)
     assert ran == len(tests), f"{ran} of {len(tests)} tests ran"
 
 

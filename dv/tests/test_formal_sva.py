@@ -10,7 +10,7 @@ from pathlib import Path
 
 import pytest
 
-from test_engine import GROUPS as ENGINE_GROUPS
+from test_engine import LANE_TWIN_CASES, run_case
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 RTL = ROOT / "rtl"
@@ -81,29 +81,9 @@ def test_twins_catch_planted_bug(mutant):
         result.stdout[-4000:]
 
 
-# The lane twins ride on the engine testbench, which drives real tiles. Each
-# case runs in its own simulation, so that the cases spread over the workers.
-TWIN_CASES = (ENGINE_GROUPS["commands"] + ENGINE_GROUPS["errors"] +
-              ENGINE_GROUPS["partial_purge_39"] + ENGINE_GROUPS["partial_purge_commits"] +
-              ENGINE_GROUPS["stale_slot_insert"] + ["last_free_id_returned"])
-
-
-@pytest.mark.parametrize("case", TWIN_CASES)
+# The lane twins ride on the engine testbench, which drives real tiles. Its
+# build carries them, and each case shares its simulation with the engine
+# case of the same test.
+@pytest.mark.parametrize("case", LANE_TWIN_CASES)
 def test_lane_twins_in_engine_testbench(case):
-    import sim
-
-    engine_dir = ROOT / "dv" / "engine"
-    sources = sim.file_list()
-    for checker in sorted(RTL.glob("dacl_*_checker.sv")):
-        if checker not in sources:
-            sources.append(checker)
-    sources += [engine_dir / "engine_harness.sv", FORMAL / "dacl_formal_sva_lane.sv"]
-    sim.run(
-        toplevel="engine_harness",
-        test_module="engine_tb",
-        test_dir=engine_dir,
-        sources=sources,
-        parameters={"NumTiles": 3, "TcamEntries": 16},
-        build_name="formal/engine_twins",
-        testcase=[case],
-    )
+    assert run_case(case) == 1, f"{case} did not run"
