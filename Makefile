@@ -13,6 +13,7 @@ CORES        := $(shell nproc)
 TEST_JOBS    ?= $(CORES)
 BUILD_JOBS   ?= $(CORES)
 MUTANT_JOBS  ?= $(CORES)
+FORMAL_JOBS  ?= $(CORES)
 ROW_JOBS     ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 SYN_DIR      := $(BUILD_DIR)/synth
 UNIT         ?= dacl_top
@@ -117,7 +118,7 @@ elab-%:
 # ============================================================================
 
 formal:
-	python3 dv/formal/run_formal.py --build $(BUILD_DIR)/formal
+	python3 dv/formal/run_formal.py --build $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS)
 
 # ============================================================================
 # Mutants

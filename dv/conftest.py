@@ -60,7 +60,7 @@ def pytest_configure(config):
     # of Verilator conversions at a time set once from the free memory
     global _jobserver
     if not hasattr(config, "workerinput"):
-        slots = int(os.environ.get("DACL_BUILD_JOBS", str(os.cpu_count() or 1)))
+        slots = int(os.environ.get("DACL_BUILD_JOBS", str(sim.usable_cores())))
         _jobserver = sim.start_jobserver(slots, sim.BUILD)
         os.environ.setdefault("DACL_CONVERSIONS", str(sim.conversion_slots()))
 

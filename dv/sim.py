@@ -160,6 +160,12 @@ def stop_jobserver(jobserver):
 # Conversions at a time
 # ============================================================================
 
+def usable_cores():
+    """Cores this process may run on. Under taskset os.cpu_count() still
+    gives every core of the machine, as nproc does not."""
+    return len(os.sched_getaffinity(0))
+
+
 def available_mb():
     with open("/proc/meminfo") as meminfo:
         for line in meminfo:
@@ -174,7 +180,7 @@ def conversion_slots():
     slots = os.environ.get("DACL_CONVERSIONS")
     if slots:
         return max(1, int(slots))
-    return max(1, min(os.cpu_count() or 1, available_mb() // CONVERSION_MB))
+    return max(1, min(usable_cores(), available_mb() // CONVERSION_MB))
 
 
 @contextmanager

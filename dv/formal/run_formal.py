@@ -153,7 +153,7 @@ def main():
     parser.add_argument("--build", default=os.environ.get(
         "DACL_BUILD", str(ROOT / "build")) + "/formal")
     parser.add_argument("--no-mutants", action="store_true")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="SymbiYosys runs at a time")
     args = parser.parse_args()
     build = Path(args.build).resolve()

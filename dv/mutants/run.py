@@ -334,7 +334,7 @@ def main():
     parser.add_argument("--work", type=Path,
                         default=Path(os.environ.get("DACL_BUILD", ROOT / "build")) / "mutants")
     parser.add_argument("--timeout", type=int, default=900, help="wall clock per mutant, s")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+    parser.add_argument("--jobs", type=int, default=sim.usable_cores(),
                         help="test processes at a time, over all rows")
     parser.add_argument("--row-jobs", type=int, default=1,
                         help="test processes at a time in one row")
