@@ -3,7 +3,10 @@
 # ============================================================================
 
 import itertools
+import json
 import os
+import resource
+import time
 
 import pytest
 
@@ -120,6 +123,34 @@ def pytest_collection_modifyitems(config, items):
     # A lane-twin case takes the outcome of the engine case of its test, so
     # it goes last and rarely waits for that simulation
     items[:] = first + rest + shared
+
+
+# ============================================================================
+# CPU time per test
+# ============================================================================
+
+# With DACL_CPU_RECORD set, every test appends its wall time and the CPU
+# time of the worker and of its children (builds and simulators) to that
+# file, one JSON line per test
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_protocol(item, nextitem):
+    record = os.environ.get("DACL_CPU_RECORD")
+    if not record:
+        yield
+        return
+
+    def cpu(who):
+        usage = resource.getrusage(who)
+        return usage.ru_utime + usage.ru_stime
+
+    start = time.time()
+    own, children = cpu(resource.RUSAGE_SELF), cpu(resource.RUSAGE_CHILDREN)
+    yield
+    line = {"test": item.nodeid, "start": start, "wall": time.time() - start,
+            "self": cpu(resource.RUSAGE_SELF) - own,
+            "children": cpu(resource.RUSAGE_CHILDREN) - children}
+    with open(record, "a") as output:
+        output.write(json.dumps(line) + "\n")
 
 
 # ============================================================================
