@@ -90,6 +90,24 @@ LANE_MUTANTS = [
 ]
 
 
+# Runs that start first, longest first by the run times of doc/formal.rst
+# section 5.1, so that no long lane run starts last and ends the stage
+# alone on one core. Every other run follows in table order.
+LONGEST_FIRST = [
+    ("lane_vectors.sby", "fill"),
+    ("lane_vectors.sby", "counts"),
+    ("lane_vectors.sby", "vectors"),
+    "reuse_while_pending",
+    "fill_drops_clear",
+    "free_ignores_alloc",
+    "count_keeps_old",
+]
+
+
+def start_rank(key):
+    return LONGEST_FIRST.index(key) if key in LONGEST_FIRST else len(LONGEST_FIRST)
+
+
 def run_sby(sby_file, task, workdir, cwd):
     """Run one sby task. Returns its status word, failed properties and seconds."""
     log = Path(f"{workdir}_{task}") / "logfile.txt"
@@ -160,14 +178,16 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
 
     # Every proof, cover and planted bug is a separate single-threaded run,
-    # reported in table order
-    runs = [(proof, (build, sby_file, task)) for sby_file, task in TASKS]
+    # started longest first and reported in table order
+    runs = [((sby_file, task), proof, (build, sby_file, task)) for sby_file, task in TASKS]
     if not args.no_mutants:
-        runs += [(planted_bug, (build, *mutant)) for mutant in MUTANTS + LANE_MUTANTS]
+        runs += [(mutant[0], planted_bug, (build, *mutant)) for mutant in MUTANTS + LANE_MUTANTS]
     errors = 0
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = [pool.submit(function, *arguments) for function, arguments in runs]
-        for result in results:
+        started = {index: pool.submit(function, *arguments) for index, (_, function, arguments)
+                   in sorted(enumerate(runs), key=lambda item: start_rank(item[1][0]))}
+        for index in range(len(runs)):
+            result = started[index]
             line, passed = result.result()
             print(line, flush=True)
             errors += not passed
