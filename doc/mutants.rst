@@ -194,6 +194,11 @@ applies the change to the copy and runs the named test there with its own
 ``DACL_BUILD``. Whitespace is ignored in the comparison, and a line that has
 moved is still used when its old text occurs exactly once in the file.
 
+A row names a whole test or one of its cases (a pytest node ID with its
+parameter). The four rows of the update engine name the engine testbench
+case that kills them, because a row that names the whole testbench runs
+its cases one after another until one fails, each on the mutated build.
+
 The cases of the named test run in collection order, each in a pytest
 process of its own. The first case makes the build of the row, and the
 further cases start once that build is made, at most ``--row-jobs`` of them
