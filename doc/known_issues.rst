@@ -102,16 +102,20 @@ built only in part.
      - ``make pnr`` does not exist yet, so no unit has been placed and
        routed.
    * - CI duration
-     - Not within the aim of half an hour. The coverage stage alone took
-       4,825 s of tests and 25,483 s of CPU time in its last run on the
-       8-core machine (section 7.5 of the test plan), so a 2-core machine
-       would need far more than the 120-minute limit.
+     - Not within 100 minutes on 2 cores or 40 minutes on 8 cores. The last
+       clean run took 57 minutes and 24,558 s of CPU time on 8 cores. With
+       the lane twins sharing the engine build and the engine mutant rows
+       reduced to one case each, the estimate is about 21,700 s, so at
+       least 181 minutes on 2 cores (section 7.5 of the test plan). The
+       builds are the largest part.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four
        busy loops the slowest task (``fill`` of ``lane_vectors``) took
        731 s, so a machine loaded harder than that can still fail the stage.
-       CI runs the tests at a lower priority than the proofs for this reason.
+       CI starts the proofs first and runs the tests beside them in the idle
+       scheduling class for this reason. Other processes of the machine,
+       outside CI, are not held back, and neither is a second CI run.
 
 4 Weaknesses
 ============

@@ -524,6 +524,38 @@ now stands in ``dacl_update_cmd.sv`` (line 456), M28 in
 ``dacl_update_lane_vector.sv`` (lines 309 and 237). Their texts are
 unchanged apart from the alignment of M30, which the runner ignores.
 
+The four update engine rows were then set to name their killing case
+instead of the whole engine testbench, and were run again with ``python3
+dv/mutants/run.py M27 M28 M29 M30 --jobs 2 --row-jobs 1 --build-jobs 2
+--timeout 2400`` on builds without coverage, at a load average of about 50.
+Each was killed by the same case with the same first failure, as given in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 50
+
+   * - ID
+     - Case
+     - Wall time
+     - First failure
+   * - M27
+     - ``commands-tcam_modify_and_counters``
+     - 464 s
+     - tcam_modify_and_counters: TCAM re-insert DONE
+   * - M28
+     - ``errors-lane_metadata_double_error``
+     - 473 s
+     - lane_metadata_double_error: lane metadata injection not applied
+   * - M29
+     - ``errors-signature_collision_compare``
+     - 426 s
+     - signature_collision_compare: watchdog: no completion within 20000 cycles
+   * - M30
+     - ``errors-lane_metadata_double_error``
+     - 368 s
+     - lane_metadata_double_error: insert over a bad word: DONE
+
 6 Equivalent Mutants
 ====================
 

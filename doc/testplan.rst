@@ -451,19 +451,27 @@ billion cycles, and the top level has no port that writes a counter.
 7.1 Stages and Worker Counts
 ----------------------------
 
-CI (``bash .ci/run``) starts ``make coverage``, which runs the tests of
-``make test`` on instrumented builds (section 5.2), and ``make formal``
-together.
-Lint follows the proofs and ``make elab`` follows lint, so that lint, the
-elaboration and the Verilator conversions of the test builds, each of which
-holds gigabytes, do not all run at once. ``make mutants`` starts when the
-tests end, and builds its copies with the same instrumentation, so that
-they find the objects of the test builds in the compiler cache. The tests run at ``nice`` 10 below the other stages,
-because every proof has a wall-clock limit of 900 s and can run out of it
-when it shares its core with the test builds. Every stage runs to its end
-with a log of its own under ``build/ci``, and CI fails if any stage failed.
-Every worker count is taken from the machine, as given in the following
-table.
+CI (``bash .ci/run``) starts ``make formal`` first, in the normal
+scheduling class, and ``make coverage``, which runs the tests of ``make
+test`` on instrumented builds (section 5.2), beside it in the idle class
+(``chrt --idle 0``). Every proof has a wall-clock limit of 900 s, and a
+test in the idle class runs only on a core that no proof wants, so the
+proofs keep their cores on a 2-core machine. The class is inherited by
+every build and simulation of the tests. None of them starts a session of
+its own, so the kernel's autogroup scheduling, which shares the cores
+between sessions, cannot give the tests an equal share. Lint follows the
+proofs and ``make elab`` follows lint, so that lint, the elaboration and
+the Verilator conversions of the test builds, each of which holds
+gigabytes, do not all run at once. ``make mutants`` starts when the tests
+end, and builds its copies with the same instrumentation, so that they
+find the objects of the test builds in the compiler cache. Every stage
+runs to its end with a log of its own under ``build/ci``, and CI fails if
+any stage failed.
+
+Every worker count is taken from the CPUs that the process may use
+(``nproc``, or ``os.sched_getaffinity`` in Python), which under ``taskset``
+are fewer than the cores of the machine. The counts are given in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -471,19 +479,19 @@ table.
    * - Stage
      - Command
      - Workers
-   * - Lint
-     - ``make -j$(nproc) lint``
-     - Verilator at 1, 3 and 12 tiles and slang, side by side
+   * - Formal
+     - ``make formal``
+     - ``$(nproc)`` SymbiYosys runs at a time (``FORMAL_JOBS``)
    * - Coverage
      - ``make coverage``
      - ``pytest -n $(nproc)``, and one pool of ``$(nproc)`` compile jobs
        shared by every simulation build
+   * - Lint
+     - ``make -j$(nproc) lint``
+     - Verilator at 1, 3 and 12 tiles and slang, side by side
    * - Elaboration
      - ``make elab``
      - As many as the cores and the available memory allow (section 7.4)
-   * - Formal
-     - ``make formal``
-     - One SymbiYosys run per core
    * - Mutants
      - ``make mutants``
      - ``$(nproc)`` test processes over all rows, at most half of them in
@@ -501,13 +509,22 @@ the 12-tile conversion peaks at about 2.5 GB.
 
 The tests of one simulation configuration share one build, made by the
 first test that needs it under a lock. The first tests of the largest
-builds (12, 3 and 1 tiles, the engine testbench, its lane twins and the
-resolver) are dealt one to each worker, so that these builds start
-together, and the rest follow longest first. A worker holds only the next
-test beyond the one it runs, so that no test waits behind a long build
-while another worker is idle. Each case of the engine testbench and of its
-lane twins runs in its own simulation, so that the long cases spread over
-the workers.
+builds (12, 3 and 1 tiles, the engine testbench and the resolver) are
+dealt one to each worker, so that these builds start together, and the
+rest follow longest first. A worker holds only the next test beyond the
+one it runs, so that no test waits behind a long build while another
+worker is idle. Each case of the engine testbench runs in its own
+simulation, so that the long cases spread over the workers.
+
+The engine testbench build carries the lane twins of the update lane
+proofs (``dv/formal/dacl_formal_sva_lane.sv``). The 16 engine cases listed
+as ``LANE_TWIN_CASES`` in ``dv/tests/test_engine.py`` run with the twins
+checking, and the other cases pass ``+lane_twins_off``, which holds the
+twins' check enable low. A lane-twin case of ``test_formal_sva.py`` and the
+engine case of the same test need the same simulation, so in one pytest
+session the first of the two runs it and the other takes its outcome from
+a record under ``build/engine_cases``. The lane-twin cases are placed last
+in the session, where that simulation has usually ended.
 
 The mutant rows on the largest builds start first. The cases of a row run
 in collection order, each in a pytest process of its own, and the further
@@ -524,70 +541,73 @@ where the code is unchanged.
 ---------------------
 
 A Verilator build has two steps: the conversion to C++, which runs on one
-thread, and the C++ compilation. The per-cycle model code is compiled with
-``-O1`` instead of Verilator's ``-Os``. The two were compared on the
-3-tile top-level build of ``make test`` (ports only), with two compile
-jobs and without reading the compiler cache, as given in the following
-table.
+thread, and the C++ compilation. Every configuration is built once per
+session and shared by all the tests that use it. The builds that serve
+more than one test are given in the following table. Every other build
+(the unit testbenches, the RAM and SECDED shapes and the formal twins)
+serves the cases of one test.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Step
-     - CPU time
-   * - 3 tiles, 16 TCAM entries
-     - Conversion (141 MB of C++, 89 MB of it the update lanes)
-     - 99 s
-   * - 3 tiles, 16 TCAM entries
-     - Compilation at ``-Os``
-     - 1,032 s
-   * - 3 tiles, 16 TCAM entries
-     - Compilation at ``-O1``
-     - 593 s
-   * - Engine testbench (every signal public)
-     - Compilation at ``-O1``
-     - 773 s
+     - Tests
+     - Test files
+   * - Top level, 3 tiles, 16 TCAM entries
+     - 83
+     - ``test_top.py``, ``test_top_errors.py``, ``test_top_update.py``
+   * - Top level, 1 tile, 16 TCAM entries
+     - 2
+     - ``test_top.py``
+   * - Top level, 12 tiles, 64 TCAM entries
+     - 1
+     - ``test_top.py`` (``FullSizeMergeTest``)
+   * - Engine testbench, 3 tiles, with the lane twins
+     - 52
+     - ``test_engine.py`` (36), ``test_formal_sva.py`` (16)
 
-The model runs as fast at ``-O1`` as at ``-Os``. The engine case
-``budget_refusal_changes_nothing`` (12,163 cycles) took 83.4 s of CPU time
-on the ``-O1`` build and 82.2 s on the ``-Os`` build, run side by side.
+The per-cycle model code is compiled with ``-O1`` instead of Verilator's
+``-Os``. The two were compared on an earlier version of the 3-tile
+top-level build (ports only), with two compile jobs and without reading
+the compiler cache. The conversion took 99 s of CPU time, the compilation
+1,032 s at ``-Os`` and 593 s at ``-O1``, and the model ran as fast at
+``-O1`` as at ``-Os``.
 
 7.3 Simulation Time
 -------------------
 
 The time spent in Python was measured with ``COCOTB_ENABLE_PROFILING``,
-as given in the following table. CPU times are those of the simulator
-process with the profiler on, which slows the Python part.
+which profiles every cocotb callback, on one engine case and one top-level
+case. Each case was run once with the profiler and once without it, as
+given in the following table. CPU times are those of the simulator process,
+which also runs the cocotb Python, and the profiler slows the Python part,
+so the Python share without it is smaller than the profiled share.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Cycles
+     - Build
      - CPU time
-     - Python time
-   * - ``CommitTimeTest``, 3 tiles, without the header cache
-     - 6,820
-     - 34.8 s
-     - 31.4 s
-   * - ``CommitTimeTest``, 3 tiles, with the header cache
-     - 6,820
-     - 31.3 s
-     - 22.6 s
+     - CPU time, profiled
+     - Python time, profiled
    * - Engine ``budget_refusal_changes_nothing``
-     - 12,163
-     - 95.4 s
-     - 13.6 s
+     - Engine testbench with the lane twins, not instrumented
+     - 39.5 s
+     - 50.2 s
+     - 5.7 s (11 %)
+   * - ``FiveRuleTest``
+     - 1 tile, 16 TCAM entries, instrumented for coverage
+     - 10.2 s
+     - 12.7 s
+     - 2.4 s (19 %)
 
-The top-level tests spend most of their time in Python, and the header
-dissection (scapy) was its largest part, so the fields of each distinct
-header slice are now kept and reused. The result monitor drives ``tready``
-only when it changes, because a write in a cycle makes the simulator
-evaluate the design again in that cycle. Without the profiler,
-``CommitTimeTest`` took 20.5 s of CPU time with both changes and 22.8 s
-without them, on the same build. The engine testbench spends its time in the
-model, which is what the compile options of section 7.2 act on.
+In both cases most of the time is spent in the Verilator model, so moving
+the per-cycle Python work into an SV harness can save at most the Python
+share. The header dissection (scapy) of the top-level testbench keeps the
+fields of each distinct header slice and reuses them, and the result monitor
+drives ``tready`` only when it changes, because a write in a cycle makes the
+simulator evaluate the design again in that cycle.
 
 7.4 Elaboration Memory
 ----------------------
@@ -620,176 +640,121 @@ the following table.
 together as the sum of their peaks fits in the available memory and the
 cores allow.
 
-7.5 Measured Stage Times
-------------------------
+7.5 CPU Time
+------------
 
-The stages were last timed from start to end while they still ran one
-after the other. ``bash .ci/run`` was run on a clean clone with ``CI=true``
-and an empty home folder, on the 8-core, 24 GB machine while other
-simulations used two to four of its cores. That run stopped after ``make
-test`` on 24 failures (a hierarchy path of the engine testbench and the
-register header check, both mended since), so the remaining stages were
-run one after the other on the same clone with the mended sources. The
-times are given in the following table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Command
-     - Wall time
-   * - Tools, lint and test
-     - ``bash .ci/run`` up to the end of ``make test``
-     - 2,923 s (``make test`` 2,741 s)
-   * - Elaboration
-     - ``make elab``
-     - 661 s
-   * - Formal
-     - ``make formal``
-     - 371 s
-   * - Mutants
-     - ``make mutants``
-     - 1,102 s
-
-CI therefore took about 85 minutes on this machine, against the aim of
-half an hour. The formal stage of that run failed because the two tasks of
-``lane_vectors.sby`` shared one SymbiYosys status database, and each task
-now has a prefix of its own. The proofs were run again on their own and
-passed. The mutant stage killed 30 rows and skipped the two waived ones.
-
-The file times of the build folder of that ``make test`` show where its
-wall time went. The engine testbench and its lane twins were built by
-912 s and 973 s, but the 3-tile and 12-tile conversions ended only at
-1,261 s and 1,483 s, because pytest-xdist had queued their first tests
-behind other long tests on the same workers. The 3-tile build was ready at
-1,968 s and the 12-tile build at 2,595 s, so most top-level tests ran in
-the last 800 s, while each build compiled with two jobs and several cores
-stood idle. The scheduling and the compile pool of section 7.1 were made
-for this, and their effect has not yet been measured.
-
-The overlapped stages of section 7.1 were then timed by one run of ``bash
-.ci/run`` on a clean clone with ``CI=true`` on the 8-core machine, beside
-which three engine simulations and one lint run used up to four cores for
-about 20 minutes. The figures below are those that ``.ci/run`` printed.
+CI must end within 100 minutes on 2 cores (``CI=true taskset -c 0,1 bash
+.ci/run``) and within 40 minutes on 8 cores. Because every stage is bound
+by CPU time, the 2-core limit allows about 12,000 s of CPU time in all, less
+what is lost where one core waits for the other. The last clean run of
+``bash .ci/run`` on 8 cores, before the changes of this section, took 57
+minutes. Its CPU time per stage, as printed by ``.ci/run``, is given in the
+following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Start (s)
-     - Wall time (s)
      - CPU time (s)
-   * - ``make test`` (213 passed, 3 expected failures)
-     - 6
-     - 2,493
-     - 15,267
-   * - ``make formal``
-     - 6
-     - 556
-     - 891
-   * - ``make lint``
-     - 562
-     - 232
-     - 408
-   * - ``make elab``
-     - 794
-     - 798
-     - 1,590
+   * - ``make coverage``
+     - 18,810
    * - ``make mutants``
-     - 2,499
-     - 778 (30 killed, 2 waived)
-     - 4,644
+     - 3,668
+   * - ``make elab``
+     - 1,365
+   * - ``make lint``
+     - 383
+   * - ``make formal``
+     - 332
+   * - Total
+     - 24,558
 
-CI took 3,277 s (55 minutes) on this machine, still past the aim of half an hour.
-The tests set the length: the longest cases (``RandomBudgetTest``, the
-engine collision cases and the lane twins over the purge landing case) run
-for 25 to 31 minutes each at this load, and the mutants can only start
-once the tests have ended. The stages other than the mutants take about
-18,200 s of CPU time, so a 2-core machine would need more than 150
-minutes, past the 120-minute limit.
-
-With the coverage stage in place of ``make test``, one run of ``bash
-.ci/run`` on a clean clone with ``CI=true`` shared the 8-core machine with
-up to six other simulations for its first 45 minutes. Its tests took 4,825 s
-(232 passed, one expected failure) and the coverage stage 25,483 s of CPU
-time, against 15,267 s for the plain tests above, because the instrumented
-builds compile and run more slowly. Lint took 484 s, the elaboration 1,755 s
-and the proofs 534 s of CPU time, and all three passed. That run's report
-step failed on an lcov merge and its mutant simulations hung on a coverage
-file name that did not exist in the mutant copies. Both were mended (section
-5.2 and the coverage file names of ``dv/sim.py``), the report was made again
-from the run's data, and ``DACL_COVERAGE=1 make mutants`` was then run alone
-on the same clone. When this was written, 19 of its 32 rows had ended after
-26 minutes (18 killed, and M08 survived under its waiver), and the rows of
-the engine and top-level builds were still building. A complete run with these
-changes has not been timed, and CI stays well past the aim of half an
-hour.
-
-An earlier run of ``bash .ci/run`` on a clean clone was made while other
-jobs shared the machine. The kernel's autogroup scheduling shares the
-cores equally between the process groups of the machine, so the run
-received about 1.4 of the 8 cores (1,317 s of CPU time over all its
-processes in its first 16 minutes). With that share, three proofs of
-``make formal`` ran out of their 900 s wall-clock limit (task ``counts``
-of ``lane_vectors.sby`` and the planted bugs ``free_ignores_alloc`` and
-``count_keeps_old``), and the run was stopped. The tests now run at a
-lower priority than the proofs. At its end ``.ci/run`` prints the start,
-wall time and CPU time of every stage, so the first full run gives the
-figures that this section still lacks.
-
-Parts of the flow were measured on their own on the shared machine, at a
-load average of 13 to 17, as given in the following table. CPU times are
-user and system time, and the wall times are long because of the load.
+The CPU time of single items was measured with the per-test records of
+``DACL_CPU_RECORD`` (wall time, and CPU time of the pytest worker's
+children, which are the builds and simulators). The first test of a build
+also carries that build. The figures are given in the following table. The
+first group comes from ``make coverage`` on the sources before these
+changes, on the 8-core machine at a load average of 27 to 51. That run had
+not finished its 3-tile, 12-tile, engine and lane-twin builds after an
+hour, so their coverage figures are missing. The second group comes from
+``python3 -m pytest -n 2`` over ``test_engine.py`` and the lane-twin cases
+on builds without coverage.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
-     - Command
-     - Result
-   * - Conversion, 12 tiles, 64 TCAM entries
-     - The Verilator command of ``dv/sim.py``, run alone
-     - 299 s CPU, 2,444 MB peak
-   * - Conversion, engine testbench
-     - The Verilator command of ``dv/sim.py``, run alone
-     - 140 s CPU, 1,537 MB peak
-   * - Conversion, engine testbench, ``--verilate-jobs 4``
-     - The Verilator command of ``dv/sim.py``, run alone
-     - 146 s CPU, same wall time
-   * - Conversion, lane twins build
-     - The Verilator command of ``dv/sim.py``, run alone
-     - 155 s CPU, 1,565 MB peak
-   * - Compilation, engine testbench
-     - ``dv/sim.py`` with every compiler call timed
-     - 209 files, the longest 45 s (``Vtop___024root__0.cpp``)
-   * - Lint, 12 tiles
-     - ``make lint-verilator-12``
-     - 244 s CPU, 1,932 MB peak
-   * - Mutant row M27 (engine)
-     - ``python3 dv/mutants/run.py M27 --jobs 2 --row-jobs 2 --build-jobs 2``
-     - Killed by ``tcam_modify_and_counters`` after 625 s (873 s in the
-       serial run at a lower load, one case at a time)
+     - Build
+     - CPU time (s)
+   * - 1-tile top level: conversion, compilation and ``FiveRuleTest``
+     - Coverage
+     - 682
+   * - 1-tile top level: conversion (wall time from the file times)
+     - Coverage
+     - about 100
+   * - 1-tile top level: compilation at ``-O1``, one job, no cache
+     - Coverage
+     - 469
+   * - 1-tile top level: compilation at ``-O0``, one job, no cache
+     - Coverage
+     - 257
+   * - Resolver unit (6 tiles): build and ``test_prio_resolve``
+     - Coverage
+     - 472
+   * - Port range unit: build and ``test_port_range``
+     - Coverage
+     - 93
+   * - Register block: build and ``test_host_regs_sim``
+     - Coverage
+     - 70
+   * - Other unit builds and tests (88 tests)
+     - Coverage
+     - 460
+   * - Engine testbench: build and ``collision_landing_after_commit``
+     - Plain
+     - 1,285
+   * - Engine testbench: conversion (wall time from the file times)
+     - Plain
+     - 212
+   * - Engine testbench: the other 35 cases
+     - Plain
+     - 1,339
+   * - Engine testbench: the 16 lane-twin cases
+     - Plain
+     - 0 (shared with the engine cases)
+   * - Engine ``collision_landing_full_chunk``, the longest case
+     - Plain
+     - 263
 
-Verilator already splits the generated C++ into about 200 files per large
-build (``--output-split`` defaults to 20,000 statements), so a build
-spreads over every slot of the compile pool without further splitting, and
-``--verilate-jobs`` does not shorten the conversion. Only 15 of the 212
-generated files of the lane twins build are the same as those of the
-engine testbench, so the two builds cannot share objects.
+The engine cases without coverage take 7 to 263 s each, so the engine
+testbench costs about one build and 1,500 s of simulation. Before these
+changes the lane twins had a build of their own, and their first case
+(``purge_landing_many_vectors``, which made that build) took 1,515 s in
+``make coverage``. The twins now share the engine build and its
+simulations, which removes that build and 16 simulations (501 s without
+coverage). The four update engine mutant rows now run one case each, and
+each row took about 470 s of wall time at a load average of 50, most of it
+in the mutated build.
 
-The CPU time of CI sets a floor under its wall time. Lint and ``make
-test`` took 13,053 s of CPU time in the serial run. The elaboration takes
-about 1,070 s (section 7.4, one thread per build). The proofs take about
-1,000 s and the mutants about 5,000 s, estimated from the run times of
-their single-threaded runs in the ``make formal`` and ``make mutants`` of
-the serial run. The total of about 20,000 s gives at least 42 minutes on 8
-cores and at least 168 minutes on 2 cores, with every core busy. The aim
-of half an hour on 8 cores and the limit of 120 minutes on 2 cores are
-therefore not reached by scheduling alone, and the CPU time itself must
-shrink. The largest parts are the two signature-collision cases of the
-engine testbench (about 725 s each), the engine cases run again with the
-lane twins, the 12-tile build for one test, and the four engine mutant
-rows, each of which builds the engine testbench again.
+The two compilations of the 1-tile build were made again from its
+converted C++ with one job, so that they compare directly. At ``-O0`` the
+build compiles in 257 s of CPU time against 469 s at ``-O1``, but
+``FiveRuleTest`` then takes 34.1 s of CPU time instead of 12.3 s. ``-O0``
+therefore pays only on a build whose simulations take less than about a
+tenth of its compilation, and ``OPT_FAST`` stays at ``-O1`` for every build
+until the simulation time of each build is known.
+
+The builds, not the simulations, are the largest part of the CPU time.
+An estimate for CI with these changes starts from the stage totals of the
+last clean run. The lane twins save their build and 15 further simulations,
+at least 1,440 s and 429 s (the 1,515 s of their first case less its
+simulation, and the other cases without coverage). The four engine mutant
+rows save the simulations of the cases before their killing case, which
+come to about 250 s per row without coverage, so about 1,000 s. That leaves
+about 21,700 s of CPU time, which needs at least 181 minutes on 2 cores and
+45 minutes on 8 cores, against limits of 100 and 40 minutes. The limits
+are not met, and the coverage figures of the top-level and engine builds
+are still to be measured.
 
 8 Purge, Budget and Counter-Read Tests
 ======================================
