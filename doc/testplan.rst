@@ -740,9 +740,9 @@ The two compilations of the 1-tile build were made again from its
 converted C++ with one job, so that they compare directly. At ``-O0`` the
 build compiles in 257 s of CPU time against 469 s at ``-O1``, but
 ``FiveRuleTest`` then takes 34.1 s of CPU time instead of 12.3 s. ``-O0``
-therefore pays only on a build whose simulations take less than about a
-tenth of its compilation, and ``OPT_FAST`` stays at ``-O1`` for every build
-until the simulation time of each build is known.
+therefore pays only on a build whose simulations at ``-O1`` take less
+than a quarter of its compilation, and ``OPT_FAST`` stays at ``-O1`` for
+every build until the simulation time of each build is known.
 
 The builds, not the simulations, are the largest part of the CPU time.
 An estimate for CI with these changes starts from the stage totals of the
