@@ -3,9 +3,10 @@
 # ============================================================================
 
 import logging
+import math
 from dataclasses import dataclass, field
 
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
@@ -220,7 +221,40 @@ class CycleClock:
     def __init__(self, dut, period_ns):
         self.dut = dut
         self.period_ns = period_ns
+        self.phase_ns = None
 
     @property
     def cycle(self):
         return int(round(get_sim_time(unit="ns") / self.period_ns))
+
+    def mark_edge(self):
+        """Take the phase of the rising edges, at a rising edge."""
+        if self.phase_ns is None:
+            self.phase_ns = get_sim_time(unit="ns") % self.period_ns
+
+    def edge_index(self, offset):
+        # Index of the last edge at or before now, plus offset
+        now = get_sim_time(unit="ns")
+        return math.floor((now - self.phase_ns) / self.period_ns + 1e-6) + offset
+
+    def edge_time(self, index):
+        return self.phase_ns + index * self.period_ns
+
+    def next_edge(self):
+        """Cycle number of the first rising edge after now."""
+        return int(round(self.edge_time(self.edge_index(1)) / self.period_ns))
+
+    async def edges(self, count):
+        """Return on the count-th rising edge after now, with one timer in
+        place of an await per edge. The timer ends half a period before
+        that edge so that it never races the clock at the same time step."""
+        edge = RisingEdge(self.dut.clk)
+        if self.phase_ns is None:
+            for _ in range(count):
+                await edge
+            return
+        wake = self.edge_time(self.edge_index(count)) - self.period_ns / 2
+        delay = wake - get_sim_time(unit="ns")
+        if delay > 0:
+            await Timer(delay, unit="ns")
+        await edge

@@ -35,8 +35,11 @@ class Scoreboard(uvm_component):
         self.checked_results = 0
         self.checked_completions = 0
         self.expected_errors = {}
+        self.feeds = []
 
     def _pull(self):
+        for feed in self.feeds:
+            feed.sync()
         segment = self.segments[-1]
         while True:
             ok, item = self.hdr_fifo.try_get()

@@ -14,7 +14,7 @@ from env import coverage
 from env.commands import IRQ_COMPLETION, Reg
 from env.host import CycleClock, Host
 from env.scoreboard import Scoreboard
-from env.stream import HeaderDriver, HeaderSequence, ResultMonitor
+from env.stream import Harness, HeaderDriver, HeaderSequence, ResultMonitor
 
 CLOCK_NS = 10
 RESET_CYCLES = 4
@@ -36,10 +36,19 @@ class TopEnv(uvm_env):
         self.monitor.ap.connect(self.scoreboard.res_fifo.analysis_export)
         self.driver.clock = self.clock
         self.monitor.clock = self.clock
+        self.harness = Harness(self.dut, self.clock)
+        self.driver.connect_harness(self.harness)
+        self.monitor.connect_harness(self.harness, f"result_backpressure:{type(self.get_parent()).__name__}")
+        self.scoreboard.feeds = [self.driver, self.monitor]
+
+    def start(self):
+        self.harness.start()
+        self.driver.start()
+        self.monitor.start()
 
 
 class IrqWatch:
-    """Cycle numbers at which irq rose."""
+    """Cycle numbers at which irq was first seen high on a clock edge."""
 
     def __init__(self, dut, clock):
         self.dut = dut
@@ -47,16 +56,16 @@ class IrqWatch:
         self.rises = []
 
     async def run(self):
-        edge = RisingEdge(self.dut.clk)
+        # irq is sampled on the first edge, and after that a rise is taken
+        # from the pin itself. A rise in one cycle is seen on the next edge.
         irq = self.dut.irq
-        previous = 0
+        await RisingEdge(self.dut.clk)
+        if int(irq.value):
+            self.rises.append(self.clock.cycle)
+        rise = RisingEdge(irq)
         while True:
-            await edge
-            value = irq.value
-            level = int(value) if value.is_resolvable else 0
-            if level and not previous:
-                self.rises.append(self.clock.cycle)
-            previous = level
+            await rise
+            self.rises.append(self.clock.next_edge())
 
 
 class TopTest(uvm_test):
@@ -95,6 +104,7 @@ class TopTest(uvm_test):
         dut.rst_n.value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk)
+            self.env.harness.calibrate()
         if mid_test:
             self.scoreboard.cut(self.host.commands)
             self.host.commands = []
@@ -106,11 +116,6 @@ class TopTest(uvm_test):
     async def run_phase(self):
         self.raise_objection()
         dut = self.dut
-        dut.s_axis_hdr_tvalid.value = 0
-        dut.s_axis_hdr_tdata.value = 0
-        dut.s_axis_hdr_tkeep.value = 0
-        dut.s_axis_hdr_tuser.value = 0
-        dut.s_axis_hdr_tlast.value = 1
         dut.s_axil_awprot.value = 0
         dut.s_axil_arprot.value = 0
         # Give rst_n a falling edge before the first clock edge. A random
@@ -118,6 +123,7 @@ class TopTest(uvm_test):
         # unapplied until the first edge, where the checkers already sample.
         dut.rst_n.value = 1
         await Timer(1, unit="ns")
+        self.env.start()
         dut.rst_n.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
@@ -151,11 +157,12 @@ class TopTest(uvm_test):
         return cycles
 
     async def send(self, header_list, gaps=None, wait=True):
-        sequence = HeaderSequence("headers", header_list, gaps)
+        header_list = list(header_list)
+        gap_list = HeaderSequence("headers", header_list, gaps).gap_list()
         if wait:
-            await sequence.start(self.env.sequencer)
+            await self.driver.send(header_list, gap_list)
             return None
-        return cocotb.start_soon(sequence.start(self.env.sequencer))
+        return cocotb.start_soon(self.driver.send(header_list, gap_list))
 
     async def run(self, image, limit=4000):
         return await self.host.run(image, self.accepted, limit)
@@ -168,14 +175,25 @@ class TopTest(uvm_test):
 
     async def settle(self, limit=SETTLE_LIMIT):
         """Wait until every accepted header has its result."""
-        start = self.clock.cycle
-        while self.driver.busy or self.monitor.count < self.driver.accepted:
-            if self.clock.cycle - start > limit:
+        deadline = self.clock.cycle + limit
+        harness = self.env.harness
+        while True:
+            end = self.driver.end_count
+            remaining = max(1, deadline - self.clock.cycle) * CLOCK_NS
+            done = await harness.accepts.wait(end, remaining)
+            if done:
+                target = self.monitor.base + self.driver.accepted
+                remaining = max(1, deadline - self.clock.cycle) * CLOCK_NS
+                done = await harness.results.wait(target, remaining)
+            if not done:
                 raise AssertionError(f"{self.driver.accepted - self.monitor.count} results "
                                      f"missing {limit} cycles after traffic ended")
-            await RisingEdge(self.dut.clk)
+            if self.driver.end_count == end and not self.driver.busy:
+                break
         await self.host.drain(self.accepted)
 
     async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
+        """Return on the count-th rising edge from now."""
+        if count <= 0:
+            return
+        await self.clock.edges(count)

@@ -5,6 +5,7 @@
 from pathlib import Path
 
 import sim
+import test_top
 
 TEST_DIR = Path(__file__).resolve().parent.parent / "scrub"
 SOURCES = [sim.RTL / "dacl_pkg.sv",
@@ -29,13 +30,15 @@ def test_scrubber():
                        "DACL_PROFILE_WORDS": str(PROFILE_WORDS)})
 
 
-# Top level at one tile, in a build of its own
+# Top level at one tile, in the build of the top-level tests at that size.
+# The harness FIFO stays empty and its result tready high, which is the idle
+# stream this test drives on its own.
 TOP_TILES = 1
 TOP_TCAM_ENTRIES = 16
 
 
 def test_scrubber_top():
-    sim.run("dacl_top", "scrub_top_tests", TEST_DIR,
+    sim.run(test_top.TOPLEVEL, "scrub_top_tests", TEST_DIR, sources=test_top.sources(),
             parameters={"NumTiles": TOP_TILES, "TcamEntries": TOP_TCAM_ENTRIES},
             build_name=f"top/tiles{TOP_TILES}_tcam{TOP_TCAM_ENTRIES}", ports_only=True,
             extra_env={"DACL_NUM_TILES": str(TOP_TILES),

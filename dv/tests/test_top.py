@@ -9,7 +9,8 @@ import pytest
 import sim
 
 TEST_DIR = Path(__file__).resolve().parent.parent / "top"
-TOPLEVEL = "dacl_top"
+TOPLEVEL = "dacl_top_harness"
+HARNESS = TEST_DIR / "dacl_top_harness.sv"
 
 # Test name, tiles, TCAM entries
 TESTS = [
@@ -75,10 +76,15 @@ def full_cases():
         yield pytest.param("full_size_tests", name, 12, 64, id=name, marks=marks)
 
 
+def sources():
+    return sim.file_list() + [HARNESS]
+
+
 def run_top(module, name, tiles, entries):
     build_name = f"top/tiles{tiles}_tcam{entries}"
     build_dir = sim.BUILD / build_name
-    sim.run(TOPLEVEL, module, TEST_DIR, parameters={"NumTiles": tiles, "TcamEntries": entries},
+    sim.run(TOPLEVEL, module, TEST_DIR, sources=sources(),
+            parameters={"NumTiles": tiles, "TcamEntries": entries},
             build_name=build_name, testcase=name, ports_only=True,
             extra_env={"DACL_NUM_TILES": str(tiles), "DACL_TCAM_ENTRIES": str(entries),
                        "DACL_COVERAGE_DIR": str(build_dir)})
