@@ -246,6 +246,24 @@ unit designers and are not covered by a failing test.
        consistency check is off, because Verilator can count a line as run
        with none of its branches taken. 101 of the 183 cover-point bins were
        not hit, and none has been marked as unreachable.
+   * - Result backpressure pattern
+     - The top-level harness draws the result ``tready`` from an xorshift32
+       generator seeded with the CRC-32 of ``result_backpressure:`` and the
+       test name. Figures measured under backpressure come from this pattern
+       and differ from runs on the earlier Python generator.
+   * - Concurrent header sends
+     - Headers of sends that overlap in time are queued in call order, one
+       send after the other, and are not interleaved entry by entry.
+   * - irq rises
+     - The testbench takes a rise of ``irq`` from the pin and dates it to
+       the next clock edge. A pulse shorter than one cycle would be counted,
+       which sampling on the clock edges would miss.
+   * - Idle stream writes of the scrubber top-level test
+     - ``test_scrubber_top`` runs on the top-level harness build and writes
+       idle values to the stream signals, which the harness drives. The
+       header FIFO stays empty and the result ``tready`` is never drawn low,
+       so no header is offered, but a stream value written by that test is
+       not checked against the one the harness drives.
 
 5 Open Points in the Specification
 ==================================
