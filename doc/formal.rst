@@ -456,11 +456,14 @@ fail. In the last run every seed passed and every planted bug tripped the
 same property as in the proofs (``drain_stuck`` trips ``a_own_cycles``).
 
 The lane properties are written again in ``dv/formal/dacl_formal_sva_lane.sv``
-and bound to ``dacl_update_lane``. They run inside the update engine
-testbench (``dv/engine``, 3 tiles), which ``test_formal_sva.py`` builds again
-with the lane twins added. It runs 16 engine cases, and in the last run of
-``bash .ci/run`` they passed with the twins in place. How many allocations and table writes the twins saw was not
-measured, and the planted lane bugs were not run against them. The twin of
+and bound to ``dacl_update_lane``. They are built into the update engine
+testbench (``dv/engine``, 3 tiles) and check the 16 engine cases named in
+``LANE_TWIN_CASES`` of ``dv/tests/test_engine.py``, which hold the twins
+on; the other cases turn them off. How many allocations and table writes
+the twins saw was not measured. The planted lane bug ``free_ignores_alloc``
+was run once on a copy against ``ipv4_inserts_and_purge`` in this build,
+and a checker of the engine stopped the run before a twin fired, so the
+twins have not been shown to catch a planted bug. The twin of
 ``a_write_free_id`` allows any ID that only the shadow bank references once
 the fill pass has begun, so it is weaker than the proved statement of
 section 4, and the fill properties of section 4.1 have no twins.

@@ -607,11 +607,8 @@ The engine testbench build carries the lane twins of the update lane
 proofs (``dv/formal/dacl_formal_sva_lane.sv``). The 16 engine cases listed
 as ``LANE_TWIN_CASES`` in ``dv/tests/test_engine.py`` run with the twins
 checking, and the other cases pass ``+lane_twins_off``, which holds the
-twins' check enable low. A lane-twin case of ``test_formal_sva.py`` and the
-engine case of the same test need the same simulation, so in one pytest
-session the first of the two runs it and the other takes its outcome from
-a record under ``build/engine_cases``. The lane-twin cases are placed last
-in the session, where that simulation has usually ended.
+twins' check enable low. The lane twins therefore have no pytest entry of
+their own, and a twin assertion that fires fails the engine case.
 
 The mutant rows on the largest builds start first. The cases of a row run
 in collection order, each in a pytest process of its own, and the further
@@ -650,8 +647,8 @@ serves the cases of one test.
      - 1
      - ``test_top.py`` (``FullSizeMergeTest``)
    * - Engine testbench, 3 tiles, with the lane twins
-     - 52
-     - ``test_engine.py`` (36), ``test_formal_sva.py`` (16)
+     - 36
+     - ``test_engine.py``
 
 The per-cycle model code is compiled with ``-O1`` instead of Verilator's
 ``-Os``. The two were compared on an earlier version of the 3-tile

@@ -76,15 +76,13 @@ def pytest_unconfigure(config):
 
 def build_group(item):
     """Tests of one top-level configuration share one simulation build, and
-    so do the cases of the engine testbench and of its lane twins."""
+    so do the cases of the engine testbench."""
     callspec = getattr(item, "callspec", None)
     if callspec and {"tiles", "entries"} <= set(callspec.params):
         return ("top", callspec.params["tiles"], callspec.params["entries"])
     if item.path.stem in ("test_top_errors", "test_top_update"):
         return ("top", item.module.TILES, item.module.TCAM_ENTRIES)
     if item.path.stem == "test_engine" and callspec:
-        return ("engine",)
-    if item.originalname == "test_lane_twins_in_engine_testbench":
         return ("engine",)
     return item.nodeid
 
@@ -110,19 +108,13 @@ def pytest_collection_modifyitems(config, items):
     # first tests of the largest builds lead.
     items.sort(key=rank)
     groups = set()
-    first, rest, shared = [], [], []
+    first, rest = [], []
     for item in items:
         group = build_group(item)
-        if item.originalname == "test_lane_twins_in_engine_testbench":
-            shared.append(item)
-        else:
-            (rest if group in groups else first).append(item)
-            groups.add(group)
+        (rest if group in groups else first).append(item)
+        groups.add(group)
     first.sort(key=build_rank)
-
-    # A lane-twin case takes the outcome of the engine case of its test, so
-    # it goes last and rarely waits for that simulation
-    items[:] = first + rest + shared
+    items[:] = first + rest
 
 
 # ============================================================================

@@ -2,11 +2,7 @@
 # test_engine.py : update engine testbench entry point
 # ============================================================================
 
-import fcntl
-import json
-import os
 import re
-import uuid
 from pathlib import Path
 
 import pytest
@@ -15,11 +11,7 @@ import sim
 
 ENGINE_DIR = Path(__file__).resolve().parent.parent / "engine"
 FORMAL_DIR = Path(__file__).resolve().parent.parent / "formal"
-CASE_RECORDS = sim.BUILD / "engine_cases"
 
-# Simulations are shared only inside one pytest session. Workers of one
-# pytest-xdist run share its run ID, and a lone pytest process has its own.
-SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 
 # Groups of engine_tb tests, run on one build
 GROUPS = {
@@ -101,28 +93,6 @@ def simulate(test):
     )
 
 
-def run_case(test):
-    """Run one engine_tb test with the lane twins on where they apply. A
-    lane-twin case and the engine case of the same test need the same
-    simulation, so the first of the two in a session runs it and the other
-    takes its outcome from a record under a lock. Only a finished simulation
-    is recorded, so a build error is met again by the second test."""
-    CASE_RECORDS.mkdir(parents=True, exist_ok=True)
-    with open(CASE_RECORDS / f"{test}.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        record = CASE_RECORDS / f"{test}.json"
-        outcome = json.loads(record.read_text()) if record.is_file() else {}
-        if outcome.get("session") != SESSION:
-            try:
-                outcome = {"ran": simulate(test), "failure": None}
-            except AssertionError as error:
-                outcome = {"ran": 0, "failure": str(error)}
-            outcome["session"] = SESSION
-            record.write_text(json.dumps(outcome) + "\n")
-    assert outcome["failure"] is None, outcome["failure"]
-    return outcome["ran"]
-
-
 # Each test runs in its own simulation, so that pytest-xdist spreads the long
 # command tests over the workers
 def cases():
@@ -137,7 +107,7 @@ def cases():
 
 @pytest.mark.parametrize("tests", list(cases()))
 def test_engine(tests):
-    ran = sum(run_case(test) for test in tests)
+    ran = sum(simulate(test) for test in tests)
     assert ran == len(tests), f"{ran} of {len(tests)} tests ran"
 
 

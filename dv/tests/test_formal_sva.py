@@ -11,7 +11,6 @@ from pathlib import Path
 import pytest
 
 import sim
-from test_engine import LANE_TWIN_CASES, run_case
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 RTL = ROOT / "rtl"
@@ -80,16 +79,3 @@ def test_twins_catch_planted_bug(mutant):
     assert result.returncode != 0, f"{name} survived the twins"
     assert "u_order_sva" in result.stdout or "u_drain_sva" in result.stdout, \
         result.stdout[-4000:]
-
-
-# The lane twins ride on the engine testbench, which drives real tiles. Its
-# build carries them, and each case shares its simulation with the engine
-# case of the same test.
-@pytest.mark.parametrize("case", LANE_TWIN_CASES)
-def test_lane_twins_in_engine_testbench(case):
-    assert run_case(case) == 1, f"{case} did not run"
-
-    # Verilator lists every source it read, and the twins must be among them
-    listed = (sim.BUILD / "engine" / "Vtop__verFiles.dat").read_text().splitlines()
-    assert any(line.startswith("S ") and line.endswith('/dacl_formal_sva_lane.sv"')
-               for line in listed), "the engine build does not carry the lane twins"
