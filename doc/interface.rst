@@ -537,7 +537,11 @@ been written.
 With ``ERR_INJECT[1]`` (``DATA``) set, the mask inverts the low data bits of
 the word instead of its check bits. For the port boundaries and the TCAM,
 the word that an injection reaches and the bits the mask covers are given
-in the following table. Mask bits beyond the listed range are ignored.
+in the following table. Mask bits beyond the listed range are ignored. A
+boundary injection takes whichever of its writes comes first. The resync
+writes the count word whether or not it was written since the last resync,
+so an injection there leaves a poisoned record with its written flag clear,
+which the repair restores from the active bank.
 
 .. list-table::
    :header-rows: 1
@@ -555,6 +559,16 @@ in the following table. Mask bits beyond the listed range are ignored.
    * - Port boundaries
      - Boundary removal
      - The count of the list (7 data, 5 check bits)
+     - Mask [4:0] to check [4:0]
+     - Mask [6:0] to count [6:0]
+   * - Port boundaries
+     - Restore boundary
+     - The restored boundary, or the count for position 127
+     - As for an insert, or for the count as for a removal
+     - As for an insert, or for the count as for a removal
+   * - Port boundaries
+     - Resync
+     - The count of the source-port list in the shadow bank
      - Mask [4:0] to check [4:0]
      - Mask [6:0] to count [6:0]
    * - TCAM entries
@@ -810,8 +824,8 @@ Word 0 of every command is laid out as in the following table.
    * - 4
      - ``IPV6``: rule family of an insert
    * - 5
-     - ``FIELD_DST``: boundary commands act on the destination port field
-       (0 selects the source port field)
+     - ``FIELD_DST``: boundary commands, restore boundary included, act on
+       the destination port field (0 selects the source port field)
    * - 15:6
      - Reserved, zero
    * - 27:16
@@ -852,6 +866,9 @@ following table.
    * - 8
      - Read and clear counters
      - 0
+   * - 9
+     - Restore boundary
+     - 0, 1 ([15:0] boundary value, [22:16] position)
 
 Any other opcode completes with ``MALFORMED``.
 
@@ -939,7 +956,8 @@ both copies therefore still refuses the command with ``UNCORRECTABLE``.
   bank holds in the slot keeps counting into its own generation until the
   commit's drain ends.
 * **Insert, TCAM rule** (rule ID ``3072`` to ``3072 + TcamEntries - 1``).
-  ``MALFORMED`` as above. ``SLOT_OCCUPIED`` when the entry is valid in the
+  ``MALFORMED`` as above. ``UNCORRECTABLE`` when the entry's bits are
+  poisoned in either bank. ``SLOT_OCCUPIED`` when the entry is valid in the
   shadow bank. ``TCAM_ENTRY_BUSY`` when it is valid in the active bank only
   (deleted but not yet committed and resynchronized). Otherwise ``DONE``.
   Replacing a TCAM rule within one batch therefore needs a free entry: the
@@ -954,8 +972,12 @@ both copies therefore still refuses the command with ``UNCORRECTABLE``.
   later delete of the stale slot continues the purge in the same way. An
   uncorrectable read before any vector is changed leaves the tables as they
   were and the slot stale, returns ``DONE_STALE`` and raises
-  ``IRQ_STATUS.UNCORRECTABLE``. A TCAM delete returns ``DONE``.
-* **Modify action.** Rule 4095 sets the default action of the shadow bank.
+  ``IRQ_STATUS.UNCORRECTABLE``. A TCAM delete returns ``DONE`` and writes
+  the entry's shadow bits invalid, also when they are poisoned in either
+  bank.
+* **Modify action.** Rule 4095 sets the default action of the shadow bank,
+  whatever the word held, so it also clears a poisoned default action.
+  ``UNCORRECTABLE`` for a TCAM rule whose bits are poisoned in either bank.
   Any other rule must be live in the shadow bank, else ``SLOT_EMPTY``. The
   new action is visible from the next commit.
 * **Add boundary.** ``MALFORMED`` for value 0. ``UNCORRECTABLE`` when a
@@ -966,10 +988,33 @@ both copies therefore still refuses the command with ``UNCORRECTABLE``.
   uncorrectable. ``BOUNDARY_ABSENT``. ``BOUNDARY_IN_USE`` when any
   tile's shadow rules treat the two intervals beside the boundary
   differently. Otherwise ``DONE``.
+* **Restore boundary.** Rewrites one poisoned record of the shadow list of
+  the field. Positions 0 to 126 name a boundary, and position 127 names the
+  count, whose value is then given in bits 6:0 of word 1.
+  ``MALFORMED`` when word 1 bits 31:23 are not zero, or for position 127
+  when the value is above 127. ``BOUNDARY_PRESENT`` when the record at
+  the position is not marked known-uncorrectable. ``UNCORRECTABLE`` when a
+  record that the order check below reads has odd parity without a mark.
+  ``OUT_OF_ORDER`` when the value would break the order of the list, judged
+  against the neighbouring records that are not marked:
+
+  * a boundary value ``v`` at position ``p`` must be above the boundary at
+    ``p - 1``, which must not be zero, and below the boundary at ``p + 1``
+    unless that is zero. ``v = 0`` is accepted only when the boundary at
+    ``p + 1`` is zero, and at ``p = 0`` only the upper check applies.
+  * a count ``n`` needs every boundary record intact, the boundary at
+    ``n - 1`` nonzero (for ``n > 0``) and the boundary at ``n`` zero (for
+    ``n < 127``).
+
+  Otherwise ``DONE``: the record is written with fresh check bits, its mark
+  is cleared, and no chunk table is changed. The restored value becomes live
+  with the next commit. No tile profile is checked.
 * **Assign profile.** The profile codes are 0 (disabled), 1 (IPv4) and 2
   (IPv6). The tile is ``rule_id / 256``. ``MALFORMED`` when the
   tile does not exist or the profile is 3. ``UNCORRECTABLE`` for a
-  single-tile command when the tile's shadow profile is uncorrectable.
+  single-tile command when the tile's shadow profile is uncorrectable and
+  the tile belongs to a gang (``NumTiles`` of 3 or more). A whole-gang
+  command rewrites every profile of the gang, uncorrectable or not.
   ``GANG_NOT_ALIGNED`` when the
   profile is IPv6 without the whole-gang bit, when the whole-gang bit is set
   and the tile is not a multiple of 3 or its gang does not exist, or when a
@@ -1016,6 +1061,51 @@ otherwise. Cleaning a vector moves every shadow entry that points at it to
 the vector equal to it with bit ``s`` cleared, an existing one if one is
 equal, else a new ID. The slot is then stale and the completion is
 ``DONE_STALE``.
+
+7.4 Poisoned flop records
+-------------------------
+
+A flop record found uncorrectable is restored from the other bank when it
+was not written since the last resync, within the repair window of its
+table, and needs no command. Otherwise it is marked known-uncorrectable and
+stays so until the engine writes it. The headers that get the error result
+from a marked record, and the commands that clear it, are given in the
+following table. A command that writes the shadow bank takes effect in the
+active bank with the next commit, whose resync copies the record into the
+other bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Record
+     - Headers with the error result
+     - Commands that clear it
+   * - Boundary or count, shadow bank
+     - None until it is committed
+     - Restore boundary with the lost value
+   * - Boundary or count, active bank
+     - Every IPv4 and IPv6 header of the active bank
+     - Restore boundary in the shadow bank (after the resync has copied the
+       mark there), then commit
+   * - TCAM bank bits
+     - Every IPv4 and IPv6 header of that bank
+     - Delete of the entry, then commit if the active bank is poisoned
+   * - TCAM content
+     - Every IPv4 and IPv6 header of a bank in which the entry is valid
+     - Delete and commit end the error results, and an insert into the
+       entry after the resync rewrites the content
+   * - Tile profile
+     - Every header of that bank
+     - Assign profile naming the whole gang (a single tile below three
+       tiles), then commit
+   * - Default action
+     - Every header of that bank
+     - Modify action of rule 4095, then commit
+
+A record poisoned in the active bank and not written since the last resync
+is restored from the shadow bank without a command, and one in the shadow
+bank likewise from the active bank.
 
 8 Completions
 =============
@@ -1095,6 +1185,8 @@ The status codes are listed in the following table.
      - ``UNCORRECTABLE``
    * - 14
      - ``MALFORMED``
+   * - 15
+     - ``OUT_OF_ORDER``
 
 9 Concurrent Requests
 =====================

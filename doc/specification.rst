@@ -310,6 +310,43 @@ sweep pass. The repair and the sweep are suspended from the resync pulse
 until every resync has ended, and a write-back is dropped when the engine
 writes the record between the master read and the write-back.
 
+The other flop tables (TCAM entries, port boundaries, tile profiles and the
+default action) have no master copy. Their versioned records are backed up
+by the other bank instead. Every versioned record has a written flag, set
+when the engine writes the record in the shadow bank and cleared by the
+resync. While the flag is clear both banks hold the same value. The
+records and flags are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Versioned record
+     - Written flag
+   * - Port boundaries
+     - Each boundary and the count of a field
+     - One per field and record
+   * - TCAM entries
+     - Valid, action column and counter generation of an entry
+     - One per entry
+   * - Tile profiles
+     - Profile word of a tile
+     - One per tile
+   * - Default action
+     - Default action word
+     - One
+
+A record that the repair port or the scrubber finds uncorrectable is
+restored from the same record of the other bank when its written flag is
+clear and that record decodes, corrected if it holds a single-bit error.
+The restore takes the same time as the correction of a single-bit upset.
+Otherwise the record is marked known-uncorrectable. The repair port skips
+marked records, so one poisoned record never delays the repair of another
+record of the same table. A header that depends on a marked record gets the
+error result. The mark is cleared by the next engine write of the record.
+The TCAM content is not versioned and is marked in the same way, but never
+restored.
+
 5 Epochs and Commit
 ===================
 
@@ -341,10 +378,10 @@ following table.
      - None
    * - TCAM entries
      - Per-bank valid, action column and counter generation
-     - Per-bank bits copied
+     - Per-bank bits of every entry written since the last resync copied
    * - Boundaries, tile profiles, default action
      - Two banks
-     - Copied
+     - Every record written since the last resync copied
 
 5.2 Commit
 ----------
@@ -355,7 +392,12 @@ increments the epoch between two header acceptances. A header accepted in
 the cycle of the flip belongs to the old epoch. The controller counts the
 headers of each bank in flight, from acceptance to the result handshake,
 and output stalls extend the drain. When the old bank's count reaches zero
-the flop tables copy their active bank into the shadow bank, and the engine
+the flop tables copy into the shadow bank every active record whose written
+flag is set, with its known-uncorrectable mark, and clear every written
+flag. A record whose flag is clear is left as it is, so the resync never
+copies a poisoned record over a clean one. A record written since the last
+resync and poisoned in the active bank is copied with its mark, because
+the shadow bank holds an older value that must not come back. The engine
 copies the chunk tables and reference counts in 128 cycles. The engine
 starts no command until the copy has ended, so lookups are never stalled by
 a commit and a second commit simply waits. Without output stall a commit's
@@ -492,7 +534,20 @@ tables of every tile whose shadow profile is not disabled by one interval.
 A split duplicates the entry of the split interval. A removal is refused
 while any tile holds different IDs on the two sides. An insert's port range
 is translated against the shadow boundaries and refused unless both ends
-fall on boundaries.
+fall on boundaries. An add or a remove writes every record of the list from
+its position upward, and the count, so it sets their written flags.
+
+A header depends on every boundary record and the count of its bank, for
+both port fields, and gets the error result while any of them has odd
+parity or is marked. An add, a remove or a range translation needs every
+record of the shadow list of its field intact and returns
+``UNCORRECTABLE`` otherwise. A poisoned boundary record of the shadow bank
+is rewritten by a restore boundary command, which carries the lost value
+and its position and writes only that record. The engine refuses a value
+that would break the order of the list (nonzero boundaries in strictly
+rising order, followed by zeros). A record poisoned in both banks is
+restored in the shadow bank and becomes live with the next commit, whose
+resync copies it into the other bank.
 
 A profile command names one tile for IPv4 or disabled, or a whole aligned
 gang for IPv6, IPv4 or disabled. A command that would leave part of an IPv6
@@ -507,16 +562,20 @@ and every use decodes it in full. An uncorrectable profile word raises
 gets the error result. A command that needs the shadow profile of such a
 tile, or a boundary command while any shadow profile is uncorrectable,
 returns ``UNCORRECTABLE``. A single-bit error stays in the word until the
-scrubber's profile step of that bank writes it back corrected. A profile
-command writes the word afresh. A resync copies each active word, a
-single-bit error corrected and an uncorrectable word as it is.
+scrubber's profile step of that bank writes it back corrected. That step
+restores an uncorrectable word from the other bank when the tile's written
+flag is clear. A profile command writes the word afresh. An uncorrectable
+shadow profile of a tile in a gang is rewritten by a whole-gang profile
+command, because a single-tile command is refused for it. With fewer than
+three tiles a single-tile command rewrites it.
 
 Modify action writes the free action column and the shadow record. Rule
 4095 names the default action, which is held per bank in flops with SECDED
-check bits and decoded in full on every use. A single-bit error stays in the
-word until the scrubber's default step of that bank writes it back
-corrected. A resync copies a single-bit default word corrected, and an
-uncorrectable one as it is.
+check bits and decoded in full on every use. A single-bit error stays in
+the word until the scrubber's default step of that bank writes it back
+corrected, and that step restores an uncorrectable word from the other
+bank when the written flag is clear. Modify action of rule 4095 writes the
+shadow default afresh whatever it held.
 
 6.6 TCAM
 --------
@@ -528,24 +587,31 @@ in one batch therefore needs one free entry: the new rule is inserted there
 and the old one deleted.
 
 The content of an entry and the bits of each bank are three records with
-their own SECDED check bits. An IPv4 or IPv6 header depends on the content
-of every entry and on the bits of its own bank of every entry, whatever
-their valid and family bits say. When any of these records has odd parity
-in the cycle the header is matched, or is poisoned, the header gets the
-error result.
+their own SECDED check bits. An IPv4 or IPv6 header depends on the bits of
+its own bank of every entry, whatever their valid and family bits say, and
+on the content of every entry valid in its bank. When any of these records
+has odd parity in the cycle the header is matched, or is marked, the header
+gets the error result. Poisoned content of an entry that is invalid in the
+header's bank does not affect the header.
 
 The TCAM's repair port decodes one entry (all three records) every four
-cycles, taking an entry with a bad record first and otherwise the next
-entry of the sweep. A single-bit upset that appears in cycle ``t`` is
-corrected by the start of cycle ``t + 8`` when no other entry is bad and no
-resync is running. The sweep reaches every entry once per ``4 x
-TcamEntries`` cycles (256 at 64 entries), so an even-weight upset is
-poisoned within ``4 x TcamEntries + 4`` cycles. A poisoned content record
-stays poisoned until the engine writes the entry's content, which it does
-for an insert into the entry once the entry is invalid in both banks. Poisoned
-bank bits are reported to the engine as an uncorrectable read, so commands
-on that entry return ``UNCORRECTABLE``, until a resync copies the bits of
-the other bank over them.
+cycles, taking an entry with a bad record that is not marked first and
+otherwise the next entry of the sweep. A single-bit upset that appears in
+cycle ``t`` is corrected by the start of cycle ``t + 8`` when no other entry
+is bad and no resync is running. Bank bits that are uncorrectable and not
+written since the last resync are restored from the other bank in the same
+time. The sweep reaches every entry once per ``4 x TcamEntries`` cycles (256
+at 64 entries), so an even-weight upset is found within ``4 x TcamEntries +
+4`` cycles.
+
+A poisoned record is cleared by commands as follows. Poisoned bank bits of
+the shadow bank are rewritten by a delete of the entry, which writes them
+invalid whatever they held. An insert or a modify action on an entry whose
+bits are poisoned in either bank returns ``UNCORRECTABLE``. Poisoned
+content of a live entry is cleared by a delete, a commit and, after the
+resync, an insert into the entry, which writes the content afresh. The
+error results end with the commit's drain, when no header of the bank in
+which the entry was valid is left.
 
 7 Counters
 ==========
