@@ -438,7 +438,8 @@ with the word of IDs 0 and 1. For the tile profiles (11) the mask reaches check
 bits 3:0 of the profile word, and with the data bit set it reaches the two
 profile bits (bits 1:0). A profile command and a resync write several
 profile words in one cycle, and only the lowest tile written takes the
-flip. Only a word written by the update engine takes the flip. The error address of a tile table holds the tile in bits 15:12 and
+flip. A resync writes every profile word, so tile 0 takes it, and the word
+then counts as not written since the resync. Only a word written by the update engine takes the flip. The error address of a tile table holds the tile in bits 15:12 and
 the chunk in bits 11:8. Bits 7:0 hold the chunk value for table 0, the word
 for table 1 (bit 7 zero) and the vector ID for table 2 (bits 7:6 zero). The
 error address of the lane metadata is the lane, ``13 (t mod 3) + c`` for
@@ -516,8 +517,9 @@ the log address. The word is not rewritten by itself and keeps a single-bit
 error until the scrubber corrects it (section 6.3). A header that uses a
 default action with an uncorrectable error gets the error flag, and its
 action field holds the stored word unchanged. A resync copies a single-bit
-default word corrected, and an uncorrectable one as it is, without logging
-the copy.
+default word corrected. An uncorrectable word is copied as it is, without
+logging the copy, only when it was written since the last resync, and
+otherwise the shadow word is kept.
 
 For the slot records (tables 4 and 12) the tile field of ``ERR_INJECT``
 selects the tile, and the injection applies to the next record the engine
@@ -685,9 +687,12 @@ bank 1) read every profile word of their bank. A single-bit word is written
 back corrected in the cycle of that read, and the correction is dropped
 when the engine writes the word in the same cycle. Each step adds its
 single-bit words to the low half of ``SCRUB_ERRORS`` and its uncorrectable
-words to the high half, without logging them a second time. A resync
-copies a single-bit word of the active bank corrected, and an
-uncorrectable one as it is.
+words to the high half, without logging them a second time. An
+uncorrectable word whose tile was not written since the last resync is
+restored in the step from the same tile of the other bank when that word
+decodes. A resync copies a single-bit word of the active bank corrected.
+An uncorrectable one is copied as it is only when its tile was written
+since the last resync, and otherwise the shadow word is kept.
 
 Setting ``SCRUB_CONTROL.ENABLE`` starts a pass after initialization. Each
 walk takes one step at a time. After a step it waits ``INTERVAL`` cycles
@@ -724,8 +729,10 @@ the correction is dropped when the engine or a resync writes that bank in
 the same cycle. The step reports a single-bit word as corrected and an
 uncorrectable word as uncorrectable, so both are counted in
 ``SCRUB_ERRORS``. Both were logged when they appeared and are not logged
-again. An uncorrectable default is left as it is and is counted again at
-every step of its bank until it is written.
+again. An uncorrectable default that was not written since the last resync
+is restored in the step from the other bank when that word decodes.
+Otherwise it is left as it is and is counted again at every step of its
+bank until it is written.
 
 6.4 Lane metadata rebuild
 -------------------------
@@ -1105,7 +1112,11 @@ other bank.
 
 A record poisoned in the active bank and not written since the last resync
 is restored from the shadow bank without a command, and one in the shadow
-bank likewise from the active bank.
+bank likewise from the active bank. A boundary or TCAM record restored by
+the repair port is logged and counted as a corrected error, with the
+address of the restored bank. A profile or default word is logged as
+uncorrectable when the error appears, and its scrub step, which restores
+it, counts it as an uncorrectable error in ``ERR_COUNTS``.
 
 8 Completions
 =============
