@@ -121,7 +121,8 @@ package dacl_pkg;
     OP_REMOVE_BOUNDARY = 4'd5,
     OP_ASSIGN_PROFILE = 4'd6,
     OP_COMMIT         = 4'd7,
-    OP_READ_COUNTERS  = 4'd8
+    OP_READ_COUNTERS  = 4'd8,
+    OP_RESTORE_BOUNDARY = 4'd9
   } opcode_e;
 
   typedef enum logic [4:0] {
@@ -139,7 +140,8 @@ package dacl_pkg;
     ST_GANG_NOT_ALIGNED = 5'd11,
     ST_TCAM_ENTRY_BUSY  = 5'd12,
     ST_UNCORRECTABLE    = 5'd13,
-    ST_MALFORMED        = 5'd14
+    ST_MALFORMED        = 5'd14,
+    ST_OUT_OF_ORDER     = 5'd15
   } status_e;
 
   typedef enum logic [1:0] {
@@ -149,11 +151,12 @@ package dacl_pkg;
     VEC_WRITE    = 2'd3
   } vec_op_e;
 
-  typedef enum logic [1:0] {
-    BOUND_TRANSLATE = 2'd0,
-    BOUND_PROBE     = 2'd1,
-    BOUND_INSERT    = 2'd2,
-    BOUND_REMOVE    = 2'd3
+  typedef enum logic [2:0] {
+    BOUND_TRANSLATE = 3'd0,
+    BOUND_PROBE     = 3'd1,
+    BOUND_INSERT    = 3'd2,
+    BOUND_REMOVE    = 3'd3,
+    BOUND_RESTORE   = 3'd4
   } bound_op_e;
 
   typedef enum logic [1:0] {
@@ -389,7 +392,9 @@ package dacl_pkg;
   // TRANSLATE: lo_index and hi_index of [value, value_hi] against the shadow
   // boundaries and whether both ends fall on boundaries. PROBE, INSERT and
   // REMOVE: present, full, and position, the count of shadow boundaries
-  // below value.
+  // below value. RESTORE takes the position in value_hi and answers present
+  // when that record carries no known-uncorrectable mark, and on_boundaries
+  // when the value keeps the list in order.
   typedef struct packed {
     logic                   valid;
     logic                   on_boundaries;

@@ -17,6 +17,8 @@ module dacl_port_bounds
     output logic [Banks-1:0][Fields-1:0][  Boundaries-1:0][PortW-1:0] bounds_range_values,
     output logic [Banks-1:0][Fields-1:0][BoundaryIdxW-1:0]            bounds_range_counts,
     output logic [Banks-1:0][Fields-1:0]                              bounds_range_error,
+    output logic [Banks-1:0][Fields-1:0][    Boundaries:0]            bounds_range_odd,
+    output logic [Banks-1:0][Fields-1:0][    Boundaries:0]            bounds_range_marked,
 
     // Shared list port
     input  logic                               range_bounds_engine_valid,
@@ -27,6 +29,7 @@ module dacl_port_bounds
     // Edit, applied in the cycle after the engine request
     input logic                    range_bounds_edit_valid,
     input logic                    range_bounds_edit_insert,
+    input logic                    range_bounds_edit_restore,
     input logic                    range_bounds_edit_bank,
     input logic                    range_bounds_edit_field,
     input logic [BoundaryIdxW-1:0] range_bounds_edit_position,
@@ -34,6 +37,10 @@ module dacl_port_bounds
     input logic [ BoundCheckW-1:0] range_bounds_edit_check,
     input logic [BoundaryIdxW-1:0] range_bounds_edit_count,
     input logic [ CountCheckW-1:0] range_bounds_edit_count_check,
+
+    // Flip taken by the source-port count word of a resync
+    input logic [BoundaryIdxW-1:0] range_bounds_resync_flip_count,
+    input logic [ CountCheckW-1:0] range_bounds_resync_flip_check,
 
     input logic epoch_unit_resync,
     input logic epoch_unit_resync_busy,
@@ -65,15 +72,17 @@ module dacl_port_bounds
   // ==========================================================================
 
   // Records 0 to 126 of a list are its boundaries and record 127 its count
-  bound_list_t [Banks-1:0][Fields-1:0]                   bound_value_q;
-  check_list_t [Banks-1:0][Fields-1:0]                   bound_check_q;
-  logic        [Banks-1:0][Fields-1:0][BoundaryIdxW-1:0] bound_count_q;
-  logic        [Banks-1:0][Fields-1:0][ CountCheckW-1:0] count_check_q;
-  record_vec_t [Banks-1:0][Fields-1:0]                   record_odd;
-  record_vec_t [Banks-1:0][Fields-1:0]                   record_bad_q;
-  record_vec_t [Banks-1:0][Fields-1:0]                   record_poisoned_q;
-  logic        [Banks-1:0][Fields-1:0]                   list_error;
-  logic        [Banks-1:0][Fields-1:0]                   list_written;
+  bound_list_t [ Banks-1:0][Fields-1:0]                   bound_value_q;
+  check_list_t [ Banks-1:0][Fields-1:0]                   bound_check_q;
+  logic        [ Banks-1:0][Fields-1:0][BoundaryIdxW-1:0] bound_count_q;
+  logic        [ Banks-1:0][Fields-1:0][ CountCheckW-1:0] count_check_q;
+  record_vec_t [ Banks-1:0][Fields-1:0]                   record_odd;
+  record_vec_t [ Banks-1:0][Fields-1:0]                   record_bad_q;
+  record_vec_t [ Banks-1:0][Fields-1:0]                   record_poisoned_q;
+  logic        [ Banks-1:0][Fields-1:0]                   list_error;
+  logic        [ Banks-1:0][Fields-1:0]                   list_written;
+  logic        [Fields-1:0]                               pair_written;
+  record_vec_t [Fields-1:0]                               written_q;
 
   // Parity of every record, and the lists a lookup or an edit must not trust
   always_comb begin
@@ -100,6 +109,12 @@ module dacl_port_bounds
   assign bounds_range_values = bound_value_q;
   assign bounds_range_counts = bound_count_q;
   assign bounds_range_error  = list_error;
+  assign bounds_range_odd    = record_odd;
+  assign bounds_range_marked = record_poisoned_q;
+
+  for (genvar f = 0; f < Fields; f++) begin : g_pair_written
+    assign pair_written[f] = list_written[0][f] || list_written[1][f];
+  end
 
   // ==========================================================================
   // List port
@@ -213,20 +228,32 @@ module dacl_port_bounds
     end
   end
 
-  // Read (s1)
+  // Read (s1). The same record of the other bank is read beside it, so
+  // that an unwritten record can be restored from there.
   logic [      PortW-1:0] read_value;
   logic [BoundCheckW-1:0] read_check;
+  logic [      PortW-1:0] read_other_value;
+  logic [BoundCheckW-1:0] read_other_check;
+  logic                   read_other_marked;
   logic                   read_is_count;
+  logic                   read_other_bank;
 
   assign read_is_count = read_addr_q.entry == BoundaryIdxW'(CountRecord);
+  assign read_other_bank = !read_addr_q.bank;
+  assign read_other_marked =
+      record_poisoned_q[read_other_bank][read_addr_q.field][read_addr_q.entry];
 
   always_comb begin
     if (read_is_count) begin
-      read_value = PortW'(port_count);
-      read_check = BoundCheckW'(port_count_check);
+      read_value       = PortW'(port_count);
+      read_check       = BoundCheckW'(port_count_check);
+      read_other_value = PortW'(bound_count_q[read_other_bank][read_addr_q.field]);
+      read_other_check = BoundCheckW'(count_check_q[read_other_bank][read_addr_q.field]);
     end else begin
-      read_value = port_values[read_addr_q.entry];
-      read_check = port_checks[read_addr_q.entry];
+      read_value       = port_values[read_addr_q.entry];
+      read_check       = port_checks[read_addr_q.entry];
+      read_other_value = bound_value_q[read_other_bank][read_addr_q.field][read_addr_q.entry];
+      read_other_check = bound_check_q[read_other_bank][read_addr_q.field][read_addr_q.entry];
     end
   end
 
@@ -236,32 +263,42 @@ module dacl_port_bounds
   logic                           check_stale_q;
   logic         [      PortW-1:0] check_value_q;
   logic         [BoundCheckW-1:0] check_check_q;
+  logic         [      PortW-1:0] check_other_value_q;
+  logic         [BoundCheckW-1:0] check_other_check_q;
+  logic                           check_other_marked_q;
   logic                           read_stale;
   logic                           write_back;
   record_addr_t                   write_addr;
 
-  // A read that lost the list port, or in a cycle that writes its list or
-  // its record by the previous write-back, has seen a word that is wrong or
-  // about to change
-  assign read_stale = port_taken || list_written[read_addr_q.bank][read_addr_q.field] ||
-                      (write_back && write_addr == read_addr_q) || epoch_unit_resync_busy;
+  // A read that lost the list port, or in a cycle that writes either bank of
+  // its list or its record in either bank by the previous write-back, has
+  // seen a word that is wrong or about to change
+  assign read_stale = port_taken || pair_written[read_addr_q.field] ||
+                      (write_back && write_addr.field == read_addr_q.field &&
+                       write_addr.entry == read_addr_q.entry) || epoch_unit_resync_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_valid_q    <= 1'b0;
-      check_addr_q     <= '0;
-      check_is_count_q <= 1'b0;
-      check_stale_q    <= 1'b0;
-      check_value_q    <= '0;
-      check_check_q    <= '0;
+      check_valid_q        <= 1'b0;
+      check_addr_q         <= '0;
+      check_is_count_q     <= 1'b0;
+      check_stale_q        <= 1'b0;
+      check_value_q        <= '0;
+      check_check_q        <= '0;
+      check_other_value_q  <= '0;
+      check_other_check_q  <= '0;
+      check_other_marked_q <= 1'b0;
     end else begin
       check_valid_q <= read_valid_q;
       if (read_valid_q) begin
-        check_addr_q     <= read_addr_q;
-        check_is_count_q <= read_is_count;
-        check_stale_q    <= read_stale;
-        check_value_q    <= read_value;
-        check_check_q    <= read_check;
+        check_addr_q         <= read_addr_q;
+        check_is_count_q     <= read_is_count;
+        check_stale_q        <= read_stale;
+        check_value_q        <= read_value;
+        check_check_q        <= read_check;
+        check_other_value_q  <= read_other_value;
+        check_other_check_q  <= read_other_check;
+        check_other_marked_q <= read_other_marked;
       end
     end
   end
@@ -280,6 +317,16 @@ module dacl_port_bounds
   logic                    check_stale;
   logic                    poison;
   logic                    poisoned_before;
+  logic [       PortW-1:0] other_fixed_value;
+  logic                    other_value_single;
+  logic                    other_value_double;
+  logic [BoundaryIdxW-1:0] other_fixed_count;
+  logic                    other_count_single;
+  logic                    other_count_double;
+  logic                    other_double;
+  logic                    restore;
+  logic [       PortW-1:0] repair_value;
+  logic [BoundaryIdxW-1:0] repair_count;
 
   dacl_secded_dec #(
       .DataW(PortW)
@@ -301,31 +348,64 @@ module dacl_port_bounds
       .double_error  (count_double)
   );
 
+  dacl_secded_dec #(
+      .DataW(PortW)
+  ) u_other_value_dec (
+      .data          (check_other_value_q),
+      .check         (check_other_check_q),
+      .data_corrected(other_fixed_value),
+      .single_error  (other_value_single),
+      .double_error  (other_value_double)
+  );
+
+  dacl_secded_dec #(
+      .DataW(BoundaryIdxW)
+  ) u_other_count_dec (
+      .data          (check_other_value_q[BoundaryIdxW-1:0]),
+      .check         (check_other_check_q[CountCheckW-1:0]),
+      .data_corrected(other_fixed_count),
+      .single_error  (other_count_single),
+      .double_error  (other_count_double)
+  );
+
+  assign repair_value = restore ? other_fixed_value : fixed_value;
+  assign repair_count = restore ? other_fixed_count : fixed_count;
+
   dacl_secded_enc #(
       .DataW(PortW)
   ) u_value_enc (
-      .data (fixed_value),
+      .data (repair_value),
       .check(fixed_value_check)
   );
 
   dacl_secded_enc #(
       .DataW(BoundaryIdxW)
   ) u_fixed_count_enc (
-      .data (fixed_count),
+      .data (repair_count),
       .check(fixed_count_check)
   );
 
   logic unused_count_high;
   assign unused_count_high = ^{check_value_q[PortW-1:BoundaryIdxW],
-                               check_check_q[BoundCheckW-1:CountCheckW]};
+                               check_check_q[BoundCheckW-1:CountCheckW],
+                               check_other_value_q[PortW-1:BoundaryIdxW],
+                               check_other_check_q[BoundCheckW-1:CountCheckW],
+                               other_value_single, other_count_single};
 
   assign check_single = check_is_count_q ? count_single : value_single;
   assign check_double = check_is_count_q ? count_double : value_double;
+  assign other_double = check_is_count_q ? other_count_double : other_value_double;
   // An edit takes the shared write data, so it drops any write-back
-  assign check_stale = check_stale_q || list_written[check_addr_q.bank][check_addr_q.field] ||
+  assign check_stale = check_stale_q || pair_written[check_addr_q.field] ||
                        edit_apply || epoch_unit_resync_busy;
-  assign write_back = check_valid_q && check_single && !check_stale;
-  assign poison = check_valid_q && check_double && !check_stale;
+
+  // Both banks hold the same value while the record is unwritten, so an
+  // uncorrectable record takes the other bank's word when that one decodes
+  assign restore = check_valid_q && check_double && !check_stale &&
+                   !written_q[check_addr_q.field][check_addr_q.entry] &&
+                   !other_double && !check_other_marked_q;
+  assign write_back = check_valid_q && (check_single || restore) && !check_stale;
+  assign poison = check_valid_q && check_double && !restore && !check_stale;
   assign write_addr = check_addr_q;
   assign poisoned_before =
       record_poisoned_q[check_addr_q.bank][check_addr_q.field][check_addr_q.entry];
@@ -360,8 +440,12 @@ module dacl_port_bounds
     for (int unsigned i = 0; i < Boundaries; i++) begin
       if (!edit_apply) begin
         entry_write[i] = write_back && write_addr.entry == BoundaryIdxW'(i);
-        write_value[i] = fixed_value;
+        write_value[i] = repair_value;
         write_check[i] = fixed_value_check;
+      end else if (range_bounds_edit_restore) begin
+        entry_write[i] = BoundaryIdxW'(i) == range_bounds_edit_position;
+        write_value[i] = range_bounds_edit_value;
+        write_check[i] = range_bounds_edit_check;
       end else begin
         entry_write[i] = BoundaryIdxW'(i) >= range_bounds_edit_position;
         if (!range_bounds_edit_insert) begin
@@ -376,22 +460,51 @@ module dacl_port_bounds
         end
       end
     end
-    count_write = edit_apply || (write_back && write_addr.entry == BoundaryIdxW'(CountRecord));
-    write_count = edit_apply ? range_bounds_edit_count : fixed_count;
+    count_write = edit_apply ? (!range_bounds_edit_restore ||
+                                range_bounds_edit_position == BoundaryIdxW'(CountRecord)) :
+                               (write_back && write_addr.entry == BoundaryIdxW'(CountRecord));
+    write_count = edit_apply ? range_bounds_edit_count : repair_count;
     write_count_check = edit_apply ? range_bounds_edit_count_check : fixed_count_check;
   end
 
-  // A resync copies the active bank into the shadow bank. Otherwise the
+  // A resync copies every record written since the previous resync from
+  // the active bank into the shadow bank, with its mark. Otherwise the
   // shared write data goes to the list of the edit or the write-back, which
   // never coincide.
+  record_vec_t [Fields-1:0] edit_records;
+
+  always_comb begin
+    for (int unsigned f = 0; f < Fields; f++) begin
+      edit_records[f] = '0;
+      if (edit_apply && range_bounds_edit_field == 1'(f)) begin
+        edit_records[f] = {count_write, entry_write};
+      end
+    end
+  end
+
+  // Written flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (epoch_unit_resync) begin
+      written_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < Fields; f++) begin
+        written_q[f] <= written_q[f] | edit_records[f];
+      end
+    end
+  end
+
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar f = 0; f < Fields; f++) begin : g_field
       localparam int unsigned Other = Banks - 1 - b;
+      localparam bit FlipCount = f == 0;
 
-      logic list_resync;
-      logic list_edit;
-      logic list_target;
-      logic list_poison;
+      logic        list_resync;
+      logic        list_edit;
+      logic        list_target;
+      logic        list_poison;
+      record_vec_t resync_copy;
 
       assign list_resync = epoch_unit_resync && shadow_bank == 1'(b);
       assign list_edit = edit_apply && range_bounds_edit_bank == 1'(b) && range_bounds_edit_field == 1'(f);
@@ -399,38 +512,58 @@ module dacl_port_bounds
                            write_back && write_addr.bank == 1'(b) && write_addr.field == 1'(f);
       assign list_poison = poison && write_addr.bank == 1'(b) && write_addr.field == 1'(f);
       assign list_written[b][f] = list_resync || list_edit;
+      assign resync_copy = {Records{list_resync}} & written_q[f];
 
-      // Count word
+      // Count word. The source-port count is written by every resync, from
+      // the other bank only when it was edited, so that an armed injection
+      // can reach an unwritten record.
       logic                    count_en;
       logic [BoundaryIdxW-1:0] count_word_q;
       logic [ CountCheckW-1:0] count_word_check_q;
+      logic [BoundaryIdxW-1:0] count_resync;
+      logic [ CountCheckW-1:0] count_resync_check;
 
-      assign count_en = list_resync || (list_target && count_write);
+      always_comb begin
+        count_resync = resync_copy[CountRecord] ? bound_count_q[Other][f] : count_word_q;
+        count_resync_check = resync_copy[CountRecord] ? count_check_q[Other][f] : count_word_check_q;
+        if (FlipCount) begin
+          count_resync       = count_resync ^ range_bounds_resync_flip_count;
+          count_resync_check = count_resync_check ^ range_bounds_resync_flip_check;
+        end
+      end
+
+      assign count_en = (list_resync && (FlipCount || resync_copy[CountRecord])) ||
+                        (list_target && count_write);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_word_q       <= '0;
           count_word_check_q <= '0;
         end else if (count_en) begin
-          count_word_q       <= list_resync ? bound_count_q[Other][f] : write_count;
-          count_word_check_q <= list_resync ? count_check_q[Other][f] : write_count_check;
+          count_word_q       <= list_resync ? count_resync : write_count;
+          count_word_check_q <= list_resync ? count_resync_check : write_count_check;
         end
       end
 
       assign bound_count_q[b][f] = count_word_q;
       assign count_check_q[b][f] = count_word_check_q;
 
-      // Poison marks, moved only by a resync. An edit never runs on a list
-      // that holds one.
+      // Known-uncorrectable marks. A resync copies the marks of the records
+      // it copies, and an edit or a write-back clears the marks of the
+      // records it writes.
       record_vec_t poisoned_q;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           poisoned_q <= '0;
         end else if (list_resync) begin
-          poisoned_q <= record_poisoned_q[Other][f];
+          poisoned_q <= (poisoned_q & ~resync_copy) | (record_poisoned_q[Other][f] & resync_copy);
+        end else if (list_edit) begin
+          poisoned_q <= poisoned_q & ~edit_records[f];
         end else if (list_poison) begin
           poisoned_q[write_addr.entry] <= 1'b1;
+        end else if (list_target) begin
+          poisoned_q[write_addr.entry] <= 1'b0;
         end
       end
 
@@ -441,7 +574,7 @@ module dacl_port_bounds
       bound_list_t value_q;
       check_list_t check_q;
 
-      assign value_en = {Boundaries{list_resync}} | ({Boundaries{list_target}} & entry_write);
+      assign value_en = resync_copy[Boundaries-1:0] | ({Boundaries{list_target}} & entry_write);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -5,15 +5,16 @@
 module dacl_port_bounds_checker
   import dacl_pkg::*;
 (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic [1:0][1:0][  Boundaries-1:0][PortW-1:0] bound_value_q,
-    input logic [1:0][1:0][  Boundaries-1:0][      5:0] bound_check_q,
-    input logic [1:0][1:0][BoundaryIdxW-1:0]            bound_count_q,
-    input logic [1:0][1:0][             4:0]            count_check_q,
-    input logic [1:0][1:0][    Boundaries:0]            record_poisoned_q,
-    input logic                                         epoch_unit_resync_busy,
-    input logic                                         write_back
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic [1:0][         1:0][  Boundaries-1:0][PortW-1:0] bound_value_q,
+    input logic [1:0][         1:0][  Boundaries-1:0][      5:0] bound_check_q,
+    input logic [1:0][         1:0][BoundaryIdxW-1:0]            bound_count_q,
+    input logic [1:0][         1:0][             4:0]            count_check_q,
+    input logic [1:0][         1:0][    Boundaries:0]            record_poisoned_q,
+    input logic [1:0][Boundaries:0]                              written_q,
+    input logic                                                  epoch_unit_resync_busy,
+    input logic                                                  write_back
 );
 
   // Properties start one cycle after reset, where $past is defined. Gating
@@ -39,6 +40,8 @@ module dacl_port_bounds_checker
 
   // Sort order holds on lists whose every record carries its own check bits.
   // An injected data flip breaks it until the repair or the poison mark.
+  logic [1:0][1:0][Boundaries:0] record_clean;
+
   for (genvar b = 0; b < 2; b++) begin : g_bank
     for (genvar f = 0; f < 2; f++) begin : g_field
       logic [Boundaries-1:0][5:0] expect_check;
@@ -65,6 +68,13 @@ module dacl_port_bounds_checker
                           expect_count_check == count_check_q[b][f] &&
                           record_poisoned_q[b][f] == '0;
 
+      for (genvar i = 0; i < Boundaries; i++) begin : g_clean
+        assign record_clean[b][f][i] = expect_check[i] == bound_check_q[b][f][i] &&
+                                       !record_poisoned_q[b][f][i];
+      end
+      assign record_clean[b][f][Boundaries] = expect_count_check == count_check_q[b][f] &&
+                                              !record_poisoned_q[b][f][Boundaries];
+
       // Boundary 0 never enters a list, since interval 0 always starts at 0
       assert_no_zero :
       assert property (@(posedge clk)
@@ -77,6 +87,21 @@ module dacl_port_bounds_checker
             bound_value_q[b][f][i] < bound_value_q[b][f][i+1]);
       end
     end
+  end
+
+  // Records unwritten since the resync hold one value in both banks, which
+  // lets the repair restore either bank from the other
+  for (genvar f = 0; f < 2; f++) begin : g_unwritten
+    for (genvar i = 0; i < Boundaries; i++) begin : g_record
+      assert_unwritten_equal :
+      assert property (@(posedge clk)
+        past_valid_q && !written_q[f][i] && record_clean[0][f][i] && record_clean[1][f][i] |->
+          bound_value_q[0][f][i] == bound_value_q[1][f][i]);
+    end
+    assert_unwritten_count_equal :
+    assert property (@(posedge clk)
+      past_valid_q && !written_q[f][Boundaries] && record_clean[0][f][Boundaries] &&
+        record_clean[1][f][Boundaries] |-> bound_count_q[0][f] == bound_count_q[1][f]);
   end
 
   // ==========================================================================
@@ -96,6 +121,7 @@ bind dacl_port_bounds dacl_port_bounds_checker u_port_bounds_checker (
     .bound_count_q         (bound_count_q),
     .count_check_q         (count_check_q),
     .record_poisoned_q     (record_poisoned_q),
+    .written_q             (written_q),
     .epoch_unit_resync_busy(epoch_unit_resync_busy),
     .write_back            (write_back)
 );

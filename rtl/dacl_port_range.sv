@@ -64,11 +64,14 @@ module dacl_port_range
   bound_list_t [       Banks-1:0][Fields-1:0]                   bound_value;
   logic        [       Banks-1:0][Fields-1:0][BoundaryIdxW-1:0] bound_count;
   logic        [       Banks-1:0][Fields-1:0]                   list_error;
+  logic        [       Banks-1:0][Fields-1:0][    Boundaries:0] record_odd;
+  logic        [       Banks-1:0][Fields-1:0][    Boundaries:0] record_marked;
   logic                                                         engine_field;
   bound_list_t                                                  port_values;
   logic        [BoundaryIdxW-1:0]                               port_count;
   logic                                                         edit_valid_q;
   logic                                                         edit_insert_q;
+  logic                                                         edit_restore_q;
   logic                                                         edit_bank_q;
   logic                                                         edit_field_q;
   logic        [BoundaryIdxW-1:0]                               edit_position_q;
@@ -76,6 +79,8 @@ module dacl_port_range
   logic        [ BoundCheckW-1:0]                               edit_check_q;
   logic        [BoundaryIdxW-1:0]                               edit_count_q;
   logic        [ CountCheckW-1:0]                               edit_count_check_q;
+  logic        [BoundaryIdxW-1:0]                               resync_flip_count;
+  logic        [ CountCheckW-1:0]                               resync_flip_check;
 
   dacl_port_bounds #(
       .Banks      (Banks),
@@ -83,28 +88,33 @@ module dacl_port_range
       .BoundCheckW(BoundCheckW),
       .CountCheckW(CountCheckW)
   ) u_port_bounds (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .bounds_range_values          (bound_value),
-      .bounds_range_counts          (bound_count),
-      .bounds_range_error           (list_error),
-      .range_bounds_engine_valid    (engine_range_req.valid),
-      .range_bounds_engine_field    (engine_field),
-      .bounds_range_port_values     (port_values),
-      .bounds_range_port_count      (port_count),
-      .range_bounds_edit_valid      (edit_valid_q),
-      .range_bounds_edit_insert     (edit_insert_q),
-      .range_bounds_edit_bank       (edit_bank_q),
-      .range_bounds_edit_field      (edit_field_q),
-      .range_bounds_edit_position   (edit_position_q),
-      .range_bounds_edit_value      (edit_value_q),
-      .range_bounds_edit_check      (edit_check_q),
-      .range_bounds_edit_count      (edit_count_q),
-      .range_bounds_edit_count_check(edit_count_check_q),
-      .epoch_unit_resync            (epoch_unit_resync),
-      .epoch_unit_resync_busy       (epoch_unit_resync_busy),
-      .epoch_unit_shadow_bank       (epoch_unit_shadow_bank),
-      .bounds_regs_err              (range_regs_err)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .bounds_range_values           (bound_value),
+      .bounds_range_counts           (bound_count),
+      .bounds_range_error            (list_error),
+      .bounds_range_odd              (record_odd),
+      .bounds_range_marked           (record_marked),
+      .range_bounds_engine_valid     (engine_range_req.valid),
+      .range_bounds_engine_field     (engine_field),
+      .bounds_range_port_values      (port_values),
+      .bounds_range_port_count       (port_count),
+      .range_bounds_edit_valid       (edit_valid_q),
+      .range_bounds_edit_insert      (edit_insert_q),
+      .range_bounds_edit_restore     (edit_restore_q),
+      .range_bounds_edit_bank        (edit_bank_q),
+      .range_bounds_edit_field       (edit_field_q),
+      .range_bounds_edit_position    (edit_position_q),
+      .range_bounds_edit_value       (edit_value_q),
+      .range_bounds_edit_check       (edit_check_q),
+      .range_bounds_edit_count       (edit_count_q),
+      .range_bounds_edit_count_check (edit_count_check_q),
+      .range_bounds_resync_flip_count(resync_flip_count),
+      .range_bounds_resync_flip_check(resync_flip_check),
+      .epoch_unit_resync             (epoch_unit_resync),
+      .epoch_unit_resync_busy        (epoch_unit_resync_busy),
+      .epoch_unit_shadow_bank        (epoch_unit_shadow_bank),
+      .bounds_regs_err               (range_regs_err)
   );
 
   // ==========================================================================
@@ -232,18 +242,109 @@ module dacl_port_range
       (engine_range_req.value == '0 || engine_present) &&
       (engine_range_req.value_hi == '1 || |engine_hi_next_equal);
 
+  // ==========================================================================
+  // Restore check against the shadow bank
+  // ==========================================================================
+
+  // The restore judges its value against the neighbours that carry no mark.
+  // A neighbour with odd parity and no mark is still in its repair window.
+  logic                          restore_request;
+  logic       [BoundaryIdxW-1:0] restore_position;
+  logic       [       PortW-1:0] restore_value;
+  logic                          restore_is_count;
+  logic       [    Boundaries:0] restore_odd;
+  logic       [    Boundaries:0] restore_marked;
+  logic                          restore_target_marked;
+  logic                          lower_used;
+  logic                          upper_used;
+  logic       [       PortW-1:0] lower_value;
+  logic       [       PortW-1:0] upper_value;
+  logic                          lower_bad;
+  logic                          upper_bad;
+  logic                          bound_order_ok;
+  logic                          bound_uncorrectable;
+  bound_vec_t                    restore_nonzero;
+  logic                          count_order_ok;
+  logic                          count_uncorrectable;
+  logic       [BoundaryIdxW-1:0] restore_count;
+  logic                          restore_uncorrectable;
+  logic                          restore_out_of_order;
+
+  assign restore_request       = engine_range_req.op == BOUND_RESTORE;
+  assign restore_position      = engine_range_req.value_hi[BoundaryIdxW-1:0];
+  assign restore_value         = engine_range_req.value;
+  assign restore_count         = engine_range_req.value[BoundaryIdxW-1:0];
+  assign restore_is_count      = restore_position == BoundaryIdxW'(Boundaries);
+  assign restore_odd           = record_odd[shadow_bank][engine_field];
+  assign restore_marked        = record_marked[shadow_bank][engine_field];
+  assign restore_target_marked = restore_marked[restore_position];
+
+  always_comb begin
+    lower_used  = 1'b0;
+    upper_used  = 1'b0;
+    lower_value = '0;
+    upper_value = '0;
+    lower_bad   = 1'b0;
+    upper_bad   = 1'b0;
+    for (int unsigned i = 0; i + 1 < Boundaries; i++) begin
+      if (BoundaryIdxW'(i + 1) == restore_position) begin
+        lower_used  = !restore_marked[i];
+        lower_value = engine_values[i];
+        lower_bad   = restore_odd[i] && !restore_marked[i];
+      end
+    end
+    for (int unsigned i = 1; i < Boundaries; i++) begin
+      if (BoundaryIdxW'(i - 1) == restore_position) begin
+        upper_used  = !restore_marked[i];
+        upper_value = engine_values[i];
+        upper_bad   = restore_odd[i] && !restore_marked[i];
+      end
+    end
+  end
+
+  always_comb begin
+    if (restore_value == '0) begin
+      bound_order_ok      = !upper_used || upper_value == '0;
+      bound_uncorrectable = upper_bad;
+    end else begin
+      bound_order_ok = (!lower_used || (lower_value != '0 && lower_value < restore_value)) &&
+                       (!upper_used || upper_value == '0 || restore_value < upper_value);
+      bound_uncorrectable = lower_bad || upper_bad;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < Boundaries; i++) begin
+      restore_nonzero[i] = engine_values[i] != '0;
+    end
+    count_order_ok = restore_marked[Boundaries-1:0] == '0 &&
+                     (restore_count == '0 || restore_nonzero[restore_count-BoundaryIdxW'(1)]) &&
+                     (restore_count == BoundaryIdxW'(Boundaries) ||
+                      !restore_nonzero[restore_count[BoundaryIdxW-1:0]]);
+    count_uncorrectable = |(restore_odd[Boundaries-1:0] & ~restore_marked[Boundaries-1:0]);
+  end
+
+  assign restore_uncorrectable = restore_is_count ? count_uncorrectable : bound_uncorrectable;
+  assign restore_out_of_order  = restore_is_count ? !count_order_ok : !bound_order_ok;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       range_engine_rsp <= '0;
     end else begin
-      range_engine_rsp.valid         <= engine_range_req.valid;
-      range_engine_rsp.on_boundaries <= engine_on_boundaries;
-      range_engine_rsp.lo_index      <= run_length(engine_below | engine_equal);
-      range_engine_rsp.hi_index      <= run_length(engine_hi_at_or_below);
-      range_engine_rsp.present       <= engine_present;
-      range_engine_rsp.full          <= engine_full;
-      range_engine_rsp.position      <= engine_position;
-      range_engine_rsp.uncorrectable <= engine_uncorrectable;
+      range_engine_rsp.valid    <= engine_range_req.valid;
+      range_engine_rsp.lo_index <= run_length(engine_below | engine_equal);
+      range_engine_rsp.hi_index <= run_length(engine_hi_at_or_below);
+      range_engine_rsp.full     <= engine_full;
+      range_engine_rsp.position <= engine_position;
+      if (restore_request) begin
+        range_engine_rsp.on_boundaries <= !restore_out_of_order;
+        range_engine_rsp.present       <= !restore_target_marked;
+        range_engine_rsp.uncorrectable <= restore_uncorrectable;
+      end else begin
+        range_engine_rsp.on_boundaries <= engine_on_boundaries;
+        range_engine_rsp.present       <= engine_present;
+        range_engine_rsp.uncorrectable <= engine_uncorrectable;
+      end
     end
   end
 
@@ -253,7 +354,11 @@ module dacl_port_range
 
   logic                    insert_go;
   logic                    remove_go;
+  logic                    restore_go;
+  logic                    restore_bound_go;
+  logic                    restore_count_go;
   logic                    edit_go;
+  logic                    inject_resync;
   logic                    inject_hit;
   logic                    inject_data;
   logic [       PortW-1:0] insert_data_flip;
@@ -271,26 +376,45 @@ module dacl_port_range
   assign remove_go = engine_range_req.valid && !epoch_unit_resync &&
                      engine_range_req.op == BOUND_REMOVE &&
                      engine_present && !engine_uncorrectable;
-  assign edit_go = insert_go || remove_go;
+  assign restore_go = engine_range_req.valid && !epoch_unit_resync && restore_request &&
+                      restore_target_marked && !restore_uncorrectable && !restore_out_of_order;
+  assign restore_bound_go = restore_go && !restore_is_count;
+  assign restore_count_go = restore_go && restore_is_count;
+  assign edit_go = insert_go || remove_go || restore_go;
 
   // An insert takes the flip on the new boundary word and a removal on the
-  // count word, because a removal writes no new boundary.
-  assign inject_hit = edit_go && regs_unit_inject.armed &&
+  // count word, because a removal writes no new boundary. A restore takes it
+  // on the record it writes, and a resync on the source-port count.
+  assign inject_resync = epoch_unit_resync && regs_unit_inject.armed &&
+                         regs_unit_inject.table_id == TBL_BOUNDARY;
+  assign inject_hit = (edit_go || epoch_unit_resync) && regs_unit_inject.armed &&
                       regs_unit_inject.table_id == TBL_BOUNDARY;
   assign inject_data = inject_hit && regs_unit_inject.data;
 
-  assign insert_data_flip = (inject_data && insert_go) ? PortW'(regs_unit_inject.flip_mask) : '0;
-  assign insert_check_flip = (inject_hit && !inject_data && insert_go) ?
+  assign insert_data_flip = (inject_data && (insert_go || restore_bound_go)) ?
+                            PortW'(regs_unit_inject.flip_mask) : '0;
+  assign insert_check_flip = (inject_hit && !inject_data && (insert_go || restore_bound_go)) ?
                              BoundCheckW'(regs_unit_inject.flip_mask) : '0;
-  assign count_data_flip = (inject_data && remove_go) ?
+  assign count_data_flip = (inject_data && (remove_go || restore_count_go || inject_resync)) ?
                            BoundaryIdxW'(regs_unit_inject.flip_mask) : '0;
-  assign count_check_flip = (inject_hit && !inject_data && remove_go) ?
+  assign count_check_flip = (inject_hit && !inject_data &&
+                             (remove_go || restore_count_go || inject_resync)) ?
                             CountCheckW'(regs_unit_inject.flip_mask) : '0;
+  assign resync_flip_count = inject_resync ? count_data_flip : '0;
+  assign resync_flip_check = inject_resync ? count_check_flip : '0;
 
   logic unused_inject_tile;
   assign unused_inject_tile = ^regs_unit_inject.tile;
 
-  assign new_count = insert_go ? engine_count + BoundaryIdxW'(1) : engine_count - BoundaryIdxW'(1);
+  always_comb begin
+    if (restore_go) begin
+      new_count = restore_count;
+    end else if (insert_go) begin
+      new_count = engine_count + BoundaryIdxW'(1);
+    end else begin
+      new_count = engine_count - BoundaryIdxW'(1);
+    end
+  end
 
   dacl_secded_enc #(
       .DataW(PortW)
@@ -314,6 +438,7 @@ module dacl_port_range
     if (!rst_n) begin
       edit_valid_q       <= 1'b0;
       edit_insert_q      <= 1'b0;
+      edit_restore_q     <= 1'b0;
       edit_bank_q        <= 1'b0;
       edit_field_q       <= 1'b0;
       edit_position_q    <= '0;
@@ -325,9 +450,10 @@ module dacl_port_range
       edit_valid_q <= edit_go;
       if (edit_go) begin
         edit_insert_q      <= insert_go;
+        edit_restore_q     <= restore_go;
         edit_bank_q        <= shadow_bank;
         edit_field_q       <= engine_field;
-        edit_position_q    <= engine_position;
+        edit_position_q    <= restore_go ? restore_position : engine_position;
         edit_value_q       <= engine_range_req.value ^ insert_data_flip;
         edit_check_q       <= insert_check ^ insert_check_flip;
         edit_count_q       <= new_count ^ count_data_flip;

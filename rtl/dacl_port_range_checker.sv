@@ -45,14 +45,16 @@ module dacl_port_range_checker
   assert_rsp_timing :
   assert property (@(posedge clk) past_valid_q |-> rsp_valid == $past(req_valid));
 
+  // A restore answers present for its own record, not for the value
   assert_rsp_order :
-  assert property (@(posedge clk)
-    past_valid_q && rsp_valid && !rsp_uncorrectable |-> rsp_position <= rsp_lo_index &&
-                  rsp_lo_index <= rsp_position + IntervalW'(rsp_present));
+  assert property (@(posedge clk) past_valid_q && rsp_valid && !rsp_uncorrectable && $past(
+      req_op
+  ) != BOUND_RESTORE |-> rsp_position <= rsp_lo_index &&
+      rsp_lo_index <= rsp_position + IntervalW'(rsp_present));
 
   assert_edit_not_in_resync :
   assert property (@(posedge clk)
-    past_valid_q |-> !(epoch_unit_resync && req_valid && req_op inside {BOUND_INSERT, BOUND_REMOVE}));
+    past_valid_q |-> !(epoch_unit_resync && req_valid && req_op inside {BOUND_INSERT, BOUND_REMOVE, BOUND_RESTORE}));
 
   assert_edit_exclusive :
   assert property (@(posedge clk) past_valid_q |-> !(edit_valid_q && epoch_unit_resync));

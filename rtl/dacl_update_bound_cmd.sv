@@ -77,13 +77,17 @@ module dacl_update_bound_cmd
   logic [1:0]              retry_count_q;
   cmd_head_t               head;
   logic                    add_boundary;
+  logic                    restore_boundary;
   logic [PortW-1:0]        port_value;
+  logic [BoundaryIdxW-1:0] restore_position;
   port_field_e             port_field;
   logic                    adjust_last;
 
   assign head         = cmd_head_t'(cmd_bound_image.word[CmdWordHead]);
   assign add_boundary = head.opcode == OP_ADD_BOUNDARY;
+  assign restore_boundary = head.opcode == OP_RESTORE_BOUNDARY;
   assign port_value   = cmd_bound_image.word[CmdWordArg][15:0];
+  assign restore_position = cmd_bound_image.word[CmdWordArg][16+:BoundaryIdxW];
   assign port_field   = head.field_dst ? PORT_FIELD_DST : PORT_FIELD_SRC;
   assign adjust_last  = 32'(adjust_local_q) * GangTiles + GangTiles >= NumTiles;
 
@@ -160,8 +164,14 @@ module dacl_update_bound_cmd
         end
       end
       B_EDIT_WAIT: begin
-        bound_cmd_done   = range_engine_rsp.valid;
-        bound_cmd_status = range_engine_rsp.uncorrectable ? ST_UNCORRECTABLE : ST_DONE;
+        bound_cmd_done = range_engine_rsp.valid;
+        if (restore_boundary && range_engine_rsp.present) begin
+          bound_cmd_status = ST_BOUNDARY_PRESENT;
+        end else if (range_engine_rsp.uncorrectable) begin
+          bound_cmd_status = ST_UNCORRECTABLE;
+        end else if (restore_boundary && !range_engine_rsp.on_boundaries) begin
+          bound_cmd_status = ST_OUT_OF_ORDER;
+        end
       end
       default: begin
       end
@@ -272,7 +282,7 @@ module dacl_update_bound_cmd
         B_IDLE: begin
           if (cmd_bound_start) begin
             retry_count_q <= '0;
-            state_q       <= B_PROBE;
+            state_q       <= restore_boundary ? B_EDIT : B_PROBE;
           end
         end
 
@@ -388,10 +398,16 @@ module dacl_update_bound_cmd
         // ------------------------------------------------------------------
         // Boundary list edit
         // ------------------------------------------------------------------
+        // A restore writes one record and moves no table entry
         B_EDIT: begin
-          bound_range_req <= '{valid: 1'b1,
-                               op: add_boundary ? BOUND_INSERT : BOUND_REMOVE,
-                               field: port_field, value: port_value, value_hi: '0};
+          if (restore_boundary) begin
+            bound_range_req <= '{valid: 1'b1, op: BOUND_RESTORE, field: port_field,
+                                 value: port_value, value_hi: PortW'(restore_position)};
+          end else begin
+            bound_range_req <= '{valid: 1'b1,
+                                 op: add_boundary ? BOUND_INSERT : BOUND_REMOVE,
+                                 field: port_field, value: port_value, value_hi: '0};
+          end
           state_q <= B_EDIT_WAIT;
         end
 
@@ -410,7 +426,6 @@ module dacl_update_bound_cmd
 
   logic unused_bits;
   assign unused_bits = ^{head.reserved_hi, head.reserved_lo, head.rule_id, head.ipv6,
-                         range_engine_rsp.on_boundaries, range_engine_rsp.lo_index,
-                         range_engine_rsp.hi_index};
+                         range_engine_rsp.lo_index, range_engine_rsp.hi_index};
 
 endmodule

@@ -156,6 +156,13 @@ module dacl_update_decode
             decode_cmd_state = S_BOUND;
           end
         end
+        OP_RESTORE_BOUNDARY: begin
+          if (argument[31:23] != '0 || (argument[22:16] == 7'd127 && argument[15:7] != '0)) begin
+            decode_cmd_status = ST_MALFORMED;
+          end else begin
+            decode_cmd_state = S_BOUND;
+          end
+        end
         OP_ASSIGN_PROFILE: begin
           if (32'(cmd_tile) >= NumTiles || argument[1:0] == 2'd3) begin
             decode_cmd_status = ST_MALFORMED;

@@ -8,7 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from records import (BOUND_INSERT, BOUND_PROBE, BOUND_REMOVE, BOUND_REQ, BOUND_RSP,
+from records import (BOUND_INSERT, BOUND_PROBE, BOUND_REMOVE, BOUND_REQ, BOUND_RESTORE, BOUND_RSP,
                      BOUND_TRANSLATE, BOUNDARIES, ERR_INJECT, ERR_REPORT, FIELD_DST, FIELD_SRC,
                      HDR_FIELDS, L3_IPV4, L3_IPV6, L3_NONE, PIPE_TAG, PORT_MAX, TBL_BOUNDARY,
                      lookup_key, random_fields, reset, secded_check, secded_decode,
@@ -502,9 +502,10 @@ async def upset_every_record(dut):
 
 @cocotb.test()
 async def poisoned_until_rewrite(dut):
-    """An even-weight upset is found by the sweep, poisons its record, and
-    the record keeps giving error results and refusing edits until a resync
-    rewrites it. A three-bit upset is poisoned by the repair port."""
+    """An even-weight upset in a record edited since the resync is found by
+    the sweep, poisons its record, and the record keeps giving error results
+    and refusing edits until a resync rewrites it. A three-bit upset in an
+    edited record is poisoned by the repair port."""
     rng = seeded("port_range_poison")
     bench = Bench(dut)
     await bench.start()
@@ -554,9 +555,11 @@ async def poisoned_until_rewrite(dut):
     assert len(bench.errors) == 1
 
     # Three flips that the code reports as uncorrectable: odd parity, so the
-    # repair port finds them at once
-    bench.errors.clear()
+    # repair port finds them at once. An edit first, so that the count
+    # cannot be restored from the other bank.
     bench.set_shadow(1)
+    await build_random(bench, rng, 1, field=FIELD_DST)
+    bench.errors.clear()
     record = COUNT_RECORD
     count, check = bench.model_word(1, FIELD_DST, record)
     while True:
@@ -577,6 +580,230 @@ async def poisoned_until_rewrite(dut):
     assert len(found) == 1 and len(bench.errors) == 1, bench.errors
     assert found[0]["cycle"] - upset["cycle"] <= REPAIR_WINDOW
     check_errors(seen, {1: [(upset["cycle"], 10**9)]})
+
+
+def uncorrectable_triple(rng, bench, bank, field, record):
+    """Three bit positions of a record that the code reports as uncorrectable."""
+    data_w = COUNT_W if record == COUNT_RECORD else VALUE_W
+    check_w = COUNT_CHECK_W if record == COUNT_RECORD else VALUE_CHECK_W
+    value, check = bench.model_word(bank, field, record)
+    while True:
+        bits = rng.sample(range(data_w + check_w), 3)
+        data_flip = sum(1 << b for b in bits if b < data_w)
+        check_flip = sum(1 << (b - data_w) for b in bits if b >= data_w)
+        if secded_decode(value ^ data_flip, check ^ check_flip, data_w)[2]:
+            return bits
+
+
+async def restore_request(bench, field, position, value):
+    response, _ = await bench.request(BOUND_RESTORE, field, value, value_hi=position,
+                                      check=False)
+    return response
+
+
+def restore_outcome(response):
+    if response["present"]:
+        return "present"
+    if response["uncorrectable"]:
+        return "uncorrectable"
+    if not response["on_boundaries"]:
+        return "out of order"
+    return "done"
+
+
+async def wait_poisoned(bench, address):
+    for _ in range(SWEEP_REPORT + 2):
+        await bench.tick()
+    found = reports_for(bench, address, "uncorrectable")
+    assert len(found) == 1, f"record {address:#x}: {bench.errors}"
+
+
+@cocotb.test()
+async def restore_from_other_bank(dut):
+    """Records unwritten since the resync are restored from the other bank:
+    even-weight upsets found by the sweep in either bank, and a three-bit
+    upset found by the repair port. A resync leaves an unwritten shadow
+    record alone, so an active record poisoned while the repair waits is
+    restored from it afterwards."""
+    rng = seeded("port_range_restore_other")
+    bench = Bench(dut)
+    await bench.start()
+    await build_both_banks(bench, rng, 50)
+    bench.set_shadow(1)
+    await bench.resync()
+    bench.errors.clear()
+
+    # Two flips in each of two records, one per bank
+    targets = [(0, FIELD_SRC, 11, [2, 9]), (1, FIELD_DST, COUNT_RECORD, [0, 8])]
+    for bank, field, record, bits in targets:
+        bench.flip(bank, field, record, bits)
+    for _ in range(SWEEP_REPORT + 2):
+        await bench.tick()
+    for bank, field, record, _ in targets:
+        address = record_address(bank, field, record)
+        fixed = reports_for(bench, address, "correctable")
+        assert len(fixed) == 1, f"record {address:#x}: {bench.errors}"
+    assert len(bench.errors) == len(targets), bench.errors
+    bench.check_tables()
+    seen = await watch(bench, rng, 100)
+    check_errors(seen, {})
+
+    # Three flips with odd parity, restored within the repair window
+    bench.errors.clear()
+    record = 30
+    bits = uncorrectable_triple(rng, bench, 1, FIELD_SRC, record)
+    upset = {}
+
+    def hit(now):
+        upset["cycle"] = now
+        bench.flip(1, FIELD_SRC, record, bits)
+
+    seen = await watch(bench, rng, 20, events={1: hit})
+    address = record_address(1, FIELD_SRC, record)
+    fixed = reports_for(bench, address, "correctable")
+    assert len(fixed) == 1 and len(bench.errors) == 1, bench.errors
+    assert 0 < fixed[0]["cycle"] - upset["cycle"] <= REPAIR_WINDOW
+    check_errors(seen, {1: [(upset["cycle"], fixed[0]["cycle"] - 1)]})
+    bench.check_tables()
+
+    # A resync while the active record is bad keeps the clean shadow record
+    bench.errors.clear()
+    dut.epoch_unit_resync_busy.value = 1
+    bench.flip(0, FIELD_DST, 4, uncorrectable_triple(rng, bench, 0, FIELD_DST, 4))
+    for _ in range(10):
+        await bench.tick()
+    await bench.resync()
+    assert bench.record_word(1, FIELD_DST, 4) == bench.model_word(1, FIELD_DST, 4)
+    for _ in range(10):
+        await bench.tick()
+    assert not bench.errors, bench.errors
+    dut.epoch_unit_resync_busy.value = 0
+    for _ in range(REPAIR_WINDOW + 4):
+        await bench.tick()
+    fixed = reports_for(bench, record_address(0, FIELD_DST, 4), "correctable")
+    assert len(fixed) == 1 and len(bench.errors) == 1, bench.errors
+    bench.check_tables()
+
+
+@cocotb.test()
+async def restore_command(dut):
+    """A record poisoned after its edit is marked, and a later single-bit
+    upset in the same list is still repaired within the window. The restore
+    request answers present for a record without a mark, refuses a value
+    out of order, waits for an unmarked neighbour with odd parity, and
+    otherwise writes the one record and clears its mark. The same holds for
+    the count."""
+    rng = seeded("port_range_restore_command")
+    bench = Bench(dut)
+    await bench.start()
+    bench.set_shadow(1)
+    await build_random(bench, rng, 40, field=FIELD_SRC)
+    bounds = bench.lists[1][FIELD_SRC]
+
+    # An insert with two data bits flipped, poisoned by the sweep
+    index = 12
+    value = (bounds[index - 1] + bounds[index]) // 2
+    assert value not in bounds
+    await bench.request(BOUND_INSERT, FIELD_SRC, value, inject=0x30, inject_data=1)
+    assert bounds.index(value) == index
+    address = record_address(1, FIELD_SRC, index)
+    await wait_poisoned(bench, address)
+
+    # A single-bit upset in another record is repaired past the mark
+    bench.errors.clear()
+    other = index + 5
+    upset = {}
+
+    def hit(now):
+        upset["cycle"] = now
+        bench.flip(1, FIELD_SRC, other, [6])
+
+    seen = await watch(bench, rng, 12, events={1: hit}, banks=(0,))
+    fixed = reports_for(bench, record_address(1, FIELD_SRC, other), "correctable")
+    assert len(fixed) == 1 and len(bench.errors) == 1, bench.errors
+    assert 0 < fixed[0]["cycle"] - upset["cycle"] <= REPAIR_WINDOW
+
+    # Refusals leave the record poisoned
+    assert restore_outcome(await restore_request(bench, FIELD_SRC, index + 1,
+                                                 bounds[index + 1])) == "present"
+    for wrong in (bounds[index - 1], bounds[index + 1], 0, bounds[index + 1] + 1):
+        response = await restore_request(bench, FIELD_SRC, index, wrong)
+        assert restore_outcome(response) == "out of order", (wrong, response)
+    bench.flip(1, FIELD_SRC, index + 1, [2])
+    response = await restore_request(bench, FIELD_SRC, index, value)
+    assert restore_outcome(response) == "uncorrectable", response
+    for _ in range(REPAIR_WINDOW + 4):
+        await bench.tick()
+    seen = await watch(bench, rng, 20, banks=(1,))
+    check_errors(seen, {1: [(0, 10**9)]})
+
+    # The right value ends the error results
+    bench.errors.clear()
+    assert restore_outcome(await restore_request(bench, FIELD_SRC, index, value)) == "done"
+    bench.check_tables()
+    seen = await watch(bench, rng, 100)
+    check_errors(seen, {})
+    response, _ = await bench.request(BOUND_PROBE, FIELD_SRC, value)
+    assert response["present"] == 1
+    assert restore_outcome(await restore_request(bench, FIELD_SRC, index, value)) == "present"
+
+    # A count with two data bits flipped by a removal
+    victim = bounds[3]
+    await bench.request(BOUND_REMOVE, FIELD_SRC, victim, inject=0x03, inject_data=1)
+    await wait_poisoned(bench, record_address(1, FIELD_SRC, COUNT_RECORD))
+    count = len(bounds)
+    for wrong in (count - 1, count + 1, 0, BOUNDARIES):
+        response = await restore_request(bench, FIELD_SRC, COUNT_RECORD, wrong)
+        assert restore_outcome(response) == "out of order", (wrong, response)
+    assert restore_outcome(await restore_request(bench, FIELD_SRC, COUNT_RECORD, count)) == "done"
+    bench.check_tables()
+    seen = await watch(bench, rng, 100)
+    check_errors(seen, {})
+
+    # The last boundary of a list may be restored to zero only when unused.
+    # An add and a remove first, so that the record counts as written.
+    await bench.request(BOUND_INSERT, FIELD_DST, 100)
+    await bench.request(BOUND_REMOVE, FIELD_DST, 100)
+    bench.errors.clear()
+    top = BOUNDARIES - 1
+    bench.flip(1, FIELD_DST, top, uncorrectable_triple(rng, bench, 1, FIELD_DST, top))
+    for _ in range(REPAIR_WINDOW + 4):
+        await bench.tick()
+    assert len(reports_for(bench, record_address(1, FIELD_DST, top), "uncorrectable")) == 1, \
+        bench.errors
+    assert restore_outcome(await restore_request(bench, FIELD_DST, top, 5)) == "out of order"
+    assert restore_outcome(await restore_request(bench, FIELD_DST, top, 0)) == "done"
+    bench.check_tables()
+
+
+@cocotb.test()
+async def resync_injection(dut):
+    """An injection armed at a resync flips the source-port count written
+    into the shadow bank. The count is unwritten after the resync, so the
+    sweep finds the two flipped bits and restores it from the active bank."""
+    rng = seeded("port_range_resync_inject")
+    bench = Bench(dut)
+    await bench.start()
+    await build_both_banks(bench, rng, 20)
+    bench.set_shadow(1)
+    bench.errors.clear()
+
+    dut.regs_unit_inject.value = ERR_INJECT.pack(data=0, armed=1, table_id=TBL_BOUNDARY,
+                                                 flip_mask=0x03)
+    await bench.resync()
+    done = int(dut.range_regs_inject_done.value)
+    dut.regs_unit_inject.value = 0
+    assert done == 1
+    count, check = bench.model_word(1, FIELD_SRC, COUNT_RECORD)
+    assert bench.record_word(1, FIELD_SRC, COUNT_RECORD) == (count, check ^ 0x03)
+    assert bench.record_word(1, FIELD_DST, COUNT_RECORD) == \
+        bench.model_word(1, FIELD_DST, COUNT_RECORD)
+
+    for _ in range(SWEEP_REPORT + 2):
+        await bench.tick()
+    fixed = reports_for(bench, record_address(1, FIELD_SRC, COUNT_RECORD), "correctable")
+    assert len(fixed) == 1 and len(bench.errors) == 1, bench.errors
+    bench.check_tables()
 
 
 @cocotb.test()

@@ -46,14 +46,14 @@ DEFAULT_RULE_ID = 4095
 SLOTS = 256
 
 TBL_TCAM, TBL_BOUNDARY, TBL_ACTION, TBL_COUNTER = 5, 6, 7, 8
-BOUND_TRANSLATE, BOUND_PROBE, BOUND_INSERT, BOUND_REMOVE = 0, 1, 2, 3
+BOUND_TRANSLATE, BOUND_PROBE, BOUND_INSERT, BOUND_REMOVE, BOUND_RESTORE = 0, 1, 2, 3, 4
 FIELD_SRC, FIELD_DST = 0, 1
 
 HDR_FIELDS = Record(("l3", 2), ("src_addr", 128), ("dst_addr", 128), ("src_port", 16),
                     ("dst_port", 16), ("protocol", 8), ("meta", 16))
 PIPE_TAG = Record(("error", 1), ("hdr_valid", 1), ("maint_valid", 1), ("epoch", 8), ("l3", 2),
                   ("frame_len", 16))
-BOUND_REQ = Record(("valid", 1), ("op", 2), ("field", 2), ("value", 16), ("value_hi", 16))
+BOUND_REQ = Record(("valid", 1), ("op", 3), ("field", 2), ("value", 16), ("value_hi", 16))
 BOUND_RSP = Record(("valid", 1), ("on_boundaries", 1), ("lo_index", 7), ("hi_index", 7),
                    ("present", 1), ("full", 1), ("position", 7), ("uncorrectable", 1))
 ERR_INJECT = Record(("data", 1), ("armed", 1), ("table_id", 4), ("tile", 4), ("flip_mask", 8))
