@@ -75,6 +75,7 @@ module dacl_tcam
   logic            [TcamEntries-1:0][        Banks-1:0]                 bits_odd;
   logic            [TcamEntries-1:0]                                    content_bad_q;
   logic            [TcamEntries-1:0][        Banks-1:0]                 bits_bad_q;
+  logic            [TcamEntries-1:0]                                    written_q;
 
   always_comb begin
     for (int unsigned e = 0; e < TcamEntries; e++) begin
@@ -114,8 +115,9 @@ module dacl_tcam
                      extract_tcam_fields_p4.l3 != L3_NONE;
 
   // Every part of an entry that a header uses is read in this one cycle,
-  // and the parity of the same cycle decides its error bit. The bad flag of
-  // an entry counts whatever its valid and family bits say.
+  // and the parity of the same cycle decides its error bit. The bank bits
+  // count whatever their valid and family bits say. The content counts only
+  // for an entry valid in the header's bank, which those bits vouch for.
   always_comb begin
     for (int unsigned e = 0; e < TcamEntries; e++) begin
       leaf_p4[e].hit = header_p4 && content_q[e].l3 == extract_tcam_fields_p4.l3 &&
@@ -124,8 +126,9 @@ module dacl_tcam
       leaf_p4[e].prio = content_q[e].prio;
       leaf_p4[e].action_col = bank_bits_q[e][bank_p4].action_col;
       leaf_p4[e].counter_gen = bank_bits_q[e][bank_p4].counter_gen;
-      entry_bad_p4[e] = content_odd[e] || content_poisoned_q[e] ||
-                        bits_odd[e][bank_p4] || bits_poisoned_q[e][bank_p4];
+      entry_bad_p4[e] = bits_odd[e][bank_p4] || bits_poisoned_q[e][bank_p4] ||
+                        (bank_bits_q[e][bank_p4].valid &&
+                         (content_odd[e] || content_poisoned_q[e]));
     end
   end
 
@@ -437,6 +440,7 @@ module dacl_tcam
   logic             op_write;
   logic             fix_content;
   logic             poison_content;
+  logic [Banks-1:0] restore_bits;
   logic [Banks-1:0] fix_bits;
   logic [Banks-1:0] poison_bits;
   logic [Banks-1:0] new_bits_poison;
@@ -505,8 +509,16 @@ module dacl_tcam
   assign op_write = phase_q == PHASE_WRITE && !op_stale_q && !entry_written && !engine_write;
   assign fix_content = op_write && content_single_q;
   assign poison_content = op_write && content_double_q;
-  assign fix_bits = {Banks{op_write}} & bits_single_q;
-  assign poison_bits = {Banks{op_write}} & bits_double_q;
+
+  // Bank bits unwritten since the resync equal those of the other bank, so
+  // an uncorrectable bank takes the other one when that decodes
+  for (genvar b = 0; b < Banks; b++) begin : g_restore
+    assign restore_bits[b] = op_write && bits_double_q[b] && !written_q[op_entry_q] &&
+                             !bits_double_q[Banks-1-b] && !bits_poisoned_q[op_entry_q][Banks-1-b];
+  end
+
+  assign fix_bits = ({Banks{op_write}} & bits_single_q) | restore_bits;
+  assign poison_bits = {Banks{op_write}} & bits_double_q & ~restore_bits;
   assign new_content_poison = poison_content && !content_poisoned_q[op_entry_q];
   assign new_bits_poison = poison_bits & ~bits_poisoned_q[op_entry_q];
 
@@ -531,9 +543,10 @@ module dacl_tcam
   // Table update
   // ==========================================================================
 
-  // A resync copies the active bank bits into the shadow bank. An engine
-  // write goes to one entry, and a write-back to the entry of the repair
-  // port, which never coincides with an engine write or a resync there.
+  // A resync copies the active bank bits of every entry written since the
+  // previous resync into the shadow bank. An engine write goes to one entry,
+  // and a write-back to the entry of the repair port, which never coincides
+  // with an engine write or a resync there.
   logic            [  TcamEntries-1:0]                            write_select;
   logic            [  TcamEntries-1:0]                            fix_select;
   logic            [  TcamEntries-1:0]                            content_en;
@@ -565,15 +578,15 @@ module dacl_tcam
         bits_d[e][b]       = write_bits;
         bits_check_d[e][b] = write_bank_word_check;
         if (epoch_unit_resync) begin
-          bits_en[e][b]      = shadow_bank == 1'(b);
+          bits_en[e][b]      = shadow_bank == 1'(b) && written_q[e];
           bits_d[e][b]       = bank_bits_q[e][Banks-1-b];
           bits_check_d[e][b] = bank_check_q[e][Banks-1-b];
         end else if (write_select[e] && engine_tcam_wr.bank_wr && shadow_bank == 1'(b)) begin
           bits_en[e][b] = 1'b1;
         end else if (fix_select[e] && fix_bits[b]) begin
           bits_en[e][b]      = 1'b1;
-          bits_d[e][b]       = word_bits_q[b];
-          bits_check_d[e][b] = fixed_bits_check[b];
+          bits_d[e][b]       = restore_bits[b] ? word_bits_q[Banks-1-b] : word_bits_q[b];
+          bits_check_d[e][b] = restore_bits[b] ? fixed_bits_check[Banks-1-b] : fixed_bits_check[b];
         end
       end
     end
@@ -603,8 +616,19 @@ module dacl_tcam
     end
   end
 
-  // Poison marks. An engine write of a record clears its mark and a resync
-  // copies the active bank's marks with the bits.
+  // Written flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (epoch_unit_resync) begin
+      written_q <= '0;
+    end else if (engine_tcam_wr.bank_wr) begin
+      written_q[write_index] <= 1'b1;
+    end
+  end
+
+  // Known-uncorrectable marks. An engine write or a write-back of a record
+  // clears its mark, and a resync copies the marks of the bits it copies.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       content_poisoned_q <= '0;
@@ -615,16 +639,20 @@ module dacl_tcam
           content_poisoned_q[e] <= 1'b0;
         end else if (fix_select[e] && poison_content) begin
           content_poisoned_q[e] <= 1'b1;
+        end else if (fix_select[e] && fix_content) begin
+          content_poisoned_q[e] <= 1'b0;
         end
         for (int unsigned b = 0; b < Banks; b++) begin
           if (epoch_unit_resync) begin
-            if (shadow_bank == 1'(b)) begin
+            if (shadow_bank == 1'(b) && written_q[e]) begin
               bits_poisoned_q[e][b] <= bits_poisoned_q[e][Banks-1-b];
             end
           end else if (write_select[e] && engine_tcam_wr.bank_wr && shadow_bank == 1'(b)) begin
             bits_poisoned_q[e][b] <= 1'b0;
           end else if (fix_select[e] && poison_bits[b]) begin
             bits_poisoned_q[e][b] <= 1'b1;
+          end else if (fix_select[e] && fix_bits[b]) begin
+            bits_poisoned_q[e][b] <= 1'b0;
           end
         end
       end

@@ -7,20 +7,23 @@ module dacl_tcam_checker
 #(
     parameter int unsigned TcamEntries = 64
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   pipe_en,
-    input winner_t                                tcam_resolve_winner_p16,
-    input logic                                   content_wr,
-    input logic                                   bank_wr,
-    input logic            [   TcamIdxW-1:0]      wr_entry,
-    input tcam_bank_bits_t [TcamEntries-1:0][1:0] bank_bits_q,
-    input logic                                   engine_tcam_rd_en,
-    input logic            [   TcamIdxW-1:0]      engine_tcam_rd_entry,
-    input logic                                   rsp_valid,
-    input logic                                   epoch_unit_resync,
-    input logic                                   epoch_unit_resync_busy,
-    input logic                                   op_write
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        pipe_en,
+    input winner_t                                     tcam_resolve_winner_p16,
+    input logic                                        content_wr,
+    input logic                                        bank_wr,
+    input logic            [   TcamIdxW-1:0]           wr_entry,
+    input tcam_bank_bits_t [TcamEntries-1:0][1:0]      bank_bits_q,
+    input logic            [TcamEntries-1:0][1:0][3:0] bank_check_q,
+    input logic            [TcamEntries-1:0][1:0]      bits_poisoned_q,
+    input logic            [TcamEntries-1:0]           written_q,
+    input logic                                        engine_tcam_rd_en,
+    input logic            [   TcamIdxW-1:0]           engine_tcam_rd_entry,
+    input logic                                        rsp_valid,
+    input logic                                        epoch_unit_resync,
+    input logic                                        epoch_unit_resync_busy,
+    input logic                                        op_write
 );
 
   // Properties start one cycle after reset, where $past is defined. Gating
@@ -64,6 +67,28 @@ module dacl_tcam_checker
   assert_write_not_in_resync :
   assert property (@(posedge clk) past_valid_q |-> !(epoch_unit_resync && (content_wr || bank_wr)));
 
+  // Bank bits unwritten since the resync are the same in both banks
+  for (genvar e = 0; e < TcamEntries; e++) begin : g_unwritten
+    logic [1:0][3:0] expect_check;
+    logic [1:0]      bits_clean;
+
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      dacl_secded_enc #(
+          .DataW($bits(tcam_bank_bits_t))
+      ) u_enc (
+          .data (bank_bits_q[e][b]),
+          .check(expect_check[b])
+      );
+
+      assign bits_clean[b] = expect_check[b] == bank_check_q[e][b] && !bits_poisoned_q[e][b];
+    end
+
+    assert_unwritten_equal :
+    assert property (@(posedge clk)
+      past_valid_q && !written_q[e] && bits_clean == 2'b11 |->
+        bank_bits_q[e][0] == bank_bits_q[e][1]);
+  end
+
   // ==========================================================================
   // Repair port
   // ==========================================================================
@@ -103,6 +128,9 @@ bind dacl_tcam dacl_tcam_checker #(
     .bank_wr                (engine_tcam_wr.bank_wr),
     .wr_entry               (engine_tcam_wr.entry),
     .bank_bits_q            (bank_bits_q),
+    .bank_check_q           (bank_check_q),
+    .bits_poisoned_q        (bits_poisoned_q),
+    .written_q              (written_q),
     .engine_tcam_rd_en      (engine_tcam_rd_en),
     .engine_tcam_rd_entry   (engine_tcam_rd_entry),
     .rsp_valid              (tcam_engine_rsp.valid),

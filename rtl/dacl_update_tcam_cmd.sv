@@ -73,15 +73,17 @@ module dacl_update_tcam_cmd
     tcam_cmd_done   = 1'b0;
     tcam_cmd_status = ST_DONE;
     if (state_q == T_WRITE) begin
-      if (cmd_tcam_error) begin
+      if (head.opcode == OP_DELETE) begin
+        tcam_cmd_done = 1'b1;
+      end else if (cmd_tcam_error) begin
         tcam_cmd_done   = 1'b1;
         tcam_cmd_status = ST_UNCORRECTABLE;
       end else if (head.opcode == OP_INSERT) begin
         tcam_cmd_done   = !insert_ready;
         tcam_cmd_status = cmd_tcam_shadow.valid ? ST_SLOT_OCCUPIED : ST_TCAM_ENTRY_BUSY;
       end else begin
-        tcam_cmd_done   = head.opcode == OP_DELETE || !cmd_tcam_shadow.valid;
-        tcam_cmd_status = cmd_tcam_shadow.valid ? ST_DONE : ST_SLOT_EMPTY;
+        tcam_cmd_done   = !cmd_tcam_shadow.valid;
+        tcam_cmd_status = ST_SLOT_EMPTY;
       end
     end else if (state_q == T_FINISH) begin
       tcam_cmd_done = !cmd_tcam_action_pending && !cmd_tcam_counter_pending;
@@ -120,12 +122,16 @@ module dacl_update_tcam_cmd
                                 content: content, bank_bits: '0};
             bank_bits_q    <= '{valid: 1'b1, action_col: !cmd_tcam_active.action_col,
                                 counter_gen: !cmd_tcam_active.counter_gen};
-          end else if (!cmd_tcam_error && head.opcode == OP_DELETE && cmd_tcam_shadow.valid) begin
+          end else if (head.opcode == OP_DELETE) begin
+            // Poisoned bits are written invalid with zero columns, and good
+            // ones keep their columns
             engine_tcam_wr <= '{content_wr: 1'b0, bank_wr: 1'b1, entry: tcam_entry,
                                 content: '0,
                                 bank_bits: '{valid: 1'b0,
-                                             action_col: cmd_tcam_shadow.action_col,
-                                             counter_gen: cmd_tcam_shadow.counter_gen}};
+                                             action_col: cmd_tcam_shadow.action_col &&
+                                                         !cmd_tcam_error,
+                                             counter_gen: cmd_tcam_shadow.counter_gen &&
+                                                          !cmd_tcam_error}};
           end else begin
             bank_bits_q <= '{valid: 1'b1, action_col: !cmd_tcam_active.action_col,
                              counter_gen: cmd_tcam_shadow.counter_gen};

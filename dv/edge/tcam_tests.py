@@ -464,11 +464,16 @@ def uncorrectable_triple(rng, bench, entry, bank, data_w, check_w):
 # ============================================================================
 
 
+def valid_banks(bench, entry):
+    return tuple(b for b in (0, 1) if bench.bits[entry][b]["valid"])
+
+
 @cocotb.test()
 async def upset_every_entry(dut):
     """A single-bit upset in the content or in one bank's bits of every
     entry, valid or not: error results for the headers that depend on it
-    while it is bad, one corrected report, repair within the window."""
+    while it is bad, one corrected report, repair within the window. The
+    content counts only for the banks in which the entry is valid."""
     rng = seeded(f"tcam_upset_every_{ENTRIES}")
     bench = Bench(dut)
     await bench.start()
@@ -498,7 +503,7 @@ async def upset_every_entry(dut):
             assert 0 < window <= REPAIR_WINDOW, f"entry {entry} repaired after {window}"
             windows.append(window)
             span = (upset["cycle"], fixed[0]["cycle"] - 1)
-            banks = (0, 1) if bank is None else (bank,)
+            banks = valid_banks(bench, entry) if bank is None else (bank,)
             check_errors(seen, {b: [span] for b in banks})
     bench.check_tables()
     dut._log.info(f"repair window {min(windows)} to {max(windows)} cycles")
@@ -507,8 +512,10 @@ async def upset_every_entry(dut):
 @cocotb.test()
 async def poisoned_until_rewrite(dut):
     """An even-weight content upset is found by the sweep and poisons the
-    entry until the engine rewrites its content. Poisoned bank bits are
-    reported to the engine and cleared by a resync from the clean bank."""
+    entry until the engine rewrites its content, with error results in the
+    banks where the entry is valid. Poisoned bank bits written since the
+    resync are reported to the engine and cleared by a resync from the clean
+    bank."""
     rng = seeded(f"tcam_poison_{ENTRIES}")
     bench = Bench(dut)
     await bench.start()
@@ -529,12 +536,12 @@ async def poisoned_until_rewrite(dut):
     assert delay <= SWEEP_REPORT
     dut._log.info(f"even-weight upset found after {delay} cycles")
     marked = found[0]["cycle"]
-    check_errors([h for h in seen if h["cycle"] >= marked], {0: [(marked, 10**9)],
-                                                             1: [(marked, 10**9)]})
+    banks = valid_banks(bench, entry)
+    check_errors([h for h in seen if h["cycle"] >= marked], {b: [(marked, 10**9)] for b in banks})
     for _ in range(3 * SWEEP_PERIOD):
         await bench.tick()
     seen = await watch(bench, rng, 100)
-    check_errors(seen, {0: [(0, 10**9)], 1: [(0, 10**9)]})
+    check_errors(seen, {b: [(0, 10**9)] for b in banks})
     assert len(bench.errors) == 1, f"poisoned entry reported again: {bench.errors}"
 
     # Content poison is not a bank-bit error, so the engine can rewrite it
@@ -568,6 +575,72 @@ async def poisoned_until_rewrite(dut):
     assert response["uncorrectable"] == 0
     seen = await watch(bench, rng, 100)
     check_errors(seen, {})
+    bench.check_tables()
+
+
+@cocotb.test()
+async def restore_from_other_bank(dut):
+    """Bank bits unwritten since the resync are restored from the other
+    bank: a three-bit upset found by the repair port and an even-weight
+    upset found by the sweep. A resync leaves an unwritten shadow record
+    alone, so an active record poisoned while the repair waits is restored
+    from it afterwards."""
+    rng = seeded(f"tcam_restore_{ENTRIES}")
+    bench = Bench(dut)
+    await bench.start()
+    await load_random(bench, rng)
+    bench.set_shadow(1)
+    await bench.resync()
+    assert not bench.errors, bench.errors
+
+    # Three flips that the code reports as uncorrectable, in the shadow bank
+    entry = 5 % ENTRIES
+    bits = uncorrectable_triple(rng, bench, entry, 1, BITS_W, BITS_CHECK_W)
+    upset = {}
+
+    def hit(now):
+        upset["cycle"] = now
+        bench.flip(entry, 1, bits)
+
+    seen = await watch(bench, rng, 40, events={1: hit})
+    fixed = [e for e in bench.errors if e["correctable"]]
+    assert len(fixed) == 1 and len(bench.errors) == 1, bench.errors
+    assert fixed[0]["address"] == entry
+    assert 0 < fixed[0]["cycle"] - upset["cycle"] <= REPAIR_WINDOW
+    check_errors(seen, {1: [(upset["cycle"], fixed[0]["cycle"] - 1)]})
+    response = await bench.read(entry)
+    assert response["uncorrectable"] == 0
+    bench.check_tables()
+
+    # Two flips in the active bank, found by the sweep
+    bench.errors.clear()
+    entry = ENTRIES - 3
+    bench.flip(entry, 0, odd_flips(rng, BITS_W, BITS_CHECK_W, 2))
+    for _ in range(SWEEP_REPORT + 2):
+        await bench.tick()
+    fixed = [e for e in bench.errors if e["correctable"]]
+    assert len(fixed) == 1 and len(bench.errors) == 1, bench.errors
+    assert fixed[0]["address"] == entry
+    bench.check_tables()
+
+    # A resync while the active record is bad keeps the clean shadow record
+    bench.errors.clear()
+    entry = 7 % ENTRIES
+    dut.epoch_unit_resync_busy.value = 1
+    bench.flip(entry, 0, uncorrectable_triple(rng, bench, entry, 0, BITS_W, BITS_CHECK_W))
+    for _ in range(10):
+        await bench.tick()
+    await bench.resync()
+    assert bench.stored(entry, 1) == bench.expected(entry, 1)
+    for _ in range(10):
+        await bench.tick()
+    assert not bench.errors, bench.errors
+    dut.epoch_unit_resync_busy.value = 0
+    for _ in range(REPAIR_WINDOW + 4):
+        await bench.tick()
+    fixed = [e for e in bench.errors if e["correctable"]]
+    assert len(fixed) == 1 and len(bench.errors) == 1, bench.errors
+    assert fixed[0]["address"] == entry
     bench.check_tables()
 
 
