@@ -89,18 +89,34 @@ module dacl_update_profile
   logic          [1:0][NumTiles-1:0] repair;
   logic          [1:0][NumTiles-1:0] single;
   logic          [1:0][NumTiles-1:0] double;
+  logic          [1:0][NumTiles-1:0] restore;
+  logic          [NumTiles-1:0]      edited_q;
 
-  // A resync copies a single-bit word of the active bank corrected, and an
-  // uncorrectable one as it is so that the shadow copy stays bad. An
-  // injection flips the lowest tile written in its cycle.
+  // Words edited since the previous resync
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edited_q <= '0;
+    end else if (engine_profile_resync) begin
+      edited_q <= '0;
+    end else begin
+      edited_q <= edited_q | engine_profile_wr_en;
+    end
+  end
+
+  // A resync copies a single-bit word of the active bank corrected. An
+  // uncorrectable active word is copied as it is only when it was edited,
+  // and otherwise the shadow word is kept, because both held the same
+  // value. An injection flips the lowest tile written in its cycle.
   always_comb begin
     logic taken;
     taken = 1'b0;
     for (int tile = 0; tile < NumTiles; tile++) begin
       if (!engine_profile_resync) begin
         written[tile] = wr_word;
-      end else if (double[!shadow_bank][tile]) begin
+      end else if (double[!shadow_bank][tile] && edited_q[tile]) begin
         written[tile] = word_q[!shadow_bank][tile];
+      end else if (double[!shadow_bank][tile]) begin
+        written[tile] = word_q[shadow_bank][tile];
       end else begin
         written[tile] = fixed[!shadow_bank][tile];
       end
@@ -123,6 +139,8 @@ module dacl_update_profile
         end else if (shadow_bank == 1'(bank) &&
                      (engine_profile_resync || engine_profile_wr_en[tile])) begin
           word_q[bank][tile] <= written[tile];
+        end else if (restore[bank][tile]) begin
+          word_q[bank][tile] <= fixed[1-bank][tile];
         end else if (repair[bank][tile]) begin
           word_q[bank][tile] <= fixed[bank][tile];
         end
@@ -159,9 +177,12 @@ module dacl_update_profile
       );
 
       // A single-bit error stays in the word until a scrub step of its bank
-      // writes it back. An engine write of the word in that cycle wins.
+      // writes it back, and an uncorrectable unedited word is restored from
+      // the other bank in that step. An engine write of the word wins.
       assign fixed[bank][tile].data  = corrected;
       assign repair[bank][tile]      = single[bank][tile] && scrub_profile_repair[bank];
+      assign restore[bank][tile]     = double[bank][tile] && !double[1-bank][tile] &&
+                                       !edited_q[tile] && scrub_profile_repair[bank];
 
       assign profile_unit_value[bank][tile] = profile_e'(corrected);
       assign profile_unit_bad[bank][tile]   = double[bank][tile];

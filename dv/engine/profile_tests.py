@@ -167,3 +167,73 @@ async def injected_errors(dut):
     assert bench.bad(0, 1) == 0 and bench.value(0, 1) == PROFILE_IPV4
     assert int(dut.engine_resolve_profile_bad.value) == 0b10
     assert bench.reports == [], bench.reports
+
+
+async def scrub_step(dut, bank):
+    await FallingEdge(dut.clk)
+    dut.scrub_profile_repair.value = 1 << bank
+    await FallingEdge(dut.clk)
+    dut.scrub_profile_repair.value = 0
+
+
+@cocotb.test()
+async def restore_from_other_bank(dut):
+    """A word not written since the resync that holds an uncorrectable error
+    is restored from the other bank by the scrub step of its bank, and a
+    resync keeps the clean shadow word when the active one is bad. An
+    injection at a resync makes such a word."""
+    bench = Bench(dut)
+    await bench.start()
+    dut.scrub_profile_repair.value = 0
+
+    await bench.write([0], PROFILE_IPV6)
+    dut.shadow_bank.value = 0
+    await bench.resync()
+    await bench.idle(2)
+    assert [bench.value(0, tile) for tile in range(NUM_TILES)] == \
+        [PROFILE_IPV6, PROFILE_IPV4, PROFILE_IPV4]
+
+    # Two check bits flipped by the resync into bank 0, tile 0
+    dut.shadow_bank.value = 0
+    await FallingEdge(dut.clk)
+    dut.engine_profile_resync.value = 1
+    dut.regs_unit_inject.value = inject_word(1, TBL_PROFILE, 0x03)
+    await ReadOnly()
+    assert int(dut.profile_regs_inject_done.value) == 1
+    await FallingEdge(dut.clk)
+    dut.engine_profile_resync.value = 0
+    dut.regs_unit_inject.value = 0
+    await bench.idle(2)
+    assert bench.bad(0, 0) == 1 and bench.bad(1, 0) == 0
+    assert bench.reports == [(TBL_PROFILE, 0, 0, 1, 0, 1)], bench.reports
+    bench.reports.clear()
+
+    # A scrub step of the other bank leaves it, its own step restores it
+    await scrub_step(dut, 1)
+    await bench.idle(1)
+    assert bench.bad(0, 0) == 1
+    await scrub_step(dut, 0)
+    await bench.idle(1)
+    assert bench.bad(0, 0) == 0 and bench.value(0, 0) == PROFILE_IPV6
+    assert int(dut.engine_resolve_profile_bad.value) == 0
+    assert bench.reports == [], bench.reports
+
+    # Bank 0 bad again and active: the resync into bank 1 keeps its word
+    dut.shadow_bank.value = 0
+    await FallingEdge(dut.clk)
+    dut.engine_profile_resync.value = 1
+    dut.regs_unit_inject.value = inject_word(1, TBL_PROFILE, 0x03)
+    await FallingEdge(dut.clk)
+    dut.engine_profile_resync.value = 0
+    dut.regs_unit_inject.value = 0
+    await bench.idle(1)
+    assert bench.bad(0, 0) == 1
+    bench.reports.clear()
+    dut.shadow_bank.value = 1
+    await bench.resync()
+    await bench.idle(2)
+    assert bench.bad(1, 0) == 0 and bench.value(1, 0) == PROFILE_IPV6
+    await scrub_step(dut, 0)
+    await bench.idle(1)
+    assert bench.bad(0, 0) == 0 and bench.value(0, 0) == PROFILE_IPV6
+    assert bench.reports == [], bench.reports
