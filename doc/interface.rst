@@ -509,7 +509,9 @@ table.
      - Action bits 7:0
 
 The default action takes an injection for table 13, or for table 7 when the
-engine writes the default before any action RAM word. The default action is
+engine writes the default before any action RAM word. A resync also writes
+the shadow default and takes an injection for table 13, after which the word
+counts as not written since the resync. The default action is
 held per bank in flops and decoded in full on every use, so a single-bit
 error never reaches a result. An error in a default word is logged and
 counted in ``ERR_COUNTS`` once, when it appears, with the bank in bit 12 of

@@ -113,12 +113,14 @@ module dacl_action_format
 
   // An injection for the action table goes to the first engine write, RAM
   // word or default, whichever comes first. One for the default table waits
-  // for a default write.
+  // for a default write or a resync.
   assign inject_armed = regs_unit_inject.armed && regs_unit_inject.table_id == TBL_ACTION;
   assign inject_ram = inject_armed && write_take;
-  assign inject_default = engine_action_default_wr &&
-                          ((inject_armed && !write_take) ||
-                           (regs_unit_inject.armed && regs_unit_inject.table_id == TBL_DEFAULT));
+  assign inject_default =
+      (engine_action_default_wr &&
+       ((inject_armed && !write_take) ||
+        (regs_unit_inject.armed && regs_unit_inject.table_id == TBL_DEFAULT))) ||
+      (epoch_unit_resync && regs_unit_inject.armed && regs_unit_inject.table_id == TBL_DEFAULT);
   assign action_regs_inject_done = inject_ram || inject_default;
 
   dacl_secded_enc #(
@@ -384,6 +386,9 @@ module dacl_action_format
   logic         [   ActionCheckW-1:0] default_check;
   logic         [          Banks-1:0] default_written;
   logic         [          Banks-1:0] default_repair;
+  logic         [          Banks-1:0] default_restore;
+  logic                               default_edited_q;
+  logic                               resync_keeps_shadow;
   logic         [          Banks-1:0] default_seen_q;
   logic         [          Banks-1:0] default_new;
   logic         [          Banks-1:0] default_new_single;
@@ -437,9 +442,24 @@ module dacl_action_format
                               !action_scrub_rsp.done;
   assign scrub_default_done = scrub_default_take;
 
+  // An uncorrectable word not edited since the resync is restored from the
+  // other bank by the scrub step, because both banks held the same value
   for (genvar b = 0; b < Banks; b++) begin : g_default_repair
     assign default_repair[b] = scrub_default_take && scrub_default_bank == 1'(b) &&
                                default_single[b] && !default_written[b];
+    assign default_restore[b] = scrub_default_take && scrub_default_bank == 1'(b) &&
+                                default_double[b] && !default_double[Banks-1-b] &&
+                                !default_edited_q && !default_written[b];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      default_edited_q <= 1'b0;
+    end else if (epoch_unit_resync) begin
+      default_edited_q <= 1'b0;
+    end else if (engine_action_default_wr) begin
+      default_edited_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -455,10 +475,23 @@ module dacl_action_format
     end
   end
 
-  // A resync copies a single-bit word corrected, and an uncorrectable word
-  // as it is so that the shadow bank keeps the error
-  assign resync_word = default_double[active_bank] ? default_q[active_bank] :
-                                                     default_recoded[active_bank];
+  // A resync copies a single-bit word corrected. An uncorrectable word is
+  // copied as it is only when it was edited since the previous resync, and
+  // otherwise the shadow word is written back unchanged. The word is
+  // always written so that an armed injection can reach an unedited word.
+  assign resync_keeps_shadow = default_double[active_bank] && !default_edited_q;
+
+  always_comb begin
+    if (resync_keeps_shadow) begin
+      resync_word = default_q[shadow_bank];
+    end else if (default_double[active_bank]) begin
+      resync_word = default_q[active_bank];
+    end else begin
+      resync_word = default_recoded[active_bank];
+    end
+    resync_word.action = resync_word.action ^ (inject_default ? inject_data_flip : '0);
+    resync_word.check  = resync_word.check ^ (inject_default ? inject_check_flip : '0);
+  end
 
   for (genvar b = 0; b < Banks; b++) begin : g_default_store
     always_ff @(posedge clk or negedge rst_n) begin
@@ -469,6 +502,8 @@ module dacl_action_format
       end else if (engine_action_default_wr && shadow_bank == 1'(b)) begin
         default_q[b].action <= engine_action_default ^ (inject_default ? inject_data_flip : '0);
         default_q[b].check  <= default_check ^ (inject_default ? inject_check_flip : '0);
+      end else if (default_restore[b]) begin
+        default_q[b] <= default_recoded[Banks-1-b];
       end else if (default_repair[b]) begin
         default_q[b] <= default_recoded[b];
       end
@@ -481,7 +516,7 @@ module dacl_action_format
       default_seen_q <= '0;
     end else begin
       for (int b = 0; b < Banks; b++) begin
-        if (epoch_unit_resync && shadow_bank == 1'(b)) begin
+        if (epoch_unit_resync && shadow_bank == 1'(b) && !resync_keeps_shadow) begin
           default_seen_q[b] <= default_double[active_bank];
         end else if (engine_action_default_wr && shadow_bank == 1'(b)) begin
           default_seen_q[b] <= 1'b0;

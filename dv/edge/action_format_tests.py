@@ -328,6 +328,78 @@ async def defaults_and_resync(dut):
     assert not bench.errors, bench.errors
 
 
+ACTION_W, ACTION_CHECK_W = 32, 7
+
+
+def stored_default(dut, bank):
+    word = int(dut.u_action_format.default_q.value) >> (bank * (ACTION_W + ACTION_CHECK_W))
+    return word & ((1 << ACTION_W) - 1), word >> ACTION_W & ((1 << ACTION_CHECK_W) - 1)
+
+
+@cocotb.test()
+async def default_restore_from_other_bank(dut):
+    """A resync takes an armed injection for the default table, which leaves
+    an uncorrectable word not written since the resync. The scrub step of
+    its bank restores it from the other bank. A resync while the active word
+    is uncorrectable keeps the clean shadow word."""
+    rng = seeded(f"action_default_restore_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    bench.set_shadow(0)
+    await bench.cycle(lambda: dict(EMPTY), default_write=0x1234_5678)
+    bench.set_shadow(1)
+    await bench.cycle(lambda: dict(EMPTY), resync=True)
+    await bench.drain()
+    assert bench.default == [0x1234_5678, 0x1234_5678]
+    clean = stored_default(dut, 0)
+    assert stored_default(dut, 1) == clean
+
+    for bank in (1, 0):
+        bench.errors.clear()
+        bench.scrub_answers.clear()
+        bench.set_shadow(bank)
+        done = await bench.cycle(lambda: dict(EMPTY), resync=True, inject=0x03,
+                                 inject_table=TBL_DEFAULT)
+        assert done == 1
+        await bench.cycle(lambda: dict(EMPTY))
+        assert stored_default(dut, bank) == (clean[0], clean[1] ^ 0x03)
+        bench.poisoned_default.add(bank)
+        def source(bank=bank):
+            return header_slot(rng, [], bank=bank, error_rate=0.0)
+
+        errors_before = bench.error_results
+        for _ in range(40):
+            await bench.cycle(source)
+        await bench.drain()
+        assert bench.error_results > errors_before
+        uncorrectable = [e for e in bench.errors if e["uncorrectable"]]
+        assert len(uncorrectable) == 1 and uncorrectable[0]["table_id"] == TBL_DEFAULT, \
+            bench.errors
+
+        if bank == 0:
+            bench.set_shadow(1)
+            await bench.cycle(lambda: dict(EMPTY), resync=True)
+            await bench.cycle(lambda: dict(EMPTY))
+            assert stored_default(dut, 0) == (clean[0], clean[1] ^ 0x03)
+            assert stored_default(dut, 1) == clean
+
+        bench.scrubs.append((TBL_DEFAULT, bank << 12 | DEFAULT_RULE_ID))
+        while bench.scrubs:
+            await bench.cycle(lambda: dict(EMPTY))
+        await bench.drain()
+        assert bench.scrub_answers == [(TBL_DEFAULT, bank << 12 | DEFAULT_RULE_ID, 0, 1)], \
+            bench.scrub_answers
+        assert stored_default(dut, bank) == clean
+        bench.poisoned_default.discard(bank)
+        errors_before = bench.error_results
+        for _ in range(40):
+            await bench.cycle(source)
+        await bench.drain()
+        assert bench.error_results == errors_before
+        assert len(bench.errors) == 1, bench.errors
+    assert bench.lookup_errors == bench.error_results
+
+
 @cocotb.test()
 async def error_injection(dut):
     """Flipped check bits in action words and defaults."""
