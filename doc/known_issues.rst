@@ -9,10 +9,25 @@ Driffield-ACL Known Issues
 1 Failing Tests
 ===============
 
-No test of ``make test`` fails at present. A test that fails is kept in the
-suite, listed here with its failure and reason, and marked as an expected
-failure in pytest (``strict=False``), so that it does not stop ``make test``
-and is reported as XPASS once it passes.
+A test that fails is kept in the suite, listed here with its failure and
+reason, and marked as an expected failure in pytest (``strict=False``), so
+that it does not stop ``make test`` and is reported as XPASS once it passes.
+The test in the following table fails and is not yet marked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - ``TcamDoubleTest``
+     - The test poisons the content of an entry inserted into the shadow
+       bank and expects the error result for every header from the sweep's
+       find until the delete. A header depends on the content only of
+       entries valid in its bank (design specification, section 6.6), so
+       headers of the active bank get their normal result (235 scoreboard
+       mismatches at 3 tiles). The expectation of the test is still that of
+       the earlier rule.
 
 2 Targets
 =========
@@ -106,6 +121,13 @@ built only in part.
        4,825 s of tests and 25,483 s of CPU time in its last run on the
        8-core machine (section 7.5 of the test plan), so a 2-core machine
        would need far more than the 120-minute limit.
+   * - Profile rewrite below three tiles
+     - The command decoder still refuses a single-tile profile command with
+       ``UNCORRECTABLE`` when the tile's shadow profile is uncorrectable,
+       whatever the number of tiles. With one tile there is no whole-gang
+       command, so a profile poisoned after its write and copied by the
+       resync into both banks gives every header the error result until
+       reset.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four
@@ -166,21 +188,30 @@ unit designers and are not covered by a failing test.
    * - Counter scrub of an uncorrectable column
      - The column is marked with the counts as read, which are unreliable.
    * - Flop-table repair drops
-     - A boundary repair write-back is dropped by any edit of its list and a
-       TCAM repair by any engine write. The record is found again, but the
+     - A boundary repair write-back is dropped by any edit of its list in
+       either bank, because a restore reads the other bank, and a TCAM
+       repair by any engine write. The record is found again, but the
        repair window grows.
    * - Uncorrectable boundary and TCAM reads by the engine
-     - A boundary response is uncorrectable while any record of the shadow
-       list is bad, which includes the four-cycle repair window of a single
-       upset.
+     - An add, a remove or a range translation is refused as uncorrectable
+       while any record of the shadow list is bad, which includes the
+       four-cycle repair window of a single upset. An insert or modify
+       action on a TCAM entry is refused while its bits are bad in either
+       bank, also when only the active bank is bad.
+   * - Written flags without check bits
+     - The flags that say whether a flop record was written since the last
+       resync are control flops with reset and no check bits. An upset that
+       clears a flag lets the repair restore the record from the other bank,
+       which then holds an older value, with no error flag.
+   * - Boundary restore needs the position
+     - Restore boundary names the record by its position. The error log
+       holds the address of one uncorrectable record only, so with several
+       poisoned records software finds the others by restoring from its own
+       copy of the list, where a record without a mark answers
+       ``BOUNDARY_PRESENT``.
    * - Macro selection
      - The two RAM wrappers carry the same macro selection functions. A
        shared function would serve both.
-   * - Poisoned boundary list after a commit
-     - A resync copies a poisoned list with its mark into the other bank.
-       After the commit both banks hold it, no command can clear it, and
-       every IPv4 and IPv6 header gets the error result and every range
-       translation is refused until reset (``BoundaryDoubleTest``).
    * - Tile walk under traffic
      - The scrubber's L reads need a slot without a header, so under
        saturated input the tile walk has no bound unless ``SCRUB_GUARD`` is
@@ -288,5 +319,9 @@ A chunk-table word bad in both copies cannot be made through ``ERR_INJECT``,
 because one injection reaches one copy, so that case of the L and E backup is
 tested only in the tile unit testbench. The lane metadata rebuild bound under
 saturated lookup input (3,324 cycles) is not tested, and of the commands that
-restart a paused rebuild only a commit is. The full-size tests other than
+restart a paused rebuild only a commit is. An uncorrectable record that was
+not written since the last resync can be made through ``ERR_INJECT`` only for
+the source-port boundary count, the tile profiles and the default action,
+whose resync writes take an injection, so the restore of TCAM bank bits from
+the other bank is tested only in ``tcam_tests.py``. The full-size tests other than
 ``FullSizeMergeTest`` run under ``make test-full``, outside CI.
