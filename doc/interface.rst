@@ -356,8 +356,9 @@ registers are ignored, both with an OKAY response. Byte strobes apply to
      - RW
      - 0
      - [0] ``ARMED``, [1] ``DATA`` (the mask flips data bits instead of
-       check bits), [7:4] table, [11:8] tile, [23:16] flip mask. ``ARMED``
-       clears itself when the flip has been applied.
+       check bits), [2] ``BOTH_COPIES`` (chunk tables only, the flip
+       reaches L and E), [7:4] table, [11:8] tile, [23:16] flip mask.
+       ``ARMED`` clears itself when the flip has been applied.
    * - 0x050
      - ``STAT_TRUNC``
      - RW
@@ -428,7 +429,11 @@ the mask makes a correctable word and two set bits an uncorrectable one.
 For the chunk tables (0 and 1) the mask reaches check bits 4:0 of every
 entry and bank half written by the engine, and with the data bit set it
 reaches bits 5:0 of the vector ID of those halves instead. An engine write
-that enables no half writes no word and leaves the injection armed. For the vector
+that enables no half writes no word and leaves the injection armed. With
+``ERR_INJECT.BOTH_COPIES`` set and table 0 or 1, the same bits are inverted
+in both copies (L and E) of the halves written, so that one injection makes
+a word that is bad in both copies. The table field then only has to name a
+chunk table, and ``BOTH_COPIES`` is ignored for every other table. For the vector
 memories (2) the mask reaches check bits 7:0, and with the data bit set it
 reaches slot bits 7:0. For the lane metadata (3) the mask reaches check bits 6:0 of
 both vector IDs of the next metadata word that a lane writes for the
