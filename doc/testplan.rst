@@ -1202,9 +1202,9 @@ are listed in the following table.
        reported.
    * - ``ScrubPassTest``
      - All walked tables
-     - ``WALKS`` reads 0b11111, and three passes at the fastest interval
-       without traffic take the pass length of the design specification,
-       at most 16 cycles less each.
+     - ``SCRUB_CONTROL`` reads 0 after reset, and three passes at the
+       fastest interval without traffic take the pass length of the design
+       specification, at most 16 cycles less each.
 
 9.3 Scrubber Targets
 --------------------

@@ -161,7 +161,9 @@ package dacl_pkg;
     PORT_FIELD_DST = 2'd1
   } port_field_e;
 
-  // Tables named by error injection, error logs and the scrubber
+  // Tables named by error injection, error logs and the scrubber.
+  // TBL_CHUNK_BOTH is only sent to the units by the register block, for an
+  // injection into both copies of a chunk table (ERR_INJECT.BOTH_COPIES).
   typedef enum logic [3:0] {
     TBL_CHUNK_L      = 4'd0,
     TBL_CHUNK_E      = 4'd1,
@@ -176,7 +178,8 @@ package dacl_pkg;
     TBL_CPL_QUEUE    = 4'd10,
     TBL_PROFILE      = 4'd11,
     TBL_SLOT_LOOKUP  = 4'd12,
-    TBL_DEFAULT      = 4'd13
+    TBL_DEFAULT      = 4'd13,
+    TBL_CHUNK_BOTH   = 4'd14
   } table_e;
 
   localparam int unsigned TableKinds = 14;
@@ -528,6 +531,22 @@ package dacl_pkg;
     logic [15:0]  address;
   } err_report_t;
 
+  // A tile report can count up to 13 x 16 errors of each kind in one cycle,
+  // more than ErrReportCountW holds, so it is wider and names one error of
+  // each kind
+  localparam int unsigned TileErrCountW = 8;
+
+  typedef struct packed {
+    logic [TileErrCountW-1:0] corrected_count;
+    logic [TileErrCountW-1:0] uncorrectable_count;
+    logic                     correctable;
+    logic                     uncorrectable;
+    table_e                   corrected_table_id;
+    logic [15:0]              corrected_address;
+    table_e                   uncorrectable_table_id;
+    logic [15:0]              uncorrectable_address;
+  } tile_err_report_t;
+
   // Error injection request: flip check bits on the next write to a table
   // Tile tables are chosen by tile; other tables ignore the tile field
   // data set: the mask flips the low data bits of the word instead of its
@@ -559,6 +578,12 @@ package dacl_pkg;
     logic [ErrReportCountW-1:0] corrected;
     logic [ErrReportCountW-1:0] uncorrectable;
   } scrub_rsp_t;
+
+  typedef struct packed {
+    logic                     done;
+    logic [TileErrCountW-1:0] corrected;
+    logic [TileErrCountW-1:0] uncorrectable;
+  } tile_scrub_rsp_t;
 
   // ==========================================================================
   // Helpers

@@ -8,8 +8,7 @@ module dacl_regs
     parameter int unsigned NumTiles    = 12,
     parameter int unsigned TcamEntries = 64,
     parameter int unsigned ErrSources  = NumTiles + 7,
-    parameter int unsigned ScrubCountW = 10,
-    parameter int unsigned ScrubWalks  = 5
+    parameter int unsigned ScrubCountW = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,10 +56,11 @@ module dacl_regs
     input logic              extract_regs_nonip,
 
     // Errors and injection
-    input  logic                         action_regs_lookup_error,
-    input  err_report_t [ErrSources-1:0] unit_regs_err,
-    output err_inject_t                  regs_unit_inject,
-    input  logic        [ErrSources-1:0] unit_regs_inject_done,
+    input  logic                                       action_regs_lookup_error,
+    input  tile_err_report_t [           NumTiles-1:0] tile_regs_err,
+    input  err_report_t      [ErrSources-NumTiles-1:0] unit_regs_err,
+    output err_inject_t                                regs_unit_inject,
+    input  logic             [         ErrSources-1:0] unit_regs_inject_done,
 
     // Scrubber
     output logic                   regs_scrub_enable,
@@ -68,8 +68,7 @@ module dacl_regs
     output logic [           15:0] regs_ingress_scrub_guard,
     input  logic                   scrub_regs_pass_done,
     input  logic [ScrubCountW-1:0] scrub_regs_corrected,
-    input  logic [ScrubCountW-1:0] scrub_regs_uncorrectable,
-    input  logic [ ScrubWalks-1:0] scrub_regs_walks
+    input  logic [ScrubCountW-1:0] scrub_regs_uncorrectable
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -319,6 +318,7 @@ module dacl_regs
   // ==========================================================================
 
   dacl_regs_errors #(
+      .TileSources(NumTiles),
       .ErrSources (ErrSources),
       .ScrubCountW(ScrubCountW)
   ) u_errors (
@@ -329,6 +329,7 @@ module dacl_regs
       .regs_errors_inject_write (write_err_inject),
       .regs_errors_write_data   (write_data_q),
       .action_regs_lookup_error (action_regs_lookup_error),
+      .tile_regs_err            (tile_regs_err),
       .unit_regs_err            (unit_regs_err),
       .regs_unit_inject         (regs_unit_inject),
       .unit_regs_inject_done    (unit_regs_inject_done),
@@ -510,8 +511,7 @@ module dacl_regs
         WordErrInject: read_data = inject_word;
         WordStatTrunc: read_data = trunc_count_q;
         WordStatNonIp: read_data = nonip_count_q;
-        WordScrubControl:
-        read_data = {scrub_interval_q, 3'd0, 5'(scrub_regs_walks), 7'd0, scrub_enable_q};
+        WordScrubControl: read_data = {scrub_interval_q, 15'd0, scrub_enable_q};
         WordScrubGuard: read_data = 32'(scrub_guard_q);
         WordScrubPasses: read_data = scrub_passes;
         WordScrubErrors: read_data = scrub_errors;

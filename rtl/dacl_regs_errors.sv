@@ -5,7 +5,8 @@
 module dacl_regs_errors
   import dacl_pkg::*;
 #(
-    parameter int unsigned ErrSources  = 19,
+    parameter int unsigned TileSources = 12,
+    parameter int unsigned ErrSources  = TileSources + 7,
     parameter int unsigned ScrubCountW = 10
 ) (
     input logic clk,
@@ -18,10 +19,11 @@ module dacl_regs_errors
     input logic [AxilDataW-1:0] regs_errors_write_data,
 
     // Reports from the units
-    input  logic                         action_regs_lookup_error,
-    input  err_report_t [ErrSources-1:0] unit_regs_err,
-    output err_inject_t                  regs_unit_inject,
-    input  logic        [ErrSources-1:0] unit_regs_inject_done,
+    input  logic                                          action_regs_lookup_error,
+    input  tile_err_report_t [           TileSources-1:0] tile_regs_err,
+    input  err_report_t      [ErrSources-TileSources-1:0] unit_regs_err,
+    output err_inject_t                                   regs_unit_inject,
+    input  logic             [            ErrSources-1:0] unit_regs_inject_done,
 
     input logic                   scrub_regs_pass_done,
     input logic [ScrubCountW-1:0] scrub_regs_corrected,
@@ -39,7 +41,7 @@ module dacl_regs_errors
 );
 
   localparam int unsigned ErrCountW = 16;
-  localparam int unsigned ErrSumW = ErrReportCountW + $clog2(ErrSources + 1);
+  localparam int unsigned ErrSumW = TileErrCountW + $clog2(ErrSources + 1);
   localparam int unsigned ScrubPassW = 32;
 
   // Error log word layout
@@ -61,57 +63,80 @@ module dacl_regs_errors
   // Nets
   // ==========================================================================
 
-  err_log_t                                           corr_log_q;
-  err_log_t                                           uncorr_log_q;
-  logic        [  ErrCountW-1:0]                      corr_count_q;
-  logic        [  ErrCountW-1:0]                      uncorr_count_q;
-  err_inject_t                                        inject_q;
-  logic        [ ScrubPassW-1:0]                      scrub_passes_q;
-  logic        [  ErrCountW-1:0]                      scrub_corr_q;
-  logic        [  ErrCountW-1:0]                      scrub_uncorr_q;
-  logic        [ScrubCountW-1:0]                      scrub_corr_added_q;
-  logic        [ScrubCountW-1:0]                      scrub_uncorr_added_q;
-  logic                                               scrub_pass_q;
-  logic        [ ErrSources-1:0]                      corr_hit;
-  logic        [ ErrSources-1:0]                      uncorr_hit;
-  err_log_t                                           corr_first;
-  err_log_t                                           uncorr_first;
-  logic        [ ErrSources-1:0]                      corr_hit_q;
-  logic        [ ErrSources-1:0]                      uncorr_hit_q;
-  logic        [ ErrSources-1:0][ErrReportCountW-1:0] corr_counts_q;
-  logic        [ ErrSources-1:0][ErrReportCountW-1:0] uncorr_counts_q;
-  logic                                               lookup_error_q;
-  err_log_t                                           corr_first_q;
-  err_log_t                                           uncorr_first_q;
-  logic        [    ErrSumW-1:0]                      corr_sum;
-  logic        [    ErrSumW-1:0]                      uncorr_sum;
-  logic        [    ErrSumW-1:0]                      corr_added_q;
-  logic        [    ErrSumW-1:0]                      uncorr_added_q;
+  err_log_t                                              corr_log_q;
+  err_log_t                                              uncorr_log_q;
+  logic             [  ErrCountW-1:0]                    corr_count_q;
+  logic             [  ErrCountW-1:0]                    uncorr_count_q;
+  err_inject_t                                           inject_q;
+  logic                                                  inject_both_copies_q;
+  logic             [ ScrubPassW-1:0]                    scrub_passes_q;
+  logic             [  ErrCountW-1:0]                    scrub_corr_q;
+  logic             [  ErrCountW-1:0]                    scrub_uncorr_q;
+  logic             [ScrubCountW-1:0]                    scrub_corr_added_q;
+  logic             [ScrubCountW-1:0]                    scrub_uncorr_added_q;
+  logic                                                  scrub_pass_q;
+  logic             [ ErrSources-1:0]                    corr_hit;
+  logic             [ ErrSources-1:0]                    uncorr_hit;
+  err_log_t                                              corr_first;
+  err_log_t                                              uncorr_first;
+  logic             [ ErrSources-1:0]                    corr_hit_q;
+  logic             [ ErrSources-1:0]                    uncorr_hit_q;
+  logic             [ ErrSources-1:0][TileErrCountW-1:0] corr_counts_q;
+  logic             [ ErrSources-1:0][TileErrCountW-1:0] uncorr_counts_q;
+  tile_err_report_t [ ErrSources-1:0]                    source_err;
+  logic                                                  lookup_error_q;
+  err_log_t                                              corr_first_q;
+  err_log_t                                              uncorr_first_q;
+  logic             [    ErrSumW-1:0]                    corr_sum;
+  logic             [    ErrSumW-1:0]                    uncorr_sum;
+  logic             [    ErrSumW-1:0]                    corr_added_q;
+  logic             [    ErrSumW-1:0]                    uncorr_added_q;
 
   // ==========================================================================
   // Error report capture
   // ==========================================================================
 
+  // Tiles come first, then the other units in the order of their ports. A
+  // unit names one error for both kinds.
+  always_comb begin
+    for (int i = 0; i < ErrSources; i++) begin
+      if (i < TileSources) begin
+        source_err[i] = tile_regs_err[i];
+      end else begin
+        source_err[i] = '{
+            corrected_count: TileErrCountW'(unit_regs_err[i-TileSources].corrected_count),
+            uncorrectable_count: TileErrCountW'(unit_regs_err[i-TileSources].uncorrectable_count),
+            correctable: unit_regs_err[i-TileSources].correctable,
+            uncorrectable: unit_regs_err[i-TileSources].uncorrectable,
+            corrected_table_id: unit_regs_err[i-TileSources].table_id,
+            corrected_address: unit_regs_err[i-TileSources].address,
+            uncorrectable_table_id: unit_regs_err[i-TileSources].table_id,
+            uncorrectable_address: unit_regs_err[i-TileSources].address
+        };
+      end
+    end
+  end
+
   always_comb begin
     corr_first   = '0;
     uncorr_first = '0;
     for (int i = ErrSources - 1; i >= 0; i--) begin
-      corr_hit[i]   = unit_regs_err[i].correctable;
-      uncorr_hit[i] = unit_regs_err[i].uncorrectable;
-      if (unit_regs_err[i].correctable) begin
+      corr_hit[i]   = source_err[i].correctable;
+      uncorr_hit[i] = source_err[i].uncorrectable;
+      if (source_err[i].correctable) begin
         corr_first = '{
             valid: 1'b1,
             reserved: '0,
-            table_id: unit_regs_err[i].table_id,
-            address: unit_regs_err[i].address
+            table_id: source_err[i].corrected_table_id,
+            address: source_err[i].corrected_address
         };
       end
-      if (unit_regs_err[i].uncorrectable) begin
+      if (source_err[i].uncorrectable) begin
         uncorr_first = '{
             valid: 1'b1,
             reserved: '0,
-            table_id: unit_regs_err[i].table_id,
-            address: unit_regs_err[i].address
+            table_id: source_err[i].uncorrectable_table_id,
+            address: source_err[i].uncorrectable_address
         };
       end
     end
@@ -130,8 +155,8 @@ module dacl_regs_errors
       corr_hit_q   <= corr_hit;
       uncorr_hit_q <= uncorr_hit;
       for (int i = 0; i < ErrSources; i++) begin
-        corr_counts_q[i]   <= unit_regs_err[i].corrected_count;
-        uncorr_counts_q[i] <= unit_regs_err[i].uncorrectable_count;
+        corr_counts_q[i]   <= source_err[i].corrected_count;
+        uncorr_counts_q[i] <= source_err[i].uncorrectable_count;
       end
       corr_first_q   <= corr_first;
       uncorr_first_q <= uncorr_first;
@@ -242,13 +267,15 @@ module dacl_regs_errors
 
   logic unused_write_data;
   assign unused_write_data = ^{regs_errors_write_data[31:24], regs_errors_write_data[15:12],
-                               regs_errors_write_data[3:2]};
+                               regs_errors_write_data[3]};
 
   // A new request written in the cycle of a done pulse is kept armed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inject_q <= '0;
+      inject_q             <= '0;
+      inject_both_copies_q <= 1'b0;
     end else if (regs_errors_inject_write) begin
+      inject_both_copies_q <= regs_errors_write_data[2];
       inject_q <= '{
           data: regs_errors_write_data[1],
           armed: regs_errors_write_data[0],
@@ -265,7 +292,15 @@ module dacl_regs_errors
   // Register values and interrupt causes
   // ==========================================================================
 
-  assign regs_unit_inject = inject_q;
+  // Both chunk-table copies are named to the tiles by a table code of their
+  // own, so the other units never see the request
+  always_comb begin
+    regs_unit_inject = inject_q;
+    if (inject_both_copies_q &&
+        ((inject_q.table_id == TBL_CHUNK_L) || (inject_q.table_id == TBL_CHUNK_E))) begin
+      regs_unit_inject.table_id = TBL_CHUNK_BOTH;
+    end
+  end
 
   assign errors_regs_corr_log = corr_log_q;
   assign errors_regs_uncorr_log = uncorr_log_q;
@@ -276,7 +311,8 @@ module dacl_regs_errors
     4'd0,
     inject_q.tile,
     inject_q.table_id,
-    2'd0,
+    1'b0,
+    inject_both_copies_q,
     inject_q.data,
     inject_q.armed
   };

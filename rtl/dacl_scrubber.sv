@@ -7,11 +7,6 @@ module dacl_scrubber
 #(
     parameter int unsigned NumTiles      = 12,
     parameter int unsigned TcamEntries   = 64,
-    parameter bit          ScrubTiles    = 1'b1,
-    parameter bit          ScrubAction   = 1'b1,
-    parameter bit          ScrubCounters = 1'b1,
-    parameter bit          ScrubQueues   = 1'b1,
-    parameter bit          ScrubEngine   = 1'b1,
     parameter int unsigned LaneMetaWords = 3 * TileChunks * VecIds,
     parameter int unsigned ProfileWords  = 2,
     parameter int unsigned ScrubCountW   = 10
@@ -27,19 +22,18 @@ module dacl_scrubber
     output logic                   scrub_regs_pass_done,
     output logic [ScrubCountW-1:0] scrub_regs_corrected,
     output logic [ScrubCountW-1:0] scrub_regs_uncorrectable,
-    output logic [            4:0] scrub_regs_walks,
 
     // Table owners
-    output scrub_req_t [NumTiles-1:0] scrub_tile_req,
-    input  scrub_rsp_t [NumTiles-1:0] tile_scrub_rsp,
-    output scrub_req_t                scrub_action_req,
-    input  scrub_rsp_t                action_scrub_rsp,
-    output scrub_req_t                scrub_counter_req,
-    input  scrub_rsp_t                counter_scrub_rsp,
-    output scrub_req_t                scrub_queue_req,
-    input  scrub_rsp_t                queue_scrub_rsp,
-    output scrub_req_t                scrub_engine_req,
-    input  scrub_rsp_t                engine_scrub_rsp,
+    output scrub_req_t      [NumTiles-1:0] scrub_tile_req,
+    input  tile_scrub_rsp_t [NumTiles-1:0] tile_scrub_rsp,
+    output scrub_req_t                     scrub_action_req,
+    input  scrub_rsp_t                     action_scrub_rsp,
+    output scrub_req_t                     scrub_counter_req,
+    input  scrub_rsp_t                     counter_scrub_rsp,
+    output scrub_req_t                     scrub_queue_req,
+    input  scrub_rsp_t                     queue_scrub_rsp,
+    output scrub_req_t                     scrub_engine_req,
+    input  scrub_rsp_t                     engine_scrub_rsp,
 
     // Ingress
     output logic scrub_ingress_slot_req,
@@ -59,10 +53,6 @@ module dacl_scrubber
   localparam int unsigned ActionWords = NumTiles * Slots + TcamEntries;
   localparam int unsigned CounterWords = NumTiles * Slots + TcamEntries + 1;
   localparam int unsigned TileIdShift = 12;
-
-  localparam logic [Walks-1:0] WalkBuilt = {
-    ScrubEngine, ScrubQueues, ScrubCounters, ScrubAction, ScrubTiles
-  };
 
   // ==========================================================================
   // Walk layout
@@ -122,7 +112,7 @@ module dacl_scrubber
   logic                      tiles_done;
 
   assign issue_allowed = regs_scrub_enable && !init_busy && !epoch_unit_resync_busy;
-  assign pass_start    = !pass_running_q && regs_scrub_enable && !init_busy && (WalkBuilt != '0);
+  assign pass_start    = !pass_running_q && regs_scrub_enable && !init_busy;
   assign pass_end      = pass_running_q && (walk_busy == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,95 +132,86 @@ module dacl_scrubber
     localparam int unsigned Words1 = segment_words(walk, 1);
     localparam int unsigned Words2 = segment_words(walk, 2);
 
-    if (WalkBuilt[walk]) begin : g_built
-      logic                active_q;
-      logic                request_q;
-      logic [SegmentW-1:0] segment_q;
-      logic [  IndexW-1:0] index_q;
-      logic [   WaitW-1:0] wait_q;
-      logic [  IndexW-1:0] last_index;
-      logic                last_segment;
-      logic                last_word;
-      logic                done;
-      logic                back_to_back;
-      logic [SegmentW-1:0] next_segment;
+    logic                active_q;
+    logic                request_q;
+    logic [SegmentW-1:0] segment_q;
+    logic [  IndexW-1:0] index_q;
+    logic [   WaitW-1:0] wait_q;
+    logic [  IndexW-1:0] last_index;
+    logic                last_segment;
+    logic                last_word;
+    logic                done;
+    logic                back_to_back;
+    logic [SegmentW-1:0] next_segment;
 
-      always_comb begin
-        case (segment_q)
-          2'd0: last_index = IndexW'(Words0 - 1);
-          2'd1: last_index = IndexW'(Words1 - 1);
-          default: last_index = IndexW'(Words2 - 1);
-        endcase
-      end
+    always_comb begin
+      case (segment_q)
+        2'd0: last_index = IndexW'(Words0 - 1);
+        2'd1: last_index = IndexW'(Words1 - 1);
+        default: last_index = IndexW'(Words2 - 1);
+      endcase
+    end
 
-      assign next_segment = segment_q + 1'b1;
-      assign last_segment = (segment_q == 2'(Segments - 1)) ||
-                            (segment_q == 2'd0 && Words1 == 0) ||
-                            (segment_q == 2'd1 && Words2 == 0);
-      assign last_word = (index_q == last_index) && last_segment;
-      assign done = request_q && walk_rsp[walk].done;
-      assign back_to_back = (regs_scrub_interval == '0) && issue_allowed && !last_word;
+    assign next_segment = segment_q + 1'b1;
+    assign last_segment = (segment_q == 2'(Segments - 1)) ||
+                          (segment_q == 2'd0 && Words1 == 0) ||
+                          (segment_q == 2'd1 && Words2 == 0);
+    assign last_word = (index_q == last_index) && last_segment;
+    assign done = request_q && walk_rsp[walk].done;
+    assign back_to_back = (regs_scrub_interval == '0) && issue_allowed && !last_word;
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          active_q  <= 1'b0;
-          request_q <= 1'b0;
-          segment_q <= '0;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        active_q  <= 1'b0;
+        request_q <= 1'b0;
+        segment_q <= '0;
+        index_q   <= '0;
+        wait_q    <= '0;
+      end else if (pass_start) begin
+        active_q  <= 1'b1;
+        request_q <= 1'b0;
+        segment_q <= '0;
+        index_q   <= '0;
+        wait_q    <= '0;
+      end else if (done) begin
+        request_q <= back_to_back;
+        wait_q    <= (regs_scrub_interval == '0) ? '0 : regs_scrub_interval - 1'b1;
+        if (last_word) begin
+          active_q <= 1'b0;
+        end else if (index_q == last_index) begin
+          segment_q <= next_segment;
           index_q   <= '0;
-          wait_q    <= '0;
-        end else if (pass_start) begin
-          active_q  <= 1'b1;
-          request_q <= 1'b0;
-          segment_q <= '0;
-          index_q   <= '0;
-          wait_q    <= '0;
-        end else if (done) begin
-          request_q <= back_to_back;
-          wait_q    <= (regs_scrub_interval == '0) ? '0 : regs_scrub_interval - 1'b1;
-          if (last_word) begin
-            active_q <= 1'b0;
-          end else if (index_q == last_index) begin
-            segment_q <= next_segment;
-            index_q   <= '0;
-          end else begin
-            index_q <= index_q + 1'b1;
-          end
-        end else if (!request_q && active_q) begin
-          if (wait_q != '0) begin
-            wait_q <= wait_q - 1'b1;
-          end else if (issue_allowed) begin
-            request_q <= 1'b1;
-          end
+        end else begin
+          index_q <= index_q + 1'b1;
+        end
+      end else if (!request_q && active_q) begin
+        if (wait_q != '0) begin
+          wait_q <= wait_q - 1'b1;
+        end else if (issue_allowed) begin
+          request_q <= 1'b1;
         end
       end
-
-      always_comb begin
-        walk_req[walk].valid = request_q;
-        case (segment_q)
-          2'd0: begin
-            walk_req[walk].table_id = segment_table(walk, 0);
-            walk_req[walk].address = segment_base(walk, 0) |
-                (16'(index_q) << segment_shift(walk, 0));
-          end
-          2'd1: begin
-            walk_req[walk].table_id = segment_table(walk, 1);
-            walk_req[walk].address = segment_base(walk, 1) |
-                (16'(index_q) << segment_shift(walk, 1));
-          end
-          default: begin
-            walk_req[walk].table_id = segment_table(walk, 2);
-            walk_req[walk].address = segment_base(walk, 2) |
-                (16'(index_q) << segment_shift(walk, 2));
-          end
-        endcase
-      end
-
-      assign walk_busy[walk] = active_q || request_q;
-
-    end else begin : g_absent
-      assign walk_req[walk]  = '0;
-      assign walk_busy[walk] = 1'b0;
     end
+
+    always_comb begin
+      walk_req[walk].valid = request_q;
+      case (segment_q)
+        2'd0: begin
+          walk_req[walk].table_id = segment_table(walk, 0);
+          walk_req[walk].address = segment_base(walk, 0) | (16'(index_q) << segment_shift(walk, 0));
+        end
+        2'd1: begin
+          walk_req[walk].table_id = segment_table(walk, 1);
+          walk_req[walk].address = segment_base(walk, 1) | (16'(index_q) << segment_shift(walk, 1));
+        end
+        default: begin
+          walk_req[walk].table_id = segment_table(walk, 2);
+          walk_req[walk].address = segment_base(walk, 2) | (16'(index_q) << segment_shift(walk, 2));
+        end
+      endcase
+    end
+
+    assign walk_busy[walk] = active_q || request_q;
   end
 
   // ==========================================================================
@@ -316,8 +297,6 @@ module dacl_scrubber
       scrub_regs_uncorrectable <= uncorrectable_sum;
     end
   end
-
-  assign scrub_regs_walks = WalkBuilt;
 
   // The grant needs no answer, the tiles find the empty slot themselves
   logic unused_scrubber;

@@ -7,22 +7,21 @@ module dacl_scrubber_checker
 #(
     parameter int unsigned NumTiles = 12
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      init_busy,
-    input logic                      scrub_regs_pass_done,
-    input logic       [         4:0] scrub_regs_walks,
-    input scrub_req_t [NumTiles-1:0] scrub_tile_req,
-    input scrub_rsp_t [NumTiles-1:0] tile_scrub_rsp,
-    input scrub_req_t                scrub_action_req,
-    input scrub_rsp_t                action_scrub_rsp,
-    input scrub_req_t                scrub_counter_req,
-    input scrub_rsp_t                counter_scrub_rsp,
-    input scrub_req_t                scrub_queue_req,
-    input scrub_rsp_t                queue_scrub_rsp,
-    input scrub_req_t                scrub_engine_req,
-    input scrub_rsp_t                engine_scrub_rsp,
-    input logic                      scrub_ingress_slot_req
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           init_busy,
+    input logic                           scrub_regs_pass_done,
+    input scrub_req_t      [NumTiles-1:0] scrub_tile_req,
+    input tile_scrub_rsp_t [NumTiles-1:0] tile_scrub_rsp,
+    input scrub_req_t                     scrub_action_req,
+    input scrub_rsp_t                     action_scrub_rsp,
+    input scrub_req_t                     scrub_counter_req,
+    input scrub_rsp_t                     counter_scrub_rsp,
+    input scrub_req_t                     scrub_queue_req,
+    input scrub_rsp_t                     queue_scrub_rsp,
+    input scrub_req_t                     scrub_engine_req,
+    input scrub_rsp_t                     engine_scrub_rsp,
+    input logic                           scrub_ingress_slot_req
 );
 
   localparam int unsigned Owners = 4;
@@ -30,7 +29,6 @@ module dacl_scrubber_checker
   logic                    checks_on;
   scrub_req_t [Owners-1:0] owner_req;
   scrub_rsp_t [Owners-1:0] owner_rsp;
-  logic       [Owners-1:0] owner_built;
   logic                    tile_slot_table;
 
   // The initial value covers a clock edge seen at time zero, when random
@@ -47,9 +45,8 @@ module dacl_scrubber_checker
     end
   end
 
-  assign owner_req   = {scrub_engine_req, scrub_queue_req, scrub_counter_req, scrub_action_req};
-  assign owner_rsp   = {engine_scrub_rsp, queue_scrub_rsp, counter_scrub_rsp, action_scrub_rsp};
-  assign owner_built = scrub_regs_walks[4:1];
+  assign owner_req = {scrub_engine_req, scrub_queue_req, scrub_counter_req, scrub_action_req};
+  assign owner_rsp = {engine_scrub_rsp, queue_scrub_rsp, counter_scrub_rsp, action_scrub_rsp};
 
   // ==========================================================================
   // Requests
@@ -64,10 +61,6 @@ module dacl_scrubber_checker
     ) && $stable(
         owner_req[owner].address
     ));
-
-    assert_not_built_idle :
-    assert property (@(posedge clk) disable iff (!checks_on)
-      !owner_built[owner] |-> !owner_req[owner].valid);
 
     assert_idle_in_init :
     assert property (@(posedge clk) disable iff (!checks_on) init_busy |-> !owner_req[owner].valid);
@@ -84,10 +77,6 @@ module dacl_scrubber_checker
     assert_tile_address :
     assert property (@(posedge clk) disable iff (!checks_on)
       scrub_tile_req[tile].valid |-> scrub_tile_req[tile].address[15:12] == 4'(tile));
-
-    assert_tile_built :
-    assert property (@(posedge clk) disable iff (!checks_on)
-      !scrub_regs_walks[0] |-> !scrub_tile_req[tile].valid);
   end
 
   // ==========================================================================
@@ -120,7 +109,6 @@ bind dacl_scrubber dacl_scrubber_checker #(
     .rst_n                 (rst_n),
     .init_busy             (init_busy),
     .scrub_regs_pass_done  (scrub_regs_pass_done),
-    .scrub_regs_walks      (scrub_regs_walks),
     .scrub_tile_req        (scrub_tile_req),
     .tile_scrub_rsp        (tile_scrub_rsp),
     .scrub_action_req      (scrub_action_req),

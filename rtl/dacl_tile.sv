@@ -28,14 +28,14 @@ module dacl_tile
     output logic tile_top_init_done,
 
     // Scrub
-    input  scrub_req_t scrub_tile_req,
-    output scrub_rsp_t tile_scrub_rsp,
-    input  logic       epoch_unit_resync_busy,
+    input  scrub_req_t      scrub_tile_req,
+    output tile_scrub_rsp_t tile_scrub_rsp,
+    input  logic            epoch_unit_resync_busy,
 
     // Error injection and reporting
-    input  err_inject_t regs_unit_inject,
-    output logic        tile_regs_inject_done,
-    output err_report_t tile_regs_err
+    input  err_inject_t      regs_unit_inject,
+    output logic             tile_regs_inject_done,
+    output tile_err_report_t tile_regs_err
 );
 
   // ==========================================================================
@@ -132,8 +132,10 @@ module dacl_tile
 
   assign inject_ready = regs_unit_inject.armed && !inject_used_q && tile_top_init_done &&
                         (regs_unit_inject.tile == tile_index);
-  assign inject_chunk_lookup = inject_ready && (regs_unit_inject.table_id == TBL_CHUNK_L);
-  assign inject_chunk_engine = inject_ready && (regs_unit_inject.table_id == TBL_CHUNK_E);
+  assign inject_chunk_lookup = inject_ready && ((regs_unit_inject.table_id == TBL_CHUNK_L) ||
+                                                (regs_unit_inject.table_id == TBL_CHUNK_BOTH));
+  assign inject_chunk_engine = inject_ready && ((regs_unit_inject.table_id == TBL_CHUNK_E) ||
+                                                (regs_unit_inject.table_id == TBL_CHUNK_BOTH));
   assign inject_vector = inject_ready && (regs_unit_inject.table_id == TBL_VECTOR);
 
   // A lane sweep writes every word, most with an empty half mask, and such a
@@ -175,17 +177,17 @@ module dacl_tile
     SCRUB_RESPOND
   } scrub_state_e;
 
-  scrub_state_e                       scrub_state_q;
-  logic                               scrub_engine_copy_q;
-  logic         [     TableAddrW-1:0] scrub_addr_q;
-  logic         [     TileChunks-1:0] scrub_chunk_wait_q;
-  logic                               scrub_accept;
-  logic                               scrub_vector_start;
-  logic                               vec_scrub_done;
-  logic         [     TileChunks-1:0] chunk_scrub_done;
-  logic                               lookup_read_free;
-  logic         [ErrReportCountW-1:0] scrub_corrected;
-  logic         [ErrReportCountW-1:0] scrub_uncorrectable;
+  scrub_state_e                     scrub_state_q;
+  logic                             scrub_engine_copy_q;
+  logic         [   TableAddrW-1:0] scrub_addr_q;
+  logic         [   TileChunks-1:0] scrub_chunk_wait_q;
+  logic                             scrub_accept;
+  logic                             scrub_vector_start;
+  logic                             vec_scrub_done;
+  logic         [   TileChunks-1:0] chunk_scrub_done;
+  logic                             lookup_read_free;
+  logic         [TileErrCountW-1:0] scrub_corrected;
+  logic         [TileErrCountW-1:0] scrub_uncorrectable;
 
   assign scrub_accept = (scrub_state_q == SCRUB_IDLE) && scrub_tile_req.valid &&
                         !tile_scrub_rsp.done && tile_top_init_done;

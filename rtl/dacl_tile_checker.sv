@@ -5,17 +5,17 @@
 module dacl_tile_checker
   import dacl_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input chunk_req_t [     TileChunks-1:0] engine_tile_chunk_req,
-    input logic                             tile_top_init_done,
-    input logic                             tile_regs_inject_done,
-    input logic                             report_correctable,
-    input logic                             report_uncorrectable,
-    input logic       [ErrReportCountW-1:0] report_corrected_count,
-    input logic       [ErrReportCountW-1:0] report_uncorrectable_count,
-    input scrub_req_t                       scrub_tile_req,
-    input logic                             scrub_done
+    input logic                           clk,
+    input logic                           rst_n,
+    input chunk_req_t [   TileChunks-1:0] engine_tile_chunk_req,
+    input logic                           tile_top_init_done,
+    input logic                           tile_regs_inject_done,
+    input logic                           report_correctable,
+    input logic                           report_uncorrectable,
+    input logic       [TileErrCountW-1:0] report_corrected_count,
+    input logic       [TileErrCountW-1:0] report_uncorrectable_count,
+    input scrub_req_t                     scrub_tile_req,
+    input logic                           scrub_done
 );
 
   logic checks_on;

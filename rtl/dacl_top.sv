@@ -62,7 +62,7 @@ module dacl_top
   localparam int unsigned ErrSrcQueue   = NumTiles + 6;
   localparam int unsigned ErrSources    = NumTiles + 7;
 
-  localparam int unsigned ScrubCountW   = 10;
+  localparam int unsigned ScrubCountW   = 12;
 
   // ==========================================================================
   // Nets
@@ -165,7 +165,8 @@ module dacl_top
   logic [QueueLevelW-1:0]    queue_regs_cpl_level;
 
   // Errors, injection and interrupts
-  err_report_t [ErrSources-1:0] unit_regs_err;
+  tile_err_report_t [NumTiles-1:0] tile_regs_err;
+  err_report_t [ErrSources-1:ErrSrcResolve] unit_regs_err;
   err_inject_t               regs_unit_inject;
   logic [ErrSources-1:0]     unit_regs_inject_done;
   logic                      action_regs_lookup_error;
@@ -177,11 +178,10 @@ module dacl_top
   logic                      scrub_regs_pass_done;
   logic [ScrubCountW-1:0]    scrub_regs_corrected;
   logic [ScrubCountW-1:0]    scrub_regs_uncorrectable;
-  logic [4:0]                scrub_regs_walks;
   logic                      scrub_ingress_slot_req;
   logic                      ingress_scrub_slot_grant;
   scrub_req_t [NumTiles-1:0] scrub_tile_req;
-  scrub_rsp_t [NumTiles-1:0] tile_scrub_rsp;
+  tile_scrub_rsp_t [NumTiles-1:0] tile_scrub_rsp;
   scrub_req_t                scrub_action_req;
   scrub_rsp_t                action_scrub_rsp;
   scrub_req_t                scrub_counter_req;
@@ -291,7 +291,7 @@ module dacl_top
       .epoch_unit_resync_busy  (epoch_unit_resync_busy),
       .regs_unit_inject        (regs_unit_inject),
       .tile_regs_inject_done   (unit_regs_inject_done[ErrSrcTiles + tile]),
-      .tile_regs_err           (unit_regs_err[ErrSrcTiles + tile])
+      .tile_regs_err           (tile_regs_err[tile])
     );
   end
 
@@ -441,6 +441,7 @@ module dacl_top
     .extract_regs_trunc       (extract_regs_trunc),
     .extract_regs_nonip       (extract_regs_nonip),
     .action_regs_lookup_error (action_regs_lookup_error),
+    .tile_regs_err            (tile_regs_err),
     .unit_regs_err            (unit_regs_err),
     .regs_unit_inject         (regs_unit_inject),
     .unit_regs_inject_done    (unit_regs_inject_done),
@@ -449,8 +450,7 @@ module dacl_top
     .regs_ingress_scrub_guard (regs_ingress_scrub_guard),
     .scrub_regs_pass_done     (scrub_regs_pass_done),
     .scrub_regs_corrected     (scrub_regs_corrected),
-    .scrub_regs_uncorrectable (scrub_regs_uncorrectable),
-    .scrub_regs_walks         (scrub_regs_walks)
+    .scrub_regs_uncorrectable (scrub_regs_uncorrectable)
   );
 
   dacl_cmd_queue u_cmd_queue (
@@ -566,11 +566,6 @@ module dacl_top
   dacl_scrubber #(
     .NumTiles      (NumTiles),
     .TcamEntries   (TcamEntries),
-    .ScrubTiles    (1'b1),
-    .ScrubAction   (1'b1),
-    .ScrubCounters (1'b1),
-    .ScrubQueues   (1'b1),
-    .ScrubEngine   (1'b1),
     .ScrubCountW   (ScrubCountW)
   ) u_scrubber (
     .clk                      (clk),
@@ -582,7 +577,6 @@ module dacl_top
     .scrub_regs_pass_done     (scrub_regs_pass_done),
     .scrub_regs_corrected     (scrub_regs_corrected),
     .scrub_regs_uncorrectable (scrub_regs_uncorrectable),
-    .scrub_regs_walks         (scrub_regs_walks),
     .scrub_tile_req           (scrub_tile_req),
     .tile_scrub_rsp           (tile_scrub_rsp),
     .scrub_action_req         (scrub_action_req),

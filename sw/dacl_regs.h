@@ -45,7 +45,6 @@
 
 #define DACL_ID_VALUE                   0x4441434Cu
 #define DACL_STATUS_RESET               0x00000001u
-#define DACL_SCRUB_CONTROL_RESET        0x00000F00u
 
 /* CONFIG */
 #define DACL_CONFIG_NUM_TILES_SHIFT     0u
@@ -110,8 +109,6 @@
 /* SCRUB_CONTROL */
 #define DACL_SCRUB_CONTROL_ENABLE_SHIFT   0u
 #define DACL_SCRUB_CONTROL_ENABLE_MASK    0x00000001u
-#define DACL_SCRUB_CONTROL_WALKS_SHIFT    8u
-#define DACL_SCRUB_CONTROL_WALKS_MASK     0x00001F00u
 #define DACL_SCRUB_CONTROL_INTERVAL_SHIFT 16u
 #define DACL_SCRUB_CONTROL_INTERVAL_MASK  0xFFFF0000u
 
@@ -124,13 +121,6 @@
 #define DACL_SCRUB_ERRORS_CORR_MASK       0x0000FFFFu
 #define DACL_SCRUB_ERRORS_UNCORR_SHIFT    16u
 #define DACL_SCRUB_ERRORS_UNCORR_MASK     0xFFFF0000u
-
-/* SCRUB_CONTROL.WALKS bits */
-#define DACL_SCRUB_WALK_TILES             0u
-#define DACL_SCRUB_WALK_ACTION            1u
-#define DACL_SCRUB_WALK_COUNTERS          2u
-#define DACL_SCRUB_WALK_QUEUES            3u
-#define DACL_SCRUB_WALK_ENGINE            4u
 
 /* ============================================================================
  * Interrupt causes (IRQ_STATUS, IRQ_MASK, IRQ_CLEAR)

@@ -173,6 +173,7 @@ module engine_harness
 
   // Errors, injection and interrupts
   err_report_t [ErrSources-1:0] unit_regs_err;
+  tile_err_report_t [NumTiles-1:0] tile_regs_err;
   err_inject_t               regs_unit_inject;
   logic [ErrSources-1:0]     unit_regs_inject_done;
   logic                      action_regs_lookup_error;
@@ -276,7 +277,7 @@ module engine_harness
       .epoch_unit_resync_busy  (epoch_unit_resync_busy),
       .regs_unit_inject        (regs_unit_inject),
       .tile_regs_inject_done   (unit_regs_inject_done[ErrSrcTiles + tile]),
-      .tile_regs_err           (unit_regs_err[ErrSrcTiles + tile])
+      .tile_regs_err           (tile_regs_err[tile])
     );
   end
 

@@ -7,7 +7,7 @@ module dacl_host_harness
 #(
     parameter int unsigned NumTiles    = 12,
     parameter int unsigned TcamEntries = 64,
-    parameter int unsigned ScrubCountW = 10
+    parameter int unsigned ScrubCountW = 12
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,7 +52,7 @@ module dacl_host_harness
     input  logic                         extract_regs_trunc,
     input  logic                         extract_regs_nonip,
     input  logic                         action_regs_lookup_error,
-    input  err_report_t [NumTiles+7-1:0] other_regs_err,
+    input  tile_err_report_t [NumTiles+7-1:0] other_regs_err,
     input  logic        [NumTiles+7-1:0] other_regs_inject_done,
     output err_inject_t                  regs_unit_inject,
 
@@ -63,7 +63,6 @@ module dacl_host_harness
     input  logic                         scrub_regs_pass_done,
     input  logic        [ScrubCountW-1:0] scrub_regs_corrected,
     input  logic        [ScrubCountW-1:0] scrub_regs_uncorrectable,
-    input  logic        [           4:0] scrub_regs_walks,
 
     // Observation
     output logic                   rst_n_sync,
@@ -85,13 +84,25 @@ module dacl_host_harness
   logic                         regs_queue_cpl_pop;
   logic                         queue_regs_cpl_valid;
   cpl_image_t                   queue_regs_cpl;
-  err_report_t [ErrSources-1:0] unit_regs_err;
-  logic        [ErrSources-1:0] unit_regs_inject_done;
-  err_report_t                  queue_regs_err;
+  tile_err_report_t [  NumTiles-1:0] tile_regs_err;
+  err_report_t      [ErrSources-1:0] unit_regs_err;
+  logic             [ErrSources-1:0] unit_regs_inject_done;
+  err_report_t                       queue_regs_err;
 
-  // The queue owns its own report and done slots
+  // Every source is driven in the tile layout. The other units take its
+  // corrected table and address and the low bits of its counts.
   always_comb begin
-    unit_regs_err                      = other_regs_err;
+    for (int i = 0; i < ErrSources; i++) begin
+      unit_regs_err[i] = '{
+          corrected_count: other_regs_err[i].corrected_count[ErrReportCountW-1:0],
+          uncorrectable_count: other_regs_err[i].uncorrectable_count[ErrReportCountW-1:0],
+          correctable: other_regs_err[i].correctable,
+          uncorrectable: other_regs_err[i].uncorrectable,
+          table_id: other_regs_err[i].corrected_table_id,
+          address: other_regs_err[i].corrected_address
+      };
+    end
+    tile_regs_err                      = other_regs_err[NumTiles-1:0];
     unit_regs_err[ErrSrcQueue]         = queue_regs_err;
     unit_regs_inject_done              = other_regs_inject_done;
     unit_regs_inject_done[ErrSrcQueue] = queue_regs_inject_done;
@@ -147,7 +158,8 @@ module dacl_host_harness
       .extract_regs_trunc      (extract_regs_trunc),
       .extract_regs_nonip      (extract_regs_nonip),
       .action_regs_lookup_error(action_regs_lookup_error),
-      .unit_regs_err           (unit_regs_err),
+      .tile_regs_err           (tile_regs_err),
+      .unit_regs_err           (unit_regs_err[ErrSources-1:NumTiles]),
       .regs_unit_inject        (regs_unit_inject),
       .unit_regs_inject_done   (unit_regs_inject_done),
       .regs_scrub_enable       (regs_scrub_enable),
@@ -155,8 +167,7 @@ module dacl_host_harness
       .regs_ingress_scrub_guard(regs_ingress_scrub_guard),
       .scrub_regs_pass_done    (scrub_regs_pass_done),
       .scrub_regs_corrected    (scrub_regs_corrected),
-      .scrub_regs_uncorrectable(scrub_regs_uncorrectable),
-      .scrub_regs_walks        (scrub_regs_walks)
+      .scrub_regs_uncorrectable(scrub_regs_uncorrectable)
   );
 
   dacl_cmd_queue u_cmd_queue (

@@ -44,6 +44,8 @@ IRQ_INIT_DONE = 4
 IRQ_STICKY = 0b10111
 
 # Error tables used here
+TBL_CHUNK_L = 0
+TBL_CHUNK_E = 1
 TBL_CMD_QUEUE = 9
 TBL_CPL_QUEUE = 10
 
@@ -73,12 +75,18 @@ class ErrorReport:
     address: int = 0
     corrected_count: int = None
     uncorrectable_count: int = None
+    uncorr_table: int = None
+    uncorr_address: int = None
 
     def __post_init__(self):
         if self.corrected_count is None:
             self.corrected_count = int(self.correctable)
         if self.uncorrectable_count is None:
             self.uncorrectable_count = int(self.uncorrectable)
+        if self.uncorr_table is None:
+            self.uncorr_table = self.table
+        if self.uncorr_address is None:
+            self.uncorr_address = self.address
 
 
 @dataclass
@@ -103,7 +111,6 @@ class HostModel:
     inject: int = 0
     trunc_count: int = 0
     nonip_count: int = 0
-    scrub_walks: int = 0
     scrub_enable: int = 0
     scrub_interval: int = 0
     scrub_guard: int = 0
@@ -192,7 +199,7 @@ class HostModel:
         if address == STAT_NONIP:
             return self.nonip_count
         if address == SCRUB_CONTROL:
-            return self.scrub_interval << 16 | self.scrub_walks << 8 | self.scrub_enable
+            return self.scrub_interval << 16 | self.scrub_enable
         if address == SCRUB_GUARD:
             return self.scrub_guard
         if address == SCRUB_PASSES:
@@ -220,7 +227,7 @@ class HostModel:
             self.corr_count = 0
             self.uncorr_count = 0
         elif address == ERR_INJECT:
-            self.inject = data & 0x00FF0FF3
+            self.inject = data & 0x00FF0FF7
         elif address == STAT_TRUNC:
             self.trunc_count = 0
         elif address == STAT_NONIP:
@@ -290,7 +297,8 @@ class HostModel:
             self.irq_status |= 1 << IRQ_CORRECTABLE
         if uncorrected:
             first = uncorrected[0]
-            self.uncorr_log = 1 << 31 | (first.table & 0xF) << 16 | (first.address & 0xFFFF)
+            self.uncorr_log = (1 << 31 | (first.uncorr_table & 0xF) << 16
+                               | (first.uncorr_address & 0xFFFF))
             self.irq_status |= 1 << IRQ_UNCORRECTABLE
         self.corr_count = min(self.corr_count + sum(r.corrected_count for r in reports), 0xFFFF)
         self.uncorr_count = min(self.uncorr_count + sum(r.uncorrectable_count for r in reports),

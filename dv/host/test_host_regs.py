@@ -16,7 +16,10 @@ from host_model import ErrorReport, HostModel
 NUM_TILES = 12
 ERR_SOURCES = NUM_TILES + 7
 ERR_SRC_QUEUE = NUM_TILES + 6
-ERR_REPORT_W = 34
+ERR_REPORT_W = 58
+TILE_COUNT_MAX = 255
+UNIT_COUNT_MAX = 63
+TBL_CHUNK_BOTH = 14
 CPL_W = 256
 WATCHDOG_CYCLES = 2000
 
@@ -48,12 +51,18 @@ async def bounded(dut, work, what, cycles=WATCHDOG_CYCLES):
 
 
 def report_vector(reports):
+    """Every source in the tile report layout, which names an error of each
+    kind. The harness gives the other units the corrected one."""
     value = 0
     for report in reports:
-        field = ((report.corrected_count & 0x3F) << 28
-                 | (report.uncorrectable_count & 0x3F) << 22
-                 | int(report.correctable) << 21 | int(report.uncorrectable) << 20
-                 | (report.table & 0xF) << 16 | (report.address & 0xFFFF))
+        limit = TILE_COUNT_MAX if report.source < NUM_TILES else UNIT_COUNT_MAX
+        assert report.corrected_count <= limit and report.uncorrectable_count <= limit
+        if report.source >= NUM_TILES:
+            assert (report.uncorr_table, report.uncorr_address) == (report.table, report.address)
+        field = (report.corrected_count << 50 | report.uncorrectable_count << 42
+                 | int(report.correctable) << 41 | int(report.uncorrectable) << 40
+                 | (report.table & 0xF) << 36 | (report.address & 0xFFFF) << 20
+                 | (report.uncorr_table & 0xF) << 16 | (report.uncorr_address & 0xFFFF))
         value |= field << (ERR_REPORT_W * report.source)
     return value
 
@@ -64,7 +73,6 @@ class Bench:
         self.dut = dut
         self.model = HostModel(num_tiles=NUM_TILES, tcam_entries=64)
         self.rng = random.Random(int(cocotb.RANDOM_SEED))
-        self.model.scrub_walks = self.rng.getrandbits(5)
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         self.axil = None
         if master:
@@ -101,7 +109,6 @@ class Bench:
         dut.scrub_regs_pass_done.value = 0
         dut.scrub_regs_corrected.value = 0
         dut.scrub_regs_uncorrectable.value = 0
-        dut.scrub_regs_walks.value = self.model.scrub_walks
         dut.scrub_queue_req.value = 0
 
     async def reset(self, init_busy=True):
@@ -573,6 +580,17 @@ async def test_error_injection(dut):
     inject = int(dut.regs_unit_inject.value)
     assert inject == (1 << 16 | hm.TBL_CMD_QUEUE << 12 | 0xB << 8 | 0xA5), hex(inject)
 
+    # BOTH_COPIES reads back as written and turns a chunk-table request into
+    # the code for both copies. Other tables pass unchanged.
+    for table, sent in [(hm.TBL_CHUNK_L, TBL_CHUNK_BOTH), (hm.TBL_CHUNK_E, TBL_CHUNK_BOTH),
+                        (hm.TBL_CMD_QUEUE, hm.TBL_CMD_QUEUE)]:
+        await bench.write(hm.ERR_INJECT, 0x0033_0207 | table << 4)
+        await bench.check(hm.ERR_INJECT, "both copies armed")
+        await FallingEdge(dut.clk)
+        inject = int(dut.regs_unit_inject.value)
+        assert inject == (1 << 17 | 1 << 16 | sent << 12 | 0x2 << 8 | 0x33), hex(inject)
+    await bench.write(hm.ERR_INJECT, 0x00A5_0B01 | (hm.TBL_CMD_QUEUE << 4))
+
     # Another unit's done pulse disarms it
     await FallingEdge(dut.clk)
     dut.other_regs_inject_done.value = 1 << 4
@@ -1015,15 +1033,24 @@ async def test_error_counts_added(dut):
     for _ in range(40):
         reports = []
         for source in rng.sample(sources, rng.randrange(1, 8)):
-            corrected = rng.choice([0, 1, 2, rng.randrange(3, 64)])
-            uncorrectable = rng.choice([0, 1, 3, rng.randrange(4, 64)])
+            tile = source < NUM_TILES
+            top = TILE_COUNT_MAX if tile else UNIT_COUNT_MAX
+            corrected = rng.choice([0, 1, 2, rng.randrange(3, top + 1)])
+            uncorrectable = rng.choice([0, 1, 3, rng.randrange(4, top + 1)])
             if corrected == 0 and uncorrectable == 0:
                 corrected = 1
+            table, address = rng.randrange(14), rng.getrandbits(16)
+            if tile:
+                uncorr_table, uncorr_address = rng.randrange(14), rng.getrandbits(16)
+            else:
+                uncorr_table, uncorr_address = table, address
             reports.append(ErrorReport(source, correctable=corrected > 0,
                                        uncorrectable=uncorrectable > 0,
-                                       table=rng.randrange(14), address=rng.getrandbits(16),
+                                       table=table, address=address,
                                        corrected_count=corrected,
-                                       uncorrectable_count=uncorrectable))
+                                       uncorrectable_count=uncorrectable,
+                                       uncorr_table=uncorr_table,
+                                       uncorr_address=uncorr_address))
         await bench.pulse_errors(reports)
         if rng.random() < 0.25:
             await bench.settle()
@@ -1036,13 +1063,16 @@ async def test_error_counts_added(dut):
     # Largest counts from every source in one cycle, then saturation
     await bench.write(hm.ERR_COUNTS, 0)
     everything = [ErrorReport(s, correctable=True, uncorrectable=True, table=7, address=s,
-                              corrected_count=63, uncorrectable_count=63) for s in sources]
+                              corrected_count=TILE_COUNT_MAX if s < NUM_TILES else UNIT_COUNT_MAX,
+                              uncorrectable_count=TILE_COUNT_MAX if s < NUM_TILES
+                              else UNIT_COUNT_MAX)
+                  for s in sources]
     await bench.pulse_errors(everything)
     await bench.settle()
     await bench.check(hm.ERR_COUNTS, "one cycle of largest counts")
     await FallingEdge(dut.clk)
     dut.other_regs_err.value = report_vector(everything)
-    cycles = 0xFFFF // (63 * len(everything)) + 10
+    cycles = 0xFFFF // (UNIT_COUNT_MAX * len(everything)) + 10
     await ClockCycles(dut.clk, cycles)
     await FallingEdge(dut.clk)
     dut.other_regs_err.value = 0

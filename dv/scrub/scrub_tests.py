@@ -23,8 +23,10 @@ QUEUE_DEPTH = 64
 RULE_ID_W = 12
 DEFAULT_RULE_ID = 4095
 COUNT_MASK = 0x3F
+TILE_COUNT_MASK = 0xFF
 REQ_W = 21
 RSP_W = 13
+TILE_RSP_W = 17
 
 # Table codes
 TBL_CHUNK_L, TBL_CHUNK_E, TBL_VECTOR, TBL_LANE_META = 0, 1, 2, 3
@@ -75,7 +77,14 @@ def unpack_req(value):
 
 
 def pack_rsp(done, corrected, uncorrectable):
-    return done << 12 | (corrected & COUNT_MASK) << 6 | (uncorrectable & COUNT_MASK)
+    assert corrected <= COUNT_MASK and uncorrectable <= COUNT_MASK
+    return done << 12 | corrected << 6 | uncorrectable
+
+
+def pack_tile_rsp(done, corrected, uncorrectable):
+    """A tile answers with counts of up to 255."""
+    assert corrected <= TILE_COUNT_MASK and uncorrectable <= TILE_COUNT_MASK
+    return done << 16 | corrected << 8 | uncorrectable
 
 
 # ============================================================================
@@ -86,7 +95,8 @@ class Owner:
     """One table owner: answers a held request after a random delay and
     checks that the request stays put until then."""
 
-    def __init__(self, bench, name, latencies):
+    def __init__(self, bench, name, latencies, tile=False):
+        self.tile = tile
         self.bench = bench
         self.name = name
         self.latencies = latencies
@@ -128,10 +138,15 @@ class Owner:
         if self.waited > self.latency:
             self.done_now = True
             self.waited_done = True
-            self.counts = (bench.rng.choice([0, 0, 0, 1, 2]), bench.rng.choice([0, 0, 0, 0, 1]))
+            if self.tile:
+                self.counts = (bench.rng.choice([0, 0, 0, 1, 2, 64, 255]),
+                               bench.rng.choice([0, 0, 0, 0, 1, 100]))
+            else:
+                self.counts = (bench.rng.choice([0, 0, 0, 1, 2, 63]),
+                               bench.rng.choice([0, 0, 0, 0, 1]))
             self.steps.append(self.current)
             self.last_done_cycle = cycle
-            return pack_rsp(1, *self.counts)
+            return (pack_tile_rsp if self.tile else pack_rsp)(1, *self.counts)
         return 0
 
 
@@ -147,7 +162,7 @@ class Bench:
         self.errors = []
         self.cycle = 0
         self.owners = {walk: Owner(self, walk, latencies) for walk in OWNERS}
-        self.tiles = [Owner(self, f"tile {t}", latencies) for t in range(NUM_TILES)]
+        self.tiles = [Owner(self, f"tile {t}", latencies, tile=True) for t in range(NUM_TILES)]
         self.tile_steps = []
         self.tile_gaps = []
         self.starts = []
@@ -230,7 +245,8 @@ class Bench:
                     self.error(f"tile {tile} got address 0x{address:04x}")
                 words.add((table, address & 0xFFF))
                 slot_wanted |= table in (TBL_CHUNK_L, TBL_VECTOR)
-            tile_rsp |= owner.sample((valid, table, address & 0xFFF), self.cycle) << (RSP_W * tile)
+            tile_rsp |= owner.sample((valid, table, address & 0xFFF),
+                                     self.cycle) << (TILE_RSP_W * tile)
             if owner.done_now:
                 corrected += owner.counts[0]
                 uncorrectable += owner.counts[1]

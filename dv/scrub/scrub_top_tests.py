@@ -22,9 +22,6 @@ SCRUB_ERRORS = 0x06C
 STATUS_INIT_BUSY = 1
 INIT_LIMIT = 4000
 
-# Walks built in this block: tiles, action RAM, counters, queues, engine
-WALKS_BUILT = 0b11111
-
 # Pass length at the fastest interval with no traffic, from the design
 # specification: the longest of the tile, action and engine walks, plus three
 TILE_WALK_CYCLES = 8 * (128 + 128) + 6 * 64
@@ -96,7 +93,7 @@ async def pass_length_fastest(dut):
     cycles = Cycles(dut)
     await wait_init(dut, axil)
     control = await read(dut, axil, SCRUB_CONTROL)
-    assert control == WALKS_BUILT << 8, f"SCRUB_CONTROL after reset 0x{control:08x}"
+    assert control == 0, f"SCRUB_CONTROL after reset 0x{control:08x}"
 
     await write(dut, axil, SCRUB_CONTROL, 1)
     changes = []

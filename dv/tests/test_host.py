@@ -201,13 +201,13 @@ REGISTER_FIELDS = {
     ("ERR_INJECT", "``ARMED``"): "DACL_ERR_INJECT_ARMED",
     ("ERR_INJECT", "``DATA`` (the mask flips data bits instead of check bits)"):
         "DACL_ERR_INJECT_DATA",
+    ("ERR_INJECT", "``BOTH_COPIES`` (chunk tables only, the flip reaches L and E)"):
+        "DACL_ERR_INJECT_BOTH_COPIES",
     ("ERR_INJECT", "table"): "DACL_ERR_INJECT_TABLE",
     ("ERR_INJECT", "tile"): "DACL_ERR_INJECT_TILE",
     ("ERR_INJECT", "flip mask. ``ARMED`` clears itself when the flip has been applied"):
         "DACL_ERR_INJECT_FLIP",
     ("SCRUB_CONTROL", "``ENABLE``"): "DACL_SCRUB_CONTROL_ENABLE",
-    ("SCRUB_CONTROL", "``WALKS`` (read only, one bit per built walk)"):
-        "DACL_SCRUB_CONTROL_WALKS",
     ("SCRUB_CONTROL", "``INTERVAL`` (idle cycles after each scrub step)"):
         "DACL_SCRUB_CONTROL_INTERVAL",
     ("SCRUB_GUARD", "guard interval in cycles, 0 turns the guard off"):
@@ -217,8 +217,7 @@ REGISTER_FIELDS = {
                      "clears both"): "DACL_SCRUB_ERRORS_UNCORR",
 }
 
-RESET_VALUES = {"ID": "DACL_ID_VALUE", "STATUS": "DACL_STATUS_RESET",
-                "SCRUB_CONTROL": "DACL_SCRUB_CONTROL_RESET"}
+RESET_VALUES = {"ID": "DACL_ID_VALUE", "STATUS": "DACL_STATUS_RESET"}
 
 TABLE_NAMES = {
     "Chunk table, lookup copy": "DACL_TBL_CHUNK_L",
@@ -237,13 +236,7 @@ TABLE_NAMES = {
     "Default action": "DACL_TBL_DEFAULT",
 }
 
-WALK_NAMES = {
-    "Tiles, all at once": "DACL_SCRUB_WALK_TILES",
-    "Action RAM": "DACL_SCRUB_WALK_ACTION",
-    "Counters": "DACL_SCRUB_WALK_COUNTERS",
-    "Queues": "DACL_SCRUB_WALK_QUEUES",
-    "Update engine": "DACL_SCRUB_WALK_ENGINE",
-}
+WALK_NAMES = {"Tiles, all at once", "Action RAM", "Counters", "Queues", "Update engine"}
 
 OPCODE_NAMES = {
     "Insert rule": "DACL_OP_INSERT",
@@ -380,9 +373,7 @@ def check_tables_and_causes(check, sections):
 
     tables = rst_tables(sections["6.3"])
     assert len(tables) == 1, "section 6.3 should hold the walk table"
-    assert {row[1] for row in tables[0]} == set(WALK_NAMES), "walk list changed"
-    for bit, walk, _, _ in tables[0]:
-        check.expect(WALK_NAMES[walk], int(bit), f"walk {walk}")
+    assert {row[0] for row in tables[0]} == WALK_NAMES, "walk list changed"
 
     tables = rst_tables(sections["6.2"])
     assert len(tables) == 1

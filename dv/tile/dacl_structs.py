@@ -50,6 +50,7 @@ L3_NONE, L3_IPV4, L3_IPV6 = 0, 1, 2
 PROFILE_DISABLED, PROFILE_IPV4, PROFILE_IPV6 = 0, 1, 2
 VEC_NOP, VEC_READ_SET, VEC_COMPARE, VEC_WRITE = 0, 1, 2, 3
 TBL_CHUNK_L, TBL_CHUNK_E, TBL_VECTOR, TBL_SLOT_RECORD = 0, 1, 2, 4
+TBL_CHUNK_BOTH = 14
 TCAM_RULE_BASE = 3072
 DEFAULT_RULE_ID = 4095
 
@@ -65,6 +66,11 @@ ERR_REPORT = Struct(("corrected_count", 6), ("uncorrectable_count", 6), ("correc
                     ("address", 16))
 SCRUB_REQ = Struct(("valid", 1), ("table_id", 4), ("address", 16))
 SCRUB_RSP = Struct(("done", 1), ("corrected", 6), ("uncorrectable", 6))
+TILE_ERR_REPORT = Struct(("corrected_count", 8), ("uncorrectable_count", 8), ("correctable", 1),
+                         ("uncorrectable", 1), ("corrected_table_id", 4),
+                         ("corrected_address", 16), ("uncorrectable_table_id", 4),
+                         ("uncorrectable_address", 16))
+TILE_SCRUB_RSP = Struct(("done", 1), ("corrected", 8), ("uncorrectable", 8))
 SLOT_RECORD = Struct(("valid", 1), ("stale", 1), ("prio", 14), ("action_col", 1),
                      ("counter_gen", 1))
 WINNER = Struct(("hit", 1), ("error", 1), ("rule_id", 12), ("prio", 14),

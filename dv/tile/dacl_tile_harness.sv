@@ -27,13 +27,13 @@ module dacl_tile_harness
     output logic                        tile_engine_vec_take,
     output vec_rsp_t   [TileChunks-1:0] tile_engine_vec_rsp,
 
-    output logic        tile_top_init_done,
-    input  scrub_req_t  scrub_tile_req,
-    output scrub_rsp_t  tile_scrub_rsp,
-    input  logic        epoch_unit_resync_busy,
-    input  err_inject_t regs_unit_inject,
-    output logic        tile_regs_inject_done,
-    output err_report_t tile_regs_err
+    output logic             tile_top_init_done,
+    input  scrub_req_t       scrub_tile_req,
+    output tile_scrub_rsp_t  tile_scrub_rsp,
+    input  logic             epoch_unit_resync_busy,
+    input  err_inject_t      regs_unit_inject,
+    output logic             tile_regs_inject_done,
+    output tile_err_report_t tile_regs_err
 );
 
   lookup_key_t key_p6;

@@ -9,10 +9,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
-from dacl_structs import (CHUNK_REQ, CHUNK_RSP, ERR_INJECT, ERR_REPORT, GANG_CHUNKS,
+from dacl_structs import (CHUNK_REQ, CHUNK_RSP, ERR_INJECT, GANG_CHUNKS,
                           L3_IPV4, L3_IPV6, L3_NONE, PIPE_TAG, PROFILE_DISABLED,
-                          PROFILE_IPV4, PROFILE_IPV6, SCRUB_REQ, SCRUB_RSP, SLOTS,
-                          TBL_CHUNK_E, TBL_CHUNK_L,
+                          PROFILE_IPV4, PROFILE_IPV6, SCRUB_REQ, SLOTS, TILE_ERR_REPORT,
+                          TILE_SCRUB_RSP,
+                          TBL_CHUNK_BOTH, TBL_CHUNK_E, TBL_CHUNK_L,
                           TBL_VECTOR, TILE_CHUNKS, VEC_COMPARE, VEC_NOP, VEC_READ_SET,
                           VEC_REQ, VEC_RSP, VEC_WRITE, pack_array, pack_chunk_word,
                           pack_lookup_key, unpack_array, unpack_chunk_word)
@@ -230,9 +231,22 @@ class TileBench:
                 self.headers_checked += 1
 
         # Error reports and injection
-        report = ERR_REPORT.unpack(dut.tile_regs_err.value)
-        if report["correctable"] or report["uncorrectable"]:
-            self.reports.append(report)
+        # A tile report names one error of each kind, kept here as one record
+        # per kind
+        report = TILE_ERR_REPORT.unpack(dut.tile_regs_err.value)
+        if report["correctable"]:
+            self.reports.append({"table_id": report["corrected_table_id"],
+                                 "address": report["corrected_address"],
+                                 "correctable": 1, "uncorrectable": 0,
+                                 "corrected_count": report["corrected_count"],
+                                 "uncorrectable_count": 0, "cycle": self.cycle_count})
+        if report["uncorrectable"]:
+            self.reports.append({"table_id": report["uncorrectable_table_id"],
+                                 "address": report["uncorrectable_address"],
+                                 "correctable": 0, "uncorrectable": 1,
+                                 "corrected_count": 0,
+                                 "uncorrectable_count": report["uncorrectable_count"],
+                                 "cycle": self.cycle_count})
         if int(dut.tile_regs_inject_done.value):
             self.inject_done += 1
 
@@ -978,10 +992,12 @@ async def engine_write(bench, chunk, word, ids, mask, inject=None):
             bench.fail(f"injection into table {table}: {bench.inject_done - done_before} pulses")
         reach = 0x3F if data else 0x1F
         kind = KIND_BY_FLIPS[bin(flip & reach).count("1")]
-        copy = L_COPY if table == TBL_CHUNK_L else E_COPY
-        for half in range(4):
-            if (mask >> half) & 1:
-                bench.errors.set_half(copy, chunk, word, half, kind)
+        copies = {TBL_CHUNK_L: [L_COPY], TBL_CHUNK_E: [E_COPY],
+                  TBL_CHUNK_BOTH: [L_COPY, E_COPY]}[table]
+        for copy in copies:
+            for half in range(4):
+                if (mask >> half) & 1:
+                    bench.errors.set_half(copy, chunk, word, half, kind)
 
 
 def random_ids(bench):
@@ -1027,11 +1043,11 @@ async def scrub(bench, table, address, limit=3000):
     bench.later("scrub_tile_req", SCRUB_REQ.pack(valid=1, table_id=table, address=address))
     for _ in range(limit):
         await bench.cycle()
-        rsp = SCRUB_RSP.unpack(bench.dut.tile_scrub_rsp.value)
+        rsp = TILE_SCRUB_RSP.unpack(bench.dut.tile_scrub_rsp.value)
         if rsp["done"]:
             bench.later("scrub_tile_req", 0)
             await bench.cycle()
-            if SCRUB_RSP.unpack(bench.dut.tile_scrub_rsp.value)["done"]:
+            if TILE_SCRUB_RSP.unpack(bench.dut.tile_scrub_rsp.value)["done"]:
                 bench.fail("scrub done held for two cycles")
             return rsp
     raise AssertionError(f"scrub of table {table} address {address:#x} did not finish")
@@ -1204,7 +1220,7 @@ async def scrub_write_back_rules(dut):
 
     async def watched_cycle(words):
         await bench.chunk_port_cycle(words)
-        rsp = SCRUB_RSP.unpack(dut.tile_scrub_rsp.value)
+        rsp = TILE_SCRUB_RSP.unpack(dut.tile_scrub_rsp.value)
         if rsp["done"]:
             bench.later("scrub_tile_req", 0)
             seen.append(rsp)
@@ -1408,6 +1424,45 @@ async def engine_read_rebuilds_engine_copy(dut):
     await idle(bench, 20)
     await engine_read(bench, chunk, word, expected_uncorrectable(bench, chunk, word))
     bench.finish("engine_read_rebuilds_engine_copy")
+
+
+@cocotb.test()
+async def both_copies_injection(dut):
+    """One injection with the table code for both copies makes the written
+    halves bad in L and E, so the word is poisoned until it is rewritten."""
+    bench = await prepared_bench(dut, 0xB07)
+    chunk, word = 4, 0x2C
+
+    await engine_write(bench, chunk, word, random_ids(bench), 0x5, (TBL_CHUNK_BOTH, 0x03, 0))
+    take_reports(bench)
+    rsp = await engine_read(bench, chunk, word, 0x5)
+    if not rsp["repair_busy"]:
+        bench.fail("no rebuild attempt on the first read of the poisoned word")
+    for _ in range(40):
+        if not (bench.busy_trace[-1] >> chunk) & 1:
+            break
+        await idle(bench, 1)
+    rsp = await engine_read(bench, chunk, word, 0x5)
+    if rsp["repair_busy"]:
+        bench.fail("repair_busy on the second read of the poisoned word")
+    await idle(bench, DRAIN_CYCLES)
+    reports = take_reports(bench)
+    uncorrectable = {(r["table_id"], r["address"]) for r in reports if r["uncorrectable"]}
+    address = (TILE_INDEX << 12) | (chunk << 8) | word
+    if (TBL_CHUNK_E, address) not in uncorrectable:
+        bench.fail(f"no uncorrectable E report for the poisoned word: {uncorrectable}")
+    if any(r["correctable"] for r in reports):
+        bench.fail("a half bad in both copies was reported as corrected")
+
+    for entry in range(2):
+        values = header_values(bench, chunk, word, entry)
+        if not bench.header_error(values, 0):
+            bench.fail(f"model does not flag entry {entry} of the poisoned word")
+        await directed_headers(bench, [values], 0)
+    await engine_write(bench, chunk, word, random_ids(bench), 0x5)
+    await engine_read(bench, chunk, word, 0)
+    await directed_headers(bench, [header_values(bench, chunk, word, 0)], 0)
+    bench.finish("both_copies_injection")
 
 
 @cocotb.test()
@@ -1619,6 +1674,90 @@ async def coincident_error_counts(dut):
         bench.fail(f"at most {busiest} corrected errors counted in one cycle")
     bench.dut._log.info(f"coincident errors: {totals}, most in one cycle {busiest}")
     bench.finish("coincident_error_counts")
+
+
+@cocotb.test()
+async def error_counts_above_report_limit(dut):
+    """More than 63 corrected errors in one cycle, from lookups of L in 12
+    chunks and E reads of all 13, are counted in full, and the same cycle's
+    uncorrectable lookup in chunk 6 is named apart from the corrected one."""
+    bench = await prepared_bench(dut, 0xC0D)
+    bench.maint_prob = 0.0
+    word_l, word_e, double_chunk = 1, 0x40, 6
+
+    for chunk in range(TILE_CHUNKS):
+        await engine_write(bench, chunk, word_e, random_ids(bench), 0xF, (TBL_CHUNK_E, 0x01, 0))
+        if chunk == double_chunk:
+            await engine_write(bench, chunk, word_l, random_ids(bench), 0x1,
+                               (TBL_CHUNK_L, 0x18, 0))
+        else:
+            await engine_write(bench, chunk, word_l, random_ids(bench), 0xF,
+                               (TBL_CHUNK_L, 0x02, 0))
+    await bench.run(DRAIN_CYCLES)
+    take_reports(bench)
+    bench.expected_counts = [0, 0]
+
+    # A header on the bad L words in every slot, an E read of every chunk in
+    # every cycle
+    headers = []
+    for _ in range(100):
+        values = [word_l | (bench.rng.randrange(2) << 7) for _ in range(TILE_CHUNKS)]
+        values[double_chunk] = word_l
+        headers.append(values)
+    directed = list(headers)
+    make_slot = bench.make_slot
+
+    def next_slot():
+        if not directed:
+            return make_slot()
+        values = directed.pop(0)
+        bench.count_header_errors(values, 0)
+        return bench.directed_lookup(values, 0)
+    bench.make_slot = next_slot
+    reads_issued = [0]
+
+    def engine_reads():
+        words = [0] * TILE_CHUNKS
+        bench.chunk_read_expect = [None] * TILE_CHUNKS
+        if reads_issued[0] < len(headers):
+            for chunk in range(TILE_CHUNKS):
+                words[chunk] = CHUNK_REQ.pack(rd_en=1, rd_addr=word_e)
+                bench.chunk_read_expect[chunk] = (
+                    word_e, [row[:] for row in bench.model.ids[chunk][word_e]], 0)
+            reads_issued[0] += 1
+        dut.engine_tile_chunk_req.value = pack_array(CHUNK_REQ.width, words)
+    bench.make_chunk_requests = engine_reads
+    await bench.run(len(headers) + 4)
+    bench.make_slot = make_slot
+    await bench.run(DRAIN_CYCLES)
+
+    reports = take_reports(bench)
+    totals = report_totals(reports)
+    expected = (bench.expected_counts[0] + 4 * TILE_CHUNKS * reads_issued[0],
+                bench.expected_counts[1])
+    if totals != expected:
+        bench.fail(f"counted {totals}, expected {expected}")
+    busiest = max(r["corrected_count"] for r in reports)
+    if busiest <= 63:
+        bench.fail(f"at most {busiest} corrected errors counted in one cycle")
+
+    # Cycles with both kinds name the first source of each kind: the L
+    # lookup of chunk 0 and that of chunk 6
+    by_cycle = {}
+    for r in reports:
+        by_cycle.setdefault(r["cycle"], []).append(r)
+    both = [rs for rs in by_cycle.values() if len(rs) == 2]
+    if not both:
+        bench.fail("no cycle with both kinds of error")
+    for corrected, uncorrectable in both:
+        if (corrected["table_id"], corrected["address"] >> 8, corrected["address"] & 0x7F) != \
+                (TBL_CHUNK_L, TILE_INDEX << 4, word_l) or \
+                (uncorrectable["table_id"], uncorrectable["address"]) != \
+                (TBL_CHUNK_L, (TILE_INDEX << 12) | (double_chunk << 8) | word_l):
+            bench.fail(f"logged errors of one cycle: {corrected}, {uncorrectable}")
+    bench.dut._log.info(f"counted {totals}, most corrected in one cycle {busiest}, "
+                        f"{len(both)} cycles with both kinds")
+    bench.finish("error_counts_above_report_limit")
 
 
 @cocotb.test()
