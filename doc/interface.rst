@@ -373,9 +373,9 @@ registers are ignored, both with an OKAY response. Byte strobes apply to
    * - 0x060
      - ``SCRUB_CONTROL``
      - RW
-     - 0x00000F00
-     - [0] ``ENABLE``, [12:8] ``WALKS`` (read only, one bit per built walk),
-       [31:16] ``INTERVAL`` (idle cycles after each scrub step)
+     - 0
+     - [0] ``ENABLE``, [31:16] ``INTERVAL`` (idle cycles after each scrub
+       step)
    * - 0x064
      - ``SCRUB_GUARD``
      - RW
@@ -418,8 +418,23 @@ registers are ignored, both with an OKAY response. Byte strobes apply to
 ----------------
 
 Every unit reports each error it finds with the count of errors of each
-kind in that cycle, and ``ERR_COUNTS`` adds these counts, so two errors
-found in one unit in one cycle count as two. The logs keep one of them.
+kind in that cycle, and ``ERR_COUNTS`` adds these counts, so every error is
+counted, also when several are found in one unit in one cycle. A tile
+report holds up to 255 errors of each kind, more than its 13 chunks can
+report in one cycle. The report of any other unit holds up to 63.
+
+When several errors of one kind are found in one cycle, the log of that
+kind takes the first of them in the following order. Units come in the
+order tiles 0 to ``NumTiles - 1``, priority resolver, port range encoder,
+TCAM, action RAM, counters, update engine and command queue. Within a
+tile, the lookup reads of L come first, then the vector reads, the engine
+reads of E and the repair and scrub reads of the chunk tables, each in
+chunk order from 0 to 12. A tile names one error of each kind, so when both
+kinds occur in a tile in one cycle, ``ERR_CORR_LOG`` takes the first
+corrected error and ``ERR_UNCORR_LOG`` the first uncorrectable one. Any
+other unit names one error per cycle, which both logs take when both kinds
+occur in that unit.
+
 The table field of ``ERR_*_LOG`` and ``ERR_INJECT`` is encoded as in the
 following table. The tile field of ``ERR_INJECT`` selects the tile for
 tables 0 to 3 and is ignored otherwise. An injection inverts the selected
@@ -624,36 +639,28 @@ background, in walks that run side by side, and has each word checked by
 the unit that owns it. A single-bit error is corrected in the table, and
 every error found is reported like any other error, so it is logged,
 counted in ``ERR_COUNTS`` and raises its interrupt cause. It is also
-counted in ``SCRUB_ERRORS``. A walk that is not built in the block leaves
-its bit of ``SCRUB_CONTROL.WALKS`` at 0 and its tables are not scrubbed. All
-five walks are built, and ``WALKS`` reads 0b11111.
+counted in ``SCRUB_ERRORS``. The walks are listed in the following table.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``WALKS`` bit
-     - Walk
+   * - Walk
      - Tables, in walk order
      - Steps per pass
-   * - 0
-     - Tiles, all at once
+   * - Tiles, all at once
      - Chunk tables L and E (each word of all 13 chunks), vector memories
      - 128 + 128 + 64
-   * - 1
-     - Action RAM
+   * - Action RAM
      - Column 0, column 1, default action of bank 0 and bank 1
      - 2 (256 ``NumTiles`` + ``TcamEntries``) + 2
-   * - 2
-     - Counters
+   * - Counters
      - Counter words, the default action's last
      - 256 ``NumTiles`` + ``TcamEntries`` + 1
-   * - 3
-     - Queues
+   * - Queues
      - Command queue, completion queue (words not holding an entry are
        skipped)
      - 64 + 64
-   * - 4
-     - Update engine
+   * - Update engine
      - Lane metadata, tile profiles
      - 39 x 64 + 2
 
@@ -683,7 +690,7 @@ uncorrectable one as it is.
 Setting ``SCRUB_CONTROL.ENABLE`` starts a pass after initialization. Each
 walk takes one step at a time. After a step it waits ``INTERVAL`` cycles
 before the next, and with ``INTERVAL`` at 0 the next step starts at once.
-A pass ends when every built walk has finished, which adds one to
+A pass ends when every walk has finished, which adds one to
 ``SCRUB_PASSES``, and the next pass starts in the following cycle while
 ``ENABLE`` is set. Clearing ``ENABLE`` stops the walks after their current
 steps, and setting it again continues the pass where it stopped. To run
@@ -756,7 +763,11 @@ table.
    * - Other commands
      - Completed as usual
 
-A command that arrives during a rebuild pauses it. The rebuild issues no
+A rebuild takes the ports of its tile no earlier than 4 cycles after the
+engine has become idle, both when it starts and when it continues after a
+pause, so that
+every answer to a read of the last command has arrived before its own
+reads begin. A command that arrives during a rebuild pauses it. The rebuild issues no
 further read, and it hands the ports of its tile back once a vector read
 already offered to the tile has been taken and every read it issued has
 been answered. The command is fetched from the queue in the next cycle.

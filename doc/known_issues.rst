@@ -147,10 +147,6 @@ unit designers and are not covered by a failing test.
      - The slot-record master resync (65 cycles) relies on the engine not
        writing records before its own resync (about 130 cycles) ends. The
        checkers hold this as an assumption.
-   * - Tile error counts
-     - One report saturates at 63 errors, while up to 117 halves can fail in
-       one cycle. When both kinds occur in one cycle the single logged
-       address is that of the uncorrectable error.
    * - ``repair_busy`` and scrub drops
      - ``repair_busy`` is high whenever a chunk's repair logic is busy, not
        only while an E word is rebuilt. A tile scrub write-back is dropped
@@ -224,13 +220,16 @@ unit designers and are not covered by a failing test.
        held until it ends. Its vector reads need pipeline slots, so while no
        slot is granted the queue stays held, and under saturated input
        commands can wait about 1,300 cycles more behind the rebuild.
-   * - Rebuild port handover
-     - A rebuild that starts from idle takes the tile's ports at once, so an
-       answer to a read of the last command that is still in flight would
-       be counted by the rebuild. Whether such an answer can arrive has not
-       been checked. While the pipeline stalls, a command waiting for a
-       paused rebuild to hand over the ports waits with it, so its start has
-       no fixed bound then.
+   * - Rebuild handover check
+     - The rebuild checker fails when a chunk read or vector operation of a
+       command is still unanswered on a tile whose ports the rebuild has
+       taken. It is a simulation check, run by ``rebuild_handover_gaps`` and
+       the rebuild cases of ``test_engine.py`` at 3 tiles, not a proof, and
+       it takes the chunk read to be answered in the next cycle.
+   * - Rebuild handover under stalls
+     - While the pipeline stalls, a command waiting for a paused rebuild to
+       hand over the ports waits with it, so its start has no fixed bound
+       then.
    * - Rebuild restart per tile
      - An engine write to any chunk table of the rebuilt tile restarts the
        rebuild, also one to a chunk the rebuild does not read.
@@ -284,9 +283,9 @@ specification is silent.
 6 Not Yet Tested
 ================
 
-A chunk-table word bad in both copies cannot be made through ``ERR_INJECT``,
-because one injection reaches one copy, so that case of the L and E backup is
-tested only in the tile unit testbench. The lane metadata rebuild bound under
+A chunk-table word bad in both copies is made with
+``ERR_INJECT.BOTH_COPIES``, which the tile unit testbench tests
+(``both_copies_injection``). No top-level test uses the field yet. The lane metadata rebuild bound under
 saturated lookup input (3,324 cycles) is not tested, and of the commands that
 restart a paused rebuild only a commit is. The full-size tests other than
 ``FullSizeMergeTest`` run under ``make test-full``, outside CI.

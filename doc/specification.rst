@@ -573,7 +573,10 @@ most 3,300 cycles, during which the header input is not ready and the engine
 waits. The register block answers from the first cycle after the reset
 release, and pushed commands wait in the queue.
 
-A single-bit error on a lookup read is corrected in flight and reported. An
+A single-bit error on a lookup read is corrected in flight and reported.
+Every error is counted in ``ERR_COUNTS``, also errors that coincide in one
+unit and cycle, and the error logs take the first error of each kind in
+the order given in section 6.1 of the interface specification. An
 uncorrectable error on any read that feeds a header's result turns that
 result into the default action with the error flag set and raises the
 interrupt. An uncorrectable error read by the engine refuses the command

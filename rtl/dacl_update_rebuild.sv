@@ -243,7 +243,8 @@ module dacl_update_rebuild
       end else if (active && select_q == '0) begin
 
         // Answers to reads of the command arrive up to three cycles after it
-        // ends, so the ports are taken back only after they have passed.
+        // ends, so the ports are taken only after they have passed. A
+        // rebuild that starts from idle waits the same way.
         if (restart_q) begin
           state_q   <= REB_IDLE;
           members_q <= '0;
@@ -270,8 +271,8 @@ module dacl_update_rebuild
               issue_q     <= '0;
               answer_q    <= '0;
               target_q    <= first_target;
-              select_q    <= first_target;
-              state_q <= REB_WALK;
+              settle_q    <= SettleW'(SettleCycles);
+              state_q     <= REB_WALK;
             end
           end
 

@@ -94,6 +94,29 @@ def test_engine(tests):
     assert ran == len(tests), f"{ran} of {len(tests)} tests ran"
 
 
+# Cases of handover_tests.py, on the same build
+HANDOVER_CASES = ["rebuild_handover_gaps"]
+
+
+@pytest.mark.parametrize("case", HANDOVER_CASES)
+def test_engine_handover(case):
+    sources = sim.file_list()
+    for checker in sorted(sim.RTL.glob("dacl_*_checker.sv")):
+        if checker not in sources:
+            sources.append(checker)
+    sources.append(ENGINE_DIR / "engine_harness.sv")
+    ran = sim.run(
+        toplevel="engine_harness",
+        test_module="handover_tests",
+        test_dir=ENGINE_DIR,
+        sources=sources,
+        parameters={"NumTiles": 3, "TcamEntries": 16},
+        build_name="engine",
+        testcase=[case],
+    )
+    assert ran == 1, f"{ran} of 1 tests ran"
+
+
 def test_engine_groups_name_every_test():
     text = (ENGINE_DIR / "engine_tb.py").read_text()
     defined = re.findall(r"@cocotb\.test\(\)\nasync def (\w+)", text)
