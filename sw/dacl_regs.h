@@ -173,6 +173,7 @@
 #define DACL_OP_ASSIGN_PROFILE          6u
 #define DACL_OP_COMMIT                  7u
 #define DACL_OP_READ_COUNTERS           8u
+#define DACL_OP_RESTORE_BOUNDARY        9u
 
 /* Word indexes in STAGING */
 #define DACL_CMD_WORD_HEAD              0u
@@ -203,6 +204,8 @@
 #define DACL_CMD_PRIO_MASK              0x00003FFFu
 #define DACL_CMD_BOUNDARY_SHIFT         0u
 #define DACL_CMD_BOUNDARY_MASK          0x0000FFFFu
+#define DACL_CMD_POSITION_SHIFT         16u
+#define DACL_CMD_POSITION_MASK          0x007F0000u
 #define DACL_CMD_PROFILE_SHIFT          0u
 #define DACL_CMD_PROFILE_MASK           0x00000003u
 #define DACL_CMD_WHOLE_GANG_SHIFT       2u
@@ -296,5 +299,6 @@
 #define DACL_ST_TCAM_ENTRY_BUSY         12u
 #define DACL_ST_UNCORRECTABLE           13u
 #define DACL_ST_MALFORMED               14u
+#define DACL_ST_OUT_OF_ORDER            15u
 
 #endif /* DACL_REGS_H */

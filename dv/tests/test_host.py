@@ -247,18 +247,20 @@ OPCODE_NAMES = {
     "Assign profile": "DACL_OP_ASSIGN_PROFILE",
     "Commit": "DACL_OP_COMMIT",
     "Read and clear counters": "DACL_OP_READ_COUNTERS",
+    "Restore boundary": "DACL_OP_RESTORE_BOUNDARY",
 }
 
 HEAD_FIELDS = {
     "Opcode": "DACL_CMD_OPCODE",
     "``IPV6``: rule family of an insert": "DACL_CMD_IPV6",
-    "``FIELD_DST``: boundary commands act on the destination port field (0 selects the "
-    "source port field)": "DACL_CMD_FIELD_DST",
+    "``FIELD_DST``: boundary commands, restore boundary included, act on the destination "
+    "port field (0 selects the source port field)": "DACL_CMD_FIELD_DST",
     "Rule ID, or ``256 * tile`` for a profile command": "DACL_CMD_RULE_ID",
 }
 
 ARGUMENT_FIELDS = {
     "boundary value": "DACL_CMD_BOUNDARY",
+    "position": "DACL_CMD_POSITION",
     "profile": "DACL_CMD_PROFILE",
     "whole gang": "DACL_CMD_WHOLE_GANG",
 }
@@ -459,7 +461,7 @@ def check_completions(check, sections):
                 check.expect_field(field_macro, high, low, f"completion word {word}")
     assert seen == set(COMPLETION_FIELDS), "completion fields changed"
 
-    assert len(tables[1]) == 15
+    assert len(tables[1]) == 16
     for code, status in tables[1]:
         check.expect(f"DACL_ST_{code_name(status)}", int(code), f"status {status}")
 
