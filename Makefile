@@ -20,7 +20,7 @@ PARAMS       ?=
 NAME         ?= $(UNIT)
 FULL_PARAMS  := NumTiles=12 TcamEntries=64
 FULL_UNITS   := dacl_reset_sync dacl_ingress dacl_key_extract dacl_port_range dacl_tile \
-                dacl_tcam dacl_prio_resolve dacl_action_format dacl_counters dacl_regs \
+                dacl_tcam dacl_prio_slice dacl_prio_merge dacl_action_format dacl_counters dacl_regs \
                 dacl_cmd_queue dacl_update_engine dacl_epoch_ctrl dacl_scrubber
 FULL_DIR     := $(SYN_DIR)/full
 SYNTH_JOBS   ?= $(shell echo $$(( $(CORES) > 5 ? 4 : 1 )))

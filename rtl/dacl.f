@@ -14,6 +14,8 @@ rtl/dacl_tile_report.sv
 rtl/dacl_tile.sv
 rtl/dacl_tcam.sv
 rtl/dacl_slot_records.sv
+rtl/dacl_prio_slice.sv
+rtl/dacl_prio_merge.sv
 rtl/dacl_prio_resolve.sv
 rtl/dacl_action_format.sv
 rtl/dacl_counters.sv

@@ -55,12 +55,13 @@ module dacl_prio_resolve_checker
   assume property (@(posedge clk) disable iff (!checks_on)
     record_rd_en |-> 32'(record_rd_tile) < NumTiles);
 
-  assume_no_write_in_resync :
-  assume property (@(posedge clk) disable iff (!checks_on) epoch_unit_resync |-> !record_wr_en);
+  // A record write or read while the master copy is initialized or resynced
+  // would be lost to the resync, so the engine must wait for both to end
+  assert_no_write_in_resync :
+  assert property (@(posedge clk) disable iff (!checks_on) epoch_unit_resync |-> !record_wr_en);
 
-  // The master copy is being resynced or initialized
-  assume_no_access_in_master_resync :
-  assume property (@(posedge clk) disable iff (!checks_on)
+  assert_no_access_in_master_resync :
+  assert property (@(posedge clk) disable iff (!checks_on)
     (records_resync_busy || !init_done) |-> !record_wr_en && !record_rd_en);
 
   // ==========================================================================

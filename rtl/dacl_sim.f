@@ -9,6 +9,7 @@ rtl/dacl_key_extract_checker.sv
 rtl/dacl_port_bounds_checker.sv
 rtl/dacl_port_range_checker.sv
 rtl/dacl_prio_resolve_checker.sv
+rtl/dacl_prio_slice_checker.sv
 rtl/dacl_regs_checker.sv
 rtl/dacl_regs_errors_checker.sv
 rtl/dacl_scrubber_checker.sv

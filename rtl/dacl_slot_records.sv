@@ -21,6 +21,9 @@ module dacl_slot_records
     input  logic                                   select_bank,
     output logic                                   select_action_col,
     output logic                                   select_counter_gen,
+    input  logic [SlotW-1:0]                       check_slot,
+    input  logic                                   check_bank,
+    output logic                                   check_bad,
 
     // Engine write, both copies of the shadow bank
     input logic                                engine_wr_en,
@@ -227,6 +230,9 @@ module dacl_slot_records
       bad_q <= init_q ? '0 : records_bad;
     end
   end
+
+  // Registered bad flag of the winner, one stage after its selection
+  assign check_bad = bad_q[check_bank][check_slot];
 
   // Winner's rule bits by slot index, with the valid and parity bits that
   // a master rebuild also needs

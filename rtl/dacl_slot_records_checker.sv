@@ -57,8 +57,8 @@ module dacl_slot_records_checker (
   // Master port and rebuild
   // ==========================================================================
 
-  assume_no_engine_in_resync :
-  assume property (@(posedge clk) disable iff (!checks_on)
+  assert_no_engine_in_resync :
+  assert property (@(posedge clk) disable iff (!checks_on)
     (records_resync_busy || init_q) |-> !engine_wr_en && !engine_rd_en);
 
   assert_resync_length :

@@ -98,6 +98,8 @@ module dacl_top
   // Slot grants
   logic                      engine_ingress_slot_req;
   logic                      ingress_engine_slot_grant;
+  logic                      resolve_ingress_slot_req;
+  logic                      maint_slot_req;
 
   // Epochs
   logic [EpochW-1:0]         epoch_ingress_active;
@@ -223,7 +225,7 @@ module dacl_top
     .s_axis_hdr_tuser          (s_axis_hdr_tuser),
     .ingress_extract_beat_p0   (ingress_extract_beat_p0),
     .ingress_extract_tag_p0    (ingress_extract_tag_p0),
-    .engine_ingress_slot_req   (engine_ingress_slot_req),
+    .engine_ingress_slot_req   (maint_slot_req),
     .ingress_engine_slot_grant (ingress_engine_slot_grant),
     .scrub_ingress_slot_req    (scrub_ingress_slot_req),
     .ingress_scrub_slot_grant  (ingress_scrub_slot_grant),
@@ -316,6 +318,12 @@ module dacl_top
     .tcam_regs_err           (unit_regs_err[ErrSrcTcam])
   );
 
+  // A maintenance slot for the resolver's rebuild goes through the engine's
+  // request, so the spacing rule covers it. Every grant is shown to the
+  // engine as well, because the engine binds its late operations to any
+  // maintenance slot and must count the resolver's slots in flight.
+  assign maint_slot_req = engine_ingress_slot_req || resolve_ingress_slot_req;
+
   dacl_prio_resolve #(
     .NumTiles (NumTiles)
   ) u_prio_resolve (
@@ -338,6 +346,8 @@ module dacl_top
     .epoch_unit_resync_busy    (epoch_unit_resync_busy),
     .resolve_epoch_resync_busy (resolve_epoch_resync_busy),
     .resolve_top_init_done     (resolve_top_init_done),
+    .resolve_ingress_slot_req  (resolve_ingress_slot_req),
+    .ingress_resolve_slot_grant(ingress_engine_slot_grant),
     .regs_unit_inject          (regs_unit_inject),
     .resolve_regs_inject_done  (unit_regs_inject_done[ErrSrcResolve]),
     .resolve_regs_err          (unit_regs_err[ErrSrcResolve])

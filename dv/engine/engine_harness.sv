@@ -116,6 +116,8 @@ module engine_harness
   // Slot grants
   logic                      engine_ingress_slot_req;
   logic                      ingress_engine_slot_grant;
+  logic                      resolve_ingress_slot_req;
+  logic                      maint_slot_req;
 
   // Epochs
   logic [EpochW-1:0]         epoch_ingress_active;
@@ -208,7 +210,7 @@ module engine_harness
     .s_axis_hdr_tuser          (s_axis_hdr_tuser),
     .ingress_extract_beat_p0   (ingress_extract_beat_p0),
     .ingress_extract_tag_p0    (ingress_extract_tag_p0),
-    .engine_ingress_slot_req   (engine_ingress_slot_req),
+    .engine_ingress_slot_req   (maint_slot_req),
     .ingress_engine_slot_grant (ingress_engine_slot_grant),
     .scrub_ingress_slot_req    (1'b0),
     .ingress_scrub_slot_grant  (),
@@ -301,6 +303,9 @@ module engine_harness
     .tcam_regs_err           (unit_regs_err[ErrSrcTcam])
   );
 
+  // Resolver slot requests share the engine's, as in the top level
+  assign maint_slot_req = engine_ingress_slot_req || resolve_ingress_slot_req;
+
   dacl_prio_resolve #(
     .NumTiles (NumTiles)
   ) u_prio_resolve (
@@ -323,6 +328,8 @@ module engine_harness
     .epoch_unit_resync_busy    (epoch_unit_resync_busy),
     .resolve_epoch_resync_busy (resolve_epoch_resync_busy),
     .resolve_top_init_done     (resolve_top_init_done),
+    .resolve_ingress_slot_req  (resolve_ingress_slot_req),
+    .ingress_resolve_slot_grant(ingress_engine_slot_grant),
     .regs_unit_inject          (regs_unit_inject),
     .resolve_regs_inject_done  (unit_regs_inject_done[ErrSrcResolve]),
     .resolve_regs_err          (unit_regs_err[ErrSrcResolve])

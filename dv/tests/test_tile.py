@@ -28,8 +28,10 @@ def test_tile(tile_index):
 
 
 def test_prio_resolve():
-    sources = COMMON + [RTL / "dacl_slot_records.sv", RTL / "dacl_prio_resolve.sv",
-                        RTL / "dacl_prio_resolve_checker.sv", RTL / "dacl_slot_records_checker.sv"]
+    sources = COMMON + [RTL / "dacl_slot_records.sv", RTL / "dacl_prio_slice.sv",
+                        RTL / "dacl_prio_merge.sv", RTL / "dacl_prio_resolve.sv",
+                        RTL / "dacl_prio_resolve_checker.sv", RTL / "dacl_prio_slice_checker.sv",
+                        RTL / "dacl_slot_records_checker.sv"]
     sim.run("dacl_prio_resolve", "test_dacl_prio_resolve", TILE_DIR, sources=sources,
             parameters={"NumTiles": 6}, build_name="tile/prio_resolve_6",
             extra_env={"DACL_NUM_TILES": "6"})
