@@ -22,6 +22,9 @@ import secded_model  # noqa: E402
 NUM_TILES = int(os.environ.get("DACL_NUM_TILES", "6"))
 STAGES = 9          # p11 input, then p12 to p19
 TCAM_STAGE = 5      # p16
+SELECT_STAGE = 5    # p16, where the winner's rule bits are selected
+SLOT_TRAVEL = 12    # enabled cycles from a slot grant at p0 to p11
+SLOT_SPACING = 4    # at most one slot in any four cycles while a header waits
 GANG = 3
 TBL_SLOT_LOOKUP = 12
 
@@ -37,6 +40,7 @@ LOOKUP_W = LOOKUP.width
 REPAIR_WINDOW = 8
 SWEEP_LIMIT = 1024
 INIT_LIMIT = 80
+REBUILD_BOUND = 32
 
 
 # ==========================================================================
@@ -138,6 +142,16 @@ class ResolveBench:
         self.profile_bad = [0, 0]
         self.fixed_vectors = None
 
+        # Ingress model for the resolver's slot requests
+        self.grant_slots = True
+        self.slot_travel = []
+        self.since_grant = SLOT_SPACING
+        self.grants = 0
+        self.enabled_cycles = 0
+        self.stall_plan = []
+        self.next_slot = None
+        self.on_cycle = None
+
     @staticmethod
     def empty_slot():
         return {"kind": "empty", "tag": 0, "epoch": 0, "l3": L3_NONE, "vectors": [0] * NUM_TILES,
@@ -165,6 +179,7 @@ class ResolveBench:
         dut.epoch_unit_resync_busy.value = 0
         dut.epoch_unit_shadow_bank.value = 1
         dut.regs_unit_inject.value = 0
+        dut.ingress_resolve_slot_grant.value = 0
         await ClockCycles(dut.clk, 4)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -180,7 +195,7 @@ class ResolveBench:
     # ----------------------------------------------------------------------
 
     def tile_records(self, tile):
-        return self.dut.g_records[tile].u_records
+        return self.dut.g_slice[tile].u_slice.u_records
 
     def lookup_get(self, tile, bank, slot):
         word = int(self.tile_records(tile).lookup_q.value)
@@ -322,9 +337,25 @@ class ResolveBench:
         await FallingEdge(dut.clk)
         self.cycle_count += 1
         self.check_outputs()
+        if self.on_cycle is not None:
+            self.on_cycle(self)
 
-        pipe_en = int(rng.random() >= self.stall_prob)
+        if self.stall_plan:
+            pipe_en = self.stall_plan.pop(0)
+        else:
+            pipe_en = int(rng.random() >= self.stall_prob)
         dut.pipe_en.value = pipe_en
+
+        # The ingress grants a slot request at the spacing of a waiting
+        # header, and the slot reaches p11 with no header
+        grant = int(self.grant_slots and pipe_en and self.since_grant >= SLOT_SPACING and
+                    int(dut.resolve_ingress_slot_req.value))
+        dut.ingress_resolve_slot_grant.value = grant
+        if pipe_en:
+            self.since_grant = 0 if grant else self.since_grant + 1
+        if grant:
+            self.grants += 1
+            self.slot_travel.append(SLOT_TRAVEL)
         self.drive_slot(self.stages[0])
         tcam = self.stages[TCAM_STAGE]["tcam"]
         dut.tcam_resolve_winner_p16.value = WINNER.pack(**tcam)
@@ -377,7 +408,18 @@ class ResolveBench:
             self.bad.discard((shadow, write["tile"], write["slot"]))
 
         if pipe_en:
-            self.stages = [self.new_slot()] + self.stages[:-1]
+            self.enabled_cycles += 1
+            self.slot_travel = [left - 1 for left in self.slot_travel]
+            if 0 in self.slot_travel:
+                self.slot_travel.remove(0)
+                slot = self.empty_slot()
+                slot["kind"] = "maint"
+                slot["tag"] = PIPE_TAG.pack(maint_valid=1, epoch=self.active_bank)
+            elif self.next_slot is not None:
+                slot, self.next_slot = self.next_slot, None
+            else:
+                slot = self.new_slot()
+            self.stages = [slot] + self.stages[:-1]
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -932,6 +974,7 @@ async def master_rebuilt_from_lookup_copy(dut):
     target = rng.randrange(SLOTS)
     bench.fixed_vectors = [(1 << SLOTS) - 1] * NUM_TILES
     bench.header_prob = 1.0
+    bench.grant_slots = False
     await bench.run(1)
     bench.master_flip(tile, bank, target, 0b101)
     bench.reports = []
@@ -941,6 +984,7 @@ async def master_rebuilt_from_lookup_copy(dut):
     new_record = {"valid": 1, "stale": 0, "prio": 7, "action_col": 1, "counter_gen": 0}
     await bench.write(tile, target, new_record)
     bench.fixed_vectors = None
+    bench.grant_slots = True
     bench.header_prob = 0.5
     await bench.run(40)
     if any(r["corrected_count"] for r in bench.reports):
@@ -950,3 +994,120 @@ async def master_rebuilt_from_lookup_copy(dut):
     bench.header_prob = 0.0
     await bench.drain()
     bench.finish("master_rebuilt_from_lookup_copy")
+
+
+@cocotb.test()
+async def upset_in_selection_cycle(dut):
+    """An upset in the winner's rule bits in the cycle of its selection gives an error result."""
+    bench = await filled_bench(dut, seed=0x5C1)
+    rng = bench.rng
+    errors_seen = 0
+    for trial in range(18):
+        bank = bench.active_bank
+        tile = rng.randrange(NUM_TILES)
+        target = rng.choice([s for s in range(SLOTS) if bench.records[bank][tile][s]["valid"]])
+        record = bench.records[bank][tile][target]
+        field = ["action_col", "counter_gen", "action_col"][trial % 3]
+        stall = 10 if trial % 3 == 2 else 0
+
+        # One header whose only match is the target, with no TCAM hit
+        vectors = [0] * NUM_TILES
+        vectors[tile] = 1 << target
+        bench.fixed_vectors = vectors
+        bench.header_prob = 1.0
+        slot = bench.new_slot()
+        bench.header_prob = 0.0
+        bench.fixed_vectors = None
+        slot["tcam"] = WINNER.unpack(0)
+        slot["tag"] = PIPE_TAG.pack(hdr_valid=1, epoch=slot["epoch"], l3=L3_IPV4)
+        slot["tag_error"] = 0
+        slot["errors"] = [0] * NUM_TILES
+        clean = expected_winner(bench.records, bench.profile, slot)
+        if not clean["hit"] or clean["rule_id"] != tile * SLOTS + target:
+            bench.fail(f"trial {trial}: directed header does not hit its target {clean}")
+        slot["expect"] = {"hit": 0, "error": 1, "rule_id": DEFAULT_RULE_ID, "prio": 0,
+                          "action_col": 0, "counter_gen": 0}
+
+        # The flip lands while the winner is at p16, and an optional stall
+        # then holds p17 while the repair clears the record
+        def flip_at_selection(b, slot=slot, tile=tile, target=target, field=field, stall=stall):
+            if b.stages[SELECT_STAGE] is slot and not slot.get("flipped"):
+                b.lookup_flip(tile, bank, target, LOOKUP.pack(**{field: 1}))
+                b.stall_plan = [1] + [0] * stall
+                slot["flipped"] = True
+
+        bench.on_cycle = flip_at_selection
+        bench.stall_prob = 0.0
+        bench.next_slot = slot
+        await bench.run(STAGES + stall + 4)
+        bench.on_cycle = None
+        await bench.run(REPAIR_WINDOW + 4)
+        if not slot.get("flipped") or not slot.get("checked"):
+            bench.fail(f"trial {trial}: header never reached the selection stage")
+        else:
+            errors_seen += 1
+        if bench.lookup_get(tile, bank, target) != lookup_word(record):
+            bench.fail(f"trial {trial}: record not repaired after the upset")
+        bench.reports = []
+    if errors_seen != 18:
+        bench.fail(f"only {errors_seen} of 18 directed headers checked")
+    bench.finish("upset_in_selection_cycle")
+
+
+@cocotb.test()
+async def rebuild_under_matching_traffic(dut):
+    """A master rebuild ends within its bound when every header matches in every tile."""
+    bench = await filled_bench(dut, seed=0x3B7)
+    rng = bench.rng
+    bench.fixed_vectors = [(1 << SLOTS) - 1] * NUM_TILES
+    bench.header_prob = 1.0
+    bench.stall_prob = 0.2
+    spans = []
+    for trial in range(5):
+        tile = rng.randrange(NUM_TILES)
+        bank = rng.randrange(2)
+        target = rng.randrange(SLOTS)
+        record = dict(bench.records[bank][tile][target])
+        address = (bank << 12) | (tile << 8) | target
+        await bench.run(1)
+        first = rng.randrange(CODE_W - 1)
+        bench.master_flip(tile, bank, target, (1 << first) | (1 << rng.randrange(first + 1, CODE_W)))
+        bench.reports = []
+
+        # The sweep finds the word and hands it to the rebuild
+        state = bench.tile_records(tile).rebuild_state_q
+        for _ in range(2 * SWEEP_LIMIT):
+            if int(state.value) == 1:
+                break
+            await bench.run(1)
+        if int(state.value) != 1:
+            bench.fail(f"trial {trial}: rebuild of {tile}/{bank}/{target} never started")
+            continue
+
+        start_enabled = bench.enabled_cycles
+        start_grants = bench.grants
+        span = None
+        for _ in range(8 * REBUILD_BOUND):
+            await bench.run(1)
+            if any(r["corrected_count"] and r["address"] == address for r in bench.reports):
+                span = bench.enabled_cycles - start_enabled
+                break
+        if span is None or span > REBUILD_BOUND:
+            bench.fail(f"trial {trial}: rebuild took {span} enabled cycles, bound {REBUILD_BOUND}")
+        else:
+            spans.append(span)
+        if bench.grants == start_grants:
+            bench.fail(f"trial {trial}: rebuild ended without a maintenance slot")
+        if any(r["uncorrectable_count"] for r in bench.reports):
+            bench.fail(f"trial {trial}: reports {bench.reports}")
+
+        # The rebuilt word reads back, stale when the record is invalid
+        record["stale"] = 1 - record["valid"]
+        bench.records[bank][tile][target] = record
+        bench.read_override = {"rd_en": 1, "tile": tile, "slot": target}
+        await bench.run(2)
+    bench.header_prob = 0.0
+    bench.fixed_vectors = None
+    await bench.drain()
+    dut._log.info(f"rebuild under matching traffic: {spans} enabled cycles, {bench.grants} slots")
+    bench.finish("rebuild_under_matching_traffic")
