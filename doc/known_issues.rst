@@ -131,14 +131,6 @@ unit designers and are not covered by a failing test.
        the error flag: up to 512 cycles for slot records (measured 543
        cycles of wrong results in ``SweepPeriodTest``), 515 for boundaries
        and 260 for the TCAM at 64 entries.
-   * - Winner rule bits after the parity check
-     - The winner's action column and counter generation are read from the
-       lookup copy at p16, after the parity check at p12, so an upset in
-       those four cycles is not flagged.
-   * - Master rebuild needs an empty AND vector
-     - An uncorrectable master slot record is rebuilt through the tile's
-       minimum tree in a slot whose AND vector is empty in that tile.
-       Traffic that matches in that tile on every cycle starves it.
    * - Stale bit of rebuilt records
      - The lookup copy has no stale bit, so an invalid master record rebuilt
        from it comes back stale, and a later delete of that slot completes
@@ -146,7 +138,8 @@ unit designers and are not covered by a failing test.
    * - Master resync and engine
      - The slot-record master resync (65 cycles) relies on the engine not
        writing records before its own resync (about 130 cycles) ends. The
-       checkers hold this as an assumption.
+       checkers assert this in every simulation, but no interlock in the
+       RTL enforces it.
    * - Tile error counts
      - One report saturates at 63 errors, while up to 117 halves can fail in
        one cycle. When both kinds occur in one cycle the single logged

@@ -53,9 +53,15 @@ so the lookup latency is 23 enabled cycles.
    * - p16
      - TCAM winner
      - ``dacl_tcam``
+   * - p16
+     - Tile winner (valid, priority, slot)
+     - ``dacl_prio_slice``
+   * - p17
+     - Tile winner's action column, counter generation and bad flag
+     - ``dacl_prio_slice``
    * - p19
      - Overall winner
-     - ``dacl_prio_resolve``
+     - ``dacl_prio_merge``
    * - p22
      - Result record (then the output queue)
      - ``dacl_action_format``
@@ -67,6 +73,14 @@ The ingress inserts a maintenance slot when the update engine requests one.
 While a header is waiting it inserts at most one slot in any four consecutive
 cycles. When no header is waiting it may insert one every cycle. The ingress
 pulses ``ingress_engine_slot_grant`` in the cycle the slot enters p0.
+
+The resolver requests slots for its master rebuild
+(``resolve_ingress_slot_req``). The top level ORs this request with
+``engine_ingress_slot_req`` before the ingress, so the spacing rule covers
+both, and the grant goes to both units. The engine therefore sees grants it
+did not ask for. It counts them among the slots in flight, which keeps a
+late-bound operation such as a counter read and clear from being taken by
+an earlier resolver slot.
 
 The operation a slot performs on a RAM is bound when the slot reaches that
 RAM's access cycle. A unit holding a pending engine request executes it in
@@ -269,9 +283,43 @@ borrows the tile's minimum tree for one slot whose p11 AND vector is empty
 in that tile (``rebuild_taken``). The p12 leaves then hold only the rebuilt
 record, whatever its valid bit, and at p16 the tree gives its priority
 while the slot-index select gives its other bits. The tile's result is
-forced invalid for the header in that slot. The engine must not read or
-write a slot record while ``resolve_epoch_resync_busy`` is high or before
-``resolve_top_init_done``.
+forced invalid for the header in that slot. A rebuild that has waited 4
+enabled cycles raises ``slice_ingress_slot_req`` until a grant arrives. A
+granted slot reaches p11 twelve enabled cycles later with an empty AND
+vector, and the request is raised again only if 16 enabled cycles pass
+without the tree being taken. The engine must not read or write a slot
+record while ``resolve_epoch_resync_busy`` is high or before
+``resolve_top_init_done``, and ``dacl_prio_resolve_checker`` and
+``dacl_slot_records_checker`` assert this.
+
+The resolver is split into units as the following table shows. The slice
+takes no parameter and no signal of other tiles except the AND vectors of
+its gang, so synthesis maps it once for all twelve instances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``dacl_prio_resolve``
+     - 1
+     - Wiring of the slices and the merge, gang vectors to each lead tile
+   * - ``dacl_prio_slice``
+     - One per tile
+     - ``dacl_slot_records``, profile and slot-valid masking, bad-flag
+       check at p12, minimum tree, tree lending and slot request, winner's
+       rule bits and their check at p17
+   * - ``dacl_prio_merge``
+     - 1
+     - Record write encoding and injection, engine read decode, error
+       reports, tile errors, tag pipeline, tile merge and TCAM merge
+
+The tile merge compares valid, priority and rule ID at p16 in four groups
+of four tiles and registers each group's winner with its position. The
+rule bits of the tiles arrive at p17, and each group takes those of its
+winner before the final four-way merge into p18. A header gets the error
+bit at p18 when any tile winner's record had its bad flag set at p17.
 
 A TCAM ``content_wr`` writes value, mask, family and priority of an entry.
 The engine issues it only for an entry invalid in both banks. A TCAM

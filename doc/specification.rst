@@ -279,13 +279,23 @@ it gets the error result, and an engine read of it stays uncorrectable
 until the engine rewrites the word. No rewrite is made while a resync runs,
 and a rewrite is dropped when the word was written after its read.
 
-The two copies of the slot records are also written together. A lookup
-reads the valid bits and priorities of every slot of its bank, and takes
-the action column and counter generation of its tile's winner by slot
-index after the minimum. The parity of every lookup record is computed
-continuously. A header whose AND vector has the bit of a slot set whose
-lookup record in the header's bank fails its parity gets the error result,
+The two copies of the slot records are also written together. The work of
+one tile (its slot records with their repair, sweep and master rebuild, the
+masking, the 256-way minimum and the winner's rule bits) is one slice with
+one instance per tile, and a merge of the slices follows. A lookup reads
+the valid bits and priorities of every slot of its bank. The parity of
+every lookup record is computed continuously and registered as its bad
+flag. A header whose AND vector has the bit of a slot set whose lookup
+record in the header's bank fails its parity at p12 gets the error result,
 whether the record is valid or not.
+
+The minimum trees carry valid, priority and slot index only. The action
+column and counter generation of the tile's winner are selected by slot
+index at p16 and registered with the slot index. The bad flag of that
+record is checked at p17, so an upset of the winner's record up to the
+cycle of its selection gives the error result rather than a wrong action.
+The flag is held while a stall keeps the winner at p17, so a repair during
+the stall cannot hide the upset.
 
 Each tile has one repair port for its lookup copy. It picks the lowest bad
 record, reads the master copy, corrects it and writes the record back
@@ -293,22 +303,55 @@ without taking a pipeline slot. A lookup record that goes bad is rewritten
 5 cycles later, so headers reaching the resolver in that window get error
 results. The unit tests of ``make test`` (``test_tile.py::test_prio_resolve``)
 measure this repair window and the sweep pass, at most 507 cycles from an
-upset to its rewrite. A record whose master word is uncorrectable as well stays bad,
-and every header that depends on it gets the error result, until the
-engine writes the slot again. A master record that the sweep finds
-uncorrectable is rebuilt from its lookup record when that record's parity
-holds. The lookup record is read through the tile's minimum tree in a
-cycle whose header has an empty AND vector in that tile, so under traffic
-that matches in every tile on every cycle the rebuild waits. The lookup
-copy holds no stale bit, and an invalid record is rebuilt as stale. A background sweep rewrites every lookup
-record of the tile from the master copy, one record per cycle in which the
-engine does not read the master, so a full pass takes 512 cycles with no
-update active. The sweep also writes corrected master words back. An
-even-weight upset of a lookup record passes the parity and is only removed
-by the sweep, so a header can take a wrong result from it for up to one
-sweep pass. The repair and the sweep are suspended from the resync pulse
-until every resync has ended, and a write-back is dropped when the engine
-writes the record between the master read and the write-back.
+upset to its rewrite.
+
+A record whose master word is uncorrectable as well is poisoned. The repair
+marks it known-uncorrectable and its priority encoder skips marked records,
+so a poisoned record never delays the repair of a later upset in the same
+tile. Headers still see the record as bad, so every header that depends on
+it gets the error result. Any write of the record clears the mark (an
+engine write, the resync copy or initialization). A poisoned slot record is
+rewritten without a reset by the following commands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Poisoned record
+     - Commands that rewrite it
+   * - Shadow bank
+     - An insert or a delete on the slot, or the next commit, whose resync
+       copies the active record over it
+   * - Active bank
+     - An insert or a delete on the slot, which writes the shadow bank,
+       then a commit, which makes that record live, and its resync copies
+       it over the poisoned one
+
+A master record that the sweep finds uncorrectable is rebuilt from its
+lookup record when that record's parity holds. The lookup record is read
+through the tile's minimum tree in a slot whose AND vector is empty in that
+tile. When no such slot has come within 4 enabled cycles, the slice asks
+the ingress for a maintenance slot, which carries no header. The request
+goes through the update engine's slot request, so the one-in-four rule of
+section 3.3 covers it, and every slot granted in the meantime serves it as
+well. Under any header traffic the rebuilt master word is written within
+32 enabled cycles after the rebuild starts, as long as no engine write to
+the tile takes the master write port in that time. The unit test
+``rebuild_under_matching_traffic`` of ``make test``
+(``test_tile.py::test_prio_resolve``) checks this bound with every header
+matching in every tile. An engine write of the slot or a resync drops the
+rebuild. The lookup copy holds no stale bit, and an invalid record is
+rebuilt as stale.
+
+A background sweep rewrites every lookup record of the tile from the master
+copy, one record per cycle in which the engine does not read the master, so
+a full pass takes 512 cycles with no update active. The sweep also writes
+corrected master words back. An even-weight upset of a lookup record passes
+the parity and is only removed by the sweep, so a header can take a wrong
+result from it for up to one sweep pass. The repair and the sweep are
+suspended from the resync pulse until every resync has ended, and a
+write-back is dropped when the engine writes the record between the master
+read and the write-back. The engine must not read or write a slot record
+while a master resync or initialization runs, and the checkers assert this.
 
 5 Epochs and Commit
 ===================
