@@ -18,37 +18,37 @@ module dacl_prio_merge
     input logic pipe_en,
 
     // Lookup path
-    input  logic      [NumTiles-1:0]              tile_resolve_error_p11,
-    input  pipe_tag_t                             tile_resolve_tag_p11,
+    input  logic      [NumTiles-1:0]               tile_resolve_error_p11,
+    input  pipe_tag_t                              tile_resolve_tag_p11,
     input  profile_e  [         1:0][NumTiles-1:0] engine_unit_profile,
-    input  logic      [         1:0]              engine_resolve_profile_bad,
-    input  winner_t                               tcam_resolve_winner_p16,
-    output winner_t                               resolve_action_winner_p19,
-    output pipe_tag_t                             resolve_action_tag_p19,
+    input  logic      [         1:0]               engine_resolve_profile_bad,
+    input  winner_t                                tcam_resolve_winner_p16,
+    output winner_t                                resolve_action_winner_p19,
+    output pipe_tag_t                              resolve_action_tag_p19,
 
     // Slices
-    input  logic [NumTiles-1:0]                   slice_merge_match_bad_p13,
-    input  logic [NumTiles-1:0]                   slice_merge_valid_p16,
-    input  logic [NumTiles-1:0][       PrioW-1:0] slice_merge_prio_p16,
-    input  logic [NumTiles-1:0][       SlotW-1:0] slice_merge_slot_p16,
-    input  logic [NumTiles-1:0]                   slice_merge_action_col_p17,
-    input  logic [NumTiles-1:0]                   slice_merge_counter_gen_p17,
-    input  logic [NumTiles-1:0]                   slice_merge_bad_p17,
-    output logic [NumTiles-1:0]                   merge_slice_wr_en,
-    output logic [   SlotW-1:0]                   merge_slice_wr_slot,
-    output logic [   CodeW-1:0]                   merge_slice_wr_code,
-    output logic [ LookupW-1:0]                   merge_slice_wr_lookup,
-    output logic [NumTiles-1:0]                   merge_slice_rd_en,
-    output logic [   WordW-1:0]                   merge_slice_rd_word,
-    input  logic [NumTiles-1:0][     MasterW-1:0] slice_merge_rd_word,
-    input  logic [NumTiles-1:0]                   slice_merge_resync_busy,
-    input  logic [NumTiles-1:0]                   slice_merge_init_done,
-    input  logic [NumTiles-1:0]                   slice_ingress_slot_req,
-    input  logic [NumTiles-1:0][             2:0] slice_merge_corrected,
-    input  logic [NumTiles-1:0][             2:0] slice_merge_uncorrectable,
-    input  logic [NumTiles-1:0]                   slice_merge_report_lookup,
-    input  logic [NumTiles-1:0][       SlotW-1:0] slice_merge_report_slot,
-    input  logic [NumTiles-1:0]                   slice_merge_report_bank,
+    input  logic [NumTiles-1:0]              slice_merge_match_bad_p13,
+    input  logic [NumTiles-1:0]              slice_merge_valid_p16,
+    input  logic [NumTiles-1:0][  PrioW-1:0] slice_merge_prio_p16,
+    input  logic [NumTiles-1:0][  SlotW-1:0] slice_merge_slot_p16,
+    input  logic [NumTiles-1:0]              slice_merge_action_col_p17,
+    input  logic [NumTiles-1:0]              slice_merge_counter_gen_p17,
+    input  logic [NumTiles-1:0]              slice_merge_bad_p17,
+    output logic [NumTiles-1:0]              merge_slice_wr_en,
+    output logic [   SlotW-1:0]              merge_slice_wr_slot,
+    output logic [   CodeW-1:0]              merge_slice_wr_code,
+    output logic [ LookupW-1:0]              merge_slice_wr_lookup,
+    output logic [NumTiles-1:0]              merge_slice_rd_en,
+    output logic [   WordW-1:0]              merge_slice_rd_word,
+    input  logic [NumTiles-1:0][MasterW-1:0] slice_merge_rd_word,
+    input  logic [NumTiles-1:0]              slice_merge_resync_busy,
+    input  logic [NumTiles-1:0]              slice_merge_init_done,
+    input  logic [NumTiles-1:0]              slice_ingress_slot_req,
+    input  logic [NumTiles-1:0][        2:0] slice_merge_corrected,
+    input  logic [NumTiles-1:0][        2:0] slice_merge_uncorrectable,
+    input  logic [NumTiles-1:0]              slice_merge_report_lookup,
+    input  logic [NumTiles-1:0][  SlotW-1:0] slice_merge_report_slot,
+    input  logic [NumTiles-1:0]              slice_merge_report_bank,
 
     // Engine record port
     input  record_wr_t  engine_resolve_record_wr,
@@ -137,8 +137,8 @@ module dacl_prio_merge
   endfunction
 
   function automatic group_t pick_group_four(input group_t [3:0] group);
-    return pick_group_pair(pick_group_pair(group[0], group[1]),
-                           pick_group_pair(group[2], group[3]));
+    return
+        pick_group_pair(pick_group_pair(group[0], group[1]), pick_group_pair(group[2], group[3]));
   endfunction
 
   // ==========================================================================
@@ -327,7 +327,7 @@ module dacl_prio_merge
       uncorrectable_sum = uncorrectable_sum + ErrReportCountW'(slice_merge_uncorrectable[tile]);
       if ((read_corrected == '0) && (read_uncorrectable == '0) &&
           ((slice_merge_corrected[tile] != '0) || (slice_merge_uncorrectable[tile] != '0))) begin
-        report_table   = slice_merge_report_lookup[tile] ? TBL_SLOT_LOOKUP : TBL_SLOT_RECORD;
+        report_table = slice_merge_report_lookup[tile] ? TBL_SLOT_LOOKUP : TBL_SLOT_RECORD;
         report_address = {
           3'b000, slice_merge_report_bank[tile], TileIdW'(tile), slice_merge_report_slot[tile]
         };
@@ -352,12 +352,12 @@ module dacl_prio_merge
   // Tile errors, p11 to p12
   // ==========================================================================
 
-  logic                          bank_p11;
-  profile_e      [NumTiles-1:0] profile_p11;
-  logic          [NumTiles-1:0] tile_ipv4;
-  logic          [NumTiles-1:0] tile_gang_lead;
-  logic          [NumTiles-1:0] tile_feeds;
-  logic                          error_p12;
+  logic                    bank_p11;
+  profile_e [NumTiles-1:0] profile_p11;
+  logic     [NumTiles-1:0] tile_ipv4;
+  logic     [NumTiles-1:0] tile_gang_lead;
+  logic     [NumTiles-1:0] tile_feeds;
+  logic                    error_p12;
 
   assign bank_p11    = tile_resolve_tag_p11.epoch[0];
   assign profile_p11 = bank_p11 ? engine_unit_profile[1] : engine_unit_profile[0];
@@ -427,20 +427,20 @@ module dacl_prio_merge
       error_p17              <= 1'b0;
       error_p18              <= 1'b0;
     end else if (pipe_en) begin
-      tag_p12                <= tile_resolve_tag_p11;
-      tag_p13                <= tag_p12;
-      tag_p14                <= tag_p13;
-      tag_p15                <= tag_p14;
-      tag_p16                <= tag_p15;
-      tag_p17                <= tag_p16;
-      tag_p18                <= tag_p17;
+      tag_p12 <= tile_resolve_tag_p11;
+      tag_p13 <= tag_p12;
+      tag_p14 <= tag_p13;
+      tag_p15 <= tag_p14;
+      tag_p16 <= tag_p15;
+      tag_p17 <= tag_p16;
+      tag_p18 <= tag_p17;
       resolve_action_tag_p19 <= tag_p18;
-      error_p13              <= error_p12;
-      error_p14              <= error_p13 || (tag_p13.hdr_valid && (slice_merge_match_bad_p13 != '0));
-      error_p15              <= error_p14;
-      error_p16              <= error_p15;
-      error_p17              <= error_p16;
-      error_p18              <= error_p17 || (tag_p17.hdr_valid && (slice_merge_bad_p17 != '0));
+      error_p13 <= error_p12;
+      error_p14 <= error_p13 || (tag_p13.hdr_valid && (slice_merge_match_bad_p13 != '0));
+      error_p15 <= error_p14;
+      error_p16 <= error_p15;
+      error_p17 <= error_p16;
+      error_p18 <= error_p17 || (tag_p17.hdr_valid && (slice_merge_bad_p17 != '0));
     end
   end
 
@@ -470,7 +470,7 @@ module dacl_prio_merge
           prio: slice_merge_prio_p16[t],
           rule_id: RuleIdW'(t * Slots) + RuleIdW'(slice_merge_slot_p16[t])
       };
-      tile_action_col_p17[t]  = slice_merge_action_col_p17[t];
+      tile_action_col_p17[t] = slice_merge_action_col_p17[t];
       tile_counter_gen_p17[t] = slice_merge_counter_gen_p17[t];
     end
   end

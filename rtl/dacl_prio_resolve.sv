@@ -48,11 +48,11 @@ module dacl_prio_resolve
   // ==========================================================================
 
   localparam int unsigned MasterCheckW = secded_check_w(SlotRecordW);
-  localparam int unsigned CodeW        = SlotRecordW + MasterCheckW;
-  localparam int unsigned LookupW      = PrioW + 4;
-  localparam int unsigned WordSlots    = 4;
-  localparam int unsigned MasterW      = WordSlots * 2 * CodeW;
-  localparam int unsigned WordW        = SlotW - $clog2(WordSlots);
+  localparam int unsigned CodeW = SlotRecordW + MasterCheckW;
+  localparam int unsigned LookupW = PrioW + 4;
+  localparam int unsigned WordSlots = 4;
+  localparam int unsigned MasterW = WordSlots * 2 * CodeW;
+  localparam int unsigned WordW = SlotW - $clog2(WordSlots);
 
   // ==========================================================================
   // Slice and merge wiring

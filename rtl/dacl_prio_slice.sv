@@ -16,18 +16,18 @@ module dacl_prio_slice
     input logic gang_lead,
 
     // Lookup path
-    input  logic      [          Slots-1:0] tile_slice_vector_p11,
-    input  logic      [GangTiles-1:0][Slots-1:0] tile_slice_gang_vectors_p11,
-    input  logic                            tile_slice_bank_p11,
-    input  l3_type_e                        tile_slice_l3_p11,
-    input  profile_e  [              1:0]   engine_slice_profile,
-    output logic                            slice_merge_match_bad_p13,
-    output logic                            slice_merge_valid_p16,
-    output logic      [        PrioW-1:0]   slice_merge_prio_p16,
-    output logic      [        SlotW-1:0]   slice_merge_slot_p16,
-    output logic                            slice_merge_action_col_p17,
-    output logic                            slice_merge_counter_gen_p17,
-    output logic                            slice_merge_bad_p17,
+    input  logic     [    Slots-1:0]            tile_slice_vector_p11,
+    input  logic     [GangTiles-1:0][Slots-1:0] tile_slice_gang_vectors_p11,
+    input  logic                                tile_slice_bank_p11,
+    input  l3_type_e                            tile_slice_l3_p11,
+    input  profile_e [          1:0]            engine_slice_profile,
+    output logic                                slice_merge_match_bad_p13,
+    output logic                                slice_merge_valid_p16,
+    output logic     [    PrioW-1:0]            slice_merge_prio_p16,
+    output logic     [    SlotW-1:0]            slice_merge_slot_p16,
+    output logic                                slice_merge_action_col_p17,
+    output logic                                slice_merge_counter_gen_p17,
+    output logic                                slice_merge_bad_p17,
 
     // Engine record port
     input  logic                                merge_slice_wr_en,
@@ -35,7 +35,7 @@ module dacl_prio_slice
     input  logic [SlotRecordW+MasterCheckW-1:0] merge_slice_wr_code,
     input  logic [                 LookupW-1:0] merge_slice_wr_lookup,
     input  logic                                merge_slice_rd_en,
-    input  logic [   SlotW-$clog2(WordSlots)-1:0] merge_slice_rd_word,
+    input  logic [ SlotW-$clog2(WordSlots)-1:0] merge_slice_rd_word,
     output logic [                 MasterW-1:0] slice_merge_rd_word,
 
     // Epochs and initialization
@@ -61,9 +61,9 @@ module dacl_prio_slice
   // Sizes and types
   // ==========================================================================
 
-  localparam int unsigned WaitCycles   = 4;
-  localparam int unsigned GrantWait    = 16;
-  localparam int unsigned WaitW        = 5;
+  localparam int unsigned WaitCycles = 4;
+  localparam int unsigned GrantWait = 16;
+  localparam int unsigned WaitW = 5;
 
   typedef struct packed {
     logic             valid;
@@ -88,26 +88,26 @@ module dacl_prio_slice
   // Slot records
   // ==========================================================================
 
-  logic [      1:0][Slots-1:0]            record_valid;
-  logic [      1:0][Slots-1:0][PrioW-1:0] record_prio;
-  logic [      1:0][Slots-1:0]            record_bad;
-  logic [SlotW-1:0]                       select_slot;
-  logic                                   select_bank;
-  logic                                   select_action_col;
-  logic                                   select_counter_gen;
-  logic [SlotW-1:0]                       check_slot_p17;
-  logic                                   check_bank_p17;
-  logic                                   check_bad;
-  logic                                   rebuild_req;
-  logic [SlotW-1:0]                       rebuild_slot;
-  logic                                   rebuild_bank;
-  logic                                   rebuild_taken;
-  logic                                   borrow_p12;
-  logic                                   borrow_p13;
-  logic                                   borrow_p14;
-  logic                                   borrow_p15;
-  logic                                   borrow_p16;
-  leaf_t                                  winner_p16;
+  logic  [      1:0][Slots-1:0]            record_valid;
+  logic  [      1:0][Slots-1:0][PrioW-1:0] record_prio;
+  logic  [      1:0][Slots-1:0]            record_bad;
+  logic  [SlotW-1:0]                       select_slot;
+  logic                                    select_bank;
+  logic                                    select_action_col;
+  logic                                    select_counter_gen;
+  logic  [SlotW-1:0]                       check_slot_p17;
+  logic                                    check_bank_p17;
+  logic                                    check_bad;
+  logic                                    rebuild_req;
+  logic  [SlotW-1:0]                       rebuild_slot;
+  logic                                    rebuild_bank;
+  logic                                    rebuild_taken;
+  logic                                    borrow_p12;
+  logic                                    borrow_p13;
+  logic                                    borrow_p14;
+  logic                                    borrow_p15;
+  logic                                    borrow_p16;
+  leaf_t                                   winner_p16;
 
   dacl_slot_records #(
       .MasterCheckW(MasterCheckW),
@@ -169,14 +169,13 @@ module dacl_prio_slice
   logic                 bank_p15;
   logic                 bank_p16;
 
-  assign bank_p11        = tile_slice_bank_p11;
-  assign profile_p11     = engine_slice_profile[bank_p11];
-  assign ipv4_p11        = (profile_p11 == PROFILE_IPV4) && (tile_slice_l3_p11 == L3_IPV4);
-  assign ipv6_p11        = gang_lead && (profile_p11 == PROFILE_IPV6) &&
-                           (tile_slice_l3_p11 == L3_IPV6);
+  assign bank_p11 = tile_slice_bank_p11;
+  assign profile_p11 = engine_slice_profile[bank_p11];
+  assign ipv4_p11 = (profile_p11 == PROFILE_IPV4) && (tile_slice_l3_p11 == L3_IPV4);
+  assign ipv6_p11 = gang_lead && (profile_p11 == PROFILE_IPV6) && (tile_slice_l3_p11 == L3_IPV6);
   assign gang_vector_p11 = tile_slice_gang_vectors_p11[0] & tile_slice_gang_vectors_p11[1] &
                            tile_slice_gang_vectors_p11[2];
-  assign match_p11       = ipv4_p11 ? tile_slice_vector_p11 : ipv6_p11 ? gang_vector_p11 : '0;
+  assign match_p11 = ipv4_p11 ? tile_slice_vector_p11 : ipv6_p11 ? gang_vector_p11 : '0;
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin

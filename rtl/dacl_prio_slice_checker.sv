@@ -58,8 +58,7 @@ module dacl_prio_slice_checker
 
   // A grant while the request is up ends the request
   assert_request_ends_on_grant :
-  assert property (@(posedge clk) disable iff (!checks_on)
-    slot_req && slot_grant |=> !slot_req);
+  assert property (@(posedge clk) disable iff (!checks_on) slot_req && slot_grant |=> !slot_req);
 
 endmodule
 
