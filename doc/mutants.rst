@@ -556,6 +556,21 @@ the following table.
      - 368 s
      - lane_metadata_double_error: insert over a bad word: DONE
 
+The flop-table recovery, the error counts and the split of the resolver
+then changed the port range encoder, the boundary lists, the TCAM, the
+action formatter, the register block, the tile, the scrubber and the
+resolver. The texts of M10 (``assign edit_go = insert_go || remove_go;``,
+which now also takes the restore command) and M32 (the count enable of the
+boundary list, now written per record for the resync) are gone, so these
+two rows left the table, which now holds 30 rows. The statements of M36 and
+M40 moved unchanged with the record encoding and the merges into
+``dacl_prio_merge.sv`` (lines 198 and 526), and their test still builds the
+resolver wrapper that holds that unit. The line numbers of M15, M18, M19,
+M22, M23, M31, M33, M38 and M39 were set to the lines where their
+statements now stand, each found by the four lines above and below it in
+the earlier source. These rows were not run again before the change was
+committed, and their next verdicts are those of ``make mutants`` in CI.
+
 6 Equivalent Mutants
 ====================
 
