@@ -18,6 +18,3 @@ lint_off -rule SYNCASYNCNET -file "*dacl_reset_sync.sv"
 
 // The tile selects its chunks by profile; the key family is used downstream
 lint_off -rule UNUSEDSIGNAL -file "*dacl_tile.sv" -match "*range_tile_key_p6*"
-
-// Slot-record injection is not chosen by tile, so that field is unused there
-lint_off -rule UNUSEDSIGNAL -file "*dacl_prio_resolve.sv" -match "*regs_unit_inject*"
