@@ -58,14 +58,6 @@ but not yet built.
      - ``ERR_INJECT.BOTH_COPIES`` is not built, so only L takes the flip,
        and the insert over the words reads a good E and completes ``DONE``
        instead of ``UNCORRECTABLE``.
-   * - ``TcamDoubleTest``
-     - The test poisons the content of an entry inserted into the shadow
-       bank and expects the error result for every header from the sweep's
-       find until the delete. A header depends on the content only of
-       entries valid in its bank (design specification, section 6.6), so
-       headers of the active bank get their normal result (235 scoreboard
-       mismatches at 3 tiles). The expectation of the test is still that of
-       the earlier rule.
 
 ``BadCommitImageTest`` fails on the design as built, not for a missing
 feature. A commit whose queued image is uncorrectable completes

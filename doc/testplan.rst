@@ -1160,9 +1160,10 @@ are listed in the following table.
        Error results may appear, over at most the repair window.
    * - ``TcamDoubleTest``
      - TCAM entries
-     - The parity cannot see a two-bit flip, so every header must get the
-       error result from one sweep period after the insert until the entry
-       is deleted, committed and inserted again.
+     - A two-bit flip in the content of an entry inserted into the shadow
+       bank is logged as uncorrectable by the sweep. The entry is deleted,
+       committed and inserted again without ever being valid in the active
+       bank, so no header may get the error result.
    * - ``TcamValidBitTest``
      - TCAM entries
      - Data flip of the shadow valid bit of a deny entry, written by a

@@ -1159,9 +1159,11 @@ def check_repair_window(test, record, name):
 
 @pyuvm.test()
 class TcamDoubleTest(ErrorTest):
-    """Double-bit TCAM error: the parity cannot see it, so every header gets
-    the error result from the sweep that finds it until the engine writes
-    the entry again."""
+    """Double-bit error in the content of a TCAM entry inserted into the
+    shadow bank. The parity cannot see it, and the sweep logs it as
+    uncorrectable. A header depends on the content only of entries valid in
+    its own bank, and the entry is deleted and rewritten before any commit
+    makes it valid, so no header gets the error result."""
 
     async def body(self):
         await self.setup_rules()
@@ -1173,7 +1175,6 @@ class TcamDoubleTest(ErrorTest):
         await self.wait_disarmed()
         await self.cycles(SWEEP_PERIOD + 400)
         await self.expect_uncorrectable(TABLE_TCAM)
-        bad_until = self.clock.cycle
         expect_status(await self.run(delete_image(TCAM_ENTRY)), Status.DONE)
         await self.run_commit()
         rewrite = await self.run(insert_image(TCAM_ENTRY, TCAM_RULE))
@@ -1182,11 +1183,9 @@ class TcamDoubleTest(ErrorTest):
         await self.cycles(300)
         await self.stop_traffic()
         await self.settle()
-        self.add_window(ErrorWindow("poisoned TCAM entry", record.push_cycle,
-                                    rewrite.pop_cycle + REPAIR_WINDOW, by_cycle=True))
-        self.add_window(ErrorWindow("poisoned TCAM entry",
-                                    record.pop_cycle + SWEEP_PERIOD + REPAIR_WINDOW,
-                                    bad_until, certain=True, by_cycle=True))
+        cycles = self.error_cycles(record.push_cycle)
+        assert not cycles, f"error results from an entry invalid in the active bank, " \
+                           f"first at cycle {cycles[0]}"
 
 
 @pyuvm.test()
