@@ -85,29 +85,11 @@ coverage:
 # Elaboration
 # ============================================================================
 
-# Peak resident memory of each elaboration in MB, measured with
-# /usr/bin/time on make elab-N. The hierarchy is kept, so each unit is
-# elaborated on its own and the figures grow slowly with the tiles.
-ELAB_MB_1    := 700
-ELAB_MB_3    := 1700
-ELAB_MB_12   := 3000
-ELAB_ORDER   := 12 3 1
-MEM_MB       := $(shell awk '/^MemAvailable:/ { print int($$2 / 1024) }' /proc/meminfo)
-
-# The elaborations start largest first, and as many run at a time as the
-# cores and the available memory allow
-ELAB_JOBS    ?= $(shell jobs=0; total=0; \
-                  for mb in $(foreach tiles,$(ELAB_ORDER),$(ELAB_MB_$(tiles))); do \
-                    total=$$((total + mb)); \
-                    [ $$total -le $(MEM_MB) ] && [ $$jobs -lt $(CORES) ] || break; \
-                    jobs=$$((jobs + 1)); \
-                  done; echo $$((jobs > 0 ? jobs : 1)))
-
+# One Yosys run elaborates the 1, 3 and 12-tile tops of syn/dacl_elab_sizes.sv
+# together, in about 900 MB. elab-N elaborates the top of N tiles alone.
 elab:
-	@echo "elaboration: $(ELAB_JOBS) at a time, $(MEM_MB) MB available"
-	@$(foreach tiles,$(ELAB_ORDER),[ $(ELAB_MB_$(tiles)) -le $(MEM_MB) ] || \
-	  echo "elab-$(tiles): needs about $(ELAB_MB_$(tiles)) MB, more than is available";)
-	@$(MAKE) --no-print-directory -k -j$(ELAB_JOBS) $(addprefix elab-,$(ELAB_ORDER))
+	@mkdir -p $(BUILD_DIR)/elab
+	env -u TILES yosys -q -l $(BUILD_DIR)/elab/elab.log -c syn/elab.tcl
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab

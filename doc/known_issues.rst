@@ -319,6 +319,14 @@ unit designers and are not covered by a failing test.
        header FIFO stays empty and the result ``tready`` is never drawn low,
        so no header is offered, but a stream value written by that test is
        not checked against the one the harness drives.
+   * - Shared modules in the elaboration
+     - ``make elab`` reads the design with the instance caching of
+       ``read_slang``, so instances of equal parameters share one module and
+       are checked once. The yosys-slang project called module sharing
+       experimental when it was added. A sharing failure that ends the read
+       with an error fails the target, but two instances whose bodies differ
+       and that were still given one module would hide a fault of one of
+       them. A latch planted in the 12-tile top alone was found.
 
 5 Open Points in the Specification
 ==================================
