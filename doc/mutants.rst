@@ -198,6 +198,11 @@ A row names a whole test or one of its cases (a pytest node ID with its
 parameter). The four rows of the update engine name the engine testbench
 case that kills them, because a row that names the whole testbench runs
 its cases one after another until one fails, each on the mutated build.
+No row names a top-level test. The four engine rows mutate
+``dacl_update_cmd.sv``, ``dacl_update_engine.sv`` and
+``dacl_update_lane_vector.sv``, and no unit testbench smaller than the
+engine testbench contains these units, so these rows keep their engine
+cases.
 
 The cases of the named test run in collection order, each in a pytest
 process of its own. The first case makes the build of the row, and the
