@@ -578,7 +578,7 @@ following table.
      - Verilator at 1, 3 and 12 tiles and slang, side by side
    * - Elaboration
      - ``make elab``
-     - As many as the cores and the available memory allow (section 7.4)
+     - One Yosys run of the 1, 3 and 12-tile tops (section 7.4)
    * - Mutants
      - ``make mutants``
      - ``$(nproc)`` test processes over all rows, at most half of them in
@@ -657,6 +657,99 @@ the compiler cache. The conversion took 99 s of CPU time, the compilation
 1,032 s at ``-Os`` and 593 s at ``-O1``, and the model ran as fast at
 ``-O1`` as at ``-Os``.
 
+The C++ of the 1-tile top-level build with coverage was timed by code kind.
+It was made with ``DACL_COVERAGE=1 CCACHE_DISABLE=1 DACL_BUILD_JOBS=1
+python3 -m pytest -p no:xdist dv/tests/test_top.py -k "test_top and
+FiveRuleTest"`` on the 8-core machine at a load average of about 25, and
+every compiler call was timed through ``OBJCACHE``. The results are given in
+the following table. Verilator 5.052 leaves ``OPT_SLOW`` empty, so the slow
+code (constructors, configuration and coverage set-up) is already compiled
+without optimisation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Flags
+     - Files
+     - CPU time (s)
+   * - Per-cycle model code
+     - ``OPT_FAST`` (``-O1``)
+     - 73
+     - 391.8
+   * - Slow code
+     - ``OPT_SLOW`` (none)
+     - 37
+     - 71.8
+   * - Verilator runtime and the cocotb main
+     - ``OPT_GLOBAL`` (``-Os``)
+     - 7
+     - 26.2
+   * - Precompiled headers
+     - ``OPT_FAST`` and ``OPT_SLOW``
+     - 2
+     - 10.6
+   * - Total, without the link
+     -
+     - 119
+     - 500.4
+
+Two of the per-cycle files take 41 s each, because each holds a single
+function of about 12,000 lines. Each variant of the following table was
+converted, compiled and then run four times on ``FiveRuleTest`` in the same
+way, with its setting given to ``dv/sim.py`` as ``DACL_OPT_GLOBAL``,
+``DACL_OUTPUT_GROUPS`` or ``DACL_OUTPUT_SPLIT``. The conversion is the CPU
+time of the ``verilator`` process. The simulation is the CPU time of the
+whole pytest run of the case on the made build, which includes the start of
+pytest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Conversion (s)
+     - Compilation (s)
+     - Files
+     - Simulation (s)
+   * - As built (``-O1``, ``OPT_GLOBAL=-Os``)
+     - 57.5
+     - 500.4
+     - 119
+     - 7.3 to 9.0
+   * - ``OPT_GLOBAL=-O0``
+     - 52.1
+     - 491.6
+     - 119
+     - 10.5 to 12.0
+   * - ``--output-groups 8``
+     - 55.2
+     - 452.0
+     - 55
+     - 6.2 to 8.8
+   * - ``--output-split 100000``
+     - 53.2
+     - Not measured
+     - 39
+     - Not measured
+
+``OPT_GLOBAL=-O0`` saves 9 s of compilation and slows every simulation by
+about 30 %. The runtime holds the VPI, which cocotb calls throughout a
+simulation. The runtime is also the same in every build, so with the
+compiler cache it is compiled once per run. It stays at ``-Os``.
+
+``--output-groups 8`` joins the per-cycle files into eight, and the model
+then compiles in 48 s (10 %) less CPU time. Its user time rose by 30 s, and
+its system time fell from 97.9 s over 119 compiler calls to 19.3 s over 55,
+because every call loads the precompiled header, a file of about 90 MB. The
+simulations ran as fast. The grouping is not yet the default, because no
+test build of the 3-tile top level or the engine testbench has been made and
+checked with it, and because a mutant copy then recompiles the whole group
+that holds its change, which was not measured. The ``--output-split 100000``
+compilation was stopped to free its core for the checks of the adopted
+changes. ``--coverage-line`` makes only line and branch points, and
+``dv/coverage/report.py`` reads both and fails on any other kind, so no
+instrumentation can be left out.
+
 7.3 Simulation Time
 -------------------
 
@@ -693,36 +786,66 @@ fields of each distinct header slice and reuses them, and the result monitor
 drives ``tready`` only when it changes, because a write in a cycle makes the
 simulator evaluate the design again in that cycle.
 
-7.4 Elaboration Memory
-----------------------
+7.4 Elaboration
+---------------
 
-The elaboration keeps the hierarchy (``read_slang --keep-hierarchy``), so
-each unit instance is read and checked as a module of its own. Flattened,
-the design needed 5,894 MB at 1 tile and 15,191 MB at 3 tiles, and the
-12-tile build did not fit in 24 GB. The peak resident memory and the wall
-time of each elaboration with the hierarchy kept, measured with
-``/usr/bin/time`` on a machine at a load average of 8 to 20, are given in
-the following table.
+``make elab`` elaborates the 1, 3 and 12-tile tops in one Yosys run
+(``syn/elab.tcl``). The wrapper ``syn/dacl_elab_sizes.sv`` instances
+``dacl_top`` once at each size, with every port of each instance on a port
+of its own, so the wrapper leaves no input undriven. ``read_slang`` keeps
+the hierarchy and runs with instance caching on
+(``--disable-instance-caching=false``), so instances of equal parameters
+share one module. The 1-tile top then elaborates to 138 modules instead of
+950, and the three tops together to 228. The checks are the same as when
+each size had a run of its own: no latch, and ``check -assert``, which fails
+on undriven and multiply driven nets and on combinational loops. Each check
+now covers every distinct module once. ``make elab-N`` elaborates the top of
+N tiles alone with the same script.
+
+Flattened, the design needed 5,894 MB at 1 tile and 15,191 MB at 3 tiles,
+and the 12-tile build did not fit in 24 GB. The runs with the hierarchy kept
+are given in the following table. CPU time is user and system time from
+``/usr/bin/time make elab`` (or ``make elab-N``), on the 8-core machine at a
+load average of about 25. The 3-tile figures without caching are the
+summaries at the end of the Yosys logs of three earlier runs on nearly the
+same sources. The 12-tile run without caching was not repeated on these
+sources. A range gives the figures of two or three runs.
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
+   * - Run
+     - Instance caching
+     - CPU time
      - Peak memory
      - Wall time
    * - ``make elab-1``
-     - 676 MB
-     - 124 s
+     - Off
+     - 210 s
+     - 973 MB
+     - 794 s
    * - ``make elab-3``
-     - 1,623 MB
-     - 288 s
-   * - ``make elab-12``
-     - 2,908 MB
-     - 660 s
+     - Off
+     - 532 to 572 s
+     - 2,542 to 2,565 MB
+     - 562 to 1,478 s
+   * - ``make elab-1``
+     - On
+     - 38.7 to 41.6 s
+     - 337 to 340 MB
+     - 104 to 111 s
+   * - ``make elab``, three sizes together
+     - On
+     - 94 to 105 s
+     - 885 to 888 MB
+     - 200 to 370 s
 
-``make elab`` starts the largest elaboration first and runs as many
-together as the sum of their peaks fits in the available memory and the
-cores allow.
+The stage took 1,365 s of CPU time in the last clean CI run (section 7.5).
+To check that a fault of one size is still found, a latch was planted on a
+copy of the tree in the 12-tile top alone (``irq`` held by an
+``always_latch`` under ``if (NumTiles == 12)``). The run failed on the latch
+check and named the cell in ``dacl_top$dacl_elab_sizes.g_build[2].u_top``,
+the 12-tile instance. The planted latch is not part of the repository.
 
 7.5 CPU Time
 ------------
@@ -839,6 +962,20 @@ about 21,700 s of CPU time, which needs at least 181 minutes on 2 cores and
 45 minutes on 8 cores, against limits of 100 and 40 minutes. The limits
 are not met, and the coverage figures of the top-level and engine builds
 are still to be measured.
+
+The elaboration of the three sizes in one run (section 7.4) takes at most
+105 s of CPU time in place of the 1,365 s of ``make elab`` in that run,
+which brings the estimate down to about 20,400 s. That needs at least 170
+minutes on 2 cores and 43 minutes on 8 cores, so the limits are still not
+met. The C++ flags of section 7.2 gave no further saving that outweighs the
+slower simulations. Several unit testbenches are built once per
+configuration: the SECDED testbench at five widths, the RAM wrappers in nine
+shapes, and the TCAM, action formatter, counter and tile testbenches at two
+sizes each. The epoch controller is also built twice from the same sources,
+under ``common/epoch_ctrl`` and ``common/epoch_checker``. A testbench that
+instances each configuration once, or one build folder for identical builds,
+would save those builds. These changes are in the test files and were not
+made.
 
 8 Purge, Budget and Counter-Read Tests
 ======================================

@@ -60,6 +60,16 @@ CONVERSION_MB = 3000
 # model runs as fast (doc/testplan.rst, section 7.2).
 OPT_FAST = os.environ.get("DACL_OPT_FAST", "-O1")
 
+# The runtime stays at Verilator's -Os. At -O0 it compiles 9 s faster but
+# the cocotb VPI calls in it make every simulation about 30 % slower.
+OPT_GLOBAL = os.environ.get("DACL_OPT_GLOBAL", "-Os")
+
+# C++ file layout, Verilator's own unless set. Eight output groups compile
+# the 1-tile build 10 % faster, but are not yet checked on the large builds
+# or the mutant copies (doc/testplan.rst, section 7.2).
+OUTPUT_SPLIT = os.environ.get("DACL_OUTPUT_SPLIT", "")
+OUTPUT_GROUPS = os.environ.get("DACL_OUTPUT_GROUPS", "")
+
 
 class DaclVerilator(cocotb_tools.runner.Verilator):
     """Verilator runner with the project's build settings."""
@@ -92,7 +102,12 @@ class DaclVerilator(cocotb_tools.runner.Verilator):
             index = compile_model.index("-j")
             del compile_model[index:index + 2]
 
-        compile_model.append(f"OPT_FAST={OPT_FAST}")
+        if OUTPUT_SPLIT:
+            verilate[1:1] = ["--output-split", OUTPUT_SPLIT]
+        if OUTPUT_GROUPS:
+            verilate[1:1] = ["--output-groups", OUTPUT_GROUPS]
+
+        compile_model += [f"OPT_FAST={OPT_FAST}", f"OPT_GLOBAL={OPT_GLOBAL}"]
         return [verilate, compile_model]
 
     def _execute_cmds(self, cmds, cwd, stdout=None):
@@ -262,6 +277,10 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
     if public:
         key["public"] = public.read_text()
     key["opt_fast"] = OPT_FAST
+    key["opt_global"] = OPT_GLOBAL
+    key["output_split"] = OUTPUT_SPLIT
+    if OUTPUT_GROUPS:
+        key["output_groups"] = OUTPUT_GROUPS
     build_dir.parent.mkdir(parents=True, exist_ok=True)
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
