@@ -326,7 +326,8 @@ unit designers and are not covered by a failing test.
        experimental when it was added. A sharing failure that ends the read
        with an error fails the target, but two instances whose bodies differ
        and that were still given one module would hide a fault of one of
-       them. A latch planted in the 12-tile top alone was found.
+       them. Latches planted in the 12-tile top alone and in a shared unit
+       were both found.
 
 5 Open Points in the Specification
 ==================================

@@ -841,11 +841,16 @@ sources. A range gives the figures of two or three runs.
      - 200 to 370 s
 
 The stage took 1,365 s of CPU time in the last clean CI run (section 7.5).
-To check that a fault of one size is still found, a latch was planted on a
-copy of the tree in the 12-tile top alone (``irq`` held by an
-``always_latch`` under ``if (NumTiles == 12)``). The run failed on the latch
-check and named the cell in ``dacl_top$dacl_elab_sizes.g_build[2].u_top``,
-the 12-tile instance. The planted latch is not part of the repository.
+To check that a fault is still found, two latches were planted, each on a
+copy of the tree and run with the commands of ``make elab``. The first holds
+``irq`` in an ``always_latch`` under ``if (NumTiles == 12)``, so only the
+12-tile top has it, and the run failed on the latch check with the cell in
+``dacl_top$dacl_elab_sizes.g_build[2].u_top``, the 12-tile instance. The
+second drives ``rst_n_sync`` of ``dacl_reset_sync`` through a latch, in the
+module that the three tops share, and the run failed with the cell in
+``dacl_reset_sync$dacl_elab_sizes.g_build[0].u_top.u_reset_sync``, the
+shared module named after its first instance. Neither latch is part of the
+repository.
 
 7.5 CPU Time
 ------------
