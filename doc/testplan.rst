@@ -847,7 +847,7 @@ copy of the tree and run with the commands of ``make elab``. The first holds
 12-tile top has it, and the run failed on the latch check with the cell in
 ``dacl_top$dacl_elab_sizes.g_build[2].u_top``, the 12-tile instance. The
 second drives ``rst_n_sync`` of ``dacl_reset_sync`` through a latch, in the
-module that the three tops share, and the run failed with the cell in
+module shared by the three tops, and the run failed with the cell in
 ``dacl_reset_sync$dacl_elab_sizes.g_build[0].u_top.u_reset_sync``, the
 shared module named after its first instance. Neither latch is part of the
 repository.
