@@ -166,11 +166,11 @@ module dacl_update_decode
         OP_ASSIGN_PROFILE: begin
           if (32'(cmd_tile) >= NumTiles || argument[1:0] == 2'd3) begin
             decode_cmd_status = ST_MALFORMED;
-          end else if (tile_profile_bad && !whole_gang) begin
+          end else if (tile_profile_bad && !whole_gang && NumTiles >= GangTiles) begin
             decode_cmd_status = ST_UNCORRECTABLE;
           end else if ((new_profile == PROFILE_IPV6 && !whole_gang) ||
                        (whole_gang && (!tile_is_lead || 32'(cmd_tile) + GangTiles > NumTiles)) ||
-                       (!whole_gang && tile_profile == PROFILE_IPV6)) begin
+                       (!whole_gang && !tile_profile_bad && tile_profile == PROFILE_IPV6)) begin
             decode_cmd_status = ST_GANG_NOT_ALIGNED;
           end else begin
             decode_cmd_state = S_PROFILE;
