@@ -67,12 +67,6 @@ but not yet built.
        mismatches at 3 tiles). The expectation of the test is still that of
        the earlier rule.
 
-``BadCommitImageTest`` fails on the design as built, not for a missing
-feature. A commit whose queued image is uncorrectable completes
-``UNCORRECTABLE`` as it should, but ``STATUS.ENGINE_BUSY`` then stays set
-for at least 4,000 cycles. The refused images of the other eight opcodes
-leave ``STATUS`` clear (``BadImageEveryOpcodeTest``).
-
 2 Targets
 =========
 
@@ -167,13 +161,6 @@ built only in part.
        reduced to one case each, the estimate is about 21,700 s, so at
        least 181 minutes on 2 cores (section 7.5 of the test plan). The
        builds are the largest part.
-   * - Profile rewrite below three tiles
-     - The command decoder still refuses a single-tile profile command with
-       ``UNCORRECTABLE`` when the tile's shadow profile is uncorrectable,
-       whatever the number of tiles. With one tile there is no whole-gang
-       command, so a profile poisoned after its write and copied by the
-       resync into both banks gives every header the error result until
-       reset.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four

@@ -680,6 +680,9 @@ asserts that at most one unit starts in a cycle and only while no unit
 runs, that a done strobe comes only from the running unit, and that at most
 one unit drives the lane strobes, a sequencer start, a slot-record write or
 a boundary table request in any cycle, with every idle request at zero.
+It also asserts that the engine is idle when it pushes any completion but
+that of a commit completed ``DONE``, because only such a commit waits for
+the resync.
 
 11.2 Re-read after a rebuild
 ----------------------------

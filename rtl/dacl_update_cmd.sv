@@ -670,7 +670,10 @@ module dacl_update_cmd
             cpl_q.word[CplWordPkts1]   <= cpl_packets_q[1];
             cpl_q.word[CplWordBytes1]  <= cpl_bytes_q[1][31:0];
             push_q  <= 1'b1;
-            state_q <= (head.opcode == OP_COMMIT) ? S_RESYNC_WAIT : S_IDLE;
+
+            // A commit refused for its image never flipped the epoch, so no
+            // resync follows and the engine returns to idle.
+            state_q <= (head.opcode == OP_COMMIT && !cmd_error_q) ? S_RESYNC_WAIT : S_IDLE;
           end
         end
 

@@ -25,7 +25,10 @@ module dacl_update_cmd_checker
     input record_wr_t   vector_record_wr,
     input record_wr_t   profile_record_wr,
     input bound_req_t   cmd_range_req,
-    input bound_req_t   bound_range_req
+    input bound_req_t   bound_range_req,
+    input logic         cpl_push,
+    input cpl_head_t    cpl_head,
+    input logic         engine_busy
 );
 
   // ==========================================================================
@@ -132,6 +135,20 @@ module dacl_update_cmd_checker
   a_one_range_request :
   assert property (p_one_range_request);
 
+  // Only a commit that flipped the epoch waits for the resync. Every other
+  // completion, a refused commit included, is pushed with the engine idle
+  property p_idle_after_cpl;
+    @(posedge clk) disable iff (!check_en_q)
+      cpl_push && !(cpl_head.opcode == OP_COMMIT && cpl_head.status == ST_DONE) |->
+        !engine_busy;
+  endproperty
+  a_idle_after_cpl :
+  assert property (p_idle_after_cpl);
+
+  logic unused_bits;
+  assign unused_bits = ^{cpl_head.valid, cpl_head.reserved_hi, cpl_head.rule_id,
+                         cpl_head.reserved_mid, cpl_head.reserved_lo};
+
 endmodule
 
 bind dacl_update_engine dacl_update_cmd_checker u_update_cmd_checker (
@@ -155,5 +172,8 @@ bind dacl_update_engine dacl_update_cmd_checker u_update_cmd_checker (
     .vector_record_wr  (vector_record_wr),
     .profile_record_wr (profile_record_wr),
     .cmd_range_req     (cmd_range_req),
-    .bound_range_req   (bound_range_req)
+    .bound_range_req   (bound_range_req),
+    .cpl_push          (engine_queue_cpl_push),
+    .cpl_head          (engine_queue_cpl.word[CplWordHead]),
+    .engine_busy       (engine_regs_busy)
 );

@@ -45,8 +45,6 @@ KNOWN_ISSUES = {
                                  "vector in the tile",
     "ProfileRestoreTest": "the scrubber does not restore an unwritten profile from the other "
                           "bank",
-    "BadCommitImageTest": "ENGINE_BUSY stays set after a commit refused for an "
-                          "uncorrectable image",
 }
 
 
