@@ -131,31 +131,54 @@ mutants:
 # Synthesis and timing at the slow corner
 # ============================================================================
 
+# Units synthesized inside another unit, each kept there as a black box and
+# timed through its own model
+SUB_UNITS_dacl_update_engine := dacl_update_lane
+SUBS         ?= $(SUB_UNITS_$(UNIT))
+FULL_SUBS    := $(foreach unit,$(FULL_UNITS),$(foreach sub,$(SUB_UNITS_$(unit)),--sub $(unit):$(sub)))
+
 # The top level is read with every unit as a black box, each unit is
 # synthesized once with its instance parameters (the tile serves all twelve
-# instances), and the whole netlist is timed together
+# instances) and leaves a timing model, and the glue is timed with the unit
+# models as one design
 synth:
 	@mkdir -p $(FULL_DIR)
 	TMPDIR=/tmp SYN_TOP=dacl_top SYN_PARAMS="$(FULL_PARAMS)" SYN_UNITS="$(FULL_UNITS)" \
 	  SYN_OUT=$(FULL_DIR) yosys -q -l $(FULL_DIR)/yosys.log -c syn/synth.tcl
 	@$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(addprefix synth-full-,$(FULL_UNITS)); \
 	  units=$$?; \
-	  STA_TOP=dacl_top STA_NETLIST="$(FULL_DIR)/dacl_top.v $(foreach unit,$(FULL_UNITS),$(SYN_DIR)/$(unit)/$(unit).v)" \
-	  openroad -no_init -no_splash -threads $(CORES) -exit syn/sta.tcl > $(FULL_DIR)/sta.txt 2>&1; \
+	  STA_TOP=dacl_top STA_NETLIST=$(FULL_DIR)/dacl_top.v STA_PATHS=10 \
+	  STA_MODELS="$(foreach unit,$(FULL_UNITS),$(SYN_DIR)/$(unit)/$(unit).lib)" \
+	  openroad -no_init -no_splash -threads 1 -exit syn/sta.tcl > $(FULL_DIR)/sta.txt 2>&1; \
 	  top=$$?; sed -n '/^worst setup paths/,$$p' $(FULL_DIR)/sta.txt; \
-	  test $$units -eq 0 -a $$top -eq 0
+	  python3 syn/synth_summary.py $(SYN_DIR) dacl_top $(FULL_UNITS) $(FULL_SUBS) \
+	    > $(FULL_DIR)/summary.txt; \
+	  summary=$$?; cat $(FULL_DIR)/summary.txt; \
+	  test $$units -eq 0 -a $$top -eq 0 -a $$summary -eq 0
 
 synth-full-%:
 	@$(MAKE) --no-print-directory synth-unit UNIT=$* PARAMS="$$(cat $(FULL_DIR)/$*.params)"
 
+# A unit is timed alone against its port budget, with its sub-units through
+# their models, and then leaves a Liberty model and a LEF abstract of itself
 synth-unit:
 	@mkdir -p $(SYN_DIR)/$(NAME)
-	TMPDIR=/tmp SYN_TOP=$(UNIT) SYN_PARAMS="$(PARAMS)" SYN_OUT=$(SYN_DIR)/$(NAME) \
-	  yosys -q -l $(SYN_DIR)/$(NAME)/yosys.log -c syn/synth.tcl
-	STA_TOP=$(UNIT) STA_NETLIST=$(SYN_DIR)/$(NAME)/$(UNIT).v \
-	  openroad -no_init -no_splash -threads 1 -exit syn/sta.tcl \
-	  > $(SYN_DIR)/$(NAME)/sta.txt 2>&1; status=$$?; \
-	  sed -n '/^worst setup paths/,$$p' $(SYN_DIR)/$(NAME)/sta.txt; exit $$status
+	TMPDIR=/tmp SYN_TOP=$(UNIT) SYN_PARAMS="$(PARAMS)" SYN_UNITS="$(SUBS)" \
+	  SYN_OUT=$(SYN_DIR)/$(NAME) yosys -q -l $(SYN_DIR)/$(NAME)/yosys.log -c syn/synth.tcl
+	@status=0; \
+	  for sub in $(SUBS); do \
+	    $(MAKE) --no-print-directory synth-unit UNIT=$$sub NAME=$$sub SUBS= \
+	      PARAMS="$$(cat $(SYN_DIR)/$(NAME)/$$sub.params)" || status=1; \
+	  done; \
+	  STA_TOP=$(UNIT) STA_NETLIST=$(SYN_DIR)/$(NAME)/$(UNIT).v \
+	    STA_MODELS="$(foreach sub,$(SUBS),$(SYN_DIR)/$(sub)/$(sub).lib)" \
+	    STA_MODEL=$(SYN_DIR)/$(NAME)/$(UNIT).lib \
+	    openroad -no_init -no_splash -threads 1 -exit syn/sta.tcl \
+	    > $(SYN_DIR)/$(NAME)/sta.txt 2>&1 || status=1; \
+	  sed -n '/^worst setup paths/,$$p' $(SYN_DIR)/$(NAME)/sta.txt; \
+	  python3 syn/model_lef.py $(SYN_DIR)/$(NAME)/$(UNIT).lib $(SYN_DIR)/$(NAME)/$(UNIT).lef \
+	    || status=1; \
+	  exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,5 +1,5 @@
 # ============================================================================
-# sta.tcl : slow-corner setup timing of a synthesized unit
+# sta.tcl : slow-corner setup timing and unit timing models
 # ============================================================================
 
 proc env_or {name default} {
@@ -13,6 +13,8 @@ set top          [env_or STA_TOP     dacl_top]
 set netlist      $::env(STA_NETLIST)
 set clock_period [env_or STA_PERIOD  2222]
 set path_count   [env_or STA_PATHS   3]
+set models       [env_or STA_MODELS  ""]
+set model_out    [env_or STA_MODEL   ""]
 
 set platform_dir $::env(FLOW_HOME)/platforms/asap7
 set lib_dir      $platform_dir/lib/NLDM
@@ -45,6 +47,10 @@ foreach lib $cell_libs {
 foreach macro $macro_names {
   read_liberty $lib_dir/$macro.lib
 }
+foreach model $models {
+  read_lef [file rootname $model].lef
+  read_liberty $model
+}
 foreach file $netlist {
   read_verilog $file
 }
@@ -67,6 +73,10 @@ set_load 3.898 [all_outputs]
 # Only data pins are timed before placement. Reset recovery is checked in the
 # layout flow, once the reset tree has been built.
 set_false_path -from [get_ports rst_n]
+set reset_pins [get_pins -quiet -hierarchical -filter "direction == input" {*/RESETN */SETN}]
+if {[llength $reset_pins] > 0} {
+  set_false_path -to $reset_pins
+}
 
 # ============================================================================
 # Fanout buffering
@@ -136,11 +146,35 @@ summarize_paths "worst internal setup paths" \
   [find_timing_paths -path_delay max -group_path_count $path_count -sort_by_slack \
      -from [all_registers -clock_pins] -to [all_registers -data_pins]]
 
+# Paths that leave one unit and enter another, through the glue
+if {$models ne ""} {
+  set unit_cells {}
+  foreach model $models {
+    set unit_cells [concat $unit_cells \
+      [get_cells -quiet -hierarchical -filter "ref_name == [file rootname [file tail $model]]"]]
+  }
+  set unit_clocks [get_pins -quiet -of_objects $unit_cells -filter "name == clk"]
+  set unit_inputs [get_pins -quiet -of_objects $unit_cells \
+                     -filter "direction == input && name != clk && name != rst_n"]
+  summarize_paths "worst setup paths between units" \
+    [find_timing_paths -path_delay max -group_path_count $path_count -sort_by_slack \
+       -from $unit_clocks -to $unit_inputs]
+}
+
 puts "\nafter fanout buffering"
 report_worst_slack -max -digits 1
 report_wns -digits 1
 report_tns -digits 1
 report_design_area
+
+# ============================================================================
+# Timing model
+# ============================================================================
+
+# Boundary arcs of the buffered unit, for timing the level above it
+if {$model_out ne ""} {
+  write_timing_model -library_name ${top}_model -cell_name $top $model_out
+}
 
 # A unit that misses the clock fails the run
 if {[sta::worst_slack_cmd max] < 0} {

@@ -21,6 +21,7 @@ set use_macros   [env_or SYN_MACROS  1]
 set out_dir      [env_or SYN_OUT     build/synth/$top]
 set clock_period [env_or SYN_PERIOD  2222]
 set units        [env_or SYN_UNITS   ""]
+set flatten      [env_or SYN_FLATTEN 1]
 
 set platform_dir $::env(FLOW_HOME)/platforms/asap7
 set lib_dir      $platform_dir/lib/NLDM
@@ -64,6 +65,9 @@ set slang_args [list -D SYNTHESIS --ignore-assertions --compat=vcs \
   -f rtl/dacl.f --top $top]
 if {$use_macros} {
   lappend slang_args -D DACL_ASAP7_MACROS
+}
+if {!$flatten} {
+  lappend slang_args --keep-hierarchy
 }
 foreach assignment $params {
   lappend slang_args -G $assignment
@@ -112,7 +116,11 @@ if {$units ne ""} {
 # Generic synthesis
 # ============================================================================
 
-synth -top $top -flatten -noabc
+if {$flatten} {
+  synth -top $top -flatten -noabc
+} else {
+  synth -top $top -noabc
+}
 chformal -remove
 delete t:\$print
 opt -purge
