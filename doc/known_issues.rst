@@ -9,10 +9,69 @@ Driffield-ACL Known Issues
 1 Failing Tests
 ===============
 
-No test of ``make test`` fails at present. A test that fails is kept in the
-suite, listed here with its failure and reason, and marked as an expected
-failure in pytest (``strict=False``), so that it does not stop ``make test``
-and is reported as XPASS once it passes.
+A test that fails is kept in the suite, listed here with its failure and
+reason, and marked as an expected failure in pytest (``strict=False``), so
+that it does not stop ``make test`` and is reported as XPASS once it
+passes. The tests of the following table fail because the recovery of
+poisoned flop records, the injection into both chunk-table copies
+(interface specification, sections 6, 7.2 and 7.4) and the master rebuild
+through a maintenance slot (design specification, section 4) are specified
+but not yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - ``BoundaryDoubleTest``
+     - The restore boundary command (opcode 9) completes ``MALFORMED``
+       instead of ``DONE``, so the error results of the poisoned boundary
+       do not end.
+   * - ``BoundaryShadowRestoreTest``, ``BoundaryActiveRestoreTest``
+     - A boundary injection armed before a commit is not taken by its
+       resync, so ``ERR_INJECT`` still reads armed 4,000 cycles later.
+   * - ``BoundaryMarkedRepairTest``
+     - For the same reason the single-bit error meant for the count is never
+       written, and no correction is logged within 1,370 cycles of the
+       commit's completion.
+   * - ``TcamContentRecoveryTest``
+     - After the delete of the entry with poisoned content and its commit,
+       headers still get the error result (389 of them, until the entry is
+       written again), because they depend on the content of an entry that
+       is invalid in their bank.
+   * - ``TcamBankBitsRecoveryTest``
+     - The delete of an entry whose shadow bank bits are poisoned completes
+       ``UNCORRECTABLE`` instead of ``DONE``.
+   * - ``ProfileRestoreTest``
+     - After two full scrub passes and a commit, an insert into tile 0 completes
+       ``UNCORRECTABLE``, so the profile poisoned by the resync was not
+       restored from the other bank.
+   * - ``MasterRebuildMatchingTest``
+     - Under saturated input that matches in tile 0 on every header, no
+       rebuild of the poisoned master record is logged within 2,240 cycles
+       of the insert (bound 560), because the rebuild waits for a header
+       whose AND vector is empty in the tile. With the per-tile resolver
+       slice, which asks for a maintenance slot, the test passes (224
+       cycles).
+   * - ``ChunkBothCopiesTest``
+     - ``ERR_INJECT.BOTH_COPIES`` is not built, so only L takes the flip,
+       and the insert over the words reads a good E and completes ``DONE``
+       instead of ``UNCORRECTABLE``.
+   * - ``TcamDoubleTest``
+     - The test poisons the content of an entry inserted into the shadow
+       bank and expects the error result for every header from the sweep's
+       find until the delete. A header depends on the content only of
+       entries valid in its bank (design specification, section 6.6), so
+       headers of the active bank get their normal result (235 scoreboard
+       mismatches at 3 tiles). The expectation of the test is still that of
+       the earlier rule.
+
+``BadCommitImageTest`` fails on the design as built, not for a missing
+feature. A commit whose queued image is uncorrectable completes
+``UNCORRECTABLE`` as it should, but ``STATUS.ENGINE_BUSY`` then stays set
+for at least 4,000 cycles. The refused images of the other eight opcodes
+leave ``STATUS`` clear (``BadImageEveryOpcodeTest``).
 
 2 Targets
 =========
@@ -102,16 +161,27 @@ built only in part.
      - ``make pnr`` does not exist yet, so no unit has been placed and
        routed.
    * - CI duration
-     - Not within the aim of half an hour. The coverage stage alone took
-       4,825 s of tests and 25,483 s of CPU time in its last run on the
-       8-core machine (section 7.5 of the test plan), so a 2-core machine
-       would need far more than the 120-minute limit.
+     - Not within 100 minutes on 2 cores or 40 minutes on 8 cores. The last
+       clean run took 57 minutes and 24,558 s of CPU time on 8 cores. With
+       the lane twins sharing the engine build and the engine mutant rows
+       reduced to one case each, the estimate is about 21,700 s, so at
+       least 181 minutes on 2 cores (section 7.5 of the test plan). The
+       builds are the largest part.
+   * - Profile rewrite below three tiles
+     - The command decoder still refuses a single-tile profile command with
+       ``UNCORRECTABLE`` when the tile's shadow profile is uncorrectable,
+       whatever the number of tiles. With one tile there is no whole-gang
+       command, so a profile poisoned after its write and copied by the
+       resync into both banks gives every header the error result until
+       reset.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four
        busy loops the slowest task (``fill`` of ``lane_vectors``) took
        731 s, so a machine loaded harder than that can still fail the stage.
-       CI runs the tests at a lower priority than the proofs for this reason.
+       CI starts the proofs first and runs the tests beside them in the idle
+       scheduling class for this reason. Other processes of the machine,
+       outside CI, are not held back, and neither is a second CI run.
 
 4 Weaknesses
 ============
@@ -131,14 +201,6 @@ unit designers and are not covered by a failing test.
        the error flag: up to 512 cycles for slot records (measured 543
        cycles of wrong results in ``SweepPeriodTest``), 515 for boundaries
        and 260 for the TCAM at 64 entries.
-   * - Winner rule bits after the parity check
-     - The winner's action column and counter generation are read from the
-       lookup copy at p16, after the parity check at p12, so an upset in
-       those four cycles is not flagged.
-   * - Master rebuild needs an empty AND vector
-     - An uncorrectable master slot record is rebuilt through the tile's
-       minimum tree in a slot whose AND vector is empty in that tile.
-       Traffic that matches in that tile on every cycle starves it.
    * - Stale bit of rebuilt records
      - The lookup copy has no stale bit, so an invalid master record rebuilt
        from it comes back stale, and a later delete of that slot completes
@@ -146,11 +208,8 @@ unit designers and are not covered by a failing test.
    * - Master resync and engine
      - The slot-record master resync (65 cycles) relies on the engine not
        writing records before its own resync (about 130 cycles) ends. The
-       checkers hold this as an assumption.
-   * - Tile error counts
-     - One report saturates at 63 errors, while up to 117 halves can fail in
-       one cycle. When both kinds occur in one cycle the single logged
-       address is that of the uncorrectable error.
+       checkers assert this in every simulation, but no interlock in the
+       RTL enforces it.
    * - ``repair_busy`` and scrub drops
      - ``repair_busy`` is high whenever a chunk's repair logic is busy, not
        only while an E word is rebuilt. A tile scrub write-back is dropped
@@ -166,21 +225,30 @@ unit designers and are not covered by a failing test.
    * - Counter scrub of an uncorrectable column
      - The column is marked with the counts as read, which are unreliable.
    * - Flop-table repair drops
-     - A boundary repair write-back is dropped by any edit of its list and a
-       TCAM repair by any engine write. The record is found again, but the
+     - A boundary repair write-back is dropped by any edit of its list in
+       either bank, because a restore reads the other bank, and a TCAM
+       repair by any engine write. The record is found again, but the
        repair window grows.
    * - Uncorrectable boundary and TCAM reads by the engine
-     - A boundary response is uncorrectable while any record of the shadow
-       list is bad, which includes the four-cycle repair window of a single
-       upset.
+     - An add, a remove or a range translation is refused as uncorrectable
+       while any record of the shadow list is bad, which includes the
+       four-cycle repair window of a single upset. An insert or modify
+       action on a TCAM entry is refused while its bits are bad in either
+       bank, also when only the active bank is bad.
+   * - Written flags without check bits
+     - The flags that say whether a flop record was written since the last
+       resync are control flops with reset and no check bits. An upset that
+       clears a flag lets the repair restore the record from the other bank,
+       which then holds an older value, with no error flag.
+   * - Boundary restore needs the position
+     - Restore boundary names the record by its position. The error log
+       holds the address of one uncorrectable record only, so with several
+       poisoned records software finds the others by restoring from its own
+       copy of the list, where a record without a mark answers
+       ``BOUNDARY_PRESENT``.
    * - Macro selection
      - The two RAM wrappers carry the same macro selection functions. A
        shared function would serve both.
-   * - Poisoned boundary list after a commit
-     - A resync copies a poisoned list with its mark into the other bank.
-       After the commit both banks hold it, no command can clear it, and
-       every IPv4 and IPv6 header gets the error result and every range
-       translation is refused until reset (``BoundaryDoubleTest``).
    * - Tile walk under traffic
      - The scrubber's L reads need a slot without a header, so under
        saturated input the tile walk has no bound unless ``SCRUB_GUARD`` is
@@ -224,13 +292,16 @@ unit designers and are not covered by a failing test.
        held until it ends. Its vector reads need pipeline slots, so while no
        slot is granted the queue stays held, and under saturated input
        commands can wait about 1,300 cycles more behind the rebuild.
-   * - Rebuild port handover
-     - A rebuild that starts from idle takes the tile's ports at once, so an
-       answer to a read of the last command that is still in flight would
-       be counted by the rebuild. Whether such an answer can arrive has not
-       been checked. While the pipeline stalls, a command waiting for a
-       paused rebuild to hand over the ports waits with it, so its start has
-       no fixed bound then.
+   * - Rebuild handover check
+     - The rebuild checker fails when a chunk read or vector operation of a
+       command is still unanswered on a tile whose ports the rebuild has
+       taken. It is a simulation check, run by ``rebuild_handover_gaps`` and
+       the rebuild cases of ``test_engine.py`` at 3 tiles, not a proof, and
+       it takes the chunk read to be answered in the next cycle.
+   * - Rebuild handover under stalls
+     - While the pipeline stalls, a command waiting for a paused rebuild to
+       hand over the ports waits with it, so its start has no fixed bound
+       then.
    * - Rebuild restart per tile
      - An engine write to any chunk table of the rebuilt tile restarts the
        rebuild, also one to a chunk the rebuild does not read.
@@ -246,6 +317,24 @@ unit designers and are not covered by a failing test.
        consistency check is off, because Verilator can count a line as run
        with none of its branches taken. 101 of the 183 cover-point bins were
        not hit, and none has been marked as unreachable.
+   * - Result backpressure pattern
+     - The top-level harness draws the result ``tready`` from an xorshift32
+       generator seeded with the CRC-32 of ``result_backpressure:`` and the
+       test name. Figures measured under backpressure come from this pattern
+       and differ from runs on the earlier Python generator.
+   * - Concurrent header sends
+     - Headers of sends that overlap in time are queued in call order, one
+       send after the other, and are not interleaved entry by entry.
+   * - irq rises
+     - The testbench takes a rise of ``irq`` from the pin and dates it to
+       the next clock edge. A pulse shorter than one cycle would be counted,
+       which sampling on the clock edges would miss.
+   * - Idle stream writes of the scrubber top-level test
+     - ``test_scrubber_top`` runs on the top-level harness build and writes
+       idle values to the stream signals, which the harness drives. The
+       header FIFO stays empty and the result ``tready`` is never drawn low,
+       so no header is offered, but a stream value written by that test is
+       not checked against the one the harness drives.
 
 5 Open Points in the Specification
 ==================================
@@ -284,9 +373,13 @@ specification is silent.
 6 Not Yet Tested
 ================
 
-A chunk-table word bad in both copies cannot be made through ``ERR_INJECT``,
-because one injection reaches one copy, so that case of the L and E backup is
-tested only in the tile unit testbench. The lane metadata rebuild bound under
+A chunk-table word bad in both copies is made with
+``ERR_INJECT.BOTH_COPIES``, which the tile unit testbench tests
+(``both_copies_injection``). No top-level test uses the field yet. The lane metadata rebuild bound under
 saturated lookup input (3,324 cycles) is not tested, and of the commands that
-restart a paused rebuild only a commit is. The full-size tests other than
+restart a paused rebuild only a commit is. An uncorrectable record that was
+not written since the last resync can be made through ``ERR_INJECT`` only for
+the source-port boundary count, the tile profiles and the default action,
+whose resync writes take an injection, so the restore of TCAM bank bits from
+the other bank is tested only in ``tcam_tests.py``. The full-size tests other than
 ``FullSizeMergeTest`` run under ``make test-full``, outside CI.

@@ -194,6 +194,11 @@ applies the change to the copy and runs the named test there with its own
 ``DACL_BUILD``. Whitespace is ignored in the comparison, and a line that has
 moved is still used when its old text occurs exactly once in the file.
 
+A row names a whole test or one of its cases (a pytest node ID with its
+parameter). The four rows of the update engine name the engine testbench
+case that kills them, because a row that names the whole testbench runs
+its cases one after another until one fails, each on the mutated build.
+
 The cases of the named test run in collection order, each in a pytest
 process of its own. The first case makes the build of the row, and the
 further cases start once that build is made, at most ``--row-jobs`` of them
@@ -518,6 +523,53 @@ now stands in ``dacl_update_cmd.sv`` (line 456), M28 in
 ``dacl_update_engine.sv`` (line 309), and M29 and M30 in
 ``dacl_update_lane_vector.sv`` (lines 309 and 237). Their texts are
 unchanged apart from the alignment of M30, which the runner ignores.
+
+The four update engine rows were then set to name their killing case
+instead of the whole engine testbench, and were run again with ``python3
+dv/mutants/run.py M27 M28 M29 M30 --jobs 2 --row-jobs 1 --build-jobs 2
+--timeout 2400`` on builds without coverage, at a load average of about 50.
+Each was killed by the same case with the same first failure, as given in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 50
+
+   * - ID
+     - Case
+     - Wall time
+     - First failure
+   * - M27
+     - ``commands-tcam_modify_and_counters``
+     - 464 s
+     - tcam_modify_and_counters: TCAM re-insert DONE
+   * - M28
+     - ``errors-lane_metadata_double_error``
+     - 473 s
+     - lane_metadata_double_error: lane metadata injection not applied
+   * - M29
+     - ``errors-signature_collision_compare``
+     - 426 s
+     - signature_collision_compare: watchdog: no completion within 20000 cycles
+   * - M30
+     - ``errors-lane_metadata_double_error``
+     - 368 s
+     - lane_metadata_double_error: insert over a bad word: DONE
+
+The flop-table recovery, the error counts and the split of the resolver
+then changed the port range encoder, the boundary lists, the TCAM, the
+action formatter, the register block, the tile, the scrubber and the
+resolver. The texts of M10 (``assign edit_go = insert_go || remove_go;``,
+which now also takes the restore command) and M32 (the count enable of the
+boundary list, now written per record for the resync) are gone, so these
+two rows left the table, which now holds 30 rows. The statements of M36 and
+M40 moved unchanged with the record encoding and the merges into
+``dacl_prio_merge.sv`` (lines 198 and 526), and their test still builds the
+resolver wrapper that holds that unit. The line numbers of M15, M18, M19,
+M22, M23, M31, M33, M38 and M39 were set to the lines where their
+statements now stand, each found by the four lines above and below it in
+the earlier source. These rows were not run again before the change was
+committed, and their next verdicts are those of ``make mutants`` in CI.
 
 6 Equivalent Mutants
 ====================

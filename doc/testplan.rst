@@ -306,7 +306,7 @@ coverage`` to the data folder of section 5.2.
    * - Cover point
      - Bins
    * - ``top.command.opcode_x_status``
-     - Every opcode against every status
+     - Every opcode (1 to 9) against every status (0 to 15)
    * - ``top.profile.profile_x_gang``
      - Profile (disabled, IPv4, IPv6) against the whole-gang bit, for
        executed profile commands
@@ -315,6 +315,78 @@ coverage`` to the data folder of section 5.2.
        tile hit and TCAM hit
    * - ``top.commit.under_traffic``
      - Commit with and without headers accepted while it was pending
+
+Bins that no correct design can reach are listed in the following table
+with their reasons, taken from section 7.2 of the interface specification.
+Every command can also return ``UNCORRECTABLE`` for an image that is
+uncorrectable in the command queue, so that status is reachable for every
+opcode. The bins of the command cross are written as (opcode, status code),
+with the codes of section 8 of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Cover point
+     - Unreachable bins
+     - Reason
+   * - ``top.command.opcode_x_status``
+     - ``(1, 1)`` ``(1, 3)`` ``(1, 6)`` ``(1, 7)`` ``(1, 8)`` ``(1, 9)``
+       ``(1, 11)`` ``(1, 15)``
+     - An insert never returns a delete, boundary or profile status.
+   * - ``top.command.opcode_x_status``
+     - ``(2, 2)`` ``(2, 4)`` ``(2, 5)`` ``(2, 6)`` ``(2, 7)`` ``(2, 8)``
+       ``(2, 9)`` ``(2, 10)`` ``(2, 11)`` ``(2, 12)`` ``(2, 15)``
+     - A delete returns only ``DONE``, ``DONE_STALE``, ``SLOT_EMPTY``,
+       ``UNCORRECTABLE`` and ``MALFORMED``. A purge over the budget ends
+       stale and never with ``NO_VECTOR_SPACE``.
+   * - ``top.command.opcode_x_status``
+     - ``(3, 1)`` ``(3, 2)`` ``(3, 4)`` ``(3, 5)`` ``(3, 6)`` ``(3, 7)``
+       ``(3, 8)`` ``(3, 9)`` ``(3, 10)`` ``(3, 11)`` ``(3, 12)`` ``(3, 15)``
+     - A modify action returns only ``DONE``, ``SLOT_EMPTY``,
+       ``UNCORRECTABLE`` and ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(4, 1)`` ``(4, 2)`` ``(4, 3)`` ``(4, 4)`` ``(4, 5)`` ``(4, 8)``
+       ``(4, 9)`` ``(4, 10)`` ``(4, 11)`` ``(4, 12)`` ``(4, 15)``
+     - An added boundary duplicates the entry of the split interval, so no
+       vector changes. It returns only ``DONE``, ``BOUNDARY_PRESENT``,
+       ``BOUNDARY_LIST_FULL``, ``UNCORRECTABLE`` and ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(5, 1)`` ``(5, 2)`` ``(5, 3)`` ``(5, 4)`` ``(5, 5)`` ``(5, 6)``
+       ``(5, 7)`` ``(5, 10)`` ``(5, 11)`` ``(5, 12)`` ``(5, 14)`` ``(5,
+       15)``
+     - A removal returns only ``DONE``, ``BOUNDARY_ABSENT``,
+       ``BOUNDARY_IN_USE`` and ``UNCORRECTABLE``. Value 0 is never a
+       boundary, so it gets ``BOUNDARY_ABSENT`` and not ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(6, 1)`` ``(6, 2)`` ``(6, 3)`` ``(6, 4)`` ``(6, 5)`` ``(6, 6)``
+       ``(6, 7)`` ``(6, 8)`` ``(6, 9)`` ``(6, 10)`` ``(6, 12)`` ``(6, 15)``
+     - A profile command returns only ``DONE``, ``GANG_NOT_ALIGNED``,
+       ``UNCORRECTABLE`` and ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(7, 1)`` ``(7, 2)`` ``(7, 3)`` ``(7, 4)`` ``(7, 5)`` ``(7, 6)``
+       ``(7, 7)`` ``(7, 8)`` ``(7, 9)`` ``(7, 10)`` ``(7, 11)`` ``(7, 12)``
+       ``(7, 14)`` ``(7, 15)``
+     - A commit always returns ``DONE``, and ``UNCORRECTABLE`` only when its
+       image is uncorrectable in the command queue.
+   * - ``top.command.opcode_x_status``
+     - ``(8, 1)`` ``(8, 2)`` ``(8, 3)`` ``(8, 4)`` ``(8, 5)`` ``(8, 6)``
+       ``(8, 7)`` ``(8, 8)`` ``(8, 9)`` ``(8, 10)`` ``(8, 11)`` ``(8, 12)``
+       ``(8, 15)``
+     - A read and clear returns only ``DONE``, ``UNCORRECTABLE`` and
+       ``MALFORMED``.
+   * - ``top.command.opcode_x_status``
+     - ``(9, 1)`` ``(9, 2)`` ``(9, 3)`` ``(9, 4)`` ``(9, 5)`` ``(9, 6)``
+       ``(9, 8)`` ``(9, 9)`` ``(9, 10)`` ``(9, 11)`` ``(9, 12)``
+     - A restore boundary returns only ``DONE``, ``BOUNDARY_PRESENT``,
+       ``UNCORRECTABLE``, ``MALFORMED`` and ``OUT_OF_ORDER``.
+   * - ``top.profile.profile_x_gang``
+     - ``(2, False)``
+     - An IPv6 profile without the whole-gang bit returns
+       ``GANG_NOT_ALIGNED``, and only executed profile commands are sampled.
+   * - ``top.header.kind_x_result``
+     - ``('non_ip', 'tile')`` ``('non_ip', 'tcam')``
+     - A non-IP header matches no rule.
 
 5.2 RTL Line and Branch Coverage
 --------------------------------
@@ -340,7 +412,9 @@ counts. The excluded files are removed, and ``lcov --list`` and ``lcov
 --summary`` give the figures of each file of ``rtl/`` and the totals. The
 cover-point databases of the top-level tests are merged with
 cocotb-coverage, and each cover point is printed with every bin that no
-test hit. The merged files are kept in ``build/coverage/report``.
+test hit. Bins marked unreachable in section 5.1 are counted apart and
+read from that table. The merged files are kept in
+``build/coverage/report``.
 
 The targets apply to the totals over ``rtl/`` and are given in the
 following table with the row of the targets table of
@@ -363,9 +437,10 @@ following table with the row of the targets table of
 as in ``make test``), when no count file or no cover-point database is
 found, when a line of the lcov output does not parse, when a file outside
 ``rtl/`` is neither design nor excluded, or when a total is below its
-target and its row is missing. A missed bin of a cover point is printed
-but does not fail the target, because no bin has yet been marked as
-unreachable.
+target and its row is missing. It also fails when a bin of a cover point
+is missed and not marked unreachable in section 5.1, when a bin marked
+unreachable is hit, and when that table names a bin that no cover point
+has or a row that does not parse.
 
 5.3 Exclusions
 --------------
@@ -411,14 +486,26 @@ assignment has no line of its own in these figures.
      - 90 %
    * - Cover-point bins
      - 82 of 183, from 85 top-level simulations
-     - None set
+     - Every bin not marked unreachable in section 5.1
 
 The lowest files are the SECDED encoder and decoder (33 % and 40 % of their
 lines), the two RAM wrappers (53 % of their lines and 56 % of their
 branches, because simulation takes the behavioural memory and never the
 macro arrangements) and the scrubber (78 % of its lines and 67 % of its
-branches). The low SECDED figures have not been explained, and the missed
-cover-point bins have not been sorted into reachable and unreachable.
+branches). The low SECDED figures have not been explained.
+
+The cover-point figure was taken before the restore boundary command and
+the ``OUT_OF_ORDER`` status were added, which raised the bins to 209, of
+which 107 are marked unreachable. It has not been measured again with
+``make coverage``. Merged with the databases of ``HeaderKindsTest``,
+``MalformedEveryOpcodeTest`` and the lane metadata tests of section 9.5,
+run at 3 tiles on the current design, every header, profile and commit bin
+is hit. ``CommandStatusesTest`` is written to hit the refusal statuses of
+the tile, TCAM and boundary commands at the top level. The bins of the restore boundary command (``DONE``,
+``BOUNDARY_PRESENT``, ``OUT_OF_ORDER``) and the commit refused for its
+image are hit only by tests that fail on the current design (section 1 of
+``doc/known_issues.rst``), and a failing test writes no database, so
+``make coverage`` fails on those bins until the fixes are built.
 
 The instrumentation was timed on ``test_ingress.py`` with the compiler
 cache turned off. The build took 36.4 s of CPU time against 35.7 s for a
@@ -451,19 +538,27 @@ billion cycles, and the top level has no port that writes a counter.
 7.1 Stages and Worker Counts
 ----------------------------
 
-CI (``bash .ci/run``) starts ``make coverage``, which runs the tests of
-``make test`` on instrumented builds (section 5.2), and ``make formal``
-together.
-Lint follows the proofs and ``make elab`` follows lint, so that lint, the
-elaboration and the Verilator conversions of the test builds, each of which
-holds gigabytes, do not all run at once. ``make mutants`` starts when the
-tests end, and builds its copies with the same instrumentation, so that
-they find the objects of the test builds in the compiler cache. The tests run at ``nice`` 10 below the other stages,
-because every proof has a wall-clock limit of 900 s and can run out of it
-when it shares its core with the test builds. Every stage runs to its end
-with a log of its own under ``build/ci``, and CI fails if any stage failed.
-Every worker count is taken from the machine, as given in the following
-table.
+CI (``bash .ci/run``) starts ``make formal`` first, in the normal
+scheduling class, and ``make coverage``, which runs the tests of ``make
+test`` on instrumented builds (section 5.2), beside it in the idle class
+(``chrt --idle 0``). Every proof has a wall-clock limit of 900 s, and a
+test in the idle class runs only on a core that no proof wants, so the
+proofs keep their cores on a 2-core machine. The class is inherited by
+every build and simulation of the tests. None of them starts a session of
+its own, so the kernel's autogroup scheduling, which shares the cores
+between sessions, cannot give the tests an equal share. Lint follows the
+proofs and ``make elab`` follows lint, so that lint, the elaboration and
+the Verilator conversions of the test builds, each of which holds
+gigabytes, do not all run at once. ``make mutants`` starts when the tests
+end, and builds its copies with the same instrumentation, so that they
+find the objects of the test builds in the compiler cache. Every stage
+runs to its end with a log of its own under ``build/ci``, and CI fails if
+any stage failed.
+
+Every worker count is taken from the CPUs that the process may use
+(``nproc``, or ``os.sched_getaffinity`` in Python), which under ``taskset``
+are fewer than the cores of the machine. The counts are given in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -471,19 +566,19 @@ table.
    * - Stage
      - Command
      - Workers
-   * - Lint
-     - ``make -j$(nproc) lint``
-     - Verilator at 1, 3 and 12 tiles and slang, side by side
+   * - Formal
+     - ``make formal``
+     - ``$(nproc)`` SymbiYosys runs at a time (``FORMAL_JOBS``)
    * - Coverage
      - ``make coverage``
      - ``pytest -n $(nproc)``, and one pool of ``$(nproc)`` compile jobs
        shared by every simulation build
+   * - Lint
+     - ``make -j$(nproc) lint``
+     - Verilator at 1, 3 and 12 tiles and slang, side by side
    * - Elaboration
      - ``make elab``
      - As many as the cores and the available memory allow (section 7.4)
-   * - Formal
-     - ``make formal``
-     - One SymbiYosys run per core
    * - Mutants
      - ``make mutants``
      - ``$(nproc)`` test processes over all rows, at most half of them in
@@ -501,13 +596,19 @@ the 12-tile conversion peaks at about 2.5 GB.
 
 The tests of one simulation configuration share one build, made by the
 first test that needs it under a lock. The first tests of the largest
-builds (12, 3 and 1 tiles, the engine testbench, its lane twins and the
-resolver) are dealt one to each worker, so that these builds start
-together, and the rest follow longest first. A worker holds only the next
-test beyond the one it runs, so that no test waits behind a long build
-while another worker is idle. Each case of the engine testbench and of its
-lane twins runs in its own simulation, so that the long cases spread over
-the workers.
+builds (12, 3 and 1 tiles, the engine testbench and the resolver) are
+dealt one to each worker, so that these builds start together, and the
+rest follow longest first. A worker holds only the next test beyond the
+one it runs, so that no test waits behind a long build while another
+worker is idle. Each case of the engine testbench runs in its own
+simulation, so that the long cases spread over the workers.
+
+The engine testbench build carries the lane twins of the update lane
+proofs (``dv/formal/dacl_formal_sva_lane.sv``). The 16 engine cases listed
+as ``LANE_TWIN_CASES`` in ``dv/tests/test_engine.py`` run with the twins
+checking, and the other cases pass ``+lane_twins_off``, which holds the
+twins' check enable low. The lane twins therefore have no pytest entry of
+their own, and a twin assertion that fires fails the engine case.
 
 The mutant rows on the largest builds start first. The cases of a row run
 in collection order, each in a pytest process of its own, and the further
@@ -524,70 +625,73 @@ where the code is unchanged.
 ---------------------
 
 A Verilator build has two steps: the conversion to C++, which runs on one
-thread, and the C++ compilation. The per-cycle model code is compiled with
-``-O1`` instead of Verilator's ``-Os``. The two were compared on the
-3-tile top-level build of ``make test`` (ports only), with two compile
-jobs and without reading the compiler cache, as given in the following
-table.
+thread, and the C++ compilation. Every configuration is built once per
+session and shared by all the tests that use it. The builds that serve
+more than one test are given in the following table. Every other build
+(the unit testbenches, the RAM and SECDED shapes and the formal twins)
+serves the cases of one test.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Step
-     - CPU time
-   * - 3 tiles, 16 TCAM entries
-     - Conversion (141 MB of C++, 89 MB of it the update lanes)
-     - 99 s
-   * - 3 tiles, 16 TCAM entries
-     - Compilation at ``-Os``
-     - 1,032 s
-   * - 3 tiles, 16 TCAM entries
-     - Compilation at ``-O1``
-     - 593 s
-   * - Engine testbench (every signal public)
-     - Compilation at ``-O1``
-     - 773 s
+     - Tests
+     - Test files
+   * - Top level, 3 tiles, 16 TCAM entries
+     - 83
+     - ``test_top.py``, ``test_top_errors.py``, ``test_top_update.py``
+   * - Top level, 1 tile, 16 TCAM entries
+     - 2
+     - ``test_top.py``
+   * - Top level, 12 tiles, 64 TCAM entries
+     - 1
+     - ``test_top.py`` (``FullSizeMergeTest``)
+   * - Engine testbench, 3 tiles, with the lane twins
+     - 36
+     - ``test_engine.py``
 
-The model runs as fast at ``-O1`` as at ``-Os``. The engine case
-``budget_refusal_changes_nothing`` (12,163 cycles) took 83.4 s of CPU time
-on the ``-O1`` build and 82.2 s on the ``-Os`` build, run side by side.
+The per-cycle model code is compiled with ``-O1`` instead of Verilator's
+``-Os``. The two were compared on an earlier version of the 3-tile
+top-level build (ports only), with two compile jobs and without reading
+the compiler cache. The conversion took 99 s of CPU time, the compilation
+1,032 s at ``-Os`` and 593 s at ``-O1``, and the model ran as fast at
+``-O1`` as at ``-Os``.
 
 7.3 Simulation Time
 -------------------
 
 The time spent in Python was measured with ``COCOTB_ENABLE_PROFILING``,
-as given in the following table. CPU times are those of the simulator
-process with the profiler on, which slows the Python part.
+which profiles every cocotb callback, on one engine case and one top-level
+case. Each case was run once with the profiler and once without it, as
+given in the following table. CPU times are those of the simulator process,
+which also runs the cocotb Python, and the profiler slows the Python part,
+so the Python share without it is smaller than the profiled share.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Cycles
+     - Build
      - CPU time
-     - Python time
-   * - ``CommitTimeTest``, 3 tiles, without the header cache
-     - 6,820
-     - 34.8 s
-     - 31.4 s
-   * - ``CommitTimeTest``, 3 tiles, with the header cache
-     - 6,820
-     - 31.3 s
-     - 22.6 s
+     - CPU time, profiled
+     - Python time, profiled
    * - Engine ``budget_refusal_changes_nothing``
-     - 12,163
-     - 95.4 s
-     - 13.6 s
+     - Engine testbench with the lane twins, not instrumented
+     - 39.5 s
+     - 50.2 s
+     - 5.7 s (11 %)
+   * - ``FiveRuleTest``
+     - 1 tile, 16 TCAM entries, instrumented for coverage
+     - 10.2 s
+     - 12.7 s
+     - 2.4 s (19 %)
 
-The top-level tests spend most of their time in Python, and the header
-dissection (scapy) was its largest part, so the fields of each distinct
-header slice are now kept and reused. The result monitor drives ``tready``
-only when it changes, because a write in a cycle makes the simulator
-evaluate the design again in that cycle. Without the profiler,
-``CommitTimeTest`` took 20.5 s of CPU time with both changes and 22.8 s
-without them, on the same build. The engine testbench spends its time in the
-model, which is what the compile options of section 7.2 act on.
+In both cases most of the time is spent in the Verilator model, so moving
+the per-cycle Python work into an SV harness can save at most the Python
+share. The header dissection (scapy) of the top-level testbench keeps the
+fields of each distinct header slice and reuses them, and the result monitor
+drives ``tready`` only when it changes, because a write in a cycle makes the
+simulator evaluate the design again in that cycle.
 
 7.4 Elaboration Memory
 ----------------------
@@ -620,176 +724,121 @@ the following table.
 together as the sum of their peaks fits in the available memory and the
 cores allow.
 
-7.5 Measured Stage Times
-------------------------
+7.5 CPU Time
+------------
 
-The stages were last timed from start to end while they still ran one
-after the other. ``bash .ci/run`` was run on a clean clone with ``CI=true``
-and an empty home folder, on the 8-core, 24 GB machine while other
-simulations used two to four of its cores. That run stopped after ``make
-test`` on 24 failures (a hierarchy path of the engine testbench and the
-register header check, both mended since), so the remaining stages were
-run one after the other on the same clone with the mended sources. The
-times are given in the following table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Command
-     - Wall time
-   * - Tools, lint and test
-     - ``bash .ci/run`` up to the end of ``make test``
-     - 2,923 s (``make test`` 2,741 s)
-   * - Elaboration
-     - ``make elab``
-     - 661 s
-   * - Formal
-     - ``make formal``
-     - 371 s
-   * - Mutants
-     - ``make mutants``
-     - 1,102 s
-
-CI therefore took about 85 minutes on this machine, against the aim of
-half an hour. The formal stage of that run failed because the two tasks of
-``lane_vectors.sby`` shared one SymbiYosys status database, and each task
-now has a prefix of its own. The proofs were run again on their own and
-passed. The mutant stage killed 30 rows and skipped the two waived ones.
-
-The file times of the build folder of that ``make test`` show where its
-wall time went. The engine testbench and its lane twins were built by
-912 s and 973 s, but the 3-tile and 12-tile conversions ended only at
-1,261 s and 1,483 s, because pytest-xdist had queued their first tests
-behind other long tests on the same workers. The 3-tile build was ready at
-1,968 s and the 12-tile build at 2,595 s, so most top-level tests ran in
-the last 800 s, while each build compiled with two jobs and several cores
-stood idle. The scheduling and the compile pool of section 7.1 were made
-for this, and their effect has not yet been measured.
-
-The overlapped stages of section 7.1 were then timed by one run of ``bash
-.ci/run`` on a clean clone with ``CI=true`` on the 8-core machine, beside
-which three engine simulations and one lint run used up to four cores for
-about 20 minutes. The figures below are those that ``.ci/run`` printed.
+CI must end within 100 minutes on 2 cores (``CI=true taskset -c 0,1 bash
+.ci/run``) and within 40 minutes on 8 cores. Because every stage is bound
+by CPU time, the 2-core limit allows about 12,000 s of CPU time in all, less
+what is lost where one core waits for the other. The last clean run of
+``bash .ci/run`` on 8 cores, before the changes of this section, took 57
+minutes. Its CPU time per stage, as printed by ``.ci/run``, is given in the
+following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Start (s)
-     - Wall time (s)
      - CPU time (s)
-   * - ``make test`` (213 passed, 3 expected failures)
-     - 6
-     - 2,493
-     - 15,267
-   * - ``make formal``
-     - 6
-     - 556
-     - 891
-   * - ``make lint``
-     - 562
-     - 232
-     - 408
-   * - ``make elab``
-     - 794
-     - 798
-     - 1,590
+   * - ``make coverage``
+     - 18,810
    * - ``make mutants``
-     - 2,499
-     - 778 (30 killed, 2 waived)
-     - 4,644
+     - 3,668
+   * - ``make elab``
+     - 1,365
+   * - ``make lint``
+     - 383
+   * - ``make formal``
+     - 332
+   * - Total
+     - 24,558
 
-CI took 3,277 s (55 minutes) on this machine, still past the aim of half an hour.
-The tests set the length: the longest cases (``RandomBudgetTest``, the
-engine collision cases and the lane twins over the purge landing case) run
-for 25 to 31 minutes each at this load, and the mutants can only start
-once the tests have ended. The stages other than the mutants take about
-18,200 s of CPU time, so a 2-core machine would need more than 150
-minutes, past the 120-minute limit.
-
-With the coverage stage in place of ``make test``, one run of ``bash
-.ci/run`` on a clean clone with ``CI=true`` shared the 8-core machine with
-up to six other simulations for its first 45 minutes. Its tests took 4,825 s
-(232 passed, one expected failure) and the coverage stage 25,483 s of CPU
-time, against 15,267 s for the plain tests above, because the instrumented
-builds compile and run more slowly. Lint took 484 s, the elaboration 1,755 s
-and the proofs 534 s of CPU time, and all three passed. That run's report
-step failed on an lcov merge and its mutant simulations hung on a coverage
-file name that did not exist in the mutant copies. Both were mended (section
-5.2 and the coverage file names of ``dv/sim.py``), the report was made again
-from the run's data, and ``DACL_COVERAGE=1 make mutants`` was then run alone
-on the same clone. When this was written, 19 of its 32 rows had ended after
-26 minutes (18 killed, and M08 survived under its waiver), and the rows of
-the engine and top-level builds were still building. A complete run with these
-changes has not been timed, and CI stays well past the aim of half an
-hour.
-
-An earlier run of ``bash .ci/run`` on a clean clone was made while other
-jobs shared the machine. The kernel's autogroup scheduling shares the
-cores equally between the process groups of the machine, so the run
-received about 1.4 of the 8 cores (1,317 s of CPU time over all its
-processes in its first 16 minutes). With that share, three proofs of
-``make formal`` ran out of their 900 s wall-clock limit (task ``counts``
-of ``lane_vectors.sby`` and the planted bugs ``free_ignores_alloc`` and
-``count_keeps_old``), and the run was stopped. The tests now run at a
-lower priority than the proofs. At its end ``.ci/run`` prints the start,
-wall time and CPU time of every stage, so the first full run gives the
-figures that this section still lacks.
-
-Parts of the flow were measured on their own on the shared machine, at a
-load average of 13 to 17, as given in the following table. CPU times are
-user and system time, and the wall times are long because of the load.
+The CPU time of single items was measured with the per-test records of
+``DACL_CPU_RECORD`` (wall time, and CPU time of the pytest worker's
+children, which are the builds and simulators). The first test of a build
+also carries that build. The figures are given in the following table. The
+first group comes from ``make coverage`` on the sources before these
+changes, on the 8-core machine at a load average of 27 to 51. That run had
+not finished its 3-tile, 12-tile, engine and lane-twin builds after an
+hour, so their coverage figures are missing. The second group comes from
+``python3 -m pytest -n 2`` over ``test_engine.py`` and the lane-twin cases
+on builds without coverage.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
-     - Command
-     - Result
-   * - Conversion, 12 tiles, 64 TCAM entries
-     - The Verilator command of ``dv/sim.py``, run alone
-     - 299 s CPU, 2,444 MB peak
-   * - Conversion, engine testbench
-     - The Verilator command of ``dv/sim.py``, run alone
-     - 140 s CPU, 1,537 MB peak
-   * - Conversion, engine testbench, ``--verilate-jobs 4``
-     - The Verilator command of ``dv/sim.py``, run alone
-     - 146 s CPU, same wall time
-   * - Conversion, lane twins build
-     - The Verilator command of ``dv/sim.py``, run alone
-     - 155 s CPU, 1,565 MB peak
-   * - Compilation, engine testbench
-     - ``dv/sim.py`` with every compiler call timed
-     - 209 files, the longest 45 s (``Vtop___024root__0.cpp``)
-   * - Lint, 12 tiles
-     - ``make lint-verilator-12``
-     - 244 s CPU, 1,932 MB peak
-   * - Mutant row M27 (engine)
-     - ``python3 dv/mutants/run.py M27 --jobs 2 --row-jobs 2 --build-jobs 2``
-     - Killed by ``tcam_modify_and_counters`` after 625 s (873 s in the
-       serial run at a lower load, one case at a time)
+     - Build
+     - CPU time (s)
+   * - 1-tile top level: conversion, compilation and ``FiveRuleTest``
+     - Coverage
+     - 682
+   * - 1-tile top level: conversion (wall time from the file times)
+     - Coverage
+     - about 100
+   * - 1-tile top level: compilation at ``-O1``, one job, no cache
+     - Coverage
+     - 469
+   * - 1-tile top level: compilation at ``-O0``, one job, no cache
+     - Coverage
+     - 257
+   * - Resolver unit (6 tiles): build and ``test_prio_resolve``
+     - Coverage
+     - 472
+   * - Port range unit: build and ``test_port_range``
+     - Coverage
+     - 93
+   * - Register block: build and ``test_host_regs_sim``
+     - Coverage
+     - 70
+   * - Other unit builds and tests (88 tests)
+     - Coverage
+     - 460
+   * - Engine testbench: build and ``collision_landing_after_commit``
+     - Plain
+     - 1,285
+   * - Engine testbench: conversion (wall time from the file times)
+     - Plain
+     - 212
+   * - Engine testbench: the other 35 cases
+     - Plain
+     - 1,339
+   * - Engine testbench: the 16 lane-twin cases
+     - Plain
+     - 0 (shared with the engine cases)
+   * - Engine ``collision_landing_full_chunk``, the longest case
+     - Plain
+     - 263
 
-Verilator already splits the generated C++ into about 200 files per large
-build (``--output-split`` defaults to 20,000 statements), so a build
-spreads over every slot of the compile pool without further splitting, and
-``--verilate-jobs`` does not shorten the conversion. Only 15 of the 212
-generated files of the lane twins build are the same as those of the
-engine testbench, so the two builds cannot share objects.
+The engine cases without coverage take 7 to 263 s each, so the engine
+testbench costs about one build and 1,500 s of simulation. Before these
+changes the lane twins had a build of their own, and their first case
+(``purge_landing_many_vectors``, which made that build) took 1,515 s in
+``make coverage``. The twins now share the engine build and its
+simulations, which removes that build and 16 simulations (501 s without
+coverage). The four update engine mutant rows now run one case each, and
+each row took about 470 s of wall time at a load average of 50, most of it
+in the mutated build.
 
-The CPU time of CI sets a floor under its wall time. Lint and ``make
-test`` took 13,053 s of CPU time in the serial run. The elaboration takes
-about 1,070 s (section 7.4, one thread per build). The proofs take about
-1,000 s and the mutants about 5,000 s, estimated from the run times of
-their single-threaded runs in the ``make formal`` and ``make mutants`` of
-the serial run. The total of about 20,000 s gives at least 42 minutes on 8
-cores and at least 168 minutes on 2 cores, with every core busy. The aim
-of half an hour on 8 cores and the limit of 120 minutes on 2 cores are
-therefore not reached by scheduling alone, and the CPU time itself must
-shrink. The largest parts are the two signature-collision cases of the
-engine testbench (about 725 s each), the engine cases run again with the
-lane twins, the 12-tile build for one test, and the four engine mutant
-rows, each of which builds the engine testbench again.
+The two compilations of the 1-tile build were made again from its
+converted C++ with one job, so that they compare directly. At ``-O0`` the
+build compiles in 257 s of CPU time against 469 s at ``-O1``, but
+``FiveRuleTest`` then takes 34.1 s of CPU time instead of 12.3 s. ``-O0``
+therefore pays only on a build whose simulations at ``-O1`` take less
+than a quarter of its compilation, and ``OPT_FAST`` stays at ``-O1`` for
+every build until the simulation time of each build is known.
+
+The builds, not the simulations, are the largest part of the CPU time.
+An estimate for CI with these changes starts from the stage totals of the
+last clean run. The lane twins save their build and 15 further simulations,
+at least 1,440 s and 429 s (the 1,515 s of their first case less its
+simulation, and the other cases without coverage). The four engine mutant
+rows save the simulations of the cases before their killing case, which
+come to about 250 s per row without coverage, so about 1,000 s. That leaves
+about 21,700 s of CPU time, which needs at least 181 minutes on 2 cores and
+45 minutes on 8 cores, against limits of 100 and 40 minutes. The limits
+are not met, and the coverage figures of the top-level and engine builds
+are still to be measured.
 
 8 Purge, Budget and Counter-Read Tests
 ======================================
@@ -1127,9 +1176,11 @@ are listed in the following table.
    * - ``BoundaryDoubleTest``
      - Port boundaries
      - The commit follows one sweep period after the add, when the record
-       is poisoned. The resync copies the record and its mark into the
+       is marked. The resync copies the record and its mark into the
        other bank, so every header from the commit on must get the error
-       result and a removal of the boundary returns ``UNCORRECTABLE``.
+       result and a removal of the boundary returns ``UNCORRECTABLE``. A
+       restore of the lost value and a commit must end the error results,
+       and the removal then succeeds.
    * - ``ProfileSingleTest``, ``ProfileDoubleTest``
      - Tile profiles
      - Flip in a profile command. Double: every header must get the error
@@ -1202,9 +1253,9 @@ are listed in the following table.
        reported.
    * - ``ScrubPassTest``
      - All walked tables
-     - ``WALKS`` reads 0b11111, and three passes at the fastest interval
-       without traffic take the pass length of the design specification,
-       at most 16 cycles less each.
+     - ``SCRUB_CONTROL`` reads 0 after reset, and three passes at the
+       fastest interval without traffic take the pass length of the design
+       specification, at most 16 cycles less each.
 
 9.3 Scrubber Targets
 --------------------
@@ -1273,5 +1324,143 @@ table. The tests take the readings given there.
      - 16 cycles, read from the plan's few cycles
    * - Rebuild of an uncorrectable lane metadata word
      - Within two sweep periods
-   * - Engine command over a poisoned boundary, TCAM entry or profile
-     - ``DONE``, since the engine rewrites the record
+
+9.5 Recovery and Rebuild Tests
+------------------------------
+
+The tests of ``dv/top/recovery_tests.py``, run by
+``dv/tests/test_top_recovery.py`` on the build of section 9.1, check that
+every poisoned flop record ends without a reset, the lane metadata rebuild
+bounds, and the refusal of a bad or malformed command of every opcode. The
+model keeps the boundary records that a test marks as lost, refuses a
+boundary command or a range translation on their field with
+``UNCORRECTABLE`` and answers the restore boundary command. It restores
+only the value that was lost, and any other restored value stops the
+replay. The tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``ChunkBothCopiesTest``
+     - Double-bit flip with ``ERR_INJECT.BOTH_COPIES`` in the chunk words
+       of the exact rule's insert. Headers of the rule must get the error
+       result after the commit, an insert over the words returns
+       ``UNCORRECTABLE``, and a profile command on the tile and a commit
+       end both.
+   * - ``TcamContentRecoveryTest``
+     - Double-bit flip in the content of an inserted and committed entry
+       under saturated input. Every header must get the error result until
+       a delete and a commit, none after that commit, and the entry takes
+       the rule again after the resync.
+   * - ``TcamBankBitsRecoveryTest``
+     - Double-bit flip in the shadow bank bits written by a modify action of
+       a live entry. A modify and an insert on the entry return
+       ``UNCORRECTABLE``, the delete returns ``DONE``, and the entry takes
+       the rule again after the commit. No result may change.
+   * - ``MasterRebuildMatchingTest``
+     - Double-bit flip in the master slot record of an insert, under
+       saturated input in which a catch-all rule makes every header match in
+       tile 0. The rebuild must be logged as a corrected error within one
+       sweep pass (512 cycles) and the rebuild bound (32 cycles) of the
+       insert's completion, plus 16 cycles of polling, and a modify action
+       on the slot then returns ``DONE``.
+   * - ``ProfileRestoreTest``
+     - Double-bit flip in the profile of tile 0 that a resync writes into
+       the shadow bank, logged as uncorrectable. One scrub pass at the
+       fastest interval must restore it, so the next commit, an insert
+       into the tile and the traffic report nothing.
+   * - ``BoundaryShadowRestoreTest``
+     - Double-bit flip in the source count that a resync writes into the
+       shadow bank. The record must be restored with no command, the next
+       commit must give no error result, and an added boundary returns
+       ``DONE``.
+   * - ``BoundaryActiveRestoreTest``
+     - As above with a second commit right behind the first, so the record
+       may become active before the repair. Error results may last at most
+       the repair window.
+   * - ``BoundaryMarkedRepairTest``
+     - A marked boundary committed into both banks, then a single-bit flip
+       in the source count by the next resync, which must be corrected
+       within the resync bound plus the repair window of the commit's
+       completion. A restore below its lower neighbour returns
+       ``OUT_OF_ORDER``, one at an unmarked position ``BOUNDARY_PRESENT``,
+       and the restore of the lost value and a commit end the error
+       results.
+   * - ``MetadataSaturatedBoundTest``
+     - Held lane metadata word under saturated input and a queue kept four
+       modify actions deep on tile 1. The rebuild must be logged within
+       3,324 cycles of the push of the refused insert, plus the longest
+       command of the stream.
+   * - ``MetadataRestartCommitTest``, ``MetadataRestartAddBoundaryTest``,
+       ``MetadataRestartRemoveBoundaryTest``, ``MetadataRestartOtherTileTest``
+     - Without traffic, one rebuild runs undisturbed and gives its length.
+       A second is interrupted three quarters of the way by a commit, an
+       added boundary, the removal of an unused boundary or an insert into
+       tile 1. After a restarting command at least half a rebuild must
+       remain, and after the insert into tile 1 less than half.
+   * - ``BadImageEveryOpcodeTest``, ``BadCommitImageTest``
+     - Double-bit flip in the queued image of one command of each of the
+       eight opcodes other than the commit, and of a commit. Each returns
+       ``UNCORRECTABLE``, changes nothing and leaves ``STATUS`` idle.
+   * - ``MalformedEveryOpcodeTest``
+     - A malformed command of every opcode that can return ``MALFORMED``,
+       and opcodes 0 and 10.
+   * - ``CommandStatusesTest``
+     - One command refused with each of ``SLOT_OCCUPIED``,
+       ``RANGE_NOT_ON_BOUNDARIES``, ``TCAM_ENTRY_BUSY``, ``SLOT_EMPTY`` (delete
+       and modify), ``BOUNDARY_PRESENT``, ``BOUNDARY_ABSENT``,
+       ``BOUNDARY_IN_USE`` and ``GANG_NOT_ALIGNED``, and a read and clear
+       that completes ``DONE``. ``BOUNDARY_LIST_FULL`` is left to
+       ``BoundaryListFullTest``, because filling a list takes 125 commands.
+   * - ``HeaderKindsTest``
+     - Plain, fragment and truncated IPv4 and IPv6 headers and a non-IP
+       header against a tile rule, a TCAM rule and a miss, first in IPv4
+       tiles with one tile disabled and then in an IPv6 gang, with a commit
+       under traffic and profile commands of every profile with and without
+       the whole-gang bit.
+
+The figures measured so far by these tests of ``make test`` at 3 tiles and
+16 TCAM entries, printed with the prefix ``MEASURED``, are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Measured
+     - Limit
+   * - Lane metadata rebuild under saturated input and a command stream
+       (``MetadataSaturatedBoundTest``)
+     - 1,720 cycles from the push of the refused insert
+     - 3,324 cycles plus the running command (204 cycles)
+   * - Undisturbed rebuild without traffic (``MetadataRestart`` tests)
+     - 364 cycles
+     - 800 cycles
+   * - Rebuild left after a commit, an added boundary, a removed boundary
+       and an insert into tile 1
+     - 504, 364, 364 and 40 cycles
+     - At least 182 after the first three, below 182 after the last
+   * - Master rebuild under matching saturated input
+       (``MasterRebuildMatchingTest``), with the per-tile resolver slice
+     - 224 cycles from the insert's completion
+     - 560 cycles
+
+The following cases are not reached at the top level, for the reasons
+given.
+
+* An upset of the active bank's TCAM valid bit. ``ERR_INJECT`` reaches only
+  the bank bits that the engine writes, which belong to the shadow bank.
+  ``TcamValidBitCommitTest`` makes them active only if its commit flips the
+  banks before the repair.
+* A restart of the rebuild by an insert or delete that changes the tile.
+  While a lane holds a word, every insert into its tile is refused and
+  every delete leaves its slot stale, so neither changes the tile.
+* A restart by a profile command on the tile. The command clears the tile,
+  so the rebuild after it reads no vector and is shorter than half of an
+  undisturbed one whether or not it restarted.
+* The restore of a poisoned default action from the other bank. An
+  injection reaches the default action only when the engine writes it,
+  which sets its written flag.

@@ -3,7 +3,10 @@
 # ============================================================================
 
 import itertools
+import json
 import os
+import resource
+import time
 
 import pytest
 
@@ -15,7 +18,6 @@ import sim
 LARGEST_BUILDS = [
     ("top", 12, 64),
     ("engine",),
-    ("engine_twins",),
     ("top", 3, 16),
     ("top", 1, 16),
     "dv/tests/test_tile.py::test_prio_resolve",
@@ -30,7 +32,6 @@ LARGEST_BUILDS = [
 LONG_FIRST = [
     "test_engine[collision_landing",
     "test_engine",
-    "test_lane_twins_in_engine_testbench[purge_landing_many_vectors",
     "test_top[RandomBudgetTest",
     "test_top_errors[ScrubThroughputUpdatesTest",
     "test_tile",
@@ -62,7 +63,7 @@ def pytest_configure(config):
     # of Verilator conversions at a time set once from the free memory
     global _jobserver
     if not hasattr(config, "workerinput"):
-        slots = int(os.environ.get("DACL_BUILD_JOBS", str(os.cpu_count() or 1)))
+        slots = int(os.environ.get("DACL_BUILD_JOBS", str(sim.usable_cores())))
         _jobserver = sim.start_jobserver(slots, sim.BUILD)
         os.environ.setdefault("DACL_CONVERSIONS", str(sim.conversion_slots()))
 
@@ -75,7 +76,7 @@ def pytest_unconfigure(config):
 
 def build_group(item):
     """Tests of one top-level configuration share one simulation build, and
-    so do the cases of the engine testbench and of its lane twins."""
+    so do the cases of the engine testbench."""
     callspec = getattr(item, "callspec", None)
     if callspec and {"tiles", "entries"} <= set(callspec.params):
         return ("top", callspec.params["tiles"], callspec.params["entries"])
@@ -83,8 +84,6 @@ def build_group(item):
         return ("top", item.module.TILES, item.module.TCAM_ENTRIES)
     if item.path.stem == "test_engine" and callspec:
         return ("engine",)
-    if item.originalname == "test_lane_twins_in_engine_testbench":
-        return ("engine_twins",)
     return item.nodeid
 
 
@@ -116,6 +115,34 @@ def pytest_collection_modifyitems(config, items):
         groups.add(group)
     first.sort(key=build_rank)
     items[:] = first + rest
+
+
+# ============================================================================
+# CPU time per test
+# ============================================================================
+
+# With DACL_CPU_RECORD set, every test appends its wall time and the CPU
+# time of the worker and of its children (builds and simulators) to that
+# file, one JSON line per test
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_protocol(item, nextitem):
+    record = os.environ.get("DACL_CPU_RECORD")
+    if not record:
+        yield
+        return
+
+    def cpu(who):
+        usage = resource.getrusage(who)
+        return usage.ru_utime + usage.ru_stime
+
+    start = time.time()
+    own, children = cpu(resource.RUSAGE_SELF), cpu(resource.RUSAGE_CHILDREN)
+    yield
+    line = {"test": item.nodeid, "start": start, "wall": time.time() - start,
+            "self": cpu(resource.RUSAGE_SELF) - own,
+            "children": cpu(resource.RUSAGE_CHILDREN) - children}
+    with open(record, "a") as output:
+        output.write(json.dumps(line) + "\n")
 
 
 # ============================================================================

@@ -160,6 +160,12 @@ def stop_jobserver(jobserver):
 # Conversions at a time
 # ============================================================================
 
+def usable_cores():
+    """Cores this process may run on. Under taskset os.cpu_count() still
+    gives every core of the machine, as nproc does not."""
+    return len(os.sched_getaffinity(0))
+
+
 def available_mb():
     with open("/proc/meminfo") as meminfo:
         for line in meminfo:
@@ -174,7 +180,7 @@ def conversion_slots():
     slots = os.environ.get("DACL_CONVERSIONS")
     if slots:
         return max(1, int(slots))
-    return max(1, min(os.cpu_count() or 1, available_mb() // CONVERSION_MB))
+    return max(1, min(usable_cores(), available_mb() // CONVERSION_MB))
 
 
 @contextmanager
@@ -279,7 +285,7 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
 
 def run(toplevel, test_module, test_dir, sources=None, parameters=None,
         build_name=None, testcase=None, extra_env=None, waves=False, seed=None,
-        ports_only=False):
+        ports_only=False, plusargs=None):
     """Build toplevel with assertions on, run one cocotb test module and
     fail unless at least one test ran and none failed."""
     test_dir = str(Path(test_dir).resolve())
@@ -298,7 +304,7 @@ def run(toplevel, test_module, test_dir, sources=None, parameters=None,
     # Each pytest test writes its own results file into the shared build
     runner = get_runner("verilator")
     state_seed = reset_seed(test_module, testcase)
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{state_seed}"]
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{state_seed}"] + list(plusargs or [])
     extra_env = dict(extra_env or {})
     if COVERAGE:
         data = coverage_stem()

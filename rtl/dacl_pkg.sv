@@ -121,7 +121,8 @@ package dacl_pkg;
     OP_REMOVE_BOUNDARY = 4'd5,
     OP_ASSIGN_PROFILE = 4'd6,
     OP_COMMIT         = 4'd7,
-    OP_READ_COUNTERS  = 4'd8
+    OP_READ_COUNTERS  = 4'd8,
+    OP_RESTORE_BOUNDARY = 4'd9
   } opcode_e;
 
   typedef enum logic [4:0] {
@@ -139,7 +140,8 @@ package dacl_pkg;
     ST_GANG_NOT_ALIGNED = 5'd11,
     ST_TCAM_ENTRY_BUSY  = 5'd12,
     ST_UNCORRECTABLE    = 5'd13,
-    ST_MALFORMED        = 5'd14
+    ST_MALFORMED        = 5'd14,
+    ST_OUT_OF_ORDER     = 5'd15
   } status_e;
 
   typedef enum logic [1:0] {
@@ -149,11 +151,12 @@ package dacl_pkg;
     VEC_WRITE    = 2'd3
   } vec_op_e;
 
-  typedef enum logic [1:0] {
-    BOUND_TRANSLATE = 2'd0,
-    BOUND_PROBE     = 2'd1,
-    BOUND_INSERT    = 2'd2,
-    BOUND_REMOVE    = 2'd3
+  typedef enum logic [2:0] {
+    BOUND_TRANSLATE = 3'd0,
+    BOUND_PROBE     = 3'd1,
+    BOUND_INSERT    = 3'd2,
+    BOUND_REMOVE    = 3'd3,
+    BOUND_RESTORE   = 3'd4
   } bound_op_e;
 
   typedef enum logic [1:0] {
@@ -161,7 +164,9 @@ package dacl_pkg;
     PORT_FIELD_DST = 2'd1
   } port_field_e;
 
-  // Tables named by error injection, error logs and the scrubber
+  // Tables named by error injection, error logs and the scrubber.
+  // TBL_CHUNK_BOTH is only sent to the units by the register block, for an
+  // injection into both copies of a chunk table (ERR_INJECT.BOTH_COPIES).
   typedef enum logic [3:0] {
     TBL_CHUNK_L      = 4'd0,
     TBL_CHUNK_E      = 4'd1,
@@ -176,7 +181,8 @@ package dacl_pkg;
     TBL_CPL_QUEUE    = 4'd10,
     TBL_PROFILE      = 4'd11,
     TBL_SLOT_LOOKUP  = 4'd12,
-    TBL_DEFAULT      = 4'd13
+    TBL_DEFAULT      = 4'd13,
+    TBL_CHUNK_BOTH   = 4'd14
   } table_e;
 
   localparam int unsigned TableKinds = 14;
@@ -389,7 +395,9 @@ package dacl_pkg;
   // TRANSLATE: lo_index and hi_index of [value, value_hi] against the shadow
   // boundaries and whether both ends fall on boundaries. PROBE, INSERT and
   // REMOVE: present, full, and position, the count of shadow boundaries
-  // below value.
+  // below value. RESTORE takes the position in value_hi and answers present
+  // when that record carries no known-uncorrectable mark, and on_boundaries
+  // when the value keeps the list in order.
   typedef struct packed {
     logic                   valid;
     logic                   on_boundaries;
@@ -528,6 +536,22 @@ package dacl_pkg;
     logic [15:0]  address;
   } err_report_t;
 
+  // A tile report can count up to 13 x 16 errors of each kind in one cycle,
+  // more than ErrReportCountW holds, so it is wider and names one error of
+  // each kind
+  localparam int unsigned TileErrCountW = 8;
+
+  typedef struct packed {
+    logic [TileErrCountW-1:0] corrected_count;
+    logic [TileErrCountW-1:0] uncorrectable_count;
+    logic                     correctable;
+    logic                     uncorrectable;
+    table_e                   corrected_table_id;
+    logic [15:0]              corrected_address;
+    table_e                   uncorrectable_table_id;
+    logic [15:0]              uncorrectable_address;
+  } tile_err_report_t;
+
   // Error injection request: flip check bits on the next write to a table
   // Tile tables are chosen by tile; other tables ignore the tile field
   // data set: the mask flips the low data bits of the word instead of its
@@ -559,6 +583,12 @@ package dacl_pkg;
     logic [ErrReportCountW-1:0] corrected;
     logic [ErrReportCountW-1:0] uncorrectable;
   } scrub_rsp_t;
+
+  typedef struct packed {
+    logic                     done;
+    logic [TileErrCountW-1:0] corrected;
+    logic [TileErrCountW-1:0] uncorrectable;
+  } tile_scrub_rsp_t;
 
   // ==========================================================================
   // Helpers

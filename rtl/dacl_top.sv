@@ -62,7 +62,7 @@ module dacl_top
   localparam int unsigned ErrSrcQueue   = NumTiles + 6;
   localparam int unsigned ErrSources    = NumTiles + 7;
 
-  localparam int unsigned ScrubCountW   = 10;
+  localparam int unsigned ScrubCountW   = 12;
 
   // ==========================================================================
   // Nets
@@ -98,6 +98,8 @@ module dacl_top
   // Slot grants
   logic                      engine_ingress_slot_req;
   logic                      ingress_engine_slot_grant;
+  logic                      resolve_ingress_slot_req;
+  logic                      maint_slot_req;
 
   // Epochs
   logic [EpochW-1:0]         epoch_ingress_active;
@@ -165,7 +167,8 @@ module dacl_top
   logic [QueueLevelW-1:0]    queue_regs_cpl_level;
 
   // Errors, injection and interrupts
-  err_report_t [ErrSources-1:0] unit_regs_err;
+  tile_err_report_t [NumTiles-1:0] tile_regs_err;
+  err_report_t [ErrSources-1:ErrSrcResolve] unit_regs_err;
   err_inject_t               regs_unit_inject;
   logic [ErrSources-1:0]     unit_regs_inject_done;
   logic                      action_regs_lookup_error;
@@ -177,11 +180,10 @@ module dacl_top
   logic                      scrub_regs_pass_done;
   logic [ScrubCountW-1:0]    scrub_regs_corrected;
   logic [ScrubCountW-1:0]    scrub_regs_uncorrectable;
-  logic [4:0]                scrub_regs_walks;
   logic                      scrub_ingress_slot_req;
   logic                      ingress_scrub_slot_grant;
   scrub_req_t [NumTiles-1:0] scrub_tile_req;
-  scrub_rsp_t [NumTiles-1:0] tile_scrub_rsp;
+  tile_scrub_rsp_t [NumTiles-1:0] tile_scrub_rsp;
   scrub_req_t                scrub_action_req;
   scrub_rsp_t                action_scrub_rsp;
   scrub_req_t                scrub_counter_req;
@@ -223,7 +225,7 @@ module dacl_top
     .s_axis_hdr_tuser          (s_axis_hdr_tuser),
     .ingress_extract_beat_p0   (ingress_extract_beat_p0),
     .ingress_extract_tag_p0    (ingress_extract_tag_p0),
-    .engine_ingress_slot_req   (engine_ingress_slot_req),
+    .engine_ingress_slot_req   (maint_slot_req),
     .ingress_engine_slot_grant (ingress_engine_slot_grant),
     .scrub_ingress_slot_req    (scrub_ingress_slot_req),
     .ingress_scrub_slot_grant  (ingress_scrub_slot_grant),
@@ -291,7 +293,7 @@ module dacl_top
       .epoch_unit_resync_busy  (epoch_unit_resync_busy),
       .regs_unit_inject        (regs_unit_inject),
       .tile_regs_inject_done   (unit_regs_inject_done[ErrSrcTiles + tile]),
-      .tile_regs_err           (unit_regs_err[ErrSrcTiles + tile])
+      .tile_regs_err           (tile_regs_err[tile])
     );
   end
 
@@ -316,6 +318,12 @@ module dacl_top
     .tcam_regs_err           (unit_regs_err[ErrSrcTcam])
   );
 
+  // A maintenance slot for the resolver's rebuild goes through the engine's
+  // request, so the spacing rule covers it. Every grant is shown to the
+  // engine as well, because the engine binds its late operations to any
+  // maintenance slot and must count the resolver's slots in flight.
+  assign maint_slot_req = engine_ingress_slot_req || resolve_ingress_slot_req;
+
   dacl_prio_resolve #(
     .NumTiles (NumTiles)
   ) u_prio_resolve (
@@ -338,6 +346,8 @@ module dacl_top
     .epoch_unit_resync_busy    (epoch_unit_resync_busy),
     .resolve_epoch_resync_busy (resolve_epoch_resync_busy),
     .resolve_top_init_done     (resolve_top_init_done),
+    .resolve_ingress_slot_req  (resolve_ingress_slot_req),
+    .ingress_resolve_slot_grant(ingress_engine_slot_grant),
     .regs_unit_inject          (regs_unit_inject),
     .resolve_regs_inject_done  (unit_regs_inject_done[ErrSrcResolve]),
     .resolve_regs_err          (unit_regs_err[ErrSrcResolve])
@@ -441,6 +451,7 @@ module dacl_top
     .extract_regs_trunc       (extract_regs_trunc),
     .extract_regs_nonip       (extract_regs_nonip),
     .action_regs_lookup_error (action_regs_lookup_error),
+    .tile_regs_err            (tile_regs_err),
     .unit_regs_err            (unit_regs_err),
     .regs_unit_inject         (regs_unit_inject),
     .unit_regs_inject_done    (unit_regs_inject_done),
@@ -449,8 +460,7 @@ module dacl_top
     .regs_ingress_scrub_guard (regs_ingress_scrub_guard),
     .scrub_regs_pass_done     (scrub_regs_pass_done),
     .scrub_regs_corrected     (scrub_regs_corrected),
-    .scrub_regs_uncorrectable (scrub_regs_uncorrectable),
-    .scrub_regs_walks         (scrub_regs_walks)
+    .scrub_regs_uncorrectable (scrub_regs_uncorrectable)
   );
 
   dacl_cmd_queue u_cmd_queue (
@@ -566,11 +576,6 @@ module dacl_top
   dacl_scrubber #(
     .NumTiles      (NumTiles),
     .TcamEntries   (TcamEntries),
-    .ScrubTiles    (1'b1),
-    .ScrubAction   (1'b1),
-    .ScrubCounters (1'b1),
-    .ScrubQueues   (1'b1),
-    .ScrubEngine   (1'b1),
     .ScrubCountW   (ScrubCountW)
   ) u_scrubber (
     .clk                      (clk),
@@ -582,7 +587,6 @@ module dacl_top
     .scrub_regs_pass_done     (scrub_regs_pass_done),
     .scrub_regs_corrected     (scrub_regs_corrected),
     .scrub_regs_uncorrectable (scrub_regs_uncorrectable),
-    .scrub_regs_walks         (scrub_regs_walks),
     .scrub_tile_req           (scrub_tile_req),
     .tile_scrub_rsp           (tile_scrub_rsp),
     .scrub_action_req         (scrub_action_req),

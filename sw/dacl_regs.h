@@ -45,7 +45,6 @@
 
 #define DACL_ID_VALUE                   0x4441434Cu
 #define DACL_STATUS_RESET               0x00000001u
-#define DACL_SCRUB_CONTROL_RESET        0x00000F00u
 
 /* CONFIG */
 #define DACL_CONFIG_NUM_TILES_SHIFT     0u
@@ -98,6 +97,8 @@
 #define DACL_ERR_INJECT_ARMED_MASK      0x00000001u
 #define DACL_ERR_INJECT_DATA_SHIFT      1u
 #define DACL_ERR_INJECT_DATA_MASK       0x00000002u
+#define DACL_ERR_INJECT_BOTH_COPIES_SHIFT 2u
+#define DACL_ERR_INJECT_BOTH_COPIES_MASK  0x00000004u
 #define DACL_ERR_INJECT_TABLE_SHIFT     4u
 #define DACL_ERR_INJECT_TABLE_MASK      0x000000F0u
 #define DACL_ERR_INJECT_TILE_SHIFT      8u
@@ -108,8 +109,6 @@
 /* SCRUB_CONTROL */
 #define DACL_SCRUB_CONTROL_ENABLE_SHIFT   0u
 #define DACL_SCRUB_CONTROL_ENABLE_MASK    0x00000001u
-#define DACL_SCRUB_CONTROL_WALKS_SHIFT    8u
-#define DACL_SCRUB_CONTROL_WALKS_MASK     0x00001F00u
 #define DACL_SCRUB_CONTROL_INTERVAL_SHIFT 16u
 #define DACL_SCRUB_CONTROL_INTERVAL_MASK  0xFFFF0000u
 
@@ -122,13 +121,6 @@
 #define DACL_SCRUB_ERRORS_CORR_MASK       0x0000FFFFu
 #define DACL_SCRUB_ERRORS_UNCORR_SHIFT    16u
 #define DACL_SCRUB_ERRORS_UNCORR_MASK     0xFFFF0000u
-
-/* SCRUB_CONTROL.WALKS bits */
-#define DACL_SCRUB_WALK_TILES             0u
-#define DACL_SCRUB_WALK_ACTION            1u
-#define DACL_SCRUB_WALK_COUNTERS          2u
-#define DACL_SCRUB_WALK_QUEUES            3u
-#define DACL_SCRUB_WALK_ENGINE            4u
 
 /* ============================================================================
  * Interrupt causes (IRQ_STATUS, IRQ_MASK, IRQ_CLEAR)
@@ -181,6 +173,7 @@
 #define DACL_OP_ASSIGN_PROFILE          6u
 #define DACL_OP_COMMIT                  7u
 #define DACL_OP_READ_COUNTERS           8u
+#define DACL_OP_RESTORE_BOUNDARY        9u
 
 /* Word indexes in STAGING */
 #define DACL_CMD_WORD_HEAD              0u
@@ -211,6 +204,8 @@
 #define DACL_CMD_PRIO_MASK              0x00003FFFu
 #define DACL_CMD_BOUNDARY_SHIFT         0u
 #define DACL_CMD_BOUNDARY_MASK          0x0000FFFFu
+#define DACL_CMD_POSITION_SHIFT         16u
+#define DACL_CMD_POSITION_MASK          0x007F0000u
 #define DACL_CMD_PROFILE_SHIFT          0u
 #define DACL_CMD_PROFILE_MASK           0x00000003u
 #define DACL_CMD_WHOLE_GANG_SHIFT       2u
@@ -304,5 +299,6 @@
 #define DACL_ST_TCAM_ENTRY_BUSY         12u
 #define DACL_ST_UNCORRECTABLE           13u
 #define DACL_ST_MALFORMED               14u
+#define DACL_ST_OUT_OF_ORDER            15u
 
 #endif /* DACL_REGS_H */

@@ -10,6 +10,8 @@ import pytest
 import sim
 
 ENGINE_DIR = Path(__file__).resolve().parent.parent / "engine"
+FORMAL_DIR = Path(__file__).resolve().parent.parent / "formal"
+
 
 # Groups of engine_tb tests, run on one build
 GROUPS = {
@@ -61,6 +63,35 @@ GROUPS = {
 KNOWN_ISSUES = {
 }
 
+# Cases checked by the lane twins of the update lane proofs as well
+LANE_TWIN_CASES = (GROUPS["commands"] + GROUPS["errors"] + GROUPS["partial_purge_39"] +
+                   GROUPS["partial_purge_commits"] + GROUPS["stale_slot_insert"] +
+                   ["last_free_id_returned"])
+
+
+def engine_sources():
+    """The design, every bound checker of the lookup units, which guard the
+    engine's handshakes, the harness and the lane twins."""
+    sources = sim.file_list()
+    for checker in sorted(sim.RTL.glob("dacl_*_checker.sv")):
+        if checker not in sources:
+            sources.append(checker)
+    return sources + [ENGINE_DIR / "engine_harness.sv", FORMAL_DIR / "dacl_formal_sva_lane.sv"]
+
+
+def simulate(test):
+    plusargs = [] if test in LANE_TWIN_CASES else ["+lane_twins_off"]
+    return sim.run(
+        toplevel="engine_harness",
+        test_module="engine_tb",
+        test_dir=ENGINE_DIR,
+        sources=engine_sources(),
+        parameters={"NumTiles": 3, "TcamEntries": 16},
+        build_name="engine",
+        testcase=[test],
+        plusargs=plusargs,
+    )
+
 
 # Each test runs in its own simulation, so that pytest-xdist spreads the long
 # command tests over the workers
@@ -76,7 +107,16 @@ def cases():
 
 @pytest.mark.parametrize("tests", list(cases()))
 def test_engine(tests):
-    # Every bound checker of the lookup units guards the engine's handshakes
+    ran = sum(simulate(test) for test in tests)
+    assert ran == len(tests), f"{ran} of {len(tests)} tests ran"
+
+
+# Cases of handover_tests.py, on the same build
+HANDOVER_CASES = ["rebuild_handover_gaps"]
+
+
+@pytest.mark.parametrize("case", HANDOVER_CASES)
+def test_engine_handover(case):
     sources = sim.file_list()
     for checker in sorted(sim.RTL.glob("dacl_*_checker.sv")):
         if checker not in sources:
@@ -84,14 +124,14 @@ def test_engine(tests):
     sources.append(ENGINE_DIR / "engine_harness.sv")
     ran = sim.run(
         toplevel="engine_harness",
-        test_module="engine_tb",
+        test_module="handover_tests",
         test_dir=ENGINE_DIR,
         sources=sources,
         parameters={"NumTiles": 3, "TcamEntries": 16},
         build_name="engine",
-        testcase=tests,
+        testcase=[case],
     )
-    assert ran == len(tests), f"{ran} of {len(tests)} tests ran"
+    assert ran == 1, f"{ran} of 1 tests ran"
 
 
 def test_engine_groups_name_every_test():

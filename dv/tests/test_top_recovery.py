@@ -1,0 +1,64 @@
+# ============================================================================
+# test_top_recovery.py : top-level recovery and rebuild tests
+# ============================================================================
+
+import pytest
+
+from test_top import run_top
+
+MODULE = "recovery_tests"
+TILES = 3
+TCAM_ENTRIES = 16
+
+TESTS = [
+    "ChunkBothCopiesTest",
+    "TcamContentRecoveryTest",
+    "TcamBankBitsRecoveryTest",
+    "MasterRebuildMatchingTest",
+    "ProfileRestoreTest",
+    "BoundaryShadowRestoreTest",
+    "BoundaryActiveRestoreTest",
+    "BoundaryMarkedRepairTest",
+    "MetadataSaturatedBoundTest",
+    "MetadataRestartCommitTest",
+    "MetadataRestartAddBoundaryTest",
+    "MetadataRestartRemoveBoundaryTest",
+    "MetadataRestartOtherTileTest",
+    "BadImageEveryOpcodeTest",
+    "BadCommitImageTest",
+    "MalformedEveryOpcodeTest",
+    "CommandStatusesTest",
+    "HeaderKindsTest",
+]
+
+# Failing tests kept in the suite, each listed in doc/known_issues.rst
+KNOWN_ISSUES = {
+    "ChunkBothCopiesTest": "ERR_INJECT.BOTH_COPIES not yet built, so the word stays good in E",
+    "TcamContentRecoveryTest": "headers still depend on the content of an entry invalid "
+                               "in their bank",
+    "TcamBankBitsRecoveryTest": "a delete of an entry with poisoned shadow bank bits is "
+                                "refused",
+    "BoundaryShadowRestoreTest": "a resync does not take a boundary injection",
+    "BoundaryActiveRestoreTest": "a resync does not take a boundary injection",
+    "BoundaryMarkedRepairTest": "a resync does not take a boundary injection",
+    "MasterRebuildMatchingTest": "the master rebuild waits for a header with an empty AND "
+                                 "vector in the tile",
+    "ProfileRestoreTest": "the scrubber does not restore an unwritten profile from the other "
+                          "bank",
+    "BadCommitImageTest": "ENGINE_BUSY stays set after a commit refused for an "
+                          "uncorrectable image",
+}
+
+
+def cases():
+    for name in TESTS:
+        marks = []
+        if name in KNOWN_ISSUES:
+            marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        yield pytest.param(name, id=name, marks=marks)
+
+
+# Same build as test_top_errors.py
+@pytest.mark.parametrize("name", list(cases()))
+def test_top_recovery(name):
+    run_top(MODULE, name, TILES, TCAM_ENTRIES)
