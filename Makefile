@@ -30,7 +30,7 @@ COVERAGE_DIR := $(BUILD_DIR)/coverage
 # One compiler cache for the test builds and every mutant copy
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: all lint test test-full coverage elab formal mutants synth synth-unit clean
+.PHONY: all lint test test-full coverage elab formal mutants synth synth-unit synth-sources clean
 
 all: lint test elab
 
@@ -180,6 +180,16 @@ synth-unit:
 	  python3 syn/model_lef.py $(SYN_DIR)/$(NAME)/$(UNIT).lib $(SYN_DIR)/$(NAME)/$(UNIT).lef \
 	    || status=1; \
 	  exit $$status
+
+# Generic cells of one unit by source line, for finding where its size goes
+synth-sources:
+	@mkdir -p $(SYN_DIR)/$(NAME)-sources
+	TMPDIR=/tmp SYN_TOP=$(UNIT) SYN_PARAMS="$(PARAMS)" SYN_GENERIC=1 \
+	  SYN_OUT=$(SYN_DIR)/$(NAME)-sources yosys -q -l $(SYN_DIR)/$(NAME)-sources/yosys.log \
+	  -c syn/synth.tcl
+	python3 syn/cell_sources.py $(SYN_DIR)/$(NAME)-sources/generic.json \
+	  > $(SYN_DIR)/$(NAME)-sources/sources.txt
+	@cat $(SYN_DIR)/$(NAME)-sources/sources.txt
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -22,6 +22,7 @@ set out_dir      [env_or SYN_OUT     build/synth/$top]
 set clock_period [env_or SYN_PERIOD  2222]
 set units        [env_or SYN_UNITS   ""]
 set flatten      [env_or SYN_FLATTEN 1]
+set generic_only [env_or SYN_GENERIC 0]
 
 set platform_dir $::env(FLOW_HOME)/platforms/asap7
 set lib_dir      $platform_dir/lib/NLDM
@@ -124,6 +125,12 @@ if {$flatten} {
 chformal -remove
 delete t:\$print
 opt -purge
+
+# Generic cells with their source lines, for finding where a unit's size goes
+if {$generic_only} {
+  write_json $out_dir/generic.json
+  exit 0
+}
 
 # Name every flop after its register so that timing reports read in RTL terms
 yosys rename -wire -suffix _reg t:\$_*DFF*
