@@ -29,7 +29,7 @@ COVERAGE_DIR := $(BUILD_DIR)/coverage
 # One compiler cache for the test builds and every mutant copy
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: all lint test test-full coverage elab formal mutants synth synth-unit clean
+.PHONY: all lint test test-full coverage elab formal mutants synth synth-unit pnr pnr-unit clean
 
 all: lint test elab
 
@@ -156,6 +156,48 @@ synth-unit:
 	  openroad -no_init -no_splash -threads 1 -exit syn/sta.tcl \
 	  > $(SYN_DIR)/$(NAME)/sta.txt 2>&1; status=$$?; \
 	  sed -n '/^worst setup paths/,$$p' $(SYN_DIR)/$(NAME)/sta.txt; exit $$status
+
+# ============================================================================
+# Layout of each unit at both corners
+# ============================================================================
+
+PNR_DIR      := $(BUILD_DIR)/pnr
+PNR_CORES    ?= 2
+PNR_TARGET   ?= finish
+
+# One entry per run, unit:parameters, with commas between the parameters
+PNR_RUNS     ?= dacl_reset_sync: \
+                dacl_epoch_ctrl: \
+                dacl_ingress: \
+                dacl_action_format:NumTiles=12,TcamEntries=64 \
+                dacl_key_extract: \
+                dacl_counters:NumTiles=12,TcamEntries=64 \
+                dacl_cmd_queue:
+
+pnr:
+	@failed=""; \
+	for run in $(PNR_RUNS); do \
+	  unit=$${run%%:*}; params=$${run#*:}; \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit PARAMS="$${params//,/ }" || \
+	    failed="$$failed $$unit"; \
+	done; \
+	echo "layout summary"; \
+	python3 syn/pnr_check.py --work $(PNR_DIR) $(foreach run,$(PNR_RUNS),--name $(firstword $(subst :, ,$(run)))); \
+	test -z "$$failed" || { echo "layout failed:$$failed"; exit 1; }
+
+# Every run starts from synthesis, so that no report is left over from an
+# earlier flow or configuration. The reports are checked even when the flow
+# stops early, so that the check names what is missing.
+pnr-unit:
+	@mkdir -p $(PNR_DIR)
+	rm -rf $(foreach stage,logs objects reports results,$(PNR_DIR)/$(stage)/asap7/dacl/$(NAME))
+	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) \
+	  FLOW_VARIANT=$(NAME) DACL_UNIT=$(UNIT) DACL_PARAMS="$(PARAMS)" \
+	  NUM_CORES=$(PNR_CORES) $(PNR_TARGET) > $(PNR_DIR)/$(NAME).log 2>&1; \
+	  flow=$$?; tail -n 3 $(PNR_DIR)/$(NAME).log; \
+	  python3 syn/pnr_check.py --work $(PNR_DIR) --name $(NAME); check=$$?; \
+	  test $$flow -eq 0 -a $$check -eq 0
 
 clean:
 	rm -rf $(BUILD_DIR)

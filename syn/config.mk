@@ -1,19 +1,23 @@
 # ============================================================================
-# config.mk : ORFS flow settings for the reduced ASAP7 build
+# config.mk : ORFS flow settings for one ASAP7 unit layout
 # ============================================================================
 
 DACL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # ============================================================================
-# Design
+# Unit
 # ============================================================================
 
+# The unit and its parameter overrides come from make pnr-unit
+DACL_UNIT   ?= dacl_top
+DACL_PARAMS ?=
+
 export PLATFORM           = asap7
-export DESIGN_NAME        = dacl_top
+export DESIGN_NAME        = $(DACL_UNIT)
 export DESIGN_NICKNAME    = dacl
 
 export VERILOG_FILES      = $(addprefix $(DACL_ROOT)/,$(filter %.sv,$(shell cat $(DACL_ROOT)/rtl/dacl.f)))
-export VERILOG_TOP_PARAMS = NumTiles 3 TcamEntries 16
+export VERILOG_TOP_PARAMS = $(subst =, ,$(DACL_PARAMS))
 export VERILOG_DEFINES    = -D DACL_ASAP7_MACROS
 export SDC_FILE           = $(DACL_ROOT)/syn/constraint.sdc
 
@@ -51,3 +55,10 @@ export ADDER_MAP_FILE    :=
 export CORE_UTILIZATION   = 30
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
+export PLACE_DENSITY      = 0.55
+
+# ============================================================================
+# Reports
+# ============================================================================
+
+export POST_FINAL_REPORT_TCL = $(DACL_ROOT)/syn/pnr_corners.tcl

@@ -2,8 +2,6 @@
 # constraint.sdc : 450 MHz clock and port delays, ASAP7 in ps
 # ============================================================================
 
-current_design dacl_top
-
 # ============================================================================
 # Clock
 # ============================================================================
@@ -30,6 +28,9 @@ set_input_delay  -min $input_delay_min  -clock $clk_name $data_inputs
 set_output_delay -max $output_delay_max -clock $clk_name [all_outputs]
 set_output_delay -min $output_delay_min -clock $clk_name [all_outputs]
 
-# rst_n only reaches the asynchronous clear of the reset synchronizer, and
-# its release is retimed there, so the port itself is not timed.
-set_false_path -from [get_ports rst_n]
+# ============================================================================
+# Port drive and load
+# ============================================================================
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R $data_inputs
+set_load 3.898 [all_outputs]

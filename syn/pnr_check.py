@@ -1,0 +1,181 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_check.py : pass or fail one unit layout from its reports
+# ============================================================================
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+SLACK_LINE = re.compile(
+    r"slack (\w+)\s+(setup|hold)\s+(-?[\d.]+) ps\s+(\d+) violating")
+UNROUTED_LINE = re.compile(r"unrouted nets (\d+)")
+SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
+DRC_VIOLATION = re.compile(r"^violation type: ")
+DRC_DETAIL = re.compile(r"^\s+\S")
+
+
+class CheckError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not path.is_file():
+        raise CheckError(f"missing report {path.name}")
+    return path.read_text().splitlines()
+
+
+def read_metrics(path):
+    if not path.is_file():
+        raise CheckError(f"missing metrics {path.name}")
+    return json.loads(path.read_text())
+
+
+def metric(metrics, key, source):
+    if key not in metrics:
+        raise CheckError(f"{source} has no {key}")
+    return metrics[key]
+
+
+# ============================================================================
+# Report readers
+# ============================================================================
+
+def read_corners(path):
+    slacks = {}
+    unrouted = None
+    for line in read_lines(path):
+        if match := SLACK_LINE.fullmatch(line):
+            corner, check, slack, violators = match.groups()
+            slacks[corner, check] = (float(slack), int(violators))
+        elif match := UNROUTED_LINE.fullmatch(line):
+            unrouted = int(match.group(1))
+        else:
+            raise CheckError(f"{path.name}: cannot parse '{line}'")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slacks:
+                raise CheckError(f"{path.name}: no {check} slack at {corner}")
+    if unrouted is None:
+        raise CheckError(f"{path.name}: no unrouted net count")
+    return slacks, unrouted
+
+
+def read_drc(path):
+    count = 0
+    for line in read_lines(path):
+        if DRC_VIOLATION.match(line):
+            count += 1
+        elif line and not DRC_DETAIL.match(line):
+            raise CheckError(f"{path.name}: cannot parse '{line}'")
+    return count
+
+
+def read_synth_cells(path):
+    for line in read_lines(path):
+        if match := SYNTH_CELLS.match(line):
+            return int(match.group(1))
+    raise CheckError(f"{path.name}: no cell count")
+
+
+# ============================================================================
+# One run
+# ============================================================================
+
+def check_run(work, name):
+    logs = work / "logs" / "asap7" / "dacl" / name
+    reports = work / "reports" / "asap7" / "dacl" / name
+
+    slacks, unrouted = read_corners(reports / "6_corners.rpt")
+    drc = read_drc(reports / "5_route_drc.rpt")
+    synth_cells = read_synth_cells(reports / "synth_stat.txt")
+    route = read_metrics(logs / "5_2_route.json")
+    final = read_metrics(logs / "6_report.json")
+
+    drc_metric = metric(route, "detailedroute__route__drc_errors", "5_2_route.json")
+    if drc_metric != drc:
+        raise CheckError(f"router counts {drc_metric} violations, report lists {drc}")
+
+    result = {
+        "name": name,
+        "synth_cells": synth_cells,
+        "cells": metric(final, "finish__design__instance__count__stdcell", "6_report.json"),
+        "macros": metric(final, "finish__design__instance__count__macros", "6_report.json"),
+        "area": metric(final, "finish__design__instance__area", "6_report.json"),
+        "core_area": metric(final, "finish__design__core__area", "6_report.json"),
+        "utilization": metric(final, "finish__design__instance__utilization", "6_report.json"),
+        "wirelength": metric(route, "detailedroute__route__wirelength", "5_2_route.json"),
+        "drc": drc,
+        "unrouted": unrouted,
+        "slacks": {f"{corner} {check}": slack
+                   for (corner, check), (slack, _) in slacks.items()},
+    }
+
+    failures = []
+    for (corner, check), (slack, violators) in sorted(slacks.items()):
+        if slack < 0 or violators:
+            failures.append(f"{check} slack {slack:.2f} ps at {corner}, "
+                            f"{violators} endpoints violating")
+    if drc:
+        failures.append(f"{drc} router DRC violations")
+    if unrouted:
+        failures.append(f"{unrouted} unrouted nets")
+    return result, failures
+
+
+def print_result(result):
+    slacks = result["slacks"]
+    print(f"{result['name']}: {result['synth_cells']} cells synthesized, "
+          f"{result['cells']} placed, {result['macros']} macros, "
+          f"area {result['area']:.1f} um2, utilization "
+          f"{100 * result['utilization']:.1f} %, wire {result['wirelength']} um, "
+          f"DRC {result['drc']}, unrouted {result['unrouted']}")
+    print("  setup WC {WC setup:.1f} BC {BC setup:.1f} ps, "
+          "hold WC {WC hold:.1f} BC {BC hold:.1f} ps".format(**slacks))
+
+
+# ============================================================================
+# Main
+# ============================================================================
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", type=Path, required=True)
+    parser.add_argument("--name", action="append",
+                        help="run to check, every run under --work if left out")
+    args = parser.parse_args()
+
+    names = args.name
+    if not names:
+        runs = args.work / "reports" / "asap7" / "dacl"
+        names = sorted(path.name for path in runs.iterdir()) if runs.is_dir() else []
+    if not names:
+        print(f"pnr_check: no layout run under {args.work}")
+        return 1
+
+    failed = 0
+    for name in names:
+        try:
+            result, failures = check_run(args.work, name)
+        except (CheckError, ValueError, OSError) as error:
+            print(f"{name}: FAIL, {error}")
+            failed += 1
+            continue
+        print_result(result)
+        for failure in failures:
+            print(f"  FAIL {failure}")
+        if failures:
+            failed += 1
+        (args.work / f"{name}.result.json").write_text(json.dumps(result, indent=2))
+
+    print(f"{len(names) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
