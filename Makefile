@@ -169,9 +169,9 @@ PNR_TARGET   ?= finish
 PNR_RUNS     ?= dacl_reset_sync: \
                 dacl_epoch_ctrl: \
                 dacl_ingress: \
-                dacl_action_format:NumTiles=12,TcamEntries=64 \
+                dacl_action_format:NumTiles=3,TcamEntries=16 \
                 dacl_key_extract: \
-                dacl_counters:NumTiles=12,TcamEntries=64 \
+                dacl_counters:NumTiles=3,TcamEntries=16 \
                 dacl_cmd_queue:
 
 pnr:

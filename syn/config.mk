@@ -52,10 +52,17 @@ export ADDER_MAP_FILE    :=
 # Floorplan
 # ============================================================================
 
-export CORE_UTILIZATION   = 30
+# The low utilization leaves room for the 2048x39 macro of the action
+# formatter, which is 166.6 um tall
+export CORE_UTILIZATION   = 20
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.55
+
+# Pins may sit on every track instead of every second one, because the
+# header ports of the pipeline units hold more pins than a core sized by
+# cell area has positions for at two tracks
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 
 # ============================================================================
 # Reports
