@@ -12,52 +12,9 @@ Driffield-ACL Known Issues
 A test that fails is kept in the suite, listed here with its failure and
 reason, and marked as an expected failure in pytest (``strict=False``), so
 that it does not stop ``make test`` and is reported as XPASS once it
-passes. The tests of the following table fail because the recovery of
-poisoned flop records, the injection into both chunk-table copies
-(interface specification, sections 6, 7.2 and 7.4) and the master rebuild
-through a maintenance slot (design specification, section 4) are specified
-but not yet built.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Failure
-   * - ``BoundaryDoubleTest``
-     - The restore boundary command (opcode 9) completes ``MALFORMED``
-       instead of ``DONE``, so the error results of the poisoned boundary
-       do not end.
-   * - ``BoundaryShadowRestoreTest``, ``BoundaryActiveRestoreTest``
-     - A boundary injection armed before a commit is not taken by its
-       resync, so ``ERR_INJECT`` still reads armed 4,000 cycles later.
-   * - ``BoundaryMarkedRepairTest``
-     - For the same reason the single-bit error meant for the count is never
-       written, and no correction is logged within 1,370 cycles of the
-       commit's completion.
-   * - ``TcamContentRecoveryTest``
-     - After the delete of the entry with poisoned content and its commit,
-       headers still get the error result (389 of them, until the entry is
-       written again), because they depend on the content of an entry that
-       is invalid in their bank.
-   * - ``TcamBankBitsRecoveryTest``
-     - The delete of an entry whose shadow bank bits are poisoned completes
-       ``UNCORRECTABLE`` instead of ``DONE``.
-   * - ``ProfileRestoreTest``
-     - After two full scrub passes and a commit, an insert into tile 0 completes
-       ``UNCORRECTABLE``, so the profile poisoned by the resync was not
-       restored from the other bank.
-   * - ``MasterRebuildMatchingTest``
-     - Under saturated input that matches in tile 0 on every header, no
-       rebuild of the poisoned master record is logged within 2,240 cycles
-       of the insert (bound 560), because the rebuild waits for a header
-       whose AND vector is empty in the tile. With the per-tile resolver
-       slice, which asks for a maintenance slot, the test passes (224
-       cycles).
-   * - ``ChunkBothCopiesTest``
-     - ``ERR_INJECT.BOTH_COPIES`` is not built, so only L takes the flip,
-       and the insert over the words reads a good E and completes ``DONE``
-       instead of ``UNCORRECTABLE``.
+passes. No test is marked at present. The recovery, injection, rebuild and
+refused-commit tests written against the specification before their
+features were built lost their marks when the features were merged.
 
 2 Targets
 =========

@@ -66,7 +66,6 @@ TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
-    "BoundaryDoubleTest": "the restore boundary command (opcode 9) is not yet built",
 }
 
 

@@ -33,18 +33,6 @@ TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
-    "ChunkBothCopiesTest": "ERR_INJECT.BOTH_COPIES not yet built, so the word stays good in E",
-    "TcamContentRecoveryTest": "headers still depend on the content of an entry invalid "
-                               "in their bank",
-    "TcamBankBitsRecoveryTest": "a delete of an entry with poisoned shadow bank bits is "
-                                "refused",
-    "BoundaryShadowRestoreTest": "a resync does not take a boundary injection",
-    "BoundaryActiveRestoreTest": "a resync does not take a boundary injection",
-    "BoundaryMarkedRepairTest": "a resync does not take a boundary injection",
-    "MasterRebuildMatchingTest": "the master rebuild waits for a header with an empty AND "
-                                 "vector in the tile",
-    "ProfileRestoreTest": "the scrubber does not restore an unwritten profile from the other "
-                          "bank",
 }
 
 
