@@ -262,6 +262,15 @@ class ErrorTest(TopTest):
         self.traffic_on = False
         await self.traffic_task
 
+    async def commit_and_finish(self):
+        """Commit, let the traffic see the new epoch, then stop and expect
+        an error-free end."""
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        await self.expect_clean()
+
     # ------------------------------------------------------------------------
     # Setup
     # ------------------------------------------------------------------------
@@ -546,11 +555,7 @@ class CommandQueueDoubleTest(ErrorTest):
         record = await self.push(insert_image(9, exact_rule()))
         await self.drain_commands()
         expect_status(record, Status.DONE)
-        await self.run_commit()
-        await self.cycles(300)
-        await self.stop_traffic()
-        await self.settle()
-        await self.expect_clean()
+        await self.commit_and_finish()
 
 
 @pyuvm.test()
@@ -584,11 +589,7 @@ class CompletionQueueDoubleTest(ErrorTest):
         await self.wait_disarmed(limit=200)
         await self.expect_uncorrectable(TABLE_CPL_QUEUE)
         await self.clear_errors()
-        await self.run_commit()
-        await self.cycles(300)
-        await self.stop_traffic()
-        await self.settle()
-        await self.expect_clean()
+        await self.commit_and_finish()
 
 
 # ============================================================================
@@ -757,11 +758,7 @@ class ChunkEngineRereadTest(ErrorTest):
         expect_status(await self.run(delete_image(9)), Status.DONE)
         expect_status(await self.run(insert_image(11, exact_rule(action=0x5A05, priority=5))),
                       Status.DONE)
-        await self.run_commit()
-        await self.cycles(300)
-        await self.stop_traffic()
-        await self.settle()
-        await self.expect_clean()
+        await self.commit_and_finish()
 
 
 @pyuvm.test()
@@ -1339,11 +1336,7 @@ class BoundaryDoubleTest(ErrorTest):
         await self.cycles(300)
         await self.clear_errors()
         expect_status(await self.run(remove_boundary_image(3000, field_dst=False)), Status.DONE)
-        await self.run_commit()
-        await self.cycles(300)
-        await self.stop_traffic()
-        await self.settle()
-        await self.expect_clean()
+        await self.commit_and_finish()
         self.add_window(ErrorWindow("poisoned boundary list", first, recovered - 1,
                                     certain=True))
 
@@ -1632,11 +1625,7 @@ class ChunkEngineScrubTest(ScrubTest):
         expect_status(await self.run(insert_image(10, exact_rule(action=0x5A03, priority=3,
                                                                  protocol=6))), Status.DONE)
         expect_status(await self.run(delete_image(9)), Status.DONE)
-        await self.run_commit()
-        await self.cycles(300)
-        await self.stop_traffic()
-        await self.settle()
-        await self.expect_clean()
+        await self.commit_and_finish()
 
 
 @pyuvm.test()
@@ -1702,11 +1691,7 @@ class LaneMetadataScrubTest(EngineWalkTest):
         expect_status(await self.run(insert_image(10, exact_rule(action=0x5A03, priority=3,
                                                                  protocol=6))), Status.DONE)
         expect_status(await self.run(delete_image(9)), Status.DONE)
-        await self.run_commit()
-        await self.cycles(300)
-        await self.stop_traffic()
-        await self.settle()
-        await self.expect_clean()
+        await self.commit_and_finish()
 
 
 @pyuvm.test()
@@ -1741,11 +1726,7 @@ class LaneMetadataRebuildTest(ErrorTest):
         # Rebuilt words: the next commands on the tile report nothing
         await self.clear_errors()
         expect_status(await self.run(delete_image(11)), Status.DONE)
-        await self.run_commit()
-        await self.cycles(300)
-        await self.stop_traffic()
-        await self.settle()
-        await self.expect_clean()
+        await self.commit_and_finish()
 
     async def inject_metadata(self, image):
         await self.inject(TABLE_LANE_META, DOUBLE, tile=0)
@@ -1849,11 +1830,7 @@ class LaneMetadataRetryTest(LaneMetadataRebuildTest):
         await self.run_commit()
         await self.clear_errors()
         expect_status(await self.run(delete_image(9)), Status.DONE)
-        await self.run_commit()
-        await self.cycles(300)
-        await self.stop_traffic()
-        await self.settle()
-        await self.expect_clean()
+        await self.commit_and_finish()
 
 
 class ProfileScrubTest(EngineWalkTest):

@@ -182,11 +182,7 @@ class TcamBankBitsRecoveryTest(ErrorTest):
         await self.wait_idle()
         await self.clear_errors()
         expect_status(await self.run(insert_image(TCAM_ENTRY, TCAM_RULE)), Status.DONE)
-        await self.run_commit()
-        await self.cycles(300)
-        await self.stop_traffic()
-        await self.settle()
-        await self.expect_clean()
+        await self.commit_and_finish()
 
 
 # ============================================================================
@@ -262,11 +258,7 @@ class ProfileRestoreTest(ScrubTest):
         self.start_traffic()
         await self.run_commit()
         expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
-        await self.run_commit()
-        await self.cycles(300)
-        await self.stop_traffic()
-        await self.settle()
-        await self.expect_clean()
+        await self.commit_and_finish()
 
 
 # ============================================================================
@@ -311,11 +303,7 @@ class BoundaryShadowRestoreTest(BoundaryRecoveryTest):
         await self.cycles(300)
         await self.clear_errors()
         expect_status(await self.run(add_boundary_image(3000, field_dst=False)), Status.DONE)
-        await self.run_commit()
-        await self.cycles(300)
-        await self.stop_traffic()
-        await self.settle()
-        await self.expect_clean()
+        await self.commit_and_finish()
 
 
 @pyuvm.test()
@@ -409,11 +397,7 @@ class BoundaryMarkedRepairTest(BoundaryRecoveryTest):
         await self.cycles(300)
         await self.clear_errors()
         expect_status(await self.run(remove_boundary_image(3000, field_dst=False)), Status.DONE)
-        await self.run_commit()
-        await self.cycles(300)
-        await self.stop_traffic()
-        await self.settle()
-        await self.expect_clean()
+        await self.commit_and_finish()
         self.add_window(ErrorWindow("marked boundary", first, recovered - 1, certain=True))
 
 
@@ -672,11 +656,7 @@ class MalformedEveryOpcodeTest(ErrorTest):
                   simple_image(0), simple_image(10)]
         for image in images:
             expect_status(await self.run(image), Status.MALFORMED)
-        await self.run_commit()
-        await self.cycles(300)
-        await self.stop_traffic()
-        await self.settle()
-        await self.expect_clean()
+        await self.commit_and_finish()
 
 
 @pyuvm.test()
