@@ -12,9 +12,27 @@ Driffield-ACL Known Issues
 A test that fails is kept in the suite, listed here with its failure and
 reason, and marked as an expected failure in pytest (``strict=False``), so
 that it does not stop ``make test`` and is reported as XPASS once it
-passes. No test is marked at present. The recovery, injection, rebuild and
-refused-commit tests written against the specification before their
-features were built lost their marks when the features were merged.
+passes. The recovery, injection, rebuild and refused-commit tests written
+against the specification before their features were built lost their
+marks when the features were merged. The test of the following table fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - ``ChunkBothCopiesTest``
+     - A chunk-table half made bad in both copies (``ERR_INJECT.BOTH_COPIES``)
+       by an insert and then committed is logged as uncorrectable, but the
+       next insert over the same words completes ``DONE`` instead of
+       ``UNCORRECTABLE``. The chunk-table resync of the update engine
+       (``dacl_update_table_seq``) copies the active half into the shadow
+       half from the read response without looking at its error flag, so
+       the poisoned ID is written back with fresh check bits. The shadow
+       bank then holds a wrong ID with valid check bits, which the next
+       commit would make live without an error flag. This is a data
+       corruption path and blocks a release.
 
 2 Targets
 =========
