@@ -1,0 +1,227 @@
+.. ===========================================================================
+.. layout.rst : unit layouts on ASAP7 at both corners
+.. ===========================================================================
+
+=======================
+Driffield-ACL Layout
+=======================
+
+1 Flow
+======
+
+The block is laid out unit by unit, because the reduced build of 3 tiles
+and 16 TCAM entries is about two million cells and does not route on the
+development machines. Every unit is taken by the stock OpenROAD flow on
+the ASAP7 platform from RTL to a routed, extracted layout, with the unit as
+the top level and its own ports as the timing boundary. One flow
+configuration (``syn/config.mk``) and one constraint file
+(``syn/constraint.sdc``) serve every run. Only the unit and its parameter
+overrides change, and they are given on the command line:
+
+.. code-block:: sh
+
+   make pnr-unit UNIT=dacl_action_format PARAMS="NumTiles=3 TcamEntries=16"
+   make pnr
+
+``make pnr`` runs the list ``PNR_RUNS`` of the Makefile one unit after the
+other and prints the checked figures of every run. Parameterized units run
+at the layout size of the specification (3 tiles, 16 TCAM entries).
+``NAME`` gives a run its own folder, ``PNR_CORES`` sets the flow threads (2
+by default), and every run starts again from synthesis. The flow writes
+under ``build/pnr/``, and nothing from it is committed.
+
+The flow settings are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Setting
+   * - Cells
+     - ASAP7 RVT, NLDM Liberty, with the platform's excluded cells
+   * - Synthesis
+     - Yosys with ``read_slang``, flat, ``DACL_ASAP7_MACROS`` defined
+   * - Macros
+     - Every ``fakeram7`` and ``fakeregfile`` shape the RAM wrappers can
+       select, from its LEF and Liberty files, with a 2 um halo
+   * - Floorplan
+     - Square core at 20 % utilization, 2 um margin, placement density 0.55
+   * - Pins
+     - M4 and M5, at least one track apart
+   * - Corners
+     - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
+   * - Parasitics
+     - OpenRCX extraction of the routed layout
+
+The utilization is low because the action formatter holds a
+``fakeram7_2048x39`` macro, which is 166.6 um tall and must fit in the
+core. Pins may sit on adjacent tracks because the header ports of the
+ingress unit (2,481 pins) have more pins than a core sized by cell area
+has positions for at two tracks.
+
+2 Constraints
+=============
+
+The constraints are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock ``core_clock`` on ``clk``
+     - 2,222 ps (450 MHz), propagated after clock tree synthesis
+   * - Input delay, every input but ``clk``
+     - 555.5 ps maximum, 111.1 ps minimum
+   * - Output delay, every output
+     - 555.5 ps maximum, 0 ps minimum
+   * - Input driver and output load
+     - ``BUFx2_ASAP7_75t_R``, 3.898 fF
+   * - Timing exceptions
+     - None
+
+In a unit ``rst_n`` is the synchronized reset that ``dacl_reset_sync``
+releases on a clock edge, so it is timed like any other input, and the
+recovery and removal checks of the flops it clears are included. In
+``dacl_reset_sync`` itself ``rst_n`` is the asynchronous chip reset, and
+timing it is pessimistic but harmless.
+
+3 Checks
+========
+
+After the flow, ``syn/pnr_corners.tcl`` runs inside the final report step
+on the extracted layout and writes ``6_corners.rpt`` with the worst setup
+and hold slack and the count of violating endpoints at each corner, and the
+count of signal nets with more than one pin and no wire. ``syn/pnr_check.py``
+then reads that report, the router's DRC report (``5_route_drc.rpt``), the
+synthesis statistics and the metrics of the route and final steps. A run
+passes when all of the following hold:
+
+- every report and metric named above is present and every line of the two
+  text reports is parsed;
+- the DRC count of the report equals the router's own count and is zero;
+- no signal net is unrouted;
+- the worst setup and hold slack at WC and at BC are zero or more, with no
+  violating endpoint.
+
+``make pnr-unit`` fails when the flow or the check fails, and ``make pnr``
+fails when any run fails.
+
+4 Results
+=========
+
+Every unit in the following table was laid out by ``make pnr-unit`` with
+the unit and parameters of its row, which are the entries of ``make pnr``,
+and passed ``syn/pnr_check.py``. Cells are counted after synthesis and
+after routing (tap, tie, buffer and hold cells included, fill cells
+excluded). Area is the placed cell and macro area, and utilization is that
+area over the core area. Slack is the worst slack after extraction, in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells, synthesized
+     - Cells, routed
+     - Macros
+     - Area (um2)
+     - Utilization
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - DRC
+     - Wire (um)
+   * - ``dacl_reset_sync``
+     - None
+     - 5
+     - 26
+     - 0
+     - 1.8
+     - 45.4 %
+     - 1,473.5
+     - 1,576.9
+     - 58.7
+     - 33.8
+     - 0
+     - 13
+   * - ``dacl_epoch_ctrl``
+     - None
+     - 184
+     - 283
+     - 0
+     - 27.4
+     - 23.2 %
+     - 972.2
+     - 1,044.2
+     - 28.7
+     - 43.0
+     - 0
+     - 408
+   * - ``dacl_ingress``
+     - None
+     - 4,361
+     - 8,587
+     - 0
+     - 1,052.2
+     - 27.9 %
+     - 572.7
+     - 869.4
+     - 23.5
+     - 45.9
+     - 0
+     - 37,811
+ACTION_ROW
+
+The routed cell count of the ingress unit is about twice the synthesized
+count. The flow buffers its ports (1,204 input and 1,269 output buffers),
+and clock tree synthesis inserts 1,222 hold buffers for the 1,130
+endpoints that missed hold before repair.
+
+5 Units Not Laid Out
+====================
+
+The units in the following table have no layout result, so they have not
+been shown to route or to meet 450 MHz at both corners after layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Status
+   * - ``dacl_key_extract``
+     - Not run. It has no parameters and 12,328 cells after synthesis
+       (``doc/timing.rst``), so it is laid out whole, but the runs above
+       left no time for it. The ingress unit (4,361 cells) took 88 minutes
+       of flow on a shared, heavily loaded machine.
+   * - ``dacl_counters``, 3 tiles, 16 TCAM entries
+     - COUNTERS_STATUS
+   * - ``dacl_cmd_queue``
+     - Not run, for the same reason. It has no parameters and 40,845 cells
+       after synthesis, about the limit for a whole run.
+   * - ``dacl_port_range``
+     - Not run, because its RTL was being changed. At 152,854 cells it is
+       far past a whole run, and it has no parameter for the boundary
+       count, so a reduced run needs one, or a run of ``dacl_port_bounds``
+       alone.
+   * - ``dacl_tile``
+     - Not run, because its RTL was being changed. At 134,794 cells it
+       needs to be laid out as its sub-units (``dacl_chunk_table``,
+       ``dacl_tile_vectors``, ``dacl_tile_report``).
+   * - ``dacl_tcam``
+     - Not run, because its RTL was being changed. With 342,475 cells at
+       64 entries, it needs a run at fewer entries (``TcamEntries``).
+   * - ``dacl_prio_resolve``
+     - Not run, because its RTL was being changed. The 12-tile resolver
+       has not finished synthesis (``doc/timing.rst``, section 4), so a
+       layout run needs one tile (``NumTiles=1``).
+   * - ``dacl_regs``, ``dacl_scrubber``
+     - Not run, because their RTL was being changed. Both are small enough
+       to run whole at 3 tiles and 16 TCAM entries.
+   * - ``dacl_update_engine``, ``dacl_update_lane``
+     - Not run, because their RTL was being changed. The lane has 50,019
+       cells at ``LaneTiles=4`` and needs a run at one tile, and the engine
+       (85,146 cells without its lanes) needs its own sub-units.
+
+The full block (``dacl_top``) has not been laid out at any size.

@@ -94,6 +94,8 @@ Further targets:
 | `make test-full` | The full-size top-level tests (12 tiles, 64 TCAM entries) that CI leaves out |
 | `make synth-unit UNIT=... PARAMS=...` | Yosys synthesis of one unit on the ASAP7 cells and slow-corner timing at 450 MHz (`doc/timing.rst`) |
 | `make synth` | Every unit synthesized once with the parameters of the 12-tile top level, then the joined netlist timed |
+| `make pnr-unit UNIT=... PARAMS=...` | Layout of one unit by the OpenROAD flow on ASAP7, checked at the slow and fast corners (`doc/layout.rst`) |
+| `make pnr` | The layout of every unit in the list of the Makefile, outside CI |
 
 ## Measured results
 
@@ -109,6 +111,7 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 | Commit drain and resync | At most 330 cycles | At most 168 cycles |
 | RTL coverage | 90 % of lines and branches | 96.78 % of lines and 95.67 % of branches (`make coverage`) |
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Every unit that finished synthesis meets it alone before placement, 156 ps or more (`make synth`), the engine lane 28.5 ps (`make synth-unit`); the 12-tile resolver, the engine with its lanes and the joined netlist are not timed |
+| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | LAYOUT_MEASURED |
 
 The full design has not been laid out, and `make synth` does not complete
 (the 12-tile resolver has not finished logic mapping, and the update engine
