@@ -164,6 +164,7 @@ synth-unit:
 PNR_DIR      := $(BUILD_DIR)/pnr
 PNR_CORES    ?= 2
 PNR_TARGET   ?= finish
+PNR_SOURCE   ?= .
 
 # One entry per run, unit:parameters, with commas between the parameters
 PNR_RUNS     ?= dacl_reset_sync: \
@@ -194,6 +195,7 @@ pnr-unit:
 	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) \
 	  FLOW_VARIANT=$(NAME) DACL_UNIT=$(UNIT) DACL_PARAMS="$(PARAMS)" \
+	  DACL_RTL=$(abspath $(PNR_SOURCE)) \
 	  NUM_CORES=$(PNR_CORES) $(PNR_TARGET) > $(PNR_DIR)/$(NAME).log 2>&1; \
 	  flow=$$?; tail -n 3 $(PNR_DIR)/$(NAME).log; \
 	  python3 syn/pnr_check.py --work $(PNR_DIR) --name $(NAME); check=$$?; \

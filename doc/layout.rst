@@ -27,7 +27,8 @@ overrides change, and they are given on the command line:
 other and prints the checked figures of every run. Parameterized units run
 at the layout size of the specification (3 tiles, 16 TCAM entries).
 ``NAME`` gives a run its own folder, ``PNR_CORES`` sets the flow threads (2
-by default), and every run starts again from synthesis. The flow writes
+by default), ``PNR_SOURCE`` names another source tree to lay out (an export
+of a branch, for example), and every run starts again from synthesis. The flow writes
 under ``build/pnr/``, and nothing from it is committed.
 
 The flow settings are given in the following table.
@@ -172,7 +173,27 @@ area over the core area. Slack is the worst slack after extraction, in ps.
      - 45.9
      - 0
      - 37,811
-ACTION_ROW
+   * - ``dacl_action_format``
+     - ``NumTiles=3``, ``TcamEntries=16``
+     - 4,912
+     - 8,763
+     - 2
+     - 7,578.0
+     - 20.4 %
+     - 600.2
+     - 874.1
+     - 14.9
+     - 3.3
+     - 0
+     - 40,945
+
+The detailed routing of the action formatter was stopped once by the
+out-of-memory killer of the shared machine, at 4.1 GB, while other jobs
+held most of the machine's memory. Its route, fill and report steps were then run
+again by the flow from the saved global route with the same configuration,
+and the figures above come from that run. The two macros of the unit are
+``fakeram7_2048x39``. Its hold slack at BC (3.3 ps) is the smallest margin
+of any unit.
 
 The routed cell count of the ingress unit is about twice the synthesized
 count. The flow buffers its ports (1,204 input and 1,269 output buffers),

@@ -8,15 +8,17 @@ DACL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # Unit
 # ============================================================================
 
-# The unit and its parameter overrides come from make pnr-unit
+# The unit, its parameter overrides and the source tree come from make
+# pnr-unit
 DACL_UNIT   ?= dacl_top
 DACL_PARAMS ?=
+DACL_RTL    ?= $(DACL_ROOT)
 
 export PLATFORM           = asap7
 export DESIGN_NAME        = $(DACL_UNIT)
 export DESIGN_NICKNAME    = dacl
 
-export VERILOG_FILES      = $(addprefix $(DACL_ROOT)/,$(filter %.sv,$(shell cat $(DACL_ROOT)/rtl/dacl.f)))
+export VERILOG_FILES      = $(addprefix $(DACL_RTL)/,$(filter %.sv,$(shell cat $(DACL_RTL)/rtl/dacl.f)))
 export VERILOG_TOP_PARAMS = $(subst =, ,$(DACL_PARAMS))
 export VERILOG_DEFINES    = -D DACL_ASAP7_MACROS
 export SDC_FILE           = $(DACL_ROOT)/syn/constraint.sdc
