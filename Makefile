@@ -166,7 +166,7 @@ PNR_CORES    ?= 2
 PNR_TARGET   ?= finish
 PNR_SOURCE   ?= .
 
-# One entry per run, unit:parameters, with commas between the parameters
+# One entry per run, unit:parameters, with commas between the parameters.
 PNR_RUNS     ?= dacl_reset_sync: \
                 dacl_epoch_ctrl: \
                 dacl_ingress: \

@@ -10,8 +10,8 @@ Driffield-ACL Layout
 ======
 
 The block is laid out unit by unit, because the reduced build of 3 tiles
-and 16 TCAM entries is about two million cells and does not route on the
-development machines. Every unit is taken by the stock OpenROAD flow on
+and 16 TCAM entries is about two million cells, far more than the flow
+routes within the memory and time of the development machines. Every unit is taken by the stock OpenROAD flow on
 the ASAP7 platform from RTL to a routed, extracted layout, with the unit as
 the top level and its own ports as the timing boundary. One flow
 configuration (``syn/config.mk``) and one constraint file
@@ -28,8 +28,8 @@ other and prints the checked figures of every run. Parameterized units run
 at the layout size of the specification (3 tiles, 16 TCAM entries).
 ``NAME`` gives a run its own folder, ``PNR_CORES`` sets the flow threads (2
 by default), ``PNR_SOURCE`` names another source tree to lay out (an export
-of a branch, for example), and every run starts again from synthesis. The flow writes
-under ``build/pnr/``, and nothing from it is committed.
+of a branch, for example), and every run starts again from synthesis.
+The flow writes under ``build/pnr/``, and nothing from it is committed.
 
 The flow settings are given in the following table.
 
@@ -52,7 +52,8 @@ The flow settings are given in the following table.
    * - Corners
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
    * - Parasitics
-     - OpenRCX extraction of the routed layout
+     - OpenRCX extraction of the routed layout, one RC corner for both
+       timing corners
 
 The utilization is low because the action formatter holds a
 ``fakeram7_2048x39`` macro, which is 166.6 um tall and must fit in the

@@ -9,7 +9,7 @@ DACL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # ============================================================================
 
 # The unit, its parameter overrides and the source tree come from make
-# pnr-unit
+# pnr-unit.
 DACL_UNIT   ?= dacl_top
 DACL_PARAMS ?=
 DACL_RTL    ?= $(DACL_ROOT)
@@ -55,7 +55,7 @@ export ADDER_MAP_FILE    :=
 # ============================================================================
 
 # The low utilization leaves room for the 2048x39 macro of the action
-# formatter, which is 166.6 um tall
+# formatter, which is 166.6 um tall.
 export CORE_UTILIZATION   = 20
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
@@ -63,7 +63,7 @@ export PLACE_DENSITY      = 0.55
 
 # Pins may sit on every track instead of every second one, because the
 # header ports of the pipeline units hold more pins than a core sized by
-# cell area has positions for at two tracks
+# cell area has positions for at two tracks.
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 
 # ============================================================================

@@ -26,7 +26,7 @@ foreach corner $::env(CORNERS) {
 # Routing
 # ============================================================================
 
-# A signal net with more than one pin and no wire was left open by the router
+# A signal net with more than one pin and no wire was left open by the router.
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
   if {[$net getSigType] in {POWER GROUND}} {
