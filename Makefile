@@ -173,7 +173,8 @@ PNR_RUNS     ?= dacl_reset_sync: \
                 dacl_action_format:NumTiles=3,TcamEntries=16 \
                 dacl_key_extract: \
                 dacl_counters:NumTiles=3,TcamEntries=16 \
-                dacl_cmd_queue:
+                dacl_cmd_queue: \
+                dacl_scrubber:NumTiles=3,TcamEntries=16,ScrubCountW=12
 
 pnr:
 	@failed=""; \

@@ -113,8 +113,9 @@ fails when any run fails.
 =========
 
 Every unit in the following table was laid out by ``make pnr-unit`` with
-the unit and parameters of its row, which are the entries of ``make pnr``,
-and passed ``syn/pnr_check.py``. Cells are counted after synthesis and
+the unit and parameters of its row, which are entries of ``make pnr``, and
+passed ``syn/pnr_check.py``, with the two exceptions described below the
+table. ``make pnr`` itself has not been run through its whole list. Cells are counted after synthesis and
 after routing (tap, tie, buffer and hold cells included, fill cells
 excluded). Area is the placed cell and macro area, and utilization is that
 area over the core area. Slack is the worst slack after extraction, in ps.
@@ -187,14 +188,33 @@ area over the core area. Slack is the worst slack after extraction, in ps.
      - 3.3
      - 0
      - 40,945
+   * - ``dacl_scrubber``
+     - ``NumTiles=3``, ``TcamEntries=16``, ``ScrubCountW=12``
+     - 2,396
+     - 3,124
+     - 0
+     - 333.2
+     - 22.6 %
+     - 568.1
+     - 1,175.7
+     - 22.9
+     - 37.2
+     - 0
+     - 8,295
 
 The detailed routing of the action formatter was stopped once by the
 out-of-memory killer of the shared machine, at 4.1 GB, while other jobs
-held most of the machine's memory. Its route, fill and report steps were then run
-again by the flow from the saved global route with the same configuration,
-and the figures above come from that run. The two macros of the unit are
+held most of the machine's memory. Its route, fill and report steps were
+then run again by the flow from the saved global route with the same
+configuration, and checked by ``syn/pnr_check.py``. The figures above come
+from that run. The two macros of the unit are
 ``fakeram7_2048x39``. Its hold slack at BC (3.3 ps) is the smallest margin
 of any unit.
+
+The scrubber RTL was being changed on other branches, so it was laid out
+from an export of the main branch (``PNR_SOURCE``) rather than from the
+sources beside this document. Its ``ScrubCountW`` is the value the top
+level passes.
 
 The routed cell count of the ingress unit is about twice the synthesized
 count. The flow buffers its ports (1,204 input and 1,269 output buffers),
@@ -218,7 +238,9 @@ been shown to route or to meet 450 MHz at both corners after layout.
        left no time for it. The ingress unit (4,361 cells) took 88 minutes
        of flow on a shared, heavily loaded machine.
    * - ``dacl_counters``, 3 tiles, 16 TCAM entries
-     - COUNTERS_STATUS
+     - Started, not finished. It has 10,278 cells after synthesis and runs
+       whole, but its detailed routing was still in its first pass when
+       these results were written.
    * - ``dacl_cmd_queue``
      - Not run, for the same reason. It has no parameters and 40,845 cells
        after synthesis, about the limit for a whole run.
@@ -238,9 +260,9 @@ been shown to route or to meet 450 MHz at both corners after layout.
      - Not run, because its RTL was being changed. The 12-tile resolver
        has not finished synthesis (``doc/timing.rst``, section 4), so a
        layout run needs one tile (``NumTiles=1``).
-   * - ``dacl_regs``, ``dacl_scrubber``
-     - Not run, because their RTL was being changed. Both are small enough
-       to run whole at 3 tiles and 16 TCAM entries.
+   * - ``dacl_regs``
+     - Not run, because its RTL was being changed. At 11,490 cells it is
+       small enough to run whole.
    * - ``dacl_update_engine``, ``dacl_update_lane``
      - Not run, because their RTL was being changed. The lane has 50,019
        cells at ``LaneTiles=4`` and needs a run at one tile, and the engine

@@ -111,7 +111,7 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 | Commit drain and resync | At most 330 cycles | At most 168 cycles |
 | RTL coverage | 90 % of lines and branches | 96.78 % of lines and 95.67 % of branches (`make coverage`) |
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Every unit that finished synthesis meets it alone before placement, 156 ps or more (`make synth`), the engine lane 28.5 ps (`make synth-unit`); the 12-tile resolver, the engine with its lanes and the joined netlist are not timed |
-| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | LAYOUT_MEASURED |
+| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by the five units laid out so far, each alone (`make pnr-unit`): `dacl_reset_sync`, `dacl_epoch_ctrl`, `dacl_ingress` and `dacl_scrubber` whole, `dacl_action_format` at 3 tiles and 16 TCAM entries, with hold slack 3.3 ps or more and setup slack 568 ps or more at either corner; the other units and the full block are not laid out (`doc/layout.rst`) |
 
 The full design has not been laid out, and `make synth` does not complete
 (the 12-tile resolver has not finished logic mapping, and the update engine
