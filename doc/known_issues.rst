@@ -100,10 +100,11 @@ built only in part.
        has not been timed.
    * - Layout target
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
-       entries, but only part of its list has been run. The units laid out
-       so far pass at both corners, and the units not yet laid out are
-       listed in section 5 of ``doc/layout.rst``. The full block has not
-       been laid out.
+       entries, but it has not been run through its whole list. Five units
+       pass alone under ``make pnr-unit`` at both corners, and the units
+       not yet laid out are listed in section 5 of ``doc/layout.rst``. The
+       full block has not been laid out. Extraction uses one RC corner for
+       both timing corners.
    * - CI duration
      - Not within the aim of half an hour. The coverage stage alone took
        4,825 s of tests and 25,483 s of CPU time in its last run on the
