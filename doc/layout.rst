@@ -239,8 +239,9 @@ been shown to route or to meet 450 MHz at both corners after layout.
        of flow on a shared, heavily loaded machine.
    * - ``dacl_counters``, 3 tiles, 16 TCAM entries
      - Started, not finished. It has 10,278 cells after synthesis and runs
-       whole, but its detailed routing was still in its first pass when
-       these results were written.
+       whole. Its detailed routing had finished the first pass with 3,966
+       violations when the run was stopped for lack of time, so it has no
+       result.
    * - ``dacl_cmd_queue``
      - Not run, for the same reason. It has no parameters and 40,845 cells
        after synthesis, about the limit for a whole run.
