@@ -119,8 +119,12 @@ built only in part.
        separate units (``doc/timing.rst``, section 4). The joined netlist
        has not been timed.
    * - Layout target
-     - ``make pnr`` does not exist yet, so no unit has been placed and
-       routed.
+     - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
+       entries, but it has not been run through its whole list. Five units
+       pass alone under ``make pnr-unit`` at both corners, and the units
+       not yet laid out are listed in section 5 of ``doc/layout.rst``. The
+       full block has not been laid out. Extraction uses one RC corner for
+       both timing corners.
    * - CI duration
      - Not within 100 minutes on 2 cores or 40 minutes on 8 cores. The last
        clean run took 57 minutes and 24,558 s of CPU time on 8 cores. With
