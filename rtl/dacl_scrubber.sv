@@ -266,33 +266,88 @@ module dacl_scrubber
   // Register block
   // ==========================================================================
 
+  // The counts of up to 16 sources are summed over two cycles, a partial
+  // sum per group of four and then the groups, because one adder chain over
+  // every source misses the clock at 12 tiles. The pass end is delayed with
+  // them, so a pass still ends after its last counts.
+  localparam int unsigned Sources   = NumTiles + Walks - WalkAction;
+  localparam int unsigned GroupSize = 4;
+  localparam int unsigned Groups    = (Sources + GroupSize - 1) / GroupSize;
+
+  logic [Sources-1:0][ScrubCountW-1:0] source_corrected;
+  logic [Sources-1:0][ScrubCountW-1:0] source_uncorrectable;
+  logic [ Groups-1:0][ScrubCountW-1:0] group_corrected_q;
+  logic [ Groups-1:0][ScrubCountW-1:0] group_uncorrectable_q;
+  logic                                pass_end_q;
+
+  // Counts per source
+  always_comb begin
+    source_corrected     = '0;
+    source_uncorrectable = '0;
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      if (tile_done_now[tile]) begin
+        source_corrected[tile]     = ScrubCountW'(tile_scrub_rsp[tile].corrected);
+        source_uncorrectable[tile] = ScrubCountW'(tile_scrub_rsp[tile].uncorrectable);
+      end
+    end
+    for (int walk = WalkAction; walk < Walks; walk++) begin
+      if (walk_req[walk].valid && walk_rsp[walk].done) begin
+        source_corrected[NumTiles+walk-WalkAction]     = ScrubCountW'(walk_rsp[walk].corrected);
+        source_uncorrectable[NumTiles+walk-WalkAction] =
+            ScrubCountW'(walk_rsp[walk].uncorrectable);
+      end
+    end
+  end
+
+  // Partial sums
+  for (genvar group = 0; group < Groups; group++) begin : g_count_group
+    logic [ScrubCountW-1:0] corrected_part;
+    logic [ScrubCountW-1:0] uncorrectable_part;
+
+    always_comb begin
+      corrected_part     = '0;
+      uncorrectable_part = '0;
+      for (int member = 0; member < GroupSize; member++) begin
+        if (group * GroupSize + member < Sources) begin
+          corrected_part     = corrected_part + source_corrected[group*GroupSize+member];
+          uncorrectable_part = uncorrectable_part + source_uncorrectable[group*GroupSize+member];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_corrected_q[group]     <= '0;
+        group_uncorrectable_q[group] <= '0;
+      end else begin
+        group_corrected_q[group]     <= corrected_part;
+        group_uncorrectable_q[group] <= uncorrectable_part;
+      end
+    end
+  end
+
+  // Totals
   logic [ScrubCountW-1:0] corrected_sum;
   logic [ScrubCountW-1:0] uncorrectable_sum;
 
   always_comb begin
     corrected_sum     = '0;
     uncorrectable_sum = '0;
-    for (int tile = 0; tile < NumTiles; tile++) begin
-      if (tile_done_now[tile]) begin
-        corrected_sum     = corrected_sum + ScrubCountW'(tile_scrub_rsp[tile].corrected);
-        uncorrectable_sum = uncorrectable_sum + ScrubCountW'(tile_scrub_rsp[tile].uncorrectable);
-      end
-    end
-    for (int walk = WalkAction; walk < Walks; walk++) begin
-      if (walk_req[walk].valid && walk_rsp[walk].done) begin
-        corrected_sum     = corrected_sum + ScrubCountW'(walk_rsp[walk].corrected);
-        uncorrectable_sum = uncorrectable_sum + ScrubCountW'(walk_rsp[walk].uncorrectable);
-      end
+    for (int group = 0; group < Groups; group++) begin
+      corrected_sum     = corrected_sum + group_corrected_q[group];
+      uncorrectable_sum = uncorrectable_sum + group_uncorrectable_q[group];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pass_end_q               <= 1'b0;
       scrub_regs_pass_done     <= 1'b0;
       scrub_regs_corrected     <= '0;
       scrub_regs_uncorrectable <= '0;
     end else begin
-      scrub_regs_pass_done     <= pass_end;
+      pass_end_q               <= pass_end;
+      scrub_regs_pass_done     <= pass_end_q;
       scrub_regs_corrected     <= corrected_sum;
       scrub_regs_uncorrectable <= uncorrectable_sum;
     end

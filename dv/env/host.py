@@ -254,7 +254,10 @@ class CycleClock:
                 await edge
             return
         wake = self.edge_time(self.edge_index(count)) - self.period_ns / 2
-        delay = wake - get_sim_time(unit="ns")
+
+        # Whole picoseconds, the simulator's precision, because a float
+        # difference of nanoseconds need not be representable
+        delay = round((wake - get_sim_time(unit="ns")) * 1000)
         if delay > 0:
-            await Timer(delay, unit="ns")
+            await Timer(delay, unit="ps")
         await edge

@@ -167,7 +167,7 @@ class Bench:
         self.tile_gaps = []
         self.starts = []
         self.passes = 0
-        self.expected_counts = [(0, 0)]
+        self.expected_counts = [(0, 0), (0, 0)]
         self.counts_checked = 0
         self.resync_rate = 0.0
         self.resync_busy = 0
@@ -264,10 +264,10 @@ class Bench:
                 self.error(f"{name}: request started after a cycle with enable low or resync")
             self.counters["starts"] += 1
 
-        # Counts reach the register block one cycle after the answers
+        # Counts reach the register block two cycles after the answers
         got = (int(dut.scrub_regs_corrected.value), int(dut.scrub_regs_uncorrectable.value))
-        if got != self.expected_counts[-1]:
-            self.error(f"scrub counts {got}, expected {self.expected_counts[-1]}")
+        if got != self.expected_counts[-2]:
+            self.error(f"scrub counts {got}, expected {self.expected_counts[-2]}")
         self.expected_counts.append((corrected, uncorrectable))
         self.counters["counted"] += corrected + uncorrectable
         if int(dut.scrub_regs_pass_done.value):
