@@ -117,8 +117,13 @@ module dacl_update_lane
   lane_pair_t                            vector_pair;
   lane_vec_step_t                        vector_step;
 
+  logic [1:0][VecIds-1:0] count_held;
+
   for (genvar id = 0; id < VecIds; id++) begin : g_ref
-    assign referenced[id] = (id == 0) || (count_q[0][id] != '0) || (count_q[1][id] != '0);
+    assign count_held[0][id] = count_q[0][id] != '0;
+    assign count_held[1][id] = count_q[1][id] != '0;
+
+    assign referenced[id] = (id == 0) || count_held[0][id] || count_held[1][id];
     assign free_ids[id]   = !referenced[id] && !alloc_q[id];
   end
 
@@ -130,8 +135,8 @@ module dacl_update_lane
   // at or before the current one in purge order, which gives the result of
   // cleaning the vectors one by one in that order.
   for (genvar id = 1; id < VecIds; id++) begin : g_vacant
-    assign vacant[id] = count_q[!engine_lane_shadow_bank][id] == '0 &&
-                        count_q[engine_lane_shadow_bank][id] != '0 &&
+    assign vacant[id] = !count_held[!engine_lane_shadow_bank][id] &&
+                        count_held[engine_lane_shadow_bank][id] &&
                         !stay_q[id] && !target_q[id] && !alloc_q[id];
   end
   assign vacant[0] = 1'b0;
@@ -159,6 +164,8 @@ module dacl_update_lane
   logic [1:0][SigW-1:0]           meta_load_sig;
   logic                           meta_load_error;
   logic                           meta_busy;
+  logic                           meta_corrected;
+  logic                           meta_uncorrectable;
 
   dacl_update_lane_meta #(
       .LaneTiles (LaneTiles)
@@ -195,9 +202,21 @@ module dacl_update_lane
       .lane_meta_inject_tile         (engine_lane_inject_tile),
       .lane_meta_inject_mask         (engine_lane_inject_mask),
       .meta_lane_inject_done         (lane_engine_inject_done),
-      .meta_lane_corrected           (lane_engine_corrected),
-      .meta_lane_uncorrectable       (lane_engine_uncorrectable)
+      .meta_lane_corrected           (meta_corrected),
+      .meta_lane_uncorrectable       (meta_uncorrectable)
   );
+
+  // The reports come from the metadata decode late in the cycle, and the
+  // engine sums them over every lane, so they leave the lane registered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_engine_corrected     <= 1'b0;
+      lane_engine_uncorrectable <= 1'b0;
+    end else begin
+      lane_engine_corrected     <= meta_corrected;
+      lane_engine_uncorrectable <= meta_uncorrectable;
+    end
+  end
 
   // ==========================================================================
   // Walk and rewrite register stage
@@ -362,6 +381,7 @@ module dacl_update_lane
     logic [1:0]           walk_hit;
     logic [2:0]           count_up;
     logic [2:0]           count_down;
+    logic [2:0]           count_delta;
     logic [RefCountW-1:0] shadow_count;
 
     assign load_hit = meta_load_valid && meta_load_pair == Id[VecIdW-1:1];
@@ -385,8 +405,11 @@ module dacl_update_lane
       count_down = 3'(count_change_q[0] && count_old_q[0] == Id) +
                    3'(count_change_q[1] && count_old_q[1] == Id) +
                    3'(adjust_apply && engine_lane_adjust_dec == Id);
-      shadow_count = count_q[engine_lane_shadow_bank][id] + RefCountW'(count_up) -
-                     RefCountW'(count_down);
+      // At most three references come and three go, so the difference fits
+      // three bits and one adder per ID does
+      count_delta  = count_up - count_down;
+      shadow_count = count_q[engine_lane_shadow_bank][id] +
+                     {{(RefCountW - 3){count_delta[2]}}, count_delta};
       if (engine_lane_clear_shadow) begin
         shadow_count = (id == 0) ? FullCount : '0;
       end
@@ -400,7 +423,7 @@ module dacl_update_lane
         end else if (load_hit) begin
           count_q[bank][id] <= meta_load_count[id%2][bank];
         end else if (engine_lane_shadow_bank == 1'(bank) &&
-                     (count_up != count_down || engine_lane_clear_shadow)) begin
+                     (count_delta != '0 || engine_lane_clear_shadow)) begin
           count_q[bank][id] <= shadow_count;
         end
       end

@@ -60,31 +60,16 @@ package dacl_update_lane_pkg;
     return index;
   endfunction
 
-  // Marked ID with the lowest key, by a pairwise tree
-  function automatic logic [VecIdW-1:0] first_by_value(
-      input logic [VecIds-1:0] bits, input logic [VecIds-1:0][ChunkW-1:0] keys);
-    logic [VecIds-1:0]             marked;
-    logic [VecIds-1:0][ChunkW-1:0] key;
-    logic [VecIds-1:0][VecIdW-1:0] index;
-    marked = bits;
-    key    = keys;
-    for (int i = 0; i < VecIds; i++) begin
-      index[i] = VecIdW'(i);
-    end
-    for (int width = VecIds / 2; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) begin
-        if (marked[2*i+1] && (!marked[2*i] || key[2*i+1] < key[2*i])) begin
-          marked[i] = 1'b1;
-          key[i]    = key[2*i+1];
-          index[i]  = index[2*i+1];
-        end else begin
-          marked[i] = marked[2*i];
-          key[i]    = key[2*i];
-          index[i]  = index[2*i];
-        end
-      end
-    end
-    return index[0];
+  // Candidate of the next pair search
+  typedef struct packed {
+    logic              marked;
+    logic [ChunkW-1:0] key;
+    logic [VecIdW-1:0] id;
+  } lane_pick_t;
+
+  // Marked candidate with the lower key, the lower one on a tie
+  function automatic lane_pick_t pick_first(input lane_pick_t low, input lane_pick_t high);
+    return (high.marked && (!low.marked || high.key < low.key)) ? high : low;
   endfunction
 
 endpackage

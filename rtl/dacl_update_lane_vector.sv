@@ -61,8 +61,8 @@ module dacl_update_lane_vector
     VEC_CHAIN_WAIT
   } vec_state_e;
 
-  // The next pair is chosen, its signature fetched and its matches found in
-  // three register stages, so the look-ahead is ready three cycles after
+  // The next pair is chosen in two register stages and its signature
+  // matches found in a third, so the look-ahead is ready three cycles after
   // the pending set last changed
   localparam logic [1:0] LookAhead = 2'd3;
 
@@ -430,12 +430,58 @@ module dacl_update_lane_vector
     end
   end
 
+  // The search runs as one tree of pairwise picks, split after the group
+  // leads to keep the path within the period. Node n of a tree has children
+  // 2n+1 and 2n+2, and the leaves are in ID order, so the first tree stops
+  // at the group leads (nodes 7 to 14). With no set pair pending every key
+  // is zero, so the lowest ID wins.
+  localparam int unsigned PickGroups = 8;
+
+  logic                                 pick_set;
+  logic                                 pick_start;
+  lane_pick_t [2*VecIds-2:PickGroups-1] pick_node;
+  lane_pick_t [PickGroups-1:0]          pick_lead_q;
+  lane_pick_t [2*PickGroups-2:0]        lead_node;
+  logic                                 pick_set_q;
+  logic [SigW-1:0]                      next_sig;
+
+  assign pick_set = pending_set != '0;
+
+  // A pair started from the pick state changes the pending set too, so the
+  // look-ahead ages afresh. A vector response comes three cycles after the
+  // request at the earliest, by when the look-ahead is ready again.
+  assign pick_start = vec_state_q == VEC_PICK && next_age_q == LookAhead && next_valid_q;
+
+  for (genvar id = 0; id < VecIds; id++) begin : g_pick_leaf
+    assign pick_node[VecIds-1+id] = '{
+        marked: pick_set ? pending_set[id] : pending_clear[id],
+        key:    (purge_order && !pick_set) ? lane_vector_first_value[id] : '0,
+        id:     VecIdW'(id)
+    };
+  end
+
+  for (genvar node = PickGroups - 1; node < VecIds - 1; node++) begin : g_pick_node
+    assign pick_node[node] = pick_first(pick_node[2*node+1], pick_node[2*node+2]);
+  end
+
+  for (genvar group = 0; group < PickGroups; group++) begin : g_lead_leaf
+    assign lead_node[PickGroups-1+group] = pick_lead_q[group];
+  end
+
+  for (genvar node = 0; node < PickGroups - 1; node++) begin : g_lead_node
+    assign lead_node[node] = pick_first(lead_node[2*node+1], lead_node[2*node+2]);
+  end
+
+  assign next_sig = lane_vector_sig[next_id_q] ^ lane_vector_slot_sig;
+
   for (genvar id = 0; id < VecIds; id++) begin : g_next_match
-    assign next_match[id] = lane_vector_ids.owned[id] && lane_vector_sig[id] == next_sig_q;
+    assign next_match[id] = lane_vector_ids.owned[id] && lane_vector_sig[id] == next_sig;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pick_lead_q  <= '0;
+      pick_set_q   <= 1'b0;
       next_valid_q <= 1'b0;
       next_id_q    <= '0;
       next_bit_q   <= 1'b0;
@@ -443,18 +489,15 @@ module dacl_update_lane_vector
       next_match_q <= '0;
       next_age_q   <= '0;
     end else begin
-      next_valid_q <= pending_set != '0 || pending_clear != '0;
-      next_bit_q   <= pending_set != '0;
-      if (pending_set != '0) begin
-        next_id_q <= lowest(pending_set);
-      end else if (purge_order) begin
-        next_id_q <= first_by_value(pending_clear, lane_vector_first_value);
-      end else begin
-        next_id_q <= lowest(pending_clear);
-      end
-      next_sig_q   <= lane_vector_sig[next_id_q] ^ lane_vector_slot_sig;
+      pick_lead_q  <= pick_node[PickGroups-1+:PickGroups];
+      pick_set_q   <= pick_set;
+      next_valid_q <= lead_node[0].marked;
+      next_id_q    <= lead_node[0].id;
+      next_bit_q   <= pick_set_q;
+      next_sig_q   <= next_sig;
       next_match_q <= next_match;
-      if (lane_vector_start || lane_vector_fill || pair_complete || chain_start) begin
+      if (lane_vector_start || lane_vector_fill || pair_complete || chain_start ||
+          pick_start) begin
         next_age_q <= '0;
       end else if (next_age_q != LookAhead) begin
         next_age_q <= next_age_q + 1'b1;

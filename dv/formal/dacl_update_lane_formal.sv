@@ -702,7 +702,7 @@ module dacl_update_lane_formal
   assign filling = phase_q == PHASE_FILL || phase_q == PHASE_FILL_DONE ||
                    phase_q == PHASE_REWRITE && filled_q;
 
-  // The next pair look-ahead reflects the pending pairs once a cycle has
+  // The next pair look-ahead reflects the pending pairs once two cycles have
   // passed since they last changed, while picking and whenever a response
   // can arrive
   logic              next_valid;
@@ -721,7 +721,7 @@ module dacl_update_lane_formal
   always_comb begin
     if (check && Fill) begin
       a_next_fresh :
-      assert (dut.u_vector.next_age_q == '0 || !(vec_state == VecPick ||
+      assert (dut.u_vector.next_age_q < 2'd2 || !(vec_state == VecPick ||
           vec_waiting && vec_outstanding_q && vec_age_q == 2'd2) || next_fresh);
       a_pair_pending :
       assert (!pair_active || (pair_bit ? dut.touched_set_q[pair_id] :
