@@ -133,10 +133,11 @@ make target that measured it.
      - 95.67 % (1,349 of 1,410), from the same run
    * - Clock
      - 450 MHz on ASAP7
-     - See ``doc/timing.rst``. Every unit that finished ``make synth-unit``
-       meets the clock before placement. The 12-tile resolver and the
-       update engine have no timing result, and ``make synth`` does not
-       complete (section 3).
+     - See ``doc/timing.rst``. On the current sources the update engine
+       with its 39 lanes (348.7 ps of slack) and the resolver slice
+       (809.0 ps) meet the clock alone before placement. The other units
+       and the joined design have not been timed on these sources
+       (section 3).
 
 3 Features Not Yet Built
 ========================
@@ -151,12 +152,14 @@ built only in part.
    * - Feature
      - State
    * - Full-design synthesis
-     - ``make synth`` does not complete. The 12-tile resolver, rebuilt from
-       generate blocks, passes generic synthesis below 3.6 GB (912,577
-       generic cells, 148,408 flops), but no run has finished its logic
-       mapping. The update engine and its lane now finish synthesis as
-       separate units (``doc/timing.rst``, section 4). The joined netlist
-       has not been timed.
+     - ``make synth`` has not been run as a whole on the current sources,
+       so it has not been shown to finish within two hours and 20 GB, and
+       the whole design has no joined timing result or cell total. The
+       joined timing from unit models (``doc/timing.rst``, section 2) has
+       been run one level down, for the engine with its lanes.
+   * - Gate-level check
+     - ``make gate`` does not exist yet. No synthesized netlist has been
+       simulated.
    * - Layout target
      - ``make pnr`` does not exist yet, so no unit has been placed and
        routed.

@@ -53,39 +53,82 @@ output load are added for the unit runs.
      - 555.5 ps (25 % of the period)
    * - Input driver and output load
      - ``BUFx2_ASAP7_75t_R``, 3.898 fF
-   * - ``rst_n``
+   * - ``rst_n`` and the asynchronous set and reset pins of every flop
      - False path
    * - Wires
      - Ideal (no parasitics before placement)
 
 Synthesis leaves some nets unbuffered, for example a write-mask bit of the
 counter memory that drives 2,225 macro pins, and their slew would dominate
-every report. ``sta.tcl`` therefore records the slack as synthesized and then runs
-``repair_design -pre_placement``, which builds fanout trees as the layout
-flow will. The slack after that step is the figure reported here. Wires are
-still ideal at this point, so the figures are optimistic by the wire delay
-that placement adds, and the layout flow remains the sign-off.
-
+every report. ``sta.tcl`` therefore records the slack as synthesized and
+then runs ``repair_design -pre_placement``, which builds fanout trees as the
+layout flow will. The slack after that step is the figure reported here.
+Wires are still ideal at this point, so the figures are optimistic by the
+wire delay that placement adds, and the layout flow remains the sign-off.
 ``sta.tcl`` exits with an error when the worst setup slack is negative.
 
-``make synth`` builds the full design (12 tiles, 64 TCAM entries) unit by
-unit. It first reads ``dacl_top`` with every unit as a black box, which gives
-the top-level glue and, for each unit, the parameter values of its
-instances. Each unit is then synthesized and timed alone by ``synth-unit``
-with those values (four at a time), so the tile is synthesized once for all
-twelve instances, and finally the glue and the unit netlists are read
-together and timed as one design.
+2 Timing the Design as One
+==========================
 
-2 Results
+``make synth`` builds the full design (12 tiles, 64 TCAM entries). It first
+reads ``dacl_top`` with every unit as a black box, which gives the glue
+netlist of the top level and, for each unit, the parameter values of its
+instances. Each unit is then synthesized once with those values by
+``synth-unit`` and timed alone with its ports as the boundary, so one tile
+netlist serves all twelve tile instances and one resolver slice all twelve
+slices.
+
+After its fanout buffering, every unit run writes a Liberty timing model of
+itself with ``write_timing_model`` and a LEF abstract of the model
+(``syn/model_lef.py``), which OpenROAD needs to place the model as an
+instance. The model of a unit holds these arcs, measured on the buffered
+netlist:
+
+* a setup and a hold check from ``clk`` at every input that reaches a flop
+  or a macro,
+* a clock-to-output arc at every output that a flop or macro drives, as a
+  table over the output load,
+* a combinational arc from every input to every output it reaches,
+* the input pin capacitance of the buffered unit.
+
+The glue is then timed with the models of all units in place of their
+netlists, under the same clock and port constraints, so every path from a
+flop in one unit to a flop in another, through the glue, is timed against
+the clock. Paths inside a unit are timed by the unit run itself. The update
+engine is built the same way one level down. Its 39 lanes are black boxes
+during its synthesis and its timing run reads the lane model, so the paths
+between the lanes and the engine are timed in the engine run, and the
+engine model carries the lane boundary to the top.
+
+The method leaves out the following, all of which the layout flow covers.
+
+* The setup margin of a model input is a single value, measured with the
+  slew of the ``BUFx2`` driver of the unit run. A slower driving slew in the
+  joined design is not reflected inside the unit.
+* The clock is ideal in both runs, so no clock skew between units is
+  modelled.
+* Hold checks are written to the models but not reported, and wires are
+  ideal as in the unit runs.
+* The reset network is not timed (section 1).
+
+3 Results
 =========
 
-The units below were synthesized and timed by one run of ``make synth``,
-each alone with its own ports as the timing boundary and the parameters of
-its instances in the 12-tile top level. A path from an input port to an
-output port therefore has half the period. Cells and flops are counted as
-synthesized, before fanout buffering, and macros are the ``fakeram7`` and
-``fakeregfile`` instances. Slack is the worst setup slack after fanout
-buffering. The figures are given in the following table.
+3.1 Units
+---------
+
+The units in the following table were synthesized and timed on the current
+sources by ``make synth-full-dacl_update_engine`` and ``make
+synth-full-dacl_prio_slice``, the steps of ``make synth`` that build these
+units with the parameters of the 12-tile top level. The first builds the
+lane inside the engine with ``LaneTiles=4``. Each unit is timed alone with
+its own ports as the boundary, so a path from an input port to an output
+port has half the period. Cells and flops are counted as synthesized,
+before fanout buffering. The macros are ``fakeregfile_128x64`` in the lane
+and ``fakeregfile_64x64`` in the resolver slice. The slack is the worst
+setup slack after fanout buffering, and the internal slack that of the
+worst path which starts and ends inside the unit. The engine figures count
+its own cells, with the 39 lanes timed through their model.
 
 .. list-table::
    :header-rows: 1
@@ -95,178 +138,222 @@ buffering. The figures are given in the following table.
      - Flops
      - Macros
      - Worst slack (ps)
-   * - ``dacl_ingress``
-     - 4,173
-     - 1,252
-     - 0
-     - 675.3
-   * - ``dacl_key_extract``
-     - 12,328
-     - 2,545
-     - 0
-     - 799.9
-   * - ``dacl_port_range``
-     - 152,854
-     - 13,277
-     - 0
-     - 346.7
-   * - ``dacl_tile``
-     - 134,794
-     - 14,373
-     - 52
-     - 156.3
-   * - ``dacl_tcam``
-     - 342,475
-     - 45,356
-     - 0
-     - 842.1
-   * - ``dacl_action_format``
-     - 5,031
-     - 631
-     - 4
-     - 791.1
-   * - ``dacl_counters``
-     - 17,565
-     - 1,352
-     - 75
-     - 931.8
-   * - ``dacl_regs``
-     - 11,490
-     - 1,738
-     - 0
-     - 874.8
-   * - ``dacl_cmd_queue``
-     - 40,845
-     - 4,355
-     - 23
-     - 817.9
-   * - ``dacl_epoch_ctrl``
-     - 144
-     - 27
-     - 0
-     - 1,024.5
-   * - ``dacl_scrubber``
-     - 1,140
-     - 126
-     - 0
-     - 1,023.2
-   * - ``dacl_reset_sync``
-     - 5
+     - Internal slack (ps)
+   * - ``dacl_update_lane``
+     - 50,352
+     - 4,906
      - 2
+     - 402.2
+     - 602.2
+   * - ``dacl_update_engine`` with its lanes
+     - 86,608
+     - 9,663
      - 0
-     - 1,553.3
+     - 348.7
+     - 416.9
+   * - ``dacl_prio_slice``
+     - 117,103
+     - 12,353
+     - 3
+     - 809.0
+     - 874.9
 
-Every unit timed meets 450 MHz before placement. The tile's worst path is
-the sum of the per-chunk error counts into the scrub response, which
-registering the summed counts would shorten. The port range encoder was
-restructured to finish synthesis: lookups compare only the header's bank in
-p5 and encode the index from a thermometer code in p6, and boundary edits
-are registered and share one list port with the engine compare and the
-repair read. Its 152,854 cells hold 11,176 stored bits with their parity
-trees, comparators and two-input flop multiplexers, about 11.6 cells per
-stored bit, and were judged in line with the job. The TCAM's 342,475 cells
-serve 64 entries of 624 content bits with per-bank bits, check bits, parity
-flags and a four-stage minimum tree.
-
-The action formatter changed after that run, when its default action lost
-its background sweep. ``make synth-unit UNIT=dacl_action_format
-PARAMS="NumTiles=12 TcamEntries=64"`` then gave 5,131 cells, 592 flops and a
-worst slack of 739.5 ps (``pipe_en`` to ``action_regs_inject_done``, 11
-levels), and 1,190.7 ps inside the unit (``default_q`` to ``default_q``, 23
-levels). The table keeps the figures of the ``make synth`` run.
-
-3 Worst Paths
-=============
-
-The worst path of each unit, and the slack of its worst path that starts
-and ends inside the unit, are given in the following table.
+The worst paths of these units are given in the following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Worst path
-     - Internal worst slack (ps)
-   * - ``dacl_ingress``
-     - ``regs_ingress_scrub_guard[10]`` (input) to ``s_axis_hdr_tready`` (output), 9 levels
-     - 1,572.1
-   * - ``dacl_key_extract``
-     - ``pipe_en`` (input) to ``extract_regs_nonip`` (output), 9 levels
-     - 1,363.1
-   * - ``dacl_port_range``
-     - ``engine_range_req`` (input) to ``edit_count_check_q``, 33 levels
-     - 783.3
-   * - ``dacl_tile``
-     - Error report register of chunk table 1 to ``scrub_corrected_q``, 46 levels
-     - 156.3
-   * - ``dacl_tcam``
-     - Not printed by the run
-     - Not printed
-   * - ``dacl_action_format``
-     - ``pipe_en`` (input) to ``action_regs_inject_done`` (output), 9 levels
-     - 1,218.7
-   * - ``dacl_counters``
-     - ``pipe_en`` (input) to ``counter_engine_req_take`` (output), 5 levels
-     - 963.8
-   * - ``dacl_regs``
-     - ``scrub_pass_q`` to ``scrub_passes_q[31]``, 29 levels
-     - 874.8
-   * - ``dacl_cmd_queue``
-     - ``regs_unit_inject`` (input) to ``queue_regs_inject_done`` (output), 9 levels
-     - 1,005.6
-   * - ``dacl_epoch_ctrl``
-     - ``ingress_epoch_flip_done`` (input) to ``epoch_engine_commit_done`` (output)
-     - 1,726.9
-   * - ``dacl_scrubber``
-     - ``regs_scrub_interval[0]`` (input) to a walk request register, 13 levels
-     - 1,486.6
+     - Worst internal path
+   * - ``dacl_update_lane``
+     - ``engine_lane_shadow_bank`` (input) to ``count_q``, 37 levels
+     - ``pair_id_q`` to the group leads of the next-pair search, 40 levels
+   * - ``dacl_update_engine``
+     - A profile decode register to ``engine_regs_err`` (output), 29 levels
+     - ``target_tile`` of a lane position to the lane input
+       ``engine_lane_adjust_inc``, 21 levels
+   * - ``dacl_prio_slice``
+     - ``tile_slice_bank_p11`` (input) to ``rebuild_dropped_q`` of the slot
+       records, 21 levels
+     - ``borrow_p12`` to ``level2_p13``, 34 levels
 
-4 Not Measured
+Inside the engine, the worst path from one lane to another (a lane output
+through the engine to ``engine_lane_scrub_start`` of another lane) has
+1,245.8 ps of slack. Before the lane registered its metadata error reports
+(section 4.1), the same run of the engine gave -312.5 ps from
+``lane_engine_uncorrectable`` of a lane through the sum of the reports over
+the lanes to ``engine_regs_err``.
+
+The unit figures of the earlier ``make synth`` run of the other units no
+longer apply, because those units have changed since, and they are not
+repeated here. The units not measured on the current sources are listed in
+section 6.
+
+3.2 Worst Paths of the Whole Design
+-----------------------------------
+
+The whole design has not been timed as one on the current sources, because
+the models of the units in section 6 are missing. ``make synth`` reads the
+glue netlist with a model of every unit and fails when one is missing, so a
+partial run gives no figure.
+
+3.3 Totals
+----------
+
+The engine with its lanes comes to 86,608 + 39 x 50,352 = 2,050,336 cells
+and 9,663 + 39 x 4,906 = 200,997 flops, with 78 ``fakeregfile_128x64``
+macros. Its area as synthesized is 10,739.1 um\ :sup:`2` of its own cells
+and 39 x 6,808.5 um\ :sup:`2` of lanes, 276,270.2 um\ :sup:`2` in all
+(``make synth-full-dacl_update_engine``). The total of the whole design is
+not measured.
+
+4 Update Lane
+=============
+
+4.1 Next-Pair Search
+--------------------
+
+The lane picks the next pair to resolve as the pending ID with the lowest
+first shadow entry (purge) or the lowest ID (insert) by a tree of pairwise
+compares over the 64 IDs, six levels deep with an 8-bit compare at each.
+Computed in one cycle from the pair state (``vec_state_q`` to
+``next_id_q``) it left 28.5 ps of slack in 56 levels. The tree is now split
+after its third level into eight registered group leads, and the last three
+levels write ``next_id_q`` one cycle later. The signature fetch and the
+signature compares of the next pair, two stages before, are now one stage,
+so the look-ahead is still ready three cycles after the pending set changes
+and no decision of the lane moves by a cycle. A pair started from the pick
+state now also restarts the look-ahead age, because it changes the pending
+set. A vector response comes three cycles after its request at the earliest,
+when the look-ahead is ready again. The landing figures are unchanged by
+the split, with 641 cycles for ``collision_landing_after_commit``, 1,087
+for ``collision_landing_full_chunk`` and 1,095 for
+``landing_plan_worst_case`` against the limit of 1,200 (``python3 -m
+pytest dv/tests/test_engine.py``, which ``make test`` also runs).
+
+The lane's metadata error reports (``lane_engine_corrected`` and
+``lane_engine_uncorrectable``) came from the SECDED decode of the metadata
+RAM about 940 ps after the clock, and the engine sums them over the 39 lanes
+before its error report output. They now leave the lane registered, one
+cycle later than before.
+
+4.2 Size
+--------
+
+The 39 lanes hold about 96 % of the cells of the engine with its lanes
+(section 3.3). ``make synth-sources UNIT=dacl_update_lane NAME=lane
+PARAMS=LaneTiles=4`` attributes the generic cells of one lane, before
+logic mapping, to their source lines. Its 48,317 generic cells, 4,906 of
+them flops, fall into the groups in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Generic cells
+     - Share
+   * - Reference counts of both banks, their update by up to three
+       increments and three decrements a cycle, load and non-zero flags
+     - 9,998
+     - 20.7 %
+   * - First shadow value of each ID, the purge-order search and the
+       partial-purge bound (``upto_pair``)
+     - 11,236
+     - 23.3 %
+   * - Signatures and the compare of every signature with the next pair's
+     - 5,183
+     - 10.7 %
+   * - Remap tables, allocation and touched flags
+     - 3,008
+     - 6.2 %
+   * - Metadata RAM wrapper, SECDED and write-back selection
+     - 4,316
+     - 8.9 %
+   * - Walk, deferral and stay flags, vector sequence, ID pickers and
+       cells without a source line
+     - 14,576
+     - 30.2 %
+
+Almost all of this is repeated once per vector ID, because the lane
+decides one vector operation per maintenance slot and needs, in the cycle
+of each response, the free pool, the vacant IDs, the pending pairs and the
+signature matches of all 64 IDs. The ASAP7 library has no flop with an
+enable, so every one of the 4,906 flops also carries a multiplexer.
+
+Two changes do the same work with less logic. The count update adds one
+three-bit difference per ID instead of an increment and a decrement, and
+the non-zero flag of each count is formed once and shared by the reference
+and vacant masks. They reduce the generic cells, but logic mapping had
+already shared most of that logic, so the lane is not smaller after
+mapping. It has 50,352 cells against 50,019 in the earlier run of ``make
+synth-unit UNIT=dacl_update_lane NAME=lane PARAMS="LaneTiles=4"``, and 100
+more flops, which are the registered group leads of the next-pair search
+and the two registered error reports. A third change, one first-value
+compare per walked entry against the ID that the entry holds in place of
+one compare per ID, saved about 420 mapped cells in ``make synth-unit``
+runs on the sources before the resolver slice was merged. It put a 64-way
+selection of first values behind ``engine_lane_shadow_bank`` and left
+45.5 ps of slack into every ``first_value_q``, so it was taken out again.
+
+The rest stays in flops for the following reasons.
+
+* The counts change in the cycle of every rewrite, for up to six IDs at
+  once, and the free and vacant masks read all 128 counts every cycle. The
+  metadata RAM has one read and one write port and holds the counts only
+  between commands.
+* The signature compare of the next pair reads all 64 signatures at once,
+  so that the matches are ready within the look-ahead.
+* The first values are compared against the current pair's in the greedy
+  fill pass for every ID, and order the purge search.
+
+Moving the working set into the lane RAM would turn each of these
+all-ID decisions into a sequence of RAM reads, so a lane decision would take
+many cycles instead of one. The worst landing already takes 1,095 of the
+1,200 cycles allowed, so that was not tried.
+
+5 Run Time and Memory
+=====================
+
+``make synth`` has not been run as a whole on the current sources, because
+the machine was shared with other builds, so it has not been shown to
+finish within two hours and 20 GB. Its steps were run one at a time, and
+the wall times and peak resident memory of those finished are given in the
+following table (``/usr/bin/time``, load average between about 15 and 50
+on eight cores).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+   * - Glue netlist and instance parameters (first step of ``make synth``)
+     - 0:13
+     - 0.9 GB
+   * - ``make synth-full-dacl_update_engine``, with the lane inside it
+     - 29:44
+     - 1.8 GB
+   * - ``make synth-full-dacl_prio_slice``
+     - 9:34
+     - 0.7 GB
+
+6 Not Measured
 ==============
 
-The units in the following table have not been timed as a whole, so they
-have not been shown to meet 450 MHz. The lane of the update engine is the
-one part of them with a timing result.
+The units in the following table have no result on the current sources, so
+they have not been shown to meet 450 MHz there, and the whole design has no
+joined timing result.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Status
-   * - ``dacl_prio_resolve`` at 12 tiles
-     - Not finished. The first runs ran out of memory in the front end and
-       the latch pass (17.5 GB under ``make synth-unit``). The slot records,
-       their poison flags, the nodes of the minimum tree and the repair pick
-       are now generate blocks with one small process each, and each tile
-       selects the header's bank on whole vectors before its leaves. Before
-       that last change every leaf read its priority through a variable
-       index into the records of all tiles, which the front end turns into
-       a shift over all 86,016 priority bits, and the memory of the latch
-       pass grew by about 1 GB a minute. After it, ``make synth-unit
-       UNIT=dacl_prio_resolve`` with the parameters written by ``make
-       synth`` stayed below 3.6 GB through generic synthesis, which left
-       912,577 generic cells, 148,408 flops and 36 ``fakeregfile_64x64``
-       macros. Of the flops, 110,592 are the lookup copy (12 tiles of 512
-       records of 18 bits). Two such runs reached logic mapping (ABC), and
-       neither had finished it after 14 and more than 50 minutes, so the
-       resolver has no mapped cell count and no slack.
-   * - ``dacl_update_engine``
-     - Synthesized, not timed. ``make synth-unit UNIT=dacl_update_engine
-       PARAMS="NumTiles=12 TcamEntries=64"`` with ``SYN_UNITS=dacl_update_lane``,
-       which keeps the 39 lanes as black boxes, finishes with 85,146 cells
-       and 9,604 flops. Its timing run stops, because the timer needs a
-       layout view of the black-box lane. One earlier run, before the
-       command sequence was split into units, timed the engine netlist
-       together with the lane netlist and was stopped after an hour of
-       fanout buffering at 8 GB. The lane itself is timed below.
-   * - ``dacl_update_lane``
-     - Meets 450 MHz alone. ``make synth-unit UNIT=dacl_update_lane
-       NAME=lane PARAMS="LaneTiles=4"`` gives 50,019 cells, 4,806 flops and
-       two ``fakeregfile_128x64`` macros, with a worst slack of 28.5 ps on
-       ``vec_state_q`` to ``next_id_q`` (56 levels, the next-pair search by
-       lowest table entry). The run was made on the lane before its vector
-       sequence moved into ``dacl_update_lane_vector``, which moved the
-       logic unchanged.
-   * - ``dacl_top``, full size (``make synth``)
-     - Not timed as a whole, because the resolver netlist is missing and
-       the engine has not been timed with its lanes.
+   * - ``dacl_reset_sync``, ``dacl_ingress``, ``dacl_key_extract``,
+       ``dacl_port_range``, ``dacl_tile``, ``dacl_tcam``, ``dacl_prio_merge``,
+       ``dacl_action_format``, ``dacl_counters``, ``dacl_regs``,
+       ``dacl_cmd_queue``, ``dacl_epoch_ctrl``, ``dacl_scrubber``
+     - Not run on the current sources
+   * - ``dacl_top``, joined timing and totals
+     - Not run, because the unit models above are missing
