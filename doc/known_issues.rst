@@ -134,8 +134,9 @@ make target that measured it.
    * - Clock
      - 450 MHz on ASAP7
      - See ``doc/timing.rst``. On the current sources the update engine
-       with its 39 lanes (348.7 ps of slack) and the resolver slice
-       (809.0 ps) meet the clock alone before placement. The other units
+       with its 39 lanes (348.7 ps of slack), the resolver slice
+       (809.0 ps) and the resolver merge (401.2 ps) meet the clock alone
+       before placement. The other units
        and the joined design have not been timed on these sources
        (section 3).
 

@@ -118,9 +118,10 @@ The method leaves out the following, all of which the layout flow covers.
 ---------
 
 The units in the following table were synthesized and timed on the current
-sources by ``make synth-full-dacl_update_engine`` and ``make
-synth-full-dacl_prio_slice``, the steps of ``make synth`` that build these
-units with the parameters of the 12-tile top level. The first builds the
+sources by the ``make synth-full-UNIT`` steps of ``make synth``
+(``synth-full-dacl_update_engine``, ``synth-full-dacl_prio_slice`` and
+``synth-full-dacl_prio_merge``), which build each unit with the parameters
+of the 12-tile top level. The first builds the
 lane inside the engine with ``LaneTiles=4``. Each unit is timed alone with
 its own ports as the boundary, so a path from an input port to an output
 port has half the period. Cells and flops are counted as synthesized,
@@ -157,6 +158,12 @@ its own cells, with the 39 lanes timed through their model.
      - 3
      - 809.0
      - 874.9
+   * - ``dacl_prio_merge``
+     - 8,288
+     - 477
+     - 0
+     - 401.2
+     - 918.6
 
 The worst paths of these units are given in the following table.
 
@@ -177,6 +184,10 @@ The worst paths of these units are given in the following table.
      - ``tile_slice_bank_p11`` (input) to ``rebuild_dropped_q`` of the slot
        records, 21 levels
      - ``borrow_p12`` to ``level2_p13``, 34 levels
+   * - ``dacl_prio_merge``
+     - ``slice_merge_rd_word[144]`` (input) to ``resolve_engine_record_rsp``
+       (output), 16 levels
+     - ``read_slot_q`` to ``resolve_regs_err``, 27 levels
 
 Inside the engine, the worst path from one lane to another (a lane output
 through the engine to ``engine_lane_scrub_start`` of another lane) has
@@ -337,6 +348,9 @@ on eight cores).
    * - ``make synth-full-dacl_prio_slice``
      - 9:34
      - 0.7 GB
+   * - ``make synth-full-dacl_prio_merge``
+     - 1:09
+     - 0.4 GB
 
 6 Not Measured
 ==============
@@ -351,7 +365,7 @@ joined timing result.
    * - Unit
      - Status
    * - ``dacl_reset_sync``, ``dacl_ingress``, ``dacl_key_extract``,
-       ``dacl_port_range``, ``dacl_tile``, ``dacl_tcam``, ``dacl_prio_merge``,
+       ``dacl_port_range``, ``dacl_tile``, ``dacl_tcam``,
        ``dacl_action_format``, ``dacl_counters``, ``dacl_regs``,
        ``dacl_cmd_queue``, ``dacl_epoch_ctrl``, ``dacl_scrubber``
      - Not run on the current sources
