@@ -119,14 +119,13 @@ The method leaves out the following, all of which the layout flow covers.
 
 The units in the following table were synthesized and timed on the current
 sources by the ``make synth-full-UNIT`` steps of ``make synth``
-(``synth-full-dacl_update_engine``, ``synth-full-dacl_prio_slice`` and
-``synth-full-dacl_prio_merge``), which build each unit with the parameters
-of the 12-tile top level. The first builds the
-lane inside the engine with ``LaneTiles=4``. Each unit is timed alone with
+(``synth-full-`` followed by the unit name), which build each unit with
+the parameters of the 12-tile top level. The engine step builds
+the lane inside the engine with ``LaneTiles=4``. Each unit is timed alone with
 its own ports as the boundary, so a path from an input port to an output
 port has half the period. Cells and flops are counted as synthesized,
-before fanout buffering. The macros are ``fakeregfile_128x64`` in the lane
-and ``fakeregfile_64x64`` in the resolver slice. The slack is the worst
+before fanout buffering. The macros are the ``fakeram7`` and ``fakeregfile``
+instances. The slack is the worst
 setup slack after fanout buffering, and the internal slack that of the
 worst path which starts and ends inside the unit. The engine figures count
 its own cells, with the 39 lanes timed through their model.
@@ -164,6 +163,36 @@ its own cells, with the 39 lanes timed through their model.
      - 0
      - 401.2
      - 918.6
+   * - ``dacl_action_format``
+     - 5,375
+     - 593
+     - 4
+     - 825.1
+     - 1,122.6
+   * - ``dacl_ingress``
+     - 4,173
+     - 1,252
+     - 0
+     - 675.3
+     - 1,572.1
+   * - ``dacl_scrubber``
+     - 4,917
+     - 218
+     - 0
+     - -463.1
+     - -28.0
+   * - ``dacl_epoch_ctrl``
+     - 144
+     - 27
+     - 0
+     - 1,024.5
+     - 1,726.9
+   * - ``dacl_reset_sync``
+     - 5
+     - 2
+     - 0
+     - 1,553.3
+     - 2,092.8
 
 The worst paths of these units are given in the following table.
 
@@ -188,6 +217,24 @@ The worst paths of these units are given in the following table.
      - ``slice_merge_rd_word[144]`` (input) to ``resolve_engine_record_rsp``
        (output), 16 levels
      - ``read_slot_q`` to ``resolve_regs_err``, 27 levels
+   * - ``dacl_action_format``
+     - ``pipe_en`` (input) to ``action_regs_inject_done`` (output), 7 levels
+     - ``default_q`` to ``default_q``, 21 levels
+   * - ``dacl_ingress``
+     - ``regs_ingress_scrub_guard[10]`` (input) to ``s_axis_hdr_tready``
+       (output), 9 levels
+     - ``guard_count_q`` to ``ingress_extract_beat_p0``, 14 levels
+   * - ``dacl_scrubber``
+     - ``tile_scrub_rsp[33]`` (input) to ``scrub_regs_corrected``, 54 levels
+     - ``tile_done_q`` to ``scrub_regs_corrected``, 55 levels
+   * - ``dacl_epoch_ctrl``
+     - ``ingress_epoch_flip_done`` (input) to ``epoch_engine_commit_done``
+       (output), 2 levels
+     - ``epoch_engine_commit_epoch`` to itself, 8 levels
+
+The scrubber misses the clock, both from its tile response input and
+inside the unit, on the sum of the corrected counts into
+``scrub_regs_corrected``. The scrubber is not part of this change.
 
 Inside the engine, the worst path from one lane to another (a lane output
 through the engine to ``engine_lane_scrub_start`` of another lane) has
@@ -351,6 +398,10 @@ on eight cores).
    * - ``make synth-full-dacl_prio_merge``
      - 1:09
      - 0.4 GB
+   * - ``make synth-full-`` of ``dacl_action_format``, ``dacl_ingress``,
+       ``dacl_scrubber``, ``dacl_epoch_ctrl`` and ``dacl_reset_sync``
+     - 0:20 or less each
+     - 0.3 GB or less each
 
 6 Not Measured
 ==============
@@ -364,10 +415,8 @@ joined timing result.
 
    * - Unit
      - Status
-   * - ``dacl_reset_sync``, ``dacl_ingress``, ``dacl_key_extract``,
-       ``dacl_port_range``, ``dacl_tile``, ``dacl_tcam``,
-       ``dacl_action_format``, ``dacl_counters``, ``dacl_regs``,
-       ``dacl_cmd_queue``, ``dacl_epoch_ctrl``, ``dacl_scrubber``
+   * - ``dacl_key_extract``, ``dacl_port_range``, ``dacl_tile``,
+       ``dacl_tcam``, ``dacl_counters``, ``dacl_regs``, ``dacl_cmd_queue``
      - Not run on the current sources
    * - ``dacl_top``, joined timing and totals
      - Not run, because the unit models above are missing
