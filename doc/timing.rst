@@ -157,6 +157,12 @@ its own cells, with the 39 lanes timed through their model.
      - 3
      - 809.0
      - 874.9
+   * - ``dacl_tile``
+     - 133,958
+     - 14,440
+     - 52
+     - 344.8
+     - 372.7
    * - ``dacl_prio_merge``
      - 8,288
      - 477
@@ -213,6 +219,10 @@ The worst paths of these units are given in the following table.
      - ``tile_slice_bank_p11`` (input) to ``rebuild_dropped_q`` of the slot
        records, 21 levels
      - ``borrow_p12`` to ``level2_p13``, 34 levels
+   * - ``dacl_tile``
+     - ``pipe_en`` (input) to ``tile_regs_err``, 32 levels
+     - ``repair_scrub_q`` of chunk table 0 to ``scrub_single_q`` of the
+       report, 41 levels
    * - ``dacl_prio_merge``
      - ``slice_merge_rd_word[144]`` (input) to ``resolve_engine_record_rsp``
        (output), 16 levels
@@ -395,6 +405,9 @@ on eight cores).
    * - ``make synth-full-dacl_prio_slice``
      - 9:34
      - 0.7 GB
+   * - ``make synth-full-dacl_tile``
+     - 7:26
+     - 0.8 GB
    * - ``make synth-full-dacl_prio_merge``
      - 1:09
      - 0.4 GB
@@ -415,8 +428,8 @@ joined timing result.
 
    * - Unit
      - Status
-   * - ``dacl_key_extract``, ``dacl_port_range``, ``dacl_tile``,
-       ``dacl_tcam``, ``dacl_counters``, ``dacl_regs``, ``dacl_cmd_queue``
+   * - ``dacl_key_extract``, ``dacl_port_range``, ``dacl_tcam``,
+       ``dacl_counters``, ``dacl_regs``, ``dacl_cmd_queue``
      - Not run on the current sources
    * - ``dacl_top``, joined timing and totals
      - Not run, because the unit models above are missing
