@@ -97,10 +97,10 @@ make target that measured it.
      - See ``doc/timing.rst``. On the current sources the update engine
        with its 39 lanes (348.7 ps of slack), the resolver slice
        (809.0 ps), the resolver merge (401.2 ps), the tile and five small
-       units meet the clock alone before placement. The scrubber misses it
-       by 463.1 ps on the sum of the corrected counts (``make
-       synth-full-dacl_scrubber``). The other units and the joined design
-       have not been timed on these sources (section 3).
+       units meet the clock alone before placement, and so does the
+       scrubber (835.8 ps, ``make synth-unit UNIT=dacl_scrubber``) since
+       its count sum was split over two cycles. The other units and the
+       joined design have not been timed on these sources (section 3).
 
 3 Features Not Yet Built
 ========================

@@ -182,11 +182,11 @@ its own cells, with the 39 lanes timed through their model.
      - 675.3
      - 1,572.1
    * - ``dacl_scrubber``
-     - 4,917
-     - 218
+     - 2,926
+     - 295
      - 0
-     - -463.1
-     - -28.0
+     - 835.8
+     - 1,350.1
    * - ``dacl_epoch_ctrl``
      - 144
      - 27
@@ -235,16 +235,19 @@ The worst paths of these units are given in the following table.
        (output), 9 levels
      - ``guard_count_q`` to ``ingress_extract_beat_p0``, 14 levels
    * - ``dacl_scrubber``
-     - ``tile_scrub_rsp[33]`` (input) to ``scrub_regs_corrected``, 54 levels
-     - ``tile_done_q`` to ``scrub_regs_corrected``, 55 levels
+     - ``regs_scrub_interval[0]`` (input) to a walk wait counter, 21 levels
+     - ``request_q`` of the tile walk to its wait counter, 24 levels
    * - ``dacl_epoch_ctrl``
      - ``ingress_epoch_flip_done`` (input) to ``epoch_engine_commit_done``
        (output), 2 levels
      - ``epoch_engine_commit_epoch`` to itself, 8 levels
 
-The scrubber misses the clock, both from its tile response input and
-inside the unit, on the sum of the corrected counts into
-``scrub_regs_corrected``. The scrubber is not part of this change.
+The scrubber missed the clock by 463.1 ps on the sum of the corrected
+counts of every tile into ``scrub_regs_corrected`` (54 levels), after the
+tile counts were widened. It now sums the counts in groups of four and then
+the groups, each in a cycle of its own. Its figures above are from ``make
+synth-unit UNIT=dacl_scrubber PARAMS="NumTiles=12 TcamEntries=64
+ScrubCountW=12"`` on that change.
 
 Inside the engine, the worst path from one lane to another (a lane output
 through the engine to ``engine_lane_scrub_start`` of another lane) has
