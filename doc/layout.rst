@@ -211,9 +211,10 @@ from that run. The two macros of the unit are
 ``fakeram7_2048x39``. Its hold slack at BC (3.3 ps) is the smallest margin
 of any unit.
 
-The scrubber RTL was being changed on other branches, so it was laid out
-from an export of the main branch (``PNR_SOURCE``) rather than from the
-sources beside this document. Its ``ScrubCountW`` is the value the top
+The scrubber was laid out from an export of an earlier state of the
+sources (``PNR_SOURCE``), before its count sum was split over two cycles,
+so its figures are those of the single-cycle sum at 3 tiles. The split
+version has not been laid out. Its ``ScrubCountW`` is the value the top
 level passes.
 
 The routed cell count of the ingress unit is about twice the synthesized
