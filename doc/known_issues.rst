@@ -131,12 +131,15 @@ built only in part.
        full block has not been laid out. Extraction uses one RC corner for
        both timing corners.
    * - CI duration
-     - Not within 100 minutes on 2 cores or 40 minutes on 8 cores. The last
-       clean run took 57 minutes and 24,558 s of CPU time on 8 cores. With
-       the lane twins sharing the engine build and the engine mutant rows
-       reduced to one case each, the estimate is about 21,700 s, so at
-       least 181 minutes on 2 cores (section 7.5 of the test plan). The
-       builds are the largest part.
+     - The 2-core limit (100 minutes) has not been measured and is probably
+       missed. One run of ``bash .ci/run`` on a clean clone with ``CI=true``
+       and an empty home folder, on the 8-core machine while up to six other
+       jobs shared it, passed lint, elaboration, proofs and mutants and took
+       3,280 s (55 minutes) and 12,409 s of CPU time in all (section 7.5 of
+       the test plan). Half of that CPU time alone is 103 minutes, so a
+       2-core machine needs at least that. The 8-core figure of that run is
+       past 40 minutes, but the machine was shared, and the tests ran in
+       the idle scheduling class beside the other jobs.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four

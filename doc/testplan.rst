@@ -982,6 +982,61 @@ instances each configuration once, or one build folder for identical builds,
 would save those builds. These changes are in the test files and were not
 made.
 
+7.6 Measured CI Run
+-------------------
+
+``bash .ci/run`` was run once on a clean clone with ``CI=true`` and an
+empty home folder, with every change of sections 7.1 to 7.5 and the
+top-level harness of section 1 in place. It ran on the 8-core machine while
+up to six other jobs (a synthesis, a layout and further simulations) used
+it, so the tests, which run in the idle class, took only the CPU time those
+jobs left. The figures that ``.ci/run`` printed are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Start (s)
+     - Wall time (s)
+     - CPU time (s)
+   * - ``make formal``
+     - 7
+     - 124
+     - 309
+   * - ``make coverage``
+     - 7
+     - 2,873
+     - 9,946
+   * - ``make lint``
+     - 131
+     - 215
+     - 367
+   * - ``make elab``
+     - 346
+     - 60
+     - 60
+   * - ``make mutants``
+     - 2,880
+     - 400
+     - 1,727
+   * - Whole run
+     - 0
+     - 3,280
+     - 12,409
+
+The coverage stage ran 239 tests, of which two failed: one on a fault of the
+design that is now listed and marked (``ChunkBothCopiesTest``), and one on a
+rounding fault of the testbench's clock wait, since mended. The mutant stage
+killed 28 rows and left the two waived rows. The CPU time is about half that
+of the run before these changes. The estimates of section 7.5 did not
+include the top-level harness, which took most of the rest.
+
+The run took 55 minutes, past the 8-core limit of 40 minutes, but on a
+shared machine. A 2-core run has not been made. Half of the CPU time alone
+is 103 minutes, past the 2-core limit of 100 minutes, before any time that
+one core waits for the other.
+
 8 Purge, Budget and Counter-Read Tests
 ======================================
 

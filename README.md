@@ -120,7 +120,9 @@ and the update engine is timed with a timing model of its lane. The gate-level
 check of the synthesized netlist (`make gate`) is not built. The open items
 are listed in `doc/known_issues.rst`.
 
-CI (`bash .ci/run`) runs its stages side by side. On a clean clone on an
-8-core, 24 GB machine its coverage stage alone took 81 minutes while other
-simulations shared the machine, which is far past the aim of half an hour.
-Section 7.5 of `doc/testplan.rst` gives the stage times.
+CI (`bash .ci/run`) starts the proofs first and runs the tests beside them
+in the idle scheduling class, so that no proof runs out of its time limit.
+One run on a clean clone on an 8-core, 24 GB machine that other jobs
+shared took 55 minutes and 12,409 s of CPU time, which is past the limits of
+40 minutes on 8 cores and, by its CPU time alone, 100 minutes on 2 cores.
+Section 7.6 of `doc/testplan.rst` gives the stage times.
