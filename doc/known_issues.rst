@@ -87,11 +87,11 @@ make target that measured it.
    * - RTL line coverage
      - At least 90 % of the lines of ``rtl/``, less the files excluded in
        ``dv/coverage/exclusions.txt``
-     - 96.78 % (1,652 of 1,707 lines with points), from the tests of ``make
+     - 96.96 % (1,754 of 1,809 lines with points), from the tests of ``make
        coverage`` (``doc/testplan.rst``, section 5.4)
    * - RTL branch coverage
      - At least 90 % of the branches of ``rtl/``, less the same files
-     - 95.67 % (1,349 of 1,410), from the same run
+     - 95.82 % (1,422 of 1,484), from the same run
    * - Clock
      - 450 MHz on ASAP7
      - See ``doc/timing.rst``. On the current sources the update engine

@@ -465,12 +465,11 @@ design file is excluded.
 ---------------------
 
 The figures of the following table come from the tests of ``make
-coverage`` in one run of ``bash .ci/run`` on a clean clone (232 passed, one
-expected failure that has passed since), reported by
-``dv/coverage/report.py`` on the data of that run after the merge of
-section 5.2 replaced an lcov merge that refused the points of different
-builds. Verilator gives points only to procedural code, so a continuous
-assignment has no line of its own in these figures.
+coverage`` in the run of ``bash .ci/run`` of section 7.6 (239 tests, of
+which 237 passed), reported by ``dv/coverage/report.py``. A test that fails
+writes no coverage data, so the two failing tests add nothing to them.
+Verilator gives points only to procedural code, so a continuous assignment
+has no line of its own in these figures.
 
 .. list-table::
    :header-rows: 1
@@ -479,33 +478,20 @@ assignment has no line of its own in these figures.
      - Measured
      - Target
    * - RTL lines
-     - 96.78 % (1,652 of 1,707)
+     - 96.96 % (1,754 of 1,809)
      - 90 %
    * - RTL branches
-     - 95.67 % (1,349 of 1,410)
+     - 95.82 % (1,422 of 1,484)
      - 90 %
    * - Cover-point bins
-     - 82 of 183, from 85 top-level simulations
+     - Every one of the 102 bins not marked unreachable, from 103 top-level
+       simulations (107 of the 209 bins are marked unreachable in section
+       5.1)
      - Every bin not marked unreachable in section 5.1
 
-The lowest files are the SECDED encoder and decoder (33 % and 40 % of their
-lines), the two RAM wrappers (53 % of their lines and 56 % of their
-branches, because simulation takes the behavioural memory and never the
-macro arrangements) and the scrubber (78 % of its lines and 67 % of its
-branches). The low SECDED figures have not been explained.
-
-The cover-point figure was taken before the restore boundary command and
-the ``OUT_OF_ORDER`` status were added, which raised the bins to 209, of
-which 107 are marked unreachable. It has not been measured again with
-``make coverage``. Merged with the databases of ``HeaderKindsTest``,
-``MalformedEveryOpcodeTest`` and the lane metadata tests of section 9.5,
-run at 3 tiles on the current design, every header, profile and commit bin
-is hit. ``CommandStatusesTest`` is written to hit the refusal statuses of
-the tile, TCAM and boundary commands at the top level. The bins of the restore boundary command (``DONE``,
-``BOUNDARY_PRESENT``, ``OUT_OF_ORDER``) and the commit refused for its
-image are hit only by tests that fail on the current design (section 1 of
-``doc/known_issues.rst``), and a failing test writes no database, so
-``make coverage`` fails on those bins until the fixes are built.
+The lowest files are the SECDED encoder and decoder, the two RAM wrappers
+(simulation takes the behavioural memory and never the macro arrangements)
+and the scrubber. The low SECDED figures have not been explained.
 
 The instrumentation was timed on ``test_ingress.py`` with the compiler
 cache turned off. The build took 36.4 s of CPU time against 35.7 s for a
