@@ -281,8 +281,10 @@ unit designers and are not covered by a failing test.
      - Verilator gives coverage points only to procedural code, so
        continuous assignments are not in the line figures. lcov's
        consistency check is off, because Verilator can count a line as run
-       with none of its branches taken. 101 of the 183 cover-point bins were
-       not hit, and none has been marked as unreachable.
+       with none of its branches taken. 107 of the 209 cover-point bins are
+       marked unreachable, each with its reason, and the report fails on a
+       missed bin that is not marked. A bin hit only by a failing test is
+       missed, because a failing test writes no coverage data.
    * - Result backpressure pattern
      - The top-level harness draws the result ``tready`` from an xorshift32
        generator seeded with the CRC-32 of ``result_backpressure:`` and the
