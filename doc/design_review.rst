@@ -315,12 +315,13 @@ repository.
 2 Covering Tests Not Passing
 ============================
 
-Every test named in section 1 is defined in the test lists of
-``dv/tests``, except ``upset_in_selection_cycle`` and
-``rebuild_under_matching_traffic``, which are written with the per-tile
-resolver slice and not yet merged. The named tests that fail on the
-current design are listed in the following table. They are marked as
-expected failures and described in section 1 of ``doc/known_issues.rst``.
+Every test named in section 1 is defined in the test lists of ``dv/tests``.
+The tests of ``make test`` among them were run by the CI run of section 7.6
+of ``doc/testplan.rst``, and the top-level error, recovery and update tests
+again on the final sources, and every one passed except the test of the
+following table, which is marked as an expected failure and described in
+section 1 of ``doc/known_issues.rst``. Named tests that only ``make
+test-full`` runs were not run.
 
 .. list-table::
    :header-rows: 1
@@ -331,24 +332,6 @@ expected failures and described in section 1 of ``doc/known_issues.rst``.
      - Cause
    * - R-2
      - ``ChunkBothCopiesTest``
-     - ``ERR_INJECT.BOTH_COPIES`` not yet built
-   * - R-24
-     - ``MasterRebuildMatchingTest``
-     - Master rebuild through a maintenance slot not yet built
-   * - R-25
-     - ``TcamContentRecoveryTest``, ``TcamBankBitsRecoveryTest``
-     - Recovery of poisoned TCAM records not yet built
-   * - R-26
-     - ``BoundaryShadowRestoreTest``, ``BoundaryActiveRestoreTest``,
-       ``ProfileRestoreTest``
-     - Restore from the other bank and the boundary injection at the resync
-       not yet built
-   * - R-27
-     - ``BoundaryMarkedRepairTest``, ``BoundaryDoubleTest``
-     - Known-uncorrectable marks and the restore boundary command not yet
-       built
-
-The other named tests were not run for this table. Whether each of them
-passes on the current design is taken from the last full run of ``make
-coverage``, which had not ended when the table was written, so it is not
-stated here.
+     - The chunk-table resync copies a half that is bad in both copies into
+       the shadow half with fresh check bits, so the next insert over it is
+       not refused
