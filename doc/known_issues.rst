@@ -94,13 +94,13 @@ make target that measured it.
      - 95.82 % (1,422 of 1,484), from the same run
    * - Clock
      - 450 MHz on ASAP7
-     - See ``doc/timing.rst``. On the current sources the update engine
-       with its 39 lanes (348.7 ps of slack), the resolver slice
-       (809.0 ps), the resolver merge (401.2 ps), the tile and five small
-       units meet the clock alone before placement, and so does the
-       scrubber (835.8 ps, ``make synth-unit UNIT=dacl_scrubber``) since
-       its count sum was split over two cycles. The other units and the
-       joined design have not been timed on these sources (section 3).
+     - Missed before placement by the design timed as one (``make synth``,
+       ``doc/timing.rst`` section 3.2): -260.2 ps worst, -1,600.6 ps in all,
+       on the paths from the update engine through a tile to the engine's
+       ``tile_engine_vec_take`` inputs, which are answered in the same cycle
+       as the request and registered on neither side. Every unit meets the
+       clock alone, the narrowest the port range encoder (278.3 ps) and the
+       update engine (315.3 ps).
 
 3 Features Not Yet Built
 ========================
@@ -115,11 +115,11 @@ built only in part.
    * - Feature
      - State
    * - Full-design synthesis
-     - ``make synth`` has not been run as a whole on the current sources,
-       so it has not been shown to finish within two hours and 20 GB, and
-       the whole design has no joined timing result or cell total. The
-       joined timing from unit models (``doc/timing.rst``, section 2) has
-       been run one level down, for the engine with its lanes.
+     - ``make synth`` finished in 32 minutes and 2.07 GB with two jobs on a
+       shared machine (``doc/timing.rst``, section 5), but its joined
+       timing misses the clock (section 2 of this list). The joined timing
+       uses unit timing models, and what they leave out is stated in
+       ``doc/timing.rst`` section 2.
    * - Gate-level check
      - ``make gate`` does not exist yet. No synthesized netlist has been
        simulated.

@@ -264,20 +264,176 @@ section 6.
 3.2 Worst Paths of the Whole Design
 -----------------------------------
 
-The whole design has not been timed as one on the current sources, because
-the models of the units in section 6 are missing. ``make synth`` reads the
-glue netlist with a model of every unit and fails when one is missing, so a
-partial run gives no figure.
+One run of ``make synth`` on the current sources (``make synth
+SYNTH_JOBS=2``, section 5) synthesized every unit and timed the glue of
+``dacl_top`` with the timing model of every unit. The whole design misses
+the clock on paths between units: the worst slack is -260.2 ps, and the
+total negative slack -1,600.6 ps. Every failing path ends at a
+``tile_engine_vec_take`` input of the update engine, starts in the engine,
+and runs through one tile model and the glue (one cell level outside the
+units). The ten worst end at ten of the twelve bits, from -260.2 ps
+(bit 4) to -51.9 ps (bit 10). The vector take of a tile is therefore an
+answer in the same cycle to the engine's vector request, which is
+registered on neither side, so the path is the engine's output delay, the
+tile's request-to-take arc and the engine's input setup in one period. It
+is listed in ``doc/known_issues.rst`` and has not been fixed. Every unit
+meets the clock alone (section 3.1 and the table below).
 
 3.3 Totals
 ----------
 
-The engine with its lanes comes to 86,608 + 39 x 50,352 = 2,050,336 cells
-and 9,663 + 39 x 4,906 = 200,997 flops, with 78 ``fakeregfile_128x64``
-macros. Its area as synthesized is 10,739.1 um\ :sup:`2` of its own cells
-and 39 x 6,808.5 um\ :sup:`2` of lanes, 276,270.2 um\ :sup:`2` in all
-(``make synth-full-dacl_update_engine``). The total of the whole design is
-not measured.
+The figures of every unit from that run are given in the following table.
+Cells, flops and macros are per instance, and the unit cells and area are
+for every instance of the unit together. The engine's own figures exclude
+its 39 lanes, which have a row of their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Flops
+     - Macros
+     - Slack (ps)
+     - Internal slack (ps)
+     - Area (um\ :sup:`2`)
+   * - ``dacl_reset_sync``
+     - 1
+     - 5
+     - 2
+     - 0
+     - 1,553.3
+     - 2,092.8
+     - 0.9
+   * - ``dacl_ingress``
+     - 1
+     - 4,173
+     - 1,252
+     - 0
+     - 675.3
+     - 1,572.1
+     - 712.3
+   * - ``dacl_key_extract``
+     - 1
+     - 12,328
+     - 2,545
+     - 0
+     - 799.9
+     - 1,363.1
+     - 1,854.3
+   * - ``dacl_port_range``
+     - 1
+     - 201,137
+     - 13,557
+     - 0
+     - 278.3
+     - 739.9
+     - 24,153.5
+   * - ``dacl_tile``
+     - 12
+     - 133,958
+     - 14,440
+     - 52
+     - 344.8
+     - 372.7
+     - 45,378.8
+   * - ``dacl_tcam``
+     - 1
+     - 341,641
+     - 45,420
+     - 0
+     - 770.9
+     - 1,155.9
+     - 48,613.1
+   * - ``dacl_prio_slice``
+     - 12
+     - 117,103
+     - 12,353
+     - 3
+     - 809.0
+     - 874.9
+     - 15,535.9
+   * - ``dacl_prio_merge``
+     - 1
+     - 8,288
+     - 477
+     - 0
+     - 401.2
+     - 918.6
+     - 906.5
+   * - ``dacl_action_format``
+     - 1
+     - 5,375
+     - 593
+     - 4
+     - 825.1
+     - 1,122.6
+     - 14,120.5
+   * - ``dacl_counters``
+     - 1
+     - 17,565
+     - 1,352
+     - 75
+     - 931.8
+     - 963.8
+     - 22,630.6
+   * - ``dacl_regs``
+     - 1
+     - 11,793
+     - 1,795
+     - 0
+     - 849.4
+     - 849.4
+     - 1,607.1
+   * - ``dacl_cmd_queue``
+     - 1
+     - 40,845
+     - 4,355
+     - 23
+     - 817.9
+     - 1,005.6
+     - 10,691.8
+   * - ``dacl_update_engine``, without its lanes
+     - 1
+     - 86,447
+     - 9,663
+     - 0
+     - 315.3
+     - 530.7
+     - 10,749.6
+   * - ``dacl_update_lane``
+     - 39
+     - 49,775
+     - 4,906
+     - 2
+     - 368.2
+     - 582.9
+     - 6,749.9
+   * - ``dacl_epoch_ctrl``
+     - 1
+     - 144
+     - 27
+     - 0
+     - 1,024.5
+     - 1,726.9
+     - 21.1
+   * - ``dacl_scrubber``
+     - 1
+     - 2,926
+     - 295
+     - 0
+     - 835.8
+     - 1,350.1
+     - 389.2
+
+The whole design comes to 5,686,632 cells, 594,183 flops and 840 macros,
+1,130,673.0 um\ :sup:`2` as synthesized. The twelve tiles hold 1,607,496
+cells, the twelve resolver slices 1,405,236, and the engine with its lanes
+2,027,672, of which the lanes are 1,941,225. The port range encoder grew from
+152,854 cells with the written flags, marks and restore port of its
+boundary lists. The area of a macro counts only in the unit that instances
+it.
 
 4 Update Lane
 =============
@@ -386,12 +542,13 @@ many cycles instead of one. The worst landing already takes 1,095 of the
 5 Run Time and Memory
 =====================
 
-``make synth`` has not been run as a whole on the current sources, because
-the machine was shared with other builds, so it has not been shown to
-finish within two hours and 20 GB. Its steps were run one at a time, and
-the wall times and peak resident memory of those finished are given in the
-following table (``/usr/bin/time``, load average between about 15 and 50
-on eight cores).
+``make synth SYNTH_JOBS=2`` on a clone of the current sources finished
+every unit and the joined timing in 32:36 of wall time with a peak resident
+memory of 2.07 GB (``/usr/bin/time -v``), at the lowest priority on the
+8-core machine while CI and other simulations ran beside it. It exits
+non-zero because the joined design misses the clock (section 3.2). The
+steps were also run one at a time before, at a load average between about
+15 and 50, with the wall times and peak memory of the following table.
 
 .. list-table::
    :header-rows: 1
@@ -422,17 +579,6 @@ on eight cores).
 6 Not Measured
 ==============
 
-The units in the following table have no result on the current sources, so
-they have not been shown to meet 450 MHz there, and the whole design has no
-joined timing result.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Status
-   * - ``dacl_key_extract``, ``dacl_port_range``, ``dacl_tcam``,
-       ``dacl_counters``, ``dacl_regs``, ``dacl_cmd_queue``
-     - Not run on the current sources
-   * - ``dacl_top``, joined timing and totals
-     - Not run, because the unit models above are missing
+Every unit and the whole design were synthesized and timed before
+placement. The gate-level check of the synthesized netlist (``make gate``)
+is not built.
