@@ -31,7 +31,7 @@ COVERAGE_DIR := $(BUILD_DIR)/coverage
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 .PHONY: all lint test test-full coverage elab formal mutants synth synth-unit synth-sources \
-        pnr pnr-unit clean
+        gate gate-sim gate-reset gate-top pnr pnr-unit clean
 
 all: lint test elab
 
@@ -173,6 +173,54 @@ synth-sources:
 	python3 syn/cell_sources.py $(SYN_DIR)/$(NAME)-sources/generic.json \
 	  > $(SYN_DIR)/$(NAME)-sources/sources.txt
 	@cat $(SYN_DIR)/$(NAME)-sources/sources.txt
+
+# ============================================================================
+# Gate-level check
+# ============================================================================
+
+GATE_PARAMS  ?= NumTiles=1 TcamEntries=16
+GATE_DIR     := $(BUILD_DIR)/gate
+GATE_NETLIST := $(GATE_DIR)/dacl_top_gate.v
+GATE_PKG     := $(GATE_DIR)/dacl_gate_pkg.sv
+GATE_UNITS   := $(FULL_UNITS) $(SUB_UNITS_dacl_update_engine)
+
+# The netlist comes from make synth at the small size. Its timing result
+# does not stop the check, because make synth judges the timing, but a unit
+# that leaves no netlist does, since the old netlists are removed first.
+gate:
+	rm -rf $(GATE_DIR)/synth
+	@mkdir -p $(GATE_DIR)
+	@$(MAKE) --no-print-directory synth BUILD_DIR=$(GATE_DIR) FULL_PARAMS="$(GATE_PARAMS)" \
+	  > $(GATE_DIR)/synth.log 2>&1; \
+	  echo "make synth at $(GATE_PARAMS) exited with $$?, log in $(GATE_DIR)/synth.log"
+	@$(MAKE) --no-print-directory gate-sim
+
+# Reset from X, then the five-rule test, both in Icarus. The second runs
+# also when the first fails, and either fails the target.
+gate-sim:
+	@mkdir -p $(GATE_DIR)
+	set -o pipefail; python3 syn/gate_netlist.py --synth $(GATE_DIR)/synth --units $(GATE_UNITS) \
+	  $(addprefix --param ,$(GATE_PARAMS)) --work $(GATE_DIR)/cells --out $(GATE_NETLIST) \
+	  --pkg $(GATE_PKG) --jobs $(SYNTH_JOBS) | tee $(GATE_DIR)/netlist.txt
+	@$(MAKE) --no-print-directory -k gate-reset gate-top
+
+gate-reset:
+	iverilog -g2012 -s dacl_gate_reset_tb -o $(GATE_DIR)/reset.vvp rtl/asap7/*.sv $(GATE_PKG) \
+	  $(GATE_NETLIST) dv/gate/dacl_gate_reset_tb.sv > $(GATE_DIR)/iverilog.log 2>&1 \
+	  || { tail -n 20 $(GATE_DIR)/iverilog.log; exit 1; }
+	@/usr/bin/time -v -o $(GATE_DIR)/reset.time vvp -n $(GATE_DIR)/reset.vvp \
+	  > $(GATE_DIR)/reset.log 2>&1; status=$$?; \
+	  tail -n 25 $(GATE_DIR)/reset.log; \
+	  grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/reset.time; \
+	  test $$status -eq 0 && grep -q '^PASS gate reset check' $(GATE_DIR)/reset.log
+
+gate-top:
+	DACL_BUILD=$(abspath $(BUILD_DIR)) \
+	  DACL_GATE_NETLIST=$(abspath $(GATE_NETLIST)) DACL_GATE_PKG=$(abspath $(GATE_PKG)) \
+	  DACL_GATE_TILES=$(patsubst NumTiles=%,%,$(filter NumTiles=%,$(GATE_PARAMS))) \
+	  DACL_GATE_TCAM_ENTRIES=$(patsubst TcamEntries=%,%,$(filter TcamEntries=%,$(GATE_PARAMS))) \
+	  /usr/bin/time -v -o $(GATE_DIR)/five_rule.time $(PYTEST) -q -rxX dv/gate/test_gate_top.py; \
+	  status=$$?; grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/five_rule.time; exit $$status
 
 # ============================================================================
 # Layout of each unit at both corners
