@@ -259,7 +259,7 @@ the lanes to ``engine_regs_err``.
 The unit figures of the earlier ``make synth`` run of the other units no
 longer apply, because those units have changed since, and they are not
 repeated here. The units not measured on the current sources are listed in
-section 6.
+section 7.
 
 3.2 Worst Paths of the Whole Design
 -----------------------------------
@@ -576,9 +576,207 @@ steps were also run one at a time before, at a load average between about
      - 0:20 or less each
      - 0.3 GB or less each
 
-6 Not Measured
+6 Gate-Level Check
+==================
+
+``make gate`` simulates the synthesized netlist of the smallest top level,
+``NumTiles=1`` and ``TcamEntries=16`` (``GATE_PARAMS``), in Icarus Verilog
+13. It runs ``make synth`` with ``FULL_PARAMS`` set to that configuration,
+joins the glue and unit netlists with ``syn/gate_netlist.py``, and then
+runs a reset check from X and the five-rule test on the joined netlist.
+The target fails when either simulation fails, and also when a unit has
+left no netlist. The timing result of ``make synth`` is printed but does
+not fail ``make gate``, because ``make synth`` is the timing check.
+
+6.1 Configuration
+-----------------
+
+Every unit of this netlist is the same module as at full size, synthesized
+by the same script. Only the instance counts and the widths that follow
+``NumTiles`` and ``TcamEntries`` change. The top level has one tile and one
+resolver slice in place of twelve, 16 TCAM entries in place of 64, and the
+13 update lanes of gang position 0, each serving one tile
+(``LaneTiles=1``), in place of 39 lanes serving four tiles each. The port
+range encoder, key extractor, ingress, command queue, epoch control and
+reset synchronizer have no size parameter. Sixteen entries is
+the configuration of ``FiveRuleTest`` in ``make test``, so the netlist runs
+that test as it stands. The smallest accepted value, one entry, would save
+most of the 91,747 TCAM cells, which is 7 % of the netlist.
+
+The joined netlist holds 1,302,640 cells, 132,292 of them flops, and 119
+macros. The cells per instance are given in the following table, as
+counted by ``syn/gate_netlist.py`` on the synthesized netlists before cell
+mapping. Macros are not counted as cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+   * - ``dacl_update_lane``
+     - 13
+     - 49,875
+   * - ``dacl_update_engine``, without its lanes
+     - 1
+     - 23,778
+   * - ``dacl_port_range``
+     - 1
+     - 201,137
+   * - ``dacl_tile``
+     - 1
+     - 133,906
+   * - ``dacl_prio_slice``
+     - 1
+     - 117,100
+   * - ``dacl_tcam``
+     - 1
+     - 91,747
+   * - ``dacl_cmd_queue``
+     - 1
+     - 40,822
+   * - ``dacl_key_extract``
+     - 1
+     - 12,328
+   * - ``dacl_regs``
+     - 1
+     - 9,975
+   * - ``dacl_counters``
+     - 1
+     - 9,509
+   * - ``dacl_action_format``
+     - 1
+     - 5,408
+   * - ``dacl_ingress``
+     - 1
+     - 4,173
+   * - ``dacl_prio_merge``
+     - 1
+     - 2,502
+   * - ``dacl_scrubber``
+     - 1
+     - 1,727
+   * - ``dacl_epoch_ctrl``
+     - 1
+     - 144
+   * - ``dacl_reset_sync``
+     - 1
+     - 5
+   * - Glue of ``dacl_top``
+     - 1
+     - 4
+
+6.2 Simulation Netlist
+----------------------
+
+``syn/gate_netlist.py`` reads each netlist with Yosys together with the
+ASAP7 RVT Liberty files that synthesis mapped to, and inlines every cell as
+the logic of its Liberty function. Each unit stays a module, so the 13
+lanes share one module. The macros stay instances and are simulated by the
+behavioural models in ``rtl/asap7``. A flop becomes a clocked process with
+its asynchronous set and reset and no initial value, so every flop and
+every macro word starts at X. The script stops when a cell is left without
+a function, when a unit instance has no netlist, or when a module is
+defined twice. The only cells of the libraries without a function are the
+clock gates, which synthesis does not use.
+
+The ASAP7 Verilog cell models were not used, for the following measured
+reasons.
+
+* The Icarus compiler needs about 10 KB for each instance of those models
+  (145 MB for the 12,328 cells of ``dacl_key_extract`` and 1.38 GB for the
+  133,958 cells of ``dacl_tile``), which comes to an estimated 13 GB for
+  this netlist. The Liberty form was compiled in 9.1 GB (section 6.4).
+* Verilator 5.052 accepts the models, but in a test of the
+  ``dacl_reset_sync`` netlist it released the reset one edge after
+  ``rst_n`` rose instead of two, so its second flop took the value that
+  the first took on the same edge. Icarus gave two edges with the same
+  models.
+
+The netlist loses the parameters of ``dacl_top``, which the harness sets.
+The script declares them again with the values of the build, and the
+simulation stops at time 0 when the harness passes other values. Icarus
+cannot parse ``rtl/dacl_pkg.sv``, which the harness imports for its port
+widths, so the script also writes a ``dacl_pkg`` holding only those six
+widths, read from the ports of the glue netlist.
+
+6.3 Simulations
+---------------
+
+The reset check (``dv/gate/dacl_gate_reset_tb.sv``) holds ``rst_n`` low
+from time 0 for 16 rising clock edges with the clock running and every
+input idle, with the result ``tready`` and both AXI4-Lite response readies
+high. It samples the control outputs before every rising edge, from the
+second edge of reset to 4,000 cycles after the release, and fails when one
+of them is X or Z. The control outputs are ``s_axis_hdr_tready``,
+``m_axis_res_tvalid``, ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid`` and ``irq``. The
+header ``tready`` must rise within 3,302 cycles of the release (the 3,300
+cycles of initialization and the two-edge reset release). After the window
+the check reads ``STATUS`` over AXI4-Lite, samples the control outputs in
+every cycle of the read, and requires ``INIT_BUSY`` to be clear. It ends
+with ``$fatal`` on any failure and prints a line starting ``PASS gate reset
+check`` otherwise, which the target requires.
+
+The top-level test is ``FiveRuleTest`` of ``dv/top/top_tests.py``, run by
+``dv/gate/test_gate_top.py`` through cocotb on Icarus with the harness
+``dv/top/dacl_top_harness.sv``. The test, its model and the harness are
+those of ``make test``, unchanged. Its expected results are the worked
+winners of ``dv/env/five_rule.py`` and the scoreboard's model.
+
+6.4 Results
+-----------
+
+The netlist was synthesized from the sources of commit ``bb276d0``. The
+steps of ``make gate`` were run one at a time with the same commands as the
+target, on the shared 8-core machine at a load average between about 6 and
+28: ``make synth BUILD_DIR=build/gate FULL_PARAMS="NumTiles=1
+TcamEntries=16" SYNTH_JOBS=2``, then ``syn/gate_netlist.py``, the compile
+and simulation of ``make gate-reset``, and ``make gate-top``. ``make gate``
+itself has not been run from start to end. The results are given in the
+following table, with the peak resident memory from ``/usr/bin/time -v``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+     - Result
+   * - ``make synth`` at the gate configuration
+     - 27:21
+     - 1.26 GB
+     - Passed, worst slack of the joined timing 260.0 ps
+   * - ``syn/gate_netlist.py``, two Yosys jobs
+     - 3:03
+     - 2.60 GB
+     - 1,302,640 cells joined and mapped
+   * - Icarus compile of the reset check (``make gate-reset``)
+     - 28:14
+     - 9.14 GB
+     - Compiled
+   * - Reset check simulation (``make gate-reset``)
+     - 5:41
+     - 3.30 GB
+     - Passed. Every control output known in every cycle checked,
+       header ``tready`` high 275 cycles after the release, ``STATUS``
+       read as 0
+   * - Five-rule test with its Icarus compile (``make gate-top``)
+     - 34:22, of which the simulation 6:46
+     - 9.14 GB in the compile, about 3.3 GB in the simulation (seen by
+       ``ps``)
+     - Passed, 4,209 cycles simulated
+
+The Icarus compile exceeds the 8 GB that one step on the shared machine
+may use, and takes longer than either simulation. A first run of ``make
+gate-top`` was killed by the kernel for want of memory at 8.97 GB while a
+layout run shared the machine, and the run in the table was the second.
+``make gate-top`` compiles the netlist again for its own top level, so
+``make gate`` runs the two compiles one after the other.
+
+7 Not Measured
 ==============
 
 Every unit and the whole design were synthesized and timed before
-placement. The gate-level check of the synthesized netlist (``make gate``)
-is not built.
+placement. The gate-level check (section 6) was run at one tile and 16 TCAM
+entries only, and never on the netlist of the full size.
