@@ -126,9 +126,9 @@ built only in part.
        ``bb276d0`` the reset check from X and ``FiveRuleTest`` passed. The
        cells are simulated from their Liberty functions, because the Icarus
        compiler would need an estimated 13 GB for the ASAP7 Verilog cell
-       models at this size. Even so it peaks at 9.1 GB per compile, past the 8 GB of a
-       step on a shared machine, and the full size (5.7 million cells) has
-       not been simulated.
+       models at this size. Even so it peaks at 9.1 GB per compile, past
+       the 8 GB of a step on a shared machine, and the full size (5.7
+       million cells) has not been simulated.
    * - Layout target
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
        entries, but it has not been run through its whole list. Five units
