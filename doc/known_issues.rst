@@ -132,14 +132,14 @@ built only in part.
        both timing corners.
    * - CI duration
      - The 2-core limit (100 minutes) has not been measured and is probably
-       missed. One run of ``bash .ci/run`` on a clean clone with ``CI=true``
-       and an empty home folder, on the 8-core machine while up to six other
-       jobs shared it, passed lint, elaboration, proofs and mutants and took
-       3,280 s (55 minutes) and 12,409 s of CPU time in all (section 7.5 of
-       the test plan). Half of that CPU time alone is 103 minutes, so a
-       2-core machine needs at least that. The 8-core figure of that run is
-       past 40 minutes, but the machine was shared, and the tests ran in
-       the idle scheduling class beside the other jobs.
+       missed. The last run of ``bash .ci/run`` on a clean clone with
+       ``CI=true`` and an empty home folder, on the 8-core machine with no
+       other job, took 1,513 s (25 minutes), within the 8-core limit of 40
+       minutes. Its CPU time per stage was not recorded. An earlier run on
+       the same sources but for the final fixes, with up to six other jobs
+       on the machine, took 12,409 s of CPU time in all (section 7.6 of the
+       test plan). Half of that alone is 103 minutes, so a 2-core machine
+       needs at least that.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four

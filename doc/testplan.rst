@@ -1019,7 +1019,10 @@ of the run before these changes. The estimates of section 7.5 did not
 include the top-level harness, which took most of the rest.
 
 The run took 55 minutes, past the 8-core limit of 40 minutes, but on a
-shared machine. A 2-core run has not been made. Half of the CPU time alone
+shared machine. A later run of ``bash .ci/run`` on a clean clone, with the
+fixes listed under it in place, on the 8-core machine with no other job, took 1,513 s (25
+minutes), within that limit, and its stage times were not recorded. A
+2-core run has not been made. Half of the CPU time of the run above alone
 is 103 minutes, past the 2-core limit of 100 minutes, before any time that
 one core waits for the other.
 

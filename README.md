@@ -122,7 +122,8 @@ flops before placement. The gate-level check of the synthesized netlist
 
 CI (`bash .ci/run`) starts the proofs first and runs the tests beside them
 in the idle scheduling class, so that no proof runs out of its time limit.
-One run on a clean clone on an 8-core, 24 GB machine that other jobs
-shared took 55 minutes and 12,409 s of CPU time, which is past the limits of
-40 minutes on 8 cores and, by its CPU time alone, 100 minutes on 2 cores.
-Section 7.6 of `doc/testplan.rst` gives the stage times.
+A run on a clean clone on an 8-core, 24 GB machine with no other job took
+25 minutes, within the limit of 40 minutes on 8 cores. An earlier run took
+12,409 s of CPU time, so by CPU time alone a 2-core machine needs 103
+minutes, past its limit of 100 minutes. Section 7.6 of `doc/testplan.rst`
+gives the stage times.
