@@ -83,6 +83,8 @@ module dacl_port_bounds
   logic        [ Banks-1:0][Fields-1:0]                   list_written;
   logic        [Fields-1:0]                               pair_written;
   record_vec_t [Fields-1:0]                               written_q;
+  record_vec_t [Fields-1:0]                               unwritten_q;
+  record_vec_t [Fields-1:0]                               record_written;
 
   // Parity of every record, and the lists a lookup or an edit must not trust
   always_comb begin
@@ -402,7 +404,7 @@ module dacl_port_bounds
   // Both banks hold the same value while the record is unwritten, so an
   // uncorrectable record takes the other bank's word when that one decodes
   assign restore = check_valid_q && check_double && !check_stale &&
-                   !written_q[check_addr_q.field][check_addr_q.entry] &&
+                   !record_written[check_addr_q.field][check_addr_q.entry] &&
                    !other_double && !check_other_marked_q;
   assign write_back = check_valid_q && (check_single || restore) && !check_stale;
   assign poison = check_valid_q && check_double && !restore && !check_stale;
@@ -482,18 +484,26 @@ module dacl_port_bounds
     end
   end
 
-  // Written flags
+  // Written flags. Every flag is held twice, the second copy inverted, and
+  // a record counts as written when either copy says so. An upset that
+  // clears one copy is then masked, and the inverted copy keeps synthesis
+  // from merging the two flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      written_q <= '0;
+      written_q   <= '0;
+      unwritten_q <= '1;
     end else if (epoch_unit_resync) begin
-      written_q <= '0;
+      written_q   <= '0;
+      unwritten_q <= '1;
     end else begin
       for (int unsigned f = 0; f < Fields; f++) begin
-        written_q[f] <= written_q[f] | edit_records[f];
+        written_q[f]   <= written_q[f] | edit_records[f];
+        unwritten_q[f] <= unwritten_q[f] & ~edit_records[f];
       end
     end
   end
+
+  assign record_written = written_q | ~unwritten_q;
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar f = 0; f < Fields; f++) begin : g_field
@@ -512,7 +522,7 @@ module dacl_port_bounds
                            write_back && write_addr.bank == 1'(b) && write_addr.field == 1'(f);
       assign list_poison = poison && write_addr.bank == 1'(b) && write_addr.field == 1'(f);
       assign list_written[b][f] = list_resync || list_edit;
-      assign resync_copy = {Records{list_resync}} & written_q[f];
+      assign resync_copy = {Records{list_resync}} & record_written[f];
 
       // Count word. The source-port count is written by every resync, from
       // the other bank only when it was edited, so that an armed injection

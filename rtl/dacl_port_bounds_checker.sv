@@ -12,7 +12,7 @@ module dacl_port_bounds_checker
     input logic [1:0][         1:0][BoundaryIdxW-1:0]            bound_count_q,
     input logic [1:0][         1:0][             4:0]            count_check_q,
     input logic [1:0][         1:0][    Boundaries:0]            record_poisoned_q,
-    input logic [1:0][Boundaries:0]                              written_q,
+    input logic [1:0][Boundaries:0]                              record_written,
     input logic                                                  epoch_unit_resync_busy,
     input logic                                                  write_back
 );
@@ -95,12 +95,12 @@ module dacl_port_bounds_checker
     for (genvar i = 0; i < Boundaries; i++) begin : g_record
       assert_unwritten_equal :
       assert property (@(posedge clk)
-        past_valid_q && !written_q[f][i] && record_clean[0][f][i] && record_clean[1][f][i] |->
+        past_valid_q && !record_written[f][i] && record_clean[0][f][i] && record_clean[1][f][i] |->
           bound_value_q[0][f][i] == bound_value_q[1][f][i]);
     end
     assert_unwritten_count_equal :
     assert property (@(posedge clk)
-      past_valid_q && !written_q[f][Boundaries] && record_clean[0][f][Boundaries] &&
+      past_valid_q && !record_written[f][Boundaries] && record_clean[0][f][Boundaries] &&
         record_clean[1][f][Boundaries] |-> bound_count_q[0][f] == bound_count_q[1][f]);
   end
 
@@ -121,7 +121,7 @@ bind dacl_port_bounds dacl_port_bounds_checker u_port_bounds_checker (
     .bound_count_q         (bound_count_q),
     .count_check_q         (count_check_q),
     .record_poisoned_q     (record_poisoned_q),
-    .written_q             (written_q),
+    .record_written        (record_written),
     .epoch_unit_resync_busy(epoch_unit_resync_busy),
     .write_back            (write_back)
 );

@@ -969,3 +969,101 @@ async def data_bit_injection(dut):
     response, done = await bench.request(BOUND_INSERT, FIELD_DST, 1234, inject=0x01)
     assert done == 1
     assert bench.record_word(1, FIELD_DST, 0) == (1234, secded_check(1234, VALUE_W) ^ 1)
+
+# ============================================================================
+# Written flag tests
+# ============================================================================
+
+# Value of each copy of a written flag for a record edited since the resync
+FLAG_COPIES = {"written_q": 1, "unwritten_q": 0}
+
+
+def upset_flag(bench, copy, field, record):
+    """Flip one copy of a record's written flag to say unwritten."""
+    handle = getattr(bench.dut.u_port_bounds, copy)
+    bit = field * RECORDS + record
+    assert (int(handle.value) >> bit) & 1 == FLAG_COPIES[copy], f"{copy} {field} {record}"
+    bench.deposit(handle, 1 << bit)
+
+
+def record_marked(bench, bank, field, record):
+    marks = int(bench.dut.u_port_bounds.record_poisoned_q.value)
+    return (marks >> ((bank * 2 + field) * RECORDS + record)) & 1
+
+
+async def insert_between(bench, field, start):
+    """Insert a new value between two boundaries of the shadow list, at or
+    after position start, and return its position."""
+    bounds = bench.lists[bench.shadow][field]
+    index = next(i for i in range(start, len(bounds)) if bounds[i] - bounds[i - 1] > 1)
+    value = (bounds[index - 1] + bounds[index]) // 2
+    await bench.request(BOUND_INSERT, field, value)
+    return bench.lists[bench.shadow][field].index(value)
+
+
+async def flag_upset(dut, copy):
+    """An upset clears one copy of the written flag of an edited record in
+    each list. The repair then poisons an uncorrectable edited record rather
+    than restoring the older value of the other bank, and the resync still
+    copies the edited record, so that a repair after it restores the new
+    value."""
+    rng = seeded(f"port_range_flag_{copy}")
+    bench = Bench(dut)
+    await bench.start()
+    bench.set_shadow(1)
+    for field in (FIELD_SRC, FIELD_DST):
+        await build_random(bench, rng, 30, field=field)
+    bench.set_shadow(0)
+    await bench.resync()
+    bench.check_tables()
+
+    # Edit both lists of bank 0, then upset one copy of each new record's flag
+    positions = {}
+    for field in (FIELD_SRC, FIELD_DST):
+        positions[field] = await insert_between(bench, field, 10)
+    for field in (FIELD_SRC, FIELD_DST):
+        upset_flag(bench, copy, field, positions[field])
+    await bench.tick()
+    bench.errors.clear()
+
+    # Uncorrectable edited record, which the other bank holds older
+    record = positions[FIELD_SRC]
+    older = bench.model_word(1, FIELD_SRC, record)
+    assert older != bench.model_word(0, FIELD_SRC, record)
+    bench.flip(0, FIELD_SRC, record, uncorrectable_triple(rng, bench, 0, FIELD_SRC, record))
+    for _ in range(REPAIR_WINDOW + 4):
+        await bench.tick()
+    address = record_address(0, FIELD_SRC, record)
+    assert len(reports_for(bench, address, "uncorrectable")) == 1 and \
+        len(bench.errors) == 1, f"{copy}: {bench.errors}"
+    assert bench.record_word(0, FIELD_SRC, record) != older
+    assert record_marked(bench, 0, FIELD_SRC, record) == 1
+
+    # Commit and resync: every edited record of the other list is copied
+    bench.set_shadow(1)
+    await bench.resync()
+    for index in range(RECORDS):
+        assert bench.record_word(1, FIELD_DST, index) == bench.model_word(1, FIELD_DST, index), \
+            f"{copy}: record {index} of the destination list not copied"
+
+    # An uncorrectable record after the resync is restored with the new value
+    bench.errors.clear()
+    record = positions[FIELD_DST]
+    bench.flip(1, FIELD_DST, record, uncorrectable_triple(rng, bench, 1, FIELD_DST, record))
+    for _ in range(REPAIR_WINDOW + 4):
+        await bench.tick()
+    fixed = reports_for(bench, record_address(1, FIELD_DST, record), "correctable")
+    assert len(fixed) == 1 and len(bench.errors) == 1, f"{copy}: {bench.errors}"
+    assert bench.record_word(1, FIELD_DST, record) == bench.model_word(1, FIELD_DST, record)
+
+
+@cocotb.test()
+async def written_flag_upset(dut):
+    """Upset of the written copy of the flags"""
+    await flag_upset(dut, "written_q")
+
+
+@cocotb.test()
+async def unwritten_flag_upset(dut):
+    """Upset of the inverted copy of the flags"""
+    await flag_upset(dut, "unwritten_q")
