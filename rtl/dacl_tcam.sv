@@ -76,6 +76,8 @@ module dacl_tcam
   logic            [TcamEntries-1:0]                                    content_bad_q;
   logic            [TcamEntries-1:0][        Banks-1:0]                 bits_bad_q;
   logic            [TcamEntries-1:0]                                    written_q;
+  logic            [TcamEntries-1:0]                                    unwritten_q;
+  logic            [TcamEntries-1:0]                                    bits_written;
 
   always_comb begin
     for (int unsigned e = 0; e < TcamEntries; e++) begin
@@ -513,7 +515,7 @@ module dacl_tcam
   // Bank bits unwritten since the resync equal those of the other bank, so
   // an uncorrectable bank takes the other one when that decodes
   for (genvar b = 0; b < Banks; b++) begin : g_restore
-    assign restore_bits[b] = op_write && bits_double_q[b] && !written_q[op_entry_q] &&
+    assign restore_bits[b] = op_write && bits_double_q[b] && !bits_written[op_entry_q] &&
                              !bits_double_q[Banks-1-b] && !bits_poisoned_q[op_entry_q][Banks-1-b];
   end
 
@@ -578,7 +580,7 @@ module dacl_tcam
         bits_d[e][b]       = write_bits;
         bits_check_d[e][b] = write_bank_word_check;
         if (epoch_unit_resync) begin
-          bits_en[e][b]      = shadow_bank == 1'(b) && written_q[e];
+          bits_en[e][b]      = shadow_bank == 1'(b) && bits_written[e];
           bits_d[e][b]       = bank_bits_q[e][Banks-1-b];
           bits_check_d[e][b] = bank_check_q[e][Banks-1-b];
         end else if (write_select[e] && engine_tcam_wr.bank_wr && shadow_bank == 1'(b)) begin
@@ -616,16 +618,24 @@ module dacl_tcam
     end
   end
 
-  // Written flags
+  // Written flags. Every flag is held twice, the second copy inverted, and
+  // an entry counts as written when either copy says so. An upset that
+  // clears one copy is then masked, and the inverted copy keeps synthesis
+  // from merging the two flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      written_q <= '0;
+      written_q   <= '0;
+      unwritten_q <= '1;
     end else if (epoch_unit_resync) begin
-      written_q <= '0;
+      written_q   <= '0;
+      unwritten_q <= '1;
     end else if (engine_tcam_wr.bank_wr) begin
-      written_q[write_index] <= 1'b1;
+      written_q[write_index]   <= 1'b1;
+      unwritten_q[write_index] <= 1'b0;
     end
   end
+
+  assign bits_written = written_q | ~unwritten_q;
 
   // Known-uncorrectable marks. An engine write or a write-back of a record
   // clears its mark, and a resync copies the marks of the bits it copies.
@@ -644,7 +654,7 @@ module dacl_tcam
         end
         for (int unsigned b = 0; b < Banks; b++) begin
           if (epoch_unit_resync) begin
-            if (shadow_bank == 1'(b) && written_q[e]) begin
+            if (shadow_bank == 1'(b) && bits_written[e]) begin
               bits_poisoned_q[e][b] <= bits_poisoned_q[e][Banks-1-b];
             end
           end else if (write_select[e] && engine_tcam_wr.bank_wr && shadow_bank == 1'(b)) begin

@@ -17,7 +17,7 @@ module dacl_tcam_checker
     input tcam_bank_bits_t [TcamEntries-1:0][1:0]      bank_bits_q,
     input logic            [TcamEntries-1:0][1:0][3:0] bank_check_q,
     input logic            [TcamEntries-1:0][1:0]      bits_poisoned_q,
-    input logic            [TcamEntries-1:0]           written_q,
+    input logic            [TcamEntries-1:0]           bits_written,
     input logic                                        engine_tcam_rd_en,
     input logic            [   TcamIdxW-1:0]           engine_tcam_rd_entry,
     input logic                                        rsp_valid,
@@ -85,7 +85,7 @@ module dacl_tcam_checker
 
     assert_unwritten_equal :
     assert property (@(posedge clk)
-      past_valid_q && !written_q[e] && bits_clean == 2'b11 |->
+      past_valid_q && !bits_written[e] && bits_clean == 2'b11 |->
         bank_bits_q[e][0] == bank_bits_q[e][1]);
   end
 
@@ -130,7 +130,7 @@ bind dacl_tcam dacl_tcam_checker #(
     .bank_bits_q            (bank_bits_q),
     .bank_check_q           (bank_check_q),
     .bits_poisoned_q        (bits_poisoned_q),
-    .written_q              (written_q),
+    .bits_written           (bits_written),
     .engine_tcam_rd_en      (engine_tcam_rd_en),
     .engine_tcam_rd_entry   (engine_tcam_rd_entry),
     .rsp_valid              (tcam_engine_rsp.valid),

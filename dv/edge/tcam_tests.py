@@ -829,3 +829,83 @@ async def data_bit_injection(dut):
         await bench.tick()
     assert [e["address"] for e in bench.errors if e["correctable"]] == [entry], bench.errors
     bench.check_tables()
+
+# ============================================================================
+# Written flag tests
+# ============================================================================
+
+# Value of each copy of a written flag for an entry written since the resync
+FLAG_COPIES = {"written_q": 1, "unwritten_q": 0}
+
+
+def upset_flag(bench, copy, entry):
+    """Flip one copy of an entry's written flag to say unwritten."""
+    handle = getattr(bench.dut, copy)
+    assert (int(handle.value) >> entry) & 1 == FLAG_COPIES[copy], f"{copy} {entry}"
+    bench.deposit(handle, 1 << entry)
+
+
+def bits_marked(bench, entry, bank):
+    return (int(bench.dut.bits_poisoned_q.value) >> (entry * 2 + bank)) & 1
+
+
+async def flag_upset(dut, copy):
+    """An upset clears one copy of the written flag of two entries after
+    their shadow bits are written. The repair then poisons uncorrectable
+    bits of one of them rather than restoring the older bits of the other
+    bank, and the resync still copies the other one, so that a repair after
+    it restores the new bits."""
+    rng = seeded(f"tcam_flag_{copy}_{ENTRIES}")
+    bench = Bench(dut)
+    await bench.start()
+    await load_random(bench, rng)
+    bench.set_shadow(1)
+    await bench.resync()
+    bench.check_tables()
+
+    # New bits for two entries of bank 1, then an upset of one flag copy each
+    poisoned, copied = 3 % ENTRIES, ENTRIES - 2
+    for entry in (poisoned, copied):
+        old = bench.bits[entry][1]
+        await bench.write(entry, bits={"valid": old["valid"], "action_col": 1 - old["action_col"],
+                                       "counter_gen": 1 - old["counter_gen"]})
+    for entry in (poisoned, copied):
+        upset_flag(bench, copy, entry)
+    await bench.tick()
+    bench.errors.clear()
+
+    # Uncorrectable new bits, which bank 0 holds older
+    older = bench.expected(poisoned, 0)
+    bench.flip(poisoned, 1, uncorrectable_triple(rng, bench, poisoned, 1, BITS_W, BITS_CHECK_W))
+    for _ in range(REPAIR_WINDOW + 4):
+        await bench.tick()
+    found = [e for e in bench.errors if e["uncorrectable"] and e["address"] == poisoned]
+    assert len(found) == 1 and len(bench.errors) == 1, f"{copy}: {bench.errors}"
+    assert bench.stored(poisoned, 1) != older
+    assert bits_marked(bench, poisoned, 1) == 1
+
+    # Commit and resync: the other entry's bits are copied
+    bench.set_shadow(0)
+    await bench.resync()
+    assert bench.stored(copied, 0) == bench.expected(copied, 0), f"{copy}: bits not copied"
+
+    # Uncorrectable bits after the resync are restored with the new value
+    bench.errors.clear()
+    bench.flip(copied, 0, uncorrectable_triple(rng, bench, copied, 0, BITS_W, BITS_CHECK_W))
+    for _ in range(REPAIR_WINDOW + 4):
+        await bench.tick()
+    fixed = [e for e in bench.errors if e["correctable"] and e["address"] == copied]
+    assert len(fixed) == 1 and len(bench.errors) == 1, f"{copy}: {bench.errors}"
+    assert bench.stored(copied, 0) == bench.expected(copied, 0)
+
+
+@cocotb.test()
+async def written_flag_upset(dut):
+    """Upset of the written copy of the flags"""
+    await flag_upset(dut, "written_q")
+
+
+@cocotb.test()
+async def unwritten_flag_upset(dut):
+    """Upset of the inverted copy of the flags"""
+    await flag_upset(dut, "unwritten_q")
