@@ -388,6 +388,8 @@ module dacl_action_format
   logic         [          Banks-1:0] default_repair;
   logic         [          Banks-1:0] default_restore;
   logic                               default_edited_q;
+  logic                               default_unedited_q;
+  logic                               default_edited;
   logic                               resync_keeps_shadow;
   logic         [          Banks-1:0] default_seen_q;
   logic         [          Banks-1:0] default_new;
@@ -449,18 +451,27 @@ module dacl_action_format
                                default_single[b] && !default_written[b];
     assign default_restore[b] = scrub_default_take && scrub_default_bank == 1'(b) &&
                                 default_double[b] && !default_double[Banks-1-b] &&
-                                !default_edited_q && !default_written[b];
+                                !default_edited && !default_written[b];
   end
 
+  // Edited flag. It is held twice, the second copy inverted, and the word
+  // counts as edited when either copy says so. An upset that clears one copy
+  // is then masked, and the inverted copy keeps synthesis from merging the
+  // two flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      default_edited_q <= 1'b0;
+      default_edited_q   <= 1'b0;
+      default_unedited_q <= 1'b1;
     end else if (epoch_unit_resync) begin
-      default_edited_q <= 1'b0;
+      default_edited_q   <= 1'b0;
+      default_unedited_q <= 1'b1;
     end else if (engine_action_default_wr) begin
-      default_edited_q <= 1'b1;
+      default_edited_q   <= 1'b1;
+      default_unedited_q <= 1'b0;
     end
   end
+
+  assign default_edited = default_edited_q || !default_unedited_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,7 +490,7 @@ module dacl_action_format
   // copied as it is only when it was edited since the previous resync, and
   // otherwise the shadow word is written back unchanged. The word is
   // always written so that an armed injection can reach an unedited word.
-  assign resync_keeps_shadow = default_double[active_bank] && !default_edited_q;
+  assign resync_keeps_shadow = default_double[active_bank] && !default_edited;
 
   always_comb begin
     if (resync_keeps_shadow) begin

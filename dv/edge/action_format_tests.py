@@ -648,3 +648,80 @@ async def default_data_flips(dut):
     await bench.drain()
     assert bench.lookup_errors == bench.error_results > 0
     assert [e for e in bench.errors if e["uncorrectable"]], bench.errors
+
+# ============================================================================
+# Edited flag tests
+# ============================================================================
+
+# Value of each copy of the default's edited flag after an edit
+FLAG_COPIES = {"default_edited_q": 1, "default_unedited_q": 0}
+
+
+async def flag_upset(dut, copy):
+    """An upset clears one copy of the edited flag after an uncorrectable
+    default write to the shadow bank. The scrub step of that bank then keeps
+    the word poisoned rather than restoring the older word of the other
+    bank, and the resync copies it as it is rather than keeping the older
+    shadow word."""
+    rng = seeded(f"action_default_flag_{copy}_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    bench.set_shadow(0)
+    await bench.cycle(lambda: dict(EMPTY), default_write=0x1234_5678)
+    bench.set_shadow(1)
+    await bench.cycle(lambda: dict(EMPTY), resync=True)
+    await bench.drain()
+    older = stored_default(dut, 0)
+    assert stored_default(dut, 1) == older
+
+    # Edit with two flipped check bits, then the upset of one flag copy
+    await bench.cycle(lambda: dict(EMPTY), default_write=0x0BAD_F00D, inject=0x03,
+                      inject_table=TBL_DEFAULT)
+    bench.poisoned_default.add(1)
+    await bench.cycle(lambda: dict(EMPTY))
+    edited = stored_default(dut, 1)
+    assert edited[0] == 0x0BAD_F00D
+    handle = getattr(dut.u_action_format, copy)
+    assert int(handle.value) == FLAG_COPIES[copy]
+    handle.value = 1 - FLAG_COPIES[copy]
+    await bench.cycle(lambda: dict(EMPTY))
+
+    # Scrub step of the edited bank
+    bench.errors.clear()
+    bench.scrub_answers.clear()
+    bench.scrubs.append((TBL_DEFAULT, 1 << 12 | DEFAULT_RULE_ID))
+    while bench.scrubs:
+        await bench.cycle(lambda: dict(EMPTY))
+    await bench.drain()
+    assert bench.scrub_answers == [(TBL_DEFAULT, 1 << 12 | DEFAULT_RULE_ID, 0, 1)], \
+        f"{copy}: {bench.scrub_answers}"
+    assert stored_default(dut, 1) == edited, f"{copy}: older default restored"
+
+    def source():
+        return header_slot(rng, [], bank=1, error_rate=0.0)
+
+    errors_before = bench.error_results
+    for _ in range(20):
+        await bench.cycle(source)
+    await bench.drain()
+    assert bench.error_results > errors_before
+
+    # Commit and resync: the uncorrectable word is copied as it is
+    bench.set_shadow(0)
+    await bench.cycle(lambda: dict(EMPTY), resync=True)
+    bench.poisoned_default.add(0)
+    await bench.cycle(lambda: dict(EMPTY))
+    assert stored_default(dut, 0) == edited, f"{copy}: older shadow default kept"
+    assert bench.lookup_errors == bench.error_results
+
+
+@cocotb.test()
+async def edited_flag_upset(dut):
+    """Upset of the edited copy of the flag"""
+    await flag_upset(dut, "default_edited_q")
+
+
+@cocotb.test()
+async def unedited_flag_upset(dut):
+    """Upset of the inverted copy of the flag"""
+    await flag_upset(dut, "default_unedited_q")
