@@ -91,17 +91,27 @@ module dacl_update_profile
   logic          [1:0][NumTiles-1:0] double;
   logic          [1:0][NumTiles-1:0] restore;
   logic          [NumTiles-1:0]      edited_q;
+  logic          [NumTiles-1:0]      unedited_q;
+  logic          [NumTiles-1:0]      edited;
 
-  // Words edited since the previous resync
+  // Words edited since the previous resync. Every flag is held twice, the
+  // second copy inverted, and a word counts as edited when either copy says
+  // so. An upset that clears one copy is then masked, and the inverted copy
+  // keeps synthesis from merging the two flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      edited_q <= '0;
+      edited_q   <= '0;
+      unedited_q <= '1;
     end else if (engine_profile_resync) begin
-      edited_q <= '0;
+      edited_q   <= '0;
+      unedited_q <= '1;
     end else begin
-      edited_q <= edited_q | engine_profile_wr_en;
+      edited_q   <= edited_q | engine_profile_wr_en;
+      unedited_q <= unedited_q & ~engine_profile_wr_en;
     end
   end
+
+  assign edited = edited_q | ~unedited_q;
 
   // A resync copies a single-bit word of the active bank corrected. An
   // uncorrectable active word is copied as it is only when it was edited,
@@ -113,7 +123,7 @@ module dacl_update_profile
     for (int tile = 0; tile < NumTiles; tile++) begin
       if (!engine_profile_resync) begin
         written[tile] = wr_word;
-      end else if (double[!shadow_bank][tile] && edited_q[tile]) begin
+      end else if (double[!shadow_bank][tile] && edited[tile]) begin
         written[tile] = word_q[!shadow_bank][tile];
       end else if (double[!shadow_bank][tile]) begin
         written[tile] = word_q[shadow_bank][tile];
@@ -182,7 +192,7 @@ module dacl_update_profile
       assign fixed[bank][tile].data  = corrected;
       assign repair[bank][tile]      = single[bank][tile] && scrub_profile_repair[bank];
       assign restore[bank][tile]     = double[bank][tile] && !double[1-bank][tile] &&
-                                       !edited_q[tile] && scrub_profile_repair[bank];
+                                       !edited[tile] && scrub_profile_repair[bank];
 
       assign profile_unit_value[bank][tile] = profile_e'(corrected);
       assign profile_unit_bad[bank][tile]   = double[bank][tile];

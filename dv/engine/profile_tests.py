@@ -237,3 +237,52 @@ async def restore_from_other_bank(dut):
     await bench.idle(1)
     assert bench.bad(0, 0) == 0 and bench.value(0, 0) == PROFILE_IPV6
     assert bench.reports == [], bench.reports
+
+
+# Value of each copy of a tile's edited flag after an edit
+FLAG_COPIES = {"edited_q": 1, "unedited_q": 0}
+
+
+async def flag_upset(dut, copy):
+    """An upset clears one copy of the edited flag after an uncorrectable
+    write to the shadow bank. The scrub step of that bank then leaves the
+    word bad rather than restoring the older word of the other bank, and
+    the resync copies it as it is rather than keeping the older shadow
+    word."""
+    bench = Bench(dut)
+    await bench.start()
+    dut.scrub_profile_repair.value = 0
+    tile = 1
+
+    # Edit with two flipped check bits, then the upset of one flag copy
+    done = await bench.write([tile], PROFILE_IPV6, inject_word(1, TBL_PROFILE, 0x03))
+    assert done == 1
+    handle = getattr(dut, copy)
+    assert field(int(handle.value), tile, 1) == FLAG_COPIES[copy], copy
+    handle.value = int(handle.value) ^ (1 << tile)
+    await bench.idle(2)
+    assert bench.bad(1, tile) == 1 and bench.bad(0, tile) == 0
+
+    # Scrub step of the edited bank
+    await scrub_step(dut, 1)
+    await bench.idle(1)
+    assert bench.bad(1, tile) == 1, f"{copy}: older profile restored"
+
+    # Commit and resync: the uncorrectable word is copied as it is
+    dut.shadow_bank.value = 0
+    await bench.resync()
+    await bench.idle(2)
+    assert bench.bad(0, tile) == 1, f"{copy}: older shadow profile kept"
+    assert int(dut.engine_resolve_profile_bad.value) == 0b11
+
+
+@cocotb.test()
+async def edited_flag_upset(dut):
+    """Upset of the edited copy of the flags"""
+    await flag_upset(dut, "edited_q")
+
+
+@cocotb.test()
+async def unedited_flag_upset(dut):
+    """Upset of the inverted copy of the flags"""
+    await flag_upset(dut, "unedited_q")
