@@ -201,11 +201,14 @@ unit designers and are not covered by a failing test.
        four-cycle repair window of a single upset. An insert or modify
        action on a TCAM entry is refused while its bits are bad in either
        bank, also when only the active bank is bad.
-   * - Written flags without check bits
-     - The flags that say whether a flop record was written since the last
-       resync are control flops with reset and no check bits. An upset that
-       clears a flag lets the repair restore the record from the other bank,
-       which then holds an older value, with no error flag.
+   * - Written flags under two upsets
+     - Every flag that says whether a flop record was written since the
+       last resync is held in two flops, one of them inverted, so one upset
+       is masked. Upsets of both flops of one flag between an edit and the
+       resync still let the resync skip the record, or the repair restore
+       the older value of the other bank, with no error flag. An upset that
+       makes a flag say written leaves an uncorrectable record poisoned
+       where it could have been restored.
    * - Boundary restore needs the position
      - Restore boundary names the record by its position. The error log
        holds the address of one uncorrectable record only, so with several

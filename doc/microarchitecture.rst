@@ -411,6 +411,14 @@ not counted again. A poison mark is cleared by an engine write of the
 record (TCAM content and bank bits) or by a resync that copies the other
 bank's record and mark over it (boundary lists and TCAM bank bits).
 
+The written flags of the boundary records and of the TCAM bank bits, and
+the edited flags of the tile profiles and the default action, are each
+held in two flops. The second flop is inverted (reset to one and cleared by
+a write), so that synthesis cannot merge the two, and a record counts as
+written when either flop says so. An upset of one flop can then only make a
+record count as written, which copies an equal record at the resync or
+leaves an uncorrectable record poisoned instead of restoring it.
+
 7 Epochs
 ========
 
