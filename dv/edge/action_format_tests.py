@@ -697,8 +697,11 @@ async def flag_upset(dut, copy):
         f"{copy}: {bench.scrub_answers}"
     assert stored_default(dut, 1) == edited, f"{copy}: older default restored"
 
+    # Misses of the edited bank take the default
     def source():
-        return header_slot(rng, [], bank=1, error_rate=0.0)
+        slot = header_slot(rng, [], bank=1, error_rate=0.0)
+        slot["winner"]["hit"] = 0
+        return slot
 
     errors_before = bench.error_results
     for _ in range(20):
