@@ -207,8 +207,10 @@ unit designers and are not covered by a failing test.
        is masked. Upsets of both flops of one flag between an edit and the
        resync still let the resync skip the record, or the repair restore
        the older value of the other bank, with no error flag. An upset that
-       makes a flag say written leaves an uncorrectable record poisoned
-       where it could have been restored.
+       makes a flag say written can make the resync copy a bad active record
+       over a clean shadow one, or leave an uncorrectable record poisoned
+       where it could have been restored. Both give error results and never
+       a wrong record.
    * - Boundary restore needs the position
      - Restore boundary names the record by its position. The error log
        holds the address of one uncorrectable record only, so with several
