@@ -416,8 +416,9 @@ the edited flags of the tile profiles and the default action, are each
 held in two flops. The second flop is inverted (reset to one and cleared by
 a write), so that synthesis cannot merge the two, and a record counts as
 written when either flop says so. An upset of one flop can then only make a
-record count as written, which copies an equal record at the resync or
-leaves an uncorrectable record poisoned instead of restoring it.
+record count as written. The resync then copies it from the active bank,
+and an uncorrectable record is poisoned instead of restored, so the upset
+gives error results at worst and never a wrong record.
 
 7 Epochs
 ========
