@@ -98,6 +98,7 @@ module dacl_chunk_table
   logic                                           repair_engine_copy_q;
   logic                                           repair_scrub_q;
   logic                                           repair_stale_q;
+  logic                                           repair_resync_q;
   logic          [TableAddrW-1:0]                 repair_addr_q;
   half_ids_t                                      first_ids_q;
   logic          [    Halves-1:0]                 first_single_q;
@@ -108,6 +109,11 @@ module dacl_chunk_table
   logic          [    Halves-1:0]                 write_halves_q;
   logic                                           poison_valid_q;
   logic          [TableAddrW-1:0]                 poison_addr_q;
+  logic          [    Halves-1:0]                 poison_halves_q;
+  logic                                           held_valid_q;
+  logic          [TableAddrW-1:0]                 held_addr_q;
+  logic          [    Halves-1:0]                 held_fixed_q;
+  half_ids_t                                      held_ids_q;
   logic          [TableAddrW-1:0]                 engine_rd_addr_q;
   logic                                           engine_rd_written_q;
 
@@ -123,6 +129,10 @@ module dacl_chunk_table
   logic                                           scrub_accept;
   logic          [    Halves-1:0]                 fixed_halves;
   logic          [    Halves-1:0]                 poisoned_halves;
+  logic          [    Halves-1:0]                 engine_write_halves;
+  logic          [    Halves-1:0]                 poison_hit_halves;
+  logic          [    Halves-1:0]                 held_halves;
+  logic                                           held_set;
 
   // ==========================================================================
   // Write encode
@@ -141,6 +151,10 @@ module dacl_chunk_table
   logic          [     HalfW-1:0]                 lookup_flip;
   logic          [     HalfW-1:0]                 engine_flip;
   logic          [     HalfW-1:0]                 inject_flip;
+  logic          [    Halves-1:0]                 write_poison;
+
+  // Two Hamming check bits inverted give a double-error syndrome
+  localparam logic [HalfCheckW-1:0] PoisonFlip = HalfCheckW'(2'b11);
 
   // Data flips reach ID bits 5:0, check flips reach check bits 4:0
   assign inject_flip = inject_data ? HalfW'(inject_flip_mask) :
@@ -159,9 +173,20 @@ module dacl_chunk_table
         .check(write_check[half])
     );
 
-    assign write_word_clean[half] = {write_check[half], write_ids[half]};
-    assign write_word_lookup[half] = write_word_clean[half] ^ lookup_flip;
-    assign write_word_engine[half] = write_word_clean[half] ^ engine_flip;
+    // A poisoned half takes no injection, which could bring it back to a
+    // correctable word
+    assign write_poison[half] = !repair_write && engine_chunk_req.wr_en &&
+                                engine_chunk_req.wr_mask[half/2][half%2] &&
+                                engine_chunk_req.wr_poison[half/2][half%2];
+    assign write_word_clean[half] = {
+      write_check[half] ^ (write_poison[half] ? PoisonFlip : '0), write_ids[half]
+    };
+    assign write_word_lookup[half] = write_poison[half] ? write_word_clean[half] :
+                                                          write_word_clean[half] ^ lookup_flip;
+    assign write_word_engine[half] = write_poison[half] ? write_word_clean[half] :
+                                                          write_word_clean[half] ^ engine_flip;
+    assign engine_write_halves[half] = engine_chunk_req.wr_en &&
+                                       engine_chunk_req.wr_mask[half/2][half%2];
     assign write_half_mask[half]   = repair_write ?
                                      {HalfW{write_halves_q[half]}} :
                                      {HalfW{engine_chunk_req.wr_mask[half/2][half%2]}};
@@ -242,6 +267,10 @@ module dacl_chunk_table
   half_ids_t              engine_ids;
   logic      [Halves-1:0] engine_single;
   logic      [Halves-1:0] engine_double;
+  half_ids_t              answer_ids;
+  logic      [Halves-1:0] answer_double;
+
+  assign held_halves = (held_valid_q && (held_addr_q == engine_rd_addr_q)) ? held_fixed_q : '0;
 
   for (genvar half = 0; half < Halves; half++) begin : g_engine_decode
     dacl_secded_dec #(
@@ -254,9 +283,13 @@ module dacl_chunk_table
         .double_error  (engine_double[half])
     );
 
-    assign chunk_engine_rsp.rd_data[half/2][half%2]          = engine_ids[half];
-    assign chunk_engine_rsp.rd_uncorrectable[half/2][half%2] = engine_double[half];
-    assign engine_single_error[half/2][half%2]               = engine_single[half];
+    // Halves taken from L by a rebuild during a resync, which leaves E as it is
+    assign answer_ids[half] = held_halves[half] ? held_ids_q[half] : engine_ids[half];
+    assign answer_double[half] = engine_double[half] && !held_halves[half];
+
+    assign chunk_engine_rsp.rd_data[half/2][half%2] = answer_ids[half];
+    assign chunk_engine_rsp.rd_uncorrectable[half/2][half%2] = answer_double[half];
+    assign engine_single_error[half/2][half%2] = engine_single[half] && !held_halves[half];
   end
 
   assign chunk_engine_rsp.rd_valid    = engine_rd_valid_q;
@@ -314,15 +347,18 @@ module dacl_chunk_table
 
   assign engine_write_hit = engine_chunk_req.wr_en && (engine_chunk_req.wr_addr == repair_addr_q);
   assign repair_write_drop = (repair_state_q == REPAIR_WRITE) &&
-                             (repair_stale_q || engine_write_hit || epoch_unit_resync_busy);
+                             (repair_stale_q || repair_resync_q || engine_write_hit ||
+                              epoch_unit_resync_busy);
   assign repair_write = (repair_state_q == REPAIR_WRITE) && !repair_write_drop &&
                         !engine_chunk_req.wr_en;
 
   // An engine read that finds E uncorrectable starts a rebuild from L, once
-  // per poisoned word and never during a resync
-  assign engine_trigger = repair_idle && engine_rd_valid_q && (engine_double != '0) &&
-                          !epoch_unit_resync_busy &&
-                          !(poison_valid_q && (poison_addr_q == engine_rd_addr_q));
+  // per poisoned half. During a resync the rebuild only reads L, and the
+  // halves it takes from there answer the engine's next read of the word.
+  assign poison_hit_halves = (poison_valid_q && (poison_addr_q == engine_rd_addr_q)) ?
+                             poison_halves_q : '0;
+  assign engine_trigger = repair_idle && engine_rd_valid_q &&
+                          ((answer_double & ~poison_hit_halves) != '0);
   assign scrub_accept = repair_idle && scrub_valid && !engine_trigger;
 
   assign fixed_halves = first_double_q & ~other_double_q;
@@ -385,9 +421,9 @@ module dacl_chunk_table
       repair_engine_copy_q <= 1'b1;
       repair_scrub_q       <= 1'b0;
       repair_addr_q        <= engine_rd_addr_q;
-      first_ids_q          <= engine_ids;
-      first_single_q       <= engine_single;
-      first_double_q       <= engine_double;
+      first_ids_q          <= answer_ids;
+      first_single_q       <= engine_single & ~held_halves;
+      first_double_q       <= answer_double;
     end else if (scrub_accept) begin
       repair_engine_copy_q <= scrub_engine_copy;
       repair_scrub_q       <= 1'b1;
@@ -421,7 +457,7 @@ module dacl_chunk_table
     end
   end
 
-  // Any engine write to the word, and any resync, after the read
+  // Any engine write to the word after the read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       repair_stale_q <= 1'b0;
@@ -429,24 +465,68 @@ module dacl_chunk_table
       repair_stale_q <= engine_rd_written_q ||
                         (engine_chunk_req.wr_en && (engine_chunk_req.wr_addr == engine_rd_addr_q));
     end else if (scrub_accept) begin
-      repair_stale_q <= epoch_unit_resync_busy;
-    end else if (!repair_idle && (engine_write_hit || epoch_unit_resync_busy)) begin
+      repair_stale_q <= 1'b0;
+    end else if (!repair_idle && engine_write_hit) begin
       repair_stale_q <= 1'b1;
     end
   end
 
-  // Last word found bad in both copies, so that the engine's second read of
-  // it gets its uncorrectable answer instead of another rebuild
+  // Any resync after the read, which stops the rewrite only
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      poison_valid_q <= 1'b0;
-      poison_addr_q  <= '0;
+      repair_resync_q <= 1'b0;
+    end else if (engine_trigger || scrub_accept) begin
+      repair_resync_q <= epoch_unit_resync_busy;
+    end else if (!repair_idle && epoch_unit_resync_busy) begin
+      repair_resync_q <= 1'b1;
+    end
+  end
+
+  // Last word found bad in both copies, so that the engine's second read of
+  // it gets its uncorrectable answer instead of another rebuild. A write
+  // clears the mark of the halves it writes, except those it poisons.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_valid_q  <= 1'b0;
+      poison_addr_q   <= '0;
+      poison_halves_q <= '0;
     end else if ((repair_state_q == REPAIR_DECIDE_OTHER) && (poisoned_halves != '0) &&
                  !repair_stale_q && !engine_write_hit) begin
-      poison_valid_q <= 1'b1;
-      poison_addr_q  <= repair_addr_q;
+      poison_valid_q  <= 1'b1;
+      poison_addr_q   <= repair_addr_q;
+      poison_halves_q <= poisoned_halves;
     end else if (engine_chunk_req.wr_en && (engine_chunk_req.wr_addr == poison_addr_q)) begin
-      poison_valid_q <= 1'b0;
+      poison_valid_q  <= ((poison_halves_q & ~engine_write_halves) | write_poison) != '0;
+      poison_halves_q <= (poison_halves_q & ~engine_write_halves) | write_poison;
+    end
+  end
+
+  // Halves that a rebuild during a resync took from L, kept until they are
+  // written or the resync ends
+  assign held_set = (repair_state_q == REPAIR_DECIDE_OTHER) && !repair_scrub_q &&
+                    (fixed_halves != '0) && !repair_stale_q && !engine_write_hit &&
+                    epoch_unit_resync_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+    end else if (!epoch_unit_resync_busy) begin
+      held_valid_q <= 1'b0;
+    end else if (held_set) begin
+      held_valid_q <= 1'b1;
+    end else if (engine_chunk_req.wr_en && (engine_chunk_req.wr_addr == held_addr_q) &&
+                 ((held_fixed_q & ~engine_write_halves) == '0)) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_set) begin
+      held_addr_q  <= repair_addr_q;
+      held_fixed_q <= fixed_halves;
+      held_ids_q   <= other_ids_q;
+    end else if (engine_chunk_req.wr_en && (engine_chunk_req.wr_addr == held_addr_q)) begin
+      held_fixed_q <= held_fixed_q & ~engine_write_halves;
     end
   end
 

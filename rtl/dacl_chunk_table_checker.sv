@@ -11,6 +11,8 @@ module dacl_chunk_table_checker
     input logic epoch_unit_resync_busy,
     input logic repair_write,
     input logic repair_stale,
+    input logic repair_resync,
+    input logic held_valid,
     input logic scrub_valid,
     input logic scrub_done
 );
@@ -38,7 +40,13 @@ module dacl_chunk_table_checker
   assert property (@(posedge clk) disable iff (!checks_on) repair_write |-> !engine_write);
 
   assert_write_not_stale :
-  assert property (@(posedge clk) disable iff (!checks_on) repair_write |-> !repair_stale);
+  assert property (@(posedge clk) disable iff (!checks_on)
+    repair_write |-> !repair_stale && !repair_resync);
+
+  assert_held_only_in_resync :
+  assert property (@(posedge clk) disable iff (!checks_on) held_valid |-> $past(
+      epoch_unit_resync_busy
+  ));
 
   assert_scrub_done_requested :
   assert property (@(posedge clk) disable iff (!checks_on) scrub_done |-> $past(scrub_valid));
@@ -52,6 +60,8 @@ bind dacl_chunk_table dacl_chunk_table_checker u_chunk_table_checker (
     .epoch_unit_resync_busy(epoch_unit_resync_busy),
     .repair_write          (repair_write),
     .repair_stale          (repair_stale_q),
+    .repair_resync         (repair_resync_q),
+    .held_valid            (held_valid_q),
     .scrub_valid           (scrub_valid),
     .scrub_done            (scrub_done)
 );

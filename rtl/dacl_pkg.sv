@@ -318,12 +318,15 @@ package dacl_pkg;
   // Chunk table word: entries v and v+128, each with one ID per bank
   typedef logic [1:0][1:0][VecIdW-1:0] chunk_word_t;
 
+  // wr_poison: the half is written with an uncorrectable check word in both
+  // copies, for a copy whose source half was read uncorrectable
   typedef struct packed {
     logic                  rd_en;
     logic [TableAddrW-1:0] rd_addr;
     logic                  wr_en;
     logic [TableAddrW-1:0] wr_addr;
     logic [1:0][1:0]       wr_mask;
+    logic [1:0][1:0]       wr_poison;
     chunk_word_t           wr_data;
   } chunk_req_t;
 

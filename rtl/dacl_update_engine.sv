@@ -342,6 +342,7 @@ module dacl_update_engine
   logic engine_ready;
   logic rebuild_hold;
   logic rebuild_slot_req;
+  logic seq_slot_req;
 
   assign engine_ready = engine_top_init_done && !engine_regs_busy;
   assign engine_idle  = engine_ready && !queue_engine_cmd_valid;
@@ -388,6 +389,7 @@ module dacl_update_engine
       .seq_rsp_q                (seq_rsp_q),
       .seq_rsp_kind_q           (seq_rsp_kind_q),
       .seq_rsp_addr_q           (seq_rsp_addr_q),
+      .seq_slot_req             (seq_slot_req),
       .shadow_bank              (shadow_bank),
       .table_select_q           (table_select_q),
       .lane_mode_q              (lane_mode_q),
@@ -681,7 +683,7 @@ module dacl_update_engine
   assign engine_resolve_record_wr = cmd_record_wr | vector_record_wr | profile_record_wr;
   assign engine_range_req         = cmd_range_req | bound_range_req;
   assign engine_ingress_slot_req  = cmd_slot_req || vector_slot_req || bound_slot_req ||
-                                    rebuild_slot_req;
+                                    rebuild_slot_req || seq_slot_req;
 
   logic unused_bits;
   assign unused_bits = ^{regs_unit_inject.data, tile_engine_chunk_rsp, lane_config,

@@ -24,7 +24,7 @@ from engine_tb import (
 # past the settle cycles and the first answers of the rebuild
 HANDOVER_GAPS = range(0, 12)
 REBUILD_WAIT  = 3000
-CHUNK_REQ_W   = 44
+CHUNK_REQ_W   = 48
 VEC_REQ_W     = 17
 
 

@@ -57,7 +57,7 @@ DEFAULT_RULE_ID = 4095
 PIPE_TAG = Struct(("error", 1), ("hdr_valid", 1), ("maint_valid", 1), ("epoch", 8), ("l3", 2),
                   ("frame_len", 16))
 CHUNK_REQ = Struct(("rd_en", 1), ("rd_addr", 7), ("wr_en", 1), ("wr_addr", 7),
-                   ("wr_mask", 4), ("wr_data", 24))
+                   ("wr_mask", 4), ("wr_poison", 4), ("wr_data", 24))
 CHUNK_RSP = Struct(("repair_busy", 1), ("rd_valid", 1), ("rd_data", 24), ("rd_uncorrectable", 4))
 VEC_REQ = Struct(("op", 2), ("id", 6), ("bit_value", 1), ("slot", 8))
 VEC_RSP = Struct(("valid", 1), ("equal", 1), ("changed", 1), ("uncorrectable", 1))
