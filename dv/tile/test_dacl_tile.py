@@ -967,19 +967,24 @@ async def idle(bench, cycles):
     bench.header_prob, bench.maint_prob = header_prob, maint_prob
 
 
-async def engine_write(bench, chunk, word, ids, mask, inject=None):
-    """One engine write, with an injection armed for it when given."""
+async def engine_write(bench, chunk, word, ids, mask, inject=None, poison=0):
+    """One engine write, with an injection armed for it when given. Poisoned
+    halves are stored uncorrectable in both copies and take no flip."""
     if inject is not None:
         table, flip, data = inject
         bench.later("regs_unit_inject", ERR_INJECT.pack(armed=1, data=data, table_id=table,
                                                         tile=TILE_INDEX, flip_mask=flip))
     words = [0] * TILE_CHUNKS
-    words[chunk] = CHUNK_REQ.pack(wr_en=1, wr_addr=word, wr_mask=mask, wr_data=pack_chunk_word(ids))
+    words[chunk] = CHUNK_REQ.pack(wr_en=1, wr_addr=word, wr_mask=mask, wr_poison=poison & mask,
+                                  wr_data=pack_chunk_word(ids))
     for half in range(4):
         if (mask >> half) & 1:
             bench.model.ids[chunk][word][half // 2][half % 2] = ids[half // 2][half % 2]
     for copy in (L_COPY, E_COPY):
         bench.errors.clear_word(copy, chunk, word, mask)
+        for half in range(4):
+            if (mask & poison) >> half & 1:
+                bench.errors.set_half(copy, chunk, word, half, "double")
     done_before = bench.inject_done
     await bench.chunk_port_cycle(words)
     await bench.chunk_port_cycle([0] * TILE_CHUNKS)
@@ -996,7 +1001,7 @@ async def engine_write(bench, chunk, word, ids, mask, inject=None):
                   TBL_CHUNK_BOTH: [L_COPY, E_COPY]}[table]
         for copy in copies:
             for half in range(4):
-                if (mask >> half) & 1:
+                if (mask & ~poison) >> half & 1:
                     bench.errors.set_half(copy, chunk, word, half, kind)
 
 
@@ -1387,24 +1392,38 @@ async def engine_read_rebuilds_engine_copy(dut):
     rsp = await engine_read(bench, chunk, word, 0)
     await directed_headers(bench, [header_values(bench, chunk, word, 1)], 0)
 
-    # No rebuild during a resync, then a rebuild after it
+    # A rebuild during a resync reads L and leaves E as it is. The next reads
+    # take the halves from L until they are written or the resync ends, and
+    # a rebuild after the resync rewrites E.
     word = 0x60
     await engine_write(bench, chunk, word, random_ids(bench), 0x3, (TBL_CHUNK_E, 0x11, 0))
     bench.later("epoch_unit_resync_busy", 1)
     await idle(bench, 2)
     rsp = await engine_read(bench, chunk, word, 0x3)
-    await idle(bench, 12)
-    if rsp["repair_busy"] or any((mask >> chunk) & 1 for mask in bench.busy_trace[-12:]):
-        bench.fail("repair_busy during a resync")
-    rsp = await engine_read(bench, chunk, word, 0x3)
+    if not rsp["repair_busy"]:
+        bench.fail("no rebuild during a resync")
+    await idle(bench, 16)
+    if (bench.busy_trace[-1] >> chunk) & 1:
+        bench.fail("repair_busy after the rebuild during a resync")
+    rsp = await engine_read(bench, chunk, word, 0)
+    if rsp["repair_busy"]:
+        bench.fail("repair_busy on the read answered from L")
+    stored = int(chunk_mem(dut, chunk, E_COPY)[word].value)
+    await engine_write(bench, chunk, word, random_ids(bench), 0x1)
+    rsp = await engine_read(bench, chunk, word, 0)
+    if rsp["repair_busy"]:
+        bench.fail("repair_busy on the half still taken from L")
+    after = int(chunk_mem(dut, chunk, E_COPY)[word].value)
+    half_mask = ((1 << HALF_W) - 1) << HALF_W
+    if (stored ^ after) & half_mask:
+        bench.fail("E half rewritten during the resync")
     bench.later("epoch_unit_resync_busy", 0)
     await idle(bench, 2)
-    rsp = await engine_read(bench, chunk, word, 0x3)
+    rsp = await engine_read(bench, chunk, word, 0x2)
     if not rsp["repair_busy"]:
         bench.fail("no rebuild after the resync")
     await idle(bench, 16)
-    for half in range(2):
-        bench.errors.set_half(E_COPY, chunk, word, half, None)
+    bench.errors.set_half(E_COPY, chunk, word, 1, None)
     await engine_read(bench, chunk, word, 0)
 
     # A write to the word during the rebuild drops the rewrite
@@ -1424,6 +1443,44 @@ async def engine_read_rebuilds_engine_copy(dut):
     await idle(bench, 20)
     await engine_read(bench, chunk, word, expected_uncorrectable(bench, chunk, word))
     bench.finish("engine_read_rebuilds_engine_copy")
+
+
+@cocotb.test()
+async def poison_write_marks_both_copies(dut):
+    """A write with poison flags stores those halves uncorrectable in L and E
+    without the injection armed for it, which still reaches the other halves
+    written. One rebuild attempt follows, and a clean write of the half ends
+    the error."""
+    bench = await prepared_bench(dut, 0x9015)
+    chunk, word = 6, 0x33
+
+    take_reports(bench)
+    await engine_write(bench, chunk, word, random_ids(bench), 0x6, (TBL_CHUNK_E, 0x01, 0),
+                       poison=0x4)
+    rsp = await engine_read(bench, chunk, word, 0x4)
+    if not rsp["repair_busy"]:
+        bench.fail("no rebuild attempt on the first read of the poisoned half")
+    for _ in range(40):
+        if not (bench.busy_trace[-1] >> chunk) & 1:
+            break
+        await idle(bench, 1)
+    bench.errors.set_half(E_COPY, chunk, word, 1, None)
+    rsp = await engine_read(bench, chunk, word, 0x4)
+    if rsp["repair_busy"]:
+        bench.fail("repair_busy on the second read of the poisoned half")
+    await idle(bench, DRAIN_CYCLES)
+    totals = report_totals(take_reports(bench))
+    if totals != (1, 3):
+        bench.fail(f"reports {totals}, expected (1, 3): the injected single, E twice and L once")
+
+    values = header_values(bench, chunk, word, 1)
+    if not bench.header_error(values, 0):
+        bench.fail("model does not flag the poisoned entry")
+    await directed_headers(bench, [values], 0)
+    await engine_write(bench, chunk, word, random_ids(bench), 0x4)
+    await engine_read(bench, chunk, word, 0)
+    await directed_headers(bench, [header_values(bench, chunk, word, 1)], 0)
+    bench.finish("poison_write_marks_both_copies")
 
 
 @cocotb.test()
