@@ -318,20 +318,10 @@ repository.
 Every test named in section 1 is defined in the test lists of ``dv/tests``.
 The tests of ``make test`` among them were run by the CI run of section 7.6
 of ``doc/testplan.rst``, and the top-level error, recovery and update tests
-again on the final sources, and every one passed except the test of the
-following table, which is marked as an expected failure and described in
-section 1 of ``doc/known_issues.rst``. Named tests that only ``make
-test-full`` runs were not run.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 45 45
-
-   * - Finding
-     - Test
-     - Cause
-   * - R-2
-     - ``ChunkBothCopiesTest``
-     - The chunk-table resync copies a half that is bad in both copies into
-       the shadow half with fresh check bits, so the next insert over it is
-       not refused
+again on the final sources, and every one passed except
+``ChunkBothCopiesTest`` (R-2). Its resync copied a half that is bad in both
+copies into the shadow half with fresh check bits, so the next insert over
+it was not refused. The table sequencer now writes such a copy poisoned
+(section 11.2 of ``doc/microarchitecture.rst``), and the top-level error,
+recovery and update tests were run again on those sources and every one
+passed. Named tests that only ``make test-full`` runs were not run.

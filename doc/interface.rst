@@ -962,6 +962,16 @@ after the rebuild, at most twice in one command, and a read counts as
 uncorrectable only when it is still uncorrectable. A word that is bad in
 both copies therefore still refuses the command with ``UNCORRECTABLE``.
 
+The resync of a commit and the shifts of a boundary command copy chunk-table
+halves from engine reads under the same rule. A copy whose source half is
+answered during a rebuild waits for it and reads the word again, so a half
+that L can correct is copied with its corrected value. A source half that
+is still uncorrectable is bad in both copies, and its copy is written bad
+in both copies too, never as clean data. The copy is not counted or logged
+when it is written. Its source was reported by the engine read, as an
+uncorrectable error of table 1 like that of every engine read, and the copy
+is reported like any other half whenever it is read.
+
 * **Insert, tile rule** (rule ID below ``256 * NumTiles``). ``MALFORMED``
   when the priority has bits above 13 set or a port range has ``lo > hi``.
   ``UNCORRECTABLE`` when the tile's shadow profile is uncorrectable.
@@ -1095,9 +1105,10 @@ was not written since the last resync, within the repair window of its
 table, and needs no command. Otherwise it is marked known-uncorrectable and
 stays so until the engine writes it. The headers that get the error result
 from a marked record, and the commands that clear it, are given in the
-following table. A command that writes the shadow bank takes effect in the
+following table, which also gives a chunk-table half that is bad in both
+copies (L and E). A command that writes the shadow bank takes effect in the
 active bank with the next commit, whose resync copies the record into the
-other bank.
+other bank, and a resync copies a bad chunk-table half as bad.
 
 .. list-table::
    :header-rows: 1
@@ -1127,6 +1138,13 @@ other bank.
    * - Default action
      - Every header of that bank
      - Modify action of rule 4095, then commit
+   * - Chunk-table half bad in both copies
+     - Every header of the active bank whose chunk value reads the half,
+       none while only the shadow half is bad
+     - Assign profile naming the tile (the gang for IPv6), which rewrites
+       every shadow half of its chunk tables, then commit if the active half
+       is bad. An insert whose walk reads the half is refused with
+       ``UNCORRECTABLE``.
 
 A record poisoned in the active bank and not written since the last resync
 is restored from the shadow bank without a command, and one in the shadow

@@ -14,25 +14,8 @@ reason, and marked as an expected failure in pytest (``strict=False``), so
 that it does not stop ``make test`` and is reported as XPASS once it
 passes. The recovery, injection, rebuild and refused-commit tests written
 against the specification before their features were built lost their
-marks when the features were merged. The test of the following table fails.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Failure
-   * - ``ChunkBothCopiesTest``
-     - A chunk-table half made bad in both copies (``ERR_INJECT.BOTH_COPIES``)
-       by an insert and then committed is logged as uncorrectable, but the
-       next insert over the same words completes ``DONE`` instead of
-       ``UNCORRECTABLE``. The chunk-table resync of the update engine
-       (``dacl_update_table_seq``) copies the active half into the shadow
-       half from the read response without looking at its error flag, so
-       the poisoned ID is written back with fresh check bits. The shadow
-       bank then holds a wrong ID with valid check bits, which the next
-       commit would make live without an error flag. This is a data
-       corruption path and blocks a release.
+marks when the features were merged. No test is marked as an expected
+failure at present.
 
 2 Targets
 =========
@@ -240,6 +223,10 @@ unit designers and are not covered by a failing test.
      - The engine waits for the tile to rebuild the word from L, reloads the
        lanes and walks again, at most twice, so such a command can take
        longer than 1,200 cycles.
+   * - Commit time of a resync that meets an E rebuild
+     - The resync holds while a tile rebuilds a word whose active half it
+       read uncorrectable, then reads again from that word, so such a commit
+       can take longer than 330 cycles. No test measures it.
    * - Vector operations at low load
      - The lane keeps one vector operation outstanding, so without traffic
        it issues one every four cycles rather than one in every slot.
@@ -351,8 +338,11 @@ specification is silent.
 ================
 
 A chunk-table word bad in both copies is made with
-``ERR_INJECT.BOTH_COPIES``, which the tile unit testbench tests
-(``both_copies_injection``). No top-level test uses the field yet. The lane metadata rebuild bound under
+``ERR_INJECT.BOTH_COPIES``, which the tile unit testbench
+(``both_copies_injection``) and ``ChunkBothCopiesTest`` at the top level
+use. The hold and the poisoned write of the boundary shifts are reached by
+no test, because the scan before a shift refuses a boundary command whose
+port chunk reads uncorrectable. The lane metadata rebuild bound under
 saturated lookup input (3,324 cycles) is not tested, and of the commands that
 restart a paused rebuild only a commit is. An uncorrectable record that was
 not written since the last resync can be made through ``ERR_INJECT`` only for

@@ -162,8 +162,11 @@ with ``rd_en`` returns its data with ``rd_valid`` in the next cycle, corrected,
 with a flag per entry and bank for an uncorrectable half. A write with
 ``wr_en`` writes the lookup copy (L) and the engine copy in the same cycle,
 only in the entry and bank halves selected by ``wr_mask[entry][bank]``. A
-read of a word written in the same cycle returns the old data. The engine
-port never waits for ``pipe_en``.
+half selected with ``wr_poison[entry][bank]`` set as well is written into
+both copies with check bits 1:0 inverted, so it reads as uncorrectable until
+it is written again, and it takes no injected flip. A read of a word written
+in the same cycle returns the old data. The engine port never waits for
+``pipe_en``.
 
 Word ``a`` holds entry ``a`` in ``[0]`` and entry ``a + 128`` in ``[1]``.
 Each entry holds one vector ID for bank 0 in ``[0]`` and bank 1 in ``[1]``.
@@ -184,12 +187,18 @@ E could correct itself.
 
 ``repair_busy`` is high whenever the chunk's repair sequence is busy,
 including a scrub of that chunk, and an uncorrectable answer given while it
-is high must be read again. No rebuild starts while
-``epoch_unit_resync_busy`` is high, so an uncorrectable read during a
-resync is final. A half that is uncorrectable in both copies is poisoned.
-The chunk remembers the last poisoned word, so the engine's second read of
-it returns the uncorrectable flag with ``repair_busy`` low. An engine write
-to that word clears the mark.
+is high must be read again. A half that is uncorrectable in both copies is
+poisoned. The chunk remembers the poisoned halves of the last such word, so
+the engine's second read of it returns the uncorrectable flag with
+``repair_busy`` low. An engine write to that word clears the mark of each
+half it writes, except a half it writes poisoned.
+
+A rebuild also starts while ``epoch_unit_resync_busy`` is high, but it then
+reads L without writing E, because no rewrite is made while a resync runs.
+The chunk holds the halves that it took from L and answers the engine's
+later reads of the word with them, until each is written or the resync
+ends. E keeps its bad halves, and the first engine read after the resync
+rebuilds them.
 
 5.2 Scrub port
 --------------
@@ -720,8 +729,8 @@ and are merged in ``dacl_update_engine``. Only the running unit drives
 them, so the merge is an OR for the strobes and requests and a priority
 select for the sequencer start. The maintenance slot request is the OR of
 the pending action and counter requests, the counter read slot, the
-vector and fill phases of ``dacl_update_vector_cmd`` and the rebuild waits
-of section 11.2.
+vector and fill phases of ``dacl_update_vector_cmd``, the rebuild waits
+of section 11.2 and the hold of the table sequencer.
 
 The checker ``dacl_update_cmd_checker``, bound to ``dacl_update_engine``,
 asserts that at most one unit starts in a cycle and only while no unit
@@ -753,4 +762,27 @@ word that is bad in both copies refuses the command. Each repeat adds one
 walk or scan and the rebuild time to the command, so a command that meets
 a rebuild can take longer than the landing time of section 6.4 of the
 specification.
+
+``dacl_update_table_seq`` applies the same rule to the passes that copy one
+half into another. The resync copies the active half of both entries into
+the shadow half of the same word, and the shifts of a boundary command copy
+the shadow half of entry 0 into the next word up or down. When a selected
+chunk answers a source half uncorrectable with ``repair_busy`` high, the
+write of that chunk is dropped and the sequencer holds. It issues no read,
+drops the writes of the answers still in flight and requests a maintenance
+slot in every cycle until ``repair_busy`` is low on every selected chunk.
+It then reads again from the word whose answer was not final, and the words
+that other chunks had already written are written again with the same
+data. The repeats are not counted, because a rebuild started by the
+sequencer's read leaves the word corrected, held from L or marked as
+poisoned, so the next read of it is final. A source half answered
+uncorrectable with ``repair_busy`` low is final, and its destination half is
+written with ``wr_poison`` set, so that it is bad in both copies like its
+source and never reads as clean data. A hold adds the rebuild time to the
+pass.
+
+No other pass writes a half copied from a read. The lane rewrite writes
+only halves whose read was correctable, the clear and zero passes write
+zeros, and a rebuild or scrub of a chunk word takes a half from the other
+copy only when that copy could correct it.
 

@@ -1012,8 +1012,9 @@ table.
      - 12,409
 
 The coverage stage ran 239 tests, of which two failed: one on a fault of the
-design that is now listed and marked (``ChunkBothCopiesTest``), and one on a
-rounding fault of the testbench's clock wait, since mended. The mutant stage
+design (``ChunkBothCopiesTest``), which the copy rule of section 11.2 of
+``doc/microarchitecture.rst`` has since mended, and one on a rounding fault
+of the testbench's clock wait, since mended. The mutant stage
 killed 28 rows and left the two waived rows. The CPU time is about half that
 of the run before these changes. The estimates of section 7.5 did not
 include the top-level harness, which took most of the rest.

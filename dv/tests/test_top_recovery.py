@@ -32,10 +32,7 @@ TESTS = [
 ]
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
-KNOWN_ISSUES = {
-    "ChunkBothCopiesTest": "the resync copies a poisoned active half into the shadow half "
-                           "with fresh check bits, so the insert over it completes DONE",
-}
+KNOWN_ISSUES = {}
 
 
 def cases():
