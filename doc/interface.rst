@@ -1016,11 +1016,16 @@ is reported like any other half whenever it is read.
   Any other rule must be live in the shadow bank, else ``SLOT_EMPTY``. The
   new action is visible from the next commit.
 * **Add boundary.** ``MALFORMED`` for value 0. ``UNCORRECTABLE`` when a
-  shadow tile profile is uncorrectable. ``BOUNDARY_PRESENT``.
+  shadow tile profile is uncorrectable, or when the shadow bank of the
+  field's port chunk in any tile reads uncorrectable at an entry from the
+  interval of the value up to entry 127 (a half bad in both copies, section
+  7.4). ``BOUNDARY_PRESENT``.
   ``BOUNDARY_LIST_FULL``. Otherwise ``DONE``: the interval that contains the
   value is split in two, and every rule that covered it covers both halves.
 * **Remove boundary.** ``UNCORRECTABLE`` when a shadow tile profile is
-  uncorrectable. ``BOUNDARY_ABSENT``. ``BOUNDARY_IN_USE`` when any
+  uncorrectable, or when the shadow bank of the field's port chunk in any
+  tile reads uncorrectable at an entry from the interval below the boundary
+  up to entry 127. ``BOUNDARY_ABSENT``. ``BOUNDARY_IN_USE`` when any
   tile's shadow rules treat the two intervals beside the boundary
   differently. Otherwise ``DONE``.
 * **Restore boundary.** Rewrites one poisoned record of the shadow list of
@@ -1144,7 +1149,8 @@ other bank, and a resync copies a bad chunk-table half as bad.
      - Assign profile naming the tile (the gang for IPv6), which rewrites
        every shadow half of its chunk tables, then commit if the active half
        is bad. An insert whose walk reads the half is refused with
-       ``UNCORRECTABLE``.
+       ``UNCORRECTABLE``. For a port-chunk entry, so is a boundary command
+       on its field whose interval lies at or below the entry (section 7.2).
 
 A record poisoned in the active bank and not written since the last resync
 is restored from the shadow bank without a command, and one in the shadow
