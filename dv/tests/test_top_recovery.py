@@ -7,6 +7,7 @@ import pytest
 from test_top import run_top
 
 MODULE = "recovery_tests"
+POISON_MODULE = "poison_tests"
 TILES = 3
 TCAM_ENTRIES = 16
 
@@ -31,15 +32,32 @@ TESTS = [
     "HeaderKindsTest",
 ]
 
+POISON_TESTS = [
+    "PortShiftAddTest",
+    "PortShiftRemoveTest",
+    "ShadowDeleteTest",
+    "OneCopyResyncTest",
+    "OneCopyScrubTest",
+]
+
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
     "ChunkBothCopiesTest": "the resync copies a poisoned active half into the shadow half "
                            "with fresh check bits, so the insert over it completes DONE",
+    "PortShiftAddTest": "the source-port chunk entry bad in both copies is read as clean in "
+                        "the shadow bank after the commit's resync, so the insert over its "
+                        "interval completes DONE",
+    "PortShiftRemoveTest": "the source-port chunk entry bad in both copies is read as clean "
+                           "in the shadow bank after the commit's resync, so the insert over "
+                           "its interval completes DONE",
+    "ShadowDeleteTest": "the half bad in both copies that a stale delete left is read as "
+                        "clean in the shadow bank after the commit's resync, so an insert "
+                        "into the tile completes DONE",
 }
 
 
-def cases():
-    for name in TESTS:
+def cases(tests=TESTS):
+    for name in tests:
         marks = []
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
@@ -50,3 +68,8 @@ def cases():
 @pytest.mark.parametrize("name", list(cases()))
 def test_top_recovery(name):
     run_top(MODULE, name, TILES, TCAM_ENTRIES)
+
+
+@pytest.mark.parametrize("name", list(cases(POISON_TESTS)))
+def test_top_poison(name):
+    run_top(POISON_MODULE, name, TILES, TCAM_ENTRIES)
