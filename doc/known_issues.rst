@@ -14,7 +14,7 @@ reason, and marked as an expected failure in pytest (``strict=False``), so
 that it does not stop ``make test`` and is reported as XPASS once it
 passes. The recovery, injection, rebuild and refused-commit tests written
 against the specification before their features were built lost their
-marks when the features were merged. The test of the following table fails.
+marks when the features were merged. The tests of the following table fail.
 
 .. list-table::
    :header-rows: 1
@@ -33,6 +33,23 @@ marks when the features were merged. The test of the following table fails.
        bank then holds a wrong ID with valid check bits, which the next
        commit would make live without an error flag. This is a data
        corruption path and blocks a release.
+   * - ``PortShiftAddTest``, ``PortShiftRemoveTest``
+     - A source-port chunk entry of tile 0 made bad in both copies by an
+       insert is read as uncorrectable by the lookups after the commit, but
+       the insert over its port interval then completes ``DONE`` instead of
+       ``UNCORRECTABLE``, so the shadow half is clean again after the resync.
+       With that check taken out, headers of the interval get results
+       without the error flag after the next commit. The same resync copy as above is the likely
+       cause. The boundary insert or removal that should renumber the entry
+       is refused with ``UNCORRECTABLE``, which the tests accept (section 7.2
+       of the interface lists no such status for boundary commands).
+   * - ``ShadowDeleteTest``
+     - A chunk half bad in both copies in the shadow bank, then a delete of
+       the rule in the same batch, which completes ``DONE_STALE`` as stated.
+       After the commit an insert into the tile completes ``DONE`` instead of
+       ``UNCORRECTABLE``, and with that check taken out the headers of the
+       stale rule get results without the error flag after the next commit.
+       The same resync copy as above is the likely cause.
 
 2 Targets
 =========

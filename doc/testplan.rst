@@ -1605,6 +1605,54 @@ replay. The tests are listed in the following table.
        under traffic and profile commands of every profile with and without
        the whole-gang bit.
 
+The tests of ``dv/top/poison_tests.py``, run by ``test_top_poison`` of
+``dv/tests/test_top_recovery.py`` on the same build, check that a chunk-table half bad in both
+copies is never copied as clean data by the resync or by the shift of a
+boundary command, and that a half bad in one copy is taken from the other.
+The flips are armed with ``ERR_INJECT.BOTH_COPIES`` and ``DATA``, so a copy
+that re-encodes the half points the entry at another vector. The port rule
+of the shift tests is exact in every chunk, and its source-port interval
+has the lowest word index of all its chunk values, so the first word the
+insert writes, which takes the flip, is in the source-port chunk alone.
+Before the profile command that ends each case a further commit makes the
+half copied by the last resync live. The tests are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``PortShiftAddTest``
+     - The insert of the port rule makes source-port entry 1 (port 1000) of
+       tile 0 bad in both copies, and boundary 500 is added below it in the
+       same batch. The add returns ``DONE`` with the entry renumbered, or
+       ``UNCORRECTABLE`` with nothing changed, and the model follows the
+       status. After the commit every IPv4 header of port 1000 must get the
+       error result, the lookups must log the entry at its new index, and an
+       insert over the interval returns ``UNCORRECTABLE``, until a profile
+       command and a commit rewrite the tile.
+   * - ``PortShiftRemoveTest``
+     - As above with entry 2 and the removal of boundary 500, whose two
+       sides hold the same vectors in every tile.
+   * - ``ShadowDeleteTest``
+     - The exact rule's insert makes some of its chunk words bad in both
+       copies, and the rule is deleted in the same batch. The delete returns
+       ``DONE_STALE`` and changes no table. After the commit the headers of
+       the rule must get the error result, an insert into the tile returns
+       ``UNCORRECTABLE`` and a second delete ``DONE_STALE``, until a profile
+       command and a commit rewrite the tile.
+   * - ``OneCopyResyncTest``
+     - The exact rule's chunk words bad in the lookup copy only, committed.
+       Headers of the rule must get the error result until the next commit,
+       which makes the half copied by the resync live, and none after it.
+       Inserts and a delete over the words then complete with nothing
+       reported.
+   * - ``OneCopyScrubTest``
+     - The same flip left in the shadow bank, where two scrub passes must
+       take it from the engine copy. Two commits then make the repaired half
+       and its resync copy live, and every result stays exact.
+
 The figures measured so far by these tests of ``make test`` at 3 tiles and
 16 TCAM entries, printed with the prefix ``MEASURED``, are given in the
 following table.
