@@ -1653,6 +1653,11 @@ table.
      - The same flip left in the shadow bank, where two scrub passes must
        take it from the engine copy. Two commits then make the repaired half
        and its resync copy live, and every result stays exact.
+   * - ``OneCopyShiftEngineTest``, ``OneCopyShiftLookupTest``
+     - The port rule's source-port entry bad in the engine copy or the lookup
+       copy only, renumbered by the insert of boundary 500 in the same batch.
+       The add returns ``DONE``, with the engine copy's error logged by the
+       shift's read, and every result after the commit stays exact.
 
 The figures measured so far by these tests of ``make test`` at 3 tiles and
 16 TCAM entries, printed with the prefix ``MEASURED``, are given in the

@@ -38,6 +38,8 @@ POISON_TESTS = [
     "ShadowDeleteTest",
     "OneCopyResyncTest",
     "OneCopyScrubTest",
+    "OneCopyShiftEngineTest",
+    "OneCopyShiftLookupTest",
 ]
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst

@@ -377,3 +377,64 @@ class OneCopyScrubTest(ScrubTest):
                                                                  protocol=6))), Status.DONE)
         expect_status(await self.run(delete_image(9)), Status.DONE)
         await self.commit_and_finish()
+
+
+class OneCopyShiftTest(PoisonTest):
+    """Double-bit error in one copy only of the port rule's source-port
+    entry, renumbered by the insert of boundary 500 in the same batch. The
+    shift takes the half from the good copy, so the boundary command
+    completes, and every result after the commit is exact."""
+
+    make_header = staticmethod(port_header)
+    table = None
+
+    async def check_shift(self):
+        raise NotImplementedError
+
+    async def body(self):
+        await self.setup_rules()
+        expect_status(await self.run(add_boundary_image(PORT_RULE_DST_PORT, field_dst=True)),
+                      Status.DONE)
+        await self.run_commit()
+        self.start_traffic()
+        await self.cycles(100)
+        await self.inject(self.table, DOUBLE, tile=0)
+        expect_status(await self.run(insert_image(9, port_rule((SRC_PORT, SRC_PORT)))),
+                      Status.DONE)
+        await self.wait_disarmed()
+        expect_status(await self.run(add_boundary_image(500, field_dst=False)), Status.DONE)
+        await self.check_shift()
+        await self.run_commit()
+        await self.cycles(400)
+        await self.clear_errors()
+
+        expect_status(await self.run(insert_image(10, Rule(
+            priority=3, action=0x5A03, src_port=(SRC_PORT, SRC_PORT),
+            dst_addr=(ipv4_address("20.4.5.7"), 0xFFFFFFFF)))), Status.DONE)
+        await self.run_commit()
+        expect_status(await self.run(delete_image(9)), Status.DONE)
+        await self.commit_and_finish()
+
+
+@pyuvm.test()
+class OneCopyShiftEngineTest(OneCopyShiftTest):
+    """Bad half in the engine copy, which the shift reads."""
+
+    table = TABLE_CHUNK_E
+
+    async def check_shift(self):
+        state = await self.error_state()
+        assert log_table(state.uncorr_log) == TABLE_CHUNK_E and \
+            port_chunk_entry(state.uncorr_log) == 1, \
+            f"no uncorrectable engine read of source-port entry 1 logged by the shift, " \
+            f"{state.describe()}"
+
+
+@pyuvm.test()
+class OneCopyShiftLookupTest(OneCopyShiftTest):
+    """Bad half in the lookup copy, which the shift overwrites."""
+
+    table = TABLE_CHUNK_L
+
+    async def check_shift(self):
+        pass
