@@ -9,7 +9,7 @@ import pyuvm
 from env import headers
 from env.commands import (
     PORT_MAX, PROFILE_IPV4, Reg, Rule, Status, add_boundary_image,
-    delete_image, insert_image, ipv4_address, profile_image, remove_boundary_image, status_name)
+    delete_image, insert_image, ipv4_address, profile_image, remove_boundary_image)
 from env.model import L3_IPV4, ErrorWindow, reads_chunk_words, rule_chunk_words
 from env.scoreboard import NOTE_MAY_REFUSE, NOTE_MAY_STALE
 from error_tests import (
@@ -119,20 +119,20 @@ def port_sample(port):
 
 class PortShiftTest(PoisonTest):
     """The insert of the port rule makes its source-port chunk entry in tile
-    0 bad in both copies, and a boundary command in the same batch either
-    renumbers the entry or is refused. After the commit every header of the
-    entry's port interval gets the error result, and an insert over the
-    interval is refused, until a profile command rewrites the tile."""
+    0 bad in both copies. In the same batch a boundary command whose shift
+    would move the entry is refused with UNCORRECTABLE and changes nothing,
+    and one whose shift starts above the entry completes. After the commit
+    every header of the entry's port interval gets the error result, and an
+    insert over the interval is refused, until a profile command rewrites
+    the tile."""
 
     make_header = staticmethod(port_header)
     prepare_values = ()
-    shift = 0
+    entry = None
     probe_range = None
 
-    def renumber_image(self):
-        raise NotImplementedError
-
-    def usable(self, index):
+    def boundary_steps(self):
+        """Boundary commands after the bad insert, with their statuses."""
         raise NotImplementedError
 
     async def body(self):
@@ -154,31 +154,23 @@ class PortShiftTest(PoisonTest):
         await self.wait_disarmed()
         await self.clear_errors()
 
-        # Renumbering command, whose shift reads the bad entry. The interface
-        # lists no chunk-table refusal for a boundary command, but a word bad in
-        # both copies refuses a command that reads it, so both outcomes pass and
-        # the model follows the one observed.
-        renumber = await self.run(self.renumber_image())
-        renumber.notes.append(NOTE_MAY_REFUSE)
-        moved = renumber.completion.status == Status.DONE
-        if not moved:
-            expect_status(renumber, Status.UNCORRECTABLE)
-        shift = self.shift if moved else 0
-        state = await self.error_state()
-        index = port_chunk_entry(state.uncorr_log)
-        assert index is not None, \
-            f"no uncorrectable read of tile 0's source-port chunk logged by the shift of " \
-            f"the boundary command, {state.describe()}"
-        assert self.usable(index) and index <= len(points), \
-            f"the flip reached entry {index} of the source-port chunk, which the test " \
-            f"cannot use with boundaries {points}"
+        # The first step is refused, and its scan names the bad entry
+        index = None
+        for image, status in self.boundary_steps():
+            record = await self.run(image)
+            if status == Status.UNCORRECTABLE:
+                record.notes.append(NOTE_MAY_REFUSE)
+            expect_status(record, status)
+            if index is None:
+                state = await self.error_state()
+                index = port_chunk_entry(state.uncorr_log)
+                assert log_table(state.uncorr_log) == TABLE_CHUNK_E and index == self.entry, \
+                    f"no uncorrectable engine read of source-port entry {self.entry} " \
+                    f"logged by the refused boundary command, {state.describe()}"
         lo, hi = interval_ports(points, index)
-        self.logger.info(f"bad source-port chunk entry {index}, ports {lo} to {hi}, "
-                         f"renumbering command {status_name(renumber.completion.status)}, "
-                         f"entry {index + shift} after it")
 
-        # Range on the renumbered boundaries only, so the model checks that a
-        # refused command left the list as it was
+        # Range on the boundaries of the refused command only, so the model
+        # checks that it left the list as it was
         await self.run(insert_image(512 + 5, Rule(priority=7, action=0x0A05,
                                                   src_port=self.probe_range)))
 
@@ -189,9 +181,10 @@ class PortShiftTest(PoisonTest):
         errors = [accepted.seq for accepted, observed in self.results()
                   if accepted.seq >= first and lo <= accepted.fields.src_port <= hi and
                   observed.result.error]
-        assert port_chunk_entry(state.uncorr_log) == index + shift, \
-            f"ports {lo} to {hi} not read as uncorrectable at entry {index + shift} " \
-            f"after the commit ({len(errors)} error results), {state.describe()}"
+        assert log_table(state.uncorr_log) == TABLE_CHUNK_L and \
+            port_chunk_entry(state.uncorr_log) == index, \
+            f"ports {lo} to {hi} not read as uncorrectable at entry {index} after the " \
+            f"commit ({len(errors)} error results), {state.describe()}"
 
         refused = await self.run(insert_image(10, Rule(
             priority=3, action=0x5A03, src_port=(lo, hi),
@@ -208,34 +201,35 @@ class PortShiftTest(PoisonTest):
 
 @pyuvm.test()
 class PortShiftAddTest(PortShiftTest):
-    """Bad entry of interval 1, which the insert of boundary 500 below it
-    would move up one entry."""
+    """Bad entry of interval 1 (port 1000). Boundary 500, whose interval
+    lies below the entry, is refused, and boundary 2000, in the interval
+    right above it, is inserted."""
 
-    shift = 1
+    entry = 1
     probe_range = (500, 999)
 
-    def renumber_image(self):
-        return add_boundary_image(500, field_dst=False)
-
-    def usable(self, index):
-        return index >= 1
+    def boundary_steps(self):
+        return [(add_boundary_image(500, field_dst=False), Status.UNCORRECTABLE),
+                (add_boundary_image(2000, field_dst=False), Status.DONE)]
 
 
 @pyuvm.test()
 class PortShiftRemoveTest(PortShiftTest):
-    """Bad entry of interval 2, which the removal of boundary 500 would move
-    down one entry. The two sides of boundary 500 hold the same vectors in
-    every tile, and its in-use check reads only the entries beside it."""
+    """Bad entry of interval 2 (port 1000). The removal of boundary 500,
+    whose two sides hold the same vectors in every tile, and of boundary
+    1001, whose lower interval is the entry's, are refused. Boundary 3000 is
+    then inserted and removed, whose lower interval lies right above the
+    entry."""
 
     prepare_values = (500,)
-    shift = -1
+    entry = 2
     probe_range = (0, 499)
 
-    def renumber_image(self):
-        return remove_boundary_image(500, field_dst=False)
-
-    def usable(self, index):
-        return index >= 2
+    def boundary_steps(self):
+        return [(remove_boundary_image(500, field_dst=False), Status.UNCORRECTABLE),
+                (remove_boundary_image(SRC_PORT + 1, field_dst=False), Status.UNCORRECTABLE),
+                (add_boundary_image(3000, field_dst=False), Status.DONE),
+                (remove_boundary_image(3000, field_dst=False), Status.DONE)]
 
 
 # ============================================================================
