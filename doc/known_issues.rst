@@ -40,11 +40,8 @@ marks when the features were merged. The tests of the following table fail.
        ``UNCORRECTABLE``, so the shadow half is clean again after the resync.
        With that check taken out, headers of the interval get results
        without the error flag after the next commit. The same resync copy as
-       above is the likely cause. The boundary insert or removal that should
-       renumber the entry is refused with ``UNCORRECTABLE``, which the tests
-       accept, because section 7.2 of the interface lists no such status for
-       boundary commands while a word bad in both copies refuses a command
-       that reads it.
+       above is the likely cause. The boundary commands of the tests, refused
+       below the entry and completed above it, behave as expected.
    * - ``ShadowDeleteTest``
      - A chunk half bad in both copies in the shadow bank, then a delete of
        the rule in the same batch, which completes ``DONE_STALE`` as stated.

@@ -1606,18 +1606,17 @@ replay. The tests are listed in the following table.
        the whole-gang bit.
 
 The tests of ``dv/top/poison_tests.py``, run by ``test_top_poison`` of
-``dv/tests/test_top_recovery.py`` on the same build, check that a chunk-table half bad in both
-copies is never copied as clean data by the resync or by the shift of a
-boundary command, and that a half bad in one copy is taken from the other.
-The flips of the first three tests are armed with ``ERR_INJECT.BOTH_COPIES``
-and ``DATA``, so a copy that re-encodes the half points the entry at another
-vector. The port rule
-of the shift tests is exact in every chunk, and its source-port interval
-has the lowest word index of all its chunk values, so the first word the
-insert writes, which takes the flip, is in the source-port chunk alone.
-Before the profile command that ends each case a further commit makes the
-half copied by the last resync live. The tests are listed in the following
-table.
+``dv/tests/test_top_recovery.py`` on the same build, check that a chunk-
+table half bad in both copies is never copied as clean data by the resync,
+that a boundary command whose shift would copy it is refused, and that a
+half bad in one copy is taken from the other. The flips of the first three
+tests are armed with ``ERR_INJECT.BOTH_COPIES`` and ``DATA``, so a copy that
+re-encodes the half points the entry at another vector. The port rule of the
+shift tests is exact in every chunk, and its source-port interval has the
+lowest word index of all its chunk values, so the first word the insert
+writes, which takes the flip, is in the source-port chunk alone. Before the
+profile command that ends each case a further commit makes the half copied
+by the last resync live. The tests are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1626,16 +1625,18 @@ table.
      - Case
    * - ``PortShiftAddTest``
      - The insert of the port rule makes source-port entry 1 (port 1000) of
-       tile 0 bad in both copies, and boundary 500 is added below it in the
-       same batch. The add returns ``DONE`` with the entry renumbered, or
-       ``UNCORRECTABLE`` with nothing changed, and the model follows the
-       status. After the commit every IPv4 header of port 1000 must get the
-       error result, the lookups must log the entry at its new index, and an
-       insert over the interval returns ``UNCORRECTABLE``, until a profile
-       command and a commit rewrite the tile.
+       tile 0 bad in both copies. In the same batch boundary 500, whose shift
+       would move the entry, returns ``UNCORRECTABLE`` and changes nothing,
+       and boundary 2000 in the interval above returns ``DONE``. After the
+       commit every IPv4 header of port 1000 must get the error result, the
+       lookups must log the entry, and an insert over the interval returns
+       ``UNCORRECTABLE``, until a profile command and a commit rewrite the
+       tile.
    * - ``PortShiftRemoveTest``
-     - As above with entry 2 and the removal of boundary 500, whose two
-       sides hold the same vectors in every tile.
+     - As above with entry 2. The removals of boundary 500, whose two sides
+       hold the same vectors in every tile, and of boundary 1001 just above
+       the entry return ``UNCORRECTABLE``. Boundary 3000 is then inserted and
+       removed, both ``DONE``.
    * - ``ShadowDeleteTest``
      - The exact rule's insert makes some of its chunk words bad in both
        copies, and the rule is deleted in the same batch. The delete returns
