@@ -1606,17 +1606,18 @@ replay. The tests are listed in the following table.
        the whole-gang bit.
 
 The tests of ``dv/top/poison_tests.py``, run by ``test_top_poison`` of
-``dv/tests/test_top_recovery.py`` on the same build, check that a chunk-
-table half bad in both copies is never copied as clean data by the resync,
-that a boundary command whose shift would copy it is refused, and that a
-half bad in one copy is taken from the other. The flips of the first three
-tests are armed with ``ERR_INJECT.BOTH_COPIES`` and ``DATA``, so a copy that
-re-encodes the half points the entry at another vector. The port rule of the
-shift tests is exact in every chunk, and its source-port interval has the
-lowest word index of all its chunk values, so the first word the insert
-writes, which takes the flip, is in the source-port chunk alone. Before the
-profile command that ends each case a further commit makes the half copied
-by the last resync live. The tests are listed in the following table.
+``dv/tests/test_top_recovery.py`` on the same build, check that a
+chunk-table half bad in both copies is never copied as clean data by the
+resync, that a boundary command whose shift would copy it is refused, and
+that a half bad in one copy is taken from the other. The flips of the first
+three tests are armed with ``ERR_INJECT.BOTH_COPIES`` and ``DATA``, so a
+copy that re-encodes the half points the entry at another vector. The port
+rule of the shift tests is exact in every chunk, and its source-port
+interval has the lowest word index of all its chunk values, so the first
+word the insert writes, which takes the flip, is in the source-port chunk
+alone. Before the profile command that ends each case a further commit makes
+the half copied by the last resync live. The tests are listed in the
+following table.
 
 .. list-table::
    :header-rows: 1
