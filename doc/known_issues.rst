@@ -14,8 +14,10 @@ reason, and marked as an expected failure in pytest (``strict=False``), so
 that it does not stop ``make test`` and is reported as XPASS once it
 passes. The recovery, injection, rebuild and refused-commit tests written
 against the specification before their features were built lost their
-marks when the features were merged. No test is marked as an expected
-failure at present.
+marks when the features were merged, and so did the chunk-table poison
+tests (``ChunkBothCopiesTest`` and those of ``poison_tests.py``) with the
+fix of the chunk-table copies. No test is marked as an expected failure at
+present.
 
 2 Targets
 =========
