@@ -24,7 +24,9 @@ module dacl_tile_vectors
 
     // Engine port
     input  vec_req_t [TileChunks-1:0] engine_tile_vec_req,
-    output logic                      tile_engine_vec_take,
+    input  logic                      engine_tile_vec_go,
+    output logic                      tile_engine_vec_slot,
+    output logic     [TileChunks-1:0] tile_engine_vec_busy,
     output vec_rsp_t [TileChunks-1:0] tile_engine_vec_rsp,
 
     // Scrub
@@ -141,8 +143,6 @@ module dacl_tile_vectors
   // Vector access, p8 to p9
   // ==========================================================================
 
-  logic                                   vec_pending;
-  logic                                   vec_candidate_wait;
   logic                                   vec_exec;
   logic                                   vec_slot_free;
   logic    [TileChunks-1:0]               vec_write;
@@ -159,22 +159,17 @@ module dacl_tile_vectors
   logic    [TileChunks-1:0][  VecIdW-1:0] vec_id_p9;
   logic    [TileChunks-1:0][VecWordW-1:0] vec_word_p9;
 
-  // A compare or write waits until the read that loads its candidate has
-  // answered, so it never uses the candidate before the load
-  always_comb begin
-    vec_pending        = 1'b0;
-    vec_candidate_wait = 1'b0;
-    for (int c = 0; c < TileChunks; c++) begin
-      vec_pending = vec_pending || (engine_tile_vec_req[c].op != VEC_NOP);
-      vec_candidate_wait = vec_candidate_wait ||
-          ((engine_tile_vec_req[c].op inside {VEC_WRITE, VEC_COMPARE}) &&
-           ((vec_op_p9[c] == VEC_READ_SET) || (vec_op_p10[c] == VEC_READ_SET)));
-    end
+  // The engine decides the take from these flops and its own requests, so
+  // no path runs from a request through the tile and back to the engine
+  assign tile_engine_vec_slot = tag_p8_maint_valid && tile_init_done;
+
+  // A READ_SET at p9 or p10 has not yet loaded its candidate
+  for (genvar c = 0; c < TileChunks; c++) begin : g_busy
+    assign tile_engine_vec_busy[c] = (vec_op_p9[c] == VEC_READ_SET) ||
+                                     (vec_op_p10[c] == VEC_READ_SET);
   end
 
-  assign vec_exec = pipe_en && tag_p8_maint_valid && vec_pending && !vec_candidate_wait &&
-                    tile_init_done;
-  assign tile_engine_vec_take = vec_exec;
+  assign vec_exec = pipe_en && engine_tile_vec_go;
 
   // Scrub reads and write-backs use slots with no header and no engine access
   assign vec_slot_free = pipe_en && !tag_p8_hdr_valid && !vec_exec;

@@ -12,11 +12,11 @@ module dacl_tile_vectors_checker
     input logic                      tag_p8_hdr_valid,
     input logic                      tile_init_done,
     input vec_req_t [TileChunks-1:0] engine_tile_vec_req,
-    input logic                      tile_engine_vec_take,
+    input logic                      engine_tile_vec_go,
+    input logic                      vec_exec,
     input vec_rsp_t [TileChunks-1:0] tile_engine_vec_rsp,
     input vec_op_e  [TileChunks-1:0] vec_op_p9,
     input vec_op_e  [TileChunks-1:0] vec_op_p10,
-    input logic                      vec_pending,
     input logic                      scrub_start,
     input logic                      scrub_idle,
     input logic                      scrub_done
@@ -44,9 +44,31 @@ module dacl_tile_vectors_checker
   // Engine side
   // ==========================================================================
 
+  logic vec_pending;
+  logic vec_candidate_wait;
+
+  // A compare or write waits until the read that loads its candidate has
+  // answered, so it never uses the candidate before the load
+  always_comb begin
+    vec_pending        = 1'b0;
+    vec_candidate_wait = 1'b0;
+    for (int c = 0; c < TileChunks; c++) begin
+      vec_pending = vec_pending || (engine_tile_vec_req[c].op != VEC_NOP);
+      vec_candidate_wait = vec_candidate_wait ||
+          ((engine_tile_vec_req[c].op inside {VEC_WRITE, VEC_COMPARE}) &&
+           ((vec_op_p9[c] == VEC_READ_SET) || (vec_op_p10[c] == VEC_READ_SET)));
+    end
+  end
+
+  // The engine decides the take itself and must agree with the tile in every
+  // cycle, whether or not the pipeline moves
+  assert_go_matches_tile :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    engine_tile_vec_go == (tag_p8_maint_valid && tile_init_done && vec_pending &&
+                           !vec_candidate_wait));
+
   assume_vec_req_held :
-  assume property (@(posedge clk) disable iff (!checks_on)
-    vec_pending && !tile_engine_vec_take |=> $stable(
+  assume property (@(posedge clk) disable iff (!checks_on) vec_pending && !vec_exec |=> $stable(
       engine_tile_vec_req
   ));
 
@@ -58,7 +80,7 @@ module dacl_tile_vectors_checker
     // before p11 would use the old candidate
     assert_candidate_ready :
     assert property (@(posedge clk) disable iff (!checks_on)
-      tile_engine_vec_take &&
+      vec_exec &&
       (engine_tile_vec_req[c].op inside {VEC_WRITE, VEC_COMPARE}) |->
         (vec_op_p9[c] != VEC_READ_SET) && (vec_op_p10[c] != VEC_READ_SET));
 
@@ -70,7 +92,7 @@ module dacl_tile_vectors_checker
 
   assert_take_in_slot :
   assert property (@(posedge clk) disable iff (!checks_on)
-    tile_engine_vec_take |-> pipe_en && tag_p8_maint_valid && !tag_p8_hdr_valid);
+    vec_exec |-> pipe_en && tag_p8_maint_valid && !tag_p8_hdr_valid);
 
   // ==========================================================================
   // Vector scrub
@@ -85,19 +107,19 @@ module dacl_tile_vectors_checker
 endmodule
 
 bind dacl_tile_vectors dacl_tile_vectors_checker u_vectors_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .pipe_en             (pipe_en),
-    .tag_p8_maint_valid  (tag_p8_maint_valid),
-    .tag_p8_hdr_valid    (tag_p8_hdr_valid),
-    .tile_init_done      (tile_init_done),
-    .engine_tile_vec_req (engine_tile_vec_req),
-    .tile_engine_vec_take(tile_engine_vec_take),
-    .tile_engine_vec_rsp (tile_engine_vec_rsp),
-    .vec_op_p9           (vec_op_p9),
-    .vec_op_p10          (vec_op_p10),
-    .vec_pending         (vec_pending),
-    .scrub_start         (scrub_start),
-    .scrub_idle          (vec_scrub_state_q == VSCRUB_IDLE),
-    .scrub_done          (scrub_done)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .pipe_en            (pipe_en),
+    .tag_p8_maint_valid (tag_p8_maint_valid),
+    .tag_p8_hdr_valid   (tag_p8_hdr_valid),
+    .tile_init_done     (tile_init_done),
+    .engine_tile_vec_req(engine_tile_vec_req),
+    .engine_tile_vec_go (engine_tile_vec_go),
+    .vec_exec           (vec_exec),
+    .tile_engine_vec_rsp(tile_engine_vec_rsp),
+    .vec_op_p9          (vec_op_p9),
+    .vec_op_p10         (vec_op_p10),
+    .scrub_start        (scrub_start),
+    .scrub_idle         (vec_scrub_state_q == VSCRUB_IDLE),
+    .scrub_done         (scrub_done)
 );

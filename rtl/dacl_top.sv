@@ -128,7 +128,9 @@ module dacl_top
   chunk_req_t [NumTiles-1:0][TileChunks-1:0] engine_tile_chunk_req;
   chunk_rsp_t [NumTiles-1:0][TileChunks-1:0] tile_engine_chunk_rsp;
   vec_req_t   [NumTiles-1:0][TileChunks-1:0] engine_tile_vec_req;
-  logic       [NumTiles-1:0]                 tile_engine_vec_take;
+  logic       [NumTiles-1:0]                 engine_tile_vec_go;
+  logic       [NumTiles-1:0]                 tile_engine_vec_slot;
+  logic       [NumTiles-1:0][TileChunks-1:0] tile_engine_vec_busy;
   vec_rsp_t   [NumTiles-1:0][TileChunks-1:0] tile_engine_vec_rsp;
   profile_e   [1:0][NumTiles-1:0]            engine_unit_profile;
   record_wr_t                engine_resolve_record_wr;
@@ -285,7 +287,9 @@ module dacl_top
       .engine_tile_chunk_req   (engine_tile_chunk_req[tile]),
       .tile_engine_chunk_rsp   (tile_engine_chunk_rsp[tile]),
       .engine_tile_vec_req     (engine_tile_vec_req[tile]),
-      .tile_engine_vec_take    (tile_engine_vec_take[tile]),
+      .engine_tile_vec_go      (engine_tile_vec_go[tile]),
+      .tile_engine_vec_slot    (tile_engine_vec_slot[tile]),
+      .tile_engine_vec_busy    (tile_engine_vec_busy[tile]),
       .tile_engine_vec_rsp     (tile_engine_vec_rsp[tile]),
       .tile_top_init_done      (tile_top_init_done[tile]),
       .scrub_tile_req          (scrub_tile_req[tile]),
@@ -517,7 +521,9 @@ module dacl_top
     .engine_tile_chunk_req          (engine_tile_chunk_req),
     .tile_engine_chunk_rsp          (tile_engine_chunk_rsp),
     .engine_tile_vec_req            (engine_tile_vec_req),
-    .tile_engine_vec_take           (tile_engine_vec_take),
+    .engine_tile_vec_go             (engine_tile_vec_go),
+    .tile_engine_vec_slot           (tile_engine_vec_slot),
+    .tile_engine_vec_busy           (tile_engine_vec_busy),
     .tile_engine_vec_rsp            (tile_engine_vec_rsp),
     .engine_unit_profile            (engine_unit_profile),
     .engine_resolve_profile_bad     (engine_resolve_profile_bad),

@@ -42,7 +42,9 @@ module dacl_update_engine
     output chunk_req_t [NumTiles-1:0][TileChunks-1:0] engine_tile_chunk_req,
     input  chunk_rsp_t [NumTiles-1:0][TileChunks-1:0] tile_engine_chunk_rsp,
     output vec_req_t   [NumTiles-1:0][TileChunks-1:0] engine_tile_vec_req,
-    input  logic       [NumTiles-1:0]                 tile_engine_vec_take,
+    output logic       [NumTiles-1:0]                 engine_tile_vec_go,
+    input  logic       [NumTiles-1:0]                 tile_engine_vec_slot,
+    input  logic       [NumTiles-1:0][TileChunks-1:0] tile_engine_vec_busy,
     input  vec_rsp_t   [NumTiles-1:0][TileChunks-1:0] tile_engine_vec_rsp,
     output profile_e   [1:0][NumTiles-1:0]            engine_unit_profile,
     output logic       [1:0]                          engine_resolve_profile_bad,
@@ -169,6 +171,7 @@ module dacl_update_engine
   logic [Positions-1:0][TileChunks-1:0][1:0][1:0]       lane_wr_mask;
   chunk_word_t [Positions-1:0][TileChunks-1:0]          lane_wr_data;
   vec_req_t    [Positions-1:0][TileChunks-1:0]          lane_vec_req;
+  logic        [NumTiles-1:0]                           tile_vec_take;
   chunk_config_t [Positions-1:0][TileChunks-1:0]        lane_config;
 
   logic                  lane_mode_q;
@@ -224,7 +227,7 @@ module dacl_update_engine
             if (local_tile * Positions + position < NumTiles &&
                 lane_target_q == 2'(local_tile)) begin
               table_rsp = tile_engine_chunk_rsp[local_tile * Positions + position][chunk];
-              vec_take  = tile_engine_vec_take[local_tile * Positions + position];
+              vec_take  = tile_vec_take[local_tile * Positions + position];
               vec_rsp   = tile_engine_vec_rsp[local_tile * Positions + position][chunk];
             end
           end
@@ -414,9 +417,33 @@ module dacl_update_engine
       .engine_tile_chunk_req    (engine_tile_chunk_req),
       .tile_engine_chunk_rsp    (tile_engine_chunk_rsp),
       .engine_tile_vec_req      (engine_tile_vec_req),
-      .tile_engine_vec_take     (tile_engine_vec_take),
+      .tile_engine_vec_take     (tile_vec_take),
       .tile_engine_vec_rsp      (tile_engine_vec_rsp)
   );
+
+  // ==========================================================================
+  // Vector takes
+  // ==========================================================================
+
+  // The take is decided here from the final requests and the tile's flop
+  // flags, so no path leaves for a tile and returns in the same cycle
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_vec_take
+    logic vec_pending;
+    logic vec_busy_wait;
+
+    always_comb begin
+      vec_pending   = 1'b0;
+      vec_busy_wait = 1'b0;
+      for (int chunk = 0; chunk < TileChunks; chunk++) begin
+        vec_pending   |= engine_tile_vec_req[tile][chunk].op != VEC_NOP;
+        vec_busy_wait |= tile_engine_vec_busy[tile][chunk] &&
+                         (engine_tile_vec_req[tile][chunk].op inside {VEC_WRITE, VEC_COMPARE});
+      end
+    end
+
+    assign engine_tile_vec_go[tile] = tile_engine_vec_slot[tile] && vec_pending && !vec_busy_wait;
+    assign tile_vec_take[tile]      = pipe_en && engine_tile_vec_go[tile];
+  end
 
   // ==========================================================================
   // Command units

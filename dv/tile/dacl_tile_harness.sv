@@ -24,7 +24,9 @@ module dacl_tile_harness
     input  chunk_req_t [TileChunks-1:0] engine_tile_chunk_req,
     output chunk_rsp_t [TileChunks-1:0] tile_engine_chunk_rsp,
     input  vec_req_t   [TileChunks-1:0] engine_tile_vec_req,
-    output logic                        tile_engine_vec_take,
+    output logic                        engine_tile_vec_go,
+    output logic                        tile_engine_vec_slot,
+    output logic       [TileChunks-1:0] tile_engine_vec_busy,
     output vec_rsp_t   [TileChunks-1:0] tile_engine_vec_rsp,
 
     output logic             tile_top_init_done,
@@ -58,6 +60,22 @@ module dacl_tile_harness
     end
   end
 
+  // Engine side of the take, from the tile's flags and the request
+  logic vec_pending;
+  logic vec_busy_wait;
+
+  always_comb begin
+    vec_pending   = 1'b0;
+    vec_busy_wait = 1'b0;
+    for (int c = 0; c < TileChunks; c++) begin
+      vec_pending   |= engine_tile_vec_req[c].op != VEC_NOP;
+      vec_busy_wait |= tile_engine_vec_busy[c] &&
+                       (engine_tile_vec_req[c].op inside {VEC_WRITE, VEC_COMPARE});
+    end
+  end
+
+  assign engine_tile_vec_go = tile_engine_vec_slot && vec_pending && !vec_busy_wait;
+
   dacl_tile u_tile (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -72,7 +90,9 @@ module dacl_tile_harness
       .engine_tile_chunk_req  (engine_tile_chunk_req),
       .tile_engine_chunk_rsp  (tile_engine_chunk_rsp),
       .engine_tile_vec_req    (engine_tile_vec_req),
-      .tile_engine_vec_take   (tile_engine_vec_take),
+      .engine_tile_vec_go     (engine_tile_vec_go),
+      .tile_engine_vec_slot   (tile_engine_vec_slot),
+      .tile_engine_vec_busy   (tile_engine_vec_busy),
       .tile_engine_vec_rsp    (tile_engine_vec_rsp),
       .tile_top_init_done     (tile_top_init_done),
       .scrub_tile_req         (scrub_tile_req),

@@ -346,8 +346,18 @@ class TileBench:
             [VEC_REQ.pack(op=op, id=vec_id, bit_value=bit, slot=slot)
              for op, vec_id, bit, slot in step])
 
+        # The harness decides the take as the engine does, from the tile's
+        # slot and busy flags, which must follow the slots sent
+        slot = int(dut.tile_engine_vec_slot.value)
+        busy = int(dut.tile_engine_vec_busy.value)
+        expect_busy = self.candidate_busy()
+        if slot != int(self.pipe[2]["kind"] == "maint"):
+            self.fail(f"vector slot {slot} for a {self.pipe[2]['kind']} slot at p8")
+        if busy != expect_busy:
+            self.fail(f"vector busy {busy:#x} expected {expect_busy:#x}")
+
         await ReadOnly()
-        take = int(dut.tile_engine_vec_take.value)
+        take = int(dut.engine_tile_vec_go.value) and pipe_en
         pending = any(op != VEC_NOP for op, _, _, _ in step)
         waits = self.candidate_wait(step)
         expect_take = bool(pipe_en and self.pipe[2]["kind"] == "maint" and pending and not waits)
@@ -364,6 +374,16 @@ class TileBench:
         if pipe_en:
             self.pipe = [new_slot] + self.pipe[:-1]
         self.advanced = bool(pipe_en)
+
+    def candidate_busy(self):
+        """Chunks with a READ_SET at p9 or p10, one bit each."""
+        busy = 0
+        for c in range(TILE_CHUNKS):
+            for stage in (3, 4):
+                ops = self.pipe[stage].get("ops")
+                if ops and ops[c] == VEC_READ_SET:
+                    busy |= 1 << c
+        return busy
 
     def candidate_wait(self, step):
         """A compare or write waits while a READ_SET of its chunk is at p9 or p10."""
