@@ -85,9 +85,10 @@ an earlier resolver slot.
 The operation a slot performs on a RAM is bound when the slot reaches that
 RAM's access cycle. A unit holding a pending engine request executes it in
 the first cycle in which a maintenance slot is in its access cycle and
-``pipe_en`` is high, and pulses its take signal in that cycle. The engine
-keeps a request stable until it sees the take. Access cycles are listed
-below.
+``pipe_en`` is high, and the request is taken in that cycle. The engine
+keeps a request stable until it is taken. The vector take is decided by the
+engine itself (section 4), and the other takes are pulsed by the unit.
+Access cycles are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -98,7 +99,8 @@ below.
      - Response
    * - Vector memories
      - Slot moving from p8 to p9
-     - ``tile_engine_vec_take`` (all 13 chunks of the tile at once)
+     - ``engine_tile_vec_go`` with ``pipe_en`` (all 13 chunks of the tile
+       at once)
      - ``tile_engine_vec_rsp[c].valid`` as the slot moves into p11
    * - Action RAM
      - Slot moving from p19 to p20
@@ -140,6 +142,36 @@ tile does not take a request in which any chunk asks for ``VEC_COMPARE`` or
 request stays pending and is taken by a later maintenance slot, so a
 compare or write always uses the loaded candidate. The bound checker asserts
 this rule (``assert_candidate_ready`` in ``dacl_tile_vectors_checker``).
+
+The take of a tile is decided in the update engine, because a take answered
+by the tile in the same cycle would put the engine's request, the tile and
+the engine's lanes on one path. Each tile drives the flags of the following
+table from its flops, and the engine combines them with its final request to
+that tile, after the rebuild has claimed its ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``tile_engine_vec_slot``
+     - Tile to engine
+     - A maintenance slot is at p8 and the tile has finished initialization
+   * - ``tile_engine_vec_busy[c]``
+     - Tile to engine
+     - A ``VEC_READ_SET`` of chunk ``c`` is at p9 or p10
+   * - ``engine_tile_vec_go``
+     - Engine to tile
+     - The slot flag is set, some chunk is not ``VEC_NOP``, and no chunk
+       asks for ``VEC_COMPARE`` or ``VEC_WRITE`` while it is busy
+
+The tile executes its request when ``engine_tile_vec_go`` and ``pipe_en``
+are both high, and each lane of the engine sees the same product as its
+take. The tile's bound checker asserts in every cycle that
+``engine_tile_vec_go`` equals the function above of the tile's own state and
+request (``assert_go_matches_tile``), so a difference between the two sides
+fails the simulation.
 
 The update lane (``dacl_update_lane``) keeps one operation outstanding and
 decides the next one in the cycle the response arrives, from registered
