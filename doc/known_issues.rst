@@ -94,13 +94,15 @@ make target that measured it.
      - 95.82 % (1,422 of 1,484), from the same run
    * - Clock
      - 450 MHz on ASAP7
-     - Missed before placement by the design timed as one (``make synth``,
-       ``doc/timing.rst`` section 3.2): -260.2 ps worst, -1,600.6 ps in all,
-       on the paths from the update engine through a tile to the engine's
-       ``tile_engine_vec_take`` inputs, which are answered in the same cycle
-       as the request and registered on neither side. Every unit meets the
-       clock alone, the narrowest the port range encoder (278.3 ps) and the
-       update engine (315.3 ps).
+     - Not measured on the current sources for the design timed as one.
+       The last ``make synth`` run missed the clock before placement by
+       -260.2 ps worst, -1,600.6 ps in all, on the paths from the update
+       engine through a tile back to the engine's vector take
+       (``doc/timing.rst`` section 3.2). The take has since been moved into
+       the engine, which removes those paths, and ``make synth`` has not been
+       run again. Every unit meets the clock alone, the narrowest the port
+       range encoder (278.3 ps) and the update engine (306.7 ps, ``make
+       synth-unit``).
 
 3 Features Not Yet Built
 ========================

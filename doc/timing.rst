@@ -264,20 +264,55 @@ section 6.
 3.2 Worst Paths of the Whole Design
 -----------------------------------
 
-One run of ``make synth`` on the current sources (``make synth
-SYNTH_JOBS=2``, section 5) synthesized every unit and timed the glue of
-``dacl_top`` with the timing model of every unit. The whole design misses
-the clock on paths between units: the worst slack is -260.2 ps, and the
-total negative slack -1,600.6 ps. Every failing path ends at a
-``tile_engine_vec_take`` input of the update engine, starts in the engine,
-and runs through one tile model and the glue (one cell level outside the
-units). The ten worst end at ten of the twelve bits, from -260.2 ps
-(bit 4) to -51.9 ps (bit 10). The vector take of a tile is therefore an
-answer in the same cycle to the engine's vector request, which is
-registered on neither side, so the path is the engine's output delay, the
-tile's request-to-take arc and the engine's input setup in one period. It
-is listed in ``doc/known_issues.rst`` and has not been fixed. Every unit
-meets the clock alone (section 3.1 and the table below).
+One run of ``make synth`` (``make synth SYNTH_JOBS=2``, section 5)
+synthesized every unit and timed the glue of ``dacl_top`` with the timing
+model of every unit. On the sources of that run the whole design missed the
+clock on paths between units, with a worst slack of -260.2 ps and a total
+negative slack of -1,600.6 ps. Every failing path ended at a
+``tile_engine_vec_take`` input of the update engine, started in the engine
+and ran through one tile model and the glue (one cell level outside the
+units). The ten worst ended at ten of the twelve bits, from -260.2 ps
+(bit 4) to -51.9 ps (bit 10). The vector take of a tile was then an answer
+in the same cycle to the engine's vector request, registered on neither
+side, so the path held the engine's output delay, the tile's
+request-to-take arc and the engine's input setup in one period.
+
+The take is now decided in the engine (``doc/microarchitecture.rst``,
+section 4). The tile drives ``tile_engine_vec_slot`` and
+``tile_engine_vec_busy`` from its flops, and the engine drives
+``engine_tile_vec_go``, so no path leaves the engine for a tile and returns.
+The two units were synthesized again on these sources by ``make synth-unit``
+with the parameters written by the first step of ``make synth``, with the
+figures of the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst slack (ps)
+     - Internal slack (ps)
+     - Worst internal path
+   * - ``dacl_tile``
+     - 133,732
+     - 428.2
+     - 428.3
+     - ``repair_scrub_q`` of chunk table 0 to ``scrub_single_q`` of the
+       report, 36 levels
+   * - ``dacl_update_engine`` with its lanes
+     - 86,906
+     - 306.7
+     - 518.8
+     - ``target_tile`` of a lane position to the lane input
+       ``engine_lane_adjust_dec``, 22 levels
+
+The engine's worst path runs from the input ``epoch_unit_shadow_bank`` to
+the lanes with no logic level. The take now lies inside the engine, from
+the request of one lane through the tile port and the take to
+``tile_lane_vec_take`` of another lane, with 791.7 ps of slack (18 levels).
+The design timed as one has not been run on these sources, so its slack is
+not known yet. The rows of these two units in sections 3.1 and 3.3 are from
+the earlier sources.
 
 3.3 Totals
 ----------
