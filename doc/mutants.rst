@@ -576,6 +576,13 @@ statements now stand, each found by the four lines above and below it in
 the earlier source. These rows were not run again before the change was
 committed, and their next verdicts are those of ``make mutants`` in CI.
 
+The written flags held twice, the vector take decided in the engine and the
+poisoned chunk-table copies then added lines to the TCAM, the tile and the
+engine, with no row's text gone. M31 and M33 now stand on lines 579 and 124
+of ``dacl_tcam.sv``, M22 and M23 on lines 158 and 164 of ``dacl_tile.sv``
+and M28 on line 292 of ``dacl_update_engine.sv``. M15, M24, M28, M31, M33
+and M34 were run on the changed units and killed.
+
 6 Equivalent Mutants
 ====================
 
