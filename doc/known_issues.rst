@@ -41,18 +41,18 @@ make target that measured it.
        fastest interval (``ScrubThroughputIdleTest``)
    * - Throughput with back-to-back updates
      - At least 2/3 header per cycle
-     - 0.984 (``ThroughputUpdatesTest``), 0.977 with the scrubber at its
+     - 0.977 (``ThroughputUpdatesTest``), 0.977 with the scrubber at its
        fastest interval (``ScrubThroughputUpdatesTest``).
-       0.936 with denser batches, where 6.4 % of the cycles with a header
+       0.933 with denser batches, where 6.7 % of the cycles with a header
        waiting went to maintenance slots (``MaintenanceShareTest``). 0.859
        with batches of stale deletes, inserts into the stale slot, a port
        split, commits and IPv6 gang commands, where the engine was busy in
-       99.9 % of 27,358 cycles and 14.1 % of the cycles with a header
+       99.7 % of 27,502 cycles and 14.1 % of the cycles with a header
        waiting went to maintenance slots, never more than one in four
        cycles (``MaintenanceShareDenseTest``). All in ``make test``.
    * - Insert or delete landing time under full load
      - At most 1,200 cycles
-     - 418 cycles worst (``LandingTimeTest``), 360 with the scrubber running
+     - 430 cycles worst (``LandingTimeTest``), 360 with the scrubber running
        (``ScrubLandingTimeTest``). In ``test_engine.py``: 641 cycles for a
        wildcard insert over 30 colliding committed vectors
        (``collision_landing_after_commit``), 1,087 over 62 colliding vectors

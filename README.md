@@ -106,8 +106,8 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 |---|---|---|
 | Lookup latency | Fixed, at most 28 cycles | 23 cycles for every header |
 | Throughput, no update | 1 header per cycle | 1.000, also with the scrubber at its fastest interval |
-| Throughput, back-to-back updates | At least 2/3 header per cycle | 0.984, 0.977 with the scrubber at its fastest interval, 0.936 with denser batches, 0.859 with the engine busy 99.9 % of the time |
-| Insert or delete landing, full load | At most 1,200 cycles | 418 cycles worst; in `test_engine.py` 641 with 30 forced signature collisions, 1,087 with 62 on shadow-only vectors and 1,095 for three slot operations over 63 touched IDs |
+| Throughput, back-to-back updates | At least 2/3 header per cycle | 0.977, also with the scrubber at its fastest interval, 0.933 with denser batches, 0.859 with the engine busy 99.7 % of the time |
+| Insert or delete landing, full load | At most 1,200 cycles | 430 cycles worst; in `test_engine.py` 641 with 30 forced signature collisions, 1,087 with 62 on shadow-only vectors and 1,095 for three slot operations over 63 touched IDs |
 | Commit drain and resync | At most 330 cycles | At most 168 cycles |
 | RTL coverage | 90 % of lines and branches, every reachable cover-point bin | 96.96 % of lines and 95.82 % of branches, and every bin not marked unreachable (`make coverage`) |
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Missed by the whole design timed as one before placement: -260.2 ps on the engine-to-tile vector take paths; every unit meets it alone, 278.3 ps or more (`make synth`, `doc/timing.rst`) |
