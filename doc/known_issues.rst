@@ -79,15 +79,11 @@ make target that measured it.
      - 95.82 % (1,422 of 1,484), from the same run
    * - Clock
      - 450 MHz on ASAP7
-     - Not measured on the current sources for the design timed as one.
-       The last ``make synth`` run missed the clock before placement by
-       -260.2 ps worst, -1,600.6 ps in all, on the paths from the update
-       engine through a tile back to the engine's vector take
-       (``doc/timing.rst`` section 3.2). The take has since been moved into
-       the engine, which removes those paths, and ``make synth`` has not been
-       run again. Every unit meets the clock alone, the narrowest the port
-       range encoder (278.3 ps) and the update engine (306.7 ps, ``make
-       synth-unit``).
+     - Met before placement by the design timed as one (``make synth``,
+       ``doc/timing.rst`` section 3.2), with 340.4 ps of worst slack. Every
+       unit meets the clock alone, the narrowest the port range encoder
+       (254.5 ps). Placement adds wire delay, and the units laid out so far
+       are listed in ``doc/layout.rst``.
 
 3 Features Not Yet Built
 ========================
@@ -101,12 +97,6 @@ built only in part.
 
    * - Feature
      - State
-   * - Full-design synthesis
-     - ``make synth`` finished in 32 minutes and 2.07 GB with two jobs on a
-       shared machine (``doc/timing.rst``, section 5), but its joined
-       timing misses the clock (section 2 of this list). The joined timing
-       uses unit timing models, and what they leave out is stated in
-       ``doc/timing.rst`` section 2.
    * - Gate-level check
      - ``make gate`` does not exist yet. No synthesized netlist has been
        simulated.

@@ -146,11 +146,11 @@ its own cells, with the 39 lanes timed through their model.
      - 402.2
      - 602.2
    * - ``dacl_update_engine`` with its lanes
-     - 86,608
-     - 9,663
+     - 90,021
+     - 10,300
      - 0
-     - 348.7
-     - 416.9
+     - 315.3
+     - 432.2
    * - ``dacl_prio_slice``
      - 117,103
      - 12,353
@@ -158,11 +158,11 @@ its own cells, with the 39 lanes timed through their model.
      - 809.0
      - 874.9
    * - ``dacl_tile``
-     - 133,958
-     - 14,440
+     - 139,306
+     - 14,973
      - 52
-     - 344.8
-     - 372.7
+     - 326.6
+     - 326.6
    * - ``dacl_prio_merge``
      - 8,288
      - 477
@@ -170,11 +170,11 @@ its own cells, with the 39 lanes timed through their model.
      - 401.2
      - 918.6
    * - ``dacl_action_format``
-     - 5,375
-     - 593
+     - 5,324
+     - 594
      - 4
-     - 825.1
-     - 1,122.6
+     - 836.3
+     - 1,181.7
    * - ``dacl_ingress``
      - 4,173
      - 1,252
@@ -212,24 +212,25 @@ The worst paths of these units are given in the following table.
      - ``engine_lane_shadow_bank`` (input) to ``count_q``, 37 levels
      - ``pair_id_q`` to the group leads of the next-pair search, 40 levels
    * - ``dacl_update_engine``
-     - A profile decode register to ``engine_regs_err`` (output), 29 levels
+     - ``epoch_unit_shadow_bank`` (input) to the lane input
+       ``engine_lane_shadow_bank``, no logic level
      - ``target_tile`` of a lane position to the lane input
-       ``engine_lane_adjust_inc``, 21 levels
+       ``engine_lane_adjust_inc``, 25 levels
    * - ``dacl_prio_slice``
      - ``tile_slice_bank_p11`` (input) to ``rebuild_dropped_q`` of the slot
        records, 21 levels
      - ``borrow_p12`` to ``level2_p13``, 34 levels
    * - ``dacl_tile``
-     - ``pipe_en`` (input) to ``tile_regs_err``, 32 levels
-     - ``repair_scrub_q`` of chunk table 0 to ``scrub_single_q`` of the
-       report, 41 levels
+     - ``repair_state_q`` of chunk table 0 to ``scrub_double_q`` of the
+       report, 42 levels
+     - The same path
    * - ``dacl_prio_merge``
      - ``slice_merge_rd_word[144]`` (input) to ``resolve_engine_record_rsp``
        (output), 16 levels
      - ``read_slot_q`` to ``resolve_regs_err``, 27 levels
    * - ``dacl_action_format``
      - ``pipe_en`` (input) to ``action_regs_inject_done`` (output), 7 levels
-     - ``default_q`` to ``default_q``, 21 levels
+     - ``default_q`` to ``default_q``, 22 levels
    * - ``dacl_ingress``
      - ``regs_ingress_scrub_guard[10]`` (input) to ``s_axis_hdr_tready``
        (output), 9 levels
@@ -249,70 +250,37 @@ the groups, each in a cycle of its own. Its figures above are from ``make
 synth-unit UNIT=dacl_scrubber PARAMS="NumTiles=12 TcamEntries=64
 ScrubCountW=12"`` on that change.
 
-Inside the engine, the worst path from one lane to another (a lane output
-through the engine to ``engine_lane_scrub_start`` of another lane) has
-1,245.8 ps of slack. Before the lane registered its metadata error reports
+Inside the engine, the vector take runs from the request of one lane
+through the tile port and the take decision to ``tile_lane_vec_take`` of
+another lane, with 791.7 ps of slack in 18 levels, measured by ``make
+synth-unit`` on the sources of section 3.2. Before the lane registered its metadata error reports
 (section 4.1), the same run of the engine gave -312.5 ps from
 ``lane_engine_uncorrectable`` of a lane through the sum of the reports over
 the lanes to ``engine_regs_err``.
 
-The unit figures of the earlier ``make synth`` run of the other units no
-longer apply, because those units have changed since, and they are not
-repeated here. The units not measured on the current sources are listed in
-section 6.
+Section 3.3 gives the figures of every unit from the same run.
 
 3.2 Worst Paths of the Whole Design
 -----------------------------------
 
-One run of ``make synth`` (``make synth SYNTH_JOBS=2``, section 5)
+One run of ``make synth SYNTH_JOBS=2`` on the current sources (section 5)
 synthesized every unit and timed the glue of ``dacl_top`` with the timing
-model of every unit. On the sources of that run the whole design missed the
-clock on paths between units, with a worst slack of -260.2 ps and a total
-negative slack of -1,600.6 ps. Every failing path ended at a
-``tile_engine_vec_take`` input of the update engine, started in the engine
-and ran through one tile model and the glue (one cell level outside the
-units). The ten worst ended at ten of the twelve bits, from -260.2 ps
-(bit 4) to -51.9 ps (bit 10). The vector take of a tile was then an answer
-in the same cycle to the engine's vector request, registered on neither
-side, so the path held the engine's output delay, the tile's
-request-to-take arc and the engine's input setup in one period.
+model of every unit. The whole design meets the clock before placement. The
+worst slack is 340.4 ps with no negative slack, on the chunk-table write
+address from the update engine to tile 8 (``engine_tile_chunk_req``), with
+no logic level in the glue. The ten worst paths all end at the chunk-table
+requests of tiles 8, 10 and 11, between 340.4 and 350.4 ps.
 
-The take is now decided in the engine (``doc/microarchitecture.rst``,
-section 4). The tile drives ``tile_engine_vec_slot`` and
+The earlier run, before the vector take moved into the engine, missed the
+clock by -260.2 ps (-1,600.6 ps in all). Every failing path then started in
+the engine, left on ``engine_tile_vec_req``, crossed the request-to-take
+arc of one tile and came back on ``tile_engine_vec_take``, because the
+take was an answer in the same cycle to the request, registered on neither
+side. The tile now drives ``tile_engine_vec_slot`` and
 ``tile_engine_vec_busy`` from its flops, and the engine drives
-``engine_tile_vec_go``, so no path leaves the engine for a tile and returns.
-The two units were synthesized again on these sources by ``make synth-unit``
-with the parameters written by the first step of ``make synth``, with the
-figures of the following table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Worst slack (ps)
-     - Internal slack (ps)
-     - Worst internal path
-   * - ``dacl_tile``
-     - 133,732
-     - 428.2
-     - 428.3
-     - ``repair_scrub_q`` of chunk table 0 to ``scrub_single_q`` of the
-       report, 36 levels
-   * - ``dacl_update_engine`` with its lanes
-     - 86,906
-     - 306.7
-     - 518.8
-     - ``target_tile`` of a lane position to the lane input
-       ``engine_lane_adjust_dec``, 22 levels
-
-The engine's worst path runs from the input ``epoch_unit_shadow_bank`` to
-the lanes with no logic level. The take now lies inside the engine, from
-the request of one lane through the tile port and the take to
-``tile_lane_vec_take`` of another lane, with 791.7 ps of slack (18 levels).
-The design timed as one has not been run on these sources, so its slack is
-not known yet. The rows of these two units in sections 3.1 and 3.3 are from
-the earlier sources.
+``engine_tile_vec_go`` (``doc/microarchitecture.rst``, section 4), so no
+path leaves the engine for a tile and returns. The behaviour is the same
+to the cycle, and the landing figures of section 4.1 are unchanged.
 
 3.3 Totals
 ----------
@@ -359,28 +327,28 @@ its 39 lanes, which have a row of their own.
      - 1,854.3
    * - ``dacl_port_range``
      - 1
-     - 201,137
-     - 13,557
+     - 206,820
+     - 13,813
      - 0
-     - 278.3
-     - 739.9
-     - 24,153.5
+     - 254.5
+     - 725.8
+     - 25,144.2
    * - ``dacl_tile``
      - 12
-     - 133,958
-     - 14,440
+     - 139,306
+     - 14,973
      - 52
-     - 344.8
-     - 372.7
-     - 45,378.8
+     - 326.6
+     - 326.6
+     - 46,002.6
    * - ``dacl_tcam``
      - 1
-     - 341,641
-     - 45,420
+     - 342,989
+     - 45,484
      - 0
-     - 770.9
-     - 1,155.9
-     - 48,613.1
+     - 808.8
+     - 1,115.7
+     - 48,703.1
    * - ``dacl_prio_slice``
      - 12
      - 117,103
@@ -399,12 +367,12 @@ its 39 lanes, which have a row of their own.
      - 906.5
    * - ``dacl_action_format``
      - 1
-     - 5,375
-     - 593
+     - 5,324
+     - 594
      - 4
-     - 825.1
-     - 1,122.6
-     - 14,120.5
+     - 836.3
+     - 1,181.7
+     - 14,115.6
    * - ``dacl_counters``
      - 1
      - 17,565
@@ -431,12 +399,12 @@ its 39 lanes, which have a row of their own.
      - 10,691.8
    * - ``dacl_update_engine``, without its lanes
      - 1
-     - 86,447
-     - 9,663
+     - 90,021
+     - 10,300
      - 0
      - 315.3
-     - 530.7
-     - 10,749.6
+     - 432.2
+     - 11,151.0
    * - ``dacl_update_lane``
      - 39
      - 49,775
@@ -462,12 +430,12 @@ its 39 lanes, which have a row of their own.
      - 1,350.1
      - 389.2
 
-The whole design comes to 5,686,632 cells, 594,183 flops and 840 macros,
-1,130,673.0 um\ :sup:`2` as synthesized. The twelve tiles hold 1,607,496
+The whole design comes to 5,761,362 cells, 601,537 flops and 840 macros,
+1,139,636.1 um\ :sup:`2` as synthesized. The twelve tiles hold 1,671,672
 cells, the twelve resolver slices 1,405,236, and the engine with its lanes
-2,027,672, of which the lanes are 1,941,225. The port range encoder grew from
+2,031,246, of which the lanes are 1,941,225. The port range encoder grew from
 152,854 cells with the written flags, marks and restore port of its
-boundary lists. The area of a macro counts only in the unit that instances
+boundary lists, and to 206,820 with the second copy of its written flags. The area of a macro counts only in the unit that instances
 it.
 
 4 Update Lane
@@ -578,11 +546,10 @@ many cycles instead of one. The worst landing already takes 1,095 of the
 =====================
 
 ``make synth SYNTH_JOBS=2`` on a clone of the current sources finished
-every unit and the joined timing in 32:36 of wall time with a peak resident
-memory of 2.07 GB (``/usr/bin/time -v``), at the lowest priority on the
-8-core machine while CI and other simulations ran beside it. It exits
-non-zero because the joined design misses the clock (section 3.2). The
-steps were also run one at a time before, at a load average between about
+every unit and the joined timing in 28:42 of wall time with a peak resident
+memory of 2.07 GB (``/usr/bin/time -v``), at a reduced priority on the
+8-core machine while simulations and two layout runs used it, and exited
+with status 0. The steps were also run one at a time on earlier sources, at a load average between about
 15 and 50, with the wall times and peak memory of the following table.
 
 .. list-table::

@@ -110,12 +110,12 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 | Insert or delete landing, full load | At most 1,200 cycles | 430 cycles worst; in `test_engine.py` 641 with 30 forced signature collisions, 1,087 with 62 on shadow-only vectors and 1,095 for three slot operations over 63 touched IDs |
 | Commit drain and resync | At most 330 cycles | At most 168 cycles |
 | RTL coverage | 90 % of lines and branches, every reachable cover-point bin | 96.96 % of lines and 95.82 % of branches, and every bin not marked unreachable (`make coverage`) |
-| Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Missed by the whole design timed as one before placement: -260.2 ps on the engine-to-tile vector take paths; every unit meets it alone, 278.3 ps or more (`make synth`, `doc/timing.rst`) |
+| Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth`, `doc/timing.rst`) |
 | Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by the five units laid out so far, each alone (`make pnr-unit`): `dacl_reset_sync`, `dacl_epoch_ctrl`, `dacl_ingress` and `dacl_scrubber` whole, `dacl_action_format` at 3 tiles and 16 TCAM entries, with hold slack 3.3 ps or more and setup slack 568 ps or more at either corner; the scrubber was laid out before its count sum was split over two cycles; the other units and the full block are not laid out (`doc/layout.rst`) |
 
 The full design has not been laid out. `make synth` maps each unit once
 (the resolver as one slice per tile) and times the glue with a timing model
-of every unit; the whole design comes to 5.69 million cells and 594,183
+of every unit; the whole design comes to 5.76 million cells and 601,537
 flops before placement. The gate-level check of the synthesized netlist
 (`make gate`) is not built. The open items are listed in
 `doc/known_issues.rst`.
