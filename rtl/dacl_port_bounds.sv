@@ -5,26 +5,27 @@
 module dacl_port_bounds
   import dacl_pkg::*;
 #(
-    parameter int unsigned Banks       = 2,
-    parameter int unsigned Fields      = 2,
-    parameter int unsigned BoundCheckW = secded_check_w(PortW),
-    parameter int unsigned CountCheckW = secded_check_w(BoundaryIdxW)
+    parameter int unsigned ListBoundaries = dacl_pkg::Boundaries,
+    parameter int unsigned Banks          = 2,
+    parameter int unsigned Fields         = 2,
+    parameter int unsigned BoundCheckW    = secded_check_w(PortW),
+    parameter int unsigned CountCheckW    = secded_check_w(BoundaryIdxW)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Lists seen by lookups and the engine
-    output logic [Banks-1:0][Fields-1:0][  Boundaries-1:0][PortW-1:0] bounds_range_values,
-    output logic [Banks-1:0][Fields-1:0][BoundaryIdxW-1:0]            bounds_range_counts,
-    output logic [Banks-1:0][Fields-1:0]                              bounds_range_error,
-    output logic [Banks-1:0][Fields-1:0][    Boundaries:0]            bounds_range_odd,
-    output logic [Banks-1:0][Fields-1:0][    Boundaries:0]            bounds_range_marked,
+    output logic [Banks-1:0][Fields-1:0][ListBoundaries-1:0][PortW-1:0] bounds_range_values,
+    output logic [Banks-1:0][Fields-1:0][  BoundaryIdxW-1:0]            bounds_range_counts,
+    output logic [Banks-1:0][Fields-1:0]                                bounds_range_error,
+    output logic [Banks-1:0][Fields-1:0][  ListBoundaries:0]            bounds_range_odd,
+    output logic [Banks-1:0][Fields-1:0][  ListBoundaries:0]            bounds_range_marked,
 
     // Shared list port
-    input  logic                               range_bounds_engine_valid,
-    input  logic                               range_bounds_engine_field,
-    output logic [  Boundaries-1:0][PortW-1:0] bounds_range_port_values,
-    output logic [BoundaryIdxW-1:0]            bounds_range_port_count,
+    input  logic                                 range_bounds_engine_valid,
+    input  logic                                 range_bounds_engine_field,
+    output logic [ListBoundaries-1:0][PortW-1:0] bounds_range_port_values,
+    output logic [  BoundaryIdxW-1:0]            bounds_range_port_count,
 
     // Edit, applied in the cycle after the engine request
     input logic                    range_bounds_edit_valid,
@@ -49,17 +50,17 @@ module dacl_port_bounds
     output err_report_t bounds_regs_err
 );
 
-  localparam int unsigned Records = Boundaries + 1;
-  localparam int unsigned CountRecord = Boundaries;
+  localparam int unsigned Records = ListBoundaries + 1;
+  localparam int unsigned CountRecord = ListBoundaries;
   localparam int unsigned RecordAddrW = BoundaryIdxW + 2;
   localparam int unsigned SweepAddrW = RecordAddrW;
   localparam int unsigned RepairHold = 3;
   localparam int unsigned HoldW = 2;
 
-  typedef logic [Boundaries-1:0] bound_vec_t;
+  typedef logic [ListBoundaries-1:0] bound_vec_t;
   typedef logic [Records-1:0] record_vec_t;
-  typedef logic [Boundaries-1:0][PortW-1:0] bound_list_t;
-  typedef logic [Boundaries-1:0][BoundCheckW-1:0] check_list_t;
+  typedef logic [ListBoundaries-1:0][PortW-1:0] bound_list_t;
+  typedef logic [ListBoundaries-1:0][BoundCheckW-1:0] check_list_t;
 
   typedef struct packed {
     logic                    bank;
@@ -88,7 +89,7 @@ module dacl_port_bounds
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
       for (int unsigned f = 0; f < Fields; f++) begin
-        for (int unsigned i = 0; i < Boundaries; i++) begin
+        for (int unsigned i = 0; i < ListBoundaries; i++) begin
           record_odd[b][f][i] = ^{bound_value_q[b][f][i], bound_check_q[b][f][i]};
         end
         record_odd[b][f][CountRecord] = ^{bound_count_q[b][f], count_check_q[b][f]};
@@ -437,7 +438,7 @@ module dacl_port_bounds
   logic        [ CountCheckW-1:0] write_count_check;
 
   always_comb begin
-    for (int unsigned i = 0; i < Boundaries; i++) begin
+    for (int unsigned i = 0; i < ListBoundaries; i++) begin
       if (!edit_apply) begin
         entry_write[i] = write_back && write_addr.entry == BoundaryIdxW'(i);
         write_value[i] = repair_value;
@@ -449,14 +450,14 @@ module dacl_port_bounds
       end else begin
         entry_write[i] = BoundaryIdxW'(i) >= range_bounds_edit_position;
         if (!range_bounds_edit_insert) begin
-          write_value[i] = (i + 1 < Boundaries) ? port_values[(i+1)%Boundaries] : '0;
-          write_check[i] = (i + 1 < Boundaries) ? port_checks[(i+1)%Boundaries] : '0;
+          write_value[i] = (i + 1 < ListBoundaries) ? port_values[(i+1)%ListBoundaries] : '0;
+          write_check[i] = (i + 1 < ListBoundaries) ? port_checks[(i+1)%ListBoundaries] : '0;
         end else if (BoundaryIdxW'(i) == range_bounds_edit_position) begin
           write_value[i] = range_bounds_edit_value;
           write_check[i] = range_bounds_edit_check;
         end else begin
-          write_value[i] = (i > 0) ? port_values[(i+Boundaries-1)%Boundaries] : '0;
-          write_check[i] = (i > 0) ? port_checks[(i+Boundaries-1)%Boundaries] : '0;
+          write_value[i] = (i > 0) ? port_values[(i+ListBoundaries-1)%ListBoundaries] : '0;
+          write_check[i] = (i > 0) ? port_checks[(i+ListBoundaries-1)%ListBoundaries] : '0;
         end
       end
     end
@@ -574,14 +575,14 @@ module dacl_port_bounds
       bound_list_t value_q;
       check_list_t check_q;
 
-      assign value_en = resync_copy[Boundaries-1:0] | ({Boundaries{list_target}} & entry_write);
+      assign value_en = resync_copy[ListBoundaries-1:0] | ({ListBoundaries{list_target}} & entry_write);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           value_q <= '0;
           check_q <= '0;
         end else begin
-          for (int unsigned i = 0; i < Boundaries; i++) begin
+          for (int unsigned i = 0; i < ListBoundaries; i++) begin
             if (value_en[i]) begin
               value_q[i] <= list_resync ? bound_value_q[Other][f][i] : write_value[i];
               check_q[i] <= list_resync ? bound_check_q[Other][f][i] : write_check[i];

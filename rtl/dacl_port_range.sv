@@ -4,7 +4,9 @@
 
 module dacl_port_range
   import dacl_pkg::*;
-(
+#(
+    parameter int unsigned ListBoundaries = dacl_pkg::Boundaries
+) (
     input logic clk,
     input logic rst_n,
     input logic pipe_en,
@@ -31,8 +33,14 @@ module dacl_port_range
   localparam int unsigned BoundCheckW = secded_check_w(PortW);
   localparam int unsigned CountCheckW = secded_check_w(BoundaryIdxW);
 
-  typedef logic [Boundaries-1:0] bound_vec_t;
-  typedef logic [Boundaries-1:0][PortW-1:0] bound_list_t;
+  // The count is held in BoundaryIdxW bits and is also the record index of
+  // the count word, so a list holds at most 2**BoundaryIdxW - 1 boundaries
+  if (ListBoundaries >= (1 << BoundaryIdxW)) begin : g_boundary_width_check
+    $error("BoundaryIdxW cannot hold the boundary count");
+  end
+
+  typedef logic [ListBoundaries-1:0] bound_vec_t;
+  typedef logic [ListBoundaries-1:0][PortW-1:0] bound_list_t;
 
   // Number of ones in a run that starts at bit 0. Bit j of the count is set
   // when the run ends inside an odd multiple of 2**j.
@@ -40,8 +48,8 @@ module dacl_port_range
     logic [IntervalW-1:0] length;
     length = '0;
     for (int unsigned j = 0; j < IntervalW; j++) begin
-      for (int unsigned m = 1; (m << j) <= Boundaries; m += 2) begin
-        if (run[(m<<j)-1] && (((m + 1) << j) > Boundaries || !run[((m+1)<<j)-1])) begin
+      for (int unsigned m = 1; (m << j) <= ListBoundaries; m += 2) begin
+        if (run[(m<<j)-1] && (((m + 1) << j) > ListBoundaries || !run[((m+1)<<j)-1])) begin
           length[j] = 1'b1;
         end
       end
@@ -51,7 +59,7 @@ module dacl_port_range
 
   function automatic bound_vec_t used_mask(input logic [BoundaryIdxW-1:0] count);
     bound_vec_t mask;
-    for (int unsigned i = 0; i < Boundaries; i++) begin
+    for (int unsigned i = 0; i < ListBoundaries; i++) begin
       mask[i] = BoundaryIdxW'(i) < count;
     end
     return mask;
@@ -64,8 +72,8 @@ module dacl_port_range
   bound_list_t [       Banks-1:0][Fields-1:0]                   bound_value;
   logic        [       Banks-1:0][Fields-1:0][BoundaryIdxW-1:0] bound_count;
   logic        [       Banks-1:0][Fields-1:0]                   list_error;
-  logic        [       Banks-1:0][Fields-1:0][    Boundaries:0] record_odd;
-  logic        [       Banks-1:0][Fields-1:0][    Boundaries:0] record_marked;
+  logic        [       Banks-1:0][Fields-1:0][ListBoundaries:0] record_odd;
+  logic        [       Banks-1:0][Fields-1:0][ListBoundaries:0] record_marked;
   logic                                                         engine_field;
   bound_list_t                                                  port_values;
   logic        [BoundaryIdxW-1:0]                               port_count;
@@ -83,10 +91,11 @@ module dacl_port_range
   logic        [ CountCheckW-1:0]                               resync_flip_check;
 
   dacl_port_bounds #(
-      .Banks      (Banks),
-      .Fields     (Fields),
-      .BoundCheckW(BoundCheckW),
-      .CountCheckW(CountCheckW)
+      .ListBoundaries(ListBoundaries),
+      .Banks         (Banks),
+      .Fields        (Fields),
+      .BoundCheckW   (BoundCheckW),
+      .CountCheckW   (CountCheckW)
   ) u_port_bounds (
       .clk                           (clk),
       .rst_n                         (rst_n),
@@ -144,7 +153,7 @@ module dacl_port_range
       lookup_value_p4[f] = lookup_bank_p4 ? bound_value[1][f] : bound_value[0][f];
       lookup_count_p4[f] = lookup_bank_p4 ? bound_count[1][f] : bound_count[0][f];
       lookup_used_p4[f]  = used_mask(lookup_count_p4[f]);
-      for (int unsigned i = 0; i < Boundaries; i++) begin
+      for (int unsigned i = 0; i < ListBoundaries; i++) begin
         at_or_below_p4[f][i] = lookup_used_p4[f][i] && lookup_value_p4[f][i] <= lookup_port_p4[f];
       end
     end
@@ -227,7 +236,7 @@ module dacl_port_range
   assign engine_used          = used_mask(engine_count);
 
   always_comb begin
-    for (int unsigned i = 0; i < Boundaries; i++) begin
+    for (int unsigned i = 0; i < ListBoundaries; i++) begin
       engine_below[i] = engine_used[i] && (engine_values[i] < engine_range_req.value);
       engine_equal[i] = engine_used[i] && (engine_values[i] == engine_range_req.value);
       engine_hi_at_or_below[i] = engine_used[i] && (engine_values[i] <= engine_range_req.value_hi);
@@ -236,7 +245,7 @@ module dacl_port_range
   end
 
   assign engine_present = |engine_equal;
-  assign engine_full = engine_count == BoundaryIdxW'(Boundaries);
+  assign engine_full = engine_count == BoundaryIdxW'(ListBoundaries);
   assign engine_position = run_length(engine_below);
   assign engine_on_boundaries =
       (engine_range_req.value == '0 || engine_present) &&
@@ -252,8 +261,8 @@ module dacl_port_range
   logic       [BoundaryIdxW-1:0] restore_position;
   logic       [       PortW-1:0] restore_value;
   logic                          restore_is_count;
-  logic       [    Boundaries:0] restore_odd;
-  logic       [    Boundaries:0] restore_marked;
+  logic       [ListBoundaries:0] restore_odd;
+  logic       [ListBoundaries:0] restore_marked;
   logic                          restore_target_marked;
   logic                          lower_used;
   logic                          upper_used;
@@ -274,7 +283,7 @@ module dacl_port_range
   assign restore_position      = engine_range_req.value_hi[BoundaryIdxW-1:0];
   assign restore_value         = engine_range_req.value;
   assign restore_count         = engine_range_req.value[BoundaryIdxW-1:0];
-  assign restore_is_count      = restore_position == BoundaryIdxW'(Boundaries);
+  assign restore_is_count      = restore_position == BoundaryIdxW'(ListBoundaries);
   assign restore_odd           = record_odd[shadow_bank][engine_field];
   assign restore_marked        = record_marked[shadow_bank][engine_field];
   assign restore_target_marked = restore_marked[restore_position];
@@ -286,14 +295,14 @@ module dacl_port_range
     upper_value = '0;
     lower_bad   = 1'b0;
     upper_bad   = 1'b0;
-    for (int unsigned i = 0; i + 1 < Boundaries; i++) begin
+    for (int unsigned i = 0; i + 1 < ListBoundaries; i++) begin
       if (BoundaryIdxW'(i + 1) == restore_position) begin
         lower_used  = !restore_marked[i];
         lower_value = engine_values[i];
         lower_bad   = restore_odd[i] && !restore_marked[i];
       end
     end
-    for (int unsigned i = 1; i < Boundaries; i++) begin
+    for (int unsigned i = 1; i < ListBoundaries; i++) begin
       if (BoundaryIdxW'(i - 1) == restore_position) begin
         upper_used  = !restore_marked[i];
         upper_value = engine_values[i];
@@ -314,14 +323,14 @@ module dacl_port_range
   end
 
   always_comb begin
-    for (int unsigned i = 0; i < Boundaries; i++) begin
+    for (int unsigned i = 0; i < ListBoundaries; i++) begin
       restore_nonzero[i] = engine_values[i] != '0;
     end
-    count_order_ok = restore_marked[Boundaries-1:0] == '0 &&
+    count_order_ok = restore_marked[ListBoundaries-1:0] == '0 &&
                      (restore_count == '0 || restore_nonzero[restore_count-BoundaryIdxW'(1)]) &&
-                     (restore_count == BoundaryIdxW'(Boundaries) ||
+                     (restore_count == BoundaryIdxW'(ListBoundaries) ||
                       !restore_nonzero[restore_count[BoundaryIdxW-1:0]]);
-    count_uncorrectable = |(restore_odd[Boundaries-1:0] & ~restore_marked[Boundaries-1:0]);
+    count_uncorrectable = |(restore_odd[ListBoundaries-1:0] & ~restore_marked[ListBoundaries-1:0]);
   end
 
   assign restore_uncorrectable = restore_is_count ? count_uncorrectable : bound_uncorrectable;
