@@ -1012,14 +1012,18 @@ table.
      - 12,409
 
 The coverage stage ran 239 tests, of which two failed: one on a fault of the
-design that is now listed and marked (``ChunkBothCopiesTest``), and one on a
-rounding fault of the testbench's clock wait, since mended. The mutant stage
+design (``ChunkBothCopiesTest``), which the copy rule of section 11.2 of
+``doc/microarchitecture.rst`` has since mended, and one on a rounding fault
+of the testbench's clock wait, since mended. The mutant stage
 killed 28 rows and left the two waived rows. The CPU time is about half that
 of the run before these changes. The estimates of section 7.5 did not
 include the top-level harness, which took most of the rest.
 
 The run took 55 minutes, past the 8-core limit of 40 minutes, but on a
-shared machine. A 2-core run has not been made. Half of the CPU time alone
+shared machine. A later run of ``bash .ci/run`` on a clean clone, with the
+fixes listed under it in place, on the 8-core machine with no other job, took 1,513 s (25
+minutes), within that limit, and its stage times were not recorded. A
+2-core run has not been made. Half of the CPU time of the run above alone
 is 103 minutes, past the 2-core limit of 100 minutes, before any time that
 one core waits for the other.
 
