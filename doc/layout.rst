@@ -222,7 +222,136 @@ count. The flow buffers its ports (1,204 input and 1,269 output buffers),
 and clock tree synthesis inserts 1,222 hold buffers for the 1,130
 endpoints that missed hold before repair.
 
-5 Units Not Laid Out
+5 Reduced and Sub-Unit Runs
+===========================
+
+A unit of more than about 40,000 cells after synthesis is laid out at
+reduced parameters or as its sub-units. These runs use the flow,
+constraints and checks of sections 1 to 3 and were made by ``make
+pnr-unit`` with the unit and parameters of their rows, but they are not
+entries of ``make pnr``. Every run in the following table passed
+``syn/pnr_check.py``. The columns are those of section 4, and the last
+column states how far the run stands for the unit at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells, synthesized
+     - Cells, routed
+     - Macros
+     - Area (um2)
+     - Utilization
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - DRC
+     - Wire (um)
+     - Representation
+   * - ``dacl_tile_report``
+     - None
+     - 4,827
+     - 6,088
+     - 0
+     - 633.1
+     - 22.7 %
+     - 140.7
+     - 973.8
+     - 36.3
+     - 52.2
+     - 0
+     - 25,521
+     - Whole. The sub-unit has no parameters, and every tile holds the
+       same instance.
+   * - ``dacl_port_range``
+     - ``ListBoundaries=11``
+     - 21,502
+     - 25,132
+     - 0
+     - 2,912.1
+     - 21.6 %
+     - 294.5
+     - 1,014.1
+     - 25.6
+     - 43.8
+     - 0
+     - 142,302
+     - Every structure of the unit at 11 of the 127 boundaries per list.
+       Selects and encoders over a list are shallower than at full size.
+
+The port range and its boundary lists (``dacl_port_bounds``) take the list
+length from the parameter ``ListBoundaries``. Its default is the package
+value of 127, which the top level uses, and the reduced value serves layout
+only. The lists alone have 140,007 cells after synthesis at 127 boundaries,
+and ``make synth-unit`` gives the port range 21,611 cells at 11 boundaries
+and 27,903 at 15. The run was made at 11 boundaries, the size that the free
+memory of the shared machine allowed when it started. The reduced unit keeps
+both banks and both fields of each list, the count record, the SECDED check
+bits of every record, the repair port and sweep and the lookup encoder. The
+index and count fields stay 7 bits wide, so the ports are those of the full
+unit. The sweep still walks all 512 record addresses, and those past the
+count record of a list hold no record. A record select or an interval
+encoder over 11 boundaries is 4 levels deep where 127 boundaries need 7,
+and the looked-up port drives 11 comparators per list instead of 127, so
+the setup slack of
+the full unit is expected to be smaller than in this run. The full unit has
+been timed only after synthesis (``doc/timing.rst``). The reduced
+configuration is not simulated. The run was made before the doubled written
+flags of the lists were merged, which add one flop per written flag (24 at
+11 boundaries).
+
+The tile report run took 19 minutes of flow with a peak of 2.9 GB, and the
+port range run 62 minutes with a peak of 9.0 GB. Detailed routing took 46
+of those minutes and needed 7 passes to clear the 7,574 violations of its
+first.
+
+The units in the following table were measured by ``make synth-unit`` for
+a reduced or sub-unit run and have not been laid out. They were measured
+before the chunk-table and written-flag changes were merged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells, synthesized
+     - Status
+   * - ``dacl_update_lane``
+     - ``LaneTiles=1``
+     - 49,877
+     - Not run. The lane is 50,352 cells at ``LaneTiles=4``, because almost
+       all of its logic is repeated per vector ID (``doc/timing.rst``,
+       section 4.2), and no parameter brings it below 40,000 cells. The
+       port range run above peaked at 9.0 GB for 21,502 cells, and less
+       than 16 GB of the shared machine was free while a run of this size
+       could have been started.
+   * - ``dacl_tile_vectors``
+     - None
+     - 108,776
+     - Not run. It has no parameters, and its only sub-modules are the
+       SECDED and RAM wrappers, so a run needs the whole unit or a reduced
+       configuration that the RTL does not offer.
+   * - ``dacl_slot_records``
+     - None (the values of ``dacl_prio_slice``)
+     - 77,181
+     - Not run, for lack of time. Whether a smaller ``WordSlots`` would
+       stand for the unit has not been examined.
+   * - ``dacl_tcam``
+     - ``TcamEntries=4``
+     - 28,897
+     - Not run, for lack of time.
+   * - ``dacl_tcam``
+     - ``TcamEntries=2``
+     - 17,825
+     - Not run, for lack of time.
+   * - ``dacl_chunk_table``
+     - None
+     - 2,276
+     - Not run, for lack of time.
+
+6 Units Not Laid Out
 ====================
 
 The units in the following table have no layout result, so they have not
