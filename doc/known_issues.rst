@@ -14,25 +14,10 @@ reason, and marked as an expected failure in pytest (``strict=False``), so
 that it does not stop ``make test`` and is reported as XPASS once it
 passes. The recovery, injection, rebuild and refused-commit tests written
 against the specification before their features were built lost their
-marks when the features were merged. The test of the following table fails.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Failure
-   * - ``ChunkBothCopiesTest``
-     - A chunk-table half made bad in both copies (``ERR_INJECT.BOTH_COPIES``)
-       by an insert and then committed is logged as uncorrectable, but the
-       next insert over the same words completes ``DONE`` instead of
-       ``UNCORRECTABLE``. The chunk-table resync of the update engine
-       (``dacl_update_table_seq``) copies the active half into the shadow
-       half from the read response without looking at its error flag, so
-       the poisoned ID is written back with fresh check bits. The shadow
-       bank then holds a wrong ID with valid check bits, which the next
-       commit would make live without an error flag. This is a data
-       corruption path and blocks a release.
+marks when the features were merged, and so did the chunk-table poison
+tests (``ChunkBothCopiesTest`` and those of ``poison_tests.py``) with the
+fix of the chunk-table copies. No test is marked as an expected failure at
+present.
 
 2 Targets
 =========
@@ -56,18 +41,18 @@ make target that measured it.
        fastest interval (``ScrubThroughputIdleTest``)
    * - Throughput with back-to-back updates
      - At least 2/3 header per cycle
-     - 0.984 (``ThroughputUpdatesTest``), 0.977 with the scrubber at its
+     - 0.977 (``ThroughputUpdatesTest``), 0.977 with the scrubber at its
        fastest interval (``ScrubThroughputUpdatesTest``).
-       0.936 with denser batches, where 6.4 % of the cycles with a header
+       0.933 with denser batches, where 6.7 % of the cycles with a header
        waiting went to maintenance slots (``MaintenanceShareTest``). 0.859
        with batches of stale deletes, inserts into the stale slot, a port
        split, commits and IPv6 gang commands, where the engine was busy in
-       99.9 % of 27,358 cycles and 14.1 % of the cycles with a header
+       99.7 % of 27,502 cycles and 14.1 % of the cycles with a header
        waiting went to maintenance slots, never more than one in four
        cycles (``MaintenanceShareDenseTest``). All in ``make test``.
    * - Insert or delete landing time under full load
      - At most 1,200 cycles
-     - 418 cycles worst (``LandingTimeTest``), 360 with the scrubber running
+     - 430 cycles worst (``LandingTimeTest``), 360 with the scrubber running
        (``ScrubLandingTimeTest``). In ``test_engine.py``: 641 cycles for a
        wildcard insert over 30 colliding committed vectors
        (``collision_landing_after_commit``), 1,087 over 62 colliding vectors
@@ -94,13 +79,11 @@ make target that measured it.
      - 95.82 % (1,422 of 1,484), from the same run
    * - Clock
      - 450 MHz on ASAP7
-     - Missed before placement by the design timed as one (``make synth``,
-       ``doc/timing.rst`` section 3.2): -260.2 ps worst, -1,600.6 ps in all,
-       on the paths from the update engine through a tile to the engine's
-       ``tile_engine_vec_take`` inputs, which are answered in the same cycle
-       as the request and registered on neither side. Every unit meets the
-       clock alone, the narrowest the port range encoder (278.3 ps) and the
-       update engine (315.3 ps).
+     - Met before placement by the design timed as one (``make synth``,
+       ``doc/timing.rst`` section 3.2), with 340.4 ps of worst slack. Every
+       unit meets the clock alone, the narrowest the port range encoder
+       (254.5 ps). Placement adds wire delay, and the units laid out so far
+       are listed in ``doc/layout.rst``.
 
 3 Features Not Yet Built
 ========================
@@ -114,12 +97,6 @@ built only in part.
 
    * - Feature
      - State
-   * - Full-design synthesis
-     - ``make synth`` finished in 32 minutes and 2.07 GB with two jobs on a
-       shared machine (``doc/timing.rst``, section 5), but its joined
-       timing misses the clock (section 2 of this list). The joined timing
-       uses unit timing models, and what they leave out is stated in
-       ``doc/timing.rst`` section 2.
    * - Gate-level check
      - ``make gate`` runs at one tile and 16 TCAM entries only
        (``doc/timing.rst``, section 6). On the netlist of commit
@@ -138,14 +115,13 @@ built only in part.
        both timing corners.
    * - CI duration
      - The 2-core limit (100 minutes) has not been measured and is probably
-       missed. One run of ``bash .ci/run`` on a clean clone with ``CI=true``
-       and an empty home folder, on the 8-core machine while up to six other
-       jobs shared it, passed lint, elaboration, proofs and mutants and took
-       3,280 s (55 minutes) and 12,409 s of CPU time in all (section 7.5 of
-       the test plan). Half of that CPU time alone is 103 minutes, so a
-       2-core machine needs at least that. The 8-core figure of that run is
-       past 40 minutes, but the machine was shared, and the tests ran in
-       the idle scheduling class beside the other jobs.
+       missed. The last run of ``bash .ci/run`` on a clean clone with
+       ``CI=true`` and an empty home folder, on the 8-core machine with no
+       other job, took 1,513 s (25 minutes), within the 8-core limit of 40
+       minutes. Its CPU time per stage was not recorded. An earlier run,
+       with up to six other jobs on the machine, took 12,409 s of CPU time
+       in all (section 7.6 of the test plan). Half of that alone is 103 minutes, so a 2-core machine
+       needs at least that.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four
@@ -207,11 +183,16 @@ unit designers and are not covered by a failing test.
        four-cycle repair window of a single upset. An insert or modify
        action on a TCAM entry is refused while its bits are bad in either
        bank, also when only the active bank is bad.
-   * - Written flags without check bits
-     - The flags that say whether a flop record was written since the last
-       resync are control flops with reset and no check bits. An upset that
-       clears a flag lets the repair restore the record from the other bank,
-       which then holds an older value, with no error flag.
+   * - Written flags under two upsets
+     - Every flag that says whether a flop record was written since the
+       last resync is held in two flops, one of them inverted, so one upset
+       is masked. Upsets of both flops of one flag between an edit and the
+       resync still let the resync skip the record, or the repair restore
+       the older value of the other bank, with no error flag. An upset that
+       makes a flag say written can make the resync copy a bad active record
+       over a clean shadow one, or leave an uncorrectable record poisoned
+       where it could have been restored. Both give error results and never
+       a wrong record.
    * - Boundary restore needs the position
      - Restore boundary names the record by its position. The error log
        holds the address of one uncorrectable record only, so with several
@@ -246,6 +227,10 @@ unit designers and are not covered by a failing test.
      - The engine waits for the tile to rebuild the word from L, reloads the
        lanes and walks again, at most twice, so such a command can take
        longer than 1,200 cycles.
+   * - Commit time of a resync that meets an E rebuild
+     - The resync holds while a tile rebuilds a word whose active half it
+       read uncorrectable, then reads again from that word, so such a commit
+       can take longer than 330 cycles. No test measures it.
    * - Vector operations at low load
      - The lane keeps one vector operation outstanding, so without traffic
        it issues one every four cycles rather than one in every slot.
@@ -357,8 +342,11 @@ specification is silent.
 ================
 
 A chunk-table word bad in both copies is made with
-``ERR_INJECT.BOTH_COPIES``, which the tile unit testbench tests
-(``both_copies_injection``). No top-level test uses the field yet. The lane metadata rebuild bound under
+``ERR_INJECT.BOTH_COPIES``, which the tile unit testbench
+(``both_copies_injection``) and ``ChunkBothCopiesTest`` at the top level
+use. The hold and the poisoned write of the boundary shifts are reached by
+no test, because the scan before a shift refuses a boundary command whose
+port chunk reads uncorrectable. The lane metadata rebuild bound under
 saturated lookup input (3,324 cycles) is not tested, and of the commands that
 restart a paused rebuild only a commit is. An uncorrectable record that was
 not written since the last resync can be made through ``ERR_INJECT`` only for

@@ -5,26 +5,27 @@
 module dacl_port_bounds
   import dacl_pkg::*;
 #(
-    parameter int unsigned Banks       = 2,
-    parameter int unsigned Fields      = 2,
-    parameter int unsigned BoundCheckW = secded_check_w(PortW),
-    parameter int unsigned CountCheckW = secded_check_w(BoundaryIdxW)
+    parameter int unsigned ListBoundaries = dacl_pkg::Boundaries,
+    parameter int unsigned Banks          = 2,
+    parameter int unsigned Fields         = 2,
+    parameter int unsigned BoundCheckW    = secded_check_w(PortW),
+    parameter int unsigned CountCheckW    = secded_check_w(BoundaryIdxW)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Lists seen by lookups and the engine
-    output logic [Banks-1:0][Fields-1:0][  Boundaries-1:0][PortW-1:0] bounds_range_values,
-    output logic [Banks-1:0][Fields-1:0][BoundaryIdxW-1:0]            bounds_range_counts,
-    output logic [Banks-1:0][Fields-1:0]                              bounds_range_error,
-    output logic [Banks-1:0][Fields-1:0][    Boundaries:0]            bounds_range_odd,
-    output logic [Banks-1:0][Fields-1:0][    Boundaries:0]            bounds_range_marked,
+    output logic [Banks-1:0][Fields-1:0][ListBoundaries-1:0][PortW-1:0] bounds_range_values,
+    output logic [Banks-1:0][Fields-1:0][  BoundaryIdxW-1:0]            bounds_range_counts,
+    output logic [Banks-1:0][Fields-1:0]                                bounds_range_error,
+    output logic [Banks-1:0][Fields-1:0][  ListBoundaries:0]            bounds_range_odd,
+    output logic [Banks-1:0][Fields-1:0][  ListBoundaries:0]            bounds_range_marked,
 
     // Shared list port
-    input  logic                               range_bounds_engine_valid,
-    input  logic                               range_bounds_engine_field,
-    output logic [  Boundaries-1:0][PortW-1:0] bounds_range_port_values,
-    output logic [BoundaryIdxW-1:0]            bounds_range_port_count,
+    input  logic                                 range_bounds_engine_valid,
+    input  logic                                 range_bounds_engine_field,
+    output logic [ListBoundaries-1:0][PortW-1:0] bounds_range_port_values,
+    output logic [  BoundaryIdxW-1:0]            bounds_range_port_count,
 
     // Edit, applied in the cycle after the engine request
     input logic                    range_bounds_edit_valid,
@@ -49,17 +50,17 @@ module dacl_port_bounds
     output err_report_t bounds_regs_err
 );
 
-  localparam int unsigned Records = Boundaries + 1;
-  localparam int unsigned CountRecord = Boundaries;
+  localparam int unsigned Records = ListBoundaries + 1;
+  localparam int unsigned CountRecord = ListBoundaries;
   localparam int unsigned RecordAddrW = BoundaryIdxW + 2;
   localparam int unsigned SweepAddrW = RecordAddrW;
   localparam int unsigned RepairHold = 3;
   localparam int unsigned HoldW = 2;
 
-  typedef logic [Boundaries-1:0] bound_vec_t;
+  typedef logic [ListBoundaries-1:0] bound_vec_t;
   typedef logic [Records-1:0] record_vec_t;
-  typedef logic [Boundaries-1:0][PortW-1:0] bound_list_t;
-  typedef logic [Boundaries-1:0][BoundCheckW-1:0] check_list_t;
+  typedef logic [ListBoundaries-1:0][PortW-1:0] bound_list_t;
+  typedef logic [ListBoundaries-1:0][BoundCheckW-1:0] check_list_t;
 
   typedef struct packed {
     logic                    bank;
@@ -83,12 +84,14 @@ module dacl_port_bounds
   logic        [ Banks-1:0][Fields-1:0]                   list_written;
   logic        [Fields-1:0]                               pair_written;
   record_vec_t [Fields-1:0]                               written_q;
+  record_vec_t [Fields-1:0]                               unwritten_q;
+  record_vec_t [Fields-1:0]                               record_written;
 
   // Parity of every record, and the lists a lookup or an edit must not trust
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
       for (int unsigned f = 0; f < Fields; f++) begin
-        for (int unsigned i = 0; i < Boundaries; i++) begin
+        for (int unsigned i = 0; i < ListBoundaries; i++) begin
           record_odd[b][f][i] = ^{bound_value_q[b][f][i], bound_check_q[b][f][i]};
         end
         record_odd[b][f][CountRecord] = ^{bound_count_q[b][f], count_check_q[b][f]};
@@ -402,7 +405,7 @@ module dacl_port_bounds
   // Both banks hold the same value while the record is unwritten, so an
   // uncorrectable record takes the other bank's word when that one decodes
   assign restore = check_valid_q && check_double && !check_stale &&
-                   !written_q[check_addr_q.field][check_addr_q.entry] &&
+                   !record_written[check_addr_q.field][check_addr_q.entry] &&
                    !other_double && !check_other_marked_q;
   assign write_back = check_valid_q && (check_single || restore) && !check_stale;
   assign poison = check_valid_q && check_double && !restore && !check_stale;
@@ -437,7 +440,7 @@ module dacl_port_bounds
   logic        [ CountCheckW-1:0] write_count_check;
 
   always_comb begin
-    for (int unsigned i = 0; i < Boundaries; i++) begin
+    for (int unsigned i = 0; i < ListBoundaries; i++) begin
       if (!edit_apply) begin
         entry_write[i] = write_back && write_addr.entry == BoundaryIdxW'(i);
         write_value[i] = repair_value;
@@ -449,14 +452,14 @@ module dacl_port_bounds
       end else begin
         entry_write[i] = BoundaryIdxW'(i) >= range_bounds_edit_position;
         if (!range_bounds_edit_insert) begin
-          write_value[i] = (i + 1 < Boundaries) ? port_values[(i+1)%Boundaries] : '0;
-          write_check[i] = (i + 1 < Boundaries) ? port_checks[(i+1)%Boundaries] : '0;
+          write_value[i] = (i + 1 < ListBoundaries) ? port_values[(i+1)%ListBoundaries] : '0;
+          write_check[i] = (i + 1 < ListBoundaries) ? port_checks[(i+1)%ListBoundaries] : '0;
         end else if (BoundaryIdxW'(i) == range_bounds_edit_position) begin
           write_value[i] = range_bounds_edit_value;
           write_check[i] = range_bounds_edit_check;
         end else begin
-          write_value[i] = (i > 0) ? port_values[(i+Boundaries-1)%Boundaries] : '0;
-          write_check[i] = (i > 0) ? port_checks[(i+Boundaries-1)%Boundaries] : '0;
+          write_value[i] = (i > 0) ? port_values[(i+ListBoundaries-1)%ListBoundaries] : '0;
+          write_check[i] = (i > 0) ? port_checks[(i+ListBoundaries-1)%ListBoundaries] : '0;
         end
       end
     end
@@ -482,18 +485,26 @@ module dacl_port_bounds
     end
   end
 
-  // Written flags
+  // Written flags. Every flag is held twice, the second copy inverted, and
+  // a record counts as written when either copy says so. An upset that
+  // clears one copy is then masked, and the inverted copy keeps synthesis
+  // from merging the two flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      written_q <= '0;
+      written_q   <= '0;
+      unwritten_q <= '1;
     end else if (epoch_unit_resync) begin
-      written_q <= '0;
+      written_q   <= '0;
+      unwritten_q <= '1;
     end else begin
       for (int unsigned f = 0; f < Fields; f++) begin
-        written_q[f] <= written_q[f] | edit_records[f];
+        written_q[f]   <= written_q[f] | edit_records[f];
+        unwritten_q[f] <= unwritten_q[f] & ~edit_records[f];
       end
     end
   end
+
+  assign record_written = written_q | ~unwritten_q;
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar f = 0; f < Fields; f++) begin : g_field
@@ -512,7 +523,7 @@ module dacl_port_bounds
                            write_back && write_addr.bank == 1'(b) && write_addr.field == 1'(f);
       assign list_poison = poison && write_addr.bank == 1'(b) && write_addr.field == 1'(f);
       assign list_written[b][f] = list_resync || list_edit;
-      assign resync_copy = {Records{list_resync}} & written_q[f];
+      assign resync_copy = {Records{list_resync}} & record_written[f];
 
       // Count word. The source-port count is written by every resync, from
       // the other bank only when it was edited, so that an armed injection
@@ -574,14 +585,14 @@ module dacl_port_bounds
       bound_list_t value_q;
       check_list_t check_q;
 
-      assign value_en = resync_copy[Boundaries-1:0] | ({Boundaries{list_target}} & entry_write);
+      assign value_en = resync_copy[ListBoundaries-1:0] | ({ListBoundaries{list_target}} & entry_write);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           value_q <= '0;
           check_q <= '0;
         end else begin
-          for (int unsigned i = 0; i < Boundaries; i++) begin
+          for (int unsigned i = 0; i < ListBoundaries; i++) begin
             if (value_en[i]) begin
               value_q[i] <= list_resync ? bound_value_q[Other][f][i] : write_value[i];
               check_q[i] <= list_resync ? bound_check_q[Other][f][i] : write_check[i];

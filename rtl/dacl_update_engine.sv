@@ -42,7 +42,9 @@ module dacl_update_engine
     output chunk_req_t [NumTiles-1:0][TileChunks-1:0] engine_tile_chunk_req,
     input  chunk_rsp_t [NumTiles-1:0][TileChunks-1:0] tile_engine_chunk_rsp,
     output vec_req_t   [NumTiles-1:0][TileChunks-1:0] engine_tile_vec_req,
-    input  logic       [NumTiles-1:0]                 tile_engine_vec_take,
+    output logic       [NumTiles-1:0]                 engine_tile_vec_go,
+    input  logic       [NumTiles-1:0]                 tile_engine_vec_slot,
+    input  logic       [NumTiles-1:0][TileChunks-1:0] tile_engine_vec_busy,
     input  vec_rsp_t   [NumTiles-1:0][TileChunks-1:0] tile_engine_vec_rsp,
     output profile_e   [1:0][NumTiles-1:0]            engine_unit_profile,
     output logic       [1:0]                          engine_resolve_profile_bad,
@@ -169,6 +171,7 @@ module dacl_update_engine
   logic [Positions-1:0][TileChunks-1:0][1:0][1:0]       lane_wr_mask;
   chunk_word_t [Positions-1:0][TileChunks-1:0]          lane_wr_data;
   vec_req_t    [Positions-1:0][TileChunks-1:0]          lane_vec_req;
+  logic        [NumTiles-1:0]                           tile_vec_take;
   chunk_config_t [Positions-1:0][TileChunks-1:0]        lane_config;
 
   logic                  lane_mode_q;
@@ -224,7 +227,7 @@ module dacl_update_engine
             if (local_tile * Positions + position < NumTiles &&
                 lane_target_q == 2'(local_tile)) begin
               table_rsp = tile_engine_chunk_rsp[local_tile * Positions + position][chunk];
-              vec_take  = tile_engine_vec_take[local_tile * Positions + position];
+              vec_take  = tile_vec_take[local_tile * Positions + position];
               vec_rsp   = tile_engine_vec_rsp[local_tile * Positions + position][chunk];
             end
           end
@@ -342,6 +345,7 @@ module dacl_update_engine
   logic engine_ready;
   logic rebuild_hold;
   logic rebuild_slot_req;
+  logic seq_slot_req;
 
   assign engine_ready = engine_top_init_done && !engine_regs_busy;
   assign engine_idle  = engine_ready && !queue_engine_cmd_valid;
@@ -388,6 +392,7 @@ module dacl_update_engine
       .seq_rsp_q                (seq_rsp_q),
       .seq_rsp_kind_q           (seq_rsp_kind_q),
       .seq_rsp_addr_q           (seq_rsp_addr_q),
+      .seq_slot_req             (seq_slot_req),
       .shadow_bank              (shadow_bank),
       .table_select_q           (table_select_q),
       .lane_mode_q              (lane_mode_q),
@@ -414,9 +419,33 @@ module dacl_update_engine
       .engine_tile_chunk_req    (engine_tile_chunk_req),
       .tile_engine_chunk_rsp    (tile_engine_chunk_rsp),
       .engine_tile_vec_req      (engine_tile_vec_req),
-      .tile_engine_vec_take     (tile_engine_vec_take),
+      .tile_engine_vec_take     (tile_vec_take),
       .tile_engine_vec_rsp      (tile_engine_vec_rsp)
   );
+
+  // ==========================================================================
+  // Vector takes
+  // ==========================================================================
+
+  // The take is decided here from the final requests and the tile's flop
+  // flags, so no path leaves for a tile and returns in the same cycle
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_vec_take
+    logic vec_pending;
+    logic vec_busy_wait;
+
+    always_comb begin
+      vec_pending   = 1'b0;
+      vec_busy_wait = 1'b0;
+      for (int chunk = 0; chunk < TileChunks; chunk++) begin
+        vec_pending   |= engine_tile_vec_req[tile][chunk].op != VEC_NOP;
+        vec_busy_wait |= tile_engine_vec_busy[tile][chunk] &&
+                         (engine_tile_vec_req[tile][chunk].op inside {VEC_WRITE, VEC_COMPARE});
+      end
+    end
+
+    assign engine_tile_vec_go[tile] = tile_engine_vec_slot[tile] && vec_pending && !vec_busy_wait;
+    assign tile_vec_take[tile]      = pipe_en && engine_tile_vec_go[tile];
+  end
 
   // ==========================================================================
   // Command units
@@ -681,7 +710,7 @@ module dacl_update_engine
   assign engine_resolve_record_wr = cmd_record_wr | vector_record_wr | profile_record_wr;
   assign engine_range_req         = cmd_range_req | bound_range_req;
   assign engine_ingress_slot_req  = cmd_slot_req || vector_slot_req || bound_slot_req ||
-                                    rebuild_slot_req;
+                                    rebuild_slot_req || seq_slot_req;
 
   logic unused_bits;
   assign unused_bits = ^{regs_unit_inject.data, tile_engine_chunk_rsp, lane_config,

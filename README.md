@@ -106,23 +106,24 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 |---|---|---|
 | Lookup latency | Fixed, at most 28 cycles | 23 cycles for every header |
 | Throughput, no update | 1 header per cycle | 1.000, also with the scrubber at its fastest interval |
-| Throughput, back-to-back updates | At least 2/3 header per cycle | 0.984, 0.977 with the scrubber at its fastest interval, 0.936 with denser batches, 0.859 with the engine busy 99.9 % of the time |
-| Insert or delete landing, full load | At most 1,200 cycles | 418 cycles worst; in `test_engine.py` 641 with 30 forced signature collisions, 1,087 with 62 on shadow-only vectors and 1,095 for three slot operations over 63 touched IDs |
+| Throughput, back-to-back updates | At least 2/3 header per cycle | 0.977, also with the scrubber at its fastest interval, 0.933 with denser batches, 0.859 with the engine busy 99.7 % of the time |
+| Insert or delete landing, full load | At most 1,200 cycles | 430 cycles worst; in `test_engine.py` 641 with 30 forced signature collisions, 1,087 with 62 on shadow-only vectors and 1,095 for three slot operations over 63 touched IDs |
 | Commit drain and resync | At most 330 cycles | At most 168 cycles |
 | RTL coverage | 90 % of lines and branches, every reachable cover-point bin | 96.96 % of lines and 95.82 % of branches, and every bin not marked unreachable (`make coverage`) |
-| Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Missed by the whole design timed as one before placement: -260.2 ps on the engine-to-tile vector take paths; every unit meets it alone, 278.3 ps or more (`make synth`, `doc/timing.rst`) |
+| Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth`, `doc/timing.rst`) |
 | Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by the five units laid out so far, each alone (`make pnr-unit`): `dacl_reset_sync`, `dacl_epoch_ctrl`, `dacl_ingress` and `dacl_scrubber` whole, `dacl_action_format` at 3 tiles and 16 TCAM entries, with hold slack 3.3 ps or more and setup slack 568 ps or more at either corner; the scrubber was laid out before its count sum was split over two cycles; the other units and the full block are not laid out (`doc/layout.rst`) |
 
 The full design has not been laid out. `make synth` maps each unit once
 (the resolver as one slice per tile) and times the glue with a timing model
-of every unit; the whole design comes to 5.69 million cells and 594,183
+of every unit; the whole design comes to 5.76 million cells and 601,537
 flops before placement. The gate-level check of the synthesized netlist
 (`make gate`) is not built. The open items are listed in
 `doc/known_issues.rst`.
 
 CI (`bash .ci/run`) starts the proofs first and runs the tests beside them
 in the idle scheduling class, so that no proof runs out of its time limit.
-One run on a clean clone on an 8-core, 24 GB machine that other jobs
-shared took 55 minutes and 12,409 s of CPU time, which is past the limits of
-40 minutes on 8 cores and, by its CPU time alone, 100 minutes on 2 cores.
-Section 7.6 of `doc/testplan.rst` gives the stage times.
+A run on a clean clone on an 8-core, 24 GB machine with no other job took
+25 minutes, within the limit of 40 minutes on 8 cores. An earlier run took
+12,409 s of CPU time, so by CPU time alone a 2-core machine needs 103
+minutes, past its limit of 100 minutes. Section 7.6 of `doc/testplan.rst`
+gives the stage times.
