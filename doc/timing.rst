@@ -254,11 +254,11 @@ Inside the engine, the vector take runs from the request of one lane
 through the tile port and the take decision to ``tile_lane_vec_take`` of
 another lane, with 791.7 ps of slack in 18 levels, measured by ``make
 synth-unit`` on the sources of section 3.2. Before the lane registered its
-metadata error reports (section 4.1), the same run of the engine gave -312.5 ps from
+metadata error reports (section 4.1), an earlier run of the engine gave -312.5 ps from
 ``lane_engine_uncorrectable`` of a lane through the sum of the reports over
 the lanes to ``engine_regs_err``.
 
-Section 3.3 gives the figures of every unit from the same run.
+Section 3.3 gives the figures of every unit from the run of section 3.2.
 
 3.2 Worst Paths of the Whole Design
 -----------------------------------
