@@ -116,8 +116,9 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 The full design has not been laid out. `make synth` maps each unit once
 (the resolver as one slice per tile) and times the glue with a timing model
 of every unit; the whole design comes to 5.76 million cells and 601,537
-flops before placement. The gate-level check of the synthesized netlist
-(`make gate`) is not built. The open items are listed in
+flops before placement. The synthesized netlist of the 1-tile top
+with 16 TCAM entries leaves reset from X with every control output known and
+passes the five-rule test in Icarus (`make gate`, `doc/timing.rst` section 6). The open items are listed in
 `doc/known_issues.rst`.
 
 CI (`bash .ci/run`) starts the proofs first and runs the tests beside them
