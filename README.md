@@ -96,6 +96,7 @@ Further targets:
 | `make synth` | Every unit synthesized once with the parameters of the 12-tile top level, then the joined netlist timed |
 | `make pnr-unit UNIT=... PARAMS=...` | Layout of one unit by the OpenROAD flow on ASAP7, checked at the slow and fast corners (`doc/layout.rst`) |
 | `make pnr` | The layout of every unit in the list of the Makefile, outside CI |
+| `make gate` | Reset from X and the five-rule test on the synthesized 1-tile netlist in Icarus, outside CI |
 
 ## Measured results
 
@@ -116,10 +117,10 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 The full design has not been laid out. `make synth` maps each unit once
 (the resolver as one slice per tile) and times the glue with a timing model
 of every unit; the whole design comes to 5.76 million cells and 601,537
-flops before placement. The synthesized netlist of the 1-tile top
-with 16 TCAM entries leaves reset from X with every control output known and
-passes the five-rule test in Icarus (`make gate`, `doc/timing.rst` section 6). The open items are listed in
-`doc/known_issues.rst`.
+flops before placement. The synthesized netlist of the 1-tile top with 16
+TCAM entries leaves reset from X with every control output known and passes
+the five-rule test in Icarus (`make gate`, `doc/timing.rst` section 6). The
+open items are listed in `doc/known_issues.rst`.
 
 CI (`bash .ci/run`) starts the proofs first and runs the tests beside them
 in the idle scheduling class, so that no proof runs out of its time limit.
