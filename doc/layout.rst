@@ -280,6 +280,21 @@ column states how far the run stands for the unit at full size.
      - 142,302
      - Every structure of the unit at 11 of the 127 boundaries per list.
        Selects and encoders over a list are shallower than at full size.
+   * - ``dacl_chunk_table``
+     - None
+     - 2,596
+     - 3,378
+     - 2
+     - 931.3
+     - 20.9 %
+     - 614.1
+     - 1,066.8
+     - 3.4
+     - 4.5
+     - 0
+     - 15,098
+     - Whole. The sub-unit has no parameters, and the tile holds 13
+       instances of it, one per chunk.
 
 The port range and its boundary lists (``dacl_port_bounds``) take the list
 length from the parameter ``ListBoundaries``. Its default is the package
@@ -302,10 +317,15 @@ configuration is not simulated. The run was made before the doubled written
 flags of the lists were merged, which add one flop per written flag (24 at
 11 boundaries).
 
-The tile report run took 19 minutes of flow with a peak of 2.9 GB, and the
-port range run 62 minutes with a peak of 9.0 GB. Detailed routing took 46
-of those minutes and needed 7 passes to clear the 7,574 violations of its
-first.
+The two macros of the chunk table are ``fakeregfile_128x64``. Its hold
+slack is 3.4 ps at WC and 4.5 ps at BC, close to the 3.3 ps of the action
+formatter at BC (section 4). The chunk table was laid out on the sources
+that carry poison through its copies.
+
+The tile report run took 19 minutes of flow with a peak of 2.9 GB, the
+chunk table run 7 minutes with 2.3 GB, and the port range run 62 minutes
+with 9.0 GB. Detailed routing took 46 of the port range's minutes and
+needed 7 passes to clear the 7,574 violations of its first.
 
 The units in the following table were measured by ``make synth-unit`` for
 a reduced or sub-unit run and have not been laid out. They were measured
@@ -345,10 +365,6 @@ before the chunk-table and written-flag changes were merged.
    * - ``dacl_tcam``
      - ``TcamEntries=2``
      - 17,825
-     - Not run, for lack of time.
-   * - ``dacl_chunk_table``
-     - None
-     - 2,276
      - Not run, for lack of time.
 
 6 Units Not Laid Out
