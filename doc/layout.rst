@@ -365,7 +365,10 @@ before the chunk-table and written-flag changes were merged.
    * - ``dacl_tcam``
      - ``TcamEntries=2``
      - 17,825
-     - Not run, for lack of time.
+     - Started, not finished. On the merged sources the flow synthesized
+       17,946 cells. Detailed routing had finished its first pass with
+       5,373 violations when the run was stopped for lack of time, so it
+       has no result.
 
 6 Units Not Laid Out
 ====================
