@@ -188,6 +188,19 @@ area over the core area. Slack is the worst slack after extraction, in ps.
      - 3.3
      - 0
      - 40,945
+   * - ``dacl_key_extract``
+     - None
+     - 12,382
+     - 15,010
+     - 0
+     - 2,063.5
+     - 22.3 %
+     - 838.1
+     - 971.8
+     - 39.7
+     - 40.4
+     - 0
+     - 81,491
    * - ``dacl_scrubber``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ScrubCountW=12``
      - 2,396
