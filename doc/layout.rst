@@ -188,6 +188,19 @@ area over the core area. Slack is the worst slack after extraction, in ps.
      - 3.3
      - 0
      - 40,945
+   * - ``dacl_counters``
+     - ``NumTiles=3``, ``TcamEntries=16``
+     - 10,278
+     - 16,733
+     - 21
+     - 7,691.2
+     - 21.1 %
+     - 74.0
+     - 777.7
+     - 61.3
+     - 3.5
+     - 0
+     - 197,503
    * - ``dacl_key_extract``
      - None
      - 12,382
@@ -229,6 +242,15 @@ sources (``PNR_SOURCE``), before its count sum was split over two cycles,
 so its figures are those of the single-cycle sum at 3 tiles. The split
 version has not been laid out. Its ``ScrubCountW`` is the value the top
 level passes.
+
+The 21 macros of the counter unit are ``fakeregfile_128x64``. Its two
+smallest margins are both at a macro. The worst setup path at WC runs from
+the ``pipe_en`` input through the address logic to the read address of a
+macro (74.0 ps). It carries about a dozen buffers from hold repair,
+because the macro clock pins are reached late (310 ps at BC, against
+149 ps at a launching flop). The worst hold path at BC (3.5 ps) ends at the
+write data of a macro. Detailed routing took eight passes to clear the
+3,966 violations of its first pass.
 
 The routed cell count of the ingress unit is about twice the synthesized
 count. The flow buffers its ports (1,204 input and 1,269 output buffers),
