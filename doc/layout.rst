@@ -246,7 +246,7 @@ level passes.
 The 21 macros of the counter unit are ``fakeregfile_128x64``. Its two
 smallest margins are both at a macro. The worst setup path at WC runs from
 the ``pipe_en`` input through the address logic to the read address of a
-macro (74.0 ps). It carries about a dozen buffers from hold repair,
+macro (74.0 ps). It passes through 18 buffers from hold repair,
 because the macro clock pins are reached late (310 ps at BC, against
 149 ps at a launching flop). The worst hold path at BC (3.5 ps) ends at the
 write data of a macro. Detailed routing took eight passes to clear the
