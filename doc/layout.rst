@@ -214,6 +214,19 @@ area over the core area. Slack is the worst slack after extraction, in ps.
      - 40.4
      - 0
      - 81,491
+   * - ``dacl_prio_merge``
+     - ``NumTiles=3``
+     - 3,877
+     - 5,550
+     - 0
+     - 627.1
+     - 24.0 %
+     - 270.3
+     - 770.6
+     - 9.9
+     - 37.0
+     - 0
+     - 20,302
    * - ``dacl_scrubber``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ScrubCountW=12``
      - 2,396
@@ -251,6 +264,11 @@ because the macro clock pins are reached late (310 ps at BC, against
 149 ps at a launching flop). The worst hold path at BC (3.5 ps) ends at the
 write data of a macro. Detailed routing took eight passes to clear the
 3,966 violations of its first pass.
+
+The merge has no other parameter, because its widths follow from the
+package. Its hold slack at WC (9.9 ps) is the removal check of a tag flop
+against ``rst_n``, and its worst setup path at WC runs from the record
+read slot to the ``resolve_engine_record_rsp`` output.
 
 The routed cell count of the ingress unit is about twice the synthesized
 count. The flow buffers its ports (1,204 input and 1,269 output buffers),
