@@ -114,7 +114,7 @@ fails when any run fails.
 
 Every unit in the following table was laid out by ``make pnr-unit`` with
 the unit and parameters of its row, which are entries of ``make pnr``, and
-passed ``syn/pnr_check.py``, with the two exceptions described below the
+passed ``syn/pnr_check.py``, with the exception described below the
 table. ``make pnr`` itself has not been run through its whole list. Cells are counted after synthesis and
 after routing (tap, tie, buffer and hold cells included, fill cells
 excluded). Area is the placed cell and macro area, and utilization is that
@@ -229,17 +229,17 @@ area over the core area. Slack is the worst slack after extraction, in ps.
      - 20,302
    * - ``dacl_scrubber``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ScrubCountW=12``
-     - 2,396
-     - 3,124
+     - 1,979
+     - 2,715
      - 0
-     - 333.2
-     - 22.6 %
-     - 568.1
-     - 1,175.7
-     - 22.9
-     - 37.2
+     - 295.9
+     - 23.1 %
+     - 1,045.1
+     - 1,383.6
+     - 22.4
+     - 30.7
      - 0
-     - 8,295
+     - 6,891
 
 The detailed routing of the action formatter was stopped once by the
 out-of-memory killer of the shared machine, at 4.1 GB, while other jobs
@@ -250,11 +250,11 @@ from that run. The two macros of the unit are
 ``fakeram7_2048x39``. Its hold slack at BC (3.3 ps) is the smallest margin
 of any unit.
 
-The scrubber was laid out from an export of an earlier state of the
-sources (``PNR_SOURCE``), before its count sum was split over two cycles,
-so its figures are those of the single-cycle sum at 3 tiles. The split
-version has not been laid out. Its ``ScrubCountW`` is the value the top
-level passes.
+The scrubber row is the version whose error count sum takes two
+registered stages. Against the earlier layout of the single-cycle sum
+(2,396 cells, 568.1 ps of setup slack at WC), it has fewer cells and
+nearly twice the setup margin at WC. Its ``ScrubCountW`` is the value the
+top level passes.
 
 The 21 macros of the counter unit are ``fakeregfile_128x64``. Its two
 smallest margins are both at a macro. The worst setup path at WC runs from
