@@ -227,6 +227,19 @@ area over the core area. Slack is the worst slack after extraction, in ps.
      - 37.0
      - 0
      - 20,302
+   * - ``dacl_update_err_report``
+     - None
+     - 739
+     - 999
+     - 0
+     - 95.6
+     - 23.2 %
+     - 226.5
+     - 704.6
+     - 192.4
+     - 150.1
+     - 0
+     - 2,599
    * - ``dacl_scrubber``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ScrubCountW=12``
      - 1,979
@@ -269,6 +282,12 @@ The merge has no other parameter, because its widths follow from the
 package. Its hold slack at WC (9.9 ps) is the removal check of a tag flop
 against ``rst_n``, and its worst setup path at WC runs from the record
 read slot to the ``resolve_engine_record_rsp`` output.
+
+The error report of the engine holds no flop, so its figures are those of
+the paths from its inputs to its outputs, timed against a clock without a
+source because the unit has no ``clk`` port. The worst path at WC runs
+through the 34 stages of the search for the last lane that reported an
+error, inside the 1,111 ps that the two port delays leave.
 
 The routed cell count of the ingress unit is about twice the synthesized
 count. The flow buffers its ports (1,204 input and 1,269 output buffers),
