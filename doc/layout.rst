@@ -113,9 +113,10 @@ fails when any run fails.
 =========
 
 Every unit in the following table was laid out by ``make pnr-unit`` with
-the unit and parameters of its row, which are entries of ``make pnr``, and
-passed ``syn/pnr_check.py``, with the exception described below the
-table. ``make pnr`` itself has not been run through its whole list. Cells are counted after synthesis and
+the unit and parameters of its row and passed ``syn/pnr_check.py``, with
+the exception described below the table. The priority merge and the
+engine's sub-units are not yet entries of ``make pnr``, and ``make pnr``
+itself has not been run through its whole list. Cells are counted after synthesis and
 after routing (tap, tie, buffer and hold cells included, fill cells
 excluded). Area is the placed cell and macro area, and utilization is that
 area over the core area. Slack is the worst slack after extraction, in ps.
