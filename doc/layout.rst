@@ -241,6 +241,19 @@ area over the core area. Slack is the worst slack after extraction, in ps.
      - 150.1
      - 0
      - 2,599
+   * - ``dacl_update_lane_config``
+     - None
+     - 1,288
+     - 2,546
+     - 0
+     - 196.6
+     - 32.9 %
+     - 520.4
+     - 823.2
+     - 199.9
+     - 154.1
+     - 0
+     - 10,507
    * - ``dacl_scrubber``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ScrubCountW=12``
      - 1,979
@@ -284,9 +297,10 @@ package. Its hold slack at WC (9.9 ps) is the removal check of a tag flop
 against ``rst_n``, and its worst setup path at WC runs from the record
 read slot to the ``resolve_engine_record_rsp`` output.
 
-The error report of the engine holds no flop, so its figures are those of
-the paths from its inputs to its outputs, timed against a clock without a
-source because the unit has no ``clk`` port. The worst path at WC runs
+The error report and the lane configuration of the engine hold no flop,
+so their figures are those of the paths from their inputs to their
+outputs, timed against a clock without a source because neither unit has
+a ``clk`` port. In the error report the worst path at WC runs
 through the 34 stages of the search for the last lane that reported an
 error, inside the 1,111 ps that the two port delays leave.
 
