@@ -228,6 +228,19 @@ area over the core area. Slack is the worst slack after extraction, in ps.
      - 37.0
      - 0
      - 20,302
+   * - ``dacl_update_bound_scan``
+     - ``NumTiles=3``
+     - 608
+     - 1,046
+     - 0
+     - 98.8
+     - 27.2 %
+     - 729.9
+     - 939.1
+     - 33.0
+     - 47.0
+     - 0
+     - 3,165
    * - ``dacl_update_err_report``
      - None
      - 739
