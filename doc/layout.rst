@@ -113,9 +113,10 @@ fails when any run fails.
 =========
 
 Every unit in the following table was laid out by ``make pnr-unit`` with
-the unit and parameters of its row, which are entries of ``make pnr``, and
-passed ``syn/pnr_check.py``, with the two exceptions described below the
-table. ``make pnr`` itself has not been run through its whole list. Cells are counted after synthesis and
+the unit and parameters of its row and passed ``syn/pnr_check.py``, with
+the exception described below the table. The priority merge and the
+engine's sub-units are not yet entries of ``make pnr``, and ``make pnr``
+itself has not been run through its whole list. Cells are counted after synthesis and
 after routing (tap, tie, buffer and hold cells included, fill cells
 excluded). Area is the placed cell and macro area, and utilization is that
 area over the core area. Slack is the worst slack after extraction, in ps.
@@ -188,19 +189,97 @@ area over the core area. Slack is the worst slack after extraction, in ps.
      - 3.3
      - 0
      - 40,945
+   * - ``dacl_counters``
+     - ``NumTiles=3``, ``TcamEntries=16``
+     - 10,278
+     - 16,733
+     - 21
+     - 7,691.2
+     - 21.1 %
+     - 74.0
+     - 777.7
+     - 61.3
+     - 3.5
+     - 0
+     - 197,503
+   * - ``dacl_key_extract``
+     - None
+     - 12,382
+     - 15,010
+     - 0
+     - 2,063.5
+     - 22.3 %
+     - 838.1
+     - 971.8
+     - 39.7
+     - 40.4
+     - 0
+     - 81,491
+   * - ``dacl_prio_merge``
+     - ``NumTiles=3``
+     - 3,877
+     - 5,550
+     - 0
+     - 627.1
+     - 24.0 %
+     - 270.3
+     - 770.6
+     - 9.9
+     - 37.0
+     - 0
+     - 20,302
+   * - ``dacl_update_bound_scan``
+     - ``NumTiles=3``
+     - 608
+     - 1,046
+     - 0
+     - 98.8
+     - 27.2 %
+     - 729.9
+     - 939.1
+     - 33.0
+     - 47.0
+     - 0
+     - 3,165
+   * - ``dacl_update_err_report``
+     - None
+     - 739
+     - 999
+     - 0
+     - 95.6
+     - 23.2 %
+     - 226.5
+     - 704.6
+     - 192.4
+     - 150.1
+     - 0
+     - 2,599
+   * - ``dacl_update_lane_config``
+     - None
+     - 1,288
+     - 2,546
+     - 0
+     - 196.6
+     - 32.9 %
+     - 520.4
+     - 823.2
+     - 199.9
+     - 154.1
+     - 0
+     - 10,507
    * - ``dacl_scrubber``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ScrubCountW=12``
-     - 2,396
-     - 3,124
+     - 1,979
+     - 2,715
      - 0
-     - 333.2
-     - 22.6 %
-     - 568.1
-     - 1,175.7
-     - 22.9
-     - 37.2
+     - 295.9
+     - 23.1 %
+     - 1,045.1
+     - 1,383.6
+     - 22.4
+     - 30.7
      - 0
-     - 8,295
+     - 6,891
 
 The detailed routing of the action formatter was stopped once by the
 out-of-memory killer of the shared machine, at 4.1 GB, while other jobs
@@ -211,11 +290,32 @@ from that run. The two macros of the unit are
 ``fakeram7_2048x39``. Its hold slack at BC (3.3 ps) is the smallest margin
 of any unit.
 
-The scrubber was laid out from an export of an earlier state of the
-sources (``PNR_SOURCE``), before its count sum was split over two cycles,
-so its figures are those of the single-cycle sum at 3 tiles. The split
-version has not been laid out. Its ``ScrubCountW`` is the value the top
-level passes.
+The scrubber row is the version whose error count sum takes two
+registered stages. Against the earlier layout of the single-cycle sum
+(2,396 cells, 568.1 ps of setup slack at WC), it has fewer cells and
+nearly twice the setup margin at WC. Its ``ScrubCountW`` is the value the
+top level passes.
+
+The 21 macros of the counter unit are ``fakeregfile_128x64``. Its two
+smallest margins are both at a macro. The worst setup path at WC runs from
+the ``pipe_en`` input through the address logic to the read address of a
+macro (74.0 ps). It passes through 18 buffers from hold repair,
+because the macro clock pins are reached late (310 ps at BC, against
+149 ps at a launching flop). The worst hold path at BC (3.5 ps) ends at the
+write data of a macro. Detailed routing took eight passes to clear the
+3,966 violations of its first pass.
+
+The merge has no other parameter, because its widths follow from the
+package. Its hold slack at WC (9.9 ps) is the removal check of a tag flop
+against ``rst_n``, and its worst setup path at WC runs from the record
+read slot to the ``resolve_engine_record_rsp`` output.
+
+The error report and the lane configuration of the engine hold no flop,
+so their figures are those of the paths from their inputs to their
+outputs, timed against a clock without a source because neither unit has
+a ``clk`` port. In the error report the worst path at WC runs
+through the 34 stages of the search for the last lane that reported an
+error, inside the 1,111 ps that the two port delays leave.
 
 The routed cell count of the ingress unit is about twice the synthesized
 count. The flow buffers its ports (1,204 input and 1,269 output buffers),
