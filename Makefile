@@ -239,7 +239,16 @@ PNR_RUNS     ?= dacl_reset_sync: \
                 dacl_key_extract: \
                 dacl_counters:NumTiles=3,TcamEntries=16 \
                 dacl_cmd_queue: \
-                dacl_scrubber:NumTiles=3,TcamEntries=16,ScrubCountW=12
+                dacl_scrubber:NumTiles=3,TcamEntries=16,ScrubCountW=12 \
+                dacl_regs:NumTiles=3,TcamEntries=16,ErrSources=10,ScrubCountW=12 \
+                dacl_prio_merge:NumTiles=3 \
+                dacl_port_range:ListBoundaries=11 \
+                dacl_tcam:TcamEntries=2 \
+                dacl_chunk_table: \
+                dacl_tile_report: \
+                dacl_update_err_report: \
+                dacl_update_lane_config: \
+                dacl_update_bound_scan:NumTiles=3
 
 pnr:
 	@failed=""; \

@@ -114,9 +114,8 @@ fails when any run fails.
 
 Every unit in the following table was laid out by ``make pnr-unit`` with
 the unit and parameters of its row and passed ``syn/pnr_check.py``, with
-the exception described below the table. The priority merge and the
-engine's sub-units are not yet entries of ``make pnr``, and ``make pnr``
-itself has not been run through its whole list. Cells are counted after synthesis and
+the exception described below the table. ``make pnr`` itself has not
+been run through its whole list. Cells are counted after synthesis and
 after routing (tap, tie, buffer and hold cells included, fill cells
 excluded). Area is the placed cell and macro area, and utilization is that
 area over the core area. Slack is the worst slack after extraction, in ps.
@@ -474,48 +473,46 @@ before the chunk-table and written-flag changes were merged.
 ====================
 
 The units in the following table have no layout result, so they have not
-been shown to route or to meet 450 MHz at both corners after layout.
+been shown to route or to meet 450 MHz at both corners after layout. Cell
+counts are from ``make synth`` at full size (``doc/timing.rst``) unless
+section 5 gives a reduced one.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Status
-   * - ``dacl_key_extract``
-     - Not run. It has no parameters and 12,328 cells after synthesis
-       (``doc/timing.rst``), so it is laid out whole, but the runs above
-       left no time for it. The ingress unit (4,361 cells) took 88 minutes
-       of flow on a shared, heavily loaded machine.
-   * - ``dacl_counters``, 3 tiles, 16 TCAM entries
-     - Started, not finished. It has 10,278 cells after synthesis and runs
-       whole. Its detailed routing had finished the first pass with 3,966
-       violations when the run was stopped for lack of time, so it has no
-       result.
-   * - ``dacl_cmd_queue``
-     - Not run, for the same reason. It has no parameters and 40,845 cells
-       after synthesis, about the limit for a whole run.
-   * - ``dacl_port_range``
-     - Not run, because its RTL was being changed. At 152,854 cells it is
-       far past a whole run, and it has no parameter for the boundary
-       count, so a reduced run needs one, or a run of ``dacl_port_bounds``
-       alone.
-   * - ``dacl_tile``
-     - Not run, because its RTL was being changed. At 134,794 cells it
-       needs to be laid out as its sub-units (``dacl_chunk_table``,
-       ``dacl_tile_vectors``, ``dacl_tile_report``).
-   * - ``dacl_tcam``
-     - Not run, because its RTL was being changed. With 342,475 cells at
-       64 entries, it needs a run at fewer entries (``TcamEntries``).
-   * - ``dacl_prio_resolve``
-     - Not run, because its RTL was being changed. The 12-tile resolver
-       has not finished synthesis (``doc/timing.rst``, section 4), so a
-       layout run needs one tile (``NumTiles=1``).
    * - ``dacl_regs``
-     - Not run, because its RTL was being changed. At 11,490 cells it is
-       small enough to run whole.
-   * - ``dacl_update_engine``, ``dacl_update_lane``
-     - Not run, because their RTL was being changed. The lane has 50,019
-       cells at ``LaneTiles=4`` and needs a run at one tile, and the engine
-       (85,146 cells without its lanes) needs its own sub-units.
+     - Not run, for lack of time. It has 11,793 cells at 12 tiles and runs
+       whole at 3 tiles.
+   * - ``dacl_cmd_queue``
+     - Not run, for lack of time. It has no parameters and 40,845 cells,
+       about the limit for a whole run.
+   * - ``dacl_tile_vectors``
+     - Not run (section 5). With ``dacl_chunk_table`` and
+       ``dacl_tile_report`` laid out, it is the last sub-unit of the tile.
+   * - ``dacl_tcam``
+     - A run at 2 entries was started and not finished (section 5).
+   * - ``dacl_prio_slice``
+     - Not run. It has no parameters and 117,103 cells, of which
+       ``dacl_slot_records`` holds 77,181 (section 5), so it needs a reduced
+       configuration that the RTL does not offer.
+   * - ``dacl_update_lane``
+     - Not run (section 5).
+   * - Sub-units of ``dacl_update_engine``
+     - ``dacl_update_err_report``, ``dacl_update_lane_config`` and
+       ``dacl_update_bound_scan`` are laid out (section 4). Not run, for lack
+       of time: ``dacl_update_decode``, ``dacl_update_bound_cmd``,
+       ``dacl_update_tcam_cmd``, ``dacl_update_vector_cmd``,
+       ``dacl_update_scrub``, ``dacl_update_rebuild``,
+       ``dacl_update_tile_port``, ``dacl_update_cmd``,
+       ``dacl_update_table_seq`` and ``dacl_update_profile``, and the glue
+       of the engine itself.
+
+Two layouts are of earlier sources. The action formatter was laid out
+before its default-action written flag was held twice (one flop more), and
+the port range at 11 boundaries before the written flags of its boundary
+lists were held twice (24 flops more at that size). Neither has been laid
+out again.
 
 The full block (``dacl_top``) has not been laid out at any size.
