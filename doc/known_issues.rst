@@ -108,11 +108,17 @@ built only in part.
        million cells) has not been simulated.
    * - Layout target
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
-       entries, but it has not been run through its whole list. Five units
-       pass alone under ``make pnr-unit`` at both corners, and the units
-       not yet laid out are listed in section 5 of ``doc/layout.rst``. The
-       full block has not been laid out. Extraction uses one RC corner for
-       both timing corners.
+       entries, but it has not been run through its whole list. Fourteen
+       runs pass alone under ``make pnr-unit`` at both corners, whole units
+       and the reduced port range and sub-units of the tile and the engine,
+       and the units not yet laid out (among them the tile vectors, the
+       resolver slice, the lane, the TCAM, the register block, the command
+       queue and most of the engine) are listed in section 6 of
+       ``doc/layout.rst``. The full block has not been laid out. Extraction
+       uses one RC corner for both timing corners. The counters have the
+       smallest setup margin of a laid-out unit (74.0 ps at WC) and the
+       action formatter, the chunk table and the counters the smallest hold
+       margins (3.3 to 3.5 ps at BC).
    * - CI duration
      - The 2-core limit (100 minutes) has not been measured and is probably
        missed. The last run of ``bash .ci/run`` on a clean clone with

@@ -327,7 +327,7 @@ endpoints that missed hold before repair.
 A unit of more than about 40,000 cells after synthesis is laid out at
 reduced parameters or as its sub-units. These runs use the flow,
 constraints and checks of sections 1 to 3 and were made by ``make
-pnr-unit`` with the unit and parameters of their rows, but they are not
+pnr-unit`` with the unit and parameters of their rows, which are also
 entries of ``make pnr``. Every run in the following table passed
 ``syn/pnr_check.py``. The columns are those of section 4, and the last
 column states how far the run stands for the unit at full size.

@@ -112,7 +112,7 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 | Commit drain and resync | At most 330 cycles | At most 168 cycles |
 | RTL coverage | 90 % of lines and branches, every reachable cover-point bin | 96.96 % of lines and 95.82 % of branches, and every bin not marked unreachable (`make coverage`) |
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth`, `doc/timing.rst`) |
-| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by the five units laid out so far, each alone (`make pnr-unit`): `dacl_reset_sync`, `dacl_epoch_ctrl`, `dacl_ingress` and `dacl_scrubber` whole, `dacl_action_format` at 3 tiles and 16 TCAM entries, with hold slack 3.3 ps or more and setup slack 568 ps or more at either corner; the scrubber was laid out before its count sum was split over two cycles; the other units and the full block are not laid out (`doc/layout.rst`) |
+| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by the 14 runs made so far, each unit alone (`make pnr-unit`): `dacl_reset_sync`, `dacl_epoch_ctrl`, `dacl_ingress`, `dacl_key_extract`, `dacl_scrubber`, `dacl_prio_merge` and three engine sub-units whole, `dacl_action_format` and `dacl_counters` at 3 tiles and 16 TCAM entries, the port range at 11 boundaries per list, and the tile's chunk table and error report; setup slack 74.0 ps or more and hold slack 3.3 ps or more at either corner. The tile vectors, resolver slice, lane, TCAM, register block, command queue, most of the engine and the full block are not laid out (`doc/layout.rst`) |
 
 The full design has not been laid out. `make synth` maps each unit once
 (the resolver as one slice per tile) and times the glue with a timing model
