@@ -126,8 +126,8 @@ built only in part.
        other job, took 1,513 s (25 minutes), within the 8-core limit of 40
        minutes. Its CPU time per stage was not recorded. An earlier run,
        with up to six other jobs on the machine, took 12,409 s of CPU time
-       in all (section 7.6 of the test plan). Half of that alone is 103 minutes, so a 2-core machine
-       needs at least that.
+       in all (section 7.6 of the test plan). Half of that alone is 103
+       minutes, so a 2-core machine needs at least that.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four
