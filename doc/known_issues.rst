@@ -72,11 +72,11 @@ make target that measured it.
    * - RTL line coverage
      - At least 90 % of the lines of ``rtl/``, less the files excluded in
        ``dv/coverage/exclusions.txt``
-     - 96.96 % (1,754 of 1,809 lines with points), from the tests of ``make
+     - 97.12 % (1,787 of 1,840 lines with points), from the tests of ``make
        coverage`` (``doc/testplan.rst``, section 5.4)
    * - RTL branch coverage
      - At least 90 % of the branches of ``rtl/``, less the same files
-     - 95.82 % (1,422 of 1,484), from the same run
+     - 96.09 % (1,449 of 1,508), from the same run
    * - Clock
      - 450 MHz on ASAP7
      - Met before placement by the design timed as one (``make synth``,

@@ -465,9 +465,9 @@ design file is excluded.
 ---------------------
 
 The figures of the following table come from the tests of ``make
-coverage`` in the run of ``bash .ci/run`` of section 7.6 (239 tests, of
-which 237 passed), reported by ``dv/coverage/report.py``. A test that fails
-writes no coverage data, so the two failing tests add nothing to them.
+coverage`` in a run of ``bash .ci/run`` on a clean clone of the current
+sources (246 tests, all passed), reported by ``dv/coverage/report.py``. A
+test that fails writes no coverage data.
 Verilator gives points only to procedural code, so a continuous assignment
 has no line of its own in these figures.
 
@@ -478,15 +478,14 @@ has no line of its own in these figures.
      - Measured
      - Target
    * - RTL lines
-     - 96.96 % (1,754 of 1,809)
+     - 97.12 % (1,787 of 1,840)
      - 90 %
    * - RTL branches
-     - 95.82 % (1,422 of 1,484)
+     - 96.09 % (1,449 of 1,508)
      - 90 %
    * - Cover-point bins
-     - Every one of the 102 bins not marked unreachable, from 103 top-level
-       simulations (107 of the 209 bins are marked unreachable in section
-       5.1)
+     - Every one of the 102 bins not marked unreachable (107 of the 209
+       bins are marked unreachable in section 5.1)
      - Every bin not marked unreachable in section 5.1
 
 The lowest files are the SECDED encoder and decoder, the two RAM wrappers

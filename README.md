@@ -110,7 +110,7 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 | Throughput, back-to-back updates | At least 2/3 header per cycle | 0.977, also with the scrubber at its fastest interval, 0.933 with denser batches, 0.859 with the engine busy 99.7 % of the time |
 | Insert or delete landing, full load | At most 1,200 cycles | 430 cycles worst; in `test_engine.py` 641 with 30 forced signature collisions, 1,087 with 62 on shadow-only vectors and 1,095 for three slot operations over 63 touched IDs |
 | Commit drain and resync | At most 330 cycles | At most 168 cycles |
-| RTL coverage | 90 % of lines and branches, every reachable cover-point bin | 96.96 % of lines and 95.82 % of branches, and every bin not marked unreachable (`make coverage`) |
+| RTL coverage | 90 % of lines and branches, every reachable cover-point bin | 97.12 % of lines and 96.09 % of branches, and every bin not marked unreachable (`make coverage`) |
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth`, `doc/timing.rst`) |
 | Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by the 14 runs made so far, each unit alone (`make pnr-unit`): `dacl_reset_sync`, `dacl_epoch_ctrl`, `dacl_ingress`, `dacl_key_extract`, `dacl_scrubber`, `dacl_prio_merge` and three engine sub-units whole, `dacl_action_format` and `dacl_counters` at 3 tiles and 16 TCAM entries, the port range at 11 boundaries per list, and the tile's chunk table and error report; setup slack 74.0 ps or more and hold slack 3.3 ps or more at either corner. The tile vectors, resolver slice, lane, TCAM, register block, command queue, most of the engine and the full block are not laid out (`doc/layout.rst`) |
 
