@@ -120,14 +120,12 @@ built only in part.
        action formatter, the chunk table and the counters the smallest hold
        margins (3.3 to 3.5 ps at BC).
    * - CI duration
-     - The 2-core limit (100 minutes) has not been measured and is probably
-       missed. The last run of ``bash .ci/run`` on a clean clone with
-       ``CI=true`` and an empty home folder, on the 8-core machine with no
-       other job, took 1,513 s (25 minutes), within the 8-core limit of 40
-       minutes. Its CPU time per stage was not recorded. An earlier run,
-       with up to six other jobs on the machine, took 12,409 s of CPU time
-       in all (section 7.6 of the test plan). Half of that alone is 103
-       minutes, so a 2-core machine needs at least that.
+     - The 2-core limit (100 minutes) has not been measured. The latest run
+       of ``bash .ci/run`` on a clean clone with ``CI=true`` and an empty
+       home folder, on the 8-core machine beside a synthesis with two jobs,
+       took 1,770 s (30 minutes), within the 8-core limit of 40 minutes, and
+       10,292 s of CPU time in all (section 7.6 of the test plan). Half of
+       that alone is 86 minutes, so a 2-core machine needs at least that.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four

@@ -1020,11 +1020,52 @@ include the top-level harness, which took most of the rest.
 
 The run took 55 minutes, past the 8-core limit of 40 minutes, but on a
 shared machine. A later run of ``bash .ci/run`` on a clean clone, with the
-fixes listed under it in place, on the 8-core machine with no other job, took 1,513 s (25
-minutes), within that limit, and its stage times were not recorded. A
-2-core run has not been made. Half of the CPU time of the run above alone
-is 103 minutes, past the 2-core limit of 100 minutes, before any time that
-one core waits for the other.
+fixes listed under it in place, on the 8-core machine with no other job,
+took 1,513 s (25 minutes), within that limit, and its stage times were not
+recorded.
+
+The latest run, on a clean clone of the current sources with the poison
+tests of section 9.5, ran while a synthesis with two jobs and a netlist
+join used the machine. Its figures, as printed by ``.ci/run``, are given in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Start (s)
+     - Wall time (s)
+     - CPU time (s)
+   * - ``make formal``
+     - 3
+     - 42
+     - 191
+   * - ``make coverage``
+     - 3
+     - 1,402
+     - 8,113
+   * - ``make lint``
+     - 45
+     - 144
+     - 259
+   * - ``make elab``
+     - 189
+     - 34
+     - 34
+   * - ``make mutants``
+     - 1,405
+     - 365
+     - 1,695
+   * - Whole run
+     - 0
+     - 1,770
+     - 10,292
+
+All 246 tests of the coverage stage passed, and the mutant stage killed 28
+rows and left the two waived rows. The run took 30 minutes, within the
+8-core limit. A 2-core run has not been made. Half of its CPU time alone is
+86 minutes, within the 2-core limit of 100 minutes before any time that one
+core waits for the other, so that limit is probably met but is not shown.
 
 8 Purge, Budget and Counter-Read Tests
 ======================================
