@@ -776,6 +776,46 @@ layout run shared the machine, and the run in the table was the second.
 ``make gate-top`` compiles the netlist again for its own top level, so
 ``make gate`` runs the two compiles one after the other.
 
+6.5 Run on the Current Sources
+------------------------------
+
+The same steps were run again on the current sources, while no other job
+but a second Icarus compile used the machine for most of the time. The
+reset check and the five-rule test were compiled at the same time. The
+results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+     - Result
+   * - ``make synth`` at the gate configuration
+     - 18:08
+     - 1.30 GB
+     - Passed, worst slack of the joined timing 908.4 ps
+   * - ``syn/gate_netlist.py``, two Yosys jobs
+     - 1:36
+     - 2.73 GB
+     - 1,314,003 cells, 133,152 of them flops, and 119 macros joined and
+       mapped
+   * - Icarus compile of the reset check (``make gate-reset``)
+     - 27:31
+     - About 9.2 GB (seen by ``ps``)
+     - Compiled
+   * - Reset check simulation (``make gate-reset``)
+     - 5:45
+     - 3.36 GB
+     - Passed. Every control output known in every cycle checked,
+       header ``tready`` high 275 cycles after the release, ``STATUS``
+       read as 0
+   * - Five-rule test with its Icarus compile (``make gate-top``)
+     - FIVE_RULE_TIME
+     - About 9.2 GB in the compile (seen by ``ps``), FIVE_RULE_MEM in the
+       simulation
+     - FIVE_RULE_RESULT
+
 7 Not Measured
 ==============
 
