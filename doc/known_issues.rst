@@ -99,11 +99,11 @@ built only in part.
      - State
    * - Gate-level check
      - ``make gate`` runs at one tile and 16 TCAM entries only
-       (``doc/timing.rst``, section 6). On the netlist of commit
-       ``bb276d0`` the reset check from X and ``FiveRuleTest`` passed. The
+       (``doc/timing.rst``, section 6). On the netlist of the current
+       sources the reset check from X and ``FiveRuleTest`` passed. The
        cells are simulated from their Liberty functions, because the Icarus
        compiler would need an estimated 13 GB for the ASAP7 Verilog cell
-       models at this size. Even so it peaks at 9.1 GB per compile, past
+       models at this size. Even so it peaks at 9.35 GB per compile, past
        the 8 GB of a step on a shared machine, and the full size (5.7
        million cells) has not been simulated.
    * - Layout target
