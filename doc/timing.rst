@@ -729,7 +729,8 @@ winners of ``dv/env/five_rule.py`` and the scoreboard's model.
 6.4 Results
 -----------
 
-The netlist was synthesized from the sources of commit ``bb276d0``. The
+The first run synthesized the sources before the vector take moved into
+the engine and before the chunk-table and written-flag fixes. The
 steps of ``make gate`` were run one at a time with the same commands as the
 target, on the shared 8-core machine at a load average between about 6 and
 28: ``make synth BUILD_DIR=build/gate FULL_PARAMS="NumTiles=1
