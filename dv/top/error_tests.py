@@ -1525,6 +1525,15 @@ class ScrubTest(ErrorTest):
                 return self.clock.cycle - start_cycle
         raise AssertionError(f"fewer than {count} scrub passes in {limit} cycles")
 
+    async def scrub_two_passes(self):
+        """Clear SCRUB_ERRORS, run two passes at the fastest interval, stop
+        the scrubber and return SCRUB_ERRORS."""
+        await self.host.write(REG_SCRUB_ERRORS, 0)
+        await self.enable_scrubber()
+        await self.wait_passes(2, 8 * scrub_pass_limit(self.num_tiles, self.tcam_entries))
+        await self.host.write(REG_SCRUB_CONTROL, 0)
+        return await self.host.read(REG_SCRUB_ERRORS)
+
 
 @pyuvm.test()
 class ScrubPassTest(ScrubTest):
@@ -1610,11 +1619,7 @@ class ChunkEngineScrubTest(ScrubTest):
         await self.inject(TABLE_CHUNK_E, SINGLE, tile=0)
         expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
         await self.wait_disarmed()
-        await self.host.write(REG_SCRUB_ERRORS, 0)
-        await self.enable_scrubber()
-        await self.wait_passes(2, 8 * scrub_pass_limit(self.num_tiles, self.tcam_entries))
-        await self.host.write(REG_SCRUB_CONTROL, 0)
-        found = await self.host.read(REG_SCRUB_ERRORS)
+        found = await self.scrub_two_passes()
         assert found & 0xFFFF >= 1 and found >> 16 == 0, \
             f"SCRUB_ERRORS {found:#010x} after two passes over a single-bit error"
         state = await self.expect_corrected(TABLE_CHUNK_E)

@@ -13,8 +13,8 @@ from env.commands import (
 from env.model import L3_IPV4, ErrorWindow, reads_chunk_words, rule_chunk_words
 from env.scoreboard import NOTE_MAY_REFUSE, NOTE_MAY_STALE
 from error_tests import (
-    DOUBLE, EXACT_META, REG_SCRUB_CONTROL, REG_SCRUB_ERRORS, SRC_PORT, TABLE_CHUNK_E,
-    TABLE_CHUNK_L, ErrorTest, ScrubTest, check_tile_address, scrub_pass_limit,
+    DOUBLE, EXACT_META, SRC_PORT, TABLE_CHUNK_E, TABLE_CHUNK_L, ErrorTest, ScrubTest,
+    check_tile_address,
     exact_header, exact_rule, expect_status, inject_word, log_table, log_valid,
     matches_rule, mixed_header, near_miss_header)
 
@@ -350,11 +350,7 @@ class OneCopyScrubTest(ScrubTest):
         await self.inject(TABLE_CHUNK_L, DOUBLE, tile=0)
         expect_status(await self.run(insert_image(9, exact_rule())), Status.DONE)
         await self.wait_disarmed()
-        await self.host.write(REG_SCRUB_ERRORS, 0)
-        await self.enable_scrubber()
-        await self.wait_passes(2, 8 * scrub_pass_limit(self.num_tiles, self.tcam_entries))
-        await self.host.write(REG_SCRUB_CONTROL, 0)
-        found = await self.host.read(REG_SCRUB_ERRORS)
+        found = await self.scrub_two_passes()
         state = await self.error_state()
         log = state.uncorr_log if log_valid(state.uncorr_log) else state.corr_log
         assert found and log_valid(log) and log_table(log) == TABLE_CHUNK_L, \
