@@ -8,6 +8,7 @@ from test_top import run_top
 
 MODULE = "recovery_tests"
 POISON_MODULE = "poison_tests"
+REBUILD_TIME_MODULE = "rebuild_time_tests"
 TILES = 3
 TCAM_ENTRIES = 16
 
@@ -42,8 +43,17 @@ POISON_TESTS = [
     "OneCopyShiftLookupTest",
 ]
 
+REBUILD_TIME_TESTS = [
+    "CommitRebuildTimeTest",
+    "CommitRebuildCopyTest",
+    "LandingRebuildTimeTest",
+]
+
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "CommitRebuildCopyTest":
+        "the next walk after a resync that met an E-only bad word reads the word uncorrectable",
+}
 
 
 def cases(tests=TESTS):
@@ -63,3 +73,8 @@ def test_top_recovery(name):
 @pytest.mark.parametrize("name", list(cases(POISON_TESTS)))
 def test_top_poison(name):
     run_top(POISON_MODULE, name, TILES, TCAM_ENTRIES)
+
+
+@pytest.mark.parametrize("name", list(cases(REBUILD_TIME_TESTS)))
+def test_top_rebuild_time(name):
+    run_top(REBUILD_TIME_MODULE, name, TILES, TCAM_ENTRIES)
