@@ -219,7 +219,7 @@ class CommitRebuildCopyTest(CommitRebuildTest):
     words with no flip armed. Its walk reads the shadow half of every E word
     of the tile, which holds the resync's copy. L can correct the half, so
     the copy holds the corrected value and the walk must report nothing. A
-    further commit and insert over the words report nothing either."""
+    further commit must report nothing either."""
 
     async def body(self):
         await self.setup_rules()
@@ -231,10 +231,16 @@ class CommitRebuildCopyTest(CommitRebuildTest):
 
         await self.clear_errors()
         expect_status(await self.run(insert_image(BETWEEN_SLOT, BETWEEN_RULE)), Status.DONE)
-        state = await self.error_state()
+        self.walk_state = await self.error_state()
+        await self.clear_errors()
+        await self.commit_and_finish()
+
+    # Judged after the scoreboard's replay, which then checks the results
+    # and completions also when the walk fails
+    def check_phase(self):
+        state = self.walk_state
         assert state.counts == 0, \
             f"walk of the resync copy of the rebuilt word reported an error, {state.describe()}"
-        await self.commit_and_finish()
 
 
 # ============================================================================
