@@ -10,12 +10,12 @@ from cocotb.triggers import FallingEdge
 
 from env import headers
 from env.commands import (
-    DEFAULT_RULE, IRQ_COMPLETION, IRQ_UNCORRECTABLE, STATUS_EPOCH_BUSY, Reg, Status,
-    commit_image, insert_image, modify_image)
+    DEFAULT_RULE, IRQ_COMPLETION, IRQ_UNCORRECTABLE, PORT_MAX, STATUS_EPOCH_BUSY, Reg, Rule,
+    Status, add_boundary_image, commit_image, insert_image, ipv4_address, modify_image)
 from env.model import header_chunks
 from error_tests import (
-    DOUBLE, TABLE_CHUNK_E, ErrorTest, check_tile_address, exact_header, exact_rule,
-    expect_status)
+    DOUBLE, EXACT_META, SRC_PORT, TABLE_CHUNK_E, ErrorTest, check_tile_address, exact_header,
+    exact_rule, expect_status, inject_word)
 
 LANDING_LIMIT = 1200
 COMMIT_LIMIT = 330
@@ -23,6 +23,17 @@ COMMIT_LIMIT = 330
 # Polling runs well past the limits, so that a case over the limit is
 # measured rather than cut off
 POLL_SPAN = 8
+
+# Tile 0 rule over source-port interval 2 and the boundary that splits that
+# interval, so the shift writes the source-port chunk without reading its
+# word 0
+PORT_SLOT = 12
+PORT_RULE = Rule(priority=6, action=0x5A21,
+                 src_addr=(ipv4_address("10.1.2.3"), 0xFFFFFFFF),
+                 dst_addr=(ipv4_address("20.4.5.8"), 0xFFFFFFFF),
+                 src_port=(SRC_PORT + 1, PORT_MAX), dst_port=(2000, 2000),
+                 protocol=(17, 0xFF), meta=(EXACT_META, 0xFFFF))
+PORT_SPLIT = 5000
 
 
 class LoadSampler:
@@ -89,6 +100,24 @@ class RebuildTimeTest(ErrorTest):
         fields = headers.dissect(header.data, header.n, header.in_port)
         return header_chunks(fields, self.shadow_bank())
 
+    async def two_bad_words(self):
+        """Two E words of tile 0 made bad in the shadow half with no walk of
+        the tile between them. The first flip is armed right after a commit
+        is pushed and is taken by its resync, which writes every shadow half
+        and reads none. The second is taken by the shift of a boundary
+        command, whose scan reads only the source-port entries from interval
+        2 up, which excludes word 0."""
+        expect_status(await self.run(insert_image(PORT_SLOT, PORT_RULE)), Status.DONE)
+        await self.wait_idle()
+        await self.push(commit_image())
+        await self.host.write(Reg.ERR_INJECT, inject_word(TABLE_CHUNK_E, DOUBLE, tile=0))
+        await self.drain_commands()
+        await self.wait_disarmed()
+        await self.inject(TABLE_CHUNK_E, DOUBLE, tile=0)
+        expect_status(await self.run(add_boundary_image(PORT_SPLIT, field_dst=False)),
+                      Status.DONE)
+        await self.wait_disarmed()
+
     async def expect_nothing_reported(self, name):
         state = await self.error_state()
         assert state.counts == 0, f"error counted before {name}, {state.describe()}"
@@ -98,33 +127,54 @@ class RebuildTimeTest(ErrorTest):
 # Commit whose resync meets an E rebuild
 # ============================================================================
 
-# Rules of the rounds, each exact in every chunk of tile 0. The second
-# round's rule shares every chunk value but the protocol with the first, and
-# the rule between the rounds every chunk value but the destination address.
-COMMIT_ROUNDS = [
-    (9, exact_rule(), exact_header()),
-    (10, exact_rule(action=0x5A03, priority=3, protocol=6), exact_header(protocol=6)),
+# Inserts of the rounds of one bad word per tile, each rule exact in every
+# chunk. The second puts a rule with the first one's chunk values but the
+# protocol into every tile. The rules of the inserts between the rounds have
+# the first one's chunk values but the destination address.
+TILE_ROUNDS = [
+    [(9, exact_rule(), exact_header())],
+    [(256 * tile + 10, exact_rule(action=0x5A03 + 0x10 * tile, priority=3 + tile, protocol=6),
+      exact_header(protocol=6)) for tile in range(3)],
 ]
-BETWEEN_SLOT = 11
-BETWEEN_RULE = exact_rule(action=0x5A05, priority=5, dst="20.4.5.7")
+BETWEEN_INSERTS = [
+    (11, exact_rule(action=0x5A05, priority=5, dst="20.4.5.7")),
+    (13, exact_rule(action=0x5A07, priority=7, dst="20.4.5.9")),
+]
 
 
 class CommitRebuildTest(RebuildTimeTest):
-    async def bad_word_commit(self, slot, rule, header, name):
-        """Flip armed for the insert into the slot, then the commit measured.
-        Returns the cycles from the push to EPOCH_BUSY clear and from the
-        push to the uncorrectable report."""
+    async def tile_round(self, inserts):
+        """Flip armed for each insert in the tile of its slot."""
         await self.clear_errors()
-        await self.inject(TABLE_CHUNK_E, DOUBLE, tile=0)
-        expect_status(await self.run(insert_image(slot, rule)), Status.DONE)
-        await self.wait_disarmed()
+        for slot, rule, _ in inserts:
+            await self.inject(TABLE_CHUNK_E, DOUBLE, tile=slot // 256)
+            expect_status(await self.run(insert_image(slot, rule)), Status.DONE)
+            await self.wait_disarmed()
+
+    async def bad_word_commit(self, name, bad_words):
+        """Commit measured over at least bad_words bad E words. Returns the
+        cycles from the push to EPOCH_BUSY clear and from the push to the
+        first uncorrectable report, and the error state after it."""
         push, clear, rise = await self.measure_commit(name)
         assert rise is not None, \
             f"{name}: no uncorrectable error reported between the push and the end " \
             f"of EPOCH_BUSY {clear - push} cycles later"
         state = await self.expect_uncorrectable(TABLE_CHUNK_E)
-        check_tile_address(state.uncorr_log, TABLE_CHUNK_E, self.header_chunk_values(header))
-        return clear - push, rise - push
+        assert state.uncorrectable >= bad_words, \
+            f"{name}: fewer uncorrectable errors than bad words, {state.describe()}"
+        return clear - push, rise - push, state
+
+    def check_word_address(self, log, inserts):
+        """The logged E word is one of the words the inserts wrote: {tile,
+        chunk, word} with the tile of an insert and the word of its chunk
+        value."""
+        address = log & 0xFFFF
+        tile, chunk, word = address >> 12, (address >> 8) & 0xF, address & 0xFF
+        words = {(slot // 256, index, value % 128)
+                 for slot, _, header in inserts
+                 for index, value in enumerate(self.header_chunk_values(header))}
+        assert (tile, chunk, word) in words, \
+            f"E error address {address:#06x} names no word written by the inserts"
 
     async def measure_commit(self, name):
         """Cycles from the push to the STATUS read that finds EPOCH_BUSY
@@ -162,21 +212,23 @@ class CommitRebuildTest(RebuildTimeTest):
 
 @pyuvm.test()
 class CommitRebuildTimeTest(CommitRebuildTest):
-    """Commit whose resync reads an E word that is uncorrectable in E only.
+    """Commit whose resync reads E words that are uncorrectable in E only.
 
-    Each round arms a double-bit flip of table 1 in tile 0 and inserts an
-    exact rule, whose rewrite writes the flip into the shadow half of its
-    first E word. The commit then makes that half active, and its resync,
-    which reads the active half of every E word, is the first read of the
-    word, because the scrubber is off and no command runs between the insert
-    and the commit. The tile rebuilds the word from L while the resync
-    holds. Lookups read only L, so with only the uncorrectable cause
-    enabled the rise of irq dates the resync's read, which must fall between
-    the push and the end of EPOCH_BUSY.
+    A double-bit flip of table 1 is armed before each insert of a round, in
+    the tile of its slot, and the insert's rewrite writes it into the shadow
+    half of its first E word. The commit then makes those halves active,
+    and its resync, which reads the active half of every E word, is the
+    first read of each, because the scrubber is off and the inserts walk
+    only their own tiles. The tiles rebuild the words from L while the
+    resync holds. The first round makes one word of tile 0 bad, the second
+    two words of tile 0 (two_bad_words) and the third one word in each
+    tile. Lookups read only L, so with only the uncorrectable cause enabled
+    the rise of irq dates the resync's first read of a bad word, which must
+    fall between the push and the end of EPOCH_BUSY.
 
     An insert with no flip armed runs between the rounds, so that a walk
-    meeting the first round's resync copy is over before the second flip is
-    armed. What that walk finds is checked by CommitRebuildCopyTest."""
+    meeting the last resync copy is over before the next flip is armed.
+    What that walk finds is checked by CommitRebuildCopyTest."""
 
     async def body(self):
         await self.setup_rules()
@@ -191,19 +243,33 @@ class CommitRebuildTimeTest(CommitRebuildTest):
         plain = clear - push
 
         figures = []
-        for index, (slot, rule, header) in enumerate(COMMIT_ROUNDS):
-            if index:
-                expect_status(await self.run(insert_image(BETWEEN_SLOT, BETWEEN_RULE)),
-                              Status.DONE)
-            name = f"commit after the insert into slot {slot}"
-            figures.append((slot,) + await self.bad_word_commit(slot, rule, header, name))
+        await self.tile_round(TILE_ROUNDS[0])
+        cycles, read, state = await self.bad_word_commit("commit over a bad word", 1)
+        self.check_word_address(state.uncorr_log, TILE_ROUNDS[0])
+        figures.append(("one word of tile 0", cycles, read))
+
+        slot, rule = BETWEEN_INSERTS[0]
+        expect_status(await self.run(insert_image(slot, rule)), Status.DONE)
+        await self.clear_errors()
+        await self.two_bad_words()
+        cycles, read, state = await self.bad_word_commit("commit over two bad words", 2)
+        assert state.uncorr_log >> 12 & 0xF == 0, \
+            f"E error outside tile 0 after two flips in tile 0, {state.describe()}"
+        figures.append(("two words of tile 0", cycles, read))
+
+        slot, rule = BETWEEN_INSERTS[1]
+        expect_status(await self.run(insert_image(slot, rule)), Status.DONE)
+        await self.tile_round(TILE_ROUNDS[1])
+        cycles, read, state = await self.bad_word_commit("commit over a bad word per tile", 3)
+        self.check_word_address(state.uncorr_log, TILE_ROUNDS[1])
+        figures.append(("one word in each tile", cycles, read))
         await self.stop_traffic()
         await self.settle()
 
         self.logger.info(f"MEASURED commit without a bad word: {plain} cycles from the push")
-        for slot, cycles, read in figures:
-            self.logger.info(f"MEASURED commit meeting an E rebuild (insert into slot {slot}): "
-                             f"{cycles} cycles from the push, uncorrectable read reported at "
+        for words, cycles, read in figures:
+            self.logger.info(f"MEASURED commit meeting an E rebuild of {words}: {cycles} "
+                             f"cycles from the push, first uncorrectable read reported at "
                              f"cycle {read}, {cycles - plain} cycles over the plain commit")
         worst = max(cycles for _, cycles, _ in figures)
         self.logger.info(f"MEASURED worst commit meeting an E rebuild: {worst} cycles "
@@ -215,8 +281,8 @@ class CommitRebuildTimeTest(CommitRebuildTest):
 class CommitRebuildCopyTest(CommitRebuildTest):
     """Resync copy of an E word that the tile rebuilt while the resync held.
 
-    The first round of CommitRebuildTimeTest, then an insert over the same
-    words with no flip armed. Its walk reads the shadow half of every E word
+    The first round of CommitRebuildTimeTest, then an insert into tile 0
+    with no flip armed. Its walk reads the shadow half of every E word
     of the tile, which holds the resync's copy. L can correct the half, so
     the copy holds the corrected value and the walk must report nothing. A
     further commit must report nothing either."""
@@ -225,12 +291,13 @@ class CommitRebuildCopyTest(CommitRebuildTest):
         await self.setup_rules()
         self.start_traffic()
         await self.cycles(100)
-        slot, rule, header = COMMIT_ROUNDS[0]
-        await self.bad_word_commit(slot, rule, header, f"commit after the insert into slot {slot}")
+        await self.tile_round(TILE_ROUNDS[0])
+        await self.bad_word_commit("commit over a bad word", 1)
         await self.cycles(300)
 
         await self.clear_errors()
-        expect_status(await self.run(insert_image(BETWEEN_SLOT, BETWEEN_RULE)), Status.DONE)
+        slot, rule = BETWEEN_INSERTS[0]
+        expect_status(await self.run(insert_image(slot, rule)), Status.DONE)
         self.walk_state = await self.error_state()
         await self.clear_errors()
         await self.commit_and_finish()
@@ -249,40 +316,45 @@ class CommitRebuildCopyTest(CommitRebuildTest):
 
 @pyuvm.test()
 class LandingRebuildTimeTest(RebuildTimeTest):
-    """Insert whose walk reads an E word that is uncorrectable in E only.
+    """Inserts whose walk reads E words that are uncorrectable in E only.
 
     A double-bit flip of table 1 in tile 0 is armed before the insert of
     the exact rule into slot 9, whose rewrite writes it into the shadow half
     of its first E word. The next insert, into slot 10 in the same batch,
     walks the shadow half of every E word of the tile, so its walk is the
     first read of the word. The tile rebuilds the word from L, and the
-    engine waits, requesting maintenance slots, and walks again. The landing
-    time of both inserts is taken as in LandingTimeTest, from the push to
-    the completion interrupt, and ERR_COUNTS is polled meanwhile, so the
-    uncorrectable read must be reported while the second insert runs and
-    never during the first."""
+    engine waits, requesting maintenance slots, and walks again. A later
+    insert into slot 14 meets the two words of two_bad_words, which can
+    take the second repeat. The landing time is taken as in LandingTimeTest,
+    from the push to the completion interrupt, and ERR_COUNTS is polled
+    meanwhile, so each uncorrectable read must be reported while the insert
+    that meets it runs, and none during the insert that writes the flip."""
 
     async def measure(self, image, name):
+        """Landing time and the uncorrectable reports seen meanwhile, as
+        (cycle from the push, count, ERR_UNCORR_LOG)."""
         await self.host.write(Reg.IRQ_CLEAR, 0x1F)
         await self.host.write(Reg.ERR_COUNTS, 0)
         sampler = self.start_sampler()
         record = await self.push(image)
         limit = record.push_cycle + POLL_SPAN * LANDING_LIMIT
-        reported = None
+        reports = []
         while not [c for c in self.irq.rises if c >= record.push_cycle - 2]:
             assert self.clock.cycle < limit, \
                 f"{name}: no completion interrupt {limit - record.push_cycle} cycles after " \
                 f"the push"
-            if reported is not None:
-                await self.cycles(1)
-            elif await self.host.read(Reg.ERR_COUNTS) >> 16:
-                reported = self.clock.cycle
+            count = await self.host.read(Reg.ERR_COUNTS) >> 16
+            if count > (reports[-1][1] if reports else 0):
+                reports.append((self.clock.cycle - record.push_cycle, count,
+                                await self.host.read(Reg.ERR_UNCORR_LOG)))
         rise = [c for c in self.irq.rises if c >= record.push_cycle - 2][0]
         self.check_load(sampler, name)
         await self.drain_commands()
         expect_status(record, Status.DONE)
-        return (rise - record.push_cycle,
-                None if reported is None else reported - record.push_cycle)
+        landing = rise - record.push_cycle
+        assert all(cycle < landing for cycle, _, _ in reports), \
+            f"{name}: uncorrectable reports {reports} after the landing at {landing}"
+        return landing, reports
 
     async def body(self):
         await self.setup_rules()
@@ -290,17 +362,15 @@ class LandingRebuildTimeTest(RebuildTimeTest):
         await self.cycles(100)
 
         await self.inject(TABLE_CHUNK_E, DOUBLE, tile=0)
-        plain, reported = await self.measure(insert_image(9, exact_rule()), "first insert")
+        plain, reports = await self.measure(insert_image(9, exact_rule()), "first insert")
         await self.wait_disarmed()
-        assert reported is None, \
-            f"uncorrectable error reported {reported} cycles after the push of the insert " \
-            f"that writes the flip"
-        await self.expect_nothing_reported("the second insert")
+        assert not reports, f"uncorrectable reads {reports} while the flip was written"
 
         second = exact_rule(action=0x5A03, priority=3, protocol=6)
-        landing, reported = await self.measure(insert_image(10, second), "second insert")
-        assert reported is not None and reported < landing, \
-            f"no uncorrectable read reported while the second insert ran ({landing} cycles)"
+        one_word, reports = await self.measure(insert_image(10, second), "insert over one word")
+        assert reports, f"no uncorrectable read reported while the insert over one bad " \
+            f"word ran ({one_word} cycles)"
+        one_word_reports = reports
         state = await self.expect_uncorrectable(TABLE_CHUNK_E)
         check_tile_address(state.uncorr_log, TABLE_CHUNK_E,
                            self.header_chunk_values(exact_header()))
@@ -312,13 +382,29 @@ class LandingRebuildTimeTest(RebuildTimeTest):
         expect_status(await self.run(insert_image(11, exact_rule(action=0x5A05, priority=5,
                                                                  dst="20.4.5.7"))),
                       Status.DONE)
-        await self.expect_nothing_reported("the closing commit")
+        await self.expect_nothing_reported("the insert over two words")
+
+        await self.two_bad_words()
+        fourth = exact_rule(action=0x5A09, priority=1, dst="20.4.5.10")
+        two_words, reports = await self.measure(insert_image(14, fourth),
+                                                "insert over two words")
+        assert reports and reports[-1][1] >= 2, \
+            f"fewer than two uncorrectable reads {reports} while the insert over two bad " \
+            f"words ran ({two_words} cycles)"
+        assert all(log >> 12 & 0xF == 0 for _, _, log in reports), \
+            f"E error outside tile 0 after two flips in tile 0: {reports}"
+        two_word_reports = reports
+        await self.clear_errors()
         await self.commit_and_finish()
 
         self.logger.info(f"MEASURED landing time of the insert that writes the bad word: "
                          f"{plain} cycles")
-        self.logger.info(f"MEASURED landing time of an insert meeting an E rebuild: {landing} "
-                         f"cycles, uncorrectable read reported by cycle {reported}, "
-                         f"{landing - plain} cycles over the first insert (limit "
-                         f"{LANDING_LIMIT})")
-        assert landing <= LANDING_LIMIT, f"insert meeting an E rebuild landed in {landing} cycles"
+        for name, cycles, seen in (("one bad word", one_word, one_word_reports),
+                                   ("two bad words", two_words, two_word_reports)):
+            text = ", ".join(f"{count} by cycle {cycle} (log {log:#010x})"
+                             for cycle, count, log in seen)
+            self.logger.info(f"MEASURED landing time of an insert meeting {name}: {cycles} "
+                             f"cycles, {cycles - plain} over the first insert, uncorrectable "
+                             f"reads {text} (limit {LANDING_LIMIT})")
+        worst = max(one_word, two_words)
+        assert worst <= LANDING_LIMIT, f"insert meeting an E rebuild landed in {worst} cycles"
