@@ -16,8 +16,28 @@ passes. The recovery, injection, rebuild and refused-commit tests written
 against the specification before their features were built lost their
 marks when the features were merged, and so did the chunk-table poison
 tests (``ChunkBothCopiesTest`` and those of ``poison_tests.py``) with the
-fix of the chunk-table copies. No test is marked as an expected failure at
-present.
+fix of the chunk-table copies. The tests marked as expected failures at
+present are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - ``CommitRebuildCopyTest``
+       (``test_top_recovery.py``)
+     - The insert into slot 9 makes a word of the engine copy (E) of tile 0
+       uncorrectable through ``ERR_INJECT``, and a commit under full load
+       makes that half active, so its resync reads the word and the tile
+       rebuilds it from L. The commit itself meets its limit
+       (``CommitRebuildTimeTest``, section 4). The resync should copy the corrected half (section 7.2 of the
+       interface specification), so the walk of the next insert over the
+       word, with no flip armed, should find nothing. That walk instead
+       reads the word uncorrectable in E (``ERR_UNCORR_LOG`` 0x80010101,
+       which is tile 0, chunk 1, word 1, and one uncorrectable error in
+       ``ERR_COUNTS``), and the insert completes ``DONE`` only because the
+       tile rebuilds the word again. Lookups read L and stay exact.
 
 2 Targets
 =========
@@ -229,12 +249,24 @@ unit designers and are not covered by a failing test.
        the walk as uncorrectable.
    * - Landing time of a command that meets an E rebuild
      - The engine waits for the tile to rebuild the word from L, reloads the
-       lanes and walks again, at most twice, so such a command can take
-       longer than 1,200 cycles.
+       lanes and walks again, at most twice. ``LandingRebuildTimeTest``
+       measures 500 cycles under full load for an IPv4 insert whose walk
+       meets one word bad in E, 148 cycles more than the insert before it,
+       which met none. An insert whose walks meet two such words of tile 0,
+       reported 20 and 148 cycles after its push, also takes 500 cycles.
+       No test reaches a repeat in a command near the planned worst case,
+       which ``test_engine.py`` measures at 1,095 cycles. If a repeat costs
+       as much there, such a command passes the limit of 1,200 cycles.
    * - Commit time of a resync that meets an E rebuild
      - The resync holds while a tile rebuilds a word whose active half it
-       read uncorrectable, then reads again from that word, so such a commit
-       can take longer than 330 cycles. No test measures it.
+       read uncorrectable, then reads again from that word.
+       ``CommitRebuildTimeTest`` measures at most 200 cycles from the push
+       under full load without output stall, against 168 cycles for a
+       commit without a bad word. A resync that meets one bad word of tile
+       0, or one in each of the three tiles, takes 184 cycles, and one that
+       meets two words of tile 0 takes 200. Each word of one tile added 16
+       cycles, and a resync that meets more of them is not measured, so
+       the limit of 330 cycles is not shown for it.
    * - Vector operations at low load
      - The lane keeps one vector operation outstanding, so without traffic
        it issues one every four cycles rather than one in every slot.

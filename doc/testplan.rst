@@ -1705,6 +1705,51 @@ following table.
        The add returns ``DONE``, with the engine copy's error logged by the
        shift's read, and every result after the commit stays exact.
 
+The tests of ``dv/top/rebuild_time_tests.py``, run by
+``test_top_rebuild_time`` of ``dv/tests/test_top_recovery.py`` on the same
+build, measure the commit and landing times of section 9 of the
+specification when the engine meets a chunk-table word that is
+uncorrectable in the engine copy (E) only, so that the tile rebuilds it
+from L. A header is offered in every cycle and the output never stalls,
+which the tests check at the ports in every measured cycle. Each bad word
+is made by a double-bit flip of table 1, taken by the rewrite of an insert,
+by a resync or by the shift of a boundary command. The scrubber is off and
+no command in between reads the word, so the measured command makes its
+first read. The commit time is taken as in ``CommitTimeTest``
+and the landing time as in ``LandingTimeTest``. The tests are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``CommitRebuildTimeTest``
+     - A commit without a bad word, then commits whose resync meets one bad
+       word of tile 0, two words of tile 0 (one written by the previous
+       resync and one by the shift of boundary 5000) and one word in each
+       tile. With only the uncorrectable cause enabled, ``irq`` must rise
+       between the push and the end of ``EPOCH_BUSY``, the error log must
+       name a word that took a flip, and every commit must end within 330
+       cycles of its push.
+   * - ``CommitRebuildCopyTest``
+     - The first of those commits, then an insert into tile 0 with no flip
+       armed, whose walk reads the resync's copy of the word and must
+       report nothing. It fails and is listed in section 1 of
+       ``doc/known_issues.rst``.
+   * - ``LandingRebuildTimeTest``
+     - An insert whose rewrite takes the flip, then an insert in the same
+       batch whose walk meets the word, and later an insert whose walks
+       meet two words made as in ``CommitRebuildTimeTest``. ``ERR_COUNTS``
+       is polled while each insert runs, so every uncorrectable read must be
+       reported before the completion of the insert that meets it, and
+       every insert must land within 1,200 cycles of its push.
+
+Run alone on one core, ``CommitRebuildTimeTest`` simulates 8,556 cycles in
+10.9 s, ``CommitRebuildCopyTest`` 5,601 cycles in 6.6 s and
+``LandingRebuildTimeTest`` 7,589 cycles in 9.9 s, counted from the start of
+pytest on the existing build.
+
 The figures measured so far by these tests of ``make test`` at 3 tiles and
 16 TCAM entries, printed with the prefix ``MEASURED``, are given in the
 following table.
@@ -1731,6 +1776,16 @@ following table.
        (``MasterRebuildMatchingTest``), with the per-tile resolver slice
      - 224 cycles from the insert's completion
      - 560 cycles
+   * - Commit whose resync meets bad E words, under full load
+       (``CommitRebuildTimeTest``)
+     - 184 cycles for one word of tile 0 and for one in each tile, 200 for
+       two words of tile 0, and 168 without a bad word
+     - 330 cycles
+   * - Landing of an insert whose walk meets bad E words, under full load
+       (``LandingRebuildTimeTest``)
+     - 500 cycles for one word and for two, and 352 for the insert before
+       them
+     - 1,200 cycles
 
 The following cases are not reached at the top level, for the reasons
 given.
