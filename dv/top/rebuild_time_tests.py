@@ -61,8 +61,8 @@ class LoadSampler:
 
 
 class RebuildTimeTest(ErrorTest):
-    """Saturated input, no output stall and an E word of tile 0 made
-    uncorrectable by the insert that writes it."""
+    """Base of the tests whose commands meet E words uncorrectable in E
+    only, under saturated input without output stall."""
 
     traffic_seed = "rebuild_time"
 
@@ -101,12 +101,13 @@ class RebuildTimeTest(ErrorTest):
         return header_chunks(fields, self.shadow_bank())
 
     async def two_bad_words(self):
-        """Two E words of tile 0 made bad in the shadow half with no walk of
-        the tile between them. The first flip is armed right after a commit
-        is pushed and is taken by its resync, which writes every shadow half
-        and reads none. The second is taken by the shift of a boundary
-        command, whose scan reads only the source-port entries from interval
-        2 up, which excludes word 0."""
+        """Two flips into the shadow half of E words of tile 0 with no walk
+        of the tile between them. The first is armed right after a commit is
+        pushed and is taken by the first write of its resync, which copies
+        into the shadow half of every word (word 0 takes it in these runs).
+        The second is taken by the shift of a boundary command, whose scan
+        reads only the source-port entries from interval 2 up, so it never
+        reads word 0."""
         expect_status(await self.run(insert_image(PORT_SLOT, PORT_RULE)), Status.DONE)
         await self.wait_idle()
         await self.push(commit_image())
