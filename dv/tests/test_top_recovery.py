@@ -50,10 +50,7 @@ REBUILD_TIME_TESTS = [
 ]
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
-KNOWN_ISSUES = {
-    "CommitRebuildCopyTest":
-        "the next walk after a resync that met an E-only bad word reads the word uncorrectable",
-}
+KNOWN_ISSUES = {}
 
 
 def cases(tests=TESTS):

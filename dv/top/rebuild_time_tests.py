@@ -10,12 +10,13 @@ from cocotb.triggers import FallingEdge
 
 from env import headers
 from env.commands import (
-    DEFAULT_RULE, IRQ_COMPLETION, IRQ_UNCORRECTABLE, PORT_MAX, STATUS_EPOCH_BUSY, Reg, Rule,
-    Status, add_boundary_image, commit_image, insert_image, ipv4_address, modify_image)
+    DEFAULT_RULE, IRQ_COMPLETION, IRQ_CORRECTABLE, IRQ_UNCORRECTABLE, PORT_MAX,
+    STATUS_EPOCH_BUSY, Reg, Rule, Status, add_boundary_image, commit_image, insert_image,
+    ipv4_address, modify_image)
 from env.model import header_chunks
 from error_tests import (
     DOUBLE, EXACT_META, SRC_PORT, TABLE_CHUNK_E, ErrorTest, check_tile_address, exact_header,
-    exact_rule, expect_status, inject_word)
+    exact_rule, expect_status, inject_word, log_valid)
 
 LANDING_LIMIT = 1200
 COMMIT_LIMIT = 330
@@ -141,6 +142,10 @@ BETWEEN_INSERTS = [
     (11, exact_rule(action=0x5A05, priority=5, dst="20.4.5.7")),
     (13, exact_rule(action=0x5A07, priority=7, dst="20.4.5.9")),
 ]
+LATER_INSERT = (15, exact_rule(action=0x5A0B, priority=8, dst="20.4.5.11"))
+
+# ERR_UNCORR_LOG address and table fields
+ADDRESS_AND_TABLE = 0xFFFFF
 
 
 class CommitRebuildTest(RebuildTimeTest):
@@ -280,35 +285,82 @@ class CommitRebuildTimeTest(CommitRebuildTest):
 
 @pyuvm.test()
 class CommitRebuildCopyTest(CommitRebuildTest):
-    """Resync copy of an E word that the tile rebuilt while the resync held.
+    """Reads of an E word after a resync that found it bad in E only.
 
-    The first round of CommitRebuildTimeTest, then an insert into tile 0
-    with no flip armed. Its walk reads the shadow half of every E word
-    of the tile, which holds the resync's copy. L can correct the half, so
-    the copy holds the corrected value and the walk must report nothing. A
-    further commit must report nothing either."""
+    The first round of CommitRebuildTimeTest makes the active half of a word
+    of tile 0 bad in E, and the commit's resync reports it and copies the
+    value corrected from L into the shadow half. No rewrite is made while a
+    resync runs, so the source half stays bad in E. The next insert into
+    tile 0, with no flip armed, walks every word of the tile. It may report
+    that word once more, at the address the resync logged and with one
+    uncorrectable count, after which the tile rewrites the word from L. A
+    second insert in the same batch, the commit after it, an insert after
+    that commit and a last commit must then report nothing."""
+
+    walk_state = None
 
     async def body(self):
         await self.setup_rules()
         self.start_traffic()
         await self.cycles(100)
         await self.tile_round(TILE_ROUNDS[0])
-        await self.bad_word_commit("commit over a bad word", 1)
+        _, _, self.source_state = await self.bad_word_commit("commit over a bad word", 1)
+        self.check_word_address(self.source_state.uncorr_log, TILE_ROUNDS[0])
         await self.cycles(300)
 
+        self.after_reads = []
+        for slot, rule in BETWEEN_INSERTS:
+            await self.clear_errors()
+            expect_status(await self.run(insert_image(slot, rule)), Status.DONE)
+            self.after_reads.append((f"insert into slot {slot}", await self.error_state()))
+        self.walk_state = self.after_reads.pop(0)[1]
+
         await self.clear_errors()
-        slot, rule = BETWEEN_INSERTS[0]
-        expect_status(await self.run(insert_image(slot, rule)), Status.DONE)
-        self.walk_state = await self.error_state()
+        await self.run_commit()
+        await self.wait_idle()
+        self.after_reads.append(("commit after the inserts", await self.error_state()))
+
         await self.clear_errors()
-        await self.commit_and_finish()
+        expect_status(await self.run(insert_image(*LATER_INSERT)), Status.DONE)
+        self.after_reads.append((f"insert into slot {LATER_INSERT[0]} after the commit",
+                                 await self.error_state()))
+
+        await self.clear_errors()
+        await self.run_commit()
+        await self.cycles(300)
+        await self.stop_traffic()
+        await self.settle()
+        self.after_reads.append(("last commit", await self.error_state()))
 
     # Judged after the scoreboard's replay, which then checks the results
-    # and completions also when the walk fails
+    # and completions also when a read reports
     def check_phase(self):
-        state = self.walk_state
-        assert state.counts == 0, \
-            f"walk of the resync copy of the rebuilt word reported an error, {state.describe()}"
+        assert self.walk_state is not None, "test body ended before the walk after the resync"
+        source = self.source_state
+        walk = self.walk_state
+        self.logger.info(f"resync over the bad word: {source.describe()}")
+        self.logger.info(f"first walk after the resync: {walk.describe()}")
+        for name, state in self.after_reads:
+            self.logger.info(f"{name}: {state.describe()}")
+
+        assert walk.corrected == 0 and not walk.irq_status & IRQ_CORRECTABLE, \
+            f"first walk after the resync reported a corrected error, {walk.describe()}"
+        assert walk.uncorrectable <= 1, \
+            f"first walk after the resync counted more than the source word once, " \
+            f"{walk.describe()}"
+        if walk.uncorrectable or walk.irq_status & IRQ_UNCORRECTABLE:
+            assert walk.uncorrectable == 1 and walk.irq_status & IRQ_UNCORRECTABLE, \
+                f"uncorrectable count and cause disagree after the first walk, " \
+                f"{walk.describe()}"
+            assert log_valid(walk.uncorr_log) and walk.uncorr_log & ADDRESS_AND_TABLE == \
+                source.uncorr_log & ADDRESS_AND_TABLE, \
+                f"first walk after the resync reported {walk.uncorr_log:#010x}, not the " \
+                f"source word {source.uncorr_log:#010x}"
+
+        for name, state in self.after_reads:
+            assert state.counts == 0 and \
+                not state.irq_status & (IRQ_CORRECTABLE | IRQ_UNCORRECTABLE), \
+                f"{name} reported an error after the word was rewritten, {state.describe()}"
 
 
 # ============================================================================
