@@ -16,28 +16,8 @@ passes. The recovery, injection, rebuild and refused-commit tests written
 against the specification before their features were built lost their
 marks when the features were merged, and so did the chunk-table poison
 tests (``ChunkBothCopiesTest`` and those of ``poison_tests.py``) with the
-fix of the chunk-table copies. The tests marked as expected failures at
-present are given in the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Failure
-   * - ``CommitRebuildCopyTest``
-       (``test_top_recovery.py``)
-     - The insert into slot 9 makes a word of the engine copy (E) of tile 0
-       uncorrectable through ``ERR_INJECT``, and a commit under full load
-       makes that half active, so its resync reads the word and the tile
-       rebuilds it from L. The commit itself meets its limit
-       (``CommitRebuildTimeTest``, section 4). The resync should copy the corrected half (section 7.2 of the
-       interface specification), so the walk of the next insert over the
-       word, with no flip armed, should find nothing. That walk instead
-       reads the word uncorrectable in E (``ERR_UNCORR_LOG`` 0x80010101,
-       which is tile 0, chunk 1, word 1, and one uncorrectable error in
-       ``ERR_COUNTS``), and the insert completes ``DONE`` only because the
-       tile rebuilds the word again. Lookups read L and stay exact.
+fix of the chunk-table copies. No test is marked as an expected failure at
+present.
 
 2 Targets
 =========
