@@ -247,6 +247,16 @@ unit designers and are not covered by a failing test.
        meets two words of tile 0 takes 200. Each word of one tile added 16
        cycles, and a resync that meets more of them is not measured, so
        the limit of 330 cycles is not shown for it.
+   * - E half found bad by a resync
+     - A resync that reads a half of E uncorrectable copies the value
+       corrected from L, but no rewrite is made while a resync runs. The
+       half stays bad in E until the next engine read or scrub step of its
+       word, which reports and counts the same upset a second time at the
+       same address, after which the tile rewrites E from L. Until then the
+       value is held correct in L only, so a further upset of the L half
+       leaves it bad in both copies. ``CommitRebuildCopyTest`` shows the
+       second report (one uncorrectable error at the word the resync
+       logged) in the walk of the next insert of the tile.
    * - Vector operations at low load
      - The lane keeps one vector operation outstanding, so without traffic
        it issues one every four cycles rather than one in every slot.
