@@ -229,12 +229,34 @@ unit designers and are not covered by a failing test.
        the walk as uncorrectable.
    * - Landing time of a command that meets an E rebuild
      - The engine waits for the tile to rebuild the word from L, reloads the
-       lanes and walks again, at most twice, so such a command can take
-       longer than 1,200 cycles.
+       lanes and walks again, at most twice. ``LandingRebuildTimeTest``
+       measures 500 cycles under full load for an IPv4 insert whose walk
+       meets one word bad in E, 148 cycles more than the insert before it,
+       which met none. An insert whose walks meet two such words of tile 0,
+       reported 20 and 148 cycles after its push, also takes 500 cycles.
+       No test reaches a repeat in a command near the planned worst case,
+       which ``test_engine.py`` measures at 1,095 cycles. If a repeat costs
+       as much there, such a command passes the limit of 1,200 cycles.
    * - Commit time of a resync that meets an E rebuild
      - The resync holds while a tile rebuilds a word whose active half it
-       read uncorrectable, then reads again from that word, so such a commit
-       can take longer than 330 cycles. No test measures it.
+       read uncorrectable, then reads again from that word.
+       ``CommitRebuildTimeTest`` measures at most 200 cycles from the push
+       under full load without output stall, against 168 cycles for a
+       commit without a bad word. A resync that meets one bad word of tile
+       0, or one in each of the three tiles, takes 184 cycles, and one that
+       meets two words of tile 0 takes 200. Each word of one tile added 16
+       cycles, and a resync that meets more of them is not measured, so
+       the limit of 330 cycles is not shown for it.
+   * - E half found bad by a resync
+     - A resync that reads a half of E uncorrectable copies the value
+       corrected from L, but no rewrite is made while a resync runs. The
+       half stays bad in E until the next engine read or scrub step of its
+       word, which reports and counts the same upset a second time at the
+       same address, after which the tile rewrites E from L. Until then the
+       value is held correct in L only, so a further upset of the L half
+       leaves it bad in both copies. ``CommitRebuildCopyTest`` shows the
+       second report (one uncorrectable error at the word the resync
+       logged) in the walk of the next insert of the tile.
    * - Vector operations at low load
      - The lane keeps one vector operation outstanding, so without traffic
        it issues one every four cycles rather than one in every slot.
