@@ -1063,9 +1063,51 @@ the following table.
 
 All 246 tests of the coverage stage passed, and the mutant stage killed 28
 rows and left the two waived rows. The run took 30 minutes, within the
-8-core limit. A 2-core run has not been made. Half of its CPU time alone is
-86 minutes, within the 2-core limit of 100 minutes before any time that one
-core waits for the other, so that limit is probably met but is not shown.
+8-core limit.
+
+The same sources were then run on two cores, on a clean clone with
+``CI=true`` and an empty home folder (``CI=true taskset -c 0,1 bash
+.ci/run``), while layout flows and simulations used the other six cores of
+the machine. Its figures, as printed by ``.ci/run``, are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Start (s)
+     - Wall time (s)
+     - CPU time (s)
+   * - ``make formal``
+     - 3
+     - 90
+     - 171
+   * - ``make coverage``
+     - 3
+     - 4,282
+     - 7,964
+   * - ``make lint``
+     - 93
+     - 169
+     - 239
+   * - ``make elab``
+     - 262
+     - 29
+     - 30
+   * - ``make mutants``
+     - 4,285
+     - 743
+     - 1,446
+   * - Whole run
+     - 0
+     - 5,028
+     - 9,853
+
+All 246 tests passed, the mutant stage killed 28 rows and left the two
+waived rows, and every proof passed. The checks took 5,028 s and the whole
+command, with the package installation, 84 minutes, within the 2-core limit
+of 100 minutes. The three rebuild-time tests of section 9.5 were added
+after this run and take about 27 s of simulation on one core together.
 
 8 Purge, Budget and Counter-Read Tests
 ======================================

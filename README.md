@@ -125,7 +125,7 @@ open items are listed in `doc/known_issues.rst`.
 CI (`bash .ci/run`) starts the proofs first and runs the tests beside them
 in the idle scheduling class, so that no proof runs out of its time limit.
 A run on a clean clone on an 8-core, 24 GB machine beside a synthesis took
-30 minutes, within the limit of 40 minutes on 8 cores, and 10,292 s of CPU
-time, so by CPU time alone a 2-core machine needs 86 minutes against its
-limit of 100 minutes. A 2-core run has not been made. Section 7.6 of
-`doc/testplan.rst` gives the stage times.
+30 minutes, within the limit of 40 minutes on 8 cores. The same sources
+confined to two cores (`taskset -c 0,1`) took 84 minutes, within the limit
+of 100 minutes on 2 cores. Section 7.6 of `doc/testplan.rst` gives the
+stage times.
