@@ -4,7 +4,9 @@
 
 module dacl_tile_vectors
   import dacl_pkg::*;
-(
+#(
+    parameter int unsigned VectorChunks = dacl_pkg::TileChunks
+) (
     input logic clk,
     input logic rst_n,
     input logic pipe_en,
@@ -15,19 +17,19 @@ module dacl_tile_vectors
     input logic tag_p10_hdr_valid,
 
     // Chunk-table results
-    input logic [TileChunks-1:0][VecIdW-1:0] chunk_id_p8,
-    input logic                              chunk_error_p8,
+    input logic [VectorChunks-1:0][VecIdW-1:0] chunk_id_p8,
+    input logic                                chunk_error_p8,
 
     // Lookup result
     output logic [Slots-1:0] tile_resolve_vector_p11,
     output logic             tile_resolve_error_p11,
 
     // Engine port
-    input  vec_req_t [TileChunks-1:0] engine_tile_vec_req,
-    input  logic                      engine_tile_vec_go,
-    output logic                      tile_engine_vec_slot,
-    output logic     [TileChunks-1:0] tile_engine_vec_busy,
-    output vec_rsp_t [TileChunks-1:0] tile_engine_vec_rsp,
+    input  vec_req_t [VectorChunks-1:0] engine_tile_vec_req,
+    input  logic                        engine_tile_vec_go,
+    output logic                        tile_engine_vec_slot,
+    output logic     [VectorChunks-1:0] tile_engine_vec_busy,
+    output vec_rsp_t [VectorChunks-1:0] tile_engine_vec_rsp,
 
     // Scrub
     input  logic              scrub_start,
@@ -42,17 +44,18 @@ module dacl_tile_vectors
     output logic       inject_applied,
 
     // Errors found
-    output logic [TileChunks-1:0]             vec_single_error_p10,
-    output logic [TileChunks-1:0]             vec_double_error_p10,
-    output logic [TileChunks-1:0][VecIdW-1:0] vec_id_p10,
-    output logic [TileChunks-1:0]             vec_engine_read_p10,
-    output logic                              vec_scrub_report,
+    output logic [VectorChunks-1:0]             vec_single_error_p10,
+    output logic [VectorChunks-1:0]             vec_double_error_p10,
+    output logic [VectorChunks-1:0][VecIdW-1:0] vec_id_p10,
+    output logic [VectorChunks-1:0]             vec_engine_read_p10,
+    output logic                                vec_scrub_report,
 
     output logic init_done
 );
 
   localparam int unsigned VecCheckW = secded_check_w(Slots);
   localparam int unsigned VecWordW = Slots + VecCheckW;
+  localparam int unsigned VectorChunkIdxW = (VectorChunks > 1) ? $clog2(VectorChunks) : 1;
 
   typedef enum logic [1:0] {
     VSCRUB_IDLE,
@@ -86,17 +89,17 @@ module dacl_tile_vectors
   // Scrub control
   // ==========================================================================
 
-  vec_scrub_state_e                  vec_scrub_state_q;
-  logic             [    VecIdW-1:0] scrub_vec_id_q;
-  logic                              vec_scrub_read;
-  logic                              vec_scrub_write;
-  logic                              vec_scrub_drop;
-  logic                              vec_scrub_fresh;
-  logic             [TileChunks-1:0] vec_fix_pending_q;
-  logic             [TileChunks-1:0] vec_fix_stale_q;
-  logic             [TileChunks-1:0] vec_fix_next;
-  logic             [ ChunkIdxW-1:0] vec_fix_chunk_q;
-  logic             [  VecWordW-1:0] vec_fix_word;
+  vec_scrub_state_e                       vec_scrub_state_q;
+  logic             [         VecIdW-1:0] scrub_vec_id_q;
+  logic                                   vec_scrub_read;
+  logic                                   vec_scrub_write;
+  logic                                   vec_scrub_drop;
+  logic                                   vec_scrub_fresh;
+  logic             [   VectorChunks-1:0] vec_fix_pending_q;
+  logic             [   VectorChunks-1:0] vec_fix_stale_q;
+  logic             [   VectorChunks-1:0] vec_fix_next;
+  logic             [VectorChunkIdxW-1:0] vec_fix_chunk_q;
+  logic             [       VecWordW-1:0] vec_fix_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,28 +146,28 @@ module dacl_tile_vectors
   // Vector access, p8 to p9
   // ==========================================================================
 
-  logic                                   vec_exec;
-  logic                                   vec_slot_free;
-  logic    [TileChunks-1:0]               vec_write;
-  logic    [TileChunks-1:0]               vec_inject_sel;
-  logic                                   scrub_p9;
-  logic                                   scrub_p10;
-  logic    [TileChunks-1:0][   Slots-1:0] candidate_q;
-  vec_op_e [TileChunks-1:0]               vec_op_p9;
-  vec_op_e [TileChunks-1:0]               vec_op_p10;
-  logic    [TileChunks-1:0][   SlotW-1:0] set_slot_p9;
-  logic    [TileChunks-1:0][   SlotW-1:0] set_slot_p10;
-  logic    [TileChunks-1:0]               set_value_p9;
-  logic    [TileChunks-1:0]               set_value_p10;
-  logic    [TileChunks-1:0][  VecIdW-1:0] vec_id_p9;
-  logic    [TileChunks-1:0][VecWordW-1:0] vec_word_p9;
+  logic                                     vec_exec;
+  logic                                     vec_slot_free;
+  logic    [VectorChunks-1:0]               vec_write;
+  logic    [VectorChunks-1:0]               vec_inject_sel;
+  logic                                     scrub_p9;
+  logic                                     scrub_p10;
+  logic    [VectorChunks-1:0][   Slots-1:0] candidate_q;
+  vec_op_e [VectorChunks-1:0]               vec_op_p9;
+  vec_op_e [VectorChunks-1:0]               vec_op_p10;
+  logic    [VectorChunks-1:0][   SlotW-1:0] set_slot_p9;
+  logic    [VectorChunks-1:0][   SlotW-1:0] set_slot_p10;
+  logic    [VectorChunks-1:0]               set_value_p9;
+  logic    [VectorChunks-1:0]               set_value_p10;
+  logic    [VectorChunks-1:0][  VecIdW-1:0] vec_id_p9;
+  logic    [VectorChunks-1:0][VecWordW-1:0] vec_word_p9;
 
   // The engine decides the take from these flops and its own requests, so
   // no path runs from a request through the tile and back to the engine
   assign tile_engine_vec_slot = tag_p8_maint_valid && tile_init_done;
 
   // A READ_SET at p9 or p10 has not yet loaded its candidate
-  for (genvar c = 0; c < TileChunks; c++) begin : g_busy
+  for (genvar c = 0; c < VectorChunks; c++) begin : g_busy
     assign tile_engine_vec_busy[c] = (vec_op_p9[c] == VEC_READ_SET) ||
                                      (vec_op_p10[c] == VEC_READ_SET);
   end
@@ -179,7 +182,7 @@ module dacl_tile_vectors
   assign vec_scrub_write = (vec_scrub_state_q == VSCRUB_WRITE) && !vec_scrub_drop && vec_slot_free;
 
   always_comb begin
-    for (int c = 0; c < TileChunks; c++) begin
+    for (int c = 0; c < VectorChunks; c++) begin
       vec_write[c] = vec_exec && (engine_tile_vec_req[c].op == VEC_WRITE);
     end
   end
@@ -188,7 +191,7 @@ module dacl_tile_vectors
   assign vec_inject_sel = vec_write & ~(vec_write - 1'b1);
   assign inject_applied = inject_vector && (vec_write != '0);
 
-  for (genvar c = 0; c < TileChunks; c++) begin : g_vector
+  for (genvar c = 0; c < VectorChunks; c++) begin : g_vector
     logic [VecCheckW-1:0] candidate_check;
     logic [VecCheckW-1:0] candidate_flip;
     logic [    Slots-1:0] candidate_data_flip;
@@ -230,7 +233,7 @@ module dacl_tile_vectors
         ram_addr  = scrub_vec_id_q;
         ram_wdata = vec_fix_word;
       end else if (vec_scrub_write) begin
-        ram_en    = vec_fix_chunk_q == ChunkIdxW'(c);
+        ram_en    = vec_fix_chunk_q == VectorChunkIdxW'(c);
         ram_we    = 1'b1;
         ram_addr  = scrub_vec_id_q;
         ram_wdata = vec_fix_word;
@@ -286,11 +289,11 @@ module dacl_tile_vectors
   // Vector correct, p9 to p10
   // ==========================================================================
 
-  logic [TileChunks-1:0][Slots-1:0] vec_data_p10;
-  logic                             chunk_error_p9;
-  logic                             chunk_error_p10;
+  logic [VectorChunks-1:0][Slots-1:0] vec_data_p10;
+  logic                               chunk_error_p9;
+  logic                               chunk_error_p10;
 
-  for (genvar c = 0; c < TileChunks; c++) begin : g_correct
+  for (genvar c = 0; c < VectorChunks; c++) begin : g_correct
     logic [Slots-1:0] vec_corrected;
     logic             vec_single_error;
     logic             vec_double_error;
@@ -338,12 +341,12 @@ module dacl_tile_vectors
 
   // The corrected vectors are written back one chunk at a time. Each further
   // chunk is read again, so only one corrected vector is ever held.
-  logic                  vec_scrub_first_q;
-  logic [TileChunks-1:0] vec_fix_candidates;
-  logic [ ChunkIdxW-1:0] vec_fix_chunk_next;
-  logic [     Slots-1:0] vec_fix_data_q;
-  logic [     Slots-1:0] vec_fix_data_next;
-  logic [ VecCheckW-1:0] vec_fix_check;
+  logic                       vec_scrub_first_q;
+  logic [   VectorChunks-1:0] vec_fix_candidates;
+  logic [VectorChunkIdxW-1:0] vec_fix_chunk_next;
+  logic [          Slots-1:0] vec_fix_data_q;
+  logic [          Slots-1:0] vec_fix_data_next;
+  logic [      VecCheckW-1:0] vec_fix_check;
 
   assign vec_scrub_fresh = (vec_scrub_state_q == VSCRUB_CHECK) && stage_advance && scrub_p10;
   assign vec_scrub_report = vec_scrub_fresh && vec_scrub_first_q;
@@ -354,9 +357,9 @@ module dacl_tile_vectors
   always_comb begin
     vec_fix_chunk_next = '0;
     vec_fix_data_next  = '0;
-    for (int c = 0; c < TileChunks; c++) begin
+    for (int c = 0; c < VectorChunks; c++) begin
       if (vec_fix_next[c]) begin
-        vec_fix_chunk_next = ChunkIdxW'(c);
+        vec_fix_chunk_next = VectorChunkIdxW'(c);
         vec_fix_data_next  = vec_data_p10[c];
       end
     end
@@ -376,7 +379,7 @@ module dacl_tile_vectors
           vec_scrub_first_q <= 1'b0;
           vec_fix_pending_q <= vec_fix_candidates & ~vec_fix_next;
         end
-        for (int c = 0; c < TileChunks; c++) begin
+        for (int c = 0; c < VectorChunks; c++) begin
           if (vec_write[c] && (engine_tile_vec_req[c].id == scrub_vec_id_q)) begin
             vec_fix_stale_q[c] <= 1'b1;
           end
@@ -409,7 +412,7 @@ module dacl_tile_vectors
 
   always_comb begin
     vector_and = '1;
-    for (int c = 0; c < TileChunks; c++) begin
+    for (int c = 0; c < VectorChunks; c++) begin
       vector_and &= vec_data_p10[c];
     end
   end
@@ -437,7 +440,7 @@ module dacl_tile_vectors
   // so the lane can confirm a match of the previous candidate in the same
   // slot. Before the first read of a chunk the candidate is unknown and the
   // read answers not equal.
-  for (genvar c = 0; c < TileChunks; c++) begin : g_response
+  for (genvar c = 0; c < VectorChunks; c++) begin : g_response
     logic respond;
     logic stored_bit;
     logic candidate_valid_q;

@@ -4,22 +4,24 @@
 
 module dacl_tile_vectors_checker
   import dacl_pkg::*;
-(
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      pipe_en,
-    input logic                      tag_p8_maint_valid,
-    input logic                      tag_p8_hdr_valid,
-    input logic                      tile_init_done,
-    input vec_req_t [TileChunks-1:0] engine_tile_vec_req,
-    input logic                      engine_tile_vec_go,
-    input logic                      vec_exec,
-    input vec_rsp_t [TileChunks-1:0] tile_engine_vec_rsp,
-    input vec_op_e  [TileChunks-1:0] vec_op_p9,
-    input vec_op_e  [TileChunks-1:0] vec_op_p10,
-    input logic                      scrub_start,
-    input logic                      scrub_idle,
-    input logic                      scrub_done
+#(
+    parameter int unsigned VectorChunks = dacl_pkg::TileChunks
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        pipe_en,
+    input logic                        tag_p8_maint_valid,
+    input logic                        tag_p8_hdr_valid,
+    input logic                        tile_init_done,
+    input vec_req_t [VectorChunks-1:0] engine_tile_vec_req,
+    input logic                        engine_tile_vec_go,
+    input logic                        vec_exec,
+    input vec_rsp_t [VectorChunks-1:0] tile_engine_vec_rsp,
+    input vec_op_e  [VectorChunks-1:0] vec_op_p9,
+    input vec_op_e  [VectorChunks-1:0] vec_op_p10,
+    input logic                        scrub_start,
+    input logic                        scrub_idle,
+    input logic                        scrub_done
 );
 
   logic checks_on;
@@ -52,7 +54,7 @@ module dacl_tile_vectors_checker
   always_comb begin
     vec_pending        = 1'b0;
     vec_candidate_wait = 1'b0;
-    for (int c = 0; c < TileChunks; c++) begin
+    for (int c = 0; c < VectorChunks; c++) begin
       vec_pending = vec_pending || (engine_tile_vec_req[c].op != VEC_NOP);
       vec_candidate_wait = vec_candidate_wait ||
           ((engine_tile_vec_req[c].op inside {VEC_WRITE, VEC_COMPARE}) &&
@@ -75,7 +77,7 @@ module dacl_tile_vectors_checker
   assume_idle_during_init :
   assume property (@(posedge clk) disable iff (!checks_on) !tile_init_done |-> !vec_pending);
 
-  for (genvar c = 0; c < TileChunks; c++) begin : g_chunk
+  for (genvar c = 0; c < VectorChunks; c++) begin : g_chunk
     // A WRITE or COMPARE taken while a READ_SET of the same chunk is still
     // before p11 would use the old candidate
     assert_candidate_ready :
@@ -106,7 +108,9 @@ module dacl_tile_vectors_checker
 
 endmodule
 
-bind dacl_tile_vectors dacl_tile_vectors_checker u_vectors_checker (
+bind dacl_tile_vectors dacl_tile_vectors_checker #(
+    .VectorChunks(VectorChunks)
+) u_vectors_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .pipe_en            (pipe_en),
