@@ -4,7 +4,9 @@
 
 module dacl_cmd_queue
   import dacl_pkg::*;
-(
+#(
+    parameter int unsigned CmdQueueWords = CmdWords
+) (
     input logic clk,
     input logic rst_n,
 
@@ -47,7 +49,8 @@ module dacl_cmd_queue
   localparam int unsigned CodeSliceW = SliceW + CheckW;
   localparam int unsigned PtrW = $clog2(QueueDepth);
   localparam int unsigned BufferDepth = 2;
-  localparam int unsigned MaxSlices = CmdW / SliceW;
+  localparam int unsigned CmdQueueW = CmdQueueWords * 32;
+  localparam int unsigned MaxSlices = ((CmdQueueW > CplW) ? CmdQueueW : CplW) / SliceW;
   localparam int unsigned SliceIdxW = $clog2(MaxSlices);
 
   typedef enum logic [1:0] {
@@ -55,6 +58,19 @@ module dacl_cmd_queue
     SCRUB_CHECK = 2'd1,
     SCRUB_WRITE = 2'd2
   } scrub_state_e;
+
+  // Layout runs store fewer command words. The words above them are dropped
+  // on push and read back as zero.
+  if (CmdQueueWords == 0 || CmdQueueWords > CmdWords ||
+      CmdQueueW % SliceW != 0) begin : g_cmd_words_check
+    $error("CmdQueueWords must be a nonzero even count of at most CmdWords");
+  end
+
+  if (CmdQueueWords < CmdWords) begin : g_cmd_words_unused
+    logic unused_cmd_words;
+
+    assign unused_cmd_words = ^regs_queue_cmd.word[CmdWords-1:CmdQueueWords];
+  end
 
   // ==========================================================================
   // Nets
@@ -139,7 +155,7 @@ module dacl_cmd_queue
   // two-entry head buffer. A push into an empty queue is also copied into
   // the buffer, so the head is valid in the cycle after the push.
   for (genvar q = 0; q < Queues; q++) begin : g_queue
-    localparam int unsigned DataW = (q == QueueCmd) ? CmdW : CplW;
+    localparam int unsigned DataW = (q == QueueCmd) ? CmdQueueW : CplW;
     localparam int unsigned Slices = DataW / SliceW;
     localparam int unsigned CodeW = Slices * CodeSliceW;
     localparam table_e TableId = (q == QueueCmd) ? TBL_CMD_QUEUE : TBL_CPL_QUEUE;
@@ -183,7 +199,7 @@ module dacl_cmd_queue
     logic [      CodeW-1:0]            ram_wr_mask;
 
     if (q == QueueCmd) begin : g_cmd_data
-      assign push_data = regs_queue_cmd;
+      assign push_data = DataW'(regs_queue_cmd);
     end else begin : g_cpl_data
       assign push_data = engine_queue_cpl;
     end
@@ -438,7 +454,7 @@ module dacl_cmd_queue
     end
 
     if (q == QueueCmd) begin : g_cmd_head
-      assign cmd_head = cmd_image_t'(head_data);
+      assign cmd_head = cmd_image_t'(CmdW'(head_data));
     end else begin : g_cpl_head
       assign cpl_head = cpl_image_t'(head_data);
     end

@@ -5,7 +5,8 @@
 module dacl_cmd_queue_checker
   import dacl_pkg::*;
 #(
-    parameter int unsigned Queues = 2
+    parameter int unsigned Queues        = 2,
+    parameter int unsigned CmdQueueWords = CmdWords
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -27,6 +28,7 @@ module dacl_cmd_queue_checker
 );
 
   localparam int unsigned PtrW = $clog2(QueueDepth);
+  localparam int unsigned CmdQueueW = CmdQueueWords * 32;
 
   logic check_en_q;
 
@@ -62,10 +64,17 @@ module dacl_cmd_queue_checker
   logic [Queues-1:0][31:0] push_signature;
   logic [Queues-1:0][31:0] head_signature;
 
-  assign push_signature[0] = signature(CmdW'(regs_queue_cmd));
+  // Only the stored command words come back out of the queue
+  assign push_signature[0] = signature(CmdW'(CmdQueueW'(regs_queue_cmd)));
   assign push_signature[1] = signature(CmdW'(engine_queue_cpl));
   assign head_signature[0] = signature(CmdW'(queue_engine_cmd));
   assign head_signature[1] = signature(CmdW'(queue_regs_cpl));
+
+  if (CmdQueueWords < CmdWords) begin : g_cmd_words_unused
+    logic unused_cmd_words;
+
+    assign unused_cmd_words = ^regs_queue_cmd.word[CmdWords-1:CmdQueueWords];
+  end
 
   // ==========================================================================
   // Per-queue checks
@@ -141,7 +150,8 @@ module dacl_cmd_queue_checker
 endmodule
 
 bind dacl_cmd_queue dacl_cmd_queue_checker #(
-    .Queues(Queues)
+    .Queues       (Queues),
+    .CmdQueueWords(CmdQueueWords)
 ) u_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
