@@ -6,7 +6,8 @@ module dacl_update_lane
   import dacl_pkg::*;
   import dacl_update_lane_pkg::*;
 #(
-    parameter int unsigned LaneTiles = 4
+    parameter int unsigned LaneTiles = 4,
+    parameter int unsigned LaneIds   = VecIds
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -84,42 +85,49 @@ module dacl_update_lane
 );
 
   localparam logic [RefCountW-1:0] FullCount = RefCountW'(ChunkValues);
+  localparam int unsigned          LaneIdW   = $clog2(LaneIds);
+
+  // IDs keep the width of VecIds on every port, so a lane with fewer IDs has
+  // the ports of the full lane. Such a lane serves layout only.
+  if (LaneIds < 8 || LaneIds > VecIds || (LaneIds & (LaneIds - 1)) != 0) begin : g_ids_check
+    $error("LaneIds must be a power of two from 8 to VecIds");
+  end
 
   // ==========================================================================
   // Working set of the target tile
   // ==========================================================================
 
-  logic [1:0][VecIds-1:0][RefCountW-1:0] count_q;
-  logic [VecIds-1:0][SigW-1:0]           sig_q;
-  logic [VecIds-1:0]                     alloc_q;
-  logic [VecIds-1:0][VecIdW-1:0]         map_set_q;
-  logic [VecIds-1:0][VecIdW-1:0]         map_clear_q;
-  logic [VecIds-1:0]                     touched_set_q;
-  logic [VecIds-1:0]                     touched_clear_q;
-  logic [VecIds-1:0]                     deferred_set_q;
-  logic [VecIds-1:0]                     deferred_clear_q;
-  logic [VecIds-1:0]                     stay_q;
-  logic [VecIds-1:0]                     target_q;
-  logic [VecIds-1:0]                     referenced;
-  logic [VecIds-1:0]                     free_ids;
-  logic [VecIds-1:0]                     vacant;
-  logic [VecIds-1:0]                     reuse_ids;
-  logic [VecIds-1:0]                     pool_ids;
-  logic                                  reuse_en;
-  logic [VecIds-1:0]                     pending_set;
-  logic [VecIds-1:0]                     pending_clear;
-  logic                                  fill_q;
-  logic [VecIds-1:0]                     bit_known_q;
-  logic [VecIds-1:0]                     bit_held_q;
-  logic [VecIds-1:0][ChunkW-1:0]         first_value_q;
-  logic [VecIdW-1:0]                     free_first_q;
-  logic                                  free_any_q;
-  lane_pair_t                            vector_pair;
-  lane_vec_step_t                        vector_step;
+  logic [1:0][LaneIds-1:0][RefCountW-1:0] count_q;
+  logic [LaneIds-1:0][SigW-1:0]           sig_q;
+  logic [LaneIds-1:0]                     alloc_q;
+  logic [LaneIds-1:0][VecIdW-1:0]         map_set_q;
+  logic [LaneIds-1:0][VecIdW-1:0]         map_clear_q;
+  logic [LaneIds-1:0]                     touched_set_q;
+  logic [LaneIds-1:0]                     touched_clear_q;
+  logic [LaneIds-1:0]                     deferred_set_q;
+  logic [LaneIds-1:0]                     deferred_clear_q;
+  logic [LaneIds-1:0]                     stay_q;
+  logic [LaneIds-1:0]                     target_q;
+  logic [LaneIds-1:0]                     referenced;
+  logic [LaneIds-1:0]                     free_ids;
+  logic [LaneIds-1:0]                     vacant;
+  logic [LaneIds-1:0]                     reuse_ids;
+  logic [LaneIds-1:0]                     pool_ids;
+  logic                                   reuse_en;
+  logic [LaneIds-1:0]                     pending_set;
+  logic [LaneIds-1:0]                     pending_clear;
+  logic                                   fill_q;
+  logic [LaneIds-1:0]                     bit_known_q;
+  logic [LaneIds-1:0]                     bit_held_q;
+  logic [LaneIds-1:0][ChunkW-1:0]         first_value_q;
+  logic [VecIdW-1:0]                      free_first_q;
+  logic                                   free_any_q;
+  lane_pair_t                             vector_pair;
+  lane_vec_step_t                         vector_step;
 
-  logic [1:0][VecIds-1:0] count_held;
+  logic [1:0][LaneIds-1:0] count_held;
 
-  for (genvar id = 0; id < VecIds; id++) begin : g_ref
+  for (genvar id = 0; id < LaneIds; id++) begin : g_ref
     assign count_held[0][id] = count_q[0][id] != '0;
     assign count_held[1][id] = count_q[1][id] != '0;
 
@@ -134,19 +142,19 @@ module dacl_update_lane
   // still has to read it. A partial purge takes only IDs given up by pairs
   // at or before the current one in purge order, which gives the result of
   // cleaning the vectors one by one in that order.
-  for (genvar id = 1; id < VecIds; id++) begin : g_vacant
+  for (genvar id = 1; id < LaneIds; id++) begin : g_vacant
     assign vacant[id] = !count_held[!engine_lane_shadow_bank][id] &&
                         count_held[engine_lane_shadow_bank][id] &&
                         !stay_q[id] && !target_q[id] && !alloc_q[id];
   end
   assign vacant[0] = 1'b0;
 
-  logic [VecIds-1:0] upto_pair;
-  logic [ChunkW-1:0] pair_value;
+  logic [LaneIds-1:0] upto_pair;
+  logic [ChunkW-1:0]  pair_value;
 
-  assign pair_value   = first_value_q[vector_pair.pair_id];
+  assign pair_value   = first_value_q[LaneIdW'(vector_pair.pair_id)];
   assign upto_pair[0] = 1'b1;
-  for (genvar id = 1; id < VecIds; id++) begin : g_upto
+  for (genvar id = 1; id < LaneIds; id++) begin : g_upto
     assign upto_pair[id] = !engine_lane_greedy || first_value_q[id] <= pair_value;
   end
 
@@ -168,7 +176,8 @@ module dacl_update_lane
   logic                           meta_uncorrectable;
 
   dacl_update_lane_meta #(
-      .LaneTiles (LaneTiles)
+      .LaneTiles (LaneTiles),
+      .LaneIds   (LaneIds)
   ) u_meta (
       .clk                           (clk),
       .rst_n                         (rst_n),
@@ -264,8 +273,8 @@ module dacl_update_lane
               value[IntervalW-1:0] >= engine_lane_range_lo &&
               value[IntervalW-1:0] <= engine_lane_range_hi) :
              ((value ^ engine_lane_value) & engine_lane_mask) == '0);
-    assign entry_new[entry] = entry_match[entry] ? map_set_q[entry_old[entry]] :
-                                                   map_clear_q[entry_old[entry]];
+    assign entry_new[entry] = entry_match[entry] ? map_set_q[LaneIdW'(entry_old[entry])] :
+                                                   map_clear_q[LaneIdW'(entry_old[entry])];
   end
 
   // ==========================================================================
@@ -307,18 +316,22 @@ module dacl_update_lane
   // Vector sequence and next pair look-ahead
   // ==========================================================================
 
-  lane_id_state_t vector_ids;
+  lane_id_state_t [LaneIds-1:0] vector_ids;
 
-  assign vector_ids = '{
-      touched_set:   touched_set_q,
-      touched_clear: touched_clear_q,
-      owned:         referenced | alloc_q,
-      vacant:        vacant,
-      bit_known:     bit_known_q,
-      bit_held:      bit_held_q
-  };
+  for (genvar id = 0; id < LaneIds; id++) begin : g_vector_ids
+    assign vector_ids[id] = '{
+        touched_set:   touched_set_q[id],
+        touched_clear: touched_clear_q[id],
+        owned:         referenced[id] || alloc_q[id],
+        vacant:        vacant[id],
+        bit_known:     bit_known_q[id],
+        bit_held:      bit_held_q[id]
+    };
+  end
 
-  dacl_update_lane_vector u_vector (
+  dacl_update_lane_vector #(
+      .LaneIds (LaneIds)
+  ) u_vector (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .lane_vector_slot          (engine_lane_slot),
@@ -356,7 +369,7 @@ module dacl_update_lane
       free_first_q <= '0;
       free_any_q   <= 1'b0;
     end else begin
-      free_first_q <= lowest(pool_ids);
+      free_first_q <= lowest(VecIds'(pool_ids));
       free_any_q   <= |pool_ids;
     end
   end
@@ -369,7 +382,7 @@ module dacl_update_lane
 
   assign adjust_apply = engine_lane_adjust && engine_lane_adjust_inc != engine_lane_adjust_dec;
 
-  for (genvar id = 0; id < VecIds; id++) begin : g_working_set
+  for (genvar id = 0; id < LaneIds; id++) begin : g_working_set
     localparam logic [VecIdW-1:0] Id = VecIdW'(id);
 
     logic                 load_hit;

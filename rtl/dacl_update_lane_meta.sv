@@ -5,55 +5,56 @@
 module dacl_update_lane_meta
   import dacl_pkg::*;
 #(
-    parameter int unsigned LaneTiles = 4
+    parameter int unsigned LaneTiles = 4,
+    parameter int unsigned LaneIds   = VecIds
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
 
-    output logic                                  meta_lane_init_done,
-    output logic                                  meta_lane_busy,
+    output logic                                   meta_lane_init_done,
+    output logic                                   meta_lane_busy,
 
     // Command context and phase strobes
-    input  logic [1:0]                            lane_meta_target,
-    input  logic                                  lane_meta_shadow_bank,
-    input  logic                                  lane_meta_load,
-    input  logic                                  lane_meta_writeback,
-    input  logic                                  lane_meta_resync,
+    input  logic [1:0]                             lane_meta_target,
+    input  logic                                   lane_meta_shadow_bank,
+    input  logic                                   lane_meta_load,
+    input  logic                                   lane_meta_writeback,
+    input  logic                                   lane_meta_resync,
 
     // Working set written back
-    input  logic [1:0][VecIds-1:0][RefCountW-1:0] lane_meta_count,
-    input  logic [VecIds-1:0][SigW-1:0]           lane_meta_sig,
+    input  logic [1:0][LaneIds-1:0][RefCountW-1:0] lane_meta_count,
+    input  logic [LaneIds-1:0][SigW-1:0]           lane_meta_sig,
 
     // Words loaded, one ID pair per cycle
-    output logic                                  meta_lane_load_valid,
-    output logic [VecIdW-2:0]                     meta_lane_load_pair,
-    output logic [1:0][1:0][RefCountW-1:0]        meta_lane_load_count,
-    output logic [1:0][SigW-1:0]                  meta_lane_load_sig,
-    output logic                                  meta_lane_load_error,
+    output logic                                   meta_lane_load_valid,
+    output logic [VecIdW-2:0]                      meta_lane_load_pair,
+    output logic [1:0][1:0][RefCountW-1:0]         meta_lane_load_count,
+    output logic [1:0][SigW-1:0]                   meta_lane_load_sig,
+    output logic                                   meta_lane_load_error,
 
     // Scrub of one ID in every tile
-    input  logic                                  lane_meta_scrub_start,
-    input  logic [VecIdW-1:0]                     lane_meta_scrub_id,
-    output logic                                  meta_lane_scrub_done,
-    output logic [2:0]                            meta_lane_scrub_corrected,
-    output logic [2:0]                            meta_lane_scrub_uncorrectable,
+    input  logic                                   lane_meta_scrub_start,
+    input  logic [VecIdW-1:0]                      lane_meta_scrub_id,
+    output logic                                   meta_lane_scrub_done,
+    output logic [2:0]                             meta_lane_scrub_corrected,
+    output logic [2:0]                             meta_lane_scrub_uncorrectable,
 
     // Rebuild of an uncorrectable word
-    output logic                                  meta_lane_rebuild_req,
-    output logic [1:0]                            meta_lane_rebuild_tile,
-    output logic [VecIdW-2:0]                     meta_lane_rebuild_pair,
-    input  logic                                  lane_meta_rebuild_write,
-    input  logic                                  lane_meta_rebuild_drop,
-    input  logic [1:0][1:0][RefCountW-1:0]        lane_meta_rebuild_count,
-    input  logic [1:0][SigW-1:0]                  lane_meta_rebuild_sig,
+    output logic                                   meta_lane_rebuild_req,
+    output logic [1:0]                             meta_lane_rebuild_tile,
+    output logic [VecIdW-2:0]                      meta_lane_rebuild_pair,
+    input  logic                                   lane_meta_rebuild_write,
+    input  logic                                   lane_meta_rebuild_drop,
+    input  logic [1:0][1:0][RefCountW-1:0]         lane_meta_rebuild_count,
+    input  logic [1:0][SigW-1:0]                   lane_meta_rebuild_sig,
 
     // Error injection and reports
-    input  logic                                  lane_meta_inject,
-    input  logic [1:0]                            lane_meta_inject_tile,
-    input  logic [7:0]                            lane_meta_inject_mask,
-    output logic                                  meta_lane_inject_done,
-    output logic                                  meta_lane_corrected,
-    output logic                                  meta_lane_uncorrectable
+    input  logic                                   lane_meta_inject,
+    input  logic [1:0]                             lane_meta_inject_tile,
+    input  logic [7:0]                             lane_meta_inject_mask,
+    output logic                                   meta_lane_inject_done,
+    output logic                                   meta_lane_corrected,
+    output logic                                   meta_lane_uncorrectable
 );
 
   // ==========================================================================
@@ -65,8 +66,9 @@ module dacl_update_lane_meta
   localparam int unsigned MetaWordW  = MetaDataW + MetaCheckW;
   localparam int unsigned MetaWords  = 128;
   localparam int unsigned MetaAddrW  = 7;
-  localparam int unsigned HalfIds    = VecIds / 2;
-  localparam int unsigned HalfIdW    = VecIdW - 1;
+  localparam int unsigned PairW      = MetaAddrW - 2;
+  localparam int unsigned HalfIds    = LaneIds / 2;
+  localparam int unsigned HalfIdW    = $clog2(HalfIds);
 
   typedef struct packed {
     logic [SigW-1:0]           sig;
@@ -327,7 +329,7 @@ module dacl_update_lane_meta
 
   assign meta_lane_rebuild_req  = bad_valid_q && !rebuild_valid_q;
   assign meta_lane_rebuild_tile = bad_addr_q[MetaAddrW-1 -: 2];
-  assign meta_lane_rebuild_pair = bad_addr_q[HalfIdW-1:0];
+  assign meta_lane_rebuild_pair = bad_addr_q[PairW-1:0];
 
   // ==========================================================================
   // Read side
@@ -338,7 +340,7 @@ module dacl_update_lane_meta
     meta_rd_addr = '0;
     if (meta_state_q == META_LOAD) begin
       meta_rd_en   = 1'b1;
-      meta_rd_addr = {lane_meta_target, meta_index_q[HalfIdW-1:0]};
+      meta_rd_addr = {lane_meta_target, meta_index_q[PairW-1:0]};
     end else if (meta_state_q == META_RESYNC && meta_index_q < (MetaAddrW + 1)'(MetaWords)) begin
       meta_rd_en   = 1'b1;
       meta_rd_addr = meta_index_q[MetaAddrW-1:0];
@@ -399,13 +401,13 @@ module dacl_update_lane_meta
       META_INIT: begin
         meta_wr_en   = 1'b1;
         meta_wr_addr = meta_index_q[MetaAddrW-1:0];
-        if (meta_index_q[HalfIdW-1:0] == '0) begin
+        if (meta_index_q[PairW-1:0] == '0) begin
           meta_wr_data[0] = MetaDataW'(lane_meta_t'{sig: '0, count: {FullCount, FullCount}});
         end
       end
       META_WRITEBACK: begin
         meta_wr_en   = 1'b1;
-        meta_wr_addr = {lane_meta_target, meta_index_q[HalfIdW-1:0]};
+        meta_wr_addr = {lane_meta_target, meta_index_q[PairW-1:0]};
         for (int half = 0; half < 2; half++) begin
           meta_wr_data[half] = MetaDataW'(lane_meta_t'{
               sig: lane_meta_sig[{meta_index_q[HalfIdW-1:0], 1'(half)}],
@@ -507,7 +509,7 @@ module dacl_update_lane_meta
   assign load_word[1] = lane_meta_t'(meta_rd_data[1]);
 
   assign meta_lane_load_valid    = meta_load_valid_q;
-  assign meta_lane_load_pair     = meta_rd_addr_q[HalfIdW-1:0];
+  assign meta_lane_load_pair     = meta_rd_addr_q[PairW-1:0];
   assign meta_lane_load_count[0] = load_word[0].count;
   assign meta_lane_load_count[1] = load_word[1].count;
   assign meta_lane_load_sig[0]   = load_word[0].sig;

@@ -10,14 +10,14 @@ package dacl_update_lane_pkg;
   // Lane and vector unit handshakes
   // ==========================================================================
 
-  // Per-ID state of the working set
+  // Working-set state of one ID
   typedef struct packed {
-    logic [VecIds-1:0] touched_set;
-    logic [VecIds-1:0] touched_clear;
-    logic [VecIds-1:0] owned;
-    logic [VecIds-1:0] vacant;
-    logic [VecIds-1:0] bit_known;
-    logic [VecIds-1:0] bit_held;
+    logic touched_set;
+    logic touched_clear;
+    logic owned;
+    logic vacant;
+    logic bit_known;
+    logic bit_held;
   } lane_id_state_t;
 
   // Pair in progress and its chained successor

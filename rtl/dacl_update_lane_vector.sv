@@ -5,44 +5,46 @@
 module dacl_update_lane_vector
   import dacl_pkg::*;
   import dacl_update_lane_pkg::*;
-(
-    input  logic                          clk,
-    input  logic                          rst_n,
+#(
+    parameter int unsigned LaneIds = VecIds
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
 
     // Command context and phase strobes
-    input  logic [SlotW-1:0]              lane_vector_slot,
-    input  logic [SigW-1:0]               lane_vector_slot_sig,
-    input  logic                          lane_vector_match_en,
-    input  logic                          lane_vector_purge_en,
-    input  logic                          lane_vector_greedy,
-    input  logic                          lane_vector_load,
-    input  logic                          lane_vector_start,
-    input  logic                          lane_vector_fill,
-    input  logic                          lane_vector_discard,
-    input  logic                          lane_vector_writeback,
-    input  logic                          lane_vector_read_error,
+    input  logic [SlotW-1:0]               lane_vector_slot,
+    input  logic [SigW-1:0]                lane_vector_slot_sig,
+    input  logic                           lane_vector_match_en,
+    input  logic                           lane_vector_purge_en,
+    input  logic                           lane_vector_greedy,
+    input  logic                           lane_vector_load,
+    input  logic                           lane_vector_start,
+    input  logic                           lane_vector_fill,
+    input  logic                           lane_vector_discard,
+    input  logic                           lane_vector_writeback,
+    input  logic                           lane_vector_read_error,
 
     // Working set
-    input  lane_id_state_t                lane_vector_ids,
-    input  logic [VecIds-1:0][ChunkW-1:0] lane_vector_first_value,
-    input  logic [VecIds-1:0][SigW-1:0]   lane_vector_sig,
-    input  logic [VecIdW-1:0]             lane_vector_free_first,
-    input  logic                          lane_vector_free_any,
-    input  logic                          lane_vector_fill_pass,
-    output lane_pair_t                    vector_lane_pair,
-    output lane_vec_step_t                vector_lane_step,
-    output logic [VecIds-1:0]             vector_lane_pending_set,
-    output logic [VecIds-1:0]             vector_lane_pending_clear,
+    input  lane_id_state_t [LaneIds-1:0]   lane_vector_ids,
+    input  logic [LaneIds-1:0][ChunkW-1:0] lane_vector_first_value,
+    input  logic [LaneIds-1:0][SigW-1:0]   lane_vector_sig,
+    input  logic [VecIdW-1:0]              lane_vector_free_first,
+    input  logic                           lane_vector_free_any,
+    input  logic                           lane_vector_fill_pass,
+    output lane_pair_t                     vector_lane_pair,
+    output lane_vec_step_t                 vector_lane_step,
+    output logic [LaneIds-1:0]             vector_lane_pending_set,
+    output logic [LaneIds-1:0]             vector_lane_pending_clear,
 
     // Target tile vector port
-    output vec_req_t                      vector_tile_req,
-    input  logic                          tile_vector_take,
-    input  vec_rsp_t                      tile_vector_rsp,
+    output vec_req_t                       vector_tile_req,
+    input  logic                           tile_vector_take,
+    input  vec_rsp_t                       tile_vector_rsp,
 
     // Status
-    output logic                          vector_lane_done,
-    output logic                          vector_lane_fail,
-    output logic                          vector_lane_error
+    output logic                           vector_lane_done,
+    output logic                           vector_lane_fail,
+    output logic                           vector_lane_error
 );
 
   // ==========================================================================
@@ -64,7 +66,8 @@ module dacl_update_lane_vector
   // The next pair is chosen in two register stages and its signature
   // matches found in a third, so the look-ahead is ready three cycles after
   // the pending set last changed
-  localparam logic [1:0] LookAhead = 2'd3;
+  localparam logic [1:0]  LookAhead = 2'd3;
+  localparam int unsigned LaneIdW   = $clog2(LaneIds);
 
   vec_state_e         vec_state_q;
   vec_req_t           vec_req_q;
@@ -74,28 +77,28 @@ module dacl_update_lane_vector
   logic               pair_bit_q;
   logic               pair_active;
   logic [SigW-1:0]    target_sig_q;
-  logic [VecIds-1:0]  match_q;
+  logic [LaneIds-1:0] match_q;
   logic [VecIdW-1:0]  compare_id_q;
   logic [VecIdW-1:0]  write_id_q;
   logic               rsp_now;
   logic               pair_complete;
-  logic [VecIds-1:0]  match_rest;
+  logic [LaneIds-1:0] match_rest;
   logic               next_valid_q;
   logic [VecIdW-1:0]  next_id_q;
   logic               next_bit_q;
   logic [SigW-1:0]    next_sig_q;
-  logic [VecIds-1:0]  next_match_q;
+  logic [LaneIds-1:0] next_match_q;
   logic [1:0]         next_age_q;
   logic               no_room;
   logic               pair_defer;
   logic               pair_skip;
   logic               pair_stay;
   logic [VecIdW:0]    deferred_count_q;
-  logic [VecIds-1:0]  pair_excluded;
-  logic [VecIds-1:0]  chain_excluded;
-  logic [VecIds-1:0]  match_live;
-  logic [VecIds-1:0]  chain_live;
-  logic [VecIds-1:0]  next_onehot;
+  logic [LaneIds-1:0] pair_excluded;
+  logic [LaneIds-1:0] chain_excluded;
+  logic [LaneIds-1:0] match_live;
+  logic [LaneIds-1:0] chain_live;
+  logic [LaneIds-1:0] next_onehot;
   logic               chain_ok;
   logic               chain_start;
   logic               chain_now;
@@ -105,11 +108,28 @@ module dacl_update_lane_vector
   logic [VecIdW-1:0]  chain_id_q;
   logic               chain_bit_q;
   logic [SigW-1:0]    chain_sig_q;
-  logic [VecIds-1:0]  chain_match_q;
+  logic [LaneIds-1:0] chain_match_q;
   logic [VecIdW:0]    vacant_count_q;
   logic [1:0]         check_wait_q;
-  logic [VecIds-1:0]  pending_set;
-  logic [VecIds-1:0]  pending_clear;
+  logic [LaneIds-1:0] pending_set;
+  logic [LaneIds-1:0] pending_clear;
+
+  // Working-set flags by kind
+  logic [LaneIds-1:0] touched_set;
+  logic [LaneIds-1:0] touched_clear;
+  logic [LaneIds-1:0] owned;
+  logic [LaneIds-1:0] vacant;
+  logic [LaneIds-1:0] bit_known;
+  logic [LaneIds-1:0] bit_held;
+
+  for (genvar id = 0; id < LaneIds; id++) begin : g_ids
+    assign touched_set[id]   = lane_vector_ids[id].touched_set;
+    assign touched_clear[id] = lane_vector_ids[id].touched_clear;
+    assign owned[id]         = lane_vector_ids[id].owned;
+    assign vacant[id]        = lane_vector_ids[id].vacant;
+    assign bit_known[id]     = lane_vector_ids[id].bit_known;
+    assign bit_held[id]      = lane_vector_ids[id].bit_held;
+  end
 
   assign rsp_now     = vec_wait_q && tile_vector_rsp.valid;
   assign pair_active = vec_state_q inside {VEC_READ_WAIT, VEC_COMPARE_WAIT, VEC_WRITE_WAIT,
@@ -117,19 +137,26 @@ module dacl_update_lane_vector
 
   // A compare is left out when the slot bit already read from the stored
   // vector differs from the candidate's, because it cannot be equal
-  assign pair_excluded  = lane_vector_ids.bit_known &
-                          (lane_vector_ids.bit_held ^ {VecIds{pair_bit_q}});
-  assign chain_excluded = lane_vector_ids.bit_known &
-                          (lane_vector_ids.bit_held ^ {VecIds{chain_bit_q}});
+  assign pair_excluded  = bit_known & (bit_held ^ {LaneIds{pair_bit_q}});
+  assign chain_excluded = bit_known & (bit_held ^ {LaneIds{chain_bit_q}});
   assign match_live     = match_q & ~pair_excluded;
   assign chain_live     = chain_match_q & ~chain_excluded;
 
   always_comb begin
     match_rest = match_live;
-    match_rest[compare_id_q] = 1'b0;
+    match_rest[LaneIdW'(compare_id_q)] = 1'b0;
   end
 
-  for (genvar id = 0; id < VecIds; id++) begin : g_next_onehot
+  // First compare candidates
+  logic [VecIdW-1:0] live_first;
+  logic [VecIdW-1:0] rest_first;
+  logic [VecIdW-1:0] chain_first;
+
+  assign live_first  = lowest(VecIds'(match_live));
+  assign rest_first  = lowest(VecIds'(match_rest));
+  assign chain_first = lowest(VecIds'(chain_live));
+
+  for (genvar id = 0; id < LaneIds; id++) begin : g_next_onehot
     assign next_onehot[id] = next_id_q == VecIdW'(id);
   end
 
@@ -192,7 +219,7 @@ module dacl_update_lane_vector
       vacant_count_q   <= '0;
       check_wait_q     <= '0;
     end else begin
-      vacant_count_q <= (VecIdW + 1)'($countones(lane_vector_ids.vacant));
+      vacant_count_q <= (VecIdW + 1)'($countones(vacant));
       if (lane_vector_load || lane_vector_fill) begin
         deferred_count_q <= '0;
       end else if (pair_defer || chain_defer) begin
@@ -284,8 +311,8 @@ module dacl_update_lane_vector
                                    slot: lane_vector_slot};
                 vec_state_q   <= VEC_CHAIN_WAIT;
               end else if (match_live != '0) begin
-                compare_id_q <= lowest(match_live);
-                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(match_live), bit_value: 1'b0,
+                compare_id_q <= live_first;
+                vec_req_q    <= '{op: VEC_COMPARE, id: live_first, bit_value: 1'b0,
                                   slot: lane_vector_slot};
                 vec_state_q  <= VEC_COMPARE_WAIT;
               end else if (lane_vector_free_any) begin
@@ -305,10 +332,10 @@ module dacl_update_lane_vector
             if (tile_vector_rsp.uncorrectable) begin
               vec_state_q <= VEC_DONE;
             end else if (!tile_vector_rsp.equal) begin
-              match_q[compare_id_q] <= 1'b0;
+              match_q[LaneIdW'(compare_id_q)] <= 1'b0;
               if (match_rest != '0) begin
-                compare_id_q <= lowest(match_rest);
-                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(match_rest), bit_value: 1'b0,
+                compare_id_q <= rest_first;
+                vec_req_q    <= '{op: VEC_COMPARE, id: rest_first, bit_value: 1'b0,
                                   slot: lane_vector_slot};
               end else if (lane_vector_free_any) begin
                 write_id_q  <= lane_vector_free_first;
@@ -351,8 +378,8 @@ module dacl_update_lane_vector
               target_sig_q <= chain_sig_q;
               match_q      <= chain_match_q;
               if (chain_live != '0) begin
-                compare_id_q <= lowest(chain_live);
-                vec_req_q    <= '{op: VEC_COMPARE, id: lowest(chain_live), bit_value: 1'b0,
+                compare_id_q <= chain_first;
+                vec_req_q    <= '{op: VEC_COMPARE, id: chain_first, bit_value: 1'b0,
                                   slot: lane_vector_slot};
                 vec_state_q  <= VEC_COMPARE_WAIT;
               end else begin
@@ -408,7 +435,7 @@ module dacl_update_lane_vector
   // Next pair look-ahead
   // ==========================================================================
 
-  logic [VecIds-1:0] next_match;
+  logic [LaneIds-1:0] next_match;
   logic              purge_order;
 
   // A purge takes the vectors in ascending order of the lowest shadow entry
@@ -416,17 +443,17 @@ module dacl_update_lane_vector
   assign purge_order = lane_vector_purge_en && !lane_vector_match_en;
 
   always_comb begin
-    pending_set   = lane_vector_ids.touched_set;
-    pending_clear = lane_vector_ids.touched_clear;
+    pending_set   = touched_set;
+    pending_clear = touched_clear;
     if (pair_active && pair_bit_q) begin
-      pending_set[pair_id_q] = 1'b0;
+      pending_set[LaneIdW'(pair_id_q)] = 1'b0;
     end else if (pair_active) begin
-      pending_clear[pair_id_q] = 1'b0;
+      pending_clear[LaneIdW'(pair_id_q)] = 1'b0;
     end
     if (vec_state_q == VEC_CHAIN_WAIT && chain_bit_q) begin
-      pending_set[chain_id_q] = 1'b0;
+      pending_set[LaneIdW'(chain_id_q)] = 1'b0;
     end else if (vec_state_q == VEC_CHAIN_WAIT) begin
-      pending_clear[chain_id_q] = 1'b0;
+      pending_clear[LaneIdW'(chain_id_q)] = 1'b0;
     end
   end
 
@@ -437,13 +464,13 @@ module dacl_update_lane_vector
   // is zero, so the lowest ID wins.
   localparam int unsigned PickGroups = 8;
 
-  logic                                 pick_set;
-  logic                                 pick_start;
-  lane_pick_t [2*VecIds-2:PickGroups-1] pick_node;
-  lane_pick_t [PickGroups-1:0]          pick_lead_q;
-  lane_pick_t [2*PickGroups-2:0]        lead_node;
-  logic                                 pick_set_q;
-  logic [SigW-1:0]                      next_sig;
+  logic                                  pick_set;
+  logic                                  pick_start;
+  lane_pick_t [2*LaneIds-2:PickGroups-1] pick_node;
+  lane_pick_t [PickGroups-1:0]           pick_lead_q;
+  lane_pick_t [2*PickGroups-2:0]         lead_node;
+  logic                                  pick_set_q;
+  logic [SigW-1:0]                       next_sig;
 
   assign pick_set = pending_set != '0;
 
@@ -452,15 +479,15 @@ module dacl_update_lane_vector
   // request at the earliest, by when the look-ahead is ready again.
   assign pick_start = vec_state_q == VEC_PICK && next_age_q == LookAhead && next_valid_q;
 
-  for (genvar id = 0; id < VecIds; id++) begin : g_pick_leaf
-    assign pick_node[VecIds-1+id] = '{
+  for (genvar id = 0; id < LaneIds; id++) begin : g_pick_leaf
+    assign pick_node[LaneIds-1+id] = '{
         marked: pick_set ? pending_set[id] : pending_clear[id],
         key:    (purge_order && !pick_set) ? lane_vector_first_value[id] : '0,
         id:     VecIdW'(id)
     };
   end
 
-  for (genvar node = PickGroups - 1; node < VecIds - 1; node++) begin : g_pick_node
+  for (genvar node = PickGroups - 1; node < LaneIds - 1; node++) begin : g_pick_node
     assign pick_node[node] = pick_first(pick_node[2*node+1], pick_node[2*node+2]);
   end
 
@@ -472,10 +499,10 @@ module dacl_update_lane_vector
     assign lead_node[node] = pick_first(lead_node[2*node+1], lead_node[2*node+2]);
   end
 
-  assign next_sig = lane_vector_sig[next_id_q] ^ lane_vector_slot_sig;
+  assign next_sig = lane_vector_sig[LaneIdW'(next_id_q)] ^ lane_vector_slot_sig;
 
-  for (genvar id = 0; id < VecIds; id++) begin : g_next_match
-    assign next_match[id] = lane_vector_ids.owned[id] && lane_vector_sig[id] == next_sig;
+  for (genvar id = 0; id < LaneIds; id++) begin : g_next_match
+    assign next_match[id] = owned[id] && lane_vector_sig[id] == next_sig;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
