@@ -67,6 +67,15 @@ export PLACE_DENSITY      = 0.55
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 
 # ============================================================================
+# Timing repair
+# ============================================================================
+
+# Hold repair aims 20 ps above zero, because the extracted layout moves hold
+# slack by a few ps against the estimate that the repair sees. Without it
+# the lane at 16 IDs missed hold by 1.7 ps at WC on a macro data pin.
+export HOLD_SLACK_MARGIN  = 20
+
+# ============================================================================
 # Reports
 # ============================================================================
 
