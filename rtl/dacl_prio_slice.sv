@@ -5,6 +5,8 @@
 module dacl_prio_slice
   import dacl_pkg::*;
 #(
+    parameter  int unsigned SliceSlots   = Slots,
+    localparam int unsigned SliceSlotW   = $clog2(SliceSlots),
     localparam int unsigned MasterCheckW = secded_check_w(SlotRecordW),
     localparam int unsigned LookupW      = PrioW + 4,
     localparam int unsigned WordSlots    = 4,
@@ -16,27 +18,27 @@ module dacl_prio_slice
     input logic gang_lead,
 
     // Lookup path
-    input  logic     [    Slots-1:0]            tile_slice_vector_p11,
-    input  logic     [GangTiles-1:0][Slots-1:0] tile_slice_gang_vectors_p11,
-    input  logic                                tile_slice_bank_p11,
-    input  l3_type_e                            tile_slice_l3_p11,
-    input  profile_e [          1:0]            engine_slice_profile,
-    output logic                                slice_merge_match_bad_p13,
-    output logic                                slice_merge_valid_p16,
-    output logic     [    PrioW-1:0]            slice_merge_prio_p16,
-    output logic     [    SlotW-1:0]            slice_merge_slot_p16,
-    output logic                                slice_merge_action_col_p17,
-    output logic                                slice_merge_counter_gen_p17,
-    output logic                                slice_merge_bad_p17,
+    input  logic     [SliceSlots-1:0]                 tile_slice_vector_p11,
+    input  logic     [ GangTiles-1:0][SliceSlots-1:0] tile_slice_gang_vectors_p11,
+    input  logic                                      tile_slice_bank_p11,
+    input  l3_type_e                                  tile_slice_l3_p11,
+    input  profile_e [           1:0]                 engine_slice_profile,
+    output logic                                      slice_merge_match_bad_p13,
+    output logic                                      slice_merge_valid_p16,
+    output logic     [     PrioW-1:0]                 slice_merge_prio_p16,
+    output logic     [SliceSlotW-1:0]                 slice_merge_slot_p16,
+    output logic                                      slice_merge_action_col_p17,
+    output logic                                      slice_merge_counter_gen_p17,
+    output logic                                      slice_merge_bad_p17,
 
     // Engine record port
-    input  logic                                merge_slice_wr_en,
-    input  logic [                   SlotW-1:0] merge_slice_wr_slot,
-    input  logic [SlotRecordW+MasterCheckW-1:0] merge_slice_wr_code,
-    input  logic [                 LookupW-1:0] merge_slice_wr_lookup,
-    input  logic                                merge_slice_rd_en,
-    input  logic [ SlotW-$clog2(WordSlots)-1:0] merge_slice_rd_word,
-    output logic [                 MasterW-1:0] slice_merge_rd_word,
+    input  logic                                    merge_slice_wr_en,
+    input  logic [                  SliceSlotW-1:0] merge_slice_wr_slot,
+    input  logic [    SlotRecordW+MasterCheckW-1:0] merge_slice_wr_code,
+    input  logic [                     LookupW-1:0] merge_slice_wr_lookup,
+    input  logic                                    merge_slice_rd_en,
+    input  logic [SliceSlotW-$clog2(WordSlots)-1:0] merge_slice_rd_word,
+    output logic [                     MasterW-1:0] slice_merge_rd_word,
 
     // Epochs and initialization
     input  logic epoch_unit_resync,
@@ -50,11 +52,11 @@ module dacl_prio_slice
     input  logic ingress_slice_slot_grant,
 
     // Repair and sweep reports
-    output logic [      2:0] slice_merge_corrected,
-    output logic [      2:0] slice_merge_uncorrectable,
-    output logic             slice_merge_report_lookup,
-    output logic [SlotW-1:0] slice_merge_report_slot,
-    output logic             slice_merge_report_bank
+    output logic [           2:0] slice_merge_corrected,
+    output logic [           2:0] slice_merge_uncorrectable,
+    output logic                  slice_merge_report_lookup,
+    output logic [SliceSlotW-1:0] slice_merge_report_slot,
+    output logic                  slice_merge_report_bank
 );
 
   // ==========================================================================
@@ -64,11 +66,20 @@ module dacl_prio_slice
   localparam int unsigned WaitCycles = 4;
   localparam int unsigned GrantWait = 16;
   localparam int unsigned WaitW = 5;
+  localparam int unsigned Level2Nodes = (SliceSlots + 3) / 4;
+  localparam int unsigned Level4Nodes = (Level2Nodes + 3) / 4;
+  localparam int unsigned Level6Nodes = (Level4Nodes + 3) / 4;
+
+  // The tree keeps its four stages at any slot count, so the latency to p16
+  // does not change
+  if (Level6Nodes > 4) begin : g_size_check
+    $error("SliceSlots must be at most 256");
+  end
 
   typedef struct packed {
-    logic             valid;
-    logic [PrioW-1:0] prio;
-    logic [SlotW-1:0] slot;
+    logic                  valid;
+    logic [PrioW-1:0]      prio;
+    logic [SliceSlotW-1:0] slot;
   } leaf_t;
 
   // Lower priority value wins, and the first of the pair wins a tie, so
@@ -88,28 +99,29 @@ module dacl_prio_slice
   // Slot records
   // ==========================================================================
 
-  logic  [      1:0][Slots-1:0]            record_valid;
-  logic  [      1:0][Slots-1:0][PrioW-1:0] record_prio;
-  logic  [      1:0][Slots-1:0]            record_bad;
-  logic  [SlotW-1:0]                       select_slot;
-  logic                                    select_bank;
-  logic                                    select_action_col;
-  logic                                    select_counter_gen;
-  logic  [SlotW-1:0]                       check_slot_p17;
-  logic                                    check_bank_p17;
-  logic                                    check_bad;
-  logic                                    rebuild_req;
-  logic  [SlotW-1:0]                       rebuild_slot;
-  logic                                    rebuild_bank;
-  logic                                    rebuild_taken;
-  logic                                    borrow_p12;
-  logic                                    borrow_p13;
-  logic                                    borrow_p14;
-  logic                                    borrow_p15;
-  logic                                    borrow_p16;
-  leaf_t                                   winner_p16;
+  logic  [           1:0][SliceSlots-1:0]            record_valid;
+  logic  [           1:0][SliceSlots-1:0][PrioW-1:0] record_prio;
+  logic  [           1:0][SliceSlots-1:0]            record_bad;
+  logic  [SliceSlotW-1:0]                            select_slot;
+  logic                                              select_bank;
+  logic                                              select_action_col;
+  logic                                              select_counter_gen;
+  logic  [SliceSlotW-1:0]                            check_slot_p17;
+  logic                                              check_bank_p17;
+  logic                                              check_bad;
+  logic                                              rebuild_req;
+  logic  [SliceSlotW-1:0]                            rebuild_slot;
+  logic                                              rebuild_bank;
+  logic                                              rebuild_taken;
+  logic                                              borrow_p12;
+  logic                                              borrow_p13;
+  logic                                              borrow_p14;
+  logic                                              borrow_p15;
+  logic                                              borrow_p16;
+  leaf_t                                             winner_p16;
 
   dacl_slot_records #(
+      .SliceSlots  (SliceSlots),
       .MasterCheckW(MasterCheckW),
       .LookupW     (LookupW),
       .WordSlots   (WordSlots),
@@ -156,18 +168,18 @@ module dacl_prio_slice
   // Match masking, p11 to p12
   // ==========================================================================
 
-  logic                 bank_p11;
-  profile_e             profile_p11;
-  logic                 ipv4_p11;
-  logic                 ipv6_p11;
-  logic     [Slots-1:0] gang_vector_p11;
-  logic     [Slots-1:0] match_p11;
-  logic     [Slots-1:0] match_p12;
-  logic                 bank_p12;
-  logic                 bank_p13;
-  logic                 bank_p14;
-  logic                 bank_p15;
-  logic                 bank_p16;
+  logic                      bank_p11;
+  profile_e                  profile_p11;
+  logic                      ipv4_p11;
+  logic                      ipv6_p11;
+  logic     [SliceSlots-1:0] gang_vector_p11;
+  logic     [SliceSlots-1:0] match_p11;
+  logic     [SliceSlots-1:0] match_p12;
+  logic                      bank_p12;
+  logic                      bank_p13;
+  logic                      bank_p14;
+  logic                      bank_p15;
+  logic                      bank_p16;
 
   assign bank_p11 = tile_slice_bank_p11;
   assign profile_p11 = engine_slice_profile[bank_p11];
@@ -257,14 +269,14 @@ module dacl_prio_slice
   // Minimum, p12 to p16
   // ==========================================================================
 
-  leaf_t [   Slots-1:0]            leaf_p12;
-  leaf_t [ Slots/4-1:0]            level2_p13;
-  leaf_t [Slots/16-1:0]            level4_p14;
-  leaf_t [Slots/64-1:0]            level6_p15;
-  logic                            leaf_bank;
-  logic  [   Slots-1:0]            leaf_valid;
-  logic  [   Slots-1:0][PrioW-1:0] leaf_prio;
-  logic  [   Slots-1:0]            leaf_bad;
+  leaf_t [ SliceSlots-1:0]            leaf_p12;
+  leaf_t [Level2Nodes-1:0]            level2_p13;
+  leaf_t [Level4Nodes-1:0]            level4_p14;
+  leaf_t [Level6Nodes-1:0]            level6_p15;
+  logic                               leaf_bank;
+  logic  [ SliceSlots-1:0]            leaf_valid;
+  logic  [ SliceSlots-1:0][PrioW-1:0] leaf_prio;
+  logic  [ SliceSlots-1:0]            leaf_bad;
 
   // Records of the header's bank are stable while the header is in flight.
   // The parity is taken live, so the check sees the records the leaves see.
@@ -273,12 +285,12 @@ module dacl_prio_slice
   assign leaf_prio  = leaf_bank ? record_prio[1] : record_prio[0];
   assign leaf_bad   = leaf_bank ? record_bad[1] : record_bad[0];
 
-  for (genvar slot = 0; slot < Slots; slot++) begin : g_leaf
+  for (genvar slot = 0; slot < SliceSlots; slot++) begin : g_leaf
     logic leaf_match;
 
-    assign leaf_match = borrow_p12 ? (rebuild_slot == SlotW'(slot)) :
+    assign leaf_match = borrow_p12 ? (rebuild_slot == SliceSlotW'(slot)) :
         (match_p12[slot] && leaf_valid[slot]);
-    assign leaf_p12[slot] = '{valid: leaf_match, prio: leaf_prio[slot], slot: SlotW'(slot)};
+    assign leaf_p12[slot] = '{valid: leaf_match, prio: leaf_prio[slot], slot: SliceSlotW'(slot)};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -289,34 +301,75 @@ module dacl_prio_slice
     end
   end
 
-  // Four-way minimum per stage
-  for (genvar node = 0; node < Slots / 4; node++) begin : g_level2
+  // Four-way minimum per stage. A group past the last node of the stage
+  // below is filled with invalid leaves.
+  for (genvar node = 0; node < Level2Nodes; node++) begin : g_level2
+    leaf_t [3:0] group;
+
+    for (genvar way = 0; way < 4; way++) begin : g_way
+      if (4 * node + way < SliceSlots) begin : g_used
+        assign group[way] = leaf_p12[4*node+way];
+      end else begin : g_empty
+        assign group[way] = '0;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (pipe_en) begin
-        level2_p13[node] <= pick_four(leaf_p12[4*node+:4]);
+        level2_p13[node] <= pick_four(group);
       end
     end
   end
 
-  for (genvar node = 0; node < Slots / 16; node++) begin : g_level4
+  for (genvar node = 0; node < Level4Nodes; node++) begin : g_level4
+    leaf_t [3:0] group;
+
+    for (genvar way = 0; way < 4; way++) begin : g_way
+      if (4 * node + way < Level2Nodes) begin : g_used
+        assign group[way] = level2_p13[4*node+way];
+      end else begin : g_empty
+        assign group[way] = '0;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (pipe_en) begin
-        level4_p14[node] <= pick_four(level2_p13[4*node+:4]);
+        level4_p14[node] <= pick_four(group);
       end
     end
   end
 
-  for (genvar node = 0; node < Slots / 64; node++) begin : g_level6
+  for (genvar node = 0; node < Level6Nodes; node++) begin : g_level6
+    leaf_t [3:0] group;
+
+    for (genvar way = 0; way < 4; way++) begin : g_way
+      if (4 * node + way < Level4Nodes) begin : g_used
+        assign group[way] = level4_p14[4*node+way];
+      end else begin : g_empty
+        assign group[way] = '0;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (pipe_en) begin
-        level6_p15[node] <= pick_four(level4_p14[4*node+:4]);
+        level6_p15[node] <= pick_four(group);
       end
+    end
+  end
+
+  leaf_t [3:0] level8_group;
+
+  for (genvar way = 0; way < 4; way++) begin : g_level8
+    if (way < Level6Nodes) begin : g_used
+      assign level8_group[way] = level6_p15[way];
+    end else begin : g_empty
+      assign level8_group[way] = '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pipe_en) begin
-      winner_p16 <= pick_four(level6_p15);
+      winner_p16 <= pick_four(level8_group);
     end
   end
 

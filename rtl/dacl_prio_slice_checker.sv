@@ -4,19 +4,21 @@
 
 module dacl_prio_slice_checker
   import dacl_pkg::*;
-(
-    input logic             clk,
-    input logic             rst_n,
-    input logic             pipe_en,
-    input logic [Slots-1:0] match_p11,
-    input logic             rebuild_req,
-    input logic             rebuild_taken,
-    input logic             borrow_p16,
-    input logic             slot_req,
-    input logic             slot_grant,
-    input logic             winner_valid_p16,
-    input logic             winner_valid_p17,
-    input logic             bad_p17
+#(
+    parameter int unsigned SliceSlots = Slots
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  pipe_en,
+    input logic [SliceSlots-1:0] match_p11,
+    input logic                  rebuild_req,
+    input logic                  rebuild_taken,
+    input logic                  borrow_p16,
+    input logic                  slot_req,
+    input logic                  slot_grant,
+    input logic                  winner_valid_p16,
+    input logic                  winner_valid_p17,
+    input logic                  bad_p17
 );
 
   logic checks_on;
@@ -62,7 +64,9 @@ module dacl_prio_slice_checker
 
 endmodule
 
-bind dacl_prio_slice dacl_prio_slice_checker u_checker (
+bind dacl_prio_slice dacl_prio_slice_checker #(
+    .SliceSlots(SliceSlots)
+) u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .pipe_en         (pipe_en),

@@ -5,36 +5,38 @@
 module dacl_slot_records
   import dacl_pkg::*;
 #(
-    parameter int unsigned MasterCheckW = secded_check_w(SlotRecordW),
-    parameter int unsigned LookupW      = PrioW + 4,
-    parameter int unsigned WordSlots    = 4,
-    parameter int unsigned MasterW      = WordSlots * 2 * (SlotRecordW + MasterCheckW)
+    parameter  int unsigned SliceSlots   = Slots,
+    parameter  int unsigned MasterCheckW = secded_check_w(SlotRecordW),
+    parameter  int unsigned LookupW      = PrioW + 4,
+    parameter  int unsigned WordSlots    = 4,
+    parameter  int unsigned MasterW      = WordSlots * 2 * (SlotRecordW + MasterCheckW),
+    localparam int unsigned SliceSlotW   = $clog2(SliceSlots)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Lookup copy
-    output logic [      1:0][Slots-1:0]            records_valid,
-    output logic [      1:0][Slots-1:0][PrioW-1:0] records_prio,
-    output logic [      1:0][Slots-1:0]            records_bad,
-    input  logic [SlotW-1:0]                       select_slot,
-    input  logic                                   select_bank,
-    output logic                                   select_action_col,
-    output logic                                   select_counter_gen,
-    input  logic [SlotW-1:0]                       check_slot,
-    input  logic                                   check_bank,
-    output logic                                   check_bad,
+    output logic [           1:0][SliceSlots-1:0]            records_valid,
+    output logic [           1:0][SliceSlots-1:0][PrioW-1:0] records_prio,
+    output logic [           1:0][SliceSlots-1:0]            records_bad,
+    input  logic [SliceSlotW-1:0]                            select_slot,
+    input  logic                                             select_bank,
+    output logic                                             select_action_col,
+    output logic                                             select_counter_gen,
+    input  logic [SliceSlotW-1:0]                            check_slot,
+    input  logic                                             check_bank,
+    output logic                                             check_bad,
 
     // Engine write, both copies of the shadow bank
     input logic                                engine_wr_en,
-    input logic [                   SlotW-1:0] engine_wr_slot,
+    input logic [              SliceSlotW-1:0] engine_wr_slot,
     input logic [SlotRecordW+MasterCheckW-1:0] engine_wr_code,
     input logic [                 LookupW-1:0] engine_wr_lookup,
 
     // Engine read of the master copy
-    input  logic                               engine_rd_en,
-    input  logic [SlotW-$clog2(WordSlots)-1:0] engine_rd_word,
-    output logic [                MasterW-1:0] master_rd_word,
+    input  logic                                    engine_rd_en,
+    input  logic [SliceSlotW-$clog2(WordSlots)-1:0] engine_rd_word,
+    output logic [                     MasterW-1:0] master_rd_word,
 
     // Epochs
     input  logic epoch_unit_resync,
@@ -44,19 +46,19 @@ module dacl_slot_records
     output logic records_init_done,
 
     // Master rebuild, reading the lookup copy through the minimum tree
-    output logic             rebuild_req,
-    output logic [SlotW-1:0] rebuild_slot,
-    output logic             rebuild_bank,
-    input  logic             rebuild_taken,
-    input  logic             rebuild_rsp_valid,
-    input  logic [PrioW-1:0] rebuild_rsp_prio,
+    output logic                  rebuild_req,
+    output logic [SliceSlotW-1:0] rebuild_slot,
+    output logic                  rebuild_bank,
+    input  logic                  rebuild_taken,
+    input  logic                  rebuild_rsp_valid,
+    input  logic [     PrioW-1:0] rebuild_rsp_prio,
 
     // Repair and sweep reports
-    output logic [      2:0] report_corrected,
-    output logic [      2:0] report_uncorrectable,
-    output logic             report_lookup,
-    output logic [SlotW-1:0] report_slot,
-    output logic             report_bank
+    output logic [           2:0] report_corrected,
+    output logic [           2:0] report_uncorrectable,
+    output logic                  report_lookup,
+    output logic [SliceSlotW-1:0] report_slot,
+    output logic                  report_bank
 );
 
   // ==========================================================================
@@ -64,12 +66,18 @@ module dacl_slot_records
   // ==========================================================================
 
   localparam int unsigned Lanes = WordSlots * 2;
-  localparam int unsigned MasterWords = Slots / WordSlots;
+  localparam int unsigned MasterWords = SliceSlots / WordSlots;
   localparam int unsigned MasterAddrW = $clog2(MasterWords);
   localparam int unsigned LaneW = $clog2(Lanes);
-  localparam int unsigned RecordIdxW = SlotW + 1;
-  localparam int unsigned Records = 2 * Slots;
+  localparam int unsigned RecordIdxW = SliceSlotW + 1;
+  localparam int unsigned Records = 2 * SliceSlots;
   localparam int unsigned RepairCool = 3;
+
+  // The sweep walks every {bank, slot} index and the master address needs
+  // at least one bit, so the slot count is a power of two of two words or more
+  if (((SliceSlots & (SliceSlots - 1)) != 0) || (SliceSlots < 2 * WordSlots)) begin : g_size_check
+    $error("SliceSlots must be a power of two and at least 2 * WordSlots");
+  end
 
   typedef struct packed {
     logic             parity;
@@ -87,11 +95,11 @@ module dacl_slot_records
   typedef master_code_t [Lanes-1:0] master_word_t;
 
   typedef struct packed {
-    logic             valid;
-    logic             repair;
-    logic [SlotW-1:0] slot;
-    logic             bank;
-    logic             dropped;
+    logic                  valid;
+    logic                  repair;
+    logic [SliceSlotW-1:0] slot;
+    logic                  bank;
+    logic                  dropped;
   } job_t;
 
   localparam int unsigned WordLsb = LaneW - 1;
@@ -158,21 +166,21 @@ module dacl_slot_records
   // Lookup copy
   // ==========================================================================
 
-  lookup_record_t [      1:0][Slots-1:0] lookup_q;
-  logic           [      1:0][Slots-1:0] bad_q;
-  logic           [      1:0][Slots-1:0] poison_q;
-  logic                                  port_wr_en;
-  logic           [SlotW-1:0]            port_wr_slot;
-  logic                                  port_wr_bank;
-  lookup_record_t                        port_wr_record;
-  logic                                  repair_wr_en;
-  logic           [SlotW-1:0]            repair_wr_slot;
-  logic                                  repair_wr_bank;
-  lookup_record_t                        repair_wr_record;
-  logic                                  poison_set;
-  logic                                  rebuild_poison;
-  logic           [SlotW-1:0]            rebuild_slot_q;
-  logic                                  rebuild_bank_q;
+  lookup_record_t [           1:0][SliceSlots-1:0] lookup_q;
+  logic           [           1:0][SliceSlots-1:0] bad_q;
+  logic           [           1:0][SliceSlots-1:0] poison_q;
+  logic                                            port_wr_en;
+  logic           [SliceSlotW-1:0]                 port_wr_slot;
+  logic                                            port_wr_bank;
+  lookup_record_t                                  port_wr_record;
+  logic                                            repair_wr_en;
+  logic           [SliceSlotW-1:0]                 repair_wr_slot;
+  logic                                            repair_wr_bank;
+  lookup_record_t                                  repair_wr_record;
+  logic                                            poison_set;
+  logic                                            rebuild_poison;
+  logic           [SliceSlotW-1:0]                 rebuild_slot_q;
+  logic                                            rebuild_bank_q;
 
   // The engine owns the port in the cycles it writes
   assign port_wr_en     = engine_wr_en || repair_wr_en;
@@ -182,17 +190,17 @@ module dacl_slot_records
 
   // One process per record
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    for (genvar slot = 0; slot < SliceSlots; slot++) begin : g_slot
       logic copy_en;
       logic write_en;
       logic poison_en;
 
       assign copy_en = epoch_unit_resync && (epoch_unit_shadow_bank == 1'(bank));
-      assign write_en = port_wr_en && (port_wr_bank == 1'(bank)) && (port_wr_slot == SlotW'(slot));
+      assign write_en = port_wr_en && (port_wr_bank == 1'(bank)) && (port_wr_slot == SliceSlotW'(slot));
       assign poison_en = (poison_set && (repair_wr_bank == 1'(bank)) &&
-                          (repair_wr_slot == SlotW'(slot))) ||
+                          (repair_wr_slot == SliceSlotW'(slot))) ||
                          (rebuild_poison && (rebuild_bank_q == 1'(bank)) &&
-                          (rebuild_slot_q == SlotW'(slot)));
+                          (rebuild_slot_q == SliceSlotW'(slot)));
 
       // Data flops have no reset. Initialization clears them.
       always_ff @(posedge clk) begin
@@ -243,12 +251,12 @@ module dacl_slot_records
     logic counter_gen;
   } select_bits_t;
 
-  select_bits_t [Slots-1:0] select_column;
-  select_bits_t             select_bits;
-  logic                     select_valid;
-  logic                     select_parity;
+  select_bits_t [SliceSlots-1:0] select_column;
+  select_bits_t                  select_bits;
+  logic                          select_valid;
+  logic                          select_parity;
 
-  for (genvar slot = 0; slot < Slots; slot++) begin : g_select
+  for (genvar slot = 0; slot < SliceSlots; slot++) begin : g_select
     select_bits_t [1:0] bank_bits;
 
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -357,7 +365,7 @@ module dacl_slot_records
 
   always_comb begin
     ram_rd_en   = 1'b1;
-    ram_rd_addr = issue_index[SlotW-1:WordLsb];
+    ram_rd_addr = issue_index[SliceSlotW-1:WordLsb];
     if (resync_read_q) begin
       ram_rd_addr = resync_read_addr_q;
     end else if (engine_rd_en) begin
@@ -373,7 +381,7 @@ module dacl_slot_records
 
   // A job is dropped when either copy of its record is written between the
   // master read and the write-back, or when a resync starts.
-  function automatic logic job_hit(input logic [SlotW-1:0] slot, input logic bank);
+  function automatic logic job_hit(input logic [SliceSlotW-1:0] slot, input logic bank);
     return engine_wr_en && (engine_wr_slot == slot) && (epoch_unit_shadow_bank == bank);
   endfunction
 
@@ -395,8 +403,8 @@ module dacl_slot_records
     job_a = '{
         valid: issue_repair || issue_sweep,
         repair: issue_repair,
-        slot: issue_index[SlotW-1:0],
-        bank: issue_index[SlotW],
+        slot: issue_index[SliceSlotW-1:0],
+        bank: issue_index[SliceSlotW],
         dropped: 1'b0
     };
     job_a.dropped = job_hit(job_a.slot, job_a.bank);
@@ -590,7 +598,7 @@ module dacl_slot_records
 
   always_comb begin
     ram_wr_en   = 1'b0;
-    ram_wr_addr = job_c_q.slot[SlotW-1:WordLsb];
+    ram_wr_addr = job_c_q.slot[SliceSlotW-1:WordLsb];
     ram_wr_word = '0;
     ram_wr_mask = '0;
     if (init_q) begin
@@ -606,7 +614,7 @@ module dacl_slot_records
       end
     end else if (engine_wr_en) begin
       ram_wr_en = 1'b1;
-      ram_wr_addr = engine_wr_slot[SlotW-1:WordLsb];
+      ram_wr_addr = engine_wr_slot[SliceSlotW-1:WordLsb];
       ram_wr_word[{engine_wr_slot[WordLsb-1:0], epoch_unit_shadow_bank}] = engine_wr_code;
       ram_wr_mask[{engine_wr_slot[WordLsb-1:0], epoch_unit_shadow_bank}] = '1;
     end else if (fix_wr_en) begin
@@ -615,7 +623,7 @@ module dacl_slot_records
       ram_wr_mask[{job_c_q.slot[WordLsb-1:0], job_c_q.bank}] = '1;
     end else if (rebuild_wr_en) begin
       ram_wr_en = 1'b1;
-      ram_wr_addr = rebuild_slot_q[SlotW-1:WordLsb];
+      ram_wr_addr = rebuild_slot_q[SliceSlotW-1:WordLsb];
       ram_wr_word[{
         rebuild_slot_q[WordLsb-1:0], rebuild_bank_q
       }] =

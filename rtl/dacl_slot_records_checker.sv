@@ -2,7 +2,9 @@
 // dacl_slot_records_checker.sv : slot record copy assertions
 // ============================================================================
 
-module dacl_slot_records_checker (
+module dacl_slot_records_checker #(
+    parameter int unsigned MasterWords = 64
+) (
     input logic       clk,
     input logic       rst_n,
     input logic       hold,
@@ -64,7 +66,7 @@ module dacl_slot_records_checker (
   assert_resync_length :
   assert property (@(posedge clk) disable iff (!checks_on) $rose(
       resync_read_q
-  ) |-> resync_read_q [* 64] ##1 !resync_read_q);
+  ) |-> resync_read_q [* MasterWords] ##1 !resync_read_q);
 
   assert_taken_when_asked :
   assert property (@(posedge clk) disable iff (!checks_on) rebuild_taken |-> rebuild_req);
@@ -76,7 +78,9 @@ module dacl_slot_records_checker (
 
 endmodule
 
-bind dacl_slot_records dacl_slot_records_checker u_checker (
+bind dacl_slot_records dacl_slot_records_checker #(
+    .MasterWords(MasterWords)
+) u_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .hold               (hold),
