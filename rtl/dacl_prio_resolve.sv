@@ -5,21 +5,23 @@
 module dacl_prio_resolve
   import dacl_pkg::*;
 #(
-    parameter int unsigned NumTiles = 12
+    parameter  int unsigned NumTiles   = 12,
+    parameter  int unsigned SliceSlots = Slots,
+    localparam int unsigned SliceSlotW = $clog2(SliceSlots)
 ) (
     input logic clk,
     input logic rst_n,
     input logic pipe_en,
 
     // Lookup path
-    input  logic      [NumTiles-1:0][   Slots-1:0] tile_resolve_vector_p11,
-    input  logic      [NumTiles-1:0]               tile_resolve_error_p11,
-    input  pipe_tag_t                              tile_resolve_tag_p11,
-    input  profile_e  [         1:0][NumTiles-1:0] engine_unit_profile,
-    input  logic      [         1:0]               engine_resolve_profile_bad,
-    input  winner_t                                tcam_resolve_winner_p16,
-    output winner_t                                resolve_action_winner_p19,
-    output pipe_tag_t                              resolve_action_tag_p19,
+    input  logic      [NumTiles-1:0][SliceSlots-1:0] tile_resolve_vector_p11,
+    input  logic      [NumTiles-1:0]                 tile_resolve_error_p11,
+    input  pipe_tag_t                                tile_resolve_tag_p11,
+    input  profile_e  [         1:0][  NumTiles-1:0] engine_unit_profile,
+    input  logic      [         1:0]                 engine_resolve_profile_bad,
+    input  winner_t                                  tcam_resolve_winner_p16,
+    output winner_t                                  resolve_action_winner_p19,
+    output pipe_tag_t                                resolve_action_tag_p19,
 
     // Engine record port
     input  record_wr_t  engine_resolve_record_wr,
@@ -53,33 +55,40 @@ module dacl_prio_resolve
   localparam int unsigned WordSlots = 4;
   localparam int unsigned MasterW = WordSlots * 2 * CodeW;
   localparam int unsigned WordW = SlotW - $clog2(WordSlots);
+  localparam int unsigned SliceWordW = SliceSlotW - $clog2(WordSlots);
 
   // ==========================================================================
   // Slice and merge wiring
   // ==========================================================================
 
-  logic [NumTiles-1:0]              match_bad_p13;
-  logic [NumTiles-1:0]              winner_valid_p16;
-  logic [NumTiles-1:0][  PrioW-1:0] winner_prio_p16;
-  logic [NumTiles-1:0][  SlotW-1:0] winner_slot_p16;
-  logic [NumTiles-1:0]              winner_action_col_p17;
-  logic [NumTiles-1:0]              winner_counter_gen_p17;
-  logic [NumTiles-1:0]              winner_bad_p17;
-  logic [NumTiles-1:0]              slice_wr_en;
-  logic [   SlotW-1:0]              slice_wr_slot;
-  logic [   CodeW-1:0]              slice_wr_code;
-  logic [ LookupW-1:0]              slice_wr_lookup;
-  logic [NumTiles-1:0]              slice_rd_en;
-  logic [   WordW-1:0]              slice_rd_word;
-  logic [NumTiles-1:0][MasterW-1:0] slice_master_word;
-  logic [NumTiles-1:0]              slice_resync_busy;
-  logic [NumTiles-1:0]              slice_init_done;
-  logic [NumTiles-1:0]              slice_slot_req;
-  logic [NumTiles-1:0][        2:0] slice_corrected;
-  logic [NumTiles-1:0][        2:0] slice_uncorrectable;
-  logic [NumTiles-1:0]              slice_report_lookup;
-  logic [NumTiles-1:0][  SlotW-1:0] slice_report_slot;
-  logic [NumTiles-1:0]              slice_report_bank;
+  logic [NumTiles-1:0]                 match_bad_p13;
+  logic [NumTiles-1:0]                 winner_valid_p16;
+  logic [NumTiles-1:0][     PrioW-1:0] winner_prio_p16;
+  logic [NumTiles-1:0][     SlotW-1:0] winner_slot_p16;
+  logic [NumTiles-1:0]                 winner_action_col_p17;
+  logic [NumTiles-1:0]                 winner_counter_gen_p17;
+  logic [NumTiles-1:0]                 winner_bad_p17;
+  logic [NumTiles-1:0]                 slice_wr_en;
+  logic [   CodeW-1:0]                 slice_wr_code;
+  logic [ LookupW-1:0]                 slice_wr_lookup;
+  logic [NumTiles-1:0]                 slice_rd_en;
+  logic [NumTiles-1:0][   MasterW-1:0] slice_master_word;
+  logic [NumTiles-1:0]                 slice_resync_busy;
+  logic [NumTiles-1:0]                 slice_init_done;
+  logic [NumTiles-1:0]                 slice_slot_req;
+  logic [NumTiles-1:0][           2:0] slice_corrected;
+  logic [NumTiles-1:0][           2:0] slice_uncorrectable;
+  logic [NumTiles-1:0]                 slice_report_lookup;
+  logic [NumTiles-1:0][     SlotW-1:0] slice_report_slot;
+  logic [NumTiles-1:0][SliceSlotW-1:0] narrow_winner_slot_p16;
+  logic [NumTiles-1:0][SliceSlotW-1:0] narrow_report_slot;
+  logic [NumTiles-1:0]                 slice_report_bank;
+
+  // A slice of fewer slots than the package takes only the low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [   SlotW-1:0]                 slice_wr_slot;
+  logic [   WordW-1:0]                 slice_rd_word;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Slices
@@ -88,8 +97,8 @@ module dacl_prio_resolve
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_slice
     localparam bit GangLead = ((tile % GangTiles) == 0) && (tile + GangTiles <= NumTiles);
 
-    logic     [GangTiles-1:0][Slots-1:0] gang_vectors;
-    profile_e [          1:0]            profile;
+    logic     [GangTiles-1:0][SliceSlots-1:0] gang_vectors;
+    profile_e [          1:0]                 profile;
 
     if (GangLead) begin : g_lead
       assign gang_vectors = tile_resolve_vector_p11[tile+GangTiles-1:tile];
@@ -99,7 +108,13 @@ module dacl_prio_resolve
 
     assign profile = {engine_unit_profile[1][tile], engine_unit_profile[0][tile]};
 
-    dacl_prio_slice u_slice (
+    // The merge takes slot numbers of the full width
+    assign winner_slot_p16[tile] = SlotW'(narrow_winner_slot_p16[tile]);
+    assign slice_report_slot[tile] = SlotW'(narrow_report_slot[tile]);
+
+    dacl_prio_slice #(
+        .SliceSlots(SliceSlots)
+    ) u_slice (
         .clk                        (clk),
         .rst_n                      (rst_n),
         .pipe_en                    (pipe_en),
@@ -112,16 +127,16 @@ module dacl_prio_resolve
         .slice_merge_match_bad_p13  (match_bad_p13[tile]),
         .slice_merge_valid_p16      (winner_valid_p16[tile]),
         .slice_merge_prio_p16       (winner_prio_p16[tile]),
-        .slice_merge_slot_p16       (winner_slot_p16[tile]),
+        .slice_merge_slot_p16       (narrow_winner_slot_p16[tile]),
         .slice_merge_action_col_p17 (winner_action_col_p17[tile]),
         .slice_merge_counter_gen_p17(winner_counter_gen_p17[tile]),
         .slice_merge_bad_p17        (winner_bad_p17[tile]),
         .merge_slice_wr_en          (slice_wr_en[tile]),
-        .merge_slice_wr_slot        (slice_wr_slot),
+        .merge_slice_wr_slot        (slice_wr_slot[SliceSlotW-1:0]),
         .merge_slice_wr_code        (slice_wr_code),
         .merge_slice_wr_lookup      (slice_wr_lookup),
         .merge_slice_rd_en          (slice_rd_en[tile]),
-        .merge_slice_rd_word        (slice_rd_word),
+        .merge_slice_rd_word        (slice_rd_word[SliceWordW-1:0]),
         .slice_merge_rd_word        (slice_master_word[tile]),
         .epoch_unit_resync          (epoch_unit_resync),
         .epoch_unit_shadow_bank     (epoch_unit_shadow_bank),
@@ -133,7 +148,7 @@ module dacl_prio_resolve
         .slice_merge_corrected      (slice_corrected[tile]),
         .slice_merge_uncorrectable  (slice_uncorrectable[tile]),
         .slice_merge_report_lookup  (slice_report_lookup[tile]),
-        .slice_merge_report_slot    (slice_report_slot[tile]),
+        .slice_merge_report_slot    (narrow_report_slot[tile]),
         .slice_merge_report_bank    (slice_report_bank[tile])
     );
   end
