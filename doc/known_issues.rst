@@ -157,6 +157,16 @@ unit designers and are not covered by a failing test.
      - The lookup copy has no stale bit, so an invalid master record rebuilt
        from it comes back stale, and a later delete of that slot completes
        as a stale delete instead of ``SLOT_EMPTY``.
+   * - Sweep of a slot record under rebuild
+     - The sweep keeps running while ``pipe_en`` is low, but a master
+       rebuild advances only on enabled cycles. When a stall holds a rebuild
+       for longer than one sweep pass (512 records), the sweep reads the
+       record again and reports it uncorrectable once per pass before the
+       rebuild reports it corrected. A probe at 6 tiles with ``pipe_en`` low
+       for 1,200 cycles saw two such reports. A slice of 16 slots has a pass
+       of 32 records, so there it happens under ordinary traffic, and a
+       revisit report in the cycle of the rebuild's own report fails the
+       resolver checker's ``assert_report_one_kind``.
    * - Master resync and engine
      - The slot-record master resync (65 cycles) relies on the engine not
        writing records before its own resync (about 130 cycles) ends. The
