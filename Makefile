@@ -235,20 +235,37 @@ PNR_SOURCE   ?= .
 PNR_RUNS     ?= dacl_reset_sync: \
                 dacl_epoch_ctrl: \
                 dacl_ingress: \
-                dacl_action_format:NumTiles=3,TcamEntries=16 \
                 dacl_key_extract: \
+                dacl_action_format:NumTiles=3,TcamEntries=16 \
                 dacl_counters:NumTiles=3,TcamEntries=16 \
-                dacl_cmd_queue: \
                 dacl_scrubber:NumTiles=3,TcamEntries=16,ScrubCountW=12 \
                 dacl_regs:NumTiles=3,TcamEntries=16,ErrSources=10,ScrubCountW=12 \
-                dacl_prio_merge:NumTiles=3 \
-                dacl_port_range:ListBoundaries=11 \
+                dacl_cmd_queue:CmdQueueWords=16 \
                 dacl_tcam:TcamEntries=2 \
+                dacl_port_range:ListBoundaries=11 \
                 dacl_chunk_table: \
                 dacl_tile_report: \
+                dacl_tile_vectors:VectorChunks=2 \
+                dacl_prio_slice:SliceSlots=16 \
+                dacl_prio_resolve:NumTiles=1,SliceSlots=16 \
+                dacl_prio_merge:NumTiles=3 \
+                dacl_update_lane:LaneTiles=1,LaneIds=16 \
+                dacl_update_lane_meta:LaneTiles=1 \
+                dacl_update_lane_vector: \
+                dacl_update_decode:NumTiles=3,TcamEntries=16 \
+                dacl_update_cmd:NumTiles=3,TcamEntries=16 \
+                dacl_update_bound_cmd:NumTiles=3 \
+                dacl_update_bound_scan:NumTiles=3 \
+                dacl_update_tcam_cmd: \
+                dacl_update_vector_cmd:NumTiles=3 \
+                dacl_update_profile:NumTiles=3 \
+                dacl_update_profile_cmd:NumTiles=3 \
+                dacl_update_scrub:NumTiles=3 \
+                dacl_update_rebuild:NumTiles=3 \
+                dacl_update_table_seq:NumTiles=3 \
+                dacl_update_tile_port:NumTiles=3 \
                 dacl_update_err_report: \
-                dacl_update_lane_config: \
-                dacl_update_bound_scan:NumTiles=3
+                dacl_update_lane_config:
 
 pnr:
 	@failed=""; \
