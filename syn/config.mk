@@ -66,6 +66,9 @@ export PLACE_DENSITY      = 0.55
 # cell area has positions for at two tracks.
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 
+# The clock pin is placed first, on a layer of its own (syn/pnr_clock_pin.tcl)
+export PRE_IO_PLACEMENT_TCL = $(DACL_ROOT)/syn/pnr_clock_pin.tcl
+
 # ============================================================================
 # Timing repair
 # ============================================================================
