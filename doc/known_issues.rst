@@ -53,7 +53,8 @@ make target that measured it.
    * - Insert or delete landing time under full load
      - At most 1,200 cycles
      - 430 cycles worst (``LandingTimeTest``), 360 with the scrubber running
-       (``ScrubLandingTimeTest``). In ``test_engine.py``: 641 cycles for a
+       (``ScrubLandingTimeTest``), 500 for an insert whose walk meets words
+       of E that a tile rebuilds (``LandingRebuildTimeTest``). In ``test_engine.py``: 641 cycles for a
        wildcard insert over 30 colliding committed vectors
        (``collision_landing_after_commit``), 1,087 over 62 colliding vectors
        that only the shadow bank holds (``collision_landing_full_chunk``)
@@ -63,7 +64,9 @@ make target that measured it.
        and can take longer (section 4).
    * - Commit drain and resynchronization
      - At most 330 cycles
-     - At most 168 cycles from the push (``CommitTimeTest``)
+     - At most 168 cycles from the push (``CommitTimeTest``), and at most
+       200 cycles when the resync meets one or two words of E that a tile
+       rebuilds from L (``CommitRebuildTimeTest``, section 4)
    * - Scrub pass at the fastest interval without traffic
      - As stated in section 8.1 of the specification
      - 9,991 cycles at 3 tiles (``ScrubPassTest``). The 1-tile case of
@@ -76,7 +79,7 @@ make target that measured it.
        coverage`` (``doc/testplan.rst``, section 5.4)
    * - RTL branch coverage
      - At least 90 % of the branches of ``rtl/``, less the same files
-     - 96.09 % (1,449 of 1,508), from the same run
+     - 96.15 % (1,450 of 1,508), from the same run
    * - CI duration
      - 100 minutes on 2 cores, 40 minutes on 8 cores
      - 84 minutes with ``bash .ci/run`` confined to two cores
@@ -114,17 +117,21 @@ built only in part.
        million cells) has not been simulated.
    * - Layout target
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
-       entries, but it has not been run through its whole list. Fourteen
-       runs pass alone under ``make pnr-unit`` at both corners, whole units
-       and the reduced port range and sub-units of the tile and the engine,
-       and the units not yet laid out (among them the tile vectors, the
-       resolver slice, the lane, the TCAM, the register block, the command
-       queue and most of the engine) are listed in section 6 of
-       ``doc/layout.rst``. The full block has not been laid out. Extraction
-       uses one RC corner for both timing corners. The counters have the
-       smallest setup margin of a laid-out unit (74.0 ps at WC) and the
-       action formatter, the chunk table and the counters the smallest hold
-       margins (3.3 to 3.5 ps at BC).
+       entries, whole or at reduced sizes (``doc/layout.rst``), but it has
+       been run only with a list of two entries. Of its 34 runs, 29 pass
+       alone under ``make pnr-unit`` at both corners. The command queue
+       and the engine's command unit stop in clock tree synthesis, where
+       hold repair at their inputs reaches its buffer limit (one attempt
+       each). The vector command unit has more pins than its core edge
+       holds (three attempts), the rebuild unit left three shorts between
+       edge pins (two attempts), and the tile port unit, which holds the
+       table sequencer and the rebuild, has not been run. The tile, the
+       engine and the full block have no layout of their own. Most runs
+       were made before the clock pin placement and the hold margin were
+       added to the flow and have not been made again. Extraction uses one
+       RC corner for both timing corners. The counters have the smallest
+       setup margin of a laid-out unit (74.0 ps at WC), and the action
+       formatter the smallest hold margin (1.8 ps at BC).
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four
@@ -146,6 +153,18 @@ unit designers and are not covered by a failing test.
 
    * - Weakness
      - Effect
+   * - Reduced layout configurations
+     - The parameters that reduce a unit for layout (``VectorChunks`` of the
+       tile vectors, ``SliceSlots`` of the resolver slice and its records,
+       ``LaneIds`` of the update lane, ``CmdQueueWords`` of the command
+       queue and ``ListBoundaries`` of the port range) are used by no test
+       of the project, so a reduced unit is shown only to lint cleanly. The
+       engine checker bound to a lane is sized for 64 IDs and does not
+       elaborate cleanly at fewer.
+   * - ``make synth-unit`` on a unit without flops
+     - The timing step stops (STA-0511) for a unit that holds no flop, such
+       as ``dacl_update_decode``, so no Liberty model or abstract is written
+       for it. The netlist is written.
    * - Even-weight upsets in flop records (stated limit)
      - Parity cannot see an even number of flipped bits in one record. Until
        the sweep reaches it such a record can give a wrong result without

@@ -48,7 +48,11 @@ The flow settings are given in the following table.
    * - Floorplan
      - Square core at 20 % utilization, 2 um margin, placement density 0.55
    * - Pins
-     - M4 and M5, at least one track apart
+     - Signal pins on M4 and M5, at least one track apart. The clock pin on
+       M7 at the middle of the top edge, placed first
+       (``syn/pnr_clock_pin.tcl``)
+   * - Hold repair
+     - To 20 ps of hold slack (``HOLD_SLACK_MARGIN``)
    * - Corners
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
    * - Parasitics
@@ -60,6 +64,13 @@ The utilization is low because the action formatter holds a
 core. Pins may sit on adjacent tracks because the header ports of the
 ingress unit (2,481 pins) have more pins than a core sized by cell area
 has positions for at two tracks.
+
+The clock pin and the hold margin were added to the flow late, after most
+runs of sections 4 and 5 had been made, because four units failed with a
+spacing violation between the clock route and a signal pin on the next
+track, and the lane at 16 IDs missed hold by 1.7 ps at WC. Sections 4 to 6
+name the runs that had them. The earlier runs have not been made again, so
+``make pnr`` has not yet shown them under the current settings.
 
 2 Constraints
 =============
@@ -112,13 +123,14 @@ fails when any run fails.
 4 Results
 =========
 
-Every unit in the following table was laid out by ``make pnr-unit`` with
-the unit and parameters of its row and passed ``syn/pnr_check.py``, with
-the exception described below the table. ``make pnr`` itself has not
-been run through its whole list. Cells are counted after synthesis and
-after routing (tap, tie, buffer and hold cells included, fill cells
-excluded). Area is the placed cell and macro area, and utilization is that
-area over the core area. Slack is the worst slack after extraction, in ps.
+Every unit in the following table was laid out whole by ``make pnr-unit``
+with the unit and parameters of its row and passed ``syn/pnr_check.py``.
+``make pnr`` itself has been run only with a list of its first two entries
+(``dacl_reset_sync`` and ``dacl_epoch_ctrl``), which gave the figures of
+their rows again. Cells are counted after synthesis and after routing (tap,
+tie, buffer and hold cells included, fill cells excluded). Area is the
+placed cell and macro area, and utilization is that area over the core
+area. Slack is the worst slack after extraction, in ps.
 
 .. list-table::
    :header-rows: 1
@@ -177,17 +189,17 @@ area over the core area. Slack is the worst slack after extraction, in ps.
      - 37,811
    * - ``dacl_action_format``
      - ``NumTiles=3``, ``TcamEntries=16``
-     - 4,912
-     - 8,763
+     - 5,147
+     - 9,041
      - 2
-     - 7,578.0
+     - 7,601.6
      - 20.4 %
-     - 600.2
-     - 874.1
-     - 14.9
-     - 3.3
+     - 553.4
+     - 863.8
+     - 22.5
+     - 1.8
      - 0
-     - 40,945
+     - 42,099
    * - ``dacl_counters``
      - ``NumTiles=3``, ``TcamEntries=16``
      - 10,278
@@ -227,45 +239,20 @@ area over the core area. Slack is the worst slack after extraction, in ps.
      - 37.0
      - 0
      - 20,302
-   * - ``dacl_update_bound_scan``
-     - ``NumTiles=3``
-     - 608
-     - 1,046
+   * - ``dacl_regs``
+     - ``NumTiles=3``, ``TcamEntries=16``, ``ErrSources=10``,
+       ``ScrubCountW=12``
+     - 10,312
+     - 15,797
      - 0
-     - 98.8
-     - 27.2 %
-     - 729.9
-     - 939.1
-     - 33.0
-     - 47.0
+     - 1,751.5
+     - 25.2 %
+     - 881.5
+     - 1,005.8
+     - 31.6
+     - 30.1
      - 0
-     - 3,165
-   * - ``dacl_update_err_report``
-     - None
-     - 739
-     - 999
-     - 0
-     - 95.6
-     - 23.2 %
-     - 226.5
-     - 704.6
-     - 192.4
-     - 150.1
-     - 0
-     - 2,599
-   * - ``dacl_update_lane_config``
-     - None
-     - 1,288
-     - 2,546
-     - 0
-     - 196.6
-     - 32.9 %
-     - 520.4
-     - 823.2
-     - 199.9
-     - 154.1
-     - 0
-     - 10,507
+     - 70,120
    * - ``dacl_scrubber``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ScrubCountW=12``
      - 1,979
@@ -279,47 +266,186 @@ area over the core area. Slack is the worst slack after extraction, in ps.
      - 30.7
      - 0
      - 6,891
+   * - ``dacl_update_decode``
+     - ``NumTiles=3``, ``TcamEntries=16``
+     - 343
+     - 580
+     - 0
+     - 46.8
+     - 28.6 %
+     - 584.4
+     - 872.3
+     - 203.8
+     - 154.5
+     - 0
+     - 1,370
+   * - ``dacl_update_scrub``
+     - ``NumTiles=3``
+     - 512
+     - 1,019
+     - 0
+     - 95.6
+     - 29.6 %
+     - 701.2
+     - 924.5
+     - 68.9
+     - 37.6
+     - 0
+     - 3,883
+   * - ``dacl_update_bound_scan``
+     - ``NumTiles=3``
+     - 608
+     - 1,046
+     - 0
+     - 98.8
+     - 27.2 %
+     - 729.9
+     - 939.1
+     - 33.0
+     - 47.0
+     - 0
+     - 3,165
+   * - ``dacl_update_bound_cmd``
+     - ``NumTiles=3``
+     - 1,323
+     - 2,046
+     - 0
+     - 194.9
+     - 25.0 %
+     - 639.6
+     - 892.2
+     - 24.4
+     - 36.0
+     - 0
+     - 5,797
+   * - ``dacl_update_err_report``
+     - None
+     - 739
+     - 999
+     - 0
+     - 95.6
+     - 23.2 %
+     - 226.5
+     - 704.6
+     - 192.4
+     - 150.1
+     - 0
+     - 2,599
+   * - ``dacl_update_profile``
+     - ``NumTiles=3``
+     - 1,083
+     - 1,291
+     - 0
+     - 127.2
+     - 21.3 %
+     - 844.6
+     - 995.9
+     - 55.7
+     - 37.3
+     - 0
+     - 3,443
+   * - ``dacl_update_lane_config``
+     - None
+     - 1,288
+     - 2,546
+     - 0
+     - 196.6
+     - 32.9 %
+     - 520.4
+     - 823.2
+     - 199.9
+     - 154.1
+     - 0
+     - 10,507
+   * - ``dacl_update_table_seq``
+     - ``NumTiles=3``
+     - 9,239
+     - 19,270
+     - 0
+     - 1,967.1
+     - 30.9 %
+     - 370.9
+     - 738.9
+     - 31.0
+     - 32.5
+     - 0
+     - 150,194
+   * - ``dacl_update_tcam_cmd``
+     - None
+     - 2,197
+     - 5,203
+     - 0
+     - 550.3
+     - 30.9 %
+     - 761.9
+     - 949.4
+     - 11.0
+     - 36.6
+     - 0
+     - 15,380
+   * - ``dacl_update_profile_cmd``
+     - ``NumTiles=3``
+     - 294
+     - 458
+     - 0
+     - 39.5
+     - 24.1 %
+     - 753.8
+     - 945.2
+     - 35.2
+     - 36.5
+     - 0
+     - 937
 
-The detailed routing of the action formatter was stopped once by the
-out-of-memory killer of the shared machine, at 4.1 GB, while other jobs
-held most of the machine's memory. Its route, fill and report steps were
-then run again by the flow from the saved global route with the same
-configuration, and checked by ``syn/pnr_check.py``. The figures above come
-from that run. The two macros of the unit are
-``fakeram7_2048x39``. Its hold slack at BC (3.3 ps) is the smallest margin
-of any unit.
 
-The scrubber row is the version whose error count sum takes two
-registered stages. Against the earlier layout of the single-cycle sum
-(2,396 cells, 568.1 ps of setup slack at WC), it has fewer cells and
-nearly twice the setup margin at WC. Its ``ScrubCountW`` is the value the
-top level passes.
+The runs of ``dacl_regs``, ``dacl_update_bound_cmd``,
+``dacl_update_profile_cmd`` and ``dacl_update_table_seq`` were made with
+the clock pin placement and the hold margin of section 1. Their first runs,
+without them, ended with one or two spacing violations between the clock
+route and the signal pin on the next track (``rst_n`` in the register
+block), which the router did not clear. Those of the profile and boundary
+command units ran all 64 router iterations, and those of the register block
+and the table sequencer were stopped after more than ten iterations without
+change. The hold slack of the boundary command unit at WC was 1.9 ps in its
+first run. Every other run of the table was made before those two settings
+were added.
 
-The 21 macros of the counter unit are ``fakeregfile_128x64``. Its two
-smallest margins are both at a macro. The worst setup path at WC runs from
-the ``pipe_en`` input through the address logic to the read address of a
-macro (74.0 ps). It passes through 18 buffers from hold repair,
-because the macro clock pins are reached late (310 ps at BC, against
-149 ps at a launching flop). The worst hold path at BC (3.5 ps) ends at the
-write data of a macro. Detailed routing took eight passes to clear the
-3,966 violations of its first pass.
+The action formatter was laid out again on the current sources, with its
+default-action written flag held twice. Against the earlier layout (4,912
+cells, setup slack 600.2 ps at WC, hold slack 3.3 ps at BC) it has 235 more
+cells and 46.8 ps less setup slack at WC. Its hold slack at BC (1.8 ps) is
+the smallest margin of any laid-out unit. That path runs from
+``init_addr_q[3]`` through two cells to the address of a
+``fakeram7_2048x39``, whose clock arrives at 146.2 ps after five delay
+buffers, against 111.5 ps at the launching flop, and whose hold time is
+50 ps. The two macros of the unit are ``fakeram7_2048x39``.
 
-The merge has no other parameter, because its widths follow from the
-package. Its hold slack at WC (9.9 ps) is the removal check of a tag flop
-against ``rst_n``, and its worst setup path at WC runs from the record
-read slot to the ``resolve_engine_record_rsp`` output.
+The 21 macros of the counter unit are ``fakeregfile_128x64``. Its worst
+setup path at WC runs from the ``pipe_en`` input through the address logic
+to the read address of a macro (74.0 ps). It passes through 18 buffers from
+hold repair, because the macro clock pins are reached late (310 ps at BC,
+against 149 ps at a launching flop). The worst hold path at BC (3.5 ps)
+ends at the write data of a macro.
 
-The error report and the lane configuration of the engine hold no flop,
-so their figures are those of the paths from their inputs to their
-outputs, timed against a clock without a source because neither unit has
-a ``clk`` port. In the error report the worst path at WC runs
-through the 34 stages of the search for the last lane that reported an
-error, inside the 1,111 ps that the two port delays leave.
+The scrubber row is the version whose error count sum takes two registered
+stages. Its ``ScrubCountW`` is the value the top level passes. The merge
+has no other parameter, because its widths follow from the package. Its
+hold slack at WC (9.9 ps) is the removal check of a tag flop against
+``rst_n``. In the TCAM command unit the hold slack at WC (11.0 ps) runs from
+the input ``cmd_tcam_image[187]`` through two cells to a flop whose clock
+arrives at 143.8 ps.
+
+The error report, the lane configuration and the decoder of the engine hold
+no flop, so their figures are those of the paths from their inputs to their
+outputs. The first two have no ``clk`` port and are timed against a clock
+without a source. In the error report the worst path at WC runs through
+the 34 stages of the search for the last lane that reported an error,
+inside the 1,111 ps that the two port delays leave.
 
 The routed cell count of the ingress unit is about twice the synthesized
 count. The flow buffers its ports (1,204 input and 1,269 output buffers),
-and clock tree synthesis inserts 1,222 hold buffers for the 1,130
-endpoints that missed hold before repair.
+and clock tree synthesis inserts 1,222 hold buffers for the 1,130 endpoints
+that missed hold before repair.
 
 5 Reduced and Sub-Unit Runs
 ===========================
@@ -349,36 +475,6 @@ column states how far the run stands for the unit at full size.
      - DRC
      - Wire (um)
      - Representation
-   * - ``dacl_tile_report``
-     - None
-     - 4,827
-     - 6,088
-     - 0
-     - 633.1
-     - 22.7 %
-     - 140.7
-     - 973.8
-     - 36.3
-     - 52.2
-     - 0
-     - 25,521
-     - Whole. The sub-unit has no parameters, and every tile holds the
-       same instance.
-   * - ``dacl_port_range``
-     - ``ListBoundaries=11``
-     - 21,502
-     - 25,132
-     - 0
-     - 2,912.1
-     - 21.6 %
-     - 294.5
-     - 1,014.1
-     - 25.6
-     - 43.8
-     - 0
-     - 142,302
-     - Every structure of the unit at 11 of the 127 boundaries per list.
-       Selects and encoders over a list are shallower than at full size.
    * - ``dacl_chunk_table``
      - None
      - 2,596
@@ -392,127 +488,317 @@ column states how far the run stands for the unit at full size.
      - 4.5
      - 0
      - 15,098
-     - Whole. The sub-unit has no parameters, and the tile holds 13
-       instances of it, one per chunk.
+     - Whole, one of the 13 chunk tables of a tile.
+   * - ``dacl_tile_report``
+     - None
+     - 4,827
+     - 6,088
+     - 0
+     - 633.1
+     - 22.7 %
+     - 140.7
+     - 973.8
+     - 36.3
+     - 52.2
+     - 0
+     - 25,521
+     - Whole, the one report of a tile.
+   * - ``dacl_tile_vectors``
+     - ``VectorChunks=2``
+     - 17,900
+     - 20,653
+     - 4
+     - 5,854.1
+     - 20.5 %
+     - 460.8
+     - 810.4
+     - 77.8
+     - 35.5
+     - 0
+     - 143,459
+     - 2 of the 13 chunks, each with its two vector RAMs, SECDED, engine port
+       and scrub. The AND over 13 chunks is deeper than over 2.
+   * - ``dacl_port_range``
+     - ``ListBoundaries=11``
+     - 21,651
+     - 26,074
+     - 0
+     - 3,015.5
+     - 22.0 %
+     - 223.4
+     - 989.6
+     - 71.8
+     - 38.2
+     - 0
+     - 144,986
+     - Every structure of the unit at 11 of the 127 boundaries per list.
+       Selects and encoders over a list are shallower than at full size.
+   * - ``dacl_tcam``
+     - ``TcamEntries=2``
+     - 17,946
+     - 22,915
+     - 0
+     - 2,967.0
+     - 22.2 %
+     - 699.4
+     - 1,009.3
+     - 31.3
+     - 36.3
+     - 0
+     - 163,448
+     - Every structure at 2 entries, against 16 in the 3-tile build and 64 at
+       full size.
+   * - ``dacl_prio_slice``
+     - ``SliceSlots=16``
+     - 14,411
+     - 15,480
+     - 0
+     - 1,995.1
+     - 20.8 %
+     - 542.8
+     - 932.5
+     - 6.6
+     - 29.1
+     - 0
+     - 72,190
+     - 16 of 256 slots with their records in both banks and the four tree
+       stages. The master copy is in flops, not a macro.
+   * - ``dacl_prio_resolve``
+     - ``NumTiles=1``, ``SliceSlots=16``
+     - 16,460
+     - 18,355
+     - 0
+     - 2,375.9
+     - 21.2 %
+     - 460.4
+     - 933.0
+     - 31.6
+     - 25.9
+     - 0
+     - 77,971
+     - One slice as in the row above, the merge and the resolver's own logic.
+   * - ``dacl_update_lane_meta``
+     - ``LaneTiles=1``
+     - 7,068
+     - 10,431
+     - 2
+     - 1,508.0
+     - 23.2 %
+     - 358.1
+     - 930.6
+     - 9.9
+     - 7.8
+     - 0
+     - 59,374
+     - Whole, at the lane size of the 3-tile top.
+   * - ``dacl_update_lane_vector``
+     - None
+     - 11,173
+     - 14,241
+     - 0
+     - 1,429.3
+     - 23.1 %
+     - 226.6
+     - 715.8
+     - 26.9
+     - 31.6
+     - 0
+     - 74,082
+     - Whole.
+   * - ``dacl_update_lane``
+     - ``LaneTiles=1``, ``LaneIds=16``
+     - 14,329
+     - 18,078
+     - 2
+     - 2,623.1
+     - 21.8 %
+     - 656.0
+     - 902.1
+     - 49.7
+     - 16.2
+     - 0
+     - 74,603
+     - 16 of the 64 vector IDs, with the metadata macros and ports of the
+       full lane.
 
-The port range and its boundary lists (``dacl_port_bounds``) take the list
-length from the parameter ``ListBoundaries``. Its default is the package
-value of 127, which the top level uses, and the reduced value serves layout
-only. The lists alone have 140,007 cells after synthesis at 127 boundaries,
-and ``make synth-unit`` gives the port range 21,611 cells at 11 boundaries
-and 27,903 at 15. The run was made at 11 boundaries, the size that the free
-memory of the shared machine allowed when it started. The reduced unit keeps
-both banks and both fields of each list, the count record, the SECDED check
-bits of every record, the repair port and sweep and the lookup encoder. The
-index and count fields stay 7 bits wide, so the ports are those of the full
-unit. The sweep still walks all 512 record addresses, and those past the
-count record of a list hold no record. A record select or an interval
-encoder over 11 boundaries is 4 levels deep where 127 boundaries need 7,
-and the looked-up port drives 11 comparators per list instead of 127, so
-the setup slack of
-the full unit is expected to be smaller than in this run. The full unit has
-been timed only after synthesis (``doc/timing.rst``). The reduced
-configuration is not simulated. The run was made before the doubled written
-flags of the lists were merged, which add one flop per written flag (24 at
-11 boundaries).
 
-The two macros of the chunk table are ``fakeregfile_128x64``. Its hold
-slack is 3.4 ps at WC and 4.5 ps at BC, close to the 3.3 ps of the action
-formatter at BC (section 4). The chunk table was laid out on the sources
-that carry poison through its copies.
+Each reduction is a parameter of the unit whose default is the package
+value that the top level uses, so every build of the design is unchanged by
+it, and the reduced values serve layout only. A value outside the range a
+unit accepts stops elaboration. The reduced configurations are not part of
+any test of the project. Each was linted alone with Verilator and slang.
+The tile vectors at 1, 2, 3 and 13 chunks and the slice at 16 slots were
+also run in simulations outside the project's tests. Those of the tile
+vectors passed. The slice at 16 slots passed 11 of its 12 resolver cases,
+and the failing case comes from the sweep revisit listed in
+``doc/known_issues.rst`` (section 4), which a sweep pass of 32 records
+reaches under ordinary traffic.
 
-The tile report run took 19 minutes of flow with a peak of 2.9 GB, the
-chunk table run 7 minutes with 2.3 GB, and the port range run 62 minutes
-with 9.0 GB. Detailed routing took 46 of the port range's minutes and
-needed 7 passes to clear the 7,574 violations of its first.
-
-The units in the following table were measured by ``make synth-unit`` for
-a reduced or sub-unit run and have not been laid out. They were measured
-before the chunk-table and written-flag changes were merged.
+The sizes measured by ``make synth-unit`` for the choice of each reduced
+value are given in the following table.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Parameters
-     - Cells, synthesized
-     - Status
-   * - ``dacl_update_lane``
-     - ``LaneTiles=1``
-     - 49,877
-     - Not run. The lane is 50,352 cells at ``LaneTiles=4``, because almost
-       all of its logic is repeated per vector ID (``doc/timing.rst``,
-       section 4.2), and no parameter brings it below 40,000 cells. The
-       port range run above peaked at 9.0 GB for 21,502 cells, and less
-       than 16 GB of the shared machine was free while a run of this size
-       could have been started.
+     - Parameter
+     - Cells
    * - ``dacl_tile_vectors``
-     - None
-     - 108,776
-     - Not run. It has no parameters, and its only sub-modules are the
-       SECDED and RAM wrappers, so a run needs the whole unit or a reduced
-       configuration that the RTL does not offer.
-   * - ``dacl_slot_records``
-     - None (the values of ``dacl_prio_slice``)
-     - 77,181
-     - Not run, for lack of time. Whether a smaller ``WordSlots`` would
-       stand for the unit has not been examined.
-   * - ``dacl_tcam``
-     - ``TcamEntries=4``
-     - 28,897
-     - Not run, for lack of time.
-   * - ``dacl_tcam``
-     - ``TcamEntries=2``
-     - 17,825
-     - Started, not finished. On the merged sources the flow synthesized
-       17,946 cells. Detailed routing had finished its first pass with
-       5,373 violations when the run was stopped for lack of time, so it
-       has no result.
+     - ``VectorChunks`` 2, 3, 13
+     - 17,970, 26,302, 108,776
+   * - ``dacl_prio_slice``
+     - ``SliceSlots`` 16, 32, 64, 256
+     - 14,331, 27,331, 50,878, 117,103
+   * - ``dacl_update_lane``
+     - ``LaneIds`` 16, 32, 64
+     - 14,299, 26,059, 49,877
+   * - ``dacl_cmd_queue``
+     - ``CmdQueueWords`` 14, 16, 32
+     - 23,676, 25,569, 40,845
+   * - ``dacl_port_range``
+     - ``ListBoundaries`` 11, 15, 127
+     - 21,611, 27,903, 206,820
+
+The port range was laid out again on the current sources, whose written
+flags of the boundary lists are held twice. Against the earlier layout
+(21,502 cells, setup slack 294.5 ps at WC) it has 149 more cells and
+71.1 ps less setup slack at WC. Its worst setup path at WC runs from
+``engine_range_req[37]`` to ``edit_count_check_q[0]``. A record select or
+an interval encoder over 11 boundaries is 4 levels deep where 127 need 7,
+so the setup slack of the full unit is expected to be smaller than in this
+run. The full unit has been timed only after synthesis
+(``doc/timing.rst``).
+
+The TCAM at two entries keeps the content and bank check bits, both banks,
+the repair and the match of every entry. Its detailed routing took 27
+iterations (5,373 violations in the first, one left from the fifth to the
+26th). The selection over 16 or 64 entries is deeper than over two.
+
+The slice at 16 slots keeps its four registered minimum-tree stages and
+fills short groups with invalid leaves, so its latency is that of the full
+slice. Below 128 slots the RAM wrapper builds the master copy from flops
+instead of a macro, so the paths of the master macro are not represented.
+Its hold slack at WC (6.6 ps) runs from the input ``epoch_unit_resync``
+to ``u_records.resync_bank_q``, whose clock arrives about 187 ps late. The
+resolver run at one tile holds one such slice, the merge and the
+resolver's own logic. The merge keeps slot numbers at the package width,
+so the slice's slot outputs are widened for it.
+
+The lane at 16 IDs keeps the 6-bit IDs on every port and the two
+``fakeregfile_128x64`` macros of its metadata, so its ports are those of
+the full lane. Its own logic, outside the two sub-units, is about 32,000
+of the 49,877 cells at full size, and nearly all of it is repeated per ID
+(``doc/timing.rst``, section 4.2). The engine checker bound to the lane is
+sized for 64 IDs and gives width warnings at a reduced value, so it is not
+bound in a reduced lane. Its first run, before the hold margin of section 1, missed hold by
+1.7 ps at WC on one endpoint, a path from the input
+``engine_lane_inject_mask[2]`` through the check-bit flip to the write data
+of a metadata macro whose clock arrives 214.6 ps late. The second run, with
+the clock pin and the hold margin, passed. The sub-units ``dacl_update_lane_meta`` and
+``dacl_update_lane_vector`` were also laid out whole, at ``LaneTiles=1``,
+the value of every lane of the 3-tile top. The metadata unit's hold slack
+of 9.9 ps at WC and 7.8 ps at BC are both at the metadata macros.
+
+The chunk table and the tile report are laid out whole, and the tile holds
+13 chunk tables and one report. The two macros of the chunk table are
+``fakeregfile_128x64``, and its hold slack is 3.4 ps at WC and 4.5 ps at
+BC.
+
+The first run of the tile vectors was stopped by the out-of-memory killer
+of the machine in detailed routing, at 7.2 GB, while other flows held most
+of the memory. The run in the table is the second, which took 55 minutes
+with a peak of 7.9 GB. It and every other run of this section except the
+lane were made before the clock pin placement and the hold margin of
+section 1.
 
 6 Units Not Laid Out
 ====================
 
-The units in the following table have no layout result, so they have not
-been shown to route or to meet 450 MHz at both corners after layout. Cell
-counts are from ``make synth`` at full size (``doc/timing.rst``) unless
-section 5 gives a reduced one.
+The runs in the following table did not pass ``syn/pnr_check.py``. Each
+row gives the attempts and the best figures reached. Slack figures of a run
+that stopped before routing are estimates after global routing at WC, not
+extracted figures.
 
 .. list-table::
    :header-rows: 1
+   :widths: 22 18 60
+
+   * - Unit
+     - Parameters
+     - Attempts and best figures
+   * - ``dacl_cmd_queue``
+     - ``CmdQueueWords=16``
+     - One attempt, made before the clock pin and the hold margin of
+       section 1. Clock tree synthesis stopped when hold repair
+       reached its buffer limit (RSZ-0060). 3,489 endpoints missed
+       hold before repair, and 6,104 hold buffers were inserted. No
+       route, so no slack or DRC figure. An earlier start was stopped
+       in synthesis to free memory for other runs.
+   * - ``dacl_update_cmd``
+     - ``NumTiles=3``, ``TcamEntries=16``
+     - One attempt, made before the clock pin and the hold margin.
+       Clock tree synthesis stopped at the buffer limit of hold
+       repair. 1,492 endpoints missed hold, the worst by 110.6 ps at
+       inputs of the command image, and after 3,125 buffers the worst
+       was still -58.7 ps.
+   * - ``dacl_update_vector_cmd``
+     - ``NumTiles=3``
+     - Three attempts. The first stopped at pin placement, with 2,414
+       pins for 1,632 positions (PPL-0024). The second, with the
+       clock pin of section 1 and the signal pins also on M6 and M7,
+       routed every net with setup slack of 828.4 ps at WC and 985.1
+       ps at BC and hold slack of 57.4 ps and 37.7 ps, but left two
+       spacing violations between the clock pin and signal pins on
+       M7. The third, with signal pins on M4, M5 and M6, had 2,228
+       positions and stopped at pin placement. The pin layers of the
+       second and third attempts were given on the command line and
+       are not part of ``syn/config.mk``.
+   * - ``dacl_update_rebuild``
+     - ``NumTiles=3``
+     - Two attempts. The first stopped at pin placement, with 7,686
+       pins for 7,256 positions (PPL-0024). The second, with the
+       clock pin and the hold margin of section 1 and the signal pins
+       also on M6 (given on the command line, not part of
+       ``syn/config.mk``), placed its pins on 9,962 positions and had
+       12,259 synthesized cells. After global routing it had no hold
+       violation and 521.4 ps of setup slack at WC. Detailed routing
+       left three shorts between signal pins at the left edge of the
+       core after 11 iterations, and the run was stopped there for
+       lack of time.
+
+The hold failures of clock tree synthesis come from the input constraint.
+The minimum input delay of 111.1 ps is counted from the ideal clock edge,
+while the clock of the capturing flops arrives 140 ps to 310 ps later
+through the tree. In the block the inputs of a unit are driven by flops of
+another unit whose clock arrives as late, so the constraint is pessimistic
+for hold at inputs. The repair buffers most of these paths, and in the
+command queue and the command unit, where thousands of flops take inputs
+directly, it reaches the limit of the repair before all of them meet hold.
+
+The units in the following table have no layout at any size, so they have
+not been shown to route or to meet 450 MHz at both corners after layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
    * - Unit
      - Status
-   * - ``dacl_regs``
-     - Not run, for lack of time. It has 11,793 cells at 12 tiles and runs
-       whole at 3 tiles.
-   * - ``dacl_cmd_queue``
-     - Not run, for lack of time. It has no parameters and 40,845 cells,
-       about the limit for a whole run.
-   * - ``dacl_tile_vectors``
-     - Not run (section 5). With ``dacl_chunk_table`` and
-       ``dacl_tile_report`` laid out, it is the last sub-unit of the tile.
-   * - ``dacl_tcam``
-     - A run at 2 entries was started and not finished (section 5).
-   * - ``dacl_prio_slice``
-     - Not run. It has no parameters and 117,103 cells, of which
-       ``dacl_slot_records`` holds 77,181 (section 5), so it needs a reduced
-       configuration that the RTL does not offer.
-   * - ``dacl_update_lane``
-     - Not run (section 5).
-   * - Sub-units of ``dacl_update_engine``
-     - ``dacl_update_err_report``, ``dacl_update_lane_config`` and
-       ``dacl_update_bound_scan`` are laid out (section 4). Not run, for lack
-       of time: ``dacl_update_decode``, ``dacl_update_bound_cmd``,
-       ``dacl_update_tcam_cmd``, ``dacl_update_vector_cmd``,
-       ``dacl_update_scrub``, ``dacl_update_rebuild``,
-       ``dacl_update_tile_port``, ``dacl_update_cmd``,
-       ``dacl_update_table_seq`` and ``dacl_update_profile``, and the glue
-       of the engine itself.
-
-Two layouts are of earlier sources. The action formatter was laid out
-before its default-action written flag was held twice (one flop more), and
-the port range at 11 boundaries before the written flags of its boundary
-lists were held twice (24 flops more at that size). Neither has been laid
-out again.
-
-The full block (``dacl_top``) has not been laid out at any size.
+   * - ``dacl_tile``
+     - Its three sub-units are laid out (section 5), but its own logic
+       (chunk select, error injection, scrub wait, tag pipeline) is not. At
+       full size it has 139,306 cells. A chunk count parameter through the
+       tile, its report and its checker, passed to ``VectorChunks``, would
+       bring it to about 25,000 cells at two chunks.
+   * - ``dacl_update_engine``
+     - Its sub-units but the vector command unit, the rebuild, the command
+       unit and the tile port are laid out (sections 4 and 5), and its own
+       logic is not. At one tile it holds 13 lanes of about 50,000 cells, so
+       a run needs a reduced lane count, which the engine does not offer.
+   * - ``dacl_update_tile_port``
+     - Not run. It has 20,913 cells and holds the table sequencer and the
+       rebuild, whose runs did not pass.
+   * - ``dacl_top``
+     - The full block has not been laid out at any size. At one tile and 16
+       TCAM entries it has 1,302,640 cells (``doc/timing.rst``, section
+       6.1).

@@ -481,7 +481,7 @@ has no line of its own in these figures.
      - 97.12 % (1,787 of 1,840)
      - 90 %
    * - RTL branches
-     - 96.09 % (1,449 of 1,508)
+     - 96.15 % (1,450 of 1,508)
      - 90 %
    * - Cover-point bins
      - Every one of the 102 bins not marked unreachable (107 of the 209
