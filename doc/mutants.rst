@@ -583,6 +583,12 @@ of ``dacl_tcam.sv``, M22 and M23 on lines 158 and 164 of ``dacl_tile.sv``
 and M28 on line 292 of ``dacl_update_engine.sv``. M15, M24, M28, M31, M33
 and M34 were run on the changed units and killed.
 
+The layout size parameters of the command queue and the update lane then
+moved M20 and M21 to lines 351 and 354 of ``dacl_cmd_queue.sv`` and M29
+and M30 to lines 336 and 264 of ``dacl_update_lane_vector.sv``, with their
+texts unchanged apart from the alignment of M30. All four were killed in
+the last CI run of the test plan (section 7.6).
+
 6 Equivalent Mutants
 ====================
 

@@ -1109,6 +1109,14 @@ command, with the package installation, 84 minutes, within the 2-core limit
 of 100 minutes. The three rebuild-time tests of section 9.5 were added
 after this run and take about 27 s of simulation on one core together.
 
+A last run of ``bash .ci/run`` on a clean clone of the final sources, with
+those tests and the layout size parameters, ran on the 8-core machine
+beside two to three layout flows. It passed in 2,505 s (formal 61 s,
+coverage 2,114 s, lint 145 s, elab 34 s, mutants 388 s, and 10,904 s of
+CPU time in all). All 249 tests passed, with 97.12 % of lines and 96.15 %
+of branches, and the mutant stage killed 28 rows and left the two waived
+rows.
+
 8 Purge, Budget and Counter-Read Tests
 ======================================
 
