@@ -397,14 +397,33 @@ specification is silent.
 
 A chunk-table word bad in both copies is made with
 ``ERR_INJECT.BOTH_COPIES``, which the tile unit testbench
-(``both_copies_injection``) and ``ChunkBothCopiesTest`` at the top level
-use. The hold and the poisoned write of the boundary shifts are reached by
-no test, because the scan before a shift refuses a boundary command whose
-port chunk reads uncorrectable. The lane metadata rebuild bound under
-saturated lookup input (3,324 cycles) is not tested, and of the commands that
-restart a paused rebuild only a commit is. An uncorrectable record that was
-not written since the last resync can be made through ``ERR_INJECT`` only for
-the source-port boundary count, the tile profiles and the default action,
-whose resync writes take an injection, so the restore of TCAM bank bits from
-the other bank is tested only in ``tcam_tests.py``. The full-size tests other than
-``FullSizeMergeTest`` run under ``make test-full``, outside CI.
+(``both_copies_injection``), ``ChunkBothCopiesTest`` and the shift and
+delete tests of ``poison_tests.py`` use at the top level. The hold and the
+poisoned write of the boundary shifts are reached by no test, because the
+scan before a shift refuses a boundary command whose port chunk reads
+uncorrectable. ``OneCopyShiftEngineTest`` checks only that an uncorrectable
+read of the engine copy is logged, which the scan before the shift also
+makes, so it does not show that the shift met the bad half.
+
+The lane metadata rebuild bound under saturated lookup input (3,324 cycles)
+is tested by ``MetadataSaturatedBoundTest``, with modify actions on tile 1
+kept four commands deep in the queue. Of the commands that restart a paused
+rebuild, a commit (``MetadataRestartCommitTest``, and
+``lane_metadata_rebuild_restarted`` in ``test_engine.py``), an added
+boundary (``MetadataRestartAddBoundaryTest``) and the removal of an unused
+boundary (``MetadataRestartRemoveBoundaryTest``) are tested, and
+``MetadataRestartOtherTileTest`` shows that an insert into another tile
+keeps the progress. A restart by an insert or delete that changes the tile,
+or by a profile command on the tile, is not tested, for the reasons given
+in section 9.5 of the test plan.
+
+An uncorrectable record that was not written since the last resync can be
+made through ``ERR_INJECT`` only for the source-port boundary count, the
+tile profiles and the default action, whose resync writes take an
+injection. Its restore from the other bank is tested at the top level for
+the count (``BoundaryShadowRestoreTest``, ``BoundaryActiveRestoreTest``)
+and the profiles (``ProfileRestoreTest``). The restore of the default action
+is tested only in the action formatter testbench
+(``default_restore_from_other_bank``), and the restore of TCAM bank bits
+from the other bank only in ``tcam_tests.py``. The full-size tests other
+than ``FullSizeMergeTest`` run under ``make test-full``, outside CI.

@@ -505,10 +505,27 @@ it.
 6 Not Covered
 =============
 
-Error injection (``ERR_INJECT``), the error logs and the error result are
-not exercised by these tests, so the uncorrectable paths of the update
-engine, the counters and the flop tables are not checked at the top level.
-The scrubber is not observed.
+The tests of section 3 inject no error. Error injection (``ERR_INJECT``),
+the error logs, ``ERR_COUNTS`` and the error result are checked at the top
+level by the tests of section 9, on the 3-tile build of section 3.
+``dv/top/error_tests.py`` injects single-bit and double-bit flips into each
+of the 14 tables of ``ERR_INJECT`` and reaches the uncorrectable paths of
+the update engine (for example ``VectorMidUpdateTest``,
+``PurgeVectorDoubleTest`` and ``LaneMetadataRebuildTest``), the counters
+(``CounterDoubleTest``) and the flop tables (``SweepPeriodTest``,
+``TcamDoubleTest``, ``BoundaryDoubleTest`` and ``SlotMasterDoubleTest``).
+The recovery of poisoned flop records, the chunk-table halves bad in both
+copies and the commit and landing times across an E rebuild are checked by
+the tests of section 9.5. The scrubber is observed at the top level by
+``ScrubPassTest``, the scrub repair tests of section 9.2 and the tests of
+section 9.3, and alone by its unit testbench (``test_scrubber`` in
+``dv/tests/test_scrub.py``). ``test_scrubber_top`` in the same file
+measures the pass length at one tile.
+
+The error cases not reached at the top level are listed at the end of
+section 9.5, and the paths that no test reaches in section 6 of
+``doc/known_issues.rst``. The address field of the error logs is checked
+only for the tables given in section 9.4.
 
 Counter saturation is checked in the counter unit testbench
 (``dv/edge/counters_tests.py``, tests ``saturation`` and
