@@ -1598,9 +1598,13 @@ table. The tests take the readings given there.
 
    * - Point
      - Reading of the tests
-   * - Address field of the error logs outside the tile tables
-     - Not checked. For tables 0 to 2 it is checked against the chunk and
-       value of the exact rule.
+   * - Address field of the error logs
+     - Checked for tables 0 to 2 against the chunk and value of the exact
+       rule, for lane metadata (table 3) as a lane of tile 0
+       (``LaneMetadataScrubTest``, ``LaneMetadataRebuildTest``), and for the
+       port boundaries (table 6) as the field and position of the bad record
+       (``BoundaryDoubleTest`` and the boundary tests of section 9.5). Not
+       checked for the other tables.
    * - Corrected errors counted per read or per word
      - At least one
    * - Vector or lane metadata word that takes the flip when one insert
@@ -1769,8 +1773,9 @@ following table.
    * - ``OneCopyShiftEngineTest``, ``OneCopyShiftLookupTest``
      - The port rule's source-port entry bad in the engine copy or the lookup
        copy only, renumbered by the insert of boundary 500 in the same batch.
-       The add returns ``DONE``, with the engine copy's error logged by the
-       shift's read, and every result after the commit stays exact.
+       The add returns ``DONE``, with the engine copy's error logged by a
+       read of the boundary command, and every result after the commit stays
+       exact.
 
 The tests of ``dv/top/rebuild_time_tests.py``, run by
 ``test_top_rebuild_time`` of ``dv/tests/test_top_recovery.py`` on the same
@@ -1870,6 +1875,8 @@ given.
 * A restart by a profile command on the tile. The command clears the tile,
   so the rebuild after it reads no vector and is shorter than half of an
   undisturbed one whether or not it restarted.
-* The restore of a poisoned default action from the other bank. An
-  injection reaches the default action only when the engine writes it,
-  which sets its written flag.
+* The restore of a poisoned default action from the other bank. A resync
+  takes an armed injection of table 13 and leaves the word not written
+  since the resync, but no top-level test arms one for a resync. The action
+  formatter testbench checks the restore (``default_restore_from_other_bank``
+  in ``dv/edge/action_format_tests.py``, at 1 and 12 tiles).
