@@ -168,9 +168,9 @@ unit designers and are not covered by a failing test.
    * - Even-weight upsets in flop records (stated limit)
      - Parity cannot see an even number of flipped bits in one record. Until
        the sweep reaches it such a record can give a wrong result without
-       the error flag: up to 512 cycles for slot records (measured 543
-       cycles of wrong results in ``SweepPeriodTest``), 515 for boundaries
-       and 260 for the TCAM at 64 entries.
+       the error flag: up to 512 cycles for slot records (503 cycles of
+       wrong results measured by ``SweepPeriodTest`` in ``make test``), 515
+       for boundaries and 260 for the TCAM at 64 entries.
    * - Stale bit of rebuilt records
      - The lookup copy has no stale bit, so an invalid master record rebuilt
        from it comes back stale, and a later delete of that slot completes
