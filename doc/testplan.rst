@@ -1838,15 +1838,15 @@ following table.
      - Limit
    * - Lane metadata rebuild under saturated input and a command stream
        (``MetadataSaturatedBoundTest``)
-     - 1,720 cycles from the push of the refused insert
+     - 1,728 cycles from the push of the refused insert
      - 3,324 cycles plus the running command (204 cycles)
    * - Undisturbed rebuild without traffic (``MetadataRestart`` tests)
-     - 364 cycles
+     - 372 cycles
      - 800 cycles
    * - Rebuild left after a commit, an added boundary, a removed boundary
        and an insert into tile 1
-     - 504, 364, 364 and 40 cycles
-     - At least 182 after the first three, below 182 after the last
+     - 512, 372, 372 and 40 cycles
+     - At least 186 after the first three, below 186 after the last
    * - Master rebuild under matching saturated input
        (``MasterRebuildMatchingTest``), with the per-tile resolver slice
      - 224 cycles from the insert's completion
