@@ -58,6 +58,8 @@ _jobserver = None
 def pytest_configure(config):
     config.addinivalue_line("markers", "full: top-level test at 12 tiles and 64 TCAM "
                                        "entries, run by make test-full")
+    config.addinivalue_line("markers", "reduced: unit test at a reduced parameter of the "
+                                       "layout runs, run by make test-full")
 
     # One pool of compile jobs for every build of the session, and a number
     # of Verilator conversions at a time set once from the free memory

@@ -4,17 +4,19 @@
 
 module dacl_port_bounds_checker
   import dacl_pkg::*;
-(
-    input logic                                                  clk,
-    input logic                                                  rst_n,
-    input logic [1:0][         1:0][  Boundaries-1:0][PortW-1:0] bound_value_q,
-    input logic [1:0][         1:0][  Boundaries-1:0][      5:0] bound_check_q,
-    input logic [1:0][         1:0][BoundaryIdxW-1:0]            bound_count_q,
-    input logic [1:0][         1:0][             4:0]            count_check_q,
-    input logic [1:0][         1:0][    Boundaries:0]            record_poisoned_q,
-    input logic [1:0][Boundaries:0]                              record_written,
-    input logic                                                  epoch_unit_resync_busy,
-    input logic                                                  write_back
+#(
+    parameter int unsigned ListBoundaries = Boundaries
+) (
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic [1:0][             1:0][ListBoundaries-1:0][PortW-1:0] bound_value_q,
+    input logic [1:0][             1:0][ListBoundaries-1:0][      5:0] bound_check_q,
+    input logic [1:0][             1:0][  BoundaryIdxW-1:0]            bound_count_q,
+    input logic [1:0][             1:0][               4:0]            count_check_q,
+    input logic [1:0][             1:0][  ListBoundaries:0]            record_poisoned_q,
+    input logic [1:0][ListBoundaries:0]                                record_written,
+    input logic                                                      epoch_unit_resync_busy,
+    input logic                                                      write_back
 );
 
   // Properties start one cycle after reset, where $past is defined. Gating
@@ -40,15 +42,15 @@ module dacl_port_bounds_checker
 
   // Sort order holds on lists whose every record carries its own check bits.
   // An injected data flip breaks it until the repair or the poison mark.
-  logic [1:0][1:0][Boundaries:0] record_clean;
+  logic [1:0][1:0][ListBoundaries:0] record_clean;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     for (genvar f = 0; f < 2; f++) begin : g_field
-      logic [Boundaries-1:0][5:0] expect_check;
-      logic [           4:0]      expect_count_check;
-      logic                       list_clean;
+      logic [ListBoundaries-1:0][5:0] expect_check;
+      logic [               4:0]      expect_count_check;
+      logic                           list_clean;
 
-      for (genvar i = 0; i < Boundaries; i++) begin : g_enc
+      for (genvar i = 0; i < ListBoundaries; i++) begin : g_enc
         dacl_secded_enc #(
             .DataW(PortW)
         ) u_enc (
@@ -68,19 +70,19 @@ module dacl_port_bounds_checker
                           expect_count_check == count_check_q[b][f] &&
                           record_poisoned_q[b][f] == '0;
 
-      for (genvar i = 0; i < Boundaries; i++) begin : g_clean
+      for (genvar i = 0; i < ListBoundaries; i++) begin : g_clean
         assign record_clean[b][f][i] = expect_check[i] == bound_check_q[b][f][i] &&
                                        !record_poisoned_q[b][f][i];
       end
-      assign record_clean[b][f][Boundaries] = expect_count_check == count_check_q[b][f] &&
-                                              !record_poisoned_q[b][f][Boundaries];
+      assign record_clean[b][f][ListBoundaries] = expect_count_check == count_check_q[b][f] &&
+                                                  !record_poisoned_q[b][f][ListBoundaries];
 
       // Boundary 0 never enters a list, since interval 0 always starts at 0
       assert_no_zero :
       assert property (@(posedge clk)
         past_valid_q && list_clean && bound_count_q[b][f] != '0 |-> bound_value_q[b][f][0] != '0);
 
-      for (genvar i = 0; i + 1 < Boundaries; i++) begin : g_pair
+      for (genvar i = 0; i + 1 < ListBoundaries; i++) begin : g_pair
         assert_sorted :
         assert property (@(posedge clk)
           past_valid_q && list_clean && BoundaryIdxW'(i + 1) < bound_count_q[b][f] |->
@@ -92,7 +94,7 @@ module dacl_port_bounds_checker
   // Records unwritten since the resync hold one value in both banks, which
   // lets the repair restore either bank from the other
   for (genvar f = 0; f < 2; f++) begin : g_unwritten
-    for (genvar i = 0; i < Boundaries; i++) begin : g_record
+    for (genvar i = 0; i < ListBoundaries; i++) begin : g_record
       assert_unwritten_equal :
       assert property (@(posedge clk)
         past_valid_q && !record_written[f][i] && record_clean[0][f][i] && record_clean[1][f][i] |->
@@ -100,8 +102,8 @@ module dacl_port_bounds_checker
     end
     assert_unwritten_count_equal :
     assert property (@(posedge clk)
-      past_valid_q && !record_written[f][Boundaries] && record_clean[0][f][Boundaries] &&
-        record_clean[1][f][Boundaries] |-> bound_count_q[0][f] == bound_count_q[1][f]);
+      past_valid_q && !record_written[f][ListBoundaries] && record_clean[0][f][ListBoundaries] &&
+        record_clean[1][f][ListBoundaries] |-> bound_count_q[0][f] == bound_count_q[1][f]);
   end
 
   // ==========================================================================
@@ -113,7 +115,9 @@ module dacl_port_bounds_checker
 
 endmodule
 
-bind dacl_port_bounds dacl_port_bounds_checker u_port_bounds_checker (
+bind dacl_port_bounds dacl_port_bounds_checker #(
+    .ListBoundaries(ListBoundaries)
+) u_port_bounds_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .bound_value_q         (bound_value_q),

@@ -348,6 +348,7 @@ module dacl_slot_records
   logic                   ram_rd_en;
   job_t                   job_a;
   logic [ RecordIdxW-1:0] issue_index;
+  logic                   sweep_skip;
 
   assign issue_free   = !hold && !engine_rd_en;
   assign issue_repair = issue_free && pick_q;
@@ -401,7 +402,7 @@ module dacl_slot_records
 
   always_comb begin
     job_a = '{
-        valid: issue_repair || issue_sweep,
+        valid: issue_repair || (issue_sweep && !sweep_skip),
         repair: issue_repair,
         slot: issue_index[SliceSlotW-1:0],
         bank: issue_index[SliceSlotW],
@@ -495,6 +496,12 @@ module dacl_slot_records
   logic                              rebuild_wr_en;
   logic                              rebuild_done;
   logic           [MasterCheckW-1:0] rebuild_check;
+
+  // The sweep steps over the record of a pending rebuild. A stall holds the
+  // rebuild but not the sweep, which would otherwise read the record again
+  // on every pass and report it uncorrectable before the rebuild reports it.
+  assign sweep_skip = (rebuild_state_q != REBUILD_IDLE) &&
+                      (sweep_index_q == {rebuild_bank_q, rebuild_slot_q});
 
   assign rebuild_start = !job_c_drop && job_c_double_q && !job_c_q.repair && !job_c_poisoned &&
                          (rebuild_state_q == REBUILD_IDLE);

@@ -4,21 +4,24 @@
 
 module dacl_update_engine_checker
   import dacl_pkg::*;
-(
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  shadow_bank,
-    input  logic [1:0][VecIds-1:0][RefCountW-1:0] count_q,
-    input  logic [VecIds-1:0]                     alloc_q,
-    input  logic [VecIds-1:0]                     free_ids,
-    input  logic [VecIds-1:0]                     pool_ids,
-    input  vec_req_t                              vec_req,
-    input  logic                                  vec_take,
-    input  logic [1:0]                            count_change,
-    input  logic [1:0][VecIdW-1:0]                count_old,
-    input  logic [1:0][VecIdW-1:0]                count_new,
-    input  logic                                  writeback,
-    input  logic                                  lane_init_done
+#(
+    parameter  int unsigned LaneIds = VecIds,
+    localparam int unsigned LaneIdW = $clog2(LaneIds)
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   shadow_bank,
+    input  logic [1:0][LaneIds-1:0][RefCountW-1:0] count_q,
+    input  logic [LaneIds-1:0]                     alloc_q,
+    input  logic [LaneIds-1:0]                     free_ids,
+    input  logic [LaneIds-1:0]                     pool_ids,
+    input  vec_req_t                               vec_req,
+    input  logic                                   vec_take,
+    input  logic [1:0]                             count_change,
+    input  logic [1:0][VecIdW-1:0]                 count_old,
+    input  logic [1:0][VecIdW-1:0]                 count_new,
+    input  logic                                   writeback,
+    input  logic                                   lane_init_done
 );
 
   // ==========================================================================
@@ -50,7 +53,7 @@ module dacl_update_engine_checker
   always_comb begin
     count_sum = '0;
     for (int bank = 0; bank < 2; bank++) begin
-      for (int id = 0; id < VecIds; id++) begin
+      for (int id = 0; id < LaneIds; id++) begin
         count_sum[bank] += (RefCountW + VecIdW)'(count_q[bank][id]);
       end
     end
@@ -69,12 +72,20 @@ module dacl_update_engine_checker
   a_counts_cover_table :
   assert property (p_counts_cover_table);
 
+  // A lane of fewer IDs than the package takes only IDs below its own count
+  property p_write_id_in_lane;
+    @(posedge clk) disable iff (!check_en_q)
+      vec_take && vec_req.op == VEC_WRITE |-> 32'(vec_req.id) < LaneIds;
+  endproperty
+  a_write_id_in_lane :
+  assert property (p_write_id_in_lane);
+
   // A vector is written only into a free ID or one that the shadow bank
   // alone references and gives up, never into one of the active bank
   property p_write_free_only;
     @(posedge clk) disable iff (!check_en_q)
       vec_take && vec_req.op == VEC_WRITE |->
-          pool_ids[vec_req.id] && count_q[!shadow_bank][vec_req.id] == '0;
+          pool_ids[LaneIdW'(vec_req.id)] && count_q[!shadow_bank][LaneIdW'(vec_req.id)] == '0;
   endproperty
   a_write_free_only :
   assert property (p_write_free_only);
@@ -89,14 +100,22 @@ module dacl_update_engine_checker
   // A rewrite points entries only at referenced or newly written IDs
   for (genvar entry = 0; entry < 2; entry++) begin : g_entry
     property p_rewrite_target_taken;
-      @(posedge clk) disable iff (!check_en_q) count_change[entry] |-> !free_ids[count_new[entry]];
+      @(posedge clk) disable iff (!check_en_q)
+        count_change[entry] |-> !free_ids[LaneIdW'(count_new[entry])];
     endproperty
     a_rewrite_target_taken :
     assert property (p_rewrite_target_taken);
 
+    property p_rewrite_ids_in_lane;
+      @(posedge clk) disable iff (!check_en_q)
+        count_change[entry] |-> 32'(count_old[entry]) < LaneIds && 32'(count_new[entry]) < LaneIds;
+    endproperty
+    a_rewrite_ids_in_lane :
+    assert property (p_rewrite_ids_in_lane);
+
     property p_no_count_underflow;
       @(posedge clk) disable iff (!check_en_q)
-        count_change[entry] |-> count_q[shadow_bank][count_old[entry]] != '0;
+        count_change[entry] |-> count_q[shadow_bank][LaneIdW'(count_old[entry])] != '0;
     endproperty
     a_no_count_underflow :
     assert property (p_no_count_underflow);
@@ -104,9 +123,8 @@ module dacl_update_engine_checker
 
   // A written ID stays taken until the command ends
   property p_write_marks_alloc;
-    @(posedge clk) disable iff (!check_en_q) vec_take && vec_req.op == VEC_WRITE |=> alloc_q[$past(
-        vec_req.id
-    )];
+    @(posedge clk) disable iff (!check_en_q)
+      vec_take && vec_req.op == VEC_WRITE |=> alloc_q[LaneIdW'($past(vec_req.id))];
   endproperty
   a_write_marks_alloc :
   assert property (p_write_marks_alloc);
@@ -128,7 +146,9 @@ module dacl_update_engine_checker
 
 endmodule
 
-bind dacl_update_lane dacl_update_engine_checker u_update_engine_checker (
+bind dacl_update_lane dacl_update_engine_checker #(
+    .LaneIds(LaneIds)
+) u_update_engine_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .shadow_bank    (engine_lane_shadow_bank),

@@ -5,9 +5,10 @@
 module dacl_host_harness
   import dacl_pkg::*;
 #(
-    parameter int unsigned NumTiles    = 12,
-    parameter int unsigned TcamEntries = 64,
-    parameter int unsigned ScrubCountW = 12
+    parameter int unsigned NumTiles      = 12,
+    parameter int unsigned TcamEntries   = 64,
+    parameter int unsigned ScrubCountW   = 12,
+    parameter int unsigned CmdQueueWords = CmdWords
 ) (
     input logic clk,
     input logic rst_n,
@@ -170,7 +171,9 @@ module dacl_host_harness
       .scrub_regs_uncorrectable(scrub_regs_uncorrectable)
   );
 
-  dacl_cmd_queue u_cmd_queue (
+  dacl_cmd_queue #(
+      .CmdQueueWords(CmdQueueWords)
+  ) u_cmd_queue (
       .clk                           (clk),
       .rst_n                         (rst_n_sync),
       .regs_queue_push               (regs_queue_push),

@@ -2,6 +2,7 @@
 # host_model.py : register block and queue model for the host tests
 # ============================================================================
 
+import os
 from dataclasses import dataclass, field
 
 # Register offsets
@@ -35,6 +36,10 @@ BLOCK_ID = 0x4441434C
 LOOKUP_LATENCY = 23
 QUEUE_DEPTH = 64
 
+# Command words a queue of a layout run stores. The words above them read
+# back as zero.
+CMD_QUEUE_WORDS = int(os.environ.get("DACL_CMD_QUEUE_WORDS", str(STAGING_WORDS)))
+
 # Interrupt causes
 IRQ_UNCORRECTABLE = 0
 IRQ_CORRECTABLE = 1
@@ -53,6 +58,10 @@ OKAY = 0
 SLVERR = 2
 
 MASK32 = 0xFFFFFFFF
+
+
+def stored_command(words):
+    return list(words[:CMD_QUEUE_WORDS]) + [0] * (len(words) - CMD_QUEUE_WORDS)
 
 
 def words_to_int(words):
@@ -244,7 +253,7 @@ class HostModel:
             if len(self.cmd_queue) >= QUEUE_DEPTH or self.overflow:
                 self.irq_status |= 1 << IRQ_CMD_OVERFLOW
                 return SLVERR
-            self.cmd_queue.append(list(self.staging))
+            self.cmd_queue.append(stored_command(self.staging))
             if self.inject_armed_for(TBL_CMD_QUEUE):
                 self.inject &= ~1
         elif address == CPL_POP:

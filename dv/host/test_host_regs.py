@@ -327,7 +327,7 @@ async def test_push_pop_order(dut):
         for _ in range(rng.randrange(1, 4)):
             await bench.write(hm.STAGING + 4 * rng.randrange(hm.STAGING_WORDS), rng.getrandbits(32))
         await bench.write(hm.CMD_PUSH, 0, expect=hm.OKAY)
-        pushed.append(list(bench.model.staging))
+        pushed.append(hm.stored_command(bench.model.staging))
     await engine_task
     bench.model.cmd_queue.clear()
     assert popped == pushed, "command order or content differs"
@@ -343,7 +343,7 @@ async def test_full_queue_overflow(dut):
         await bench.write(hm.STAGING, index)
         await bench.write(hm.STAGING + 4 * 31, rng.getrandbits(32))
         await bench.write(hm.CMD_PUSH, 0, expect=hm.OKAY)
-        images.append(list(bench.model.staging))
+        images.append(hm.stored_command(bench.model.staging))
     await bench.check(hm.QUEUE_LEVEL, "full")
 
     # Push into a full queue
@@ -614,11 +614,12 @@ async def test_error_injection(dut):
         for expected in clean:
             model.engine_pop()
             words, uncorrectable = await bench.engine_pop()
-            assert words == expected and not uncorrectable
+            assert words == hm.stored_command(expected) and not uncorrectable
         model.engine_pop()
         words, uncorrectable = await bench.engine_pop()
         if single:
-            assert not uncorrectable and words == image, "single flip not corrected"
+            assert not uncorrectable and words == hm.stored_command(image), \
+                "single flip not corrected"
         else:
             assert uncorrectable, "double flip not flagged"
         model.error_cycle([ErrorReport(ERR_SRC_QUEUE, correctable=single, uncorrectable=not single,
@@ -632,7 +633,7 @@ async def test_error_injection(dut):
         await push_command(image)
         model.engine_pop()
         words, uncorrectable = await bench.engine_pop()
-        assert words == image and not uncorrectable
+        assert words == hm.stored_command(image) and not uncorrectable
 
     # Completion queue, addressed by its own write position
     await bench.write(hm.IRQ_CLEAR, 0x1F)
@@ -666,7 +667,7 @@ async def test_error_injection(dut):
     await push_command(image)
     model.engine_pop()
     words, uncorrectable = await bench.engine_pop()
-    assert words == image and not uncorrectable
+    assert words == hm.stored_command(image) and not uncorrectable
     await bench.check(hm.ERR_INJECT, "other table stays armed")
 
 
@@ -848,7 +849,7 @@ async def test_reset_mid_traffic(dut):
     await bench.stage(image)
     await bench.write(hm.CMD_PUSH, 0, expect=hm.OKAY)
     words, _ = await bench.engine_pop()
-    assert words == bench.model.engine_pop() == image
+    assert words == bench.model.engine_pop() == hm.stored_command(image)
     await bench.engine_push(random_words(rng, hm.COMPLETION_WORDS))
     await bench.settle()
     for word in range(hm.COMPLETION_WORDS):
@@ -1159,7 +1160,7 @@ async def test_queue_scrub(dut):
         if inject is not None:
             await bench.write(hm.ERR_INJECT, inject)
         await bench.write(hm.CMD_PUSH, 0, expect=hm.OKAY)
-        images.append(image)
+        images.append(hm.stored_command(image))
 
     # The first two commands go straight to the head buffer and are not in
     # the RAM. Words 2 to 5 are: a check-bit flip, two check-bit flips, a
@@ -1233,11 +1234,12 @@ async def test_queue_data_injection(dut):
             for expected in clean:
                 model.engine_pop()
                 words, uncorrectable = await bench.engine_pop()
-                assert words == expected and not uncorrectable
+                assert words == hm.stored_command(expected) and not uncorrectable
             model.engine_pop()
             words, uncorrectable = await bench.engine_pop()
             if single:
-                assert words == image and not uncorrectable, "data flip not corrected"
+                assert words == hm.stored_command(image) and not uncorrectable, \
+                    "data flip not corrected"
             else:
                 assert uncorrectable, "two data flips not flagged"
             model.error_cycle([ErrorReport(ERR_SRC_QUEUE, correctable=single,

@@ -13,13 +13,17 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 from dacl_structs import (DEFAULT_RULE_ID, ERR_INJECT, ERR_REPORT, L3_IPV4, L3_IPV6, L3_NONE,
                           PIPE_TAG, PROFILE_DISABLED, PROFILE_IPV4, PROFILE_IPV6, RECORD_RD,
-                          RECORD_RSP, RECORD_WR, SLOT_RECORD, SLOTS, TBL_SLOT_RECORD,
-                          TCAM_RULE_BASE, WINNER, Struct)
+                          RECORD_RSP, RECORD_WR, SLOT_RECORD, SLOTS as TILE_SLOTS,
+                          TBL_SLOT_RECORD, TCAM_RULE_BASE, WINNER, Struct)
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 import secded_model  # noqa: E402
 
 NUM_TILES = int(os.environ.get("DACL_NUM_TILES", "6"))
+
+# A slice can hold fewer slots than a tile, while rule IDs keep the tile stride
+SLOTS = int(os.environ.get("DACL_SLICE_SLOTS", str(TILE_SLOTS)))
+
 STAGES = 9          # p11 input, then p12 to p19
 TCAM_STAGE = 5      # p16
 SELECT_STAGE = 5    # p16, where the winner's rule bits are selected
@@ -38,7 +42,7 @@ LOOKUP_W = LOOKUP.width
 
 # Limits the tests hold the design to
 REPAIR_WINDOW = 8
-SWEEP_LIMIT = 1024
+SWEEP_LIMIT = 4 * SLOTS
 INIT_LIMIT = 80
 REBUILD_BOUND = 32
 
@@ -80,7 +84,7 @@ def expected_winner(records, profile, slot, bad=frozenset(), profile_bad=(0, 0))
             record = records[bank][tile][s]
             if not record["valid"]:
                 continue
-            key = (record["prio"], tile * SLOTS + s)
+            key = (record["prio"], tile * TILE_SLOTS + s)
             if best is None or key < best[0]:
                 best = (key, record["action_col"], record["counter_gen"])
     for tile in range(NUM_TILES):
@@ -141,6 +145,7 @@ class ResolveBench:
         self.bad = set()
         self.profile_bad = [0, 0]
         self.fixed_vectors = None
+        self.rewrites = {}
 
         # Ingress model for the resolver's slot requests
         self.grant_slots = True
@@ -204,6 +209,15 @@ class ResolveBench:
     def lookup_flip(self, tile, bank, slot, mask):
         signal = self.tile_records(tile).lookup_q
         signal.value = int(signal.value) ^ (mask << ((bank * SLOTS + slot) * LOOKUP_W))
+
+    def sweep_writes(self, tile, bank, slot):
+        """A sweep job writes the lookup record at the next clock edge."""
+        records = self.tile_records(tile)
+        repair_bit = (SLOTS.bit_length() - 1) + 2
+        return (int(records.repair_wr_en.value) == 1 and
+                not (int(records.job_c_q.value) >> repair_bit) & 1 and
+                int(records.repair_wr_slot.value) == slot and
+                int(records.repair_wr_bank.value) == bank)
 
     def master_flip(self, tile, bank, slot, mask):
         """Flip bits of a master code, mask over {check, data}."""
@@ -399,11 +413,17 @@ class ResolveBench:
 
         if resync:
             self.resync_wait = 2
+            for tile in range(NUM_TILES):
+                for s in range(SLOTS):
+                    key = (shadow, tile, s)
+                    self.rewrites[key] = self.rewrites.get(key, 0) + 1
             self.records[shadow] = [[dict(r) for r in tile_records]
                                     for tile_records in self.records[self.active_bank]]
             self.bad = {(b, t, s) for (b, t, s) in self.bad if b != shadow} | \
                        {(shadow, t, s) for (b, t, s) in self.bad if b == self.active_bank}
         if write:
+            key = (shadow, write["tile"], write["slot"])
+            self.rewrites[key] = self.rewrites.get(key, 0) + 1
             self.records[shadow][write["tile"]][write["slot"]] = SLOT_RECORD.unpack(write["record"])
             self.bad.discard((shadow, write["tile"], write["slot"]))
 
@@ -544,7 +564,7 @@ async def rule_bits_on_ties(dut):
     bench.drive_profile()
     rng = bench.rng
     bench.active_bank = 1
-    slots = [3, 4, 130, 255]
+    slots = [3, 4, SLOTS // 2 + 2, SLOTS - 1]
     for trial in range(24):
         # Equal priorities in two slots of one tile and in the same slots of
         # other tiles, with rule bits that differ everywhere
@@ -584,11 +604,11 @@ async def record_injection(dut):
              (0x04, 1, "correctable"), (0x81, 1, "uncorrectable")]
     for index, (mask, data, kind) in enumerate(cases):
         tile = (2 * index + 1) % NUM_TILES
-        slot_index = 17 + 40 * index
+        slot_index = (17 + 40 * index) % SLOTS
         record = {"valid": 1, "stale": 0, "prio": 100 + index, "action_col": 1, "counter_gen": 0}
 
         # An armed injection for another tile leaves this write alone
-        other = (tile + 1) % NUM_TILES
+        other = (tile + 1) % max(NUM_TILES, 2)
         bench.inject = ERR_INJECT.pack(armed=1, data=data, table_id=TBL_SLOT_RECORD, tile=other,
                                        flip_mask=mask)
         done_before = bench.inject_done
@@ -734,22 +754,33 @@ async def upset_repair_window(dut):
         tile = rng.randrange(NUM_TILES)
         bank = rng.randrange(2)
         target = rng.randrange(SLOTS)
-        want = lookup_word(bench.records[bank][tile][target])
         await bench.run(3)
         bench.reports = []
         bench.lookup_flip(tile, bank, target, 1 << rng.randrange(LOOKUP_W))
+        rewrites = bench.rewrites.get((bank, tile, target), 0)
+        swept = False
         start_cycle = bench.cycle_count
         repaired = None
         for _ in range(30):
+            swept = swept or (repaired is None and bench.sweep_writes(tile, bank, target))
             await bench.run(1)
+            want = lookup_word(bench.records[bank][tile][target])
             if repaired is None and bench.lookup_get(tile, bank, target) == want:
                 repaired = bench.cycle_count - start_cycle
         if repaired is None or repaired > REPAIR_WINDOW:
             bench.fail(f"trial {trial}: lookup upset repaired after {repaired} cycles")
         else:
             windows.append(repaired)
+
+        # The sweep rewrites a lookup record from the master copy without
+        # reading it, and an engine write or a resync replaces it. Either one
+        # that reaches the record before the repair leaves nothing to report.
+        replaced = swept or bench.rewrites.get((bank, tile, target), 0) != rewrites
         corrected = sum(r["corrected_count"] for r in bench.reports)
-        if corrected != 1 or bench.reports[0]["table_id"] != TBL_SLOT_LOOKUP:
+        if replaced and not bench.reports:
+            dut._log.info(f"trial {trial}: record {tile}/{bank}/{target} rewritten before its "
+                          f"repair, swept {swept}")
+        elif corrected != 1 or bench.reports[0]["table_id"] != TBL_SLOT_LOOKUP:
             bench.fail(f"trial {trial}: reports {bench.reports}")
 
     # Single-bit master upsets are found by the sweep and written back
@@ -1023,7 +1054,7 @@ async def upset_in_selection_cycle(dut):
         slot["tag_error"] = 0
         slot["errors"] = [0] * NUM_TILES
         clean = expected_winner(bench.records, bench.profile, slot)
-        if not clean["hit"] or clean["rule_id"] != tile * SLOTS + target:
+        if not clean["hit"] or clean["rule_id"] != tile * TILE_SLOTS + target:
             bench.fail(f"trial {trial}: directed header does not hit its target {clean}")
         slot["expect"] = {"hit": 0, "error": 1, "rule_id": DEFAULT_RULE_ID, "prio": 0,
                           "action_col": 0, "counter_gen": 0}
