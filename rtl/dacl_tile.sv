@@ -4,7 +4,9 @@
 
 module dacl_tile
   import dacl_pkg::*;
-(
+#(
+    parameter int unsigned VectorChunks = TileChunks
+) (
     input logic               clk,
     input logic               rst_n,
     input logic               pipe_en,
@@ -19,13 +21,13 @@ module dacl_tile
     output pipe_tag_t               tile_resolve_tag_p11,
 
     // Engine ports
-    input  chunk_req_t [TileChunks-1:0] engine_tile_chunk_req,
-    output chunk_rsp_t [TileChunks-1:0] tile_engine_chunk_rsp,
-    input  vec_req_t   [TileChunks-1:0] engine_tile_vec_req,
-    input  logic                        engine_tile_vec_go,
-    output logic                        tile_engine_vec_slot,
-    output logic       [TileChunks-1:0] tile_engine_vec_busy,
-    output vec_rsp_t   [TileChunks-1:0] tile_engine_vec_rsp,
+    input  chunk_req_t [VectorChunks-1:0] engine_tile_chunk_req,
+    output chunk_rsp_t [VectorChunks-1:0] tile_engine_chunk_rsp,
+    input  vec_req_t   [VectorChunks-1:0] engine_tile_vec_req,
+    input  logic                          engine_tile_vec_go,
+    output logic                          tile_engine_vec_slot,
+    output logic       [VectorChunks-1:0] tile_engine_vec_busy,
+    output vec_rsp_t   [VectorChunks-1:0] tile_engine_vec_rsp,
 
     output logic tile_top_init_done,
 
@@ -79,11 +81,11 @@ module dacl_tile
   // Chunk select
   // ==========================================================================
 
-  profile_e                              profile_p6;
-  logic     [           1:0]             gang_position;
-  logic     [TileChunks-1:0][ChunkW-1:0] chunk_value_p6;
-  logic     [TileChunks-1:0][ChunkW-1:0] chunk_value_p7;
-  logic     [TileChunks-1:0][ChunkW-1:0] chunk_value_p8;
+  profile_e                                profile_p6;
+  logic     [             1:0]             gang_position;
+  logic     [VectorChunks-1:0][ChunkW-1:0] chunk_value_p6;
+  logic     [VectorChunks-1:0][ChunkW-1:0] chunk_value_p7;
+  logic     [VectorChunks-1:0][ChunkW-1:0] chunk_value_p8;
 
   assign profile_p6 = engine_tile_profile[range_tile_tag_p6.epoch[0]];
 
@@ -98,7 +100,7 @@ module dacl_tile
   end
 
   always_comb begin
-    for (int c = 0; c < TileChunks; c++) begin
+    for (int c = 0; c < VectorChunks; c++) begin
       if (profile_p6 != PROFILE_IPV6) begin
         chunk_value_p6[c] = range_tile_key_p6.v4_chunk[c];
       end else if (gang_position == 2'd2) begin
@@ -122,15 +124,15 @@ module dacl_tile
   // Error injection
   // ==========================================================================
 
-  logic                  inject_used_q;
-  logic                  inject_ready;
-  logic [TileChunks-1:0] chunk_write;
-  logic [TileChunks-1:0] chunk_inject_sel;
-  logic                  inject_chunk_lookup;
-  logic                  inject_chunk_engine;
-  logic                  inject_vector;
-  logic                  vec_inject_applied;
-  logic                  inject_applied;
+  logic                    inject_used_q;
+  logic                    inject_ready;
+  logic [VectorChunks-1:0] chunk_write;
+  logic [VectorChunks-1:0] chunk_inject_sel;
+  logic                    inject_chunk_lookup;
+  logic                    inject_chunk_engine;
+  logic                    inject_vector;
+  logic                    vec_inject_applied;
+  logic                    inject_applied;
 
   assign inject_ready = regs_unit_inject.armed && !inject_used_q && tile_top_init_done &&
                         (regs_unit_inject.tile == tile_index);
@@ -143,7 +145,7 @@ module dacl_tile
   // A lane sweep writes every word, most with an empty half mask, and such a
   // write stores nothing, so it must not use up the injection
   always_comb begin
-    for (int c = 0; c < TileChunks; c++) begin
+    for (int c = 0; c < VectorChunks; c++) begin
       chunk_write[c] = engine_tile_chunk_req[c].wr_en && (engine_tile_chunk_req[c].wr_mask != '0);
     end
   end
@@ -182,11 +184,11 @@ module dacl_tile
   scrub_state_e                     scrub_state_q;
   logic                             scrub_engine_copy_q;
   logic         [   TableAddrW-1:0] scrub_addr_q;
-  logic         [   TileChunks-1:0] scrub_chunk_wait_q;
+  logic         [ VectorChunks-1:0] scrub_chunk_wait_q;
   logic                             scrub_accept;
   logic                             scrub_vector_start;
   logic                             vec_scrub_done;
-  logic         [   TileChunks-1:0] chunk_scrub_done;
+  logic         [ VectorChunks-1:0] chunk_scrub_done;
   logic                             lookup_read_free;
   logic         [TileErrCountW-1:0] scrub_corrected;
   logic         [TileErrCountW-1:0] scrub_uncorrectable;
@@ -254,18 +256,18 @@ module dacl_tile
   // Chunk tables
   // ==========================================================================
 
-  logic [TileChunks-1:0][VecIdW-1:0]      chunk_id_p8;
-  logic [TileChunks-1:0]                  chunk_single_error_p8;
-  logic [TileChunks-1:0]                  chunk_double_error_p8;
-  logic [TileChunks-1:0][       1:0][1:0] engine_single_error;
-  logic [TileChunks-1:0]                  chunk_init_done;
-  logic [TileChunks-1:0][       2:0]      repair_single_count;
-  logic [TileChunks-1:0][       2:0]      repair_double_count;
-  logic [TileChunks-1:0]                  repair_engine_copy;
-  logic [TileChunks-1:0][ChunkW-1:0]      repair_address;
-  logic [TileChunks-1:0]                  repair_scrub;
+  logic [VectorChunks-1:0][VecIdW-1:0]      chunk_id_p8;
+  logic [VectorChunks-1:0]                  chunk_single_error_p8;
+  logic [VectorChunks-1:0]                  chunk_double_error_p8;
+  logic [VectorChunks-1:0][       1:0][1:0] engine_single_error;
+  logic [VectorChunks-1:0]                  chunk_init_done;
+  logic [VectorChunks-1:0][       2:0]      repair_single_count;
+  logic [VectorChunks-1:0][       2:0]      repair_double_count;
+  logic [VectorChunks-1:0]                  repair_engine_copy;
+  logic [VectorChunks-1:0][ChunkW-1:0]      repair_address;
+  logic [VectorChunks-1:0]                  repair_scrub;
 
-  for (genvar c = 0; c < TileChunks; c++) begin : g_chunk
+  for (genvar c = 0; c < VectorChunks; c++) begin : g_chunk
     dacl_chunk_table u_chunk_table (
         .clk                   (clk),
         .rst_n                 (rst_n),
@@ -302,14 +304,16 @@ module dacl_tile
   // Vector memories
   // ==========================================================================
 
-  logic                              vec_init_done;
-  logic [TileChunks-1:0]             vec_single_error_p10;
-  logic [TileChunks-1:0]             vec_double_error_p10;
-  logic [TileChunks-1:0][VecIdW-1:0] vec_id_p10;
-  logic [TileChunks-1:0]             vec_engine_read_p10;
-  logic                              vec_scrub_report;
+  logic                                vec_init_done;
+  logic [VectorChunks-1:0]             vec_single_error_p10;
+  logic [VectorChunks-1:0]             vec_double_error_p10;
+  logic [VectorChunks-1:0][VecIdW-1:0] vec_id_p10;
+  logic [VectorChunks-1:0]             vec_engine_read_p10;
+  logic                                vec_scrub_report;
 
-  dacl_tile_vectors u_vectors (
+  dacl_tile_vectors #(
+      .VectorChunks(VectorChunks)
+  ) u_vectors (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .pipe_en                (pipe_en),
@@ -355,7 +359,9 @@ module dacl_tile
   // Error report
   // ==========================================================================
 
-  dacl_tile_report u_report (
+  dacl_tile_report #(
+      .VectorChunks(VectorChunks)
+  ) u_report (
       .clk                  (clk),
       .rst_n                (rst_n),
       .tile_index           (tile_index),

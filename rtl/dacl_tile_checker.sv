@@ -4,10 +4,12 @@
 
 module dacl_tile_checker
   import dacl_pkg::*;
-(
+#(
+    parameter int unsigned VectorChunks = TileChunks
+) (
     input logic                           clk,
     input logic                           rst_n,
-    input chunk_req_t [   TileChunks-1:0] engine_tile_chunk_req,
+    input chunk_req_t [ VectorChunks-1:0] engine_tile_chunk_req,
     input logic                           tile_top_init_done,
     input logic                           tile_regs_inject_done,
     input logic                           report_correctable,
@@ -40,7 +42,7 @@ module dacl_tile_checker
   // Engine side
   // ==========================================================================
 
-  for (genvar c = 0; c < TileChunks; c++) begin : g_chunk
+  for (genvar c = 0; c < VectorChunks; c++) begin : g_chunk
     assume_chunk_idle_during_init :
     assume property (@(posedge clk) disable iff (!checks_on)
       !tile_top_init_done |-> !engine_tile_chunk_req[c].wr_en && !engine_tile_chunk_req[c].rd_en);
@@ -83,7 +85,9 @@ module dacl_tile_checker
 
 endmodule
 
-bind dacl_tile dacl_tile_checker u_tile_checker (
+bind dacl_tile dacl_tile_checker #(
+    .VectorChunks(VectorChunks)
+) u_tile_checker (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .engine_tile_chunk_req     (engine_tile_chunk_req),

@@ -4,7 +4,9 @@
 
 module dacl_tile_report
   import dacl_pkg::*;
-(
+#(
+    parameter int unsigned VectorChunks = TileChunks
+) (
     input logic               clk,
     input logic               rst_n,
     input logic [TileIdW-1:0] tile_index,
@@ -13,28 +15,28 @@ module dacl_tile_report
     input logic               tag_p10_hdr_valid,
 
     // Lookup copy reads at p8
-    input logic [TileChunks-1:0][ChunkW-1:0] chunk_value_p8,
-    input logic [TileChunks-1:0]             chunk_single_error_p8,
-    input logic [TileChunks-1:0]             chunk_double_error_p8,
+    input logic [VectorChunks-1:0][ChunkW-1:0] chunk_value_p8,
+    input logic [VectorChunks-1:0]             chunk_single_error_p8,
+    input logic [VectorChunks-1:0]             chunk_double_error_p8,
 
     // Vector reads at p10
-    input logic [TileChunks-1:0]             vec_single_error_p10,
-    input logic [TileChunks-1:0]             vec_double_error_p10,
-    input logic [TileChunks-1:0][VecIdW-1:0] vec_id_p10,
-    input logic [TileChunks-1:0]             vec_engine_read_p10,
-    input logic                              vec_scrub_report,
+    input logic [VectorChunks-1:0]             vec_single_error_p10,
+    input logic [VectorChunks-1:0]             vec_double_error_p10,
+    input logic [VectorChunks-1:0][VecIdW-1:0] vec_id_p10,
+    input logic [VectorChunks-1:0]             vec_engine_read_p10,
+    input logic                                vec_scrub_report,
 
     // Engine reads of E
-    input chunk_req_t [TileChunks-1:0]           engine_tile_chunk_req,
-    input chunk_rsp_t [TileChunks-1:0]           tile_engine_chunk_rsp,
-    input logic       [TileChunks-1:0][1:0][1:0] engine_single_error,
+    input chunk_req_t [VectorChunks-1:0]           engine_tile_chunk_req,
+    input chunk_rsp_t [VectorChunks-1:0]           tile_engine_chunk_rsp,
+    input logic       [VectorChunks-1:0][1:0][1:0] engine_single_error,
 
     // Repair and scrub reads of the chunk tables
-    input logic [TileChunks-1:0][       2:0] repair_single_count,
-    input logic [TileChunks-1:0][       2:0] repair_double_count,
-    input logic [TileChunks-1:0]             repair_engine_copy,
-    input logic [TileChunks-1:0][ChunkW-1:0] repair_address,
-    input logic [TileChunks-1:0]             repair_scrub,
+    input logic [VectorChunks-1:0][       2:0] repair_single_count,
+    input logic [VectorChunks-1:0][       2:0] repair_double_count,
+    input logic [VectorChunks-1:0]             repair_engine_copy,
+    input logic [VectorChunks-1:0][ChunkW-1:0] repair_address,
+    input logic [VectorChunks-1:0]             repair_scrub,
 
     // Counts of one scrub request, cleared when it is taken
     input  logic                     scrub_clear,
@@ -44,7 +46,7 @@ module dacl_tile_report
     output tile_err_report_t tile_regs_err
 );
 
-  localparam int unsigned ErrSources = 4 * TileChunks;
+  localparam int unsigned ErrSources = 4 * VectorChunks;
   localparam int unsigned SourceCountW = 3;
   localparam int unsigned CountMax = (1 << TileErrCountW) - 1;
 
@@ -56,7 +58,7 @@ module dacl_tile_report
   } source_addr_t;
 
   // The totals cannot wrap: 13 chunks of at most 1 + 1 + 7 + 7 errors
-  if (TileChunks * (2 + 2 * ((1 << SourceCountW) - 1)) > CountMax) begin : g_count_width_check
+  if (VectorChunks * (2 + 2 * ((1 << SourceCountW) - 1)) > CountMax) begin : g_count_width_check
     $error("TileErrCountW cannot hold the errors of one cycle");
   end
 
@@ -73,29 +75,29 @@ module dacl_tile_report
   // Sources per chunk: lookup copy at p8, vector at p10, engine read of E,
   // repair reads. Every error of the cycle is counted, and the lowest source
   // of each kind names the address logged for that kind.
-  logic             [ErrSources-1:0][SourceCountW-1:0] source_single;
-  logic             [ErrSources-1:0][SourceCountW-1:0] source_double;
-  source_addr_t     [ErrSources-1:0]                   source_addr;
-  tile_err_report_t                                    report_next;
-  source_addr_t                                        single_first;
-  source_addr_t                                        double_first;
-  err_count_t                                          single_total;
-  err_count_t                                          double_total;
-  logic             [TileChunks-1:0][  TableAddrW-1:0] engine_rd_addr_q;
-  logic                                                lookup_fresh_p8;
-  logic                                                vector_fresh_p10;
-  logic             [TileChunks-1:0]                   vector_read_p10;
+  logic             [  ErrSources-1:0][SourceCountW-1:0] source_single;
+  logic             [  ErrSources-1:0][SourceCountW-1:0] source_double;
+  source_addr_t     [  ErrSources-1:0]                   source_addr;
+  tile_err_report_t                                      report_next;
+  source_addr_t                                          single_first;
+  source_addr_t                                          double_first;
+  err_count_t                                            single_total;
+  err_count_t                                            double_total;
+  logic             [VectorChunks-1:0][  TableAddrW-1:0] engine_rd_addr_q;
+  logic                                                  lookup_fresh_p8;
+  logic                                                  vector_fresh_p10;
+  logic             [VectorChunks-1:0]                   vector_read_p10;
 
   assign lookup_fresh_p8  = stage_advance && tag_p8_hdr_valid;
   assign vector_fresh_p10 = stage_advance && tag_p10_hdr_valid;
 
   // Header, scrub and engine reads of a vector word
-  for (genvar c = 0; c < TileChunks; c++) begin : g_vector_read
+  for (genvar c = 0; c < VectorChunks; c++) begin : g_vector_read
     assign vector_read_p10[c] = vector_fresh_p10 || vec_scrub_report || vec_engine_read_p10[c];
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < TileChunks; c++) begin
+    for (int c = 0; c < VectorChunks; c++) begin
       if (engine_tile_chunk_req[c].rd_en) begin
         engine_rd_addr_q[c] <= engine_tile_chunk_req[c].rd_addr;
       end
@@ -103,7 +105,7 @@ module dacl_tile_report
   end
 
   always_comb begin
-    for (int c = 0; c < TileChunks; c++) begin
+    for (int c = 0; c < VectorChunks; c++) begin
       logic [3:0] engine_single;
       logic [3:0] engine_double;
       engine_single = engine_single_error[c];
@@ -116,25 +118,25 @@ module dacl_tile_report
           address: {tile_index, ChunkIdxW'(c), chunk_value_p8[c]}
       };
 
-      source_single[TileChunks+c] = SourceCountW'(vector_read_p10[c] && vec_single_error_p10[c]);
-      source_double[TileChunks+c] = SourceCountW'(vector_read_p10[c] && vec_double_error_p10[c]);
-      source_addr[TileChunks+c] = '{
+      source_single[VectorChunks+c] = SourceCountW'(vector_read_p10[c] && vec_single_error_p10[c]);
+      source_double[VectorChunks+c] = SourceCountW'(vector_read_p10[c] && vec_double_error_p10[c]);
+      source_addr[VectorChunks+c] = '{
           table_id: TBL_VECTOR,
           address: {tile_index, ChunkIdxW'(c), 2'b00, vec_id_p10[c]}
       };
 
-      source_single[2*TileChunks+c] = tile_engine_chunk_rsp[c].rd_valid ?
+      source_single[2*VectorChunks+c] = tile_engine_chunk_rsp[c].rd_valid ?
           SourceCountW'($countones(engine_single)) : '0;
-      source_double[2*TileChunks+c] = tile_engine_chunk_rsp[c].rd_valid ?
+      source_double[2*VectorChunks+c] = tile_engine_chunk_rsp[c].rd_valid ?
           SourceCountW'($countones(engine_double)) : '0;
-      source_addr[2*TileChunks+c] = '{
+      source_addr[2*VectorChunks+c] = '{
           table_id: TBL_CHUNK_E,
           address: {tile_index, ChunkIdxW'(c), 1'b0, engine_rd_addr_q[c]}
       };
 
-      source_single[3*TileChunks+c] = repair_single_count[c];
-      source_double[3*TileChunks+c] = repair_double_count[c];
-      source_addr[3*TileChunks+c] = '{
+      source_single[3*VectorChunks+c] = repair_single_count[c];
+      source_double[3*VectorChunks+c] = repair_double_count[c];
+      source_addr[3*VectorChunks+c] = '{
           table_id: repair_engine_copy[c] ? TBL_CHUNK_E : TBL_CHUNK_L,
           address: {tile_index, ChunkIdxW'(c), repair_address[c]}
       };
@@ -196,7 +198,7 @@ module dacl_tile_report
   always_comb begin
     scrub_single_total = '0;
     scrub_double_total = '0;
-    for (int c = 0; c < TileChunks; c++) begin
+    for (int c = 0; c < VectorChunks; c++) begin
       if (repair_scrub[c]) begin
         scrub_single_total += err_count_t'(repair_single_count[c]);
         scrub_double_total += err_count_t'(repair_double_count[c]);

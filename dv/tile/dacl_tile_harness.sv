@@ -5,7 +5,8 @@
 module dacl_tile_harness
   import dacl_pkg::*;
 #(
-    parameter int unsigned TileIndex = 1
+    parameter int unsigned TileIndex    = 1,
+    parameter int unsigned VectorChunks = TileChunks
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,13 +22,13 @@ module dacl_tile_harness
     output logic                  tile_resolve_error_p11,
     output pipe_tag_t             tile_resolve_tag_p11,
 
-    input  chunk_req_t [TileChunks-1:0] engine_tile_chunk_req,
-    output chunk_rsp_t [TileChunks-1:0] tile_engine_chunk_rsp,
-    input  vec_req_t   [TileChunks-1:0] engine_tile_vec_req,
-    output logic                        engine_tile_vec_go,
-    output logic                        tile_engine_vec_slot,
-    output logic       [TileChunks-1:0] tile_engine_vec_busy,
-    output vec_rsp_t   [TileChunks-1:0] tile_engine_vec_rsp,
+    input  chunk_req_t [VectorChunks-1:0] engine_tile_chunk_req,
+    output chunk_rsp_t [VectorChunks-1:0] tile_engine_chunk_rsp,
+    input  vec_req_t   [VectorChunks-1:0] engine_tile_vec_req,
+    output logic                          engine_tile_vec_go,
+    output logic                          tile_engine_vec_slot,
+    output logic       [VectorChunks-1:0] tile_engine_vec_busy,
+    output vec_rsp_t   [VectorChunks-1:0] tile_engine_vec_rsp,
 
     output logic             tile_top_init_done,
     input  scrub_req_t       scrub_tile_req,
@@ -67,7 +68,7 @@ module dacl_tile_harness
   always_comb begin
     vec_pending   = 1'b0;
     vec_busy_wait = 1'b0;
-    for (int c = 0; c < TileChunks; c++) begin
+    for (int c = 0; c < VectorChunks; c++) begin
       vec_pending   |= engine_tile_vec_req[c].op != VEC_NOP;
       vec_busy_wait |= tile_engine_vec_busy[c] &&
                        (engine_tile_vec_req[c].op inside {VEC_WRITE, VEC_COMPARE});
@@ -76,7 +77,9 @@ module dacl_tile_harness
 
   assign engine_tile_vec_go = tile_engine_vec_slot && vec_pending && !vec_busy_wait;
 
-  dacl_tile u_tile (
+  dacl_tile #(
+      .VectorChunks(VectorChunks)
+  ) u_tile (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .pipe_en                (pipe_en),

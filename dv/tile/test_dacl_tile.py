@@ -14,11 +14,15 @@ from dacl_structs import (CHUNK_REQ, CHUNK_RSP, ERR_INJECT, GANG_CHUNKS,
                           PROFILE_IPV4, PROFILE_IPV6, SCRUB_REQ, SLOTS, TILE_ERR_REPORT,
                           TILE_SCRUB_RSP,
                           TBL_CHUNK_BOTH, TBL_CHUNK_E, TBL_CHUNK_L,
-                          TBL_VECTOR, TILE_CHUNKS, VEC_COMPARE, VEC_NOP, VEC_READ_SET,
-                          VEC_REQ, VEC_RSP, VEC_WRITE, pack_array, pack_chunk_word,
+                          TBL_VECTOR, TILE_CHUNKS as KEY_CHUNKS, VEC_COMPARE, VEC_NOP,
+                          VEC_READ_SET, VEC_REQ, VEC_RSP, VEC_WRITE, pack_array, pack_chunk_word,
                           pack_lookup_key, unpack_array, unpack_chunk_word)
 
 TILE_INDEX = int(os.environ.get("DACL_TILE_INDEX", "1"))
+
+# A tile of a layout run holds the first chunks of its key only
+TILE_CHUNKS = int(os.environ.get("DACL_VECTOR_CHUNKS", str(KEY_CHUNKS)))
+
 WORDS = 128
 STAGES = 6
 INIT_LIMIT = 400
@@ -41,7 +45,7 @@ class TileModel:
 
     def chunk_values(self, profile, v6_chunks, v4_chunks):
         if profile == PROFILE_IPV6:
-            base = TILE_CHUNKS * (TILE_INDEX % 3)
+            base = KEY_CHUNKS * (TILE_INDEX % 3)
             return [v6_chunks[base + c] for c in range(TILE_CHUNKS)]
         return list(v4_chunks)
 
