@@ -52,6 +52,7 @@ module dacl_port_bounds
 
   localparam int unsigned Records = ListBoundaries + 1;
   localparam int unsigned CountRecord = ListBoundaries;
+  localparam int unsigned RecordIdxW = $clog2(Records);
   localparam int unsigned RecordAddrW = BoundaryIdxW + 2;
   localparam int unsigned SweepAddrW = RecordAddrW;
   localparam int unsigned RepairHold = 3;
@@ -180,6 +181,7 @@ module dacl_port_bounds
   logic                                                        sweep_issue;
   logic         [     HoldW-1:0]                               repair_hold_q;
   logic         [SweepAddrW-1:0]                               sweep_addr_q;
+  logic         [SweepAddrW-1:0]                               sweep_addr_next;
 
   always_comb begin
     repair_want = 1'b0;
@@ -199,6 +201,16 @@ module dacl_port_bounds
           repair_addr = '{bank: 1'(b), field: 1'(f), entry: list_lowest[b][f]};
         end
       end
+    end
+  end
+
+  // The sweep moves to the next list after its count record. A list shorter
+  // than the entry field would otherwise leave the sweep reading records
+  // that do not exist.
+  always_comb begin
+    sweep_addr_next = sweep_addr_q + SweepAddrW'(1);
+    if (sweep_addr_q[BoundaryIdxW-1:0] == BoundaryIdxW'(CountRecord)) begin
+      sweep_addr_next = {sweep_addr_q[SweepAddrW-1:BoundaryIdxW] + 2'd1, BoundaryIdxW'(0)};
     end
   end
 
@@ -224,7 +236,7 @@ module dacl_port_bounds
           repair_hold_q <= repair_hold_q - HoldW'(1);
         end
         if (sweep_issue) begin
-          sweep_addr_q <= sweep_addr_q + SweepAddrW'(1);
+          sweep_addr_q <= sweep_addr_next;
           read_addr_q  <= record_addr_t'(sweep_addr_q);
         end
       end
@@ -244,7 +256,7 @@ module dacl_port_bounds
   assign read_is_count = read_addr_q.entry == BoundaryIdxW'(CountRecord);
   assign read_other_bank = !read_addr_q.bank;
   assign read_other_marked =
-      record_poisoned_q[read_other_bank][read_addr_q.field][read_addr_q.entry];
+      record_poisoned_q[read_other_bank][read_addr_q.field][read_addr_q.entry[RecordIdxW-1:0]];
 
   always_comb begin
     if (read_is_count) begin
@@ -405,13 +417,13 @@ module dacl_port_bounds
   // Both banks hold the same value while the record is unwritten, so an
   // uncorrectable record takes the other bank's word when that one decodes
   assign restore = check_valid_q && check_double && !check_stale &&
-                   !record_written[check_addr_q.field][check_addr_q.entry] &&
+                   !record_written[check_addr_q.field][check_addr_q.entry[RecordIdxW-1:0]] &&
                    !other_double && !check_other_marked_q;
   assign write_back = check_valid_q && (check_single || restore) && !check_stale;
   assign poison = check_valid_q && check_double && !restore && !check_stale;
   assign write_addr = check_addr_q;
   assign poisoned_before =
-      record_poisoned_q[check_addr_q.bank][check_addr_q.field][check_addr_q.entry];
+      record_poisoned_q[check_addr_q.bank][check_addr_q.field][check_addr_q.entry[RecordIdxW-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -572,9 +584,9 @@ module dacl_port_bounds
         end else if (list_edit) begin
           poisoned_q <= poisoned_q & ~edit_records[f];
         end else if (list_poison) begin
-          poisoned_q[write_addr.entry] <= 1'b1;
+          poisoned_q[write_addr.entry[RecordIdxW-1:0]] <= 1'b1;
         end else if (list_target) begin
-          poisoned_q[write_addr.entry] <= 1'b0;
+          poisoned_q[write_addr.entry[RecordIdxW-1:0]] <= 1'b0;
         end
       end
 

@@ -4,7 +4,9 @@
 
 module dacl_port_range_checker
   import dacl_pkg::*;
-(
+#(
+    parameter int unsigned ListBoundaries = Boundaries
+) (
     input logic                           clk,
     input logic                           rst_n,
     input logic                           pipe_en,
@@ -81,9 +83,28 @@ module dacl_port_range_checker
       !range_tile_key_p6.v4_chunk[8][7] && !range_tile_key_p6.v4_chunk[9][7] &&
       !range_tile_key_p6.v6_chunk[32][7] && !range_tile_key_p6.v6_chunk[33][7]);
 
+  // A list of ListBoundaries entries has at most ListBoundaries + 1 intervals
+  assert_interval_in_list :
+  assert property (@(posedge clk)
+    past_valid_q && range_tile_tag_p6.hdr_valid && !range_tile_tag_p6.error |->
+      32'(range_tile_key_p6.v4_chunk[8]) <= ListBoundaries &&
+      32'(range_tile_key_p6.v4_chunk[9]) <= ListBoundaries &&
+      32'(range_tile_key_p6.v6_chunk[32]) <= ListBoundaries &&
+      32'(range_tile_key_p6.v6_chunk[33]) <= ListBoundaries);
+
+  // The response fields hold no larger value than a full list needs
+  if (ListBoundaries < (1 << BoundaryIdxW) - 1) begin : g_short_list
+    assert_response_in_list :
+    assert property (@(posedge clk)
+      past_valid_q && rsp_valid && !rsp_uncorrectable |->
+        32'(rsp_lo_index) <= ListBoundaries && 32'(rsp_position) <= ListBoundaries);
+  end
+
 endmodule
 
-bind dacl_port_range dacl_port_range_checker u_port_range_checker (
+bind dacl_port_range dacl_port_range_checker #(
+    .ListBoundaries(ListBoundaries)
+) u_port_range_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .pipe_en          (pipe_en),

@@ -3,6 +3,7 @@
 # ============================================================================
 
 import bisect
+import os
 
 import cocotb
 from cocotb.clock import Clock
@@ -13,6 +14,9 @@ from records import (BOUND_INSERT, BOUND_PROBE, BOUND_REMOVE, BOUND_REQ, BOUND_R
                      HDR_FIELDS, L3_IPV4, L3_IPV6, L3_NONE, PIPE_TAG, PORT_MAX, TBL_BOUNDARY,
                      lookup_key, random_fields, reset, secded_check, secded_decode,
                      seeded)
+
+# A list of a layout run holds fewer boundaries than the package gives
+BOUNDARIES = int(os.environ.get("DACL_LIST_BOUNDARIES", str(BOUNDARIES)))
 
 LATENCY = 2
 RECORDS = BOUNDARIES + 1
@@ -213,6 +217,15 @@ class Bench:
         pipe_en = 0
         sent = 0
         checked = 0
+
+        def finish_edit():
+            response = BOUND_RSP.unpack(dut.range_engine_rsp.value)
+            keys = ("valid", "present", "full", "position", "uncorrectable")
+            assert {k: response[k] for k in keys} == {k: edit[3][k] for k in keys}, \
+                f"edit {edit[:3]}: {response} != {edit[3]}"
+            self.apply(*edit[:3])
+            dut.engine_range_req.value = 0
+
         while checked < count:
             await self.tick()
             if pipe_en:
@@ -229,13 +242,8 @@ class Bench:
                         f"{key:x} != {slot['key']:x}")
                     checked += 1
             if edit is not None:
-                response = BOUND_RSP.unpack(dut.range_engine_rsp.value)
-                keys = ("valid", "present", "full", "position", "uncorrectable")
-                assert {k: response[k] for k in keys} == {k: edit[3][k] for k in keys}, \
-                    f"edit {edit[:3]}: {response} != {edit[3]}"
-                self.apply(*edit[:3])
+                finish_edit()
                 edit = None
-                dut.engine_range_req.value = 0
             elif side_edits and rng.random() < 0.5:
                 op = rng.choice([BOUND_INSERT, BOUND_REMOVE])
                 field = rng.choice([FIELD_SRC, FIELD_DST])
@@ -269,6 +277,11 @@ class Bench:
             dut.extract_range_tag_p4.value = PIPE_TAG.pack(**pending["tag"])
             dut.pipe_en.value = pipe_en
         dut.pipe_en.value = 0
+
+        # An edit sent in the last cycle is answered after the last header
+        if edit is not None:
+            await self.tick()
+            finish_edit()
 
 
 async def build_random(bench, rng, count, field=None):
