@@ -5,10 +5,12 @@
 module dacl_update_lane_formal
   import dacl_pkg::*;
 #(
-    parameter int unsigned LaneTiles = 1,
-    parameter bit          Counts    = 1'b1,
-    parameter bit          Vectors   = 1'b1,
-    parameter bit          Fill      = 1'b1
+    parameter  int unsigned LaneTiles = 1,
+    parameter  int unsigned LaneIds   = VecIds,
+    parameter  bit          Counts    = 1'b1,
+    parameter  bit          Vectors   = 1'b1,
+    parameter  bit          Fill      = 1'b1,
+    localparam int unsigned LaneIdW   = $clog2(LaneIds)
 ) (
     input logic                                                 clk,
     input logic                                                 rst_n,
@@ -82,7 +84,8 @@ module dacl_update_lane_formal
   logic        [    VecIdW-2:0]      lane_engine_rebuild_pair;
 
   dacl_update_lane #(
-      .LaneTiles(LaneTiles)
+      .LaneTiles(LaneTiles),
+      .LaneIds  (LaneIds)
   ) dut (
       .clk                            (clk),
       .rst_n                          (rst_n),
@@ -162,6 +165,25 @@ module dacl_update_lane_formal
 
   logic check;
   assign check = started_q && rst_n;
+
+  // ==========================================================================
+  // Lane size
+  // ==========================================================================
+
+  // A lane of fewer IDs than the package sees only its own IDs, in the table
+  // words it reads and in the IDs the engine names
+  always_comb begin
+    if (check) begin
+      assume (32'(watch_id) < LaneIds);
+      assume (32'(engine_lane_adjust_inc) < LaneIds && 32'(engine_lane_adjust_dec) < LaneIds);
+      assume (32'(engine_lane_scrub_id) < LaneIds);
+      for (int entry = 0; entry < 2; entry++) begin
+        for (int bank = 0; bank < 2; bank++) begin
+          assume (32'(tile_lane_chunk_rsp.rd_data[entry][bank]) < LaneIds);
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Engine phases
@@ -375,15 +397,15 @@ module dacl_update_lane_formal
     end
   end
 
-  logic [VecIds-1:0][2:0] rewrite_up;
-  logic [VecIds-1:0][2:0] rewrite_down;
+  logic [LaneIds-1:0][2:0] rewrite_up;
+  logic [LaneIds-1:0][2:0] rewrite_down;
   logic [       1:0]      entry_written;
 
   always_comb begin
     for (int entry = 0; entry < 2; entry++) begin
       entry_written[entry] = lane_tile_wr_en && lane_tile_wr_mask[entry][engine_lane_shadow_bank];
     end
-    for (int id = 0; id < VecIds; id++) begin
+    for (int id = 0; id < LaneIds; id++) begin
       rewrite_up[id]   = '0;
       rewrite_down[id] = '0;
       for (int entry = 0; entry < 2; entry++) begin
@@ -405,14 +427,15 @@ module dacl_update_lane_formal
   // 256.
   always_comb begin
     if (check) begin
-      for (int id = 0; id < VecIds; id++) begin
+      for (int id = 0; id < LaneIds; id++) begin
         assume (RefCountW'(rewrite_down[id]) <= dut.count_q[engine_lane_shadow_bank][id]);
         assume (SumW'(dut.count_q[engine_lane_shadow_bank][id]) + SumW'(rewrite_up[id]) <=
                 SumW'(FullCount) + SumW'(rewrite_down[id]));
       end
       if (engine_lane_adjust && engine_lane_adjust_inc != engine_lane_adjust_dec) begin
-        assume (dut.count_q[engine_lane_shadow_bank][engine_lane_adjust_dec] != '0);
-        assume (dut.count_q[engine_lane_shadow_bank][engine_lane_adjust_inc] != FullCount);
+        assume (dut.count_q[engine_lane_shadow_bank][LaneIdW'(engine_lane_adjust_dec)] != '0);
+        assume (dut.count_q[engine_lane_shadow_bank][LaneIdW'(engine_lane_adjust_inc)] !=
+                FullCount);
       end
     end
   end
@@ -421,7 +444,10 @@ module dacl_update_lane_formal
   // new ID of every written entry, and an adjust moves one from its dec ID
   // to its inc ID. The solver picks the watched ID freely and holds it, so
   // the property holds for every ID.
-  logic [VecIdW-1:0] watch_held_q;
+  logic [ VecIdW-1:0] watch_held_q;
+  logic [LaneIdW-1:0] watch_index;
+
+  assign watch_index = LaneIdW'(watch_id);
 
   always_ff @(posedge clk) begin
     watch_held_q <= watch_id;
@@ -439,11 +465,11 @@ module dacl_update_lane_formal
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
-      watch_expected[bank] = dut.count_q[bank][watch_id];
+      watch_expected[bank] = dut.count_q[bank][watch_index];
     end
     watch_expected[engine_lane_shadow_bank] =
-        dut.count_q[engine_lane_shadow_bank][watch_id] + RefCountW'(rewrite_up[watch_id]) -
-        RefCountW'(rewrite_down[watch_id]);
+        dut.count_q[engine_lane_shadow_bank][watch_index] + RefCountW'(rewrite_up[watch_index]) -
+        RefCountW'(rewrite_down[watch_index]);
     if (engine_lane_adjust && engine_lane_adjust_inc != engine_lane_adjust_dec) begin
       if (engine_lane_adjust_inc == watch_id) begin
         watch_expected[engine_lane_shadow_bank] = watch_expected[engine_lane_shadow_bank] + 1'b1;
@@ -471,27 +497,31 @@ module dacl_update_lane_formal
 
   logic write_take;
   logic [VecIdW-1:0] write_id;
+  logic [LaneIdW-1:0] write_index;
 
-  assign write_take = tile_lane_vec_take && lane_tile_vec_req.op == VEC_WRITE;
-  assign write_id   = lane_tile_vec_req.id;
+  assign write_take  = tile_lane_vec_take && lane_tile_vec_req.op == VEC_WRITE;
+  assign write_id    = lane_tile_vec_req.id;
+  assign write_index = LaneIdW'(write_id);
 
   // Pair in progress and IDs that a pending pair still has to read
   logic              pair_active;
   logic [VecIdW-1:0] pair_id;
   logic              pair_bit;
-  logic [VecIds-1:0] read_set;
-  logic [VecIds-1:0] read_clear;
+  logic [LaneIds-1:0] read_set;
+  logic [LaneIds-1:0] read_clear;
+  logic [LaneIdW-1:0] pair_index;
 
-  assign pair_id  = dut.vector_pair.pair_id;
+  assign pair_id    = dut.vector_pair.pair_id;
+  assign pair_index = LaneIdW'(pair_id);
   assign pair_bit = dut.vector_pair.pair_bit;
 
   always_comb begin
     read_set   = dut.touched_set_q;
     read_clear = dut.touched_clear_q;
     if (pair_active && pair_bit) begin
-      read_set[pair_id] = 1'b0;
+      read_set[pair_index] = 1'b0;
     end else if (pair_active) begin
-      read_clear[pair_id] = 1'b0;
+      read_clear[pair_index] = 1'b0;
     end
   end
 
@@ -499,8 +529,8 @@ module dacl_update_lane_formal
   // references and that no entry keeps or is remapped to
   logic given_up;
 
-  assign given_up = dut.count_q[!engine_lane_shadow_bank][write_id] == '0 &&
-                    !dut.stay_q[write_id] && !dut.target_q[write_id];
+  assign given_up = dut.count_q[!engine_lane_shadow_bank][write_index] == '0 &&
+                    !dut.stay_q[write_index] && !dut.target_q[write_index];
 
   // A new vector goes only into an ID other than 0 that the active bank
   // does not reference and no earlier allocation of the command holds. In
@@ -510,11 +540,12 @@ module dacl_update_lane_formal
   // entry comes no later than the pair's in purge order.
   logic write_allowed;
 
-  assign write_allowed = write_id != '0 &&
-      dut.count_q[!engine_lane_shadow_bank][write_id] == '0 && !dut.alloc_q[write_id] &&
-      (dut.count_q[engine_lane_shadow_bank][write_id] == '0 ||
-       dut.fill_q && given_up && !read_set[write_id] && !read_clear[write_id] &&
-       (!engine_lane_greedy || dut.first_value_q[write_id] <= dut.first_value_q[pair_id]));
+  assign write_allowed = write_id != '0 && 32'(write_id) < LaneIds &&
+      dut.count_q[!engine_lane_shadow_bank][write_index] == '0 && !dut.alloc_q[write_index] &&
+      (dut.count_q[engine_lane_shadow_bank][write_index] == '0 ||
+       dut.fill_q && given_up && !read_set[write_index] && !read_clear[write_index] &&
+       (!engine_lane_greedy ||
+        dut.first_value_q[write_index] <= dut.first_value_q[pair_index]));
 
   always_comb begin
     if (check && Vectors) begin
@@ -527,8 +558,8 @@ module dacl_update_lane_formal
   always_comb begin
     if (check && Counts && count_known_q) begin
       a_count_moves :
-      assert (dut.count_q[0][watch_id] == watch_expected_q[0] &&
-          dut.count_q[1][watch_id] == watch_expected_q[1]);
+      assert (dut.count_q[0][watch_index] == watch_expected_q[0] &&
+          dut.count_q[1][watch_index] == watch_expected_q[1]);
     end
   end
 
@@ -559,14 +590,16 @@ module dacl_update_lane_formal
 
   // Pairs deferred by the vector phase and pairs resolved in the command,
   // by a remap or by keeping their ID, indexed by the pair's bit value
-  logic [       1:0][VecIds-1:0] deferred_q;
-  logic [       1:0][VecIds-1:0] resolved_q;
-  logic                          pair_resolve;
-  logic                          chain_resolve;
-  logic [VecIdW-1:0]             chain_id;
-  logic                          chain_bit;
+  logic [        1:0][LaneIds-1:0] deferred_q;
+  logic [        1:0][LaneIds-1:0] resolved_q;
+  logic                            pair_resolve;
+  logic                            chain_resolve;
+  logic [ VecIdW-1:0]              chain_id;
+  logic [LaneIdW-1:0]              chain_index;
+  logic                            chain_bit;
 
   assign chain_id      = dut.vector_pair.chain_id;
+  assign chain_index   = LaneIdW'(chain_id);
   assign chain_bit     = dut.vector_pair.chain_bit;
   assign pair_resolve  = dut.vector_step.map_write || dut.vector_step.pair_stay;
   assign chain_resolve = dut.vector_step.chain_stay;
@@ -580,16 +613,16 @@ module dacl_update_lane_formal
       resolved_q <= '0;
     end else begin
       if (dut.vector_step.pair_defer) begin
-        deferred_q[pair_bit][pair_id] <= 1'b1;
+        deferred_q[pair_bit][pair_index] <= 1'b1;
       end
       if (dut.vector_step.chain_defer) begin
-        deferred_q[chain_bit][chain_id] <= 1'b1;
+        deferred_q[chain_bit][chain_index] <= 1'b1;
       end
       if (pair_resolve) begin
-        resolved_q[pair_bit][pair_id] <= 1'b1;
+        resolved_q[pair_bit][pair_index] <= 1'b1;
       end
       if (chain_resolve) begin
-        resolved_q[chain_bit][chain_id] <= 1'b1;
+        resolved_q[chain_bit][chain_index] <= 1'b1;
       end
     end
   end
@@ -598,14 +631,14 @@ module dacl_update_lane_formal
   always_comb begin
     if (check && Fill) begin
       a_defer_once :
-      assert (!(dut.vector_step.pair_defer && deferred_q[pair_bit][pair_id] ||
-          dut.vector_step.chain_defer && deferred_q[chain_bit][chain_id]));
+      assert (!(dut.vector_step.pair_defer && deferred_q[pair_bit][pair_index] ||
+          dut.vector_step.chain_defer && deferred_q[chain_bit][chain_index]));
       a_resolve_once :
-      assert (!(pair_resolve && resolved_q[pair_bit][pair_id] ||
-          chain_resolve && resolved_q[chain_bit][chain_id]));
+      assert (!(pair_resolve && resolved_q[pair_bit][pair_index] ||
+          chain_resolve && resolved_q[chain_bit][chain_index]));
       a_deferred_in_fill :
-      assert (dut.fill_q || !(pair_resolve && deferred_q[pair_bit][pair_id] ||
-          chain_resolve && deferred_q[chain_bit][chain_id]));
+      assert (dut.fill_q || !(pair_resolve && deferred_q[pair_bit][pair_index] ||
+          chain_resolve && deferred_q[chain_bit][chain_index]));
     end
   end
 
@@ -694,7 +727,7 @@ module dacl_update_lane_formal
           vec_state == VecChainWait) ||
           dut.fill_q && !(vec_outstanding_q && vec_age_q == 2'd2) ||
           dut.free_any_q == (dut.pool_ids != '0) &&
-          (!dut.free_any_q || dut.pool_ids[dut.free_first_q]));
+          (!dut.free_any_q || dut.pool_ids[LaneIdW'(dut.free_first_q)]));
     end
   end
 
@@ -716,7 +749,7 @@ module dacl_update_lane_formal
   assign next_fresh =
       next_valid == (dut.pending_set != '0 || dut.pending_clear != '0) &&
       (!next_valid || next_bit == (dut.pending_set != '0) &&
-       (next_bit ? dut.pending_set[next_id] : dut.pending_clear[next_id]));
+       (next_bit ? dut.pending_set[LaneIdW'(next_id)] : dut.pending_clear[LaneIdW'(next_id)]));
 
   always_comb begin
     if (check && Fill) begin
@@ -724,13 +757,13 @@ module dacl_update_lane_formal
       assert (dut.u_vector.next_age_q < 2'd2 || !(vec_state == VecPick ||
           vec_waiting && vec_outstanding_q && vec_age_q == 2'd2) || next_fresh);
       a_pair_pending :
-      assert (!pair_active || (pair_bit ? dut.touched_set_q[pair_id] :
-                                          dut.touched_clear_q[pair_id]));
+      assert (!pair_active || (pair_bit ? dut.touched_set_q[pair_index] :
+                                          dut.touched_clear_q[pair_index]));
       a_chain_apart : assert (vec_state != VecChainWait || chain_id != pair_id);
       a_chain_no_room : assert (vec_state != VecChainWait || !dut.free_any_q);
       a_chain_pending :
-      assert (vec_state != VecChainWait || (chain_bit ? dut.touched_set_q[chain_id] :
-                                                        dut.touched_clear_q[chain_id]));
+      assert (vec_state != VecChainWait || (chain_bit ? dut.touched_set_q[chain_index] :
+                                                        dut.touched_clear_q[chain_index]));
       a_resolved_left :
       assert ((resolved_q[1] & dut.touched_set_q) == '0 &&
           (resolved_q[0] & dut.touched_clear_q) == '0);

@@ -144,7 +144,7 @@ def planted_bug(build, name, rtl_name, old, new, sby_file, task):
     folder.mkdir(parents=True)
     mutant_path = folder / rtl_name
     mutant_path.write_text(source.replace(old, new))
-    lane = sby_file == "lane_vectors.sby"
+    lane = sby_file.startswith("lane_vectors")
     sby_copy = folder / sby_file
     sby_copy.write_text(mutant_sby((HERE / sby_file).read_text(), rtl_name, mutant_path,
                                    task, lane))
