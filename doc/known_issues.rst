@@ -16,8 +16,33 @@ passes. The recovery, injection, rebuild and refused-commit tests written
 against the specification before their features were built lost their
 marks when the features were merged, and so did the chunk-table poison
 tests (``ChunkBothCopiesTest`` and those of ``poison_tests.py``) with the
-fix of the chunk-table copies. No test is marked as an expected failure at
-present.
+fix of the chunk-table copies. The tests marked as expected failures at
+present are those of the reduced layout configurations in the following
+table (``dv/tests/test_reduced.py``, marker ``reduced``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - ``test_tile_vector_chunks_2``
+     - The tile testbench at ``VectorChunks=2``. Two of its 15 cases pass
+       (``tables_clear_after_init``, ``candidate_wait_for_read``). Twelve
+       directed cases stop on chunk numbers above 1, which the testbench
+       still names. ``lookups_with_stalls_and_updates`` checked every
+       lookup and response without a mismatch, but its vector program did
+       not finish within the 20,000 cycles of the drain. The cause has not
+       been found, so a fault of the tile at 2 chunks is not ruled out.
+   * - ``test_port_range_boundaries_11_full_list_cases``
+     - Eight cases of the port range testbench at ``ListBoundaries=11``
+       (``poisoned_until_rewrite``, ``restore_from_other_bank``,
+       ``restore_command``, ``sweep_period``, ``dropped_write_back``,
+       ``data_bit_injection``, ``written_flag_upset``,
+       ``unwritten_flag_upset``) fail. They name records 12 to 30, lists
+       longer than 11 boundaries or the sweep order of the full list, and
+       have not been adapted. The other six cases pass at this size
+       (``test_port_range_boundaries_11``).
 
 2 Targets
 =========
@@ -154,13 +179,29 @@ unit designers and are not covered by a failing test.
    * - Weakness
      - Effect
    * - Reduced layout configurations
-     - The parameters that reduce a unit for layout (``VectorChunks`` of the
-       tile vectors, ``SliceSlots`` of the resolver slice and its records,
-       ``LaneIds`` of the update lane, ``CmdQueueWords`` of the command
-       queue and ``ListBoundaries`` of the port range) are used by no test
-       of the project, so a reduced unit is shown only to lint cleanly. The
-       engine checker bound to a lane is sized for 64 IDs and does not
-       elaborate cleanly at fewer.
+     - The reduced units are tested at the values of ``make pnr``
+       (``doc/testplan.rst``, section 3.2), with the gaps of section 1. The
+       update lane has no testbench of its own. At 16 IDs its proofs are
+       run instead, and the engine checker bound to it is only linted and
+       elaborated, never simulated.
+   * - Error kinds of the resolver report
+     - ``assert_report_one_kind`` of the resolver checker requires one kind
+       of error per cycle. Two slot-record errors of different kinds can
+       still meet in one cycle, for example a sweep report of one record
+       beside the rebuild report of another, or reports of two tiles. No
+       test has produced this, but it would fail the assertion, and the
+       slice report names only one of the two records.
+   * - Lookup upset rewritten by the sweep
+     - The sweep rewrites every lookup record from the master copy without
+       reading it. A lookup upset that the sweep rewrites before the repair
+       picks it is removed without a report, so ``ERR_COUNTS`` does not
+       count it. At 16 slots this was seen in ``upset_repair_window``.
+   * - Restore count at a short boundary list
+     - A restore of the count record checks the boundary at the restored
+       count, which is read past the end of the list when the count exceeds
+       ``ListBoundaries``. At 127 boundaries the count field cannot exceed
+       the list. At a reduced size such a restore reads an undefined value.
+       This was found by reasoning and is not tested.
    * - ``make synth-unit`` on a unit without flops
      - The timing step stops (STA-0511) for a unit that holds no flop, such
        as ``dacl_update_decode``, so no Liberty model or abstract is written
@@ -175,16 +216,6 @@ unit designers and are not covered by a failing test.
      - The lookup copy has no stale bit, so an invalid master record rebuilt
        from it comes back stale, and a later delete of that slot completes
        as a stale delete instead of ``SLOT_EMPTY``.
-   * - Sweep of a slot record under rebuild
-     - The sweep keeps running while ``pipe_en`` is low, but a master
-       rebuild advances only on enabled cycles. When a stall holds a rebuild
-       for longer than one sweep pass (512 records), the sweep reads the
-       record again and reports it uncorrectable once per pass before the
-       rebuild reports it corrected. A probe at 6 tiles with ``pipe_en`` low
-       for 1,200 cycles saw two such reports. A slice of 16 slots has a pass
-       of 32 records, so there it happens under ordinary traffic, and a
-       revisit report in the cycle of the rebuild's own report fails the
-       resolver checker's ``assert_report_one_kind``.
    * - Master resync and engine
      - The slot-record master resync (65 cycles) relies on the engine not
        writing records before its own resync (about 130 cycles) ends. The

@@ -625,14 +625,16 @@ column states how far the run stands for the unit at full size.
 Each reduction is a parameter of the unit whose default is the package
 value that the top level uses, so every build of the design is unchanged by
 it, and the reduced values serve layout only. A value outside the range a
-unit accepts stops elaboration. The reduced configurations are not part of
-any test of the project. Each was linted alone with Verilator and slang.
-The tile vectors at 1, 2, 3 and 13 chunks and the slice at 16 slots were
-also run in simulations outside the project's tests. Those of the tile
-vectors passed. The slice at 16 slots passed 11 of its 12 resolver cases,
-and the failing case comes from the sweep revisit listed in
-``doc/known_issues.rst`` (section 4), which a sweep pass of 32 records
-reaches under ordinary traffic.
+unit accepts stops elaboration. Each reduced configuration was linted alone
+with Verilator and slang, and is tested at its value by the tests of the
+pytest marker ``reduced`` (``doc/testplan.rst``, section 3.2), with the
+gaps listed in ``doc/known_issues.rst``. ``dacl_tile`` passes
+``VectorChunks`` on to its vectors, its report and its checker, so the tile
+itself can be laid out at 2 chunks. The figures of the slice and the
+resolver at 16 slots predate the sweep that steps over a record under
+rebuild, and those of the port range at 11 boundaries predate the sweep
+that moves to the next list after each count record. Neither has been
+laid out again.
 
 The sizes measured by ``make synth-unit`` for the choice of each reduced
 value are given in the following table.
@@ -688,9 +690,8 @@ The lane at 16 IDs keeps the 6-bit IDs on every port and the two
 ``fakeregfile_128x64`` macros of its metadata, so its ports are those of
 the full lane. Its own logic, outside the two sub-units, is about 32,000
 of the 49,877 cells at full size, and nearly all of it is repeated per ID
-(``doc/timing.rst``, section 4.2). The engine checker bound to the lane is
-sized for 64 IDs and gives width warnings at a reduced value, so it is not
-bound in a reduced lane. Its first run, before the hold margin of section 1, missed hold by
+(``doc/timing.rst``, section 4.2). The engine checker bound to the lane
+takes ``LaneIds`` and elaborates at 16 IDs. The lane's first run, before the hold margin of section 1, missed hold by
 1.7 ps at WC on one endpoint, a path from the input
 ``engine_lane_inject_mask[2]`` through the check-bit flip to the write data
 of a metadata macro whose clock arrives 214.6 ps late. The second run, with

@@ -328,7 +328,10 @@ forced invalid for the header in that slot. A rebuild that has waited 4
 enabled cycles raises ``slice_ingress_slot_req`` until a grant arrives. A
 granted slot reaches p11 twelve enabled cycles later with an empty AND
 vector, and the request is raised again only if 16 enabled cycles pass
-without the tree being taken. The engine must not read or write a slot
+without the tree being taken. The sweep keeps running while ``pipe_en`` is
+low, so it steps over the record of a pending rebuild without reading it.
+Otherwise a stall longer than one sweep pass would report the record
+uncorrectable again before the rebuild reports it corrected. The engine must not read or write a slot
 record while ``resolve_epoch_resync_busy`` is high or before
 ``resolve_top_init_done``, and ``dacl_prio_resolve_checker`` and
 ``dacl_slot_records_checker`` assert this.
@@ -426,7 +429,8 @@ sweep. The ports are compared in the following table.
        flag is seen clear before it can be chosen again
      - The entry just rewritten is not chosen in the next select
    * - Sweep order
-     - Record addresses 0 to 511, one per cycle
+     - Record addresses 0 to 511, one per cycle. A list of fewer than 127
+       boundaries moves on to the next list after its count record.
      - Entries 0 to ``TcamEntries - 1``, one per four cycles
    * - Read dropped when
      - The list port is taken by an engine request or an edit, or the list

@@ -242,6 +242,51 @@ part of CI.
        output backpressure. A scheduled gang move in every round makes each
        gang IPv6 at some point, all four at once, and moves each both ways.
 
+3.2 Reduced layout configurations
+---------------------------------
+
+Every unit that ``make pnr`` lays out at a reduced parameter is tested at
+that value by ``dv/tests/test_reduced.py``, under the pytest marker
+``reduced``. The unit testbenches take the size from an environment
+variable, and their models follow it, so each check of the full size is
+made at the reduced size as well. The tests are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - Test
+     - Configuration
+     - Cases
+   * - ``test_prio_resolve_slots_16``
+     - ``dacl_prio_resolve``, ``NumTiles=1``, ``SliceSlots=16``
+     - The 12 resolver cases (``DACL_SLICE_SLOTS``)
+   * - ``test_host_regs_cmd_queue_words_16``
+     - ``dacl_cmd_queue`` in the host harness, ``CmdQueueWords=16``
+     - Every case of ``test_host_regs.py``. Command words above the 16
+       stored ones are expected back as zero (``DACL_CMD_QUEUE_WORDS``).
+   * - ``test_port_range_boundaries_11``
+     - ``dacl_port_range``, ``ListBoundaries=11``
+     - Six cases (``DACL_LIST_BOUNDARIES``), the other eight in
+       ``test_port_range_boundaries_11_full_list_cases``
+   * - ``test_tile_vector_chunks_2``
+     - ``dacl_tile`` in the tile harness, ``VectorChunks=2``
+     - The 15 tile cases (``DACL_VECTOR_CHUNKS``)
+   * - ``test_lane_proofs_ids_16``
+     - ``dacl_update_lane``, ``LaneTiles=1``, ``LaneIds=16``
+     - The three proofs of ``lane_vectors.sby`` at 16 IDs
+       (``dv/formal/lane_vectors_16.sby``)
+   * - ``test_lane_planted_bugs_ids_16``
+     - The same lane
+     - The four planted lane bugs of ``make formal``, each of which must
+       fail its proof at 16 IDs
+
+The lane has no unit testbench, so its proofs stand in for one. The engine
+checker bound to the lane is not read by the proofs and is linted at 16 IDs
+only. The two tests listed in ``doc/known_issues.rst`` (section 1) are
+marked as expected failures.
+
 4 Measured Targets
 ==================
 
