@@ -795,4 +795,14 @@ module dacl_update_lane_formal
     end
   end
 
+  // Every ID the lane holds stays below its ID count, which the proofs at a
+  // reduced count need as a lemma
+  always_comb begin
+    if (check) begin
+      a_ids_in_lane :
+      assert (32'(pair_id) < LaneIds && 32'(chain_id) < LaneIds && 32'(next_id) < LaneIds &&
+          32'(vec_write_id) < LaneIds && 32'(dut.free_first_q) < LaneIds);
+    end
+  end
+
 endmodule
