@@ -200,8 +200,9 @@ unit designers and are not covered by a failing test.
      - A restore of the count record checks the boundary at the restored
        count, which is read past the end of the list when the count exceeds
        ``ListBoundaries``. At 127 boundaries the count field cannot exceed
-       the list. At a reduced size such a restore reads an undefined value.
-       This was found by reasoning and is not tested.
+       the list. At a reduced size such a restore reads an undefined value,
+       and Verilator lint warns of the index widths there. This was found
+       by reasoning and is not tested.
    * - ``make synth-unit`` on a unit without flops
      - The timing step stops (STA-0511) for a unit that holds no flop, such
        as ``dacl_update_decode``, so no Liberty model or abstract is written

@@ -284,8 +284,17 @@ table.
 
 The lane has no unit testbench, so its proofs stand in for one. The engine
 checker bound to the lane is not read by the proofs and is linted at 16 IDs
-only. The two tests listed in ``doc/known_issues.rst`` (section 1) are
-marked as expected failures.
+only. At 16 IDs the proofs need a lemma that every ID the lane holds stays
+below its ID count (``a_ids_in_lane``). Without it the induction of
+``fill`` failed on ``a_resolved_left`` from a state with an ID past the
+lane.
+
+The tests were run with ``python3 -m pytest -m reduced
+dv/tests/test_reduced.py``, in parts. The resolver, host and port range
+tests and the three lane proofs passed, and each of the four planted lane
+bugs failed its proof. The three proofs took
+53 s, 58 s and 100 s. The two tests listed in ``doc/known_issues.rst``
+(section 1) failed as expected failures.
 
 4 Measured Targets
 ==================
