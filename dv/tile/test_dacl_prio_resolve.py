@@ -772,10 +772,12 @@ async def upset_repair_window(dut):
         else:
             windows.append(repaired)
 
-        # The sweep rewrites a lookup record from the master copy without
-        # reading it, and an engine write or a resync replaces it. Either one
-        # that reaches the record before the repair leaves nothing to report.
-        replaced = swept or bench.rewrites.get((bank, tile, target), 0) != rewrites
+        # An engine write or a resync that replaces the record before the
+        # repair leaves nothing to report. So does a sweep rewrite from the
+        # master copy, which is accepted only in a reduced slice, where the
+        # sweep pass is short enough to meet the repair (a listed weakness).
+        replaced = bench.rewrites.get((bank, tile, target), 0) != rewrites
+        replaced = replaced or (swept and SLOTS < TILE_SLOTS)
         corrected = sum(r["corrected_count"] for r in bench.reports)
         if replaced and not bench.reports:
             dut._log.info(f"trial {trial}: record {tile}/{bank}/{target} rewritten before its "
