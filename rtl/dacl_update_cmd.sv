@@ -133,10 +133,10 @@ module dacl_update_cmd
   rule_key_t           key;
   logic [RuleIdW-1:0]  rule_id;
   logic [TileIdW-1:0]  cmd_tile;
+  tile_place_t         cmd_place;
   logic [SlotW-1:0]    cmd_slot;
   logic [TcamIdxW-1:0] tcam_entry;
   logic                active_bank;
-  logic [1:0]          target_local;
   status_e             status_q;
   logic                settle_q;
 
@@ -144,10 +144,10 @@ module dacl_update_cmd
   assign key          = cmd_rule_key(cmd_q);
   assign rule_id      = head.rule_id;
   assign cmd_tile     = rule_id[RuleIdW-1 -: TileIdW];
+  assign cmd_place    = tile_place(cmd_tile);
   assign cmd_slot     = rule_id[SlotW-1:0];
   assign tcam_entry   = TcamIdxW'(32'(rule_id) - TcamRuleBase);
   assign active_bank  = !shadow_bank;
-  assign target_local = 2'(32'(cmd_tile) / GangTiles);
 
   // ==========================================================================
   // Slot tracking for read-and-clear
@@ -396,7 +396,7 @@ module dacl_update_cmd
         S_DECODE: begin
           cmd_lane_slot     <= cmd_slot;
           cmd_lane_slot_sig <= SlotSigs[cmd_slot];
-          cmd_lane_target   <= target_local;
+          cmd_lane_target   <= cmd_place.gang;
           delete_q          <= !cmd_error_q && head.opcode == OP_DELETE;
           if (decode_state == S_REC_READ &&
               (head.opcode == OP_INSERT || head.opcode == OP_DELETE)) begin
@@ -515,7 +515,7 @@ module dacl_update_cmd
             action_pending_q <= 1'b1;
           end
           for (int position = 0; position < Positions; position++) begin
-            if (cmd_lane_ipv6 || 32'(position) == 32'(cmd_tile) % GangTiles) begin
+            if (cmd_lane_ipv6 || 2'(position) == cmd_place.position) begin
               for (int chunk = 0; chunk < TileChunks; chunk++) begin
                 cmd_lane_active[position][chunk] <= 32'(position) < NumTiles;
               end

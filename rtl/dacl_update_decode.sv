@@ -41,6 +41,7 @@ module dacl_update_decode
   rule_key_t          key;
   logic [RuleIdW-1:0] rule_id;
   logic [TileIdW-1:0] cmd_tile;
+  tile_place_t        cmd_place;
   logic               rule_in_tiles;
   logic               rule_in_tcam;
   logic               rule_default;
@@ -57,6 +58,7 @@ module dacl_update_decode
   assign key           = cmd_rule_key(cmd_decode_image);
   assign rule_id       = head.rule_id;
   assign cmd_tile      = rule_id[RuleIdW-1 -: TileIdW];
+  assign cmd_place     = tile_place(cmd_tile);
   assign rule_in_tiles = 32'(rule_id) < TileRules;
   assign rule_in_tcam  = 32'(rule_id) >= TcamRuleBase && 32'(rule_id) < TcamRuleBase + TcamEntries;
   assign rule_default  = 32'(rule_id) == DefaultRuleId;
@@ -89,7 +91,7 @@ module dacl_update_decode
     end
   end
 
-  assign tile_is_lead = (32'(cmd_tile) % GangTiles) == 0;
+  assign tile_is_lead = cmd_place.position == 2'd0;
 
   // ==========================================================================
   // Decode
@@ -235,6 +237,6 @@ module dacl_update_decode
                          key.src_mask, key.dst_value, key.dst_mask, key.proto_value,
                          key.proto_mask, key.meta_value, key.meta_mask,
                          record_shadow.prio, record_shadow.action_col,
-                         record_shadow.counter_gen};
+                         record_shadow.counter_gen, cmd_place.gang};
 
 endmodule

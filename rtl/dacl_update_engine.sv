@@ -190,8 +190,10 @@ module dacl_update_engine
   logic [MaxTiles-1:0][VecIdW-1:0] adjust_inc_q;
   logic [MaxTiles-1:0][VecIdW-1:0] adjust_dec_q;
   logic                  inject_lane;
+  tile_place_t           inject_place;
 
-  assign inject_lane = regs_unit_inject.armed && regs_unit_inject.table_id == TBL_LANE_META;
+  assign inject_lane  = regs_unit_inject.armed && regs_unit_inject.table_id == TBL_LANE_META;
+  assign inject_place = tile_place(regs_unit_inject.tile);
 
   dacl_update_lane_config u_lane_config (
       .engine_config_ipv6        (lane_ipv6_q),
@@ -288,9 +290,8 @@ module dacl_update_engine
             .engine_lane_rebuild_drop        (lane_rebuild_drop[position][chunk]),
             .engine_lane_rebuild_count       (lane_rebuild_count[chunk]),
             .engine_lane_rebuild_sig         (lane_rebuild_sig[chunk]),
-            .engine_lane_inject        (inject_lane &&
-                                      32'(regs_unit_inject.tile) % GangTiles == position),
-            .engine_lane_inject_tile   (2'(32'(regs_unit_inject.tile) / GangTiles)),
+            .engine_lane_inject        (inject_lane && inject_place.position == 2'(position)),
+            .engine_lane_inject_tile   (inject_place.gang),
             .engine_lane_inject_mask   (regs_unit_inject.flip_mask),
             .lane_engine_inject_done   (lane_inject_done[position][chunk]),
             .lane_engine_corrected     (lane_corrected[position][chunk]),

@@ -131,6 +131,42 @@ package dacl_update_pkg;
   endfunction
 
   // ==========================================================================
+  // Tile placement
+  // ==========================================================================
+
+  // Gang index and position in the gang of a tile number
+  typedef struct packed {
+    logic [1:0] gang;
+    logic [1:0] position;
+  } tile_place_t;
+
+  // Codes 12 to 15 name no tile. They follow the same pattern with the gang
+  // index cut to two bits, and an injection request naming one of them
+  // reaches the lanes of that place.
+  function automatic tile_place_t tile_place(input logic [TileIdW-1:0] tile);
+    tile_place_t place;
+    unique case (tile)
+      4'd0:  place = '{gang: 2'd0, position: 2'd0};
+      4'd1:  place = '{gang: 2'd0, position: 2'd1};
+      4'd2:  place = '{gang: 2'd0, position: 2'd2};
+      4'd3:  place = '{gang: 2'd1, position: 2'd0};
+      4'd4:  place = '{gang: 2'd1, position: 2'd1};
+      4'd5:  place = '{gang: 2'd1, position: 2'd2};
+      4'd6:  place = '{gang: 2'd2, position: 2'd0};
+      4'd7:  place = '{gang: 2'd2, position: 2'd1};
+      4'd8:  place = '{gang: 2'd2, position: 2'd2};
+      4'd9:  place = '{gang: 2'd3, position: 2'd0};
+      4'd10: place = '{gang: 2'd3, position: 2'd1};
+      4'd11: place = '{gang: 2'd3, position: 2'd2};
+      4'd12: place = '{gang: 2'd0, position: 2'd0};
+      4'd13: place = '{gang: 2'd0, position: 2'd1};
+      4'd14: place = '{gang: 2'd0, position: 2'd2};
+      4'd15: place = '{gang: 2'd1, position: 2'd0};
+    endcase
+    return place;
+  endfunction
+
+  // ==========================================================================
   // Slot signatures
   // ==========================================================================
 

@@ -50,11 +50,13 @@ module dacl_update_profile_cmd
   logic                record_clear_q;
   cmd_head_t           head;
   logic [TileIdW-1:0]  cmd_tile;
+  tile_place_t         cmd_place;
   logic                whole_gang;
   logic [NumTiles-1:0] profile_named;
 
   assign head       = cmd_head_t'(cmd_profile_image.word[CmdWordHead]);
   assign cmd_tile   = head.rule_id[RuleIdW-1 -: TileIdW];
+  assign cmd_place  = tile_place(cmd_tile);
   assign whole_gang = cmd_profile_image.word[CmdWordArg][2];
 
   // Tiles named by the command
@@ -72,7 +74,7 @@ module dacl_update_profile_cmd
     profile_cmd_lane_set = '{active_set: state_q == P_CLEAR, active: '0, target_set: 1'b0,
                              target: '0};
     for (int position = 0; position < GangTiles; position++) begin
-      if (whole_gang || 32'(position) == 32'(cmd_tile) % GangTiles) begin
+      if (whole_gang || 2'(position) == cmd_place.position) begin
         for (int chunk = 0; chunk < TileChunks; chunk++) begin
           profile_cmd_lane_set.active[position][chunk] = 32'(position) < NumTiles;
         end
@@ -178,6 +180,6 @@ module dacl_update_profile_cmd
 
   logic unused_bits;
   assign unused_bits = ^{head.reserved_hi, head.reserved_lo, head.rule_id[SlotW-1:0],
-                         head.field_dst, head.ipv6, head.opcode};
+                         head.field_dst, head.ipv6, head.opcode, cmd_place.gang};
 
 endmodule
