@@ -650,6 +650,15 @@ The lanes sit at ``g_position[p].g_chunk[c].g_lane.u_lane`` of the engine,
 their metadata RAMs at ``u_meta.g_meta_ram[h].u_meta_ram`` of each lane and
 their vector sequences at ``u_vector`` of each lane.
 
+The lanes of position ``p`` serve tiles ``p``, ``p + 3``, ``p + 6`` and
+``p + 9``, and the gang index of a tile (its local tile in the lanes)
+selects among them. The units take the gang index and position of a tile
+number from the case table ``tile_place`` of ``dacl_update_pkg`` rather
+than from a divide. ``dacl_update_cmd`` and ``dacl_update_decode`` look up
+the tile of the latched command, ``dacl_update_profile_cmd`` that of the
+command image and ``dacl_update_engine`` that of ``regs_unit_inject``.
+Codes 12 to 15 follow the same pattern with the gang index cut to two bits.
+
 ``dacl_update_lane_vector`` works through the touched ID pairs of the
 working set and issues their reads, compares and writes on the vector port
 of the target tile. Every response is decoded into one set of strobes
