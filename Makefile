@@ -48,7 +48,7 @@ lint-verilator-%:
 lint-slang:
 	@for tiles in $(BUILDS); do \
 	  echo "slang, $$tiles tiles"; \
-	  slang -q --top $(TOP) -G NumTiles=$$tiles -f $(FILELIST) || exit 1; \
+	  slang -q --top $(TOP) -G NumTiles=$$tiles -f $(SIMLIST) || exit 1; \
 	done
 
 # ============================================================================
@@ -59,11 +59,11 @@ lint-slang:
 # every build of a run draws its compile jobs from one pool of BUILD_JOBS
 test:
 	DACL_BUILD_JOBS=$(BUILD_JOBS) $(PYTEST) -q -rxX -n $(TEST_JOBS) --dist load \
-	  --durations 30 -m "not full" dv/tests
+	  --durations 30 -m "not full and not reduced" dv/tests
 
 test-full:
 	DACL_BUILD_JOBS=$(BUILD_JOBS) $(PYTEST) -q -rxX -n $(TEST_JOBS) --dist load \
-	  -m full dv/tests
+	  -m "full or reduced" dv/tests
 
 # ============================================================================
 # Coverage
@@ -76,7 +76,7 @@ test-full:
 coverage:
 	rm -rf $(COVERAGE_DIR)
 	DACL_COVERAGE=1 DACL_BUILD=$(abspath $(BUILD_DIR)) DACL_BUILD_JOBS=$(BUILD_JOBS) \
-	  $(PYTEST) -q -rxX -n $(TEST_JOBS) --dist load --durations 30 -m "not full" dv/tests; \
+	  $(PYTEST) -q -rxX -n $(TEST_JOBS) --dist load --durations 30 -m "not full and not reduced" dv/tests; \
 	  tests=$$?; \
 	  python3 dv/coverage/report.py --data $(COVERAGE_DIR)/data --out $(COVERAGE_DIR)/report; \
 	  report=$$?; \

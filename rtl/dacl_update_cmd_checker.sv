@@ -174,6 +174,6 @@ bind dacl_update_engine dacl_update_cmd_checker u_update_cmd_checker (
     .cmd_range_req     (cmd_range_req),
     .bound_range_req   (bound_range_req),
     .cpl_push          (engine_queue_cpl_push),
-    .cpl_head          (engine_queue_cpl.word[CplWordHead]),
+    .cpl_head          (engine_queue_cpl.word[dacl_pkg::CplWordHead]),
     .engine_busy       (engine_regs_busy)
 );
