@@ -357,6 +357,12 @@ unit designers and are not covered by a failing test.
        and that were still given one module would hide a fault of one of
        them. Latches planted in the 12-tile top alone and in a shared unit
        were both found.
+   * - Commits of ``RandomBudgetTest`` without traffic
+     - The 150 headers of a round are accepted before the round's batch
+       reaches its commit, so every commit of the test is sampled as
+       ``top.commit.under_traffic`` ``False`` and the later commands of each
+       batch run without lookups. The other random tests of three tiles were
+       not examined for this.
 
 5 Open Points in the Specification
 ==================================

@@ -199,6 +199,70 @@ of priority.
        IPv6 host rules in a gang. Every delete and insert touches every
        vector. Loading the rules and the gang is not measured
 
+``RandomBudgetTest`` runs 15 rounds. A round pushes a batch of 10 to 20
+inserts and deletes into tile 0 with a commit and sends 150 headers. The
+commands depend only on the seed, so the round in which each status first
+occurs was found by running the command stream through the model. The
+statuses are given in the following table, with their counts at 15 rounds
+and at the former length of 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Status
+     - First in round
+     - Count, 15 rounds
+     - Count, 16 rounds
+   * - Insert
+     - ``DONE``
+     - 1
+     - 119
+     - 127
+   * - Insert
+     - ``SLOT_OCCUPIED``
+     - 1
+     - 6
+     - 6
+   * - Insert
+     - ``NO_VECTOR_SPACE``
+     - 13
+     - 11
+     - 13
+   * - Delete
+     - ``DONE``
+     - 2
+     - 76
+     - 81
+   * - Delete
+     - ``SLOT_EMPTY``
+     - 4
+     - 9
+     - 11
+   * - Delete
+     - ``DONE_STALE``
+     - 15
+     - 1
+     - 1
+   * - Commit
+     - ``DONE``
+     - 1
+     - 15
+     - 16
+
+Fewer than 15 rounds lose ``DONE_STALE`` and fewer than 13 lose
+``NO_VECTOR_SPACE`` as well. Both lengths were simulated once on the
+3-tile build of ``make coverage``, each alone with ``DACL_COVERAGE=1``.
+Their count files, summed by source point as ``dv/coverage/report.py``
+does, covered the same 1,898 line and branch points of the design files,
+and their cover-point databases hit the same 33 bins, so no line or bin was
+lost by the shorter run. The
+16-round run took 466.7 s and the 15-round run 433.0 s of CPU time
+(``DACL_CPU_RECORD``), both on the 8-core machine at a load average of
+about 40. Every commit of both runs was sampled in the bin
+``top.commit.under_traffic`` ``False``, because the 150 headers of a round
+have been accepted before its batch reaches the commit.
+
 The model itself is checked by ``dv/tests/test_model.py``, which holds
 small cases worked out by hand (the five-rule winners, statuses in checking
 order, the budget with the zero vector, stale deletes, counter generations)

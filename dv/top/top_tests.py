@@ -147,11 +147,15 @@ class RandomBudgetTest(TopTest):
     stall_chance = 0.2
     watchdog_cycles = 400000
 
+    # The stream's only DONE_STALE comes in round 15, so no shorter run
+    # reaches every status of the full-length one
+    rounds = 15
+
     async def body(self):
         await self.init()
         rng = random.Random("random_budget_dense")
         planner = BudgetPlanner(rng)
-        for round_index in range(16):
+        for round_index in range(self.rounds):
             batch = planner.batch(rng.randint(10, 20))
             traffic = aimed_headers(rng, planner.model, 150, random_share=0.1)
             task = await self.send(traffic, wait=False)
