@@ -363,6 +363,15 @@ unit designers and are not covered by a failing test.
        ``top.commit.under_traffic`` ``False`` and the later commands of each
        batch run without lookups. The other random tests of three tiles were
        not examined for this.
+   * - ``FullSizeRandomTest`` not run in its current form
+     - Its rounds sent 200 headers, which were accepted long before the
+       commit of the round's gang move, so no move was committed under
+       traffic. A two-round run of the same stimulus code showed this, with
+       each commit after the last header of its round. The random tests of
+       section 3.1 of ``doc/testplan.rst`` now keep sparse traffic running
+       until the round's commands complete and require an IPv6 move inside
+       the traffic, but ``FullSizeRandomTest`` runs under ``make test-full``
+       and was not run after the change.
 
 5 Open Points in the Specification
 ==================================
@@ -413,4 +422,5 @@ not written since the last resync can be made through ``ERR_INJECT`` only for
 the source-port boundary count, the tile profiles and the default action,
 whose resync writes take an injection, so the restore of TCAM bank bits from
 the other bank is tested only in ``tcam_tests.py``. The full-size tests other than
-``FullSizeMergeTest`` run under ``make test-full``, outside CI.
+``FullSizeMergeTest`` and ``FullSizeRandomSeedElm`` run under ``make test-full``,
+outside CI.

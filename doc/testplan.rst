@@ -277,9 +277,9 @@ for every one.
 -------------
 
 The tests of the following table are built with 12 tiles and 64 TCAM
-entries (``dv/top/full_size_tests.py``). ``FullSizeMergeTest`` runs in
-``make test``, and the other three run in ``make test-full``, which is not
-part of CI.
+entries (``dv/top/full_size_tests.py``). ``FullSizeMergeTest`` and
+``FullSizeRandomSeedElm`` run in ``make test``, and the other three run in
+``make test-full``, which is not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -301,10 +301,82 @@ part of CI.
      - An IPv4 rule in each of the 12 tiles. Each gang moves to IPv6 in
        turn under traffic until no IPv4 tile is left, and back in another
        order, with gang-member commands refused.
+   * - ``FullSizeRandomSeedElm``
+     - Random batches over 12 tiles and 64 TCAM entries under traffic with
+       20 % output backpressure. Gang 6 is IPv6 from the start, gang 3 moves
+       to IPv6 in the first round and gang 6 back to IPv4 in the second.
    * - ``FullSizeRandomTest``
      - Random batches over 12 tiles and 64 TCAM entries under traffic with
        output backpressure. A scheduled gang move in every round makes each
        gang IPv6 at some point, all four at once, and moves each both ways.
+
+The two random tests share their stimulus. After the first gangs are made
+IPv6 and committed, warm-up batches of 10 to 16 random commands with a
+commit are run without traffic. Each round then pushes a batch of 6 to 14
+random commands with the scheduled whole-gang profile command at a random
+place, a commit, and a further batch of 4 to 10 commands with a commit.
+Meanwhile the round's headers, aimed at the rules of the planned shadow
+bank, are sent with gaps of 0 to 2 cycles, followed by further aimed
+headers one every 10 to 39 cycles until the round's commands have
+completed, so that the commit of the move falls inside the traffic. The
+random commands are inserts into tiles and the TCAM, deletes, action
+modifications, added and removed boundaries, counter reads, and now and
+then a commit or a whole-gang profile command. The scoreboard checks every
+result and completion, and after its replay each test also requires the
+following: a result checked for every accepted header and a completion for
+every accepted push, at least one command of each of the kinds tile
+insert, TCAM insert, delete, added boundary, removed boundary and commit
+completed ``DONE`` by the model, and at least one IPv6 gang move whose
+commit sequence number lies strictly inside the headers of its round. The
+statuses and moves reached are printed with the prefix ``REACHED``.
+
+``FullSizeRandomSeedElm`` runs one warm-up batch and two rounds of 150
+headers. The command stream of its seed, run through the model with these
+lengths, completes every required kind ``DONE``. Of eleven tree names tried
+as seeds, five do so and the others miss a removed boundary. What it
+reached in one run on the 12-tile build of ``make coverage``, alone with
+``DACL_COVERAGE=1``, is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reached
+   * - Headers, every result checked
+     - 596
+   * - Commands, every completion checked
+     - 52
+   * - Inserts into tiles
+     - 10 IPv4 and 3 IPv6 ``DONE``, 1 ``SLOT_OCCUPIED``
+   * - Inserts into the TCAM
+     - 13 ``DONE``
+   * - Deletes
+     - 7 ``DONE``
+   * - Added boundaries
+     - 2 ``DONE``
+   * - Removed boundaries
+     - 1 ``DONE``, 1 ``BOUNDARY_ABSENT``
+   * - Whole-gang profile commands
+     - 4 ``DONE``
+   * - Reads and clears
+     - 3 ``DONE``
+   * - Commits
+     - 7 ``DONE``, 5 of them with headers accepted while pending
+   * - Gang 3 to IPv6
+     - Committed at header 263, within the round's headers 0 to 309
+   * - Gang 6 to IPv4
+     - Committed at header 563, within the round's headers 310 to 595
+   * - Results
+     - 71 IPv4 and 16 IPv6 tile hits, 60 TCAM hits, 449 misses
+   * - Simulated cycles
+     - 14,974
+   * - CPU time
+     - 132.1 s and 112.8 s in two runs
+
+The CPU time is that of the simulator and its cocotb Python, taken with
+``DACL_CPU_RECORD`` from ``DACL_COVERAGE=1 python3 -m pytest -p no:xdist
+dv/tests/test_top.py -k FullSizeRandomSeedElm`` on the made build, on the
+8-core machine at load averages of about 26 to 40.
 
 4 Measured Targets
 ==================
@@ -693,8 +765,8 @@ serves the cases of one test.
      - 2
      - ``test_top.py``
    * - Top level, 12 tiles, 64 TCAM entries
-     - 1
-     - ``test_top.py`` (``FullSizeMergeTest``)
+     - 2
+     - ``test_top.py`` (``FullSizeMergeTest``, ``FullSizeRandomSeedElm``)
    * - Engine testbench, 3 tiles, with the lane twins
      - 36
      - ``test_engine.py``

@@ -50,6 +50,7 @@ TESTS = [
 # make test-full.
 FULL_TESTS = [
     ("FullSizeMergeTest", True),
+    ("FullSizeRandomSeedElm", True),
     ("FullSizeTcamTest", False),
     ("FullSizeGangMoveTest", False),
     ("FullSizeRandomTest", False),

@@ -4,13 +4,17 @@
 
 import ipaddress
 import random
+from collections import Counter
 
+import cocotb
 import pyuvm
+from cocotbext.axi import AxiResp
 
 from env import headers
 from env.commands import (
-    GANG_TILES, PROFILE_IPV4, PROFILE_IPV6, SLOTS, TCAM_RULE_BASE, Rule, Status,
-    commit_image, delete_image, insert_image, ipv4_address, prefix, profile_image, tcam_rule)
+    GANG_TILES, PROFILE_IPV4, PROFILE_IPV6, SLOTS, TCAM_RULE_BASE, Op, Rule, Status,
+    commit_image, delete_image, image_opcode, image_rule_id, insert_image, ipv4_address,
+    prefix, profile_image, status_name, tcam_rule)
 from env.stimulus import BatchPlanner, aimed_headers, header_for_rule
 from env.tb import TopTest
 from top_tests import expect_status
@@ -41,48 +45,140 @@ GANG_SCHEDULE = [
     (0, PROFILE_IPV6), (3, PROFILE_IPV4), (6, PROFILE_IPV6), (9, PROFILE_IPV4),
 ]
 
+# Kinds of command that a random run must complete DONE at least once
+REQUIRED_DONE = ("tile insert", "TCAM insert", "delete", "added boundary", "removed boundary",
+                 "commit")
 
-@pyuvm.test()
-class FullSizeRandomTest(FullSizeTest):
-    """Random batches over 12 tiles, IPv6 gangs moving under traffic, 64 TCAM entries."""
 
+def command_kind(words):
+    opcode = image_opcode(words)
+    if opcode == Op.INSERT:
+        return "TCAM insert" if image_rule_id(words) >= TCAM_RULE_BASE else "tile insert"
+    return {Op.DELETE: "delete", Op.ADD_BOUNDARY: "added boundary",
+            Op.REMOVE_BOUNDARY: "removed boundary", Op.COMMIT: "commit"}.get(opcode)
+
+
+class FullSizeRandom(FullSizeTest):
+    """Random batches over 12 tiles and the TCAM, with a scheduled gang move
+    in every round of traffic."""
+
+    seed_name = "full_size_random"
+    first_gangs = (0, 6)
+    warmup_batches = 4
+    schedule = GANG_SCHEDULE
+    headers_per_round = 200
     stall_chance = 0.2
     watchdog_cycles = 1000000
-    headers_per_round = 200
 
     async def body(self):
         await self.init()
-        rng = random.Random("full_size_random")
+        rng = random.Random(self.seed_name)
         planner = BatchPlanner(rng, FULL_TILES, FULL_ENTRIES, ipv6_gangs=True)
         setup = [planner.apply(profile_image(lead, PROFILE_IPV6, whole_gang=True))
-                 for lead in (0, 6)]
+                 for lead in self.first_gangs]
         setup.append(planner.apply(commit_image()))
         for image in setup:
             expect_status(await self.run(image), Status.DONE)
-        for _ in range(4):
+        for _ in range(self.warmup_batches):
             for image in planner.batch(rng.randint(10, 16)):
                 await self.push(image)
             await self.drain_commands()
 
-        for round_index, (lead, profile) in enumerate(GANG_SCHEDULE):
+        # Each move and its commit, with the headers accepted before and
+        # after the round's traffic
+        self.moves = []
+        for round_index, (lead, profile) in enumerate(self.schedule):
             batch = planner.batch(rng.randint(6, 14), commit=False)
             move = planner.apply(profile_image(lead, profile, whole_gang=True))
             batch.insert(rng.randrange(len(batch) + 1), move)
-            batch.append(planner.apply(commit_image()))
+            commit = planner.apply(commit_image())
+            batch.append(commit)
             batch += planner.batch(rng.randint(4, 10))
             traffic = aimed_headers(rng, planner.model, self.headers_per_round)
-            gap_rng = random.Random(f"full_size_random_gaps_{round_index}")
-            task = await self.send(traffic, gaps=lambda _: gap_rng.choice((0, 0, 0, 1, 2)),
-                                   wait=False)
+            gap_rng = random.Random(f"{self.seed_name}_gaps_{round_index}")
+            more_rng = random.Random(f"{self.seed_name}_more_{round_index}")
+            first = self.accepted()
+            self.round_running = True
+            task = cocotb.start_soon(self.stream(traffic, gap_rng, more_rng, planner.model))
+            records = {}
             for image in batch:
-                await self.push(image)
+                record = await self.push(image)
+                if image is move or image is commit:
+                    records[id(image)] = record
                 if rng.random() < 0.2:
                     await self.cycles(rng.randrange(30))
             await self.drain_commands(limit=20000)
+            self.round_running = False
             await task
+            self.moves.append((profile, records[id(move)], records[id(commit)], first,
+                               self.accepted()))
         await self.settle()
         profiles = planner.model.active.profiles
         self.logger.info(f"final profiles {profiles}")
+
+    async def stream(self, traffic, gap_rng, more_rng, model):
+        """The round's headers nearly back to back, then sparse headers aimed
+        at the same rules until the round's commands have completed."""
+        await self.send(traffic, gaps=lambda _: gap_rng.choice((0, 0, 0, 1, 2)))
+        while self.round_running:
+            await self.send(aimed_headers(more_rng, model, 8),
+                            gaps=lambda _: more_rng.randrange(10, 40))
+
+    # Judged after the scoreboard's replay, which leaves the model's
+    # completion on every command record
+    def check_phase(self):
+        scoreboard = self.scoreboard
+        commands = [record for record in self.host.commands if record.response == AxiResp.OKAY]
+        assert scoreboard.checked_results == self.accepted(), \
+            f"{scoreboard.checked_results} results checked of {self.accepted()} accepted"
+        assert scoreboard.checked_completions == len(commands), \
+            f"{scoreboard.checked_completions} completions checked of {len(commands)}"
+
+        # Statuses reached, from the model
+        statuses = Counter((Op(image_opcode(record.words)).name,
+                            status_name(record.expected.status)) for record in commands)
+        for (opcode, status), count in sorted(statuses.items()):
+            self.logger.info(f"REACHED {opcode:18} {status:24} {count:5}")
+        done = {command_kind(record.words) for record in commands
+                if record.expected.status == Status.DONE}
+        missing = [kind for kind in REQUIRED_DONE if kind not in done]
+        assert not missing, f"no command completed DONE among: {', '.join(missing)}"
+
+        # A move counts as under traffic when its commit falls inside the
+        # round's stream, with headers of the round on both sides of it
+        under_traffic = 0
+        for profile, move, commit, first, last in self.moves:
+            moved = move.expected.status == Status.DONE and commit.expected.status == Status.DONE
+            inside = first < commit.completion.seq < last
+            self.logger.info(f"REACHED gang move to {profile_name(profile)}: move "
+                             f"{status_name(move.expected.status)}, commit at header "
+                             f"{commit.completion.seq} of {first}..{last}")
+            if moved and inside and profile == PROFILE_IPV6:
+                under_traffic += 1
+        assert under_traffic, "no IPv6 gang move committed inside its stream of headers"
+        self.logger.info(f"REACHED {self.accepted()} results, {len(commands)} completions, "
+                         f"{under_traffic} IPv6 gang moves under traffic, "
+                         f"{self.clock.cycle} cycles")
+
+
+def profile_name(profile):
+    return {PROFILE_IPV4: "IPv4", PROFILE_IPV6: "IPv6"}.get(profile, str(profile))
+
+
+@pyuvm.test()
+class FullSizeRandomTest(FullSizeRandom):
+    """Random batches over 12 tiles, IPv6 gangs moving under traffic, 64 TCAM entries."""
+
+
+@pyuvm.test()
+class FullSizeRandomSeedElm(FullSizeRandom):
+    """Shorter random run at full size for CI, with one gang moving each way."""
+
+    seed_name = "full_size_random_elm"
+    first_gangs = (6,)
+    warmup_batches = 1
+    schedule = [(3, PROFILE_IPV6), (6, PROFILE_IPV4)]
+    headers_per_round = 150
 
 
 # ============================================================================
