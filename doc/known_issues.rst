@@ -361,17 +361,9 @@ unit designers and are not covered by a failing test.
      - The 150 headers of a round are accepted before the round's batch
        reaches its commit, so every commit of the test is sampled as
        ``top.commit.under_traffic`` ``False`` and the later commands of each
-       batch run without lookups. The other random tests of three tiles were
-       not examined for this.
-   * - ``FullSizeRandomTest`` not run in its current form
-     - Its rounds sent 200 headers, which were accepted long before the
-       commit of the round's gang move, so no move was committed under
-       traffic. A two-round run of the same stimulus code showed this, with
-       each commit after the last header of its round. The random tests of
-       section 3.1 of ``doc/testplan.rst`` now keep sparse traffic running
-       until the round's commands complete and require an IPv6 move inside
-       the traffic, but ``FullSizeRandomTest`` runs under ``make test-full``
-       and was not run after the change.
+       batch run without lookups. In one run of ``RandomSeedAlder``, 6 of
+       its 16 commits had headers accepted while pending. The other random
+       tests of three tiles were not examined for this.
 
 5 Open Points in the Specification
 ==================================

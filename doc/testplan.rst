@@ -263,6 +263,17 @@ about 40. Every commit of both runs was sampled in the bin
 ``top.commit.under_traffic`` ``False``, because the 150 headers of a round
 have been accepted before its batch reaches the commit.
 
+The lengths of the ``RandomSeed`` tests were checked in the same way. Run
+through the model, the command streams of ``RandomSeedAlder`` and
+``RandomSeedBirch`` reach their last new status in round 9 of 10, that of
+``RandomSeedCedar`` in round 5 of 6 and that of ``RandomSeedDogwood`` in
+round 10 of 10. ``RandomSeedAlder`` was simulated at 10 and at 9 rounds as
+above. The 9-round run missed four line and branch points of
+``dacl_prio_slice.sv``, ``dacl_update_decode.sv`` and
+``dacl_update_tcam_cmd.sv`` that the 10-round run covered, and took 127.4 s
+of CPU time against 129.6 s, so the test keeps 10 rounds. The other three
+were not simulated at shorter lengths and keep theirs.
+
 The model itself is checked by ``dv/tests/test_model.py``, which holds
 small cases worked out by hand (the five-rule winners, statuses in checking
 order, the budget with the zero vector, stale deletes, counter generations)
@@ -377,6 +388,11 @@ The CPU time is that of the simulator and its cocotb Python, taken with
 ``DACL_CPU_RECORD`` from ``DACL_COVERAGE=1 python3 -m pytest -p no:xdist
 dv/tests/test_top.py -k FullSizeRandomSeedElm`` on the made build, on the
 8-core machine at load averages of about 26 to 40.
+
+``FullSizeRandomTest`` was run once in the same way. It checked 3,456
+results and 233 completions in 67,309 cycles, every one of its eight
+scheduled moves was committed inside the headers of its round, and it took
+479.2 s of CPU time.
 
 4 Measured Targets
 ==================
