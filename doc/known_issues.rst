@@ -389,6 +389,13 @@ unit designers and are not covered by a failing test.
        and that were still given one module would hide a fault of one of
        them. Latches planted in the 12-tile top alone and in a shared unit
        were both found.
+   * - Commits of ``RandomBudgetTest`` without traffic
+     - The 150 headers of a round are accepted before the round's batch
+       reaches its commit, so every commit of the test is sampled as
+       ``top.commit.under_traffic`` ``False`` and the later commands of each
+       batch run without lookups. In one run of ``RandomSeedAlder``, 6 of
+       its 16 commits had headers accepted while pending. The other random
+       tests of three tiles were not examined for this.
 
 5 Open Points in the Specification
 ==================================
@@ -458,4 +465,5 @@ and the profiles (``ProfileRestoreTest``). The restore of the default action
 is tested only in the action formatter testbench
 (``default_restore_from_other_bank``), and the restore of TCAM bank bits
 from the other bank only in ``tcam_tests.py``. The full-size tests other
-than ``FullSizeMergeTest`` run under ``make test-full``, outside CI.
+than ``FullSizeMergeTest`` and ``FullSizeRandomSeedElm`` run under ``make
+test-full``, outside CI.

@@ -199,6 +199,81 @@ of priority.
        IPv6 host rules in a gang. Every delete and insert touches every
        vector. Loading the rules and the gang is not measured
 
+``RandomBudgetTest`` runs 15 rounds. A round pushes a batch of 10 to 20
+inserts and deletes into tile 0 with a commit and sends 150 headers. The
+commands depend only on the seed, so the round in which each status first
+occurs was found by running the command stream through the model. The
+statuses are given in the following table, with their counts at 15 rounds
+and at the former length of 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Status
+     - First in round
+     - Count, 15 rounds
+     - Count, 16 rounds
+   * - Insert
+     - ``DONE``
+     - 1
+     - 119
+     - 127
+   * - Insert
+     - ``SLOT_OCCUPIED``
+     - 1
+     - 6
+     - 6
+   * - Insert
+     - ``NO_VECTOR_SPACE``
+     - 13
+     - 11
+     - 13
+   * - Delete
+     - ``DONE``
+     - 2
+     - 76
+     - 81
+   * - Delete
+     - ``SLOT_EMPTY``
+     - 4
+     - 9
+     - 11
+   * - Delete
+     - ``DONE_STALE``
+     - 15
+     - 1
+     - 1
+   * - Commit
+     - ``DONE``
+     - 1
+     - 15
+     - 16
+
+Fewer than 15 rounds lose ``DONE_STALE`` and fewer than 13 lose
+``NO_VECTOR_SPACE`` as well. Both lengths were simulated once on the
+3-tile build of ``make coverage``, each alone with ``DACL_COVERAGE=1``.
+Their count files, summed by source point as ``dv/coverage/report.py``
+does, covered the same 1,898 line and branch points of the design files,
+and their cover-point databases hit the same 33 bins, so no line or bin was
+lost by the shorter run. The
+16-round run took 466.7 s and the 15-round run 433.0 s of CPU time
+(``DACL_CPU_RECORD``), both on the 8-core machine at a load average of
+about 40. Every commit of both runs was sampled in the bin
+``top.commit.under_traffic`` ``False``, because the 150 headers of a round
+have been accepted before its batch reaches the commit.
+
+The lengths of the ``RandomSeed`` tests were checked in the same way. Run
+through the model, the command streams of ``RandomSeedAlder`` and
+``RandomSeedBirch`` reach their last new status in round 9 of 10, that of
+``RandomSeedCedar`` in round 5 of 6 and that of ``RandomSeedDogwood`` in
+round 10 of 10. ``RandomSeedAlder`` was simulated at 10 and at 9 rounds as
+above. The 9-round run missed four line and branch points of
+``dacl_prio_slice.sv``, ``dacl_update_decode.sv`` and
+``dacl_update_tcam_cmd.sv`` that the 10-round run covered, and took 127.4 s
+of CPU time against 129.6 s, so the test keeps 10 rounds. The other three
+were not simulated at shorter lengths and keep theirs.
+
 The model itself is checked by ``dv/tests/test_model.py``, which holds
 small cases worked out by hand (the five-rule winners, statuses in checking
 order, the budget with the zero vector, stale deletes, counter generations)
@@ -213,9 +288,9 @@ for every one.
 -------------
 
 The tests of the following table are built with 12 tiles and 64 TCAM
-entries (``dv/top/full_size_tests.py``). ``FullSizeMergeTest`` runs in
-``make test``, and the other three run in ``make test-full``, which is not
-part of CI.
+entries (``dv/top/full_size_tests.py``). ``FullSizeMergeTest`` and
+``FullSizeRandomSeedElm`` run in ``make test``, and the other three run in
+``make test-full``, which is not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -237,10 +312,87 @@ part of CI.
      - An IPv4 rule in each of the 12 tiles. Each gang moves to IPv6 in
        turn under traffic until no IPv4 tile is left, and back in another
        order, with gang-member commands refused.
+   * - ``FullSizeRandomSeedElm``
+     - Random batches over 12 tiles and 64 TCAM entries under traffic with
+       20 % output backpressure. Gang 6 is IPv6 from the start, gang 3 moves
+       to IPv6 in the first round and gang 6 back to IPv4 in the second.
    * - ``FullSizeRandomTest``
      - Random batches over 12 tiles and 64 TCAM entries under traffic with
        output backpressure. A scheduled gang move in every round makes each
        gang IPv6 at some point, all four at once, and moves each both ways.
+
+The two random tests share their stimulus. After the first gangs are made
+IPv6 and committed, warm-up batches of 10 to 16 random commands with a
+commit are run without traffic. Each round then pushes a batch of 6 to 14
+random commands with the scheduled whole-gang profile command at a random
+place, a commit, and a further batch of 4 to 10 commands with a commit.
+Meanwhile the round's headers, aimed at the rules of the planned shadow
+bank, are sent with gaps of 0 to 2 cycles, followed by further aimed
+headers one every 10 to 39 cycles until the round's commands have
+completed, so that the commit of the move falls inside the traffic. The
+random commands are inserts into tiles and the TCAM, deletes, action
+modifications, added and removed boundaries, counter reads, and now and
+then a commit or a whole-gang profile command. The scoreboard checks every
+result and completion, and after its replay each test also requires the
+following: a result checked for every accepted header and a completion for
+every accepted push, at least one command of each of the kinds tile
+insert, TCAM insert, delete, added boundary, removed boundary and commit
+completed ``DONE`` by the model, and at least one IPv6 gang move whose
+commit sequence number lies strictly inside the headers of its round. The
+statuses and moves reached are printed with the prefix ``REACHED``.
+
+``FullSizeRandomSeedElm`` runs one warm-up batch and two rounds of 150
+headers. The command stream of its seed, run through the model with these
+lengths, completes every required kind ``DONE``. Of eleven tree names tried
+as seeds, five do so and the others miss a removed boundary. What it
+reached in one run on the 12-tile build of ``make coverage``, alone with
+``DACL_COVERAGE=1``, is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reached
+   * - Headers, every result checked
+     - 596
+   * - Commands, every completion checked
+     - 52
+   * - Inserts into tiles
+     - 10 IPv4 and 3 IPv6 ``DONE``, 1 ``SLOT_OCCUPIED``
+   * - Inserts into the TCAM
+     - 13 ``DONE``
+   * - Deletes
+     - 7 ``DONE``
+   * - Added boundaries
+     - 2 ``DONE``
+   * - Removed boundaries
+     - 1 ``DONE``, 1 ``BOUNDARY_ABSENT``
+   * - Whole-gang profile commands
+     - 4 ``DONE``
+   * - Reads and clears
+     - 3 ``DONE``
+   * - Commits
+     - 7 ``DONE``, 5 of them with headers accepted while pending
+   * - Gang 3 to IPv6
+     - Committed at header 263, within the round's headers 0 to 309
+   * - Gang 6 to IPv4
+     - Committed at header 563, within the round's headers 310 to 595
+   * - Results
+     - 71 IPv4 and 16 IPv6 tile hits, 60 TCAM hits, 449 misses
+   * - Simulated cycles
+     - 14,974
+   * - CPU time
+     - 132.1 s and 112.8 s in two runs
+
+The CPU time is that of the simulator and its cocotb Python, taken with
+``DACL_CPU_RECORD`` from ``DACL_COVERAGE=1 python3 -m pytest -p no:xdist
+dv/tests/test_top.py -k FullSizeRandomSeedElm`` on the made build, on the
+8-core machine at load averages of about 26 to 40.
+
+``FullSizeRandomTest`` was run once in the same way. It checked 3,456
+results and 233 completions in 67,309 cycles, every one of its eight
+scheduled moves was committed inside the headers of its round, and it took
+479.2 s of CPU time.
 
 3.2 Reduced layout configurations
 ---------------------------------
@@ -700,8 +852,8 @@ serves the cases of one test.
      - 2
      - ``test_top.py``
    * - Top level, 12 tiles, 64 TCAM entries
-     - 1
-     - ``test_top.py`` (``FullSizeMergeTest``)
+     - 2
+     - ``test_top.py`` (``FullSizeMergeTest``, ``FullSizeRandomSeedElm``)
    * - Engine testbench, 3 tiles, with the lane twins
      - 36
      - ``test_engine.py``
