@@ -7,6 +7,7 @@ import hashlib
 import json
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -64,6 +65,12 @@ OPT_FAST = os.environ.get("DACL_OPT_FAST", "-O1")
 # the cocotb VPI calls in it make every simulation about 30 % slower.
 OPT_GLOBAL = os.environ.get("DACL_OPT_GLOBAL", "-Os")
 
+# C++ compiler of the models. clang++ compiles most of the model code in
+# about half the CPU time of g++, but its precompiled header names the build
+# folder, so a copy of a build in another folder can miss the compiler cache
+# (doc/testplan.rst, section 7.2).
+CXX = os.environ.get("DACL_CXX", "g++")
+
 # C++ file layout, Verilator's own unless set. Eight output groups compile
 # the 1-tile build 10 % faster, but are not yet checked on the large builds
 # or the mutant copies (doc/testplan.rst, section 7.2).
@@ -78,6 +85,7 @@ class DaclVerilator(cocotb_tools.runner.Verilator):
         super().__init__()
         self.ports_only = ports_only
         self.public = public
+        self.cpu = {}
 
     def _build_command(self):
         verilate, compile_model = super()._build_command()
@@ -107,16 +115,25 @@ class DaclVerilator(cocotb_tools.runner.Verilator):
         if OUTPUT_GROUPS:
             verilate[1:1] = ["--output-groups", OUTPUT_GROUPS]
 
-        compile_model += [f"OPT_FAST={OPT_FAST}", f"OPT_GLOBAL={OPT_GLOBAL}"]
+        compile_model += [f"CXX={CXX}", f"LINK={CXX}", f"OPT_FAST={OPT_FAST}",
+                          f"OPT_GLOBAL={OPT_GLOBAL}"]
         return [verilate, compile_model]
 
     def _execute_cmds(self, cmds, cwd, stdout=None):
         if len(cmds) == 2 and cmds[1][:1] == ["make"]:
             with conversion_slot():
-                super()._execute_cmds(cmds[:1], cwd, stdout)
-            super()._execute_cmds(cmds[1:], cwd, stdout)
+                with self.timed("conversion"):
+                    super()._execute_cmds(cmds[:1], cwd, stdout)
+            with self.timed("compilation"):
+                super()._execute_cmds(cmds[1:], cwd, stdout)
         else:
             super()._execute_cmds(cmds, cwd, stdout)
+
+    @contextmanager
+    def timed(self, step):
+        start = children_cpu()
+        yield
+        self.cpu[step] = round(children_cpu() - start, 1)
 
 
 # ============================================================================
@@ -221,6 +238,11 @@ def conversion_slot():
         time.sleep(2)
 
 
+def children_cpu():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
 def relative_source(arg, build_dir):
     path = Path(arg)
     if path.suffix in SOURCE_SUFFIXES and path.is_absolute() and path.is_relative_to(ROOT):
@@ -267,6 +289,16 @@ def coverage_stem():
     return (COVERAGE_DATA / f"{name}.{os.getpid()}.{coverage_runs}").absolute()
 
 
+def record_build(name, cpu, wall):
+    """With DACL_CPU_RECORD set, one JSON line per build made, with the CPU
+    time of its conversion and of its compilation"""
+    record = os.environ.get("DACL_CPU_RECORD")
+    if record:
+        line = {"build": name, "wall": round(wall, 1), **cpu}
+        with open(record, "a") as output:
+            output.write(json.dumps(line) + "\n")
+
+
 def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=False, public=None):
     """Build toplevel into build_dir unless the same build is already there.
     Test processes on other pytest workers wait on the lock, so one build
@@ -276,6 +308,7 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
     key["ports_only"] = ports_only
     if public:
         key["public"] = public.read_text()
+    key["cxx"] = CXX
     key["opt_fast"] = OPT_FAST
     key["opt_global"] = OPT_GLOBAL
     key["output_split"] = OUTPUT_SPLIT
@@ -289,6 +322,7 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
         if binary.is_file() and stamp.is_file() and json.loads(stamp.read_text()) == key:
             return
         stamp.unlink(missing_ok=True)
+        start = time.time()
         runner = DaclVerilator(ports_only, public)
         runner.build(
             sources=[str(s) for s in sources],
@@ -300,6 +334,8 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
             waves=waves,
         )
         stamp.write_text(json.dumps(key, indent=1) + "\n")
+        name = build_dir.relative_to(BUILD) if build_dir.is_relative_to(BUILD) else build_dir.name
+        record_build(str(name), runner.cpu, time.time() - start)
 
 
 def run(toplevel, test_module, test_dir, sources=None, parameters=None,
