@@ -80,8 +80,10 @@ def build_group(item):
     callspec = getattr(item, "callspec", None)
     if callspec and {"tiles", "entries"} <= set(callspec.params):
         return ("top", callspec.params["tiles"], callspec.params["entries"])
-    if item.path.stem in ("test_top_errors", "test_top_update"):
+    if item.path.stem in ("test_top_errors", "test_top_update", "test_top_recovery"):
         return ("top", item.module.TILES, item.module.TCAM_ENTRIES)
+    if item.name == "test_scrubber_top":
+        return ("top", item.module.TOP_TILES, item.module.TOP_TCAM_ENTRIES)
     if item.path.stem == "test_engine" and callspec:
         return ("engine",)
     return item.nodeid
