@@ -93,6 +93,7 @@ def test_epoch_ctrl():
     )
 
 
+# Both tests run on one build
 def test_epoch_checker_catches_underflow(capfd):
     """The bound checker must stop a run that retires from an empty bank."""
     with pytest.raises((AssertionError, RuntimeError, SystemExit)):
@@ -101,7 +102,7 @@ def test_epoch_checker_catches_underflow(capfd):
             "test_epoch_checker",
             COMMON,
             sources=rtl("dacl_epoch_ctrl.sv", "dacl_epoch_ctrl_checker.sv"),
-            build_name="common/epoch_checker",
+            build_name="common/epoch_ctrl",
         )
     captured = capfd.readouterr()
     assert "a_no_underflow" in captured.out + captured.err
