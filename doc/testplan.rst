@@ -613,8 +613,8 @@ A Verilator build has two steps: the conversion to C++, which runs on one
 thread, and the C++ compilation. Every configuration is built once per
 session and shared by all the tests that use it. The builds that serve
 more than one test are given in the following table. Every other build
-(the unit testbenches, the RAM and SECDED shapes and the formal twins)
-serves the cases of one test.
+(the other unit testbenches, the RAM and SECDED shapes and the formal
+twins) serves the cases of one test.
 
 .. list-table::
    :header-rows: 1
@@ -623,17 +623,21 @@ serves the cases of one test.
      - Tests
      - Test files
    * - Top level, 3 tiles, 16 TCAM entries
-     - 83
-     - ``test_top.py``, ``test_top_errors.py``, ``test_top_update.py``
+     - 111
+     - ``test_top.py``, ``test_top_errors.py``, ``test_top_update.py``,
+       ``test_top_recovery.py``
    * - Top level, 1 tile, 16 TCAM entries
-     - 2
-     - ``test_top.py``
+     - 3
+     - ``test_top.py``, ``test_scrub.py`` (``test_scrubber_top``)
    * - Top level, 12 tiles, 64 TCAM entries
      - 1
      - ``test_top.py`` (``FullSizeMergeTest``)
    * - Engine testbench, 3 tiles, with the lane twins
-     - 36
+     - 37
      - ``test_engine.py``
+   * - Epoch controller
+     - 2
+     - ``test_common.py``
 
 The per-cycle model code is compiled with ``-O1`` instead of Verilator's
 ``-Os``. The two were compared on an earlier version of the 3-tile
@@ -734,6 +738,133 @@ compilation was stopped to free its core for the checks of the adopted
 changes. ``--coverage-line`` makes only line and branch points, and
 ``dv/coverage/report.py`` reads both and fails on any other kind, so no
 instrumentation can be left out.
+
+The conversion of each large build was timed alone, with the Verilator
+command that ``dv/sim.py`` gives for ``make coverage`` run under
+``/usr/bin/time``, on the 8-core machine at a load average of 25 to 40. The
+results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Conversion (s)
+     - Peak memory (MB)
+     - C++ files
+     - C++ size (MB)
+   * - Top level, 1 tile
+     - 89
+     - 668
+     - 99
+     - 105
+   * - Top level, 12 tiles
+     - 285
+     - 2,541
+     - 347
+     - 366
+   * - Top level, 12 tiles, ``-fno-dfg``
+     - 267
+     - 2,861
+     - 433
+     - 394
+   * - Engine testbench
+     - 249
+     - 1,820
+     - 274
+     - 297
+
+``-fno-dfg`` saves 18 s of conversion at 12 tiles, but it leaves 8 % more
+C++ in 25 % more files, and the compilation costs several times the
+conversion, so it is not used. A conversion of the engine testbench with
+``--stats`` spent 13 % of its time writing the C++ (``emit``), 9 % in
+``expand`` and 8 % in ``reorder``. No stage that a single ``-fno-*`` switch
+removes took more than 5 %, and the other switches were not tried.
+
+The compilers were compared on 13 of the 99 files of the 1-tile build
+(every eighth file by name, 10 % of its C++). The files were compiled with
+``make -f Vtop.mk`` and one job, without the compiler cache, and the four
+runs were made in pairs at the same time. The results are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Compiler
+     - ``OPT_FAST``
+     - CPU time (s)
+   * - g++ 12
+     - ``-O1``
+     - 102.3
+   * - g++ 12
+     - ``-O0``
+     - 46.9
+   * - clang++ 14
+     - ``-O1``
+     - 53.7
+   * - clang++ 14
+     - ``-O0``
+     - 32.3
+
+clang++ compiles these files at ``-O1`` in 52 % of the CPU time of g++.
+The models it makes run as fast. The 1-tile binary of each compiler was run
+on ``FiveRuleTest`` and ``test_scrubber_top``, in turns, on the same build
+folder, and the CPU time of each test is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Binary
+     - ``FiveRuleTest`` (s)
+     - ``test_scrubber_top`` (s)
+   * - g++ 12, ``-O1``
+     - 14.7
+     - 74.6
+   * - clang++ 14, ``-O1``
+     - 12.9 and 16.1
+     - 71.4
+
+The same 13 files compiled again through the compiler cache in another
+folder gave 15 hits in 15 calls.
+
+The coverage set-up of a build is one function of the slow code, with a
+call per point and instance (37,681 lines in one file at 1 tile). clang++
+took 120.0 s of CPU time on that file and g++ 45.1 s, measured in the same
+way. g++ compiled all 38 slow files of the 1-tile build in 123.7 s, and
+clang++ had compiled 8 of them, that file among them, when it was stopped.
+In a ``make coverage`` run with clang++, the 1-tile build took 77 s to
+convert and 698 s to compile, with an empty compiler cache and four compile
+jobs, against 856 s for the build and ``FiveRuleTest`` together with g++ in
+a run at a higher load. No whole build was compiled with both compilers
+under the same conditions.
+
+The precompiled header of clang++ names the folder of its build, and that of
+g++ does not. A copy of the 1-tile build in another folder, made after the
+run above with the same compiler cache, missed the cache on every
+per-cycle object it compiled before it was stopped, and its precompiled
+header differed from that of the first build. A mutant copy is
+such a copy, so clang++ could make ``make mutants`` recompile every copy in
+full, and the mutant stage was not run with it. The models therefore stay
+with g++. ``DACL_CXX`` selects another compiler for such measurements.
+
+The 12-tile build serves only ``FullSizeMergeTest``. Its line and branch
+points were compared with those of every other build of ``make coverage``,
+by file, line, column and kind, as declared in the C++ and with the
+exclusions of section 5.3 applied. Every one of its 2,611 points is also
+declared in the 1-tile and 3-tile builds. Whether ``FullSizeMergeTest``
+reaches a point that no other test reaches has not been measured, because
+no ``make coverage`` run with the 12-tile data finished on these sources.
+The 12-tile build therefore stays instrumented, and it is also still
+compiled at ``-O1``, because the simulation time of ``FullSizeMergeTest`` at
+``-O0`` is not known.
+
+The 1-tile build is kept. It serves ``FiveRuleTest``, ``RandomSeedDogwood``
+and ``test_scrubber_top``, it is the only simulation of the design with
+``NumTiles`` at 1, and the scrub pass at 1 tile is measured on it. It stays
+at ``-O1``. ``FiveRuleTest`` and ``test_scrubber_top`` take about 90 s of
+CPU time together at ``-O1``, and ``FiveRuleTest`` took 2.8 times as long
+at ``-O0`` (section 7.5). By that ratio the simulations would lose about as
+much as the compilation at ``-O0`` saves (212 s with g++), so ``-O0`` was
+not tried on this build.
 
 7.3 Simulation Time
 -------------------
@@ -961,11 +1092,10 @@ met. The C++ flags of section 7.2 gave no further saving that outweighs the
 slower simulations. Several unit testbenches are built once per
 configuration: the SECDED testbench at five widths, the RAM wrappers in nine
 shapes, and the TCAM, action formatter, counter and tile testbenches at two
-sizes each. The epoch controller is also built twice from the same sources,
-under ``common/epoch_ctrl`` and ``common/epoch_checker``. A testbench that
-instances each configuration once, or one build folder for identical builds,
-would save those builds. These changes are in the test files and were not
-made.
+sizes each. A testbench that instances each configuration once would save
+those builds, which cost 6 to 9 s of CPU time each in ``make coverage``.
+That change was not made. The two epoch controller tests, which were built
+twice from the same sources, now share the build ``common/epoch_ctrl``.
 
 7.6 Measured CI Run
 -------------------
