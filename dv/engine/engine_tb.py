@@ -9,6 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from common import secded_model
 from env.headers import ipv4
 from engine_model import (
     BOUNDARY_IN_USE,
@@ -1440,6 +1441,151 @@ async def engine_copy_rebuild(dut):
     bench.check_tile(0)
     await bench.commit()
     bench.check_tile(0)
+
+
+# ============================================================================
+# Landing across E rebuilds
+# ============================================================================
+
+ID_W           = 6
+CHUNK_REQ_W    = 48
+VEC_REQ_W      = 17
+TILE_REPORT_W  = 58
+SRC_PORT_CHUNK = 8
+WALK_CHUNK     = 3
+
+
+def bad_engine_words(bench, tile):
+    """Words of the tile's E copies with a half that does not decode clean,
+    as (chunk, word)."""
+    found = []
+    for chunk in range(TILE_CHUNKS):
+        mem = bench.tile_handle(tile).g_chunk[chunk].u_chunk_table.u_engine_copy.g_flops.mem
+        for address in range(TABLE_WORDS):
+            word = int(mem[address].value)
+            for half in range(4):
+                code = (word >> (HALF_W * half)) & ((1 << HALF_W) - 1)
+                _, single, double = secded_model.decode(code & ID_MASK, code >> ID_W, ID_W)
+                if single or double:
+                    found.append((chunk, address))
+                    break
+    return found
+
+
+class TilePort:
+    """Chunk-table reads and vector operations of the engine on tile 0, and
+    the uncorrectable E reads that tile reports, by cycle."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.reads = []
+        self.vector_ops = []
+        self.reports = []
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        dut = self.bench.dut
+        req_mask = (1 << CHUNK_REQ_W) - 1
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            requests = int(dut.engine_tile_chunk_req.value)
+            vectors = int(dut.engine_tile_vec_req.value)
+            if any((vectors >> (VEC_REQ_W * chunk + VEC_REQ_W - 2)) & 3
+                   for chunk in range(TILE_CHUNKS)):
+                self.vector_ops.append(self.bench.cycle)
+            for chunk in range(TILE_CHUNKS):
+                req = (requests >> (CHUNK_REQ_W * chunk)) & req_mask
+                if req >> 47 & 1:
+                    self.reads.append((self.bench.cycle, chunk, (req >> 40) & 0x7F))
+            report = int(dut.tile_regs_err.value) & ((1 << TILE_REPORT_W) - 1)
+            if report >> 40 & 1 and (report >> 16) & 0xF == TBL_CHUNK_E:
+                self.reports.append((self.bench.cycle, report & 0xFFFF))
+
+    def walks(self, since):
+        """Walks started from a cycle on: reads of word 0 of the walk chunk
+        before the first vector operation."""
+        vector_phase = min((cycle for cycle in self.vector_ops if cycle >= since), default=None)
+        return [cycle for cycle, chunk, address in self.reads
+                if cycle >= since and chunk == WALK_CHUNK and address == 0 and
+                (vector_phase is None or cycle < vector_phase)]
+
+
+async def armed(bench, command):
+    bench.arm_injection(TBL_CHUNK_E, 0, 0x03)
+    await command
+    assert bench.inject_applied is not None, "E injection not applied"
+
+
+async def landing_over_bad_words(bench, port, words, repeats):
+    """The insert of landing_plan_worst_case over E words of tile 0 that are
+    uncorrectable in E only. Returns its landing time."""
+    dut = bench.dut
+    before = bad_engine_words(bench, 0)
+    assert len(before) == words, "%d bad E words before the insert, expected %d: %s" % (
+        len(before), words, before)
+    dut._log.info("bad E words of tile 0 as (chunk, word): %s", before)
+    bench.check_tile(0)
+
+    bench.set_load(True)
+    await ClockCycles(dut.clk, 20)
+    start = bench.cycle
+    _, cycles = await bench.insert(0, 100, Rule(prio=1, action=0x55))
+    bench.set_load(False)
+    walks = port.walks(start)
+    reports = [(cycle - start, address) for cycle, address in port.reports if cycle >= start]
+    dut._log.info("walks started %s cycles after the insert was taken, uncorrectable E "
+                  "reports (cycle, address) %s", [cycle - start for cycle in walks], reports)
+    dut._log.info("MEASURED landing over 63 touched IDs and %d bad E words: %d cycles "
+                  "(limit %d)", words, cycles, LANDING_LIMIT)
+
+    reported = {address for _, address in reports}
+    for chunk, address in before:
+        assert (chunk << 8) | address in reported, (
+            "bad E word %d of chunk %d not reported during the insert" % (address, chunk))
+    assert len(walks) == 1 + repeats, "%d walks, expected %d" % (len(walks), 1 + repeats)
+    assert bad_engine_words(bench, 0) == [], "E words still bad after the insert: %s" % (
+        bad_engine_words(bench, 0),)
+    bench.check_tile(0)
+    return cycles
+
+
+@cocotb.test()
+async def landing_plan_one_e_rebuild(dut):
+    """The insert of landing_plan_worst_case over one E word made
+    uncorrectable by the last rule before it. Its walk meets the word, the
+    tile rebuilds it from L and the insert walks once more."""
+    bench = Bench(dut)
+    await bench.start()
+    port = TilePort(bench)
+    for slot, (value, mask) in enumerate(SPLIT_RULES[:-1]):
+        await bench.insert(0, slot, last_byte_rule(value, mask))
+    await armed(bench, bench.insert(0, len(SPLIT_RULES) - 1, last_byte_rule(*SPLIT_RULES[-1])))
+    cycles = await landing_over_bad_words(bench, port, words=1, repeats=1)
+    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+
+
+@cocotb.test()
+async def landing_plan_two_e_rebuilds(dut):
+    """The insert of landing_plan_worst_case over two bad E words of the
+    source-port chunk, words 1 and 127. They are made by a boundary removal,
+    whose shift writes word 1 first, and an add above the removed boundary,
+    whose shift writes word 127 first and whose scan stays above word 1.
+    The rebuild of word 1 is still running when the walk reads word 127, so
+    the insert walks three times."""
+    bench = Bench(dut)
+    await bench.start()
+    port = TilePort(bench)
+    for slot, (value, mask) in enumerate(SPLIT_RULES):
+        await bench.insert(0, slot, last_byte_rule(value, mask))
+    for value in (1000, 2000, 3000):
+        await bench.boundary(True, False, value)
+    await armed(bench, bench.boundary(False, False, 1000))
+    await armed(bench, bench.boundary(True, False, 5000))
+    assert {chunk for chunk, _ in bad_engine_words(bench, 0)} == {SRC_PORT_CHUNK}, (
+        "bad E words outside the source-port chunk: %s" % bad_engine_words(bench, 0))
+    cycles = await landing_over_bad_words(bench, port, words=2, repeats=2)
+    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
 
 
 # ============================================================================

@@ -45,6 +45,8 @@ GROUPS = {
         "landing_plan_worst_case",
     ],
     "engine_copy_rebuild": ["engine_copy_rebuild"],
+    "landing_one_e_rebuild": ["landing_plan_one_e_rebuild"],
+    "landing_two_e_rebuilds": ["landing_plan_two_e_rebuilds"],
     "lane_metadata_rebuild": ["lane_metadata_rebuild"],
     "rebuild_retry_20": ["lane_metadata_rebuild_retry_20"],
     "rebuild_retry_100": ["lane_metadata_rebuild_retry_100"],
@@ -61,6 +63,10 @@ GROUPS = {
 
 # Failing groups kept in the suite, with the reason
 KNOWN_ISSUES = {
+    "landing_one_e_rebuild": "an insert that walks again after an E rebuild passes the "
+                             "landing limit of 1,200 cycles (doc/known_issues.rst)",
+    "landing_two_e_rebuilds": "an insert that walks again after an E rebuild passes the "
+                              "landing limit of 1,200 cycles (doc/known_issues.rst)",
 }
 
 # Cases checked by the lane twins of the update lane proofs as well
@@ -111,25 +117,23 @@ def test_engine(tests):
     assert ran == len(tests), f"{ran} of {len(tests)} tests ran"
 
 
-# Cases of handover_tests.py, on the same build
+# Cases of handover_tests.py. They must name the same sources as the
+# engine cases, because a build of other sources in the same folder is made
+# again by the next case of either kind.
 HANDOVER_CASES = ["rebuild_handover_gaps"]
 
 
 @pytest.mark.parametrize("case", HANDOVER_CASES)
 def test_engine_handover(case):
-    sources = sim.file_list()
-    for checker in sorted(sim.RTL.glob("dacl_*_checker.sv")):
-        if checker not in sources:
-            sources.append(checker)
-    sources.append(ENGINE_DIR / "engine_harness.sv")
     ran = sim.run(
         toplevel="engine_harness",
         test_module="handover_tests",
         test_dir=ENGINE_DIR,
-        sources=sources,
+        sources=engine_sources(),
         parameters={"NumTiles": 3, "TcamEntries": 16},
         build_name="engine",
         testcase=[case],
+        plusargs=["+lane_twins_off"],
     )
     assert ran == 1, f"{ran} of 1 tests ran"
 
