@@ -17,8 +17,9 @@ against the specification before their features were built lost their
 marks when the features were merged, and so did the chunk-table poison
 tests (``ChunkBothCopiesTest`` and those of ``poison_tests.py``) with the
 fix of the chunk-table copies. The tests marked as expected failures at
-present are those of the reduced layout configurations in the following
-table (``dv/tests/test_reduced.py``, marker ``reduced``).
+present are those of the reduced layout configurations
+(``dv/tests/test_reduced.py``, marker ``reduced``) and two landing cases of
+the engine testbench, given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -43,6 +44,14 @@ table (``dv/tests/test_reduced.py``, marker ``reduced``).
        longer than 11 boundaries or the sweep order of the full list, and
        have not been adapted. The other six cases pass at this size
        (``test_port_range_boundaries_11``).
+   * - ``landing_plan_one_e_rebuild`` (``test_engine.py``)
+     - The insert of ``landing_plan_worst_case`` meets one E word made
+       uncorrectable by the insert before it, walks again after the tile
+       rebuilds the word, and lands in 1,243 cycles against the limit of
+       1,200. Every other check of the case passes (section 4).
+   * - ``landing_plan_two_e_rebuilds`` (``test_engine.py``)
+     - The same insert meets two bad E words of the source-port chunk,
+       walks three times and lands in 1,391 cycles (section 4).
 
 2 Targets
 =========
@@ -84,9 +93,11 @@ make target that measured it.
        (``collision_landing_after_commit``), 1,087 over 62 colliding vectors
        that only the shadow bank holds (``collision_landing_full_chunk``)
        and 1,095 for the plan's worst case of three slot operations for
-       each of 63 touched IDs (``landing_plan_worst_case``). A command that
-       meets an E word the tile is rebuilding walks again after the rebuild
-       and can take longer (section 4).
+       each of 63 touched IDs (``landing_plan_worst_case``). The same
+       insert over E words that the tile rebuilds during its walk takes
+       1,243 cycles with one repeated walk and 1,391 with two, over the
+       limit (``landing_plan_one_e_rebuild`` and
+       ``landing_plan_two_e_rebuilds``, section 4).
    * - Commit drain and resynchronization
      - At most 330 cycles
      - At most 168 cycles from the push (``CommitTimeTest``), and at most
@@ -294,9 +305,17 @@ unit designers and are not covered by a failing test.
        meets one word bad in E, 148 cycles more than the insert before it,
        which met none. An insert whose walks meet two such words of tile 0,
        reported 20 and 148 cycles after its push, also takes 500 cycles.
-       No test reaches a repeat in a command near the planned worst case,
-       which ``test_engine.py`` measures at 1,095 cycles. If a repeat costs
-       as much there, such a command passes the limit of 1,200 cycles.
+       Each repeat adds 148 cycles to the planned worst case as well, which
+       lands in 1,095 cycles without a bad word. With one bad word of chunk
+       0 it lands in 1,243 cycles (``landing_plan_one_e_rebuild``). With
+       words 1 and 127 of the source-port chunk bad it lands in 1,391
+       cycles (``landing_plan_two_e_rebuilds``), because the rebuild of word
+       1 has not ended when the walk reads word 127. Word 127 is then
+       reported a second time in the next walk and rebuilt there, which
+       takes a third walk. Both cases fail against the limit of 1,200
+       cycles and are marked as expected failures. Words 1 and 127 are
+       read 126 cycles apart, so two bad words of one chunk seem to give the
+       second repeat wherever they lie in the walk. Only this pair was run.
    * - Commit time of a resync that meets an E rebuild
      - The resync holds while a tile rebuilds a word whose active half it
        read uncorrectable, then reads again from that word.

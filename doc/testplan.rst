@@ -1299,6 +1299,15 @@ of the tables, counts and vectors comes from the engine model.
    * - ``landing_plan_worst_case``
      - Landing time of a wildcard insert over 63 shadow-only IDs of one
        chunk memory, ID 0 among them, under full lookup load
+   * - ``landing_plan_one_e_rebuild``
+     - The insert of ``landing_plan_worst_case`` over one E word of chunk 0
+       made uncorrectable through the injection of the last rule before it.
+       The word must be reported, rebuilt and walked again once, and the
+       tables must follow the model
+   * - ``landing_plan_two_e_rebuilds``
+     - The same insert over words 1 and 127 of the source-port chunk, made
+       bad by the shifts of a boundary removal and a boundary add. The
+       insert must walk three times
    * - ``engine_copy_rebuild``
      - A double-bit flip in the E copy of one word only, which the next
        insert meets in its walk and completes after the tile rebuilds the
@@ -1350,6 +1359,11 @@ shadow-only IDs without forced collisions, which is the planned worst case
 of three slots per touched ID, landed in 1,095 cycles
 (``landing_plan_worst_case``). The three figures
 come from ``dv/tests/test_engine.py`` at 3 tiles, run by ``make test``.
+The same insert landed in 1,243 cycles over one bad E word and in 1,391
+cycles over two bad words of one chunk, which took a second repeated walk
+(``landing_plan_one_e_rebuild`` and ``landing_plan_two_e_rebuilds``, run by
+``make coverage``). Both are over the limit and are listed in
+``doc/known_issues.rst``.
 
 The collisions are built from the linearity of the signatures. The
 constant of each slot is read as the signature of a one-slot vector left by
