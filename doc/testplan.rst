@@ -343,6 +343,65 @@ which is 1 for an engine that stays in its vector phase.
 ``MaintenanceShareDenseTest`` requires the engine busy in 90 % of the
 measured cycles and a relative slot rate of at least 0.5.
 
+4.1 Length of the long cases
+----------------------------
+
+The length of a sweep or random case is the shortest that reaches every
+line and branch, step answer and landing figure of its longer form. Two
+lengths were compared with the coverage data of one simulation each, made
+with ``DACL_COVERAGE=1 python3 -m pytest dv/tests/test_engine.py -k <case>``
+on the instrumented engine build. The seed of the random initial state is
+taken from the test name, so both runs of a case start from the same state.
+The same stimulus run under another name reached 88 points that the case
+did not and missed 18 that it reached, so a length is only compared under
+the name of its case. The cases are listed in the following table with the
+CPU time of their simulation on the made build, from the records of
+``DACL_CPU_RECORD``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Length before
+     - Length now
+     - Reached by both
+     - CPU time (s)
+   * - ``walk_step_meets_commit``
+     - Commit raised 0, 1, 2, 3, 5 and 8 cycles after the step
+     - 0 and 1 cycles
+     - 1,647 points. Offset 0 gives a step that waits for the commit and
+       corrects nothing, every later offset a step that answers one
+       corrected word within 3 cycles
+     - 66 before, 54 now
+   * - ``rebuild_handover_gaps``
+     - Gaps 0 to 11
+     - Not changed, shorter gaps not measured
+     - Not measured
+     - 183
+   * - ``collision_landing_after_commit``
+     - Signature constants read from 60 slots
+     - 24 slots
+     - 1,567 points and the landing of 641 cycles
+     - 487 before, 221 now
+   * - ``test_prio_resolve``
+     - Twelve cases on one build
+     - Not changed, shorter lengths not measured
+     - Not measured
+     - 598 with the build (``make coverage``)
+
+The earlier figures of 731 s for ``walk_step_meets_commit`` and 702 s for
+``rebuild_handover_gaps`` included rebuilds of the engine build. The
+handover case named its sources without the lane twins, so its build key
+differed from that of the other engine cases, and a case of either kind
+run after one of the other kind rebuilt the shared build folder. It now
+names the same sources with the lane twins off.
+
+The signature constants of ``collision_landing_after_commit`` are read by
+inserting and deleting an exact rule in each slot of a pool, which took
+most of its time. 24 constants still hold the constant of slot 255 as a
+sum of others. ``collision_landing_full_chunk`` keeps the pool of 60 slots,
+because its run at 24 slots was not completed.
+
 5 Coverage
 ==========
 

@@ -1080,14 +1080,14 @@ async def slot_constants(bench, slots):
     return constants
 
 
-async def collision_landing(bench, pairs, commit_first):
+async def collision_landing(bench, pairs, commit_first, pool_size):
     """Chunk 3 holds pairs of vectors B_i | T1 and B_i | T2 whose XOR is T,
     with sig(T) equal to the constant of slot w. A wildcard insert into w
     turns each vector into a candidate whose signature equals its
     partner's, so every touched ID takes a failed compare."""
     dut = bench.dut
     w = 255
-    pool = list(range(100, 160))
+    pool = list(range(100, 100 + pool_size))
     constants = await slot_constants(bench, pool + [w])
     target = constants.pop(w)
     combo = gf2_combination(target, constants)
@@ -1134,7 +1134,7 @@ async def collision_landing_after_commit(dut):
     within 1,200 cycles under full lookup load."""
     bench = Bench(dut)
     await bench.start()
-    cycles = await collision_landing(bench, 14, commit_first=True)
+    cycles = await collision_landing(bench, 14, commit_first=True, pool_size=24)
     dut._log.info("MEASURED collision landing, 30 touched IDs: %d cycles (limit %d)",
                   cycles, LANDING_LIMIT)
     assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
@@ -1147,7 +1147,7 @@ async def collision_landing_full_chunk(dut):
     fits the budget, and it lands within 1,200 cycles under full load."""
     bench = Bench(dut)
     await bench.start()
-    cycles = await collision_landing(bench, 30, commit_first=False)
+    cycles = await collision_landing(bench, 30, commit_first=False, pool_size=60)
     dut._log.info("MEASURED collision landing, 62 touched IDs: %d cycles (limit %d)",
                   cycles, LANDING_LIMIT)
     assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
@@ -2155,6 +2155,9 @@ async def walk_profile_steps(dut):
         bench.check_tile(tile)
 
 
+MEETS_COMMIT_OFFSETS = (0, 1)
+
+
 async def timed_commit(bench):
     """Commit through timed_command, then (status, cycles to the pop, cycles
     to the completion, cycles to the end of the resync), all from the cycle
@@ -2169,9 +2172,9 @@ async def timed_commit(bench):
 @cocotb.test()
 async def walk_step_meets_commit(dut):
     """A step over a lane 3 word with a single-bit error is met by a commit
-    raised 0 to 8 cycles after it. The commit and its resync take exactly
-    the cycles of a commit with no step, and the word ends corrected with
-    the counts the tables give."""
+    raised with it or one cycle after it. The commit and its resync take
+    exactly the cycles of a commit with no step, and the word ends corrected
+    with the counts the tables give."""
     bench = Bench(dut)
     await bench.start()
     reports = EngineReports(bench)
@@ -2196,7 +2199,9 @@ async def walk_step_meets_commit(dut):
     dut._log.info("commit: pop after %d, completion after %d, resync over after %d cycles",
                   *reference[0][1:])
 
-    for index, offset in enumerate((0, 1, 2, 3, 5, 8)):
+    # Offsets 2, 3, 5 and 8 reached no line, branch or step answer beyond
+    # those of offsets 0 and 1
+    for index, offset in enumerate(MEETS_COMMIT_OFFSETS):
         await flip(20 + index)
         step = cocotb.start_soon(walk_step(bench, TBL_LANE_META, (3 << 6) | 0))
         if offset:
