@@ -495,6 +495,65 @@ which is 1 for an engine that stays in its vector phase.
 ``MaintenanceShareDenseTest`` requires the engine busy in 90 % of the
 measured cycles and a relative slot rate of at least 0.5.
 
+4.1 Length of the long cases
+----------------------------
+
+The length of a sweep or random case is the shortest that reaches every
+line and branch, step answer and landing figure of its longer form. Two
+lengths were compared with the coverage data of one simulation each, made
+with ``DACL_COVERAGE=1 python3 -m pytest dv/tests/test_engine.py -k <case>``
+on the instrumented engine build. The seed of the random initial state is
+taken from the test name, so both runs of a case start from the same state.
+The same stimulus run under another name reached 88 points that the case
+did not and missed 18 that it reached, so a length is only compared under
+the name of its case. The cases are listed in the following table with the
+CPU time of their simulation on the made build, from the records of
+``DACL_CPU_RECORD``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Length before
+     - Length now
+     - Reached by both
+     - CPU time (s)
+   * - ``walk_step_meets_commit``
+     - Commit raised 0, 1, 2, 3, 5 and 8 cycles after the step
+     - 0 and 1 cycles
+     - 1,647 points. Offset 0 gives a step that waits for the commit and
+       corrects nothing, every later offset a step that answers one
+       corrected word within 3 cycles
+     - 66 before, 54 now
+   * - ``rebuild_handover_gaps``
+     - Gaps 0 to 11
+     - Not changed, shorter gaps not measured
+     - Not measured
+     - 183
+   * - ``collision_landing_after_commit``
+     - Signature constants read from 60 slots
+     - 24 slots
+     - 1,567 points and the landing of 641 cycles
+     - 487 before, 221 now
+   * - ``test_prio_resolve``
+     - Twelve cases on one build
+     - Not changed, shorter lengths not measured
+     - Not measured
+     - 598 with the build (``make coverage``)
+
+The earlier figures of 731 s for ``walk_step_meets_commit`` and 702 s for
+``rebuild_handover_gaps`` included rebuilds of the engine build. The
+handover case named its sources without the lane twins, so its build key
+differed from that of the other engine cases, and a case of either kind
+run after one of the other kind rebuilt the shared build folder. It now
+names the same sources with the lane twins off.
+
+The signature constants of ``collision_landing_after_commit`` are read by
+inserting and deleting an exact rule in each slot of a pool, which took
+most of its time. 24 constants still hold the constant of slot 255 as a
+sum of others. ``collision_landing_full_chunk`` keeps the pool of 60 slots,
+because its run at 24 slots was not completed.
+
 5 Coverage
 ==========
 
@@ -1581,6 +1640,15 @@ of the tables, counts and vectors comes from the engine model.
    * - ``landing_plan_worst_case``
      - Landing time of a wildcard insert over 63 shadow-only IDs of one
        chunk memory, ID 0 among them, under full lookup load
+   * - ``landing_plan_one_e_rebuild``
+     - The insert of ``landing_plan_worst_case`` over one E word of chunk 0
+       made uncorrectable through the injection of the last rule before it.
+       The word must be reported, rebuilt and walked again once, and the
+       tables must follow the model
+   * - ``landing_plan_two_e_rebuilds``
+     - The same insert over words 1 and 127 of the source-port chunk, made
+       bad by the shifts of a boundary removal and a boundary add. The
+       insert must walk three times
    * - ``engine_copy_rebuild``
      - A double-bit flip in the E copy of one word only, which the next
        insert meets in its walk and completes after the tile rebuilds the
@@ -1632,6 +1700,11 @@ shadow-only IDs without forced collisions, which is the planned worst case
 of three slots per touched ID, landed in 1,095 cycles
 (``landing_plan_worst_case``). The three figures
 come from ``dv/tests/test_engine.py`` at 3 tiles, run by ``make test``.
+The same insert landed in 1,243 cycles over one bad E word and in 1,391
+cycles over two bad words of one chunk, which took a second repeated walk
+(``landing_plan_one_e_rebuild`` and ``landing_plan_two_e_rebuilds``, run by
+``make coverage``). Both are over the limit and are listed in
+``doc/known_issues.rst``.
 
 The collisions are built from the linearity of the signatures. The
 constant of each slot is read as the signature of a one-slot vector left by
