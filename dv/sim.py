@@ -299,11 +299,13 @@ def record_build(name, cpu, wall):
             output.write(json.dumps(line) + "\n")
 
 
-def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=False, public=None):
+def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=False, public=None,
+          extra_args=()):
     """Build toplevel into build_dir unless the same build is already there.
     Test processes on other pytest workers wait on the lock, so one build
     serves every test of a configuration."""
-    build_args = BUILD_ARGS + (COVERAGE_ARGS if COVERAGE else []) + (WAVE_ARGS if waves else [])
+    build_args = (BUILD_ARGS + list(extra_args) + (COVERAGE_ARGS if COVERAGE else []) +
+                  (WAVE_ARGS if waves else []))
     key = build_key(toplevel, sources, parameters, build_args)
     key["ports_only"] = ports_only
     if public:
@@ -340,7 +342,7 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
 
 def run(toplevel, test_module, test_dir, sources=None, parameters=None,
         build_name=None, testcase=None, extra_env=None, waves=False, seed=None,
-        ports_only=False, plusargs=None):
+        ports_only=False, plusargs=None, extra_args=()):
     """Build toplevel with assertions on, run one cocotb test module and
     fail unless at least one test ran and none failed."""
     test_dir = str(Path(test_dir).resolve())
@@ -354,7 +356,7 @@ def run(toplevel, test_module, test_dir, sources=None, parameters=None,
     # Internal signals the testbench reads, named in <toplevel>.vlt beside it
     public = Path(test_dir) / f"{toplevel}.vlt"
     build(toplevel, sources, parameters, build_dir, waves, ports_only,
-          public if public.is_file() else None)
+          public if public.is_file() else None, extra_args)
 
     # Each pytest test writes its own results file into the shared build
     runner = get_runner("verilator")
