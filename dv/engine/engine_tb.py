@@ -550,6 +550,20 @@ async def boundary_split_across_tiles(dut):
 
 
 @cocotb.test()
+async def metadata_bytes_apart(dut):
+    """Rules whose two metadata bytes differ, exact and masked, in an IPv4
+    tile. Each byte must reach its own chunk, the high byte chunk 11."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.insert(0, 3, Rule(meta_value=0x12A4, meta_mask=0xFFFF, prio=1))
+    await bench.insert(0, 4, Rule(meta_value=0x5600, meta_mask=0xFF00, prio=2))
+    await bench.insert(0, 5, Rule(meta_value=0x0070, meta_mask=0x00F0, prio=3))
+    bench.check_tile(0)
+    await bench.commit()
+    bench.check_tile(0)
+
+
+@cocotb.test()
 async def landing_under_full_load(dut):
     """Insert and delete land within 1,200 cycles of their start while a
     header waits in every cycle (one slot per four cycles)."""

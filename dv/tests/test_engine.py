@@ -32,6 +32,7 @@ GROUPS = {
         "signature_collision_compare",
     ],
     "stale_wildcards": ["wildcard_among_exact_rules"],
+    "metadata_bytes": ["metadata_bytes_apart"],
     "partial_purge_39": ["partial_purge_wildcard_among_39"],
     "partial_purge_commits": ["partial_purge_over_commits"],
     "stale_slot_insert": ["stale_slot_insert"],
