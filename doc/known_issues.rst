@@ -316,6 +316,11 @@ unit designers and are not covered by a failing test.
        cycles and are marked as expected failures. Words 1 and 127 are
        read 126 cycles apart, so two bad words of one chunk seem to give the
        second repeat wherever they lie in the walk. Only this pair was run.
+       Section 6.4 of the specification states this error path (about
+       1,400 cycles) as a miss of the 1,200-cycle limit. Bounding the
+       repeat by reading again only the words that were rebuilt, without a
+       lane load, is estimated to bring two repeats under the limit, and
+       has not been built.
    * - Commit time of a resync that meets an E rebuild
      - The resync holds while a tile rebuilds a word whose active half it
        read uncorrectable, then reads again from that word.
@@ -415,6 +420,32 @@ unit designers and are not covered by a failing test.
        batch run without lookups. In one run of ``RandomSeedAlder``, 6 of
        its 16 commits had headers accepted while pending. The other random
        tests of three tiles were not examined for this.
+   * - Mutants without a killing case
+     - Four rows of ``dv/mutants/mutants.tsv`` survive their test and run
+       as known survivors, counted as skipped (``doc/mutants.rst``, section
+       5). M51 (encoder loop bound) is equivalent by ``prove_m51.py``, but
+       both waivers are taken. M54 (``dacl_top`` initialization done, an
+       AND made an OR) is not told apart by any test, because the counters
+       finish their initialization last. M68 and M69 survive
+       ``OneCopyShiftEngineTest``, so the hold of a table sequencer pass
+       after a retry and its choice between a retry and a poisoned copy are
+       checked by no test.
+   * - Mutant rows of the engine sub-units
+     - The rows of ``dacl_update_lane_meta``, ``_bound_cmd``,
+       ``_bound_scan``, ``_vector_cmd``, ``_tcam_cmd``, ``_scrub``,
+       ``_err_report``, ``_profile_cmd`` and ``_rebuild``, and the second
+       rows of ``dacl_update_lane`` and ``_lane_config``, are drawn but not
+       run, and wait in ``dv/mutants/pending.tsv``. Each needs the engine
+       testbench. ``dacl_update_tile_port`` holds no line that an operator
+       of ``draw.sh`` changes, so it has no row, and
+       ``dacl_prio_resolve`` and ``dacl_secded_enc`` have data rows only.
+   * - Injection into tile codes 12 to 15
+     - An ``ERR_INJECT`` request for the lane metadata (table 3) that names
+       tile 12 to 15 reaches the lane metadata of the gang and position
+       that the tile placement table gives those codes (tiles 0, 1, 2 and
+       3), because a lane compares only the gang index. The other tables
+       ignore such codes. The interface specification does not say what
+       such a request does, and no test makes one.
 
 5 Open Points in the Specification
 ==================================

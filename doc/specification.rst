@@ -569,6 +569,13 @@ next pair rides on that pair's read and takes no slot of its own.
    * - Total
      - 1,070
 
+The limit applies to a command whose walk meets no word of E that a tile is
+rebuilding. A command that meets such a word walks again after the rebuild,
+at most twice (section 6.3), and each repeat adds a lane load and a walk of
+about 150 cycles to its landing time. On this error path a command can take
+the planned worst case plus two repeats, about 1,400 cycles, which is past
+the limit of 1,200 cycles and is listed as a missed target.
+
 6.5 Boundaries, profiles and actions
 ------------------------------------
 
