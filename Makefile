@@ -31,7 +31,7 @@ COVERAGE_DIR := $(BUILD_DIR)/coverage
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 .PHONY: all lint test test-full coverage elab formal mutants synth synth-unit synth-sources \
-        gate gate-sim gate-reset gate-top pnr pnr-unit clean
+        gate gate-sim gate-reset gate-top pnr pnr-unit pnr-latency clean
 
 all: lint test elab
 
@@ -292,6 +292,24 @@ pnr-unit:
 	  flow=$$?; tail -n 3 $(PNR_DIR)/$(NAME).log; \
 	  python3 syn/pnr_check.py --work $(PNR_DIR) --name $(NAME); check=$$?; \
 	  test $$flow -eq 0 -a $$check -eq 0
+
+# Clock insertion latency of a unit for the port latency table of
+# syn/config.mk. The flow stops after clock tree synthesis, without timing
+# repair, so that hold repair at the inputs cannot stop it.
+pnr-latency:
+	@mkdir -p $(PNR_DIR)
+	rm -rf $(foreach stage,logs objects reports results,$(PNR_DIR)/$(stage)/asap7/dacl/$(NAME)-latency)
+	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) \
+	  FLOW_VARIANT=$(NAME)-latency DACL_UNIT=$(UNIT) DACL_PARAMS="$(PARAMS)" \
+	  DACL_RTL=$(abspath $(PNR_SOURCE)) SKIP_CTS_REPAIR_TIMING=1 \
+	  NUM_CORES=$(PNR_CORES) cts > $(PNR_DIR)/$(NAME)-latency.log 2>&1
+	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) \
+	  FLOW_VARIANT=$(NAME)-latency DACL_UNIT=$(UNIT) DACL_PARAMS="$(PARAMS)" \
+	  DACL_RTL=$(abspath $(PNR_SOURCE)) RUN_SCRIPT=$(abspath syn/pnr_latency_cts.tcl) \
+	  run >> $(PNR_DIR)/$(NAME)-latency.log 2>&1
+	cat $(PNR_DIR)/reports/asap7/dacl/$(NAME)-latency/4_latency.rpt
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -27,6 +27,24 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
 # ============================================================================
+# Port clock latency
+# ============================================================================
+
+# Latency of the virtual clock that launches the inputs (constraint.sdc), in
+# ps, as minimum and maximum. The minimum is the earliest clock sink of the
+# unit at BC rounded down to 5 ps, and the maximum the latest sink at WC
+# rounded up, both from make pnr-latency. A unit without an entry is timed
+# from the ideal edge.
+#   unit               earliest BC   latest WC
+#   dacl_update_cmd    66.94         148.10
+DACL_PORT_LATENCY_dacl_update_cmd = 65 150
+
+DACL_PORT_LATENCY         = $(or $(DACL_PORT_LATENCY_$(DACL_UNIT)),0 0)
+
+export DACL_PORT_LATENCY_MIN = $(word 1,$(DACL_PORT_LATENCY))
+export DACL_PORT_LATENCY_MAX = $(word 2,$(DACL_PORT_LATENCY))
+
+# ============================================================================
 # Macros
 # ============================================================================
 
@@ -56,7 +74,18 @@ export ADDER_MAP_FILE    :=
 
 # The low utilization leaves room for the 2048x39 macro of the action
 # formatter, which is 166.6 um tall.
-export CORE_UTILIZATION   = 20
+DACL_UTILIZATION          = 20
+
+# Units with more pins than the edge of a 20 % core has positions for get a
+# larger core. Positions grow with the edge, as the inverse square root of
+# the utilization, and each value leaves 15 % or more of them free.
+#   unit                         pins    positions at 20 %
+#   dacl_update_vector_cmd       2,414   1,632
+#   dacl_update_rebuild          7,686   7,256
+DACL_UTILIZATION_dacl_update_vector_cmd = 7
+DACL_UTILIZATION_dacl_update_rebuild    = 13
+
+export CORE_UTILIZATION   = $(or $(DACL_UTILIZATION_$(DACL_UNIT)),$(DACL_UTILIZATION))
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.55

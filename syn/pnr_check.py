@@ -15,6 +15,9 @@ CHECKS = ("setup", "hold")
 SLACK_LINE = re.compile(
     r"slack (\w+)\s+(setup|hold)\s+(-?[\d.]+) ps\s+(\d+) violating")
 UNROUTED_LINE = re.compile(r"unrouted nets (\d+)")
+PORT_LATENCY_LINE = re.compile(r"port latency min (-?[\d.]+) ps max (-?[\d.]+) ps")
+LATENCY_LINE = re.compile(r"latency (\w+)\s+min (-?[\d.]+) ps max (-?[\d.]+) ps")
+NO_LATENCY_LINE = re.compile(r"latency (\w+)\s+none")
 SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
 DRC_VIOLATION = re.compile(r"^violation type: ")
 DRC_DETAIL = re.compile(r"^\s+\S")
@@ -49,12 +52,20 @@ def metric(metrics, key, source):
 def read_corners(path):
     slacks = {}
     unrouted = None
+    port_latency = None
+    latencies = {}
     for line in read_lines(path):
         if match := SLACK_LINE.fullmatch(line):
             corner, check, slack, violators = match.groups()
             slacks[corner, check] = (float(slack), int(violators))
         elif match := UNROUTED_LINE.fullmatch(line):
             unrouted = int(match.group(1))
+        elif match := PORT_LATENCY_LINE.fullmatch(line):
+            port_latency = (float(match.group(1)), float(match.group(2)))
+        elif match := LATENCY_LINE.fullmatch(line):
+            latencies[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+        elif match := NO_LATENCY_LINE.fullmatch(line):
+            latencies[match.group(1)] = None
         else:
             raise CheckError(f"{path.name}: cannot parse '{line}'")
     for corner in CORNERS:
@@ -63,7 +74,12 @@ def read_corners(path):
                 raise CheckError(f"{path.name}: no {check} slack at {corner}")
     if unrouted is None:
         raise CheckError(f"{path.name}: no unrouted net count")
-    return slacks, unrouted
+    if port_latency is None:
+        raise CheckError(f"{path.name}: no port latency")
+    for corner in CORNERS:
+        if corner not in latencies:
+            raise CheckError(f"{path.name}: no clock latency at {corner}")
+    return slacks, unrouted, port_latency, latencies
 
 
 def read_drc(path):
@@ -91,7 +107,7 @@ def check_run(work, name):
     logs = work / "logs" / "asap7" / "dacl" / name
     reports = work / "reports" / "asap7" / "dacl" / name
 
-    slacks, unrouted = read_corners(reports / "6_corners.rpt")
+    slacks, unrouted, port_latency, latencies = read_corners(reports / "6_corners.rpt")
     drc = read_drc(reports / "5_route_drc.rpt")
     synth_cells = read_synth_cells(reports / "synth_stat.txt")
     route = read_metrics(logs / "5_2_route.json")
@@ -114,6 +130,8 @@ def check_run(work, name):
         "unrouted": unrouted,
         "slacks": {f"{corner} {check}": slack
                    for (corner, check), (slack, _) in slacks.items()},
+        "port_latency": port_latency,
+        "latency": latencies,
     }
 
     failures = []
@@ -125,6 +143,16 @@ def check_run(work, name):
         failures.append(f"{drc} router DRC violations")
     if unrouted:
         failures.append(f"{unrouted} unrouted nets")
+
+    # The hold relief at the inputs must not exceed the earliest sink of the
+    # unit's own tree.
+    sinks = [latency for latency in latencies.values() if latency is not None]
+    earliest = min((latency[0] for latency in sinks), default=0.0)
+    if port_latency[0] > earliest:
+        failures.append(f"port latency minimum {port_latency[0]:.2f} ps is later "
+                        f"than the earliest clock sink, {earliest:.2f} ps")
+    if port_latency[0] > port_latency[1]:
+        failures.append("port latency minimum exceeds its maximum")
     return result, failures
 
 
@@ -137,6 +165,10 @@ def print_result(result):
           f"DRC {result['drc']}, unrouted {result['unrouted']}")
     print("  setup WC {WC setup:.1f} BC {BC setup:.1f} ps, "
           "hold WC {WC hold:.1f} BC {BC hold:.1f} ps".format(**slacks))
+    latency = "  port latency {:.1f} to {:.1f} ps, clock sinks".format(*result["port_latency"])
+    for corner, sinks in result["latency"].items():
+        latency += f" {corner} " + ("none" if sinks is None else "{:.1f} to {:.1f} ps".format(*sinks))
+    print(latency)
 
 
 # ============================================================================

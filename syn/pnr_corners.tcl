@@ -23,6 +23,16 @@ foreach corner $::env(CORNERS) {
 }
 
 # ============================================================================
+# Clock insertion latency
+# ============================================================================
+
+source [file join [file dirname [info script]] pnr_latency.tcl]
+
+puts $handle [format "port latency min %.2f ps max %.2f ps" \
+                $::env(DACL_PORT_LATENCY_MIN) $::env(DACL_PORT_LATENCY_MAX)]
+write_clock_latency $handle
+
+# ============================================================================
 # Routing
 # ============================================================================
 

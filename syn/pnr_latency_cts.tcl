@@ -1,0 +1,11 @@
+# ============================================================================
+# pnr_latency_cts.tcl : clock latency after tree synthesis, before repair
+# ============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 4_1_cts.odb 4_cts.sdc
+source [file join [file dirname [info script]] pnr_latency.tcl]
+
+set handle [open $::env(REPORTS_DIR)/4_latency.rpt w]
+write_clock_latency $handle
+close $handle
