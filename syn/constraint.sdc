@@ -28,13 +28,17 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 # the unit and listed per unit in syn/config.mk. Setup at the inputs is thus
 # harder than from the ideal edge by the maximum, and pnr_check.py fails a
 # run whose minimum exceeds the earliest sink of its own tree.
+#
+# The latency is a source latency. Clock tree synthesis marks every clock
+# propagated, the virtual one included, and a propagated clock without pins
+# drops its network latency, so hold repair saw the ideal edge again.
 set port_clk_name        core_clock_ports
 set port_clk_latency_min $::env(DACL_PORT_LATENCY_MIN)
 set port_clk_latency_max $::env(DACL_PORT_LATENCY_MAX)
 
 create_clock -name $port_clk_name -period $clk_period
-set_clock_latency -min $port_clk_latency_min [get_clocks $port_clk_name]
-set_clock_latency -max $port_clk_latency_max [get_clocks $port_clk_name]
+set_clock_latency -source -min $port_clk_latency_min [get_clocks $port_clk_name]
+set_clock_latency -source -max $port_clk_latency_max [get_clocks $port_clk_name]
 
 # ============================================================================
 # Port delays
