@@ -24,7 +24,10 @@ overrides change, and they are given on the command line:
    make pnr
 
 ``make pnr`` runs the list ``PNR_RUNS`` of the Makefile one unit after the
-other and prints the checked figures of every run. Parameterized units run
+other and prints the checked figures of every run. Settings that differ
+between units, the core utilization and the clock latency of the inputs,
+are held in tables inside ``syn/config.mk`` and selected by the unit name,
+never given on the command line. Parameterized units run
 at the layout size of the specification (3 tiles, 16 TCAM entries).
 ``NAME`` gives a run its own folder, ``PNR_CORES`` sets the flow threads (2
 by default), ``PNR_SOURCE`` names another source tree to lay out (an export
@@ -46,7 +49,8 @@ The flow settings are given in the following table.
      - Every ``fakeram7`` and ``fakeregfile`` shape the RAM wrappers can
        select, from its LEF and Liberty files, with a 2 um halo
    * - Floorplan
-     - Square core at 20 % utilization, 2 um margin, placement density 0.55
+     - Square core at 20 % utilization, 2 um margin, placement density 0.55.
+       A lower utilization for the units of the table below
    * - Pins
      - Signal pins on M4 and M5, at least one track apart. The clock pin on
        M7 at the middle of the top edge, placed first
@@ -65,12 +69,56 @@ core. Pins may sit on adjacent tracks because the header ports of the
 ingress unit (2,481 pins) have more pins than a core sized by cell area
 has positions for at two tracks.
 
-The clock pin and the hold margin were added to the flow late, after most
-runs of sections 4 and 5 had been made, because four units failed with a
+Two units have more pins than the edge of a 20 % core holds even at one
+track. Their core is enlarged by a lower utilization, as given in the
+following table. The positions on the edge grow as the inverse square root
+of the utilization. The pins stay on M4 and M5, because signal pins on M6
+and M7 left spacing violations against the clock pin and shorts at the core
+edge in earlier attempts (sections 4 and 6).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Pins
+     - Positions at 20 %
+     - Utilization
+     - Positions at that utilization
+   * - ``dacl_update_vector_cmd``
+     - 2,414
+     - 1,632
+     - 6 %
+     - 2,800
+   * - ``dacl_update_rebuild``
+     - 7,686
+     - 7,256
+     - 10 %
+     - 10,176
+
+The settings changed while the runs of sections 4 to 6 were made, and each
+run names the set it was made with, as given in the following table. The
+clock pin and the hold margin were added because four units failed with a
 spacing violation between the clock route and a signal pin on the next
-track, and the lane at 16 IDs missed hold by 1.7 ps at WC. Sections 4 to 6
-name the runs that had them. The earlier runs have not been made again, so
+track, and the lane at 16 IDs missed hold by 1.7 ps at WC. For a unit that
+is in neither table of ``syn/config.mk``, sets B and C give the same
+constraints and floorplan. Runs made under A have not been made again, so
 ``make pnr`` has not yet shown them under the current settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Settings
+   * - A
+     - Clock pin placed by the pin placer among the signal pins, no hold
+       margin, inputs timed from the ideal clock edge
+   * - B
+     - As A, with the clock pin on M7 (``syn/pnr_clock_pin.tcl``) and the
+       20 ps hold margin
+   * - C
+     - As B, with the port latency and utilization tables of
+       ``syn/config.mk`` (section 2) and the latency check of section 3.
+       These are the current settings
 
 2 Constraints
 =============
@@ -84,14 +132,63 @@ The constraints are given in the following table.
      - Value
    * - Clock ``core_clock`` on ``clk``
      - 2,222 ps (450 MHz), propagated after clock tree synthesis
+   * - Clock ``core_clock_ports``
+     - Virtual, 2,222 ps, with the minimum and maximum latency of the unit
+       from ``syn/config.mk`` (0 ps for a unit not in its table)
    * - Input delay, every input but ``clk``
-     - 555.5 ps maximum, 111.1 ps minimum
+     - 555.5 ps maximum, 111.1 ps minimum, from ``core_clock_ports``
    * - Output delay, every output
-     - 555.5 ps maximum, 0 ps minimum
+     - 555.5 ps maximum, 0 ps minimum, from the ideal edge of ``core_clock``
    * - Input driver and output load
      - ``BUFx2_ASAP7_75t_R``, 3.898 fF
    * - Timing exceptions
      - None
+
+In the block the inputs of a unit are driven by flops of other units, whose
+clock arrives through the same tree as that of the capturing flops. Counted
+from the ideal clock edge, the minimum input delay ignores that latency, and
+hold repair at the inputs of the command queue and the command unit reached
+its buffer limit (section 6). The inputs are therefore launched by the
+virtual clock ``core_clock_ports``, delayed by the insertion latency of the
+unit. Hold checks use its minimum latency, which is the earliest clock sink
+of the unit at BC. Setup checks use its maximum latency, which is the latest
+sink at WC, so setup at the inputs is harder than from the ideal edge by that
+amount. The outputs stay on the ideal edge, because the delayed clock would
+add its latency to their setup budget.
+
+The latencies are measured by ``make pnr-latency``, which runs the flow of
+the unit to clock tree synthesis without timing repair and reads
+``report_clock_latency`` at both corners (``syn/pnr_latency_cts.tcl``). The
+minimum is rounded down and the maximum up to 5 ps. A unit without an entry
+is timed from the ideal edge, as before the table existed, and its hold at
+the inputs is then pessimistic by its own latency. Its setup at the inputs
+is optimistic by the same amount against a block in which the driving flop
+sees that latency. The entries are given in the following table, with the
+measured figures in ps. They were read from the flow of each unit run to
+clock tree synthesis without timing repair and ``syn/pnr_latency_cts.tcl``,
+the two steps of ``make pnr-latency``, before the target itself was added.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Earliest sink, BC
+     - Latest sink, WC
+     - Minimum
+     - Maximum
+   * - ``dacl_cmd_queue``
+     - ``CmdQueueWords=16``
+     - 83.3
+     - 210.9
+     - 80
+     - 215
+   * - ``dacl_update_cmd``
+     - ``NumTiles=3``, ``TcamEntries=16``
+     - 66.9
+     - 148.1
+     - 65
+     - 150
 
 In a unit ``rst_n`` is the synchronized reset that ``dacl_reset_sync``
 releases on a clock edge, so it is timed like any other input, and the
@@ -115,7 +212,13 @@ passes when all of the following hold:
 - the DRC count of the report equals the router's own count and is zero;
 - no signal net is unrouted;
 - the worst setup and hold slack at WC and at BC are zero or more, with no
-  violating endpoint.
+  violating endpoint;
+- the minimum latency of ``core_clock_ports`` is no later than the earliest
+  clock sink of the routed unit at either corner, so the hold relief at the
+  inputs never exceeds what the unit's own tree gives.
+
+The corner report also lists the earliest and latest clock sink at each
+corner and the latency of ``core_clock_ports``, and the check prints them.
 
 ``make pnr-unit`` fails when the flow or the check fails, and ``make pnr``
 fails when any run fails.
@@ -130,13 +233,15 @@ with the unit and parameters of its row and passed ``syn/pnr_check.py``.
 their rows again. Cells are counted after synthesis and after routing (tap,
 tie, buffer and hold cells included, fill cells excluded). Area is the
 placed cell and macro area, and utilization is that area over the core
-area. Slack is the worst slack after extraction, in ps.
+area. Slack is the worst slack after extraction, in ps. The settings
+column names the set of section 1 that the run was made with.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Parameters
+     - Settings
      - Cells, synthesized
      - Cells, routed
      - Macros
@@ -150,6 +255,7 @@ area. Slack is the worst slack after extraction, in ps.
      - Wire (um)
    * - ``dacl_reset_sync``
      - None
+     - A
      - 5
      - 26
      - 0
@@ -163,6 +269,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 13
    * - ``dacl_epoch_ctrl``
      - None
+     - A
      - 184
      - 283
      - 0
@@ -176,6 +283,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 408
    * - ``dacl_ingress``
      - None
+     - A
      - 4,361
      - 8,587
      - 0
@@ -189,6 +297,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 37,811
    * - ``dacl_action_format``
      - ``NumTiles=3``, ``TcamEntries=16``
+     - A
      - 5,147
      - 9,041
      - 2
@@ -202,6 +311,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 42,099
    * - ``dacl_counters``
      - ``NumTiles=3``, ``TcamEntries=16``
+     - A
      - 10,278
      - 16,733
      - 21
@@ -215,6 +325,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 197,503
    * - ``dacl_key_extract``
      - None
+     - A
      - 12,382
      - 15,010
      - 0
@@ -228,6 +339,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 81,491
    * - ``dacl_prio_merge``
      - ``NumTiles=3``
+     - A
      - 3,877
      - 5,550
      - 0
@@ -242,6 +354,7 @@ area. Slack is the worst slack after extraction, in ps.
    * - ``dacl_regs``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ErrSources=10``,
        ``ScrubCountW=12``
+     - B
      - 10,312
      - 15,797
      - 0
@@ -255,6 +368,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 70,120
    * - ``dacl_scrubber``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ScrubCountW=12``
+     - A
      - 1,979
      - 2,715
      - 0
@@ -268,6 +382,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 6,891
    * - ``dacl_update_decode``
      - ``NumTiles=3``, ``TcamEntries=16``
+     - A
      - 343
      - 580
      - 0
@@ -281,6 +396,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 1,370
    * - ``dacl_update_scrub``
      - ``NumTiles=3``
+     - A
      - 512
      - 1,019
      - 0
@@ -294,6 +410,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 3,883
    * - ``dacl_update_bound_scan``
      - ``NumTiles=3``
+     - A
      - 608
      - 1,046
      - 0
@@ -307,6 +424,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 3,165
    * - ``dacl_update_bound_cmd``
      - ``NumTiles=3``
+     - B
      - 1,323
      - 2,046
      - 0
@@ -320,6 +438,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 5,797
    * - ``dacl_update_err_report``
      - None
+     - A
      - 739
      - 999
      - 0
@@ -333,6 +452,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 2,599
    * - ``dacl_update_profile``
      - ``NumTiles=3``
+     - A
      - 1,083
      - 1,291
      - 0
@@ -346,6 +466,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 3,443
    * - ``dacl_update_lane_config``
      - None
+     - A
      - 1,288
      - 2,546
      - 0
@@ -359,6 +480,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 10,507
    * - ``dacl_update_table_seq``
      - ``NumTiles=3``
+     - B
      - 9,239
      - 19,270
      - 0
@@ -372,6 +494,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 150,194
    * - ``dacl_update_tcam_cmd``
      - None
+     - A
      - 2,197
      - 5,203
      - 0
@@ -385,6 +508,7 @@ area. Slack is the worst slack after extraction, in ps.
      - 15,380
    * - ``dacl_update_profile_cmd``
      - ``NumTiles=3``
+     - B
      - 294
      - 458
      - 0
@@ -396,6 +520,20 @@ area. Slack is the worst slack after extraction, in ps.
      - 36.5
      - 0
      - 937
+   * - ``dacl_update_vector_cmd``
+     - ``NumTiles=3``
+     - C
+     - 492
+     - 1,171
+     - 0
+     - 93.3
+     - 9.8 %
+     - 811.3
+     - 979.0
+     - 54.1
+     - 36.8
+     - 0
+     - 5,742
 
 
 The runs of ``dacl_regs``, ``dacl_update_bound_cmd``,
@@ -435,6 +573,17 @@ hold slack at WC (9.9 ps) is the removal check of a tag flop against
 the input ``cmd_tcam_image[187]`` through two cells to a flop whose clock
 arrives at 143.8 ps.
 
+The vector command unit has 2,414 pins and 492 synthesized cells. Its
+fourth attempt, under set C at 6 % utilization, is the run in the table,
+and the pin placer had 2,800 positions for it on M4 and M5. The first
+attempt stopped at pin placement with 2,414 pins for 1,632 positions
+(PPL-0024). The second, with the signal pins also on M6 and M7, routed
+every net with setup slack of 828.4 ps at WC and hold slack of 57.4 ps and
+37.7 ps, but left two spacing violations between the clock pin and signal
+pins on M7. The third, with signal pins on M4, M5 and M6, had 2,228
+positions and stopped at pin placement. The pin layers of the second and
+third attempts were given on the command line.
+
 The error report, the lane configuration and the decoder of the engine hold
 no flop, so their figures are those of the paths from their inputs to their
 outputs. The first two have no ``clk`` port and are timed against a clock
@@ -463,6 +612,7 @@ column states how far the run stands for the unit at full size.
 
    * - Unit
      - Parameters
+     - Settings
      - Cells, synthesized
      - Cells, routed
      - Macros
@@ -477,6 +627,7 @@ column states how far the run stands for the unit at full size.
      - Representation
    * - ``dacl_chunk_table``
      - None
+     - A
      - 2,596
      - 3,378
      - 2
@@ -491,6 +642,7 @@ column states how far the run stands for the unit at full size.
      - Whole, one of the 13 chunk tables of a tile.
    * - ``dacl_tile_report``
      - None
+     - A
      - 4,827
      - 6,088
      - 0
@@ -505,6 +657,7 @@ column states how far the run stands for the unit at full size.
      - Whole, the one report of a tile.
    * - ``dacl_tile_vectors``
      - ``VectorChunks=2``
+     - A
      - 17,900
      - 20,653
      - 4
@@ -520,6 +673,7 @@ column states how far the run stands for the unit at full size.
        and scrub. The AND over 13 chunks is deeper than over 2.
    * - ``dacl_port_range``
      - ``ListBoundaries=11``
+     - A
      - 21,651
      - 26,074
      - 0
@@ -535,6 +689,7 @@ column states how far the run stands for the unit at full size.
        Selects and encoders over a list are shallower than at full size.
    * - ``dacl_tcam``
      - ``TcamEntries=2``
+     - A
      - 17,946
      - 22,915
      - 0
@@ -550,6 +705,7 @@ column states how far the run stands for the unit at full size.
        full size.
    * - ``dacl_prio_slice``
      - ``SliceSlots=16``
+     - A
      - 14,411
      - 15,480
      - 0
@@ -565,6 +721,7 @@ column states how far the run stands for the unit at full size.
        stages. The master copy is in flops, not a macro.
    * - ``dacl_prio_resolve``
      - ``NumTiles=1``, ``SliceSlots=16``
+     - A
      - 16,460
      - 18,355
      - 0
@@ -579,6 +736,7 @@ column states how far the run stands for the unit at full size.
      - One slice as in the row above, the merge and the resolver's own logic.
    * - ``dacl_update_lane_meta``
      - ``LaneTiles=1``
+     - A
      - 7,068
      - 10,431
      - 2
@@ -593,6 +751,7 @@ column states how far the run stands for the unit at full size.
      - Whole, at the lane size of the 3-tile top.
    * - ``dacl_update_lane_vector``
      - None
+     - A
      - 11,173
      - 14,241
      - 0
@@ -607,6 +766,7 @@ column states how far the run stands for the unit at full size.
      - Whole.
    * - ``dacl_update_lane``
      - ``LaneTiles=1``, ``LaneIds=16``
+     - B
      - 14,329
      - 18,078
      - 2
@@ -728,12 +888,18 @@ extracted figures.
      - Attempts and best figures
    * - ``dacl_cmd_queue``
      - ``CmdQueueWords=16``
-     - One attempt, made before the clock pin and the hold margin of
-       section 1. Clock tree synthesis stopped when hold repair
-       reached its buffer limit (RSZ-0060). 3,489 endpoints missed
-       hold before repair, and 6,104 hold buffers were inserted. No
-       route, so no slack or DRC figure. An earlier start was stopped
-       in synthesis to free memory for other runs.
+     - Two attempts, both stopped in clock tree synthesis when hold
+       repair reached its buffer limit (RSZ-0060), so neither has a
+       route, slack or DRC figure. The first, under set A, had 3,489
+       endpoints below the hold target before repair and inserted
+       6,104 hold buffers. An earlier start was stopped in synthesis
+       to free memory for other runs. The second, under set C with a
+       port latency of 80 ps to 215 ps, had 2,625 endpoints below the
+       target, the worst at -172.0 ps (the removal check of
+       ``queue_regs_cmd_level[2]`` against ``rst_n``), and inserted
+       6,096 buffers. The worst hold slack was then 14.3 ps, short of
+       the 20 ps target, at a write-data pin of a
+       ``fakeregfile_64x64`` macro.
    * - ``dacl_update_cmd``
      - ``NumTiles=3``, ``TcamEntries=16``
      - One attempt, made before the clock pin and the hold margin.
@@ -741,18 +907,6 @@ extracted figures.
        repair. 1,492 endpoints missed hold, the worst by 110.6 ps at
        inputs of the command image, and after 3,125 buffers the worst
        was still -58.7 ps.
-   * - ``dacl_update_vector_cmd``
-     - ``NumTiles=3``
-     - Three attempts. The first stopped at pin placement, with 2,414
-       pins for 1,632 positions (PPL-0024). The second, with the
-       clock pin of section 1 and the signal pins also on M6 and M7,
-       routed every net with setup slack of 828.4 ps at WC and 985.1
-       ps at BC and hold slack of 57.4 ps and 37.7 ps, but left two
-       spacing violations between the clock pin and signal pins on
-       M7. The third, with signal pins on M4, M5 and M6, had 2,228
-       positions and stopped at pin placement. The pin layers of the
-       second and third attempts were given on the command line and
-       are not part of ``syn/config.mk``.
    * - ``dacl_update_rebuild``
      - ``NumTiles=3``
      - Two attempts. The first stopped at pin placement, with 7,686
@@ -767,13 +921,23 @@ extracted figures.
        lack of time.
 
 The hold failures of clock tree synthesis come from the input constraint.
-The minimum input delay of 111.1 ps is counted from the ideal clock edge,
-while the clock of the capturing flops arrives 140 ps to 310 ps later
-through the tree. In the block the inputs of a unit are driven by flops of
-another unit whose clock arrives as late, so the constraint is pessimistic
-for hold at inputs. The repair buffers most of these paths, and in the
-command queue and the command unit, where thousands of flops take inputs
-directly, it reaches the limit of the repair before all of them meet hold.
+Under sets A and B the minimum input delay of 111.1 ps is counted from the
+ideal clock edge, while the clock of the capturing flops arrives 70 ps to
+310 ps later through the tree. In the block the inputs of a unit are driven
+by flops of another unit whose clock arrives as late, so that constraint is
+pessimistic for hold at inputs. The repair buffers most of these paths, and
+in the command queue and the command unit, where thousands of flops and
+macro pins take inputs directly, it reaches its buffer limit first.
+
+The port latency of set C removes part of that pessimism. Because one
+minimum latency serves both corners, it is the earliest sink at BC, and the
+hold checks at WC still launch the inputs earlier than the block would. In
+the command queue the sinks at WC arrive at 153.6 ps to 210.9 ps, against
+the minimum of 80 ps, so a hold check at WC gets 74 ps to 131 ps less
+relief than the block would give. Which corner held the worst endpoints of
+the repair is not in its log. A latency per corner would need the port delays to be referenced to a
+propagated clock pin of the unit (``set_input_delay -reference_pin``)
+instead of a virtual clock. This has not been tried.
 
 The units in the following table have no layout at any size, so they have
 not been shown to route or to meet 450 MHz at both corners after layout.

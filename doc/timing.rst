@@ -38,7 +38,9 @@ The synthesis steps are listed in the following table.
 
 The timing constraints are given in the following table. The clock and the
 maximum port delays are those of the layout flow, and the input driver and
-output load are added for the unit runs.
+output load are added for the unit runs. The layout flow also delays the
+launch of the inputs of some units by their clock insertion latency
+(``doc/layout.rst``, section 2), which this method does not.
 
 .. list-table::
    :header-rows: 1
@@ -100,7 +102,9 @@ during its synthesis and its timing run reads the lane model, so the paths
 between the lanes and the engine are timed in the engine run, and the
 engine model carries the lane boundary to the top.
 
-The method leaves out the following, all of which the layout flow covers.
+The method leaves out the following. The unit layouts cover all of it
+except the clock skew between units, because each unit is laid out alone
+with its inputs launched at its own clock latency.
 
 * The setup margin of a model input is a single value, measured with the
   slew of the ``BUFx2`` driver of the unit run. A slower driving slew in the

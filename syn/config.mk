@@ -36,7 +36,9 @@ export SYNTH_ARGS         = -noabc
 # rounded up, both from make pnr-latency. A unit without an entry is timed
 # from the ideal edge.
 #   unit               earliest BC   latest WC
+#   dacl_cmd_queue     83.31         210.93
 #   dacl_update_cmd    66.94         148.10
+DACL_PORT_LATENCY_dacl_cmd_queue  = 80 215
 DACL_PORT_LATENCY_dacl_update_cmd = 65 150
 
 DACL_PORT_LATENCY         = $(or $(DACL_PORT_LATENCY_$(DACL_UNIT)),0 0)
@@ -78,12 +80,12 @@ DACL_UTILIZATION          = 20
 
 # Units with more pins than the edge of a 20 % core has positions for get a
 # larger core. Positions grow with the edge, as the inverse square root of
-# the utilization, and each value leaves 15 % or more of them free.
+# the utilization.
 #   unit                         pins    positions at 20 %
 #   dacl_update_vector_cmd       2,414   1,632
 #   dacl_update_rebuild          7,686   7,256
-DACL_UTILIZATION_dacl_update_vector_cmd = 7
-DACL_UTILIZATION_dacl_update_rebuild    = 13
+DACL_UTILIZATION_dacl_update_vector_cmd = 6
+DACL_UTILIZATION_dacl_update_rebuild    = 10
 
 export CORE_UTILIZATION   = $(or $(DACL_UTILIZATION_$(DACL_UNIT)),$(DACL_UTILIZATION))
 export CORE_ASPECT_RATIO  = 1
