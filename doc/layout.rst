@@ -534,6 +534,20 @@ column names the set of section 1 that the run was made with.
      - 36.8
      - 0
      - 5,742
+   * - ``dacl_update_cmd``
+     - ``NumTiles=3``, ``TcamEntries=16``
+     - C
+     - 9,860
+     - 16,524
+     - 0
+     - 1,794.7
+     - 26.6 %
+     - 355.5
+     - 680.1
+     - 33.3
+     - 35.7
+     - 0
+     - 74,590
 
 
 The runs of ``dacl_regs``, ``dacl_update_bound_cmd``,
@@ -572,6 +586,22 @@ hold slack at WC (9.9 ps) is the removal check of a tag flop against
 ``rst_n``. In the TCAM command unit the hold slack at WC (11.0 ps) runs from
 the input ``cmd_tcam_image[187]`` through two cells to a flop whose clock
 arrives at 143.8 ps.
+
+The command unit passed in its second attempt, under set C with a port
+latency of 65 ps to 150 ps. Hold repair in clock tree synthesis inserted
+857 buffers for 833 endpoints below the 20 ps target, and detailed routing
+took 58 minutes. After routing its clock sinks arrive at 79.3 ps to
+124.6 ps at BC and 146.7 ps to 207.9 ps at WC, later than at the latency
+measurement before repair (66.9 ps to 148.1 ps). The maximum of 150 ps is
+therefore below the latest routed sink, so the setup at its inputs is
+harder than from the ideal edge by 150 ps but not by the full latency. Its
+first attempt, under set A, stopped in clock tree synthesis at the buffer
+limit of hold repair, with 1,492 endpoints below the target (the worst at
+-110.6 ps at inputs of the command image) and -58.7 ps left after 3,125
+buffers. A run under set C in which the port latency was a network latency
+ended the same way (1,492 endpoints, 3,125 buffers), because tree synthesis
+marks the virtual clock propagated and its network latency is then
+dropped, which is why the latency is a source latency.
 
 The vector command unit has 2,414 pins and 492 synthesized cells. Its
 fourth attempt, under set C at 6 % utilization, is the run in the table,
@@ -900,13 +930,6 @@ extracted figures.
        6,096 buffers. The worst hold slack was then 14.3 ps, short of
        the 20 ps target, at a write-data pin of a
        ``fakeregfile_64x64`` macro.
-   * - ``dacl_update_cmd``
-     - ``NumTiles=3``, ``TcamEntries=16``
-     - One attempt, made before the clock pin and the hold margin.
-       Clock tree synthesis stopped at the buffer limit of hold
-       repair. 1,492 endpoints missed hold, the worst by 110.6 ps at
-       inputs of the command image, and after 3,125 buffers the worst
-       was still -58.7 ps.
    * - ``dacl_update_rebuild``
      - ``NumTiles=3``
      - Two attempts. The first stopped at pin placement, with 7,686
@@ -955,9 +978,8 @@ not been shown to route or to meet 450 MHz at both corners after layout.
        tile, its report and its checker, passed to ``VectorChunks``, would
        bring it to about 25,000 cells at two chunks.
    * - ``dacl_update_engine``
-     - Its sub-units but the vector command unit, the rebuild, the command
-       unit and the tile port are laid out (sections 4 and 5), and its own
-       logic is not. At one tile it holds 13 lanes of about 50,000 cells, so
+     - Its sub-units but the rebuild and the tile port are laid out
+       (sections 4 and 5), and its own logic is not. At one tile it holds 13 lanes of about 50,000 cells, so
        a run needs a reduced lane count, which the engine does not offer.
    * - ``dacl_update_tile_port``
      - Not run. It has 20,913 cells and holds the table sequencer and the
