@@ -148,7 +148,7 @@ In the block the inputs of a unit are driven by flops of other units, whose
 clock arrives through the same tree as that of the capturing flops. Counted
 from the ideal clock edge, the minimum input delay ignores that latency, and
 hold repair at the inputs of the command queue and the command unit reached
-its buffer limit (section 6). The inputs are therefore launched by the
+its buffer limit (sections 4 and 6). The inputs are therefore launched by the
 virtual clock ``core_clock_ports``, delayed by the insertion latency of the
 unit. Hold checks use its minimum latency, which is the earliest clock sink
 of the unit at BC. Setup checks use its maximum latency, which is the latest
@@ -156,17 +156,17 @@ sink at WC, so setup at the inputs is harder than from the ideal edge by that
 amount. The outputs stay on the ideal edge, because the delayed clock would
 add its latency to their setup budget.
 
-The latencies are measured by ``make pnr-latency``, which runs the flow of
-the unit to clock tree synthesis without timing repair and reads
+``make pnr-latency`` measures the latencies. It runs the flow of the unit
+to clock tree synthesis without timing repair and then reads
 ``report_clock_latency`` at both corners (``syn/pnr_latency_cts.tcl``). The
-minimum is rounded down and the maximum up to 5 ps. A unit without an entry
+minimum is rounded down and the maximum up to 5 ps. The figures of the
+table were taken with these two steps run one at a time, and the target
+that joins them has not yet been run as a whole. A unit without an entry
 is timed from the ideal edge, as before the table existed, and its hold at
 the inputs is then pessimistic by its own latency. Its setup at the inputs
 is optimistic by the same amount against a block in which the driving flop
 sees that latency. The entries are given in the following table, with the
-measured figures in ps. They were read from the flow of each unit run to
-clock tree synthesis without timing repair and ``syn/pnr_latency_cts.tcl``,
-the two steps of ``make pnr-latency``, before the target itself was added.
+measured figures in ps.
 
 .. list-table::
    :header-rows: 1
@@ -215,7 +215,7 @@ passes when all of the following hold:
   violating endpoint;
 - the minimum latency of ``core_clock_ports`` is no later than the earliest
   clock sink of the routed unit at either corner, so the hold relief at the
-  inputs never exceeds what the unit's own tree gives.
+  inputs does not exceed what the tree of the unit gives.
 
 The corner report also lists the earliest and latest clock sink at each
 corner and the latency of ``core_clock_ports``, and the check prints them.
@@ -598,10 +598,10 @@ harder than from the ideal edge by 150 ps but not by the full latency. Its
 first attempt, under set A, stopped in clock tree synthesis at the buffer
 limit of hold repair, with 1,492 endpoints below the target (the worst at
 -110.6 ps at inputs of the command image) and -58.7 ps left after 3,125
-buffers. A run under set C in which the port latency was a network latency
-ended the same way (1,492 endpoints, 3,125 buffers), because tree synthesis
-marks the virtual clock propagated and its network latency is then
-dropped, which is why the latency is a source latency.
+buffers. A run with the table of set C, but with the port latency given as
+a network latency, ended the same way (1,492 endpoints, 3,125 buffers).
+Tree synthesis marks the virtual clock propagated, and its network latency
+is then dropped, so the port latency is given as a source latency.
 
 The vector command unit has 2,414 pins and 492 synthesized cells. Its
 fourth attempt, under set C at 6 % utilization, is the run in the table,
