@@ -941,7 +941,11 @@ extracted figures.
        violation and 521.4 ps of setup slack at WC. Detailed routing
        left three shorts between signal pins at the left edge of the
        core after 11 iterations, and the run was stopped there for
-       lack of time.
+       lack of time. A third attempt, under set C at 10 %
+       utilization with the signal pins on M4 and M5 (10,176
+       positions), passed clock tree synthesis with 185 hold buffers
+       for 102 endpoints below the target and had not finished
+       routing when this table was written.
 
 The hold failures of clock tree synthesis come from the input constraint.
 Under sets A and B the minimum input delay of 111.1 ps is counted from the
@@ -979,11 +983,14 @@ not been shown to route or to meet 450 MHz at both corners after layout.
        bring it to about 25,000 cells at two chunks.
    * - ``dacl_update_engine``
      - Its sub-units but the rebuild and the tile port are laid out
-       (sections 4 and 5), and its own logic is not. At one tile it holds 13 lanes of about 50,000 cells, so
-       a run needs a reduced lane count, which the engine does not offer.
+       (sections 4 and 5), and its own logic is not. At one tile it holds
+       13 lanes of about 50,000 cells, so a run needs a reduced lane count,
+       which the engine does not offer.
    * - ``dacl_update_tile_port``
-     - Not run. It has 20,913 cells and holds the table sequencer and the
-       rebuild, whose runs did not pass.
+     - It has 21,233 synthesized cells and 7,329 pins, and holds the table
+       sequencer and the rebuild. Its first attempt (``NumTiles=3``, set C
+       at 20 % utilization, without a port latency entry) had not finished
+       when this table was written. A second attempt has not been made.
    * - ``dacl_top``
      - The full block has not been laid out at any size. At one tile and 16
        TCAM entries it has 1,302,640 cells (``doc/timing.rst``, section
