@@ -944,8 +944,10 @@ extracted figures.
        lack of time. A third attempt, under set C at 10 %
        utilization with the signal pins on M4 and M5 (10,176
        positions), passed clock tree synthesis with 185 hold buffers
-       for 102 endpoints below the target and had not finished
-       routing when this table was written.
+       for 102 endpoints below the target. After global routing its
+       worst slack was 431.9 ps for setup and 41.4 ps for hold, and
+       detailed routing had not finished when this table was
+       written.
 
 The hold failures of clock tree synthesis come from the input constraint.
 Under sets A and B the minimum input delay of 111.1 ps is counted from the
@@ -989,8 +991,11 @@ not been shown to route or to meet 450 MHz at both corners after layout.
    * - ``dacl_update_tile_port``
      - It has 21,233 synthesized cells and 7,329 pins, and holds the table
        sequencer and the rebuild. Its first attempt (``NumTiles=3``, set C
-       at 20 % utilization, without a port latency entry) had not finished
-       when this table was written. A second attempt has not been made.
+       at 20 % utilization, without a port latency entry) placed its pins
+       on 9,920 positions and passed clock tree synthesis with 3,493 hold
+       buffers for 1,140 endpoints below the target. It was in global
+       routing when this table was written. A second attempt has not been
+       made.
    * - ``dacl_top``
      - The full block has not been laid out at any size. At one tile and 16
        TCAM entries it has 1,302,640 cells (``doc/timing.rst``, section
