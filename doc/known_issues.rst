@@ -154,20 +154,22 @@ built only in part.
    * - Layout target
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
        entries, whole or at reduced sizes (``doc/layout.rst``), but it has
-       been run only with a list of two entries. Of its 34 runs, 29 pass
-       alone under ``make pnr-unit`` at both corners. The command queue
-       and the engine's command unit stop in clock tree synthesis, where
-       hold repair at their inputs reaches its buffer limit (one attempt
-       each). The vector command unit has more pins than its core edge
-       holds (three attempts), the rebuild unit left three shorts between
-       edge pins (two attempts), and the tile port unit, which holds the
-       table sequencer and the rebuild, has not been run. The tile, the
-       engine and the full block have no layout of their own. Most runs
-       were made before the clock pin placement and the hold margin were
-       added to the flow and have not been made again. Extraction uses one
-       RC corner for both timing corners. The counters have the smallest
-       setup margin of a laid-out unit (74.0 ps at WC), and the action
-       formatter the smallest hold margin (1.8 ps at BC).
+       been run only with a list of two entries. Of its 34 runs, 31 pass
+       alone under ``make pnr-unit`` at both corners, the engine's command
+       unit and the vector command unit among them since the port latency
+       and the utilization table of ``syn/config.mk``. The command queue
+       stops in clock tree synthesis, where hold repair at its inputs
+       reaches its buffer limit (two attempts, worst hold 14.3 ps after
+       repair against the 20 ps target). The rebuild unit has not routed
+       (three attempts, the last stopped in detailed routing for lack of
+       time after 431.9 ps of setup and 41.4 ps of hold slack at global
+       routing), and the tile port unit had one attempt, stopped in global
+       routing. The tile, the engine and the full block have no layout of
+       their own. The runs were made under three sets of flow settings,
+       and most passing runs predate the current one (``doc/layout.rst``).
+       Extraction uses one RC corner for both timing corners. The counters
+       have the smallest setup margin of a laid-out unit (74.0 ps at WC),
+       and the action formatter the smallest hold margin (1.8 ps at BC).
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four

@@ -948,9 +948,9 @@ extracted figures.
        utilization with the signal pins on M4 and M5 (10,176
        positions), passed clock tree synthesis with 185 hold buffers
        for 102 endpoints below the target. After global routing its
-       worst slack was 431.9 ps for setup and 41.4 ps for hold, and
-       detailed routing had not finished when this table was
-       written.
+       worst slack was 431.9 ps for setup and 41.4 ps for hold.
+       Detailed routing was stopped for lack of time after about 10
+       minutes, at 539 violations halfway through an iteration.
 
 The hold failures of clock tree synthesis come from the input constraint.
 Under sets A and B the minimum input delay of 111.1 ps is counted from the
@@ -983,9 +983,10 @@ not been shown to route or to meet 450 MHz at both corners after layout.
    * - ``dacl_tile``
      - Its three sub-units are laid out (section 5), but its own logic
        (chunk select, error injection, scrub wait, tag pipeline) is not. At
-       full size it has 139,306 cells. A chunk count parameter through the
-       tile, its report and its checker, passed to ``VectorChunks``, would
-       bring it to about 25,000 cells at two chunks.
+       full size it has 139,306 cells. The tile now passes its
+       ``VectorChunks`` parameter to its vectors, report and checker, which
+       at two chunks is estimated at about 25,000 cells, but no run has
+       been made at that size.
    * - ``dacl_update_engine``
      - Its sub-units but the rebuild and the tile port are laid out
        (sections 4 and 5), and its own logic is not. At one tile it holds
@@ -996,8 +997,8 @@ not been shown to route or to meet 450 MHz at both corners after layout.
        sequencer and the rebuild. Its first attempt (``NumTiles=3``, set C
        at 20 % utilization, without a port latency entry) placed its pins
        on 9,920 positions and passed clock tree synthesis with 3,493 hold
-       buffers for 1,140 endpoints below the target. It was in global
-       routing when this table was written. A second attempt has not been
+       buffers for 1,140 endpoints below the target. It was stopped in
+       global routing for lack of time. A second attempt has not been
        made.
    * - ``dacl_top``
      - The full block has not been laid out at any size. At one tile and 16
