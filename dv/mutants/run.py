@@ -369,6 +369,10 @@ def main():
     killed = 0
     waived = 0
     blocking = 0
+    # The cases run inside the copy, so a relative work folder would put each
+    # build at another depth below the copy and name other source paths in
+    # its C++, which then misses the compiler cache
+    args.work = args.work.resolve()
     args.work.mkdir(parents=True, exist_ok=True)
     jobserver = sim.start_jobserver(args.build_jobs, args.work)
     os.environ.setdefault("DACL_CONVERSIONS", str(sim.conversion_slots()))
