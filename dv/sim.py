@@ -299,13 +299,11 @@ def record_build(name, cpu, wall):
             output.write(json.dumps(line) + "\n")
 
 
-def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=False, public=None,
-          extra_args=()):
+def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=False, public=None):
     """Build toplevel into build_dir unless the same build is already there.
     Test processes on other pytest workers wait on the lock, so one build
     serves every test of a configuration."""
-    build_args = (BUILD_ARGS + list(extra_args) + (COVERAGE_ARGS if COVERAGE else []) +
-                  (WAVE_ARGS if waves else []))
+    build_args = BUILD_ARGS + (COVERAGE_ARGS if COVERAGE else []) + (WAVE_ARGS if waves else [])
     key = build_key(toplevel, sources, parameters, build_args)
     key["ports_only"] = ports_only
     if public:
@@ -342,7 +340,7 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
 
 def run(toplevel, test_module, test_dir, sources=None, parameters=None,
         build_name=None, testcase=None, extra_env=None, waves=False, seed=None,
-        ports_only=False, plusargs=None, extra_args=()):
+        ports_only=False, plusargs=None):
     """Build toplevel with assertions on, run one cocotb test module and
     fail unless at least one test ran and none failed."""
     test_dir = str(Path(test_dir).resolve())
@@ -356,7 +354,7 @@ def run(toplevel, test_module, test_dir, sources=None, parameters=None,
     # Internal signals the testbench reads, named in <toplevel>.vlt beside it
     public = Path(test_dir) / f"{toplevel}.vlt"
     build(toplevel, sources, parameters, build_dir, waves, ports_only,
-          public if public.is_file() else None, extra_args)
+          public if public.is_file() else None)
 
     # Each pytest test writes its own results file into the shared build
     runner = get_runner("verilator")

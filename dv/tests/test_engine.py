@@ -86,13 +86,6 @@ def engine_sources():
     return sources + [ENGINE_DIR / "engine_harness.sv", FORMAL_DIR / "dacl_formal_sva_lane.sv"]
 
 
-# The engine build is converted without Verilator's DFG optimisation. DFG
-# numbers its temporaries through the whole model, so a one-line mutant
-# changed most of the C++ (200 of 274 files) and its copy missed the
-# compiler cache. Without DFG the same mutant changed 3 of 415 files.
-ENGINE_ARGS = ["-fno-dfg"]
-
-
 def simulate(test):
     plusargs = [] if test in LANE_TWIN_CASES else ["+lane_twins_off"]
     return sim.run(
@@ -104,7 +97,6 @@ def simulate(test):
         build_name="engine",
         testcase=[test],
         plusargs=plusargs,
-        extra_args=ENGINE_ARGS,
     )
 
 
@@ -143,7 +135,6 @@ def test_engine_handover(case):
         build_name="engine",
         testcase=[case],
         plusargs=["+lane_twins_off"],
-        extra_args=ENGINE_ARGS,
     )
     assert ran == 1, f"{ran} of 1 tests ran"
 
