@@ -1221,12 +1221,11 @@ The 20 rows that were not run are kept in ``dv/mutants/pending.tsv`` and are
 not yet entered in the table, so ``make mutants`` does not run them. Each
 moves into ``mutants.tsv`` unchanged before its first run. Their cost was the
 reason: at about one whole engine build per row they would have added some
-33,000 s of CPU time to CI. The engine testbench is now converted with
-``-fno-dfg`` (``dv/tests/test_engine.py``). Converted that way, the engine
-build and a copy with M61 applied differed in 3 of their 415 C++ files,
-against 200 of 274 with DFG, so a mutated copy should find nearly all of its
-objects in the compiler cache. The conversion itself (about 220 s of CPU
-time) is still paid per row. No pending row has been run on the new build.
+33,000 s of CPU time to CI. Converted with ``-fno-dfg``, the engine build and a copy with M61 applied
+differed in 3 of their 415 C++ files, against 200 of 274 with DFG, so such a
+build would let a mutated copy find nearly all of its objects in the
+compiler cache (``doc/testplan.rst``, section 7.2). The engine testbench is
+still built with DFG, and no pending row has been run.
 
 The four survivors M51, M54, M68 and M69 stay in the table as known
 survivors (``KNOWN_SURVIVORS`` in ``dv/mutants/run.py``). Each is run like

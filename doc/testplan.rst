@@ -1148,18 +1148,21 @@ at ``-O0`` (section 7.5). By that ratio the simulations would lose about as
 much as the compilation at ``-O0`` saves (212 s with g++), so ``-O0`` was
 not tried on this build.
 
-The engine testbench is converted with ``-fno-dfg``, which turns off
-Verilator's DFG optimisation for that build alone. DFG numbers its
-temporaries through the whole model, so a one-line change renumbers most of
-them. Two conversions of the engine testbench with coverage were compared
-file by file, one of the sources and one with mutant M61 applied. With DFG,
-200 of the 274 C++ files of a mutated build differed from the build without
-a mutant. Without DFG the two conversions differed in 3 of 415 files, and
-each took about 217 s of CPU time. The model is about half as large again
-(443 MB of C++ against 297 MB), so its own build costs more, which the
-engine rows of ``make mutants`` are expected to repay through the compiler
-cache. The simulation time without DFG was not measured apart from the CI
-run of section 7.6.
+Verilator's DFG optimisation numbers its temporaries through the whole
+model, so a one-line change renumbers most of them. Two conversions of the
+engine testbench with coverage were compared file by file, one of the
+sources and one with mutant M61 applied. With DFG, 200 of the 274 C++ files
+of a mutated build differed from the build without a mutant. With
+``-fno-dfg`` the two conversions differed in 3 of 415 files, and each took
+about 217 s of CPU time, but the model is about half as large again (443 MB
+of C++ against 297 MB). A CI run with the engine testbench built with
+``-fno-dfg`` showed that the mutant copies had missed the compiler cache
+for another reason: ``make mutants`` named its work folder relative to the
+repository, each case ran inside its copy, and each mutated build was made
+two levels deeper than the test build, with other source paths in its C++.
+The runner now resolves the work folder. Because no mutant row has yet been
+run on a build without DFG and a resolved work folder, the engine
+testbench is built with DFG as before.
 
 7.3 Simulation Time
 -------------------
