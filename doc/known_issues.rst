@@ -117,11 +117,15 @@ make target that measured it.
      - At least 90 % of the branches of ``rtl/``, less the same files
      - 96.15 % (1,450 of 1,508), from the same run
    * - CI duration
-     - 100 minutes on 2 cores, 40 minutes on 8 cores
-     - 84 minutes with ``bash .ci/run`` confined to two cores
-       (``taskset -c 0,1``) and 30 minutes on 8 cores, both on a clean clone
-       with ``CI=true`` and an empty home folder, beside other jobs (section
-       7.6 of the test plan). The margin on two cores is 16 minutes.
+     - At most 6,000 s of CPU time for ``bash .ci/run``, 55 minutes on 2
+       cores and 40 minutes on 8 cores
+     - Not met. The last run on 8 cores spent 22,090 s of CPU time in
+       formal, lint, elaboration and coverage alone, and its coverage stage
+       took 68 minutes beside layout flows. Its mutant stage was stopped
+       unfinished after the first 55 rows passed (section 7.6 of the test
+       plan). No run confined to two cores was made on these sources. An
+       earlier run on a host of this kind took 157 minutes on two cores.
+       CI times differ between hosts by about a factor of two.
    * - Clock
      - 450 MHz on ASAP7
      - Met before placement by the design timed as one (``make synth``,

@@ -1545,6 +1545,46 @@ CPU time in all). All 249 tests passed, with 97.12 % of lines and 96.15 %
 of branches, and the mutant stage killed 28 rows and left the two waived
 rows.
 
+A run of ``bash .ci/run`` on a clean clone with ``CI=true`` and an empty
+home folder was made on the 8-core machine after the mutant rows from M41 on
+were added, with the engine testbench built without DFG. Layout flows held
+three cores at a higher priority than the tests for its first hour. Its
+figures, as printed by ``.ci/run``, are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time (s)
+     - CPU time (s)
+   * - ``make formal``
+     - 101
+     - 415
+   * - ``make lint``
+     - 259
+     - 528
+   * - ``make elab``
+     - 76
+     - 77
+   * - ``make coverage``
+     - 4,060
+     - 21,070
+   * - ``make mutants``
+     - Not finished
+     - Not finished
+
+The coverage stage passed 251 tests with two expected failures, with
+97.12 % of lines and 96.23 % of branches and every reachable cover-point bin.
+The mutant stage had killed every row up to M55 but M08 and M35 (waived) and
+M51 and M54 (known survivors) when the run was stopped after about 100
+minutes, in the full compilation of the engine copy of M56. Its copies had
+missed the compiler cache because of the work folder path (section 7.2),
+which has since been mended, and the engine testbench is built with DFG
+again. These sources, as they stand, have not had a whole CI run. The CPU
+time of the four finished stages, 22,090 s, is well past the target of
+6,000 s for the whole run, and a run confined to two cores was not made.
+By its CPU time it would take far longer than 55 minutes on two cores.
+
 8 Purge, Budget and Counter-Read Tests
 ======================================
 
