@@ -111,11 +111,11 @@ make target that measured it.
    * - RTL line coverage
      - At least 90 % of the lines of ``rtl/``, less the files excluded in
        ``dv/coverage/exclusions.txt``
-     - 97.12 % (1,787 of 1,840 lines with points), from the tests of ``make
+     - 97.12 % (1,789 of 1,842 lines with points), from the tests of ``make
        coverage`` (``doc/testplan.rst``, section 5.4)
    * - RTL branch coverage
      - At least 90 % of the branches of ``rtl/``, less the same files
-     - 96.15 % (1,450 of 1,508), from the same run
+     - 96.23 % (1,453 of 1,510), from the same run
    * - CI duration
      - At most 6,000 s of CPU time for ``bash .ci/run``, 55 minutes on 2
        cores and 40 minutes on 8 cores
