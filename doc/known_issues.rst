@@ -431,8 +431,12 @@ unit designers and are not covered by a failing test.
        as known survivors, counted as skipped (``doc/mutants.rst``, section
        5). M51 (encoder loop bound) is equivalent by ``prove_m51.py``, but
        both waivers are taken. M54 (``dacl_top`` initialization done, an
-       AND made an OR) is not told apart by any test, because the counters
-       finish their initialization last. M68 and M69 survive
+       AND made an OR) is not told apart by any test. With it the header
+       input became ready one cycle earlier, 275 cycles after the release
+       at 1 tile against 276 and 787 at 3 tiles against 788
+       (``InitEndTest``), and every run of that test on the mutant passed. The interface
+       specification bounds the initialization at 3,300 cycles and fixes
+       no exact length. M68 and M69 survive
        ``OneCopyShiftEngineTest``, so the hold of a table sequencer pass
        after a retry and its choice between a retry and a poisoned copy are
        checked by no test.

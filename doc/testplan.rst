@@ -148,6 +148,16 @@ of priority.
    * - ``ResetTest``
      - Reset during traffic and during an IPv6 insert, then a push in the
        first cycle after the release, executed after initialization
+   * - ``InitEndTest``
+     - Headers offered and an insert and a commit pushed from the first
+       cycle after the release, over the random power-up state and again
+       after a reset over committed rules and a default action other than
+       0 in both banks. The header input must stay not ready while
+       ``STATUS.INIT_BUSY`` reads set, ``IRQ_STATUS.INIT_DONE`` must be set,
+       every result must be the model's (a miss with the reset default
+       action and no error, then hits on the pushed rule), and
+       ``ERR_COUNTS`` must stay 0. Run at 1 tile, where the header input
+       became ready 276 cycles after the release.
    * - ``TileToGangTest``
      - Three IPv4 tiles move to an IPv6 gang and back under traffic,
        single-tile reassignment of a gang member refused
@@ -1139,8 +1149,8 @@ The 12-tile build therefore stays instrumented, and it is also still
 compiled at ``-O1``, because the simulation time of ``FullSizeMergeTest`` at
 ``-O0`` is not known.
 
-The 1-tile build is kept. It serves ``FiveRuleTest``, ``RandomSeedDogwood``
-and ``test_scrubber_top``, it is the only simulation of the design with
+The 1-tile build is kept. It serves ``FiveRuleTest``, ``RandomSeedDogwood``,
+``InitEndTest`` and ``test_scrubber_top``, it is the only simulation of the design with
 ``NumTiles`` at 1, and the scrub pass at 1 tile is measured on it. It stays
 at ``-O1``. ``FiveRuleTest`` and ``test_scrubber_top`` take about 90 s of
 CPU time together at ``-O1``, and ``FiveRuleTest`` took 2.8 times as long

@@ -16,6 +16,7 @@ HARNESS = TEST_DIR / "dacl_top_harness.sv"
 TESTS = [
     ("FiveRuleTest", 1, 16),
     ("RandomSeedDogwood", 1, 16),
+    ("InitEndTest", 1, 16),
     ("RandomSeedAlder", 3, 16),
     ("RandomSeedBirch", 3, 16),
     ("RandomSeedCedar", 3, 16),

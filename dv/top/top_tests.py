@@ -12,12 +12,14 @@ from cocotbext.axi import AxiResp
 
 from env import headers
 from env.commands import (
-    DEFAULT_RULE, IRQ_CMD_OVERFLOW, IRQ_COMPLETION, IRQ_UNCORRECTABLE, LATENCY_LIMIT,
-    LOOKUP_LATENCY, PROFILE_IPV4, PROFILE_IPV6, STATUS_ENGINE_BUSY, STATUS_EPOCH_BUSY,
-    STATUS_INIT_BUSY, STATUS_OVERFLOW, TCAM_RULE_BASE, Reg, Rule, Status, add_boundary_image,
-    commit_image, counters_image, delete_image, describe_image, insert_image, ipv4_address,
-    modify_image, prefix, profile_image, remove_boundary_image, status_name, tcam_rule)
+    DEFAULT_RULE, IRQ_CMD_OVERFLOW, IRQ_COMPLETION, IRQ_INIT_DONE, IRQ_UNCORRECTABLE,
+    LATENCY_LIMIT, LOOKUP_LATENCY, PROFILE_IPV4, PROFILE_IPV6, STATUS_ENGINE_BUSY,
+    STATUS_EPOCH_BUSY, STATUS_INIT_BUSY, STATUS_OVERFLOW, TCAM_RULE_BASE, Reg, Rule, Status,
+    add_boundary_image, commit_image, counters_image, delete_image, describe_image, insert_image,
+    ipv4_address, modify_image, prefix, profile_image, remove_boundary_image, status_name,
+    tcam_rule)
 from env.five_rule import FIVE_RULE_BOUNDARIES, FIVE_RULE_CASES, five_rules
+from env.host import INIT_CYCLES_MAX
 from env.stimulus import BatchPlanner, BudgetPlanner, aimed_headers, header_for_rule
 from env.tb import TopTest
 from modelled import ModelledTest
@@ -481,6 +483,82 @@ class ResetTest(TopTest):
         irq_status = await self.host.read(Reg.IRQ_STATUS)
         assert errors == 0, f"ERR_COUNTS {errors:#x} after reset"
         assert not irq_status & IRQ_UNCORRECTABLE, "uncorrectable error logged after reset"
+
+
+@pyuvm.test()
+class InitEndTest(TopTest):
+    """Headers offered and commands pushed from the first cycle after each
+    reset release, once over the random power-up state and once over tables
+    full of committed rules. The first header is taken only when every table
+    is written, so it misses without an error, and the pushed insert lands."""
+
+    watchdog_cycles = 60000
+
+    async def watch_ready(self, seen):
+        ready = self.dut.s_axis_hdr_tready
+        while True:
+            await RisingEdge(self.dut.clk)
+            if int(ready.value):
+                seen.append(self.clock.cycle)
+                return
+
+    async def from_release(self, rng, traffic, release):
+        ready = []
+        ready_task = cocotb.start_soon(self.watch_ready(ready))
+        task = await self.send(traffic, wait=False)
+        rule = Rule(priority=3, action=0x5A, dst_addr=prefix(ipv4_address("0.83.4.0"), 22))
+        insert = await self.push(insert_image(2, rule))
+        commit = await self.push(commit_image())
+
+        # INIT_BUSY is read back to back until it clears
+        busy_until = release
+        while await self.host.read(Reg.STATUS) & STATUS_INIT_BUSY:
+            busy_until = self.clock.cycle
+            assert busy_until - release <= INIT_CYCLES_MAX, \
+                f"STATUS.INIT_BUSY still set {busy_until - release} cycles after the release"
+        await ready_task
+        self.logger.info(f"MEASURED header input ready {ready[0] - release} cycles after the "
+                         f"release, INIT_BUSY last read set at {busy_until - release}")
+        assert ready[0] >= busy_until, \
+            f"header input ready at cycle {ready[0]}, INIT_BUSY still read set at {busy_until}"
+
+        irq_status = await self.host.read(Reg.IRQ_STATUS)
+        assert irq_status & IRQ_INIT_DONE, f"IRQ_STATUS.INIT_DONE clear ({irq_status:#x})"
+        await self.host.write(Reg.IRQ_MASK, IRQ_COMPLETION)
+        await self.drain_commands()
+        expect_status(insert, Status.DONE)
+        expect_status(commit, Status.DONE)
+        await task
+
+        # The rule pushed during initialization is live
+        await self.send([headers.ipv4(src=f"10.{rng.randrange(256)}.0.1",
+                                      dst=f"0.83.{4 + rng.randrange(4)}.{rng.randrange(256)}")
+                         for _ in range(40)])
+        errors = await self.host.read(Reg.ERR_COUNTS)
+        irq_status = await self.host.read(Reg.IRQ_STATUS)
+        assert errors == 0, f"ERR_COUNTS {errors:#x} after initialization"
+        assert not irq_status & IRQ_UNCORRECTABLE, "uncorrectable error after initialization"
+
+    async def body(self):
+        rng = random.Random("init_end")
+        mixed = [headers.random_header(rng) for _ in range(300)]
+        await self.from_release(rng, mixed, self.clock.cycle)
+
+        # Tables full of rules, actions and counts ahead of the second reset,
+        # and a default action other than the reset value in both banks
+        planner = BatchPlanner(rng, self.num_tiles, self.tcam_entries, ipv6_gangs=False)
+        for _ in range(3):
+            for image in planner.batch(10):
+                await self.push(image)
+            await self.drain_commands()
+        for action in (0xDEF1, 0xDEF2):
+            expect_status(await self.run(modify_image(DEFAULT_RULE, action)), Status.DONE)
+            expect_status(await self.run(commit_image()), Status.DONE)
+        aimed = aimed_headers(rng, planner.model, 300)
+        await self.send(aimed + mixed[:50])
+
+        await self.apply_reset(mid_test=True)
+        await self.from_release(rng, aimed + mixed[:100], self.clock.cycle)
 
 
 @pyuvm.test()
