@@ -209,12 +209,12 @@ of priority.
        IPv6 host rules in a gang. Every delete and insert touches every
        vector. Loading the rules and the gang is not measured
 
-``RandomBudgetTest`` runs 15 rounds. A round pushes a batch of 10 to 20
-inserts and deletes into tile 0 with a commit and sends 150 headers. The
-commands depend only on the seed, so the round in which each status first
-occurs was found by running the command stream through the model. The
-statuses are given in the following table, with their counts at 15 rounds
-and at the former length of 16.
+``RandomBudgetTest`` runs 15 rounds in ``make test-full`` (section 3.3).
+A round pushes a batch of 10 to 20 inserts and deletes into tile 0 with
+a commit and sends 150 headers. The commands depend only on the seed, so
+the round in which each status first occurs was found by running the
+command stream through the model. The statuses are given in the following
+table, with their counts at 15 rounds and at the former length of 16.
 
 .. list-table::
    :header-rows: 1
@@ -282,7 +282,8 @@ above. The 9-round run missed four line and branch points of
 ``dacl_prio_slice.sv``, ``dacl_update_decode.sv`` and
 ``dacl_update_tcam_cmd.sv`` that the 10-round run covered, and took 127.4 s
 of CPU time against 129.6 s, so the test keeps 10 rounds. The other three
-were not simulated at shorter lengths and keep theirs.
+were not simulated at shorter lengths and keep theirs. ``RandomSeedBirch``
+runs in ``make test-full`` (section 3.3).
 
 The model itself is checked by ``dv/tests/test_model.py``, which holds
 small cases worked out by hand (the five-rule winners, statuses in checking
@@ -457,6 +458,135 @@ tests and the three lane proofs passed, and each of the four planted lane
 bugs failed its proof. The three proofs took
 53 s, 58 s and 100 s. The two tests listed in ``doc/known_issues.rst``
 (section 1) failed as expected failures.
+
+3.3 Length of the long top-level tests
+--------------------------------------
+
+The length of a long random or sweep test is set by what it reaches that
+no other simulation reaches. This was measured on the 305 data files of
+one complete ``make coverage`` run, one line and branch file per
+simulation and one cover-point database per top-level simulation, with
+``python3 dv/coverage/reach.py --data <folder>``. The script gives for each
+test the design lines, branch points and cover-point bins that it reaches
+and that the other files do not. Points are summed by source line and
+column with the hierarchy dropped, as ``dv/coverage/report.py`` does, so a
+point reached in one tile or one build counts for every instance and build.
+With ``--leave-out`` a set of tests is counted as removed, which checks a
+set of moves at once. The tests of the following table took the longest in
+that run. Their wall times are those of the run on 8 cores, and the first
+test of a build includes the build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 14 30 25
+
+   * - Test
+     - Wall time (s)
+     - Reached by no other test
+     - What sets the length
+     - Length now
+   * - ``RandomBudgetTest``
+     - 1,734
+     - Nothing
+     - Random ``NO_VECTOR_SPACE`` and ``DONE_STALE``, both also reached in
+       ``make test`` (below)
+     - 15 rounds, moved to ``make test-full``
+   * - ``FiveRuleTest``
+     - 595, with the 1-tile build
+     - Nothing
+     - Directed, required in CI
+     - Not changed
+   * - ``MaintenanceShareDenseTest``
+     - 480
+     - Nothing
+     - Measures the maintenance share, the busy share and the slot rate
+       over six batches (section 4)
+     - Not changed
+   * - ``ScrubThroughputUpdatesTest``
+     - 331
+     - Nothing
+     - Measures the scrub throughput target (section 9.3)
+     - Not changed
+   * - ``StalledCounterReadTest``
+     - 323
+     - Nothing
+     - A sweep of the read-and-clear against a stalled output. No cover
+       point records where a read falls among the hits in flight, so this
+       reach was not measured.
+     - Not changed
+   * - ``ScrubPassTest``
+     - 315
+     - Nothing
+     - Measures the scrub pass time (section 9.3)
+     - Not changed
+   * - ``PartialPurgeTest``
+     - 307
+     - Nothing
+     - Directed, ends when both wildcards are purged
+     - Not changed
+   * - ``MaintenanceShareTest``
+     - 303
+     - Nothing
+     - Measures the maintenance share (section 4)
+     - Not changed
+   * - ``BudgetChurnTest``
+     - 295
+     - Nothing
+     - A leak of one vector a round must fill the 64-vector chunk memory
+       (below)
+     - Not changed, 24 rounds
+   * - ``BoundaryListFullTest``
+     - 238
+     - 1 line (``dacl_update_bound_cmd.sv`` 151), 2 bins
+       (``BOUNDARY_LIST_FULL``)
+     - The list is full only after 127 boundaries
+     - Not changed
+   * - ``ThroughputUpdatesTest``
+     - 193
+     - Nothing
+     - Measures the throughput with back-to-back updates (section 4)
+     - Not changed
+   * - ``RandomSeedBirch``
+     - 183
+     - Nothing
+     - Random traffic and batches at 50 % output backpressure, the other
+       three ``RandomSeed`` tests stay
+     - 10 rounds, moved to ``make test-full``
+   * - ``FullSizeMergeTest``
+     - 2,062, with the 12-tile build
+     - Nothing
+     - Directed. Its ties across the 12-tile merge tree are not told apart
+       from 3-tile ones, because points are summed without the hierarchy.
+     - Not changed
+   * - ``FullSizeRandomSeedElm``
+     - 196
+     - 1 branch (``dacl_update_bound_cmd.sv`` 387)
+     - The random test at 12 tiles, required in CI (section 3.1)
+     - Not changed
+
+With ``RandomBudgetTest`` and ``RandomSeedBirch`` counted as removed, no
+other simulation of the run reached a point or bin of its own that it did
+not reach before, and ``dv/coverage/report.py`` on the run's data without
+the four files of the two tests gave the same figures as on all of them:
+1,789 of 1,842 lines, 1,453 of 1,510 branches and 102 of 209 bins. The
+statuses that ``RandomBudgetTest`` reaches at random are reached in
+``make test`` by ``BudgetRefusalTest``, ``PartialPurgeOrderTest`` and
+``StaleSlotInsertTest`` (insert ``NO_VECTOR_SPACE``) and by ten tests
+including ``StaleDeleteTest``, ``PartialPurgeTest`` and
+``MaintenanceShareDenseTest`` (delete ``DONE_STALE``). Neither test
+measures a target. ``RandomBudgetTest`` took 316.8 s and
+``RandomSeedBirch`` 121.8 s of CPU time (``DACL_CPU_RECORD``), run one after
+the other with ``DACL_COVERAGE=1 python3 -m pytest -p no:xdist
+dv/tests/test_top.py`` on the made 3-tile build at a load average of about
+25, which is the CPU time that ``make test`` saves. The other tests of the
+table keep their length, so they save nothing.
+
+``BudgetChurnTest`` keeps its 24 rounds because its check is that freed
+vectors return. Twenty host rules and the wildcard hold 42 of the 64
+vectors of a chunk memory (``BudgetRefusalTest``). With one vector lost
+in each round, the insert of round 24, the last, would need 65 vectors and
+be refused with ``NO_VECTOR_SPACE`` where the model expects ``DONE``, so a
+shorter run would not see a leak of that size.
 
 4 Measured Targets
 ==================

@@ -58,13 +58,17 @@ FULL_TESTS = [
 ]
 
 
+# Tests run only by make test-full, because the tests left in make test
+# reach every line, branch and cover-point bin they reach (doc/testplan.rst)
+OUT_OF_CI = {"RandomSeedBirch", "RandomBudgetTest"}
+
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {}
 
 
 def cases(tests, module):
     for name, tiles, entries in tests:
-        marks = []
+        marks = [pytest.mark.full] if name in OUT_OF_CI else []
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
         yield pytest.param(module, name, tiles, entries, id=name, marks=marks)

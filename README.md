@@ -91,7 +91,7 @@ Further targets:
 |---|---|
 | `make formal` | SymbiYosys proofs of result order, epoch drain and lane vector accounting (`doc/formal.rst`) |
 | `make mutants` | The deliberate one-line RTL faults of `dv/mutants/mutants.tsv` against their tests (`doc/mutants.rst`) |
-| `make test-full` | The full-size top-level tests (12 tiles, 64 TCAM entries) that CI leaves out |
+| `make test-full` | The top-level tests that CI leaves out, most of them full-size (12 tiles, 64 TCAM entries) (`doc/testplan.rst`) |
 | `make synth-unit UNIT=... PARAMS=...` | Yosys synthesis of one unit on the ASAP7 cells and slow-corner timing at 450 MHz (`doc/timing.rst`) |
 | `make synth` | Every unit synthesized once with the parameters of the 12-tile top level, then the joined netlist timed |
 | `make pnr-unit UNIT=... PARAMS=...` | Layout of one unit by the OpenROAD flow on ASAP7, checked at the slow and fast corners (`doc/layout.rst`) |
