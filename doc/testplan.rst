@@ -564,14 +564,14 @@ test of a build includes the build.
      - The random test at 12 tiles, required in CI (section 3.1)
      - Not changed
 
-With ``RandomBudgetTest`` and ``RandomSeedBirch`` counted as removed, no
-other simulation of the run reached a point or bin of its own that it did
-not reach before, and ``dv/coverage/report.py`` on the run's data without
-the four files of the two tests gave the same figures as on all of them:
+With ``RandomBudgetTest`` and ``RandomSeedBirch`` both counted as
+removed, neither reaches a point or bin that the remaining simulations do
+not reach, and ``dv/coverage/report.py`` on the run's data without the four
+files of the two tests gave the same figures as on all of them:
 1,789 of 1,842 lines, 1,453 of 1,510 branches and 102 of 209 bins. The
 statuses that ``RandomBudgetTest`` reaches at random are reached in
 ``make test`` by ``BudgetRefusalTest``, ``PartialPurgeOrderTest`` and
-``StaleSlotInsertTest`` (insert ``NO_VECTOR_SPACE``) and by ten tests
+``StaleSlotInsertTest`` (insert ``NO_VECTOR_SPACE``) and by eleven tests
 including ``StaleDeleteTest``, ``PartialPurgeTest`` and
 ``MaintenanceShareDenseTest`` (delete ``DONE_STALE``). Neither test
 measures a target. ``RandomBudgetTest`` took 316.8 s and
