@@ -409,7 +409,8 @@ class TileBench:
             if not self.vec_program and self.vec_state == "idle":
                 return
             await self.cycle()
-        raise AssertionError("vector program did not finish")
+        raise AssertionError(f"vector program did not finish: {len(self.vec_program)} steps"
+                             f" left, {self.vec_state} on {self.vec_step}")
 
     async def drain(self):
         header_prob, self.header_prob = self.header_prob, 0.0
@@ -462,11 +463,15 @@ class TileBench:
             per_chunk.append(ops)
         return self.lockstep(per_chunk)
 
+    # A step with no operation in any chunk is dropped, because the engine
+    # never offers one and the harness would wait for its take forever. Such
+    # steps are common in the random programs of a tile with few chunks.
     @staticmethod
     def lockstep(per_chunk):
         length = max(len(ops) for ops in per_chunk)
-        return [[ops[i] if i < len(ops) else (VEC_NOP, 0, 0, 0) for ops in per_chunk]
-                for i in range(length)]
+        steps = [[ops[i] if i < len(ops) else (VEC_NOP, 0, 0, 0) for ops in per_chunk]
+                 for i in range(length)]
+        return [step for step in steps if any(op != VEC_NOP for op, _, _, _ in step)]
 
     def free_ids(self):
         return [set(range(1, 16)) - self.model.referenced(c, self.active_bank)
