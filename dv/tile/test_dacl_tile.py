@@ -30,6 +30,11 @@ DRAIN_CYCLES = 40
 NOP_STEP = [(VEC_NOP, 0, 0, 0)] * TILE_CHUNKS
 
 
+def pick_chunk(chunk, stand_in):
+    """A chunk named by a directed case, or its stand-in on a tile with fewer chunks."""
+    return chunk if chunk < TILE_CHUNKS else stand_in
+
+
 # ==========================================================================
 # Reference model
 # ==========================================================================
@@ -638,12 +643,12 @@ async def injected_errors(dut):
 
     # Single flip in the lookup copy: corrected, reported as correctable
     value_single = 0x85
-    chunk_single = 3
+    chunk_single = pick_chunk(3, 0)
     await inject(TBL_CHUNK_L, 0x01, lambda: write_half(chunk_single, value_single & 0x7F,
                                                        value_single >> 7, 5))
     # Double flip in the lookup copy of another chunk: error flag
     value_double = 0x21
-    chunk_double = 7
+    chunk_double = pick_chunk(7, 1)
     bench.known_chunk_errors = {(chunk_double, value_double, bank): "double"}
     await inject(TBL_CHUNK_L, 0x03, lambda: write_half(chunk_double, value_double & 0x7F,
                                                        value_double >> 7, 6))
@@ -686,7 +691,7 @@ async def injected_errors(dut):
 
     # Double flip in the engine copy: the E read flags it, L is clean
     addr_engine = 0x11
-    chunk_engine = 9
+    chunk_engine = pick_chunk(9, 1)
     await inject(TBL_CHUNK_E, 0x06, lambda: write_half(chunk_engine, addr_engine, 1, 4))
     await FallingEdge(dut.clk)
     bench.apply_pending()
@@ -806,7 +811,7 @@ async def injection_takes_one_write(dut):
     await bench.reset()
     bench.maint_prob = 0.0
     await bench.run(4)
-    chunk = 5
+    chunk = pick_chunk(5, 1)
     addresses = [0x20 + step for step in range(4)]
 
     # Back-to-back writes to the engine copy with a double flip armed
@@ -856,7 +861,7 @@ async def injection_skips_empty_writes(dut):
     await bench.reset()
     bench.maint_prob = 0.0
     await bench.run(4)
-    chunk = 2
+    chunk = pick_chunk(2, 1)
 
     for table, copy_bit in ((TBL_CHUNK_L, 0), (TBL_CHUNK_E, 1)):
         empty_addresses = [0x30 + step for step in range(3)]
@@ -1187,8 +1192,10 @@ async def scrub_chunk_tables(dut):
     bank = 0
 
     # Single errors in L, corrected and written back
-    await engine_write(bench, 3, 0x10, random_ids(bench), 0xF, (TBL_CHUNK_L, 0x01, 0))
-    await engine_write(bench, 8, 0x10, random_ids(bench), 0x5, (TBL_CHUNK_L, 0x04, 0))
+    await engine_write(bench, pick_chunk(3, 0), 0x10, random_ids(bench), 0xF,
+                       (TBL_CHUNK_L, 0x01, 0))
+    await engine_write(bench, pick_chunk(8, 1), 0x10, random_ids(bench), 0x5,
+                       (TBL_CHUNK_L, 0x04, 0))
     expected = scrub_chunk_counts(bench, L_COPY, 0x10)
     if expected != (6, 0):
         bench.fail(f"model expects {expected} for the first scrub")
@@ -1203,21 +1210,24 @@ async def scrub_chunk_tables(dut):
     expect_scrub(bench, rsp, 0, 0, "L single, second scrub")
 
     # Double errors in L, rebuilt from E
-    await engine_write(bench, 5, 0x22, random_ids(bench), 0xF, (TBL_CHUNK_L, 0x03, 0))
-    await engine_write(bench, 6, 0x22, random_ids(bench), 0x2, (TBL_CHUNK_E, 0x01, 0))
+    chunk_l, chunk_e = pick_chunk(5, 0), pick_chunk(6, 1)
+    await engine_write(bench, chunk_l, 0x22, random_ids(bench), 0xF, (TBL_CHUNK_L, 0x03, 0))
+    await engine_write(bench, chunk_e, 0x22, random_ids(bench), 0x2, (TBL_CHUNK_E, 0x01, 0))
     expected = scrub_chunk_counts(bench, L_COPY, 0x22)
     if expected != (0, 4):
         bench.fail(f"model expects {expected} for the L double scrub")
-    await directed_headers(bench, [header_values(bench, 5, 0x22, entry) for entry in (0, 1)], bank)
+    await directed_headers(bench, [header_values(bench, chunk_l, 0x22, entry)
+                                   for entry in (0, 1)], bank)
     take_reports(bench)
     rsp = await scrub(bench, TBL_CHUNK_L, 0x22)
     expect_scrub(bench, rsp, *expected, "L double")
     apply_scrub_to_model(bench, L_COPY, 0x22, True)
     rsp = await scrub(bench, TBL_CHUNK_L, 0x22)
     expect_scrub(bench, rsp, 0, 0, "L double, second scrub")
-    await directed_headers(bench, [header_values(bench, 5, 0x22, entry) for entry in (0, 1)], bank)
+    await directed_headers(bench, [header_values(bench, chunk_l, 0x22, entry)
+                                   for entry in (0, 1)], bank)
 
-    # E of chunk 6 still holds its single error; a scrub of E fixes it
+    # E of the second chunk still holds its single error, which a scrub of E fixes
     expected = scrub_chunk_counts(bench, E_COPY, 0x22)
     rsp = await scrub(bench, TBL_CHUNK_E, 0x22)
     expect_scrub(bench, rsp, *expected, "E single")
@@ -1226,13 +1236,14 @@ async def scrub_chunk_tables(dut):
     expect_scrub(bench, rsp, 0, 0, "E single, second scrub")
 
     # Double errors in E, rebuilt from L, then read clean by the engine
-    await engine_write(bench, 9, 0x31, random_ids(bench), 0xF, (TBL_CHUNK_E, 0x06, 0))
+    chunk = pick_chunk(9, 1)
+    await engine_write(bench, chunk, 0x31, random_ids(bench), 0xF, (TBL_CHUNK_E, 0x06, 0))
     expected = scrub_chunk_counts(bench, E_COPY, 0x31)
     rsp = await scrub(bench, TBL_CHUNK_E, 0x31)
     expect_scrub(bench, rsp, *expected, "E double")
     apply_scrub_to_model(bench, E_COPY, 0x31, True)
     take_reports(bench)
-    await engine_read(bench, 9, 0x31, 0)
+    await engine_read(bench, chunk, 0x31, 0)
     await idle(bench, 4)
     if take_reports(bench):
         bench.fail("engine read after the E rebuild reported an error")
@@ -1248,7 +1259,7 @@ async def scrub_chunk_tables(dut):
 async def scrub_write_back_rules(dut):
     """A write-back is dropped after a newer engine write and during a resync."""
     bench = await prepared_bench(dut, 0xD21)
-    chunk, word = 2, 0x45
+    chunk, word = pick_chunk(2, 1), 0x45
 
     seen = []
 
@@ -1332,8 +1343,10 @@ async def scrub_write_back_rules(dut):
 
     # No write-back while a resync runs
     word = 0x52
-    await engine_write(bench, 11, word, random_ids(bench), 0xF, (TBL_CHUNK_L, 0x02, 0))
-    await engine_write(bench, 12, word, random_ids(bench), 0xF, (TBL_CHUNK_E, 0x0C, 0))
+    await engine_write(bench, pick_chunk(11, 0), word, random_ids(bench), 0xF,
+                       (TBL_CHUNK_L, 0x02, 0))
+    await engine_write(bench, pick_chunk(12, 1), word, random_ids(bench), 0xF,
+                       (TBL_CHUNK_E, 0x0C, 0))
     bench.later("epoch_unit_resync_busy", 1)
     await idle(bench, 2)
     expected_l = scrub_chunk_counts(bench, L_COPY, word)
@@ -1362,7 +1375,7 @@ async def engine_read_rebuilds_engine_copy(dut):
     through a slot without a header, and a word bad in both copies stays
     uncorrectable until the engine rewrites it."""
     bench = await prepared_bench(dut, 0xEB1)
-    chunk, word = 9, 0x17
+    chunk, word = pick_chunk(9, 1), 0x17
 
     # Headers in every slot hold the rebuild, an empty slot lets it finish
     await engine_write(bench, chunk, word, random_ids(bench), 0xF, (TBL_CHUNK_E, 0x03, 0))
@@ -1481,7 +1494,7 @@ async def poison_write_marks_both_copies(dut):
     written. One rebuild attempt follows, and a clean write of the half ends
     the error."""
     bench = await prepared_bench(dut, 0x9015)
-    chunk, word = 6, 0x33
+    chunk, word = pick_chunk(6, 1), 0x33
 
     take_reports(bench)
     await engine_write(bench, chunk, word, random_ids(bench), 0x6, (TBL_CHUNK_E, 0x01, 0),
@@ -1517,7 +1530,7 @@ async def both_copies_injection(dut):
     """One injection with the table code for both copies makes the written
     halves bad in L and E, so the word is poisoned until it is rewritten."""
     bench = await prepared_bench(dut, 0xB07)
-    chunk, word = 4, 0x2C
+    chunk, word = pick_chunk(4, 1), 0x2C
 
     await engine_write(bench, chunk, word, random_ids(bench), 0x5, (TBL_CHUNK_BOTH, 0x03, 0))
     take_reports(bench)
@@ -1581,17 +1594,22 @@ async def scrub_vectors(dut):
         bench.errors.vectors[(chunk, vec_id)] = kind
         bench.errors.publish()
 
+    # A tile with fewer chunks holds one single beside the double here, and
+    # corrects every chunk at once in the resync part below instead
+    full_size = TILE_CHUNKS == KEY_CHUNKS
     vec_id = 3
-    for chunk in (2, 5, 11):
+    double_chunk = 7 if full_size else TILE_CHUNKS - 1
+    single_chunks = (2, 5, 11) if full_size else tuple(range(TILE_CHUNKS - 1))
+    for chunk in single_chunks:
         await corrupt(chunk, vec_id, 0x08)
-    await corrupt(7, vec_id, 0x30)
+    await corrupt(double_chunk, vec_id, 0x30)
     await bench.run(DRAIN_CYCLES)
     take_reports(bench)
     rsp = await scrub(bench, TBL_VECTOR, vec_id)
-    expect_scrub(bench, rsp, 3, 1, "vector singles and one double")
-    if report_totals(take_reports(bench)) != (3, 1):
+    expect_scrub(bench, rsp, len(single_chunks), 1, "vector singles and one double")
+    if report_totals(take_reports(bench)) != (len(single_chunks), 1):
         bench.fail("vector scrub reports do not match its counts")
-    for chunk in (2, 5, 11):
+    for chunk in single_chunks:
         bench.errors.vectors.pop((chunk, vec_id))
     bench.errors.publish()
     rsp = await scrub(bench, TBL_VECTOR, vec_id)
@@ -1604,16 +1622,19 @@ async def scrub_vectors(dut):
     await bench.run(DRAIN_CYCLES)
 
     # Resync holds the write-back
-    await corrupt(4, 5, 0x01)
+    resync_chunks = (4,) if full_size else tuple(range(TILE_CHUNKS))
+    for chunk in resync_chunks:
+        await corrupt(chunk, 5, 0x01)
     bench.later("epoch_unit_resync_busy", 1)
     await bench.run(2)
     rsp = await scrub(bench, TBL_VECTOR, 5)
-    expect_scrub(bench, rsp, 1, 0, "vector during resync")
+    expect_scrub(bench, rsp, len(resync_chunks), 0, "vector during resync")
     bench.later("epoch_unit_resync_busy", 0)
     await bench.run(2)
     rsp = await scrub(bench, TBL_VECTOR, 5)
-    expect_scrub(bench, rsp, 1, 0, "vector after resync")
-    bench.errors.vectors.pop((4, 5))
+    expect_scrub(bench, rsp, len(resync_chunks), 0, "vector after resync")
+    for chunk in resync_chunks:
+        bench.errors.vectors.pop((chunk, 5))
     bench.errors.publish()
     rsp = await scrub(bench, TBL_VECTOR, 5)
     expect_scrub(bench, rsp, 0, 0, "vector after the write-back")
@@ -1625,7 +1646,7 @@ async def data_bit_injection(dut):
     """Injection with the data bit flips the low data bits of the written word."""
     bench = await prepared_bench(dut, 0xDA7, vectors=True)
     bench.maint_prob = 0.0
-    chunk, word = 4, 0x0B
+    chunk, word = pick_chunk(4, 0), 0x0B
     ids = random_ids(bench)
 
     for table, copy in ((TBL_CHUNK_L, L_COPY), (TBL_CHUNK_E, E_COPY)):
@@ -1683,25 +1704,34 @@ async def coincident_error_counts(dut):
     bench.maint_prob = 0.0
     words = range(4)
 
-    # Single upsets in L for chunks 0 to 3 on words 0 to 3, one double in chunk 6
-    for chunk in range(4):
+    # On a tile with fewer chunks the sources share chunks, so the double
+    # replaces one half of the singles in L and E reads the same chunks
+    full_size = TILE_CHUNKS == KEY_CHUNKS
+    single_chunks = range(4) if full_size else range(TILE_CHUNKS)
+    double_chunk = pick_chunk(6, TILE_CHUNKS - 1)
+    engine_chunks = (7, 8) if full_size else tuple(range(TILE_CHUNKS))
+    vector_chunk = pick_chunk(10, 0)
+
+    # Single upsets in L on words 0 to 3 and one double
+    for chunk in single_chunks:
         for word in words:
             await engine_write(bench, chunk, word, random_ids(bench), 0xF, (TBL_CHUNK_L, 0x02, 0))
-    await engine_write(bench, 6, 1, random_ids(bench), 0x1, (TBL_CHUNK_L, 0x18, 0))
+    await engine_write(bench, double_chunk, 1, random_ids(bench), 0x1, (TBL_CHUNK_L, 0x18, 0))
 
-    # Single upsets in E for chunks 7 and 8
-    for chunk in (7, 8):
+    # Single upsets in E
+    for chunk in engine_chunks:
         await engine_write(bench, chunk, 0x40, random_ids(bench), 0xF, (TBL_CHUNK_E, 0x01, 0))
 
-    # A single upset in every vector of chunk 10
+    # A single upset in every vector of one chunk
     for vec_id in range(bench.chunk_id_limit):
         step = [(VEC_NOP, 0, 0, 0)] * TILE_CHUNKS
-        step[10] = (VEC_READ_SET, vec_id, (bench.model.vectors[10][vec_id] >> 9) & 1, 9)
+        step[vector_chunk] = (VEC_READ_SET, vec_id,
+                              (bench.model.vectors[vector_chunk][vec_id] >> 9) & 1, 9)
         bench.maint_prob = 1.0
         bench.vec_program = [step]
         await bench.run_program(200)
         step = [(VEC_NOP, 0, 0, 0)] * TILE_CHUNKS
-        step[10] = (VEC_WRITE, vec_id, 0, 0)
+        step[vector_chunk] = (VEC_WRITE, vec_id, 0, 0)
         bench.vec_program = [step]
         bench.later("regs_unit_inject", ERR_INJECT.pack(armed=1, table_id=TBL_VECTOR,
                                                         tile=TILE_INDEX, flip_mask=0x04))
@@ -1709,7 +1739,7 @@ async def coincident_error_counts(dut):
         await bench.run(4)
         bench.later("regs_unit_inject", 0)
         await bench.run(2)
-        bench.errors.vectors[(10, vec_id)] = "single"
+        bench.errors.vectors[(vector_chunk, vec_id)] = "single"
     bench.maint_prob = 0.0
     bench.errors.publish()
     await bench.run(DRAIN_CYCLES)
@@ -1720,7 +1750,7 @@ async def coincident_error_counts(dut):
     headers = []
     for _ in range(200):
         values = [bench.rng.randrange(256) for _ in range(TILE_CHUNKS)]
-        for chunk in list(range(4)) + [6]:
+        for chunk in list(single_chunks) + [double_chunk]:
             values[chunk] = bench.rng.choice(list(words)) | (bench.rng.randrange(2) << 7)
         headers.append(values)
     directed = list(headers)
@@ -1739,7 +1769,7 @@ async def coincident_error_counts(dut):
         words = [0] * TILE_CHUNKS
         bench.chunk_read_expect = [None] * TILE_CHUNKS
         if reads_issued[0] < len(headers):
-            for chunk in (7, 8):
+            for chunk in engine_chunks:
                 words[chunk] = CHUNK_REQ.pack(rd_en=1, rd_addr=0x40)
                 bench.chunk_read_expect[chunk] = (
                     0x40, [row[:] for row in bench.model.ids[chunk][0x40]], 0)
@@ -1747,7 +1777,7 @@ async def coincident_error_counts(dut):
         dut.engine_tile_chunk_req.value = pack_array(CHUNK_REQ.width, words)
     bench.make_chunk_requests = engine_reads
     await bench.run(len(headers) + 4)
-    e_expected = 8 * reads_issued[0]
+    e_expected = 4 * len(engine_chunks) * reads_issued[0]
     bench.make_slot = make_slot
     await bench.run(DRAIN_CYCLES)
     reports = take_reports(bench)
@@ -1764,12 +1794,13 @@ async def coincident_error_counts(dut):
 
 @cocotb.test()
 async def error_counts_above_report_limit(dut):
-    """More than 63 corrected errors in one cycle, from lookups of L in 12
-    chunks and E reads of all 13, are counted in full, and the same cycle's
-    uncorrectable lookup in chunk 6 is named apart from the corrected one."""
+    """Corrected errors from L lookups in every chunk but one and E reads of
+    every chunk in one cycle, 64 at full size and so above the report limit
+    of 63, are counted in full, and the same cycle's uncorrectable lookup in
+    the remaining chunk is named apart from the corrected one."""
     bench = await prepared_bench(dut, 0xC0D)
     bench.maint_prob = 0.0
-    word_l, word_e, double_chunk = 1, 0x40, 6
+    word_l, word_e, double_chunk = 1, 0x40, pick_chunk(6, TILE_CHUNKS - 1)
 
     for chunk in range(TILE_CHUNKS):
         await engine_write(bench, chunk, word_e, random_ids(bench), 0xF, (TBL_CHUNK_E, 0x01, 0))
@@ -1823,12 +1854,14 @@ async def error_counts_above_report_limit(dut):
                 bench.expected_counts[1])
     if totals != expected:
         bench.fail(f"counted {totals}, expected {expected}")
+    # Every source of one cycle counted, 64 at full size
+    most = TILE_CHUNKS - 1 + 4 * TILE_CHUNKS
     busiest = max(r["corrected_count"] for r in reports)
-    if busiest <= 63:
-        bench.fail(f"at most {busiest} corrected errors counted in one cycle")
+    if busiest < most:
+        bench.fail(f"at most {busiest} of {most} corrected errors counted in one cycle")
 
     # Cycles with both kinds name the first source of each kind: the L
-    # lookup of chunk 0 and that of chunk 6
+    # lookup of chunk 0 and that of the double chunk
     by_cycle = {}
     for r in reports:
         by_cycle.setdefault(r["cycle"], []).append(r)
