@@ -16,7 +16,8 @@ from records import (BOUND_INSERT, BOUND_PROBE, BOUND_REMOVE, BOUND_REQ, BOUND_R
                      seeded)
 
 # A list of a layout run holds fewer boundaries than the package gives
-BOUNDARIES = int(os.environ.get("DACL_LIST_BOUNDARIES", str(BOUNDARIES)))
+FULL_BOUNDARIES = BOUNDARIES
+BOUNDARIES = int(os.environ.get("DACL_LIST_BOUNDARIES", str(FULL_BOUNDARIES)))
 
 LATENCY = 2
 RECORDS = BOUNDARIES + 1
@@ -26,10 +27,16 @@ COUNT_W, COUNT_CHECK_W = 7, 5
 
 # Figures of the specification: an upset record is good again at most
 # REPAIR_WINDOW cycles after it appears, and the sweep decodes every record
-# once per SWEEP_PERIOD cycles with no bad record in the table.
+# once per SWEEP_PERIOD cycles with no bad record in the table. The sweep
+# reads one record a cycle, so shorter lists give a shorter period.
 REPAIR_WINDOW = 4
-SWEEP_PERIOD = 512
+SWEEP_PERIOD = 512 * RECORDS // 128
 SWEEP_REPORT = SWEEP_PERIOD + 3
+
+
+def pick_record(record, stand_in):
+    """A record named by a directed case, or its stand-in in a shorter list."""
+    return record if BOUNDARIES == FULL_BOUNDARIES else stand_in
 
 # ============================================================================
 # Bench
@@ -403,6 +410,11 @@ def record_address(bank, field, record):
     return (bank << 8) | (field << 7) | record
 
 
+def sweep_position(address):
+    """Place of a record in the sweep order, its address with full lists."""
+    return (address >> 7) * RECORDS + (address & 0x7F)
+
+
 async def watch(bench, rng, cycles, events=None, banks=(0, 1)):
     """Drive one header per cycle with no stall for cycles cycles. events maps
     a cycle offset to a function called before that cycle's header is driven.
@@ -477,7 +489,7 @@ async def build_both_banks(bench, rng, count):
 
 @cocotb.test()
 async def upset_every_record(dut):
-    """A single-bit upset in each of the 512 records: error results for the
+    """A single-bit upset in each record, 512 with full lists: error results for the
     headers of its bank while it is bad, one corrected report, repair within
     the window, under a header every cycle."""
     rng = seeded("port_range_upset_every")
@@ -522,10 +534,10 @@ async def poisoned_until_rewrite(dut):
     rng = seeded("port_range_poison")
     bench = Bench(dut)
     await bench.start()
-    await build_both_banks(bench, rng, 60)
+    await build_both_banks(bench, rng, min(60, BOUNDARIES - 2))
 
     # Two flips in an active record, bank 0 field SRC
-    record = 17
+    record = pick_record(17, 5)
     upset = {}
 
     def hit(now):
@@ -647,7 +659,7 @@ async def restore_from_other_bank(dut):
     bench.errors.clear()
 
     # Two flips in each of two records, one per bank
-    targets = [(0, FIELD_SRC, 11, [2, 9]), (1, FIELD_DST, COUNT_RECORD, [0, 8])]
+    targets = [(0, FIELD_SRC, pick_record(11, 5), [2, 9]), (1, FIELD_DST, COUNT_RECORD, [0, 8])]
     for bank, field, record, bits in targets:
         bench.flip(bank, field, record, bits)
     for _ in range(SWEEP_REPORT + 2):
@@ -663,7 +675,7 @@ async def restore_from_other_bank(dut):
 
     # Three flips with odd parity, restored within the repair window
     bench.errors.clear()
-    record = 30
+    record = pick_record(30, 8)
     bits = uncorrectable_triple(rng, bench, 1, FIELD_SRC, record)
     upset = {}
 
@@ -710,11 +722,11 @@ async def restore_command(dut):
     bench = Bench(dut)
     await bench.start()
     bench.set_shadow(1)
-    await build_random(bench, rng, 40, field=FIELD_SRC)
+    await build_random(bench, rng, min(40, BOUNDARIES - 3), field=FIELD_SRC)
     bounds = bench.lists[1][FIELD_SRC]
 
     # An insert with two data bits flipped, poisoned by the sweep
-    index = 12
+    index = pick_record(12, 2)
     value = (bounds[index - 1] + bounds[index]) // 2
     assert value not in bounds
     await bench.request(BOUND_INSERT, FIELD_SRC, value, inject=0x30, inject_data=1)
@@ -854,7 +866,8 @@ async def sweep_period(dut):
     assert len(bench.errors) == len(targets)
     for address, cycle in finds[1:]:
         spacing = (cycle - finds[0][1]) % SWEEP_PERIOD
-        assert spacing == (address - finds[0][0]) % SWEEP_PERIOD, finds
+        assert spacing == (sweep_position(address) - sweep_position(finds[0][0])) % SWEEP_PERIOD, \
+            finds
     dut._log.info(f"finds {[(hex(a), c - start) for a, c in finds]}")
 
 
@@ -918,7 +931,11 @@ async def dropped_write_back(dut):
         assert not bench.errors, f"delay {delay}: {bench.errors}"
         bench.check_tables()
 
-        # Give the shadow bank its own lists again for the next case
+        # Give the shadow bank its own lists again for the next case. A short
+        # list is full by now, so its upper half is removed first.
+        bounds = bench.lists[1][FIELD_SRC]
+        while len(bounds) > BOUNDARIES - min(20, BOUNDARIES // 2):
+            await bench.request(BOUND_REMOVE, FIELD_SRC, bounds[-1])
         await build_random(bench, rng, 20, field=FIELD_SRC)
 
 
@@ -930,7 +947,7 @@ async def data_bit_injection(dut):
     bench = Bench(dut)
     await bench.start()
     bench.set_shadow(1)
-    await build_random(bench, rng, 20, field=FIELD_SRC)
+    await build_random(bench, rng, min(20, BOUNDARIES - 3), field=FIELD_SRC)
 
     # Insert with bit 0 of the value flipped, then repaired to the model value
     value = 40000 if 40000 not in bench.lists[1][FIELD_SRC] else 40002
@@ -1025,7 +1042,7 @@ async def flag_upset(dut, copy):
     await bench.start()
     bench.set_shadow(1)
     for field in (FIELD_SRC, FIELD_DST):
-        await build_random(bench, rng, 30, field=field)
+        await build_random(bench, rng, min(30, BOUNDARIES - 3), field=field)
     bench.set_shadow(0)
     await bench.resync()
     bench.check_tables()
@@ -1033,7 +1050,7 @@ async def flag_upset(dut, copy):
     # Edit both lists of bank 0, then upset one copy of each new record's flag
     positions = {}
     for field in (FIELD_SRC, FIELD_DST):
-        positions[field] = await insert_between(bench, field, 10)
+        positions[field] = await insert_between(bench, field, pick_record(10, 3))
     for field in (FIELD_SRC, FIELD_DST):
         upset_flag(bench, copy, field, positions[field])
     await bench.tick()
