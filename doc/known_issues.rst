@@ -16,10 +16,11 @@ passes. The recovery, injection, rebuild and refused-commit tests written
 against the specification before their features were built lost their
 marks when the features were merged, and so did the chunk-table poison
 tests (``ChunkBothCopiesTest`` and those of ``poison_tests.py``) with the
-fix of the chunk-table copies. The tests marked as expected failures at
-present are those of the reduced layout configurations
-(``dv/tests/test_reduced.py``, marker ``reduced``) and two landing cases of
-the engine testbench, given in the following table.
+fix of the chunk-table copies. The tests of the reduced layout
+configurations lost theirs when the tile and port range testbenches were
+given the sizes of the build (``doc/testplan.rst``, section 3.2). The tests
+marked as expected failures at present are two landing cases of the engine
+testbench, given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -27,23 +28,6 @@ the engine testbench, given in the following table.
 
    * - Test
      - Failure
-   * - ``test_tile_vector_chunks_2``
-     - The tile testbench at ``VectorChunks=2``. Two of its 15 cases pass
-       (``tables_clear_after_init``, ``candidate_wait_for_read``). Twelve
-       directed cases stop on chunk numbers above 1, which the testbench
-       still names. ``lookups_with_stalls_and_updates`` checked every
-       lookup and response without a mismatch, but its vector program did
-       not finish within the 20,000 cycles of the drain. The cause has not
-       been found, so a fault of the tile at 2 chunks is not ruled out.
-   * - ``test_port_range_boundaries_11_full_list_cases``
-     - Eight cases of the port range testbench at ``ListBoundaries=11``
-       (``poisoned_until_rewrite``, ``restore_from_other_bank``,
-       ``restore_command``, ``sweep_period``, ``dropped_write_back``,
-       ``data_bit_injection``, ``written_flag_upset``,
-       ``unwritten_flag_upset``) fail. They name records 12 to 30, lists
-       longer than 11 boundaries or the sweep order of the full list, and
-       have not been adapted. The other six cases pass at this size
-       (``test_port_range_boundaries_11``).
    * - ``landing_plan_one_e_rebuild`` (``test_engine.py``)
      - The insert of ``landing_plan_worst_case`` meets one E word made
        uncorrectable by the insert before it, walks again after the tile
@@ -197,8 +181,10 @@ unit designers and are not covered by a failing test.
      - Effect
    * - Reduced layout configurations
      - The reduced units are tested at the values of ``make pnr``
-       (``doc/testplan.rst``, section 3.2), with the gaps of section 1. The
-       update lane has no testbench of its own. At 16 IDs its proofs are
+       (``doc/testplan.rst``, section 3.2). A tile of 2 chunks cannot count
+       more than 9 corrected errors in one cycle, so the report count above
+       63 is reached at full size only. The update lane has no testbench of
+       its own. At 16 IDs its proofs are
        run instead, and the engine checker bound to it is only linted and
        elaborated, never simulated.
    * - Error kinds of the resolver report

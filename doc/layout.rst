@@ -819,8 +819,8 @@ unit accepts stops elaboration. Each reduced configuration was linted alone
 with Verilator and slang. Only the port range at 11 boundaries leaves
 warnings, three index widths in its restore checks (``doc/known_issues.rst``,
 section 4). Each configuration is tested at its value by the tests of the
-pytest marker ``reduced`` (``doc/testplan.rst``, section 3.2), with the
-gaps listed in ``doc/known_issues.rst``. ``dacl_tile`` passes
+pytest marker ``reduced`` (``doc/testplan.rst``, section 3.2), and every
+case of the tile and port range testbenches passes there. ``dacl_tile`` passes
 ``VectorChunks`` on to its vectors, its report and its checker, so the tile
 itself can be laid out at 2 chunks. The figures of the slice and the
 resolver at 16 slots predate the sweep that steps over a record under

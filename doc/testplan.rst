@@ -420,8 +420,7 @@ table.
        stored ones are expected back as zero (``DACL_CMD_QUEUE_WORDS``).
    * - ``test_port_range_boundaries_11``
      - ``dacl_port_range``, ``ListBoundaries=11``
-     - Six cases (``DACL_LIST_BOUNDARIES``), the other eight in
-       ``test_port_range_boundaries_11_full_list_cases``
+     - The 14 port range cases (``DACL_LIST_BOUNDARIES``)
    * - ``test_tile_vector_chunks_2``
      - ``dacl_tile`` in the tile harness, ``VectorChunks=2``
      - The 15 tile cases (``DACL_VECTOR_CHUNKS``)
@@ -434,6 +433,31 @@ table.
      - The four planted lane bugs of ``make formal``, each of which must
        fail its proof at 16 IDs
 
+Directed cases that name a chunk or a record of the full size take a
+stand-in at the reduced size, and build their lists only as long as their
+edits leave room for. The full-size values are unchanged. The following
+cases reach less at the reduced size:
+
+* The port range sweep reads one record per cycle, so at 11 boundaries it
+  passes the 48 records of the four lists every 48 cycles rather than 512,
+  and ``sweep_period`` checks the finds against that period and order.
+* At 2 chunks, ``scrub_vectors`` scrubs one corrected chunk beside the
+  uncorrectable one. Its resync part corrects both chunks of one vector in
+  one scrub, so the write-back of several chunks is still reached.
+* ``coincident_error_counts`` places the lookup, E read and vector errors
+  in the same two chunks at 2 chunks.
+* ``error_counts_above_report_limit`` requires the busiest cycle to count
+  every source, one corrected L lookup in every chunk but one and four E
+  halves in every chunk. That is 64 at full size, above the report limit of
+  63, and 9 at 2 chunks, so the limit is exceeded at full size only.
+
+At 2 chunks the random vector programs of
+``lookups_with_stalls_and_updates`` often held a step with no operation in
+either chunk. The harness, like the engine, takes a step only when a
+chunk holds an operation, so the testbench waited for it until its limit
+of 20,000 cycles. The programs now drop such steps. The tile was not at fault, and at full size
+no program held such a step, so those programs are unchanged.
+
 The lane has no unit testbench, so its proofs stand in for one. The engine
 checker bound to the lane is not read by the proofs and is linted at 16 IDs
 only. At 16 IDs the proofs need a lemma that every ID the lane holds stays
@@ -445,8 +469,11 @@ The tests were run with ``python3 -m pytest -m reduced
 dv/tests/test_reduced.py``, in parts. The resolver, host and port range
 tests and the three lane proofs passed, and each of the four planted lane
 bugs failed its proof. The three proofs took
-53 s, 58 s and 100 s. The two tests listed in ``doc/known_issues.rst``
-(section 1) failed as expected failures.
+53 s, 58 s and 100 s. The tile and port range tests were run again with
+``-k "test_port_range or tile"`` after their testbenches were given the
+sizes of the build, and passed with every case, as did the full-size
+``test_port_range`` of ``test_edge.py`` and the tile tests of
+``test_tile.py``.
 
 4 Measured Targets
 ==================

@@ -58,38 +58,17 @@ PORT_RANGE_SOURCES = COMMON + [RTL / name for name in (
     "dacl_port_bounds.sv", "dacl_port_range.sv", "dacl_port_bounds_checker.sv",
     "dacl_port_range_checker.sv")]
 
-# Cases whose model and stimulus follow the list length
-PORT_RANGE_CASES = ["edit_operations", "lookup_random", "resync_copies_active",
-                    "upset_every_record", "resync_injection", "no_repair_while_resync_busy"]
-
-# Cases that still name records, list lengths or a sweep order of the full list
-PORT_RANGE_FULL_LIST_CASES = ["poisoned_until_rewrite", "restore_from_other_bank",
-                              "restore_command", "sweep_period", "dropped_write_back",
-                              "data_bit_injection", "written_flag_upset",
-                              "unwritten_flag_upset"]
-
-
-def run_port_range_11(cases):
-    sim.run("dacl_port_range", "port_range_tests", DV / "edge", sources=PORT_RANGE_SOURCES,
-            parameters={"ListBoundaries": 11}, build_name="reduced/port_range_11",
-            testcase=cases, extra_env={"DACL_LIST_BOUNDARIES": "11"})
-
 
 def test_port_range_boundaries_11():
-    run_port_range_11(PORT_RANGE_CASES)
-
-
-@pytest.mark.xfail(strict=False, reason="cases not yet adapted to a list of 11 boundaries, "
-                                        "doc/known_issues.rst section 1")
-def test_port_range_boundaries_11_full_list_cases():
-    run_port_range_11(PORT_RANGE_FULL_LIST_CASES)
+    sim.run("dacl_port_range", "port_range_tests", DV / "edge", sources=PORT_RANGE_SOURCES,
+            parameters={"ListBoundaries": 11}, build_name="reduced/port_range_11",
+            extra_env={"DACL_LIST_BOUNDARIES": "11"})
 
 
 # ============================================================================
 # Tile of 2 chunks
 # ============================================================================
 
-@pytest.mark.xfail(strict=False, reason="fails at 2 chunks, doc/known_issues.rst section 1")
 def test_tile_vector_chunks_2():
     sources = COMMON + [RTL / name for name in (
         "dacl_chunk_table.sv", "dacl_tile_vectors.sv", "dacl_tile_report.sv", "dacl_tile.sv",

@@ -468,9 +468,10 @@ class TileBench:
             per_chunk.append(ops)
         return self.lockstep(per_chunk)
 
-    # A step with no operation in any chunk is dropped, because the engine
-    # never offers one and the harness would wait for its take forever. Such
-    # steps are common in the random programs of a tile with few chunks.
+    # A step with no operation in any chunk is dropped. The harness, like
+    # the engine, takes a step only when a chunk holds an operation, so the
+    # bench would wait for it forever. Such steps are common in the random
+    # programs of a tile with few chunks.
     @staticmethod
     def lockstep(per_chunk):
         length = max(len(ops) for ops in per_chunk)
