@@ -427,15 +427,12 @@ unit designers and are not covered by a failing test.
        its 16 commits had headers accepted while pending. The other random
        tests of three tiles were not examined for this.
    * - Mutants without a killing case
-     - Four rows of ``dv/mutants/mutants.tsv`` survive their test and run
+     - Two rows of ``dv/mutants/mutants.tsv`` survive their test and run
        as known survivors, counted as skipped (``doc/mutants.rst``, section
        5). M51 (encoder loop bound) is equivalent by ``prove_m51.py``, but
        both waivers are taken. M54 (``dacl_top`` initialization done, an
        AND made an OR) is not told apart by any test, because the counters
-       finish their initialization last. M68 and M69 survive
-       ``OneCopyShiftEngineTest``, so the hold of a table sequencer pass
-       after a retry and its choice between a retry and a poisoned copy are
-       checked by no test.
+       finish their initialization last.
    * - Mutant rows of the engine sub-units
      - The rows of ``dacl_update_lane_meta``, ``_bound_cmd``,
        ``_bound_scan``, ``_vector_cmd``, ``_tcam_cmd``, ``_scrub``,

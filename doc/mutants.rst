@@ -414,12 +414,12 @@ following table.
      - ``dacl_update_table_seq.sv:110``
      - control
      - hand
-     - ``test_top_recovery.py::test_top_poison[OneCopyShiftEngineTest]``
+     - ``test_engine.py::test_engine[resync_hold]``
    * - M69
      - ``dacl_update_table_seq.sv:173``
      - data
      - hand
-     - ``test_top_recovery.py::test_top_poison[OneCopyShiftEngineTest]``
+     - ``test_engine.py::test_engine[resync_hold]``
    * - M70
      - ``dacl_update_tcam_cmd.sv:82``
      - control
@@ -1183,8 +1183,19 @@ is never taken. M68 had been running on the same case for 198 s when it was
 stopped. Both rows now name ``OneCopyShiftEngineTest``, whose boundary shift
 reads an uncorrectable engine copy while the tile rebuilds it from the
 lookup copy. Both rows then survived that case as well (M69 in 1,311 s and
-M68 in 238 s of wall time), so the retry hold and the retry decision of the
-sequencer have no killing case yet.
+M68 in 238 s of wall time).
+
+Both rows now name the engine case ``resync_holds_for_rebuild`` (pytest ID
+``test_engine[resync_hold]``), in which the resync of a commit is the first
+reader of a half that is bad in the engine copy only. The case watches the
+chunk-table ports of every tile and fails on a read issued during the hold,
+a hold cycle without a maintenance slot request, or a poisoned write while
+the lookup copy is good. It passed on the sources without a mutant and, in
+one run of ``python3 dv/mutants/run.py M68 M69 --jobs 2 --build-jobs 2``
+with ``DACL_COVERAGE=1`` and the rows as they now stand, killed M68 (reads in
+the hold two cycles after the uncorrectable answer, 247 s of wall time)
+and M69 (a poisoned write of the held word, 258 s). Their CPU time was not
+measured.
 
 The engine case ``metadata_bytes`` passed on the sources without a mutant
 (coverage build, 2,600 s of CPU time with the build) and killed M61. M56 ran
@@ -1227,11 +1238,11 @@ build would let a mutated copy find nearly all of its objects in the
 compiler cache (``doc/testplan.rst``, section 7.2). The engine testbench is
 still built with DFG, and no pending row has been run.
 
-The four survivors M51, M54, M68 and M69 stay in the table as known
-survivors (``KNOWN_SURVIVORS`` in ``dv/mutants/run.py``). Each is run like
-any other row and counted as skipped, never as passed, and each is listed
-in ``doc/known_issues.rst``. M51 is equivalent (section 6), but both
-waivers are taken by M08 and M35. M54, M68 and M69 need a killing test.
+The two survivors M51 and M54 stay in the table as known survivors
+(``KNOWN_SURVIVORS`` in ``dv/mutants/run.py``). Each is run like any other
+row and counted as skipped, never as passed, and each is listed in
+``doc/known_issues.rst``. M51 is equivalent (section 6), but both waivers
+are taken by M08 and M35. M54 needs a killing test.
 
 6 Equivalent Mutants
 ====================

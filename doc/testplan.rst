@@ -1709,6 +1709,15 @@ of the tables, counts and vectors comes from the engine model.
      - A double-bit flip in the E copy of one word only, which the next
        insert meets in its walk and completes after the tile rebuilds the
        word from L
+   * - ``resync_holds_for_rebuild``
+     - A half bad in the E copy only, left by an injection into an insert
+       and read first by the resync of the next commit, once without
+       lookups and once under full lookup load. The sequencer must issue no
+       read and request a maintenance slot in every cycle from two cycles
+       after the uncorrectable answer until ``repair_busy`` falls, write
+       nothing poisoned, and read the word again with a clean answer. E
+       keeps the bad half through the resync, and the next insert must
+       rebuild it
    * - ``lane_metadata_rebuild``
      - A double-bit flip in the lane metadata word of IDs 0 and 1 of tile 0
        in every lane. The delete that meets it leaves its slot stale and the

@@ -1603,6 +1603,176 @@ async def landing_plan_two_e_rebuilds(dut):
 
 
 # ============================================================================
+# Table sequencer hold
+# ============================================================================
+
+# Reads in the answer cycle and the next are let through, because they can
+# leave before the sequencer has taken the answer in
+CHUNK_RSP_W = 30
+READ_SLACK  = 2
+
+
+def bad_table_words(bench, tile, copy):
+    """Words of one copy of the tile's chunk tables with a half that does
+    not decode clean, as (chunk, word)."""
+    found = []
+    for chunk in range(TILE_CHUNKS):
+        table = bench.tile_handle(tile).g_chunk[chunk].u_chunk_table
+        mem = getattr(table, copy).g_flops.mem
+        for address in range(TABLE_WORDS):
+            word = int(mem[address].value)
+            for half in range(4):
+                code = (word >> (HALF_W * half)) & ((1 << HALF_W) - 1)
+                _, single, double = secded_model.decode(code & ID_MASK, code >> ID_W, ID_W)
+                if single or double:
+                    found.append((chunk, address))
+                    break
+    return found
+
+
+class SequencerWatch:
+    """Chunk-table traffic of every tile while the engine runs one pass of
+    the table sequencer. A hold opens on an answer whose source half is
+    uncorrectable with repair_busy high and closes in the first cycle with
+    repair_busy low on every chunk."""
+
+    def __init__(self, bench, source_bank):
+        self.bench = bench
+        self.source_mask = (1 << source_bank) | (1 << (2 + source_bank))
+        self.holds = []
+        self.reads_in_hold = []
+        self.cycles_without_slot = []
+        self.poisoned_writes = []
+        self.rereads = []
+        self.running = True
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        dut = self.bench.dut
+        lanes = NUM_TILES * TILE_CHUNKS
+        req_mask = (1 << CHUNK_REQ_W) - 1
+        rsp_mask = (1 << CHUNK_RSP_W) - 1
+        in_flight = [[] for _ in range(lanes)]
+        hold = None
+        awaiting = {}
+        while self.running:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.bench.cycle
+            requests = int(dut.engine_tile_chunk_req.value)
+            answers = int(dut.tile_engine_chunk_rsp.value)
+            slot_request = int(dut.engine_ingress_slot_req.value)
+            busy = False
+
+            # Answers, in the order of their reads
+            for lane in range(lanes):
+                rsp = (answers >> (CHUNK_RSP_W * lane)) & rsp_mask
+                repair_busy = rsp >> 29 & 1
+                busy = busy or bool(repair_busy)
+                if not rsp >> 28 & 1:
+                    continue
+                address = in_flight[lane].pop(0) if in_flight[lane] else None
+                bad = rsp & 0xF & self.source_mask
+                if (lane, address) in awaiting:
+                    self.rereads.append((cycle, lane, address, bad, repair_busy))
+                    del awaiting[(lane, address)]
+                if bad and repair_busy:
+                    self.holds.append((cycle, lane, address))
+                    awaiting[(lane, address)] = cycle
+                    if hold is None:
+                        hold = cycle
+
+            # Reads and writes
+            for lane in range(lanes):
+                req = (requests >> (CHUNK_REQ_W * lane)) & req_mask
+                if req >> 47 & 1:
+                    address = (req >> 40) & 0x7F
+                    in_flight[lane].append(address)
+                    if hold is not None and cycle >= hold + READ_SLACK:
+                        self.reads_in_hold.append((cycle, lane, address))
+                if req >> 39 & 1 and (req >> 24) & 0xF:
+                    self.poisoned_writes.append((cycle, lane, (req >> 32) & 0x7F))
+
+            if hold is not None:
+                if not busy:
+                    hold = None
+                elif cycle >= hold + READ_SLACK and not slot_request:
+                    self.cycles_without_slot.append(cycle)
+
+    def check(self, what):
+        self.running = False
+        dut = self.bench.dut
+        dut._log.info("%s: holds (cycle, tile * %d + chunk, word) %s, re-reads %s",
+                      what, TILE_CHUNKS, self.holds, self.rereads)
+        assert self.holds, "%s: no answer with a bad source half and repair_busy high" % what
+        assert not self.reads_in_hold, "%s: reads issued in a hold: %s" % (
+            what, self.reads_in_hold[:8])
+        assert not self.cycles_without_slot, (
+            "%s: no maintenance slot request in %d cycles of a hold, first %s" % (
+                what, len(self.cycles_without_slot), self.cycles_without_slot[:8]))
+        assert not self.poisoned_writes, "%s: poisoned writes over a good lookup copy: %s" % (
+            what, self.poisoned_writes[:8])
+        held = {(lane, address) for _, lane, address in self.holds}
+        again = {(lane, address) for _, lane, address, _, _ in self.rereads}
+        assert held <= again, "%s: held words not read again: %s" % (what, sorted(held - again))
+        for cycle, lane, address, bad, _ in self.rereads:
+            assert not bad, "%s: word %d of chunk %d read bad again in cycle %d" % (
+                what, address, lane % TILE_CHUNKS, cycle)
+
+
+async def commit_over_bad_word(bench, slot, rule, load, next_slot, next_rule):
+    """Insert with an E injection armed, so that the insert's first write
+    to tile 0 leaves a half bad in E only, then commit, so that the resync
+    copies that half as its source. E keeps the bad half through the
+    resync, and the next insert reads the word and rebuilds it."""
+    await armed(bench, bench.insert(0, slot, rule))
+    bad = bad_table_words(bench, 0, "u_engine_copy")
+    assert len(bad) == 1, "bad E words after the insert: %s" % bad
+    assert bad_table_words(bench, 0, "u_lookup_copy") == [], "L copy bad after the insert"
+
+    watch = SequencerWatch(bench, bench.shadow_bank())
+    bench.set_load(load)
+    start = bench.cycle
+    await bench.commit()
+    bench.set_load(False)
+    what = "resync %s lookup load" % ("under" if load else "without")
+    bench.dut._log.info("MEASURED %s over bad E word %s: %d cycles to idle", what, bad,
+                        bench.cycle - start)
+    watch.check(what)
+
+    left = bad_table_words(bench, 0, "u_engine_copy")
+    assert set(left) <= set(bad), "E words bad after the resync: %s" % left
+    assert bad_table_words(bench, 0, "u_lookup_copy") == [], "L words bad after the resync"
+
+    await bench.insert(0, next_slot, next_rule)
+    assert bad_table_words(bench, 0, "u_engine_copy") == [], "E words bad after the insert"
+    bench.check_tile(0)
+
+
+@cocotb.test()
+async def resync_holds_for_rebuild(dut):
+    """A resync whose source half is bad in the E copy only. The table
+    sequencer holds, with no reads and a maintenance slot request in every
+    cycle, until the tile has taken the half from L, then reads the word
+    again and copies the good half. Once without lookups and once under full
+    lookup load, where the L read of the rebuild gets a slot only through
+    the requests of the hold."""
+    bench = Bench(dut)
+    await bench.start()
+    for slot in range(3):
+        await bench.insert(0, slot, host_rule(slot + 1))
+    await bench.commit()
+
+    await commit_over_bad_word(bench, 3, host_rule(4), False, 5, host_rule(4, prio=30))
+    await commit_over_bad_word(bench, 4, host_rule(5, prio=20), True, 6, host_rule(6))
+
+    await bench.delete(0, 3)
+    bench.check_tile(0)
+    await bench.commit()
+    bench.check_tile(0)
+
+
+# ============================================================================
 # Lane metadata rebuild
 # ============================================================================
 

@@ -35,8 +35,6 @@ MAX_WAIVERS = 2
 KNOWN_SURVIVORS = {
     "M51": "equivalent by prove_m51.py, no waiver left",
     "M54": "no case tells the mutant from the design",
-    "M68": "retry hold of the table sequencer, no killing case",
-    "M69": "retry decision of the table sequencer, no killing case",
 }
 BUILD_FAILED = "build_failed"
 MESSAGE_WIDTH = 120

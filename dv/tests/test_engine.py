@@ -48,6 +48,7 @@ GROUPS = {
     "engine_copy_rebuild": ["engine_copy_rebuild"],
     "landing_one_e_rebuild": ["landing_plan_one_e_rebuild"],
     "landing_two_e_rebuilds": ["landing_plan_two_e_rebuilds"],
+    "resync_hold": ["resync_holds_for_rebuild"],
     "lane_metadata_rebuild": ["lane_metadata_rebuild"],
     "rebuild_retry_20": ["lane_metadata_rebuild_retry_20"],
     "rebuild_retry_100": ["lane_metadata_rebuild_retry_100"],
