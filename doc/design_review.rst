@@ -185,7 +185,7 @@ repository.
        holds, and leaves the slot stale.
      - ``PartialPurgeTest`` and ``MaintenanceShareDenseTest`` (top level),
        ``PartialPurgeOrderTest`` and ``RandomBudgetTest`` (top level),
-       ``partial_purge_39``, ``partial_purge_commits``, ``stale_wildcards``,
+       ``partial_purge_39``, ``partial_purge_commits``, ``stale_wildcards`` (``make test-full``),
        ``stale_insert_unchanged_reads`` and ``stale_slot_insert`` in
        ``test_engine.py``
    * - R-18

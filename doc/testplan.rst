@@ -535,6 +535,12 @@ CPU time of their simulation on the made build, from the records of
      - 24 slots
      - 1,567 points and the landing of 641 cycles
      - 487 before, 221 now
+   * - ``collision_landing_full_chunk``
+     - Signature constants read from 60 slots
+     - 24 slots
+     - 1,544 points, 62 of 62 referenced IDs colliding and the landing of
+       1,087 cycles
+     - 395 before, 222 now
    * - ``test_prio_resolve``
      - Twelve cases on one build
      - Not changed, shorter lengths not measured
@@ -548,11 +554,90 @@ differed from that of the other engine cases, and a case of either kind
 run after one of the other kind rebuilt the shared build folder. It now
 names the same sources with the lane twins off.
 
-The signature constants of ``collision_landing_after_commit`` are read by
-inserting and deleting an exact rule in each slot of a pool, which took
-most of its time. 24 constants still hold the constant of slot 255 as a
-sum of others. ``collision_landing_full_chunk`` keeps the pool of 60 slots,
-because its run at 24 slots was not completed.
+The signature constants of ``collision_landing_after_commit`` and
+``collision_landing_full_chunk`` are read by inserting and deleting an
+exact rule in each slot of a pool, which took most of their time. 24
+constants still hold the constant of slot 255 as a sum of others, in both
+cases.
+
+The other long engine cases are directed, so their length is set by the
+state they must build (for example the 63 vectors of a purge over a full
+chunk) and was not changed. Their CPU time on the made instrumented build,
+with two cases at a time, is given by pytest ID in the following table,
+with the points that each reaches and no other simulation of the last CI
+run reaches. Each case reached the same points in this run as in the data
+of the last CI run. The CI wall times of these cases, of up to 2,362 s,
+include the engine build and the waits on its lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - CPU time (s)
+     - Points reached by no other simulation
+     - Target measured
+   * - ``collision_landing_committed``
+     - 170
+     - None
+     - Landing time
+   * - ``commands-ipv6_gang_insert``
+     - 27
+     - None
+     - None
+   * - ``commands-landing_under_full_load``
+     - 99
+     - None
+     - Landing time
+   * - ``commands-lookups_follow_commit``
+     - 24
+     - None
+     - None
+   * - ``commands-budget_refusal_changes_nothing``
+     - 86
+     - One (``dacl_update_cmd.sv`` line 612)
+     - None
+   * - ``stale_wildcards``
+     - 210
+     - None
+     - None
+   * - ``commands-purge_landing_many_vectors``
+     - 153
+     - None
+     - Landing time
+   * - ``partial_purge_commits``
+     - 150
+     - None
+     - None
+   * - ``rebuild_handover_gaps``
+     - 126
+     - None
+     - None
+   * - ``stale_slot_insert``
+     - 117
+     - None
+     - None
+   * - ``walk_meets_command``
+     - 137
+     - None
+     - Command timing with and without a step
+   * - ``partial_purge_39``
+     - 139
+     - None
+     - None
+
+``collision_landing_full_chunk`` alone reaches six points, in
+``dacl_update_lane.sv`` and ``dacl_update_lane_vector.sv``.
+``stale_wildcards`` runs only in ``make test-full`` (``FULL_ONLY`` in
+``dv/tests/test_engine.py``), because every point it reaches is also reached
+by the cases left in ``make test`` and it measures no target. This saves its
+210 s. ``partial_purge_39``, ``partial_purge_commits``, ``stale_slot_insert``
+and ``commands-lookups_follow_commit`` meet the same rule, checked together
+with ``stale_wildcards`` (no point is lost when all five leave), but they
+stay in ``make test``, because they run with the lane twins of the update
+lane proofs, which stand in for a unit testbench of the lane.
+The sweeps of ``walk_meets_command`` (offsets 0 to 24) and
+``rebuild_handover_gaps`` (gaps 0 to 11) were not shortened, because no
+shorter length was measured.
 
 5 Coverage
 ==========

@@ -57,7 +57,8 @@ _jobserver = None
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "full: top-level test at 12 tiles and 64 TCAM "
-                                       "entries, run by make test-full")
+                                       "entries, or an engine case whose reach the others "
+                                       "hold, run by make test-full")
     config.addinivalue_line("markers", "reduced: unit test at a reduced parameter of the "
                                        "layout runs, run by make test-full")
 

@@ -1161,7 +1161,7 @@ async def collision_landing_full_chunk(dut):
     fits the budget, and it lands within 1,200 cycles under full load."""
     bench = Bench(dut)
     await bench.start()
-    cycles = await collision_landing(bench, 30, commit_first=False, pool_size=60)
+    cycles = await collision_landing(bench, 30, commit_first=False, pool_size=24)
     dut._log.info("MEASURED collision landing, 62 touched IDs: %d cycles (limit %d)",
                   cycles, LANDING_LIMIT)
     assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)

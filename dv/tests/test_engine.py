@@ -71,6 +71,13 @@ KNOWN_ISSUES = {
                               "landing limit of 1,200 cycles (doc/known_issues.rst)",
 }
 
+# Groups run only by make test-full. Every line and branch each reaches is
+# reached by the groups left in make test, and none measures a target
+# (doc/testplan.rst, section 4.1).
+FULL_ONLY = {
+    "stale_wildcards": "every line and branch also reached by the groups of make test",
+}
+
 # Cases checked by the lane twins of the update lane proofs as well
 LANE_TWIN_CASES = (GROUPS["commands"] + GROUPS["errors"] + GROUPS["partial_purge_39"] +
                    GROUPS["partial_purge_commits"] + GROUPS["stale_slot_insert"] +
@@ -108,6 +115,8 @@ def cases():
         marks = []
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        if name in FULL_ONLY:
+            marks.append(pytest.mark.full)
         for test in tests:
             test_id = name if tests == [test] else f"{name}-{test}"
             yield pytest.param([test], id=test_id, marks=marks)
