@@ -48,6 +48,7 @@ GROUPS = {
     "engine_copy_rebuild": ["engine_copy_rebuild"],
     "landing_one_e_rebuild": ["landing_plan_one_e_rebuild"],
     "landing_two_e_rebuilds": ["landing_plan_two_e_rebuilds"],
+    "resync_hold": ["resync_holds_for_rebuild"],
     "lane_metadata_rebuild": ["lane_metadata_rebuild"],
     "rebuild_retry_20": ["lane_metadata_rebuild_retry_20"],
     "rebuild_retry_100": ["lane_metadata_rebuild_retry_100"],
@@ -68,6 +69,13 @@ KNOWN_ISSUES = {
                              "landing limit of 1,200 cycles (doc/known_issues.rst)",
     "landing_two_e_rebuilds": "an insert that walks again after an E rebuild passes the "
                               "landing limit of 1,200 cycles (doc/known_issues.rst)",
+}
+
+# Groups run only by make test-full. Every line and branch each reaches is
+# reached by the groups left in make test, and none measures a target
+# (doc/testplan.rst, section 4.1).
+FULL_ONLY = {
+    "stale_wildcards": "every line and branch also reached by the groups of make test",
 }
 
 # Cases checked by the lane twins of the update lane proofs as well
@@ -107,6 +115,8 @@ def cases():
         marks = []
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        if name in FULL_ONLY:
+            marks.append(pytest.mark.full)
         for test in tests:
             test_id = name if tests == [test] else f"{name}-{test}"
             yield pytest.param([test], id=test_id, marks=marks)
