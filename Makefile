@@ -14,7 +14,6 @@ TEST_JOBS    ?= $(CORES)
 BUILD_JOBS   ?= $(CORES)
 MUTANT_JOBS  ?= $(CORES)
 FORMAL_JOBS  ?= $(CORES)
-ROW_JOBS     ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 SYN_DIR      := $(BUILD_DIR)/synth
 UNIT         ?= dacl_top
 PARAMS       ?=
@@ -109,7 +108,7 @@ formal:
 
 mutants:
 	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) \
-	  --row-jobs $(ROW_JOBS) --build-jobs $(BUILD_JOBS) --timeout 2400
+	  --build-jobs $(BUILD_JOBS) --timeout 2400
 
 # ============================================================================
 # Synthesis and timing at the slow corner
