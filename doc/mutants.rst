@@ -14,7 +14,8 @@ rows up to M40 cover the units of the first build and the scrubber, and the
 rows from M41 on give every further design file a control fault and a data
 fault where its lines allow one (section 3).
 Every mutant is a deliberate test bug. It is applied only to a copy of the
-source tree under ``build/mutants/<id>/`` and never to the product, and the
+source tree under ``build/mutants/`` and never to the product (section 4),
+and the
 table ``dv/mutants/mutants.tsv`` holds every mutant as its file, the line
 number at draw time, its kind (control or data), the old and new text of the
 line and the pytest node ID of the test that must catch it.
@@ -534,32 +535,92 @@ following table.
 4 Running
 =========
 
+4.1 Schema Copy
+---------------
+
 ``make mutants`` runs ``dv/mutants/run.py`` over the whole table, and a list
-of IDs can be given to run part of it. For each mutant the script copies the
-tree without ``build/``, checks that the old text is still on its line,
-applies the change to the copy and runs the named test there with its own
-``DACL_BUILD``. Whitespace is ignored in the comparison, and a line that has
-moved is still used when its old text occurs exactly once in the file.
+of IDs can be given to run part of it. The script makes one copy of the
+tree without ``build/`` (``build/mutants/schema/``) and places every row of
+the table in it behind a run-time selector, a mutant schema. Each mutated
+module of the copy declares ``dacl_mutant_selected``, read at time zero from
+the plusarg ``+dacl_mutant=N``, and row M\ *N* is active only while the
+selector equals *N*. Without the plusarg the selector is zero and the copy
+behaves as the product. The selector exists only in the copy. The table
+keeps the text form of each row (file, line, old and new text), and the
+schema form is derived from it as given in the following table.
 
-A row names a whole test or one of its cases (a pytest node ID with its
-parameter). The rows of the update engine name the engine testbench case
-that kills them, because a row that names the whole testbench runs its
-cases one after another until one fails, each on the mutated build. The
-engine sub-units are contained in no unit testbench smaller than the
-engine testbench, apart from the decode and profile units, which have
-testbenches of their own. The rows of ``dacl_top.sv`` and of the table
-sequencer name top-level cases.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
-The cases of the named test run in collection order, each in a pytest
-process of its own. The first case makes the build of the row, and the
-further cases start once that build is made, at most ``--row-jobs`` of them
-at a time. A row stops at its first failing case, and its cases that are
-still running are stopped. With ``--jobs N`` the script runs at most N test
-processes at a time over all rows, each row in its own copy and build
-folder, and still prints the results in table order. Every build draws its
-compile jobs from one make jobserver of ``--build-jobs`` slots. The
-wall-clock limit of a row (``--timeout``, 900 s unless given) counts only
-while a case of the row runs. The verdicts are listed in the following
+   * - Statement holding the row's line
+     - Schema form
+   * - ``assign`` (one or more lines)
+     - The right-hand side becomes ``(selected == N) ? (new) : (old)``
+   * - ``if`` or ``end else if`` ending in ``begin``
+     - The condition becomes a ternary on the selector
+   * - ``for`` header
+     - The loop condition becomes a ternary on the selector
+   * - Port connection of an instance
+     - The connected expression becomes a ternary on the selector
+   * - Procedural assignment (one or more lines)
+     - ``if (selected == N) begin <new> end else begin <old> end``
+
+A statement that spans several lines is taken whole. The lines above the
+row's line are added while they end in an operator, an opening bracket, a
+comma or an equals sign, and the lines below it up to the first that ends in
+``;`` or ``begin``. The row's line is replaced inside that text. Rows in one
+statement become one nested ternary (M43 with M44, M76 with M77). The old
+text is compared with whitespace ignored, and a line that has moved is
+still used when its old text occurs exactly once in the file. Any other row
+stops the stage before a build.
+
+Rows whose line is evaluated at elaboration cannot be derived, and their
+schema lines are given by hand in ``dv/mutants/schemata.tsv``, keyed by row
+ID. The row text in ``mutants.tsv`` is unchanged for each of them. The hand
+rows are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - ID
+     - Schema
+   * - M51, M91
+     - ``build_cover()`` of ``dacl_secded_enc`` takes the row number as an
+       argument. The cover table is built three times (product, M51, M91)
+       and the parity loop selects one by the selector.
+   * - M90
+     - ``GangLead`` of each resolver slice is computed for the product and
+       for the mutant and becomes a signal chosen by the selector. The
+       ``g_lead`` branch is generated for a slice that leads in either form
+       and passes the gang vectors only while the slice leads.
+   * - M08
+     - None. The tie-break of ``main_shape()`` changes the macro arrangement
+       of ``dacl_ram_sp``, so the row keeps a copy of its own
+       (``build/mutants/M08/``) with the text change applied, as before.
+
+4.2 Runs
+--------
+
+The script collects the cases of every row's test (a row names a whole test
+or one of its cases) with their build group from ``dv/conftest.py``. Every
+case used by a row is first run once in the copy without a selector, the
+control run, which also makes the build of its group. A control run that
+fails stops every row of its case and fails the stage, because either the
+schema broke the design or the case is unstable. Only one control run of a
+build group starts until that build is made, so that no run waits on the
+build lock. A row's case starts once its control run has passed, with
+``+dacl_mutant=N`` added to the simulator arguments. The cases of a row run
+one after another in collection order and the row stops at its first
+failing case. Cases of different rows run side by side, at most ``--jobs``
+at a time, long cases first in the order of ``LONG_FIRST``. Every build
+draws its compile jobs from one make jobserver of ``--build-jobs`` slots,
+and the builds are made without coverage at the ``-O1`` of ``dv/sim.py``.
+Every run writes its log and results files into its own folder
+(``build/mutants/schema/runs/``), so that runs of one case do not share a
+results file. The wall-clock limit (``--timeout``, 2,400 s for ``make
+mutants``) applies to each run. The verdicts are listed in the following
 table.
 
 .. list-table::
@@ -574,7 +635,7 @@ table.
        bound checker assertion stopped the simulation
      - passed
    * - survived
-     - The test passed
+     - Every case of the row passed
      - failed
    * - build error
      - Verilator or the C++ build failed
@@ -582,19 +643,20 @@ table.
    * - timeout
      - The wall-clock limit expired
      - failed
-   * - line gone
-     - The old text is not on its line and not found once in the file
+   * - no control
+     - The control run of the row's case failed
      - failed
    * - error
      - The test failed in any other way
      - failed
 
-The script prints one line per mutant and ends with ``N passed, M failed, K
-skipped``, where passed counts the killed mutants, skipped the survivors
-whose row carries a waiver with its reason, and failed every other mutant.
-It exits non-zero when any mutant is failed. The table allows at most two
-waivers. A row leaves the table only when it does not build or its line is
-gone.
+The script prints one line per control run, then one line per mutant in
+table order, and ends with ``N passed, M failed, K skipped, C of D control
+runs passed``. Passed counts the killed mutants, skipped the survivors whose
+row carries a waiver or is a known survivor, and failed every other mutant.
+It exits non-zero when any mutant is failed or any control run failed. The
+table allows at most two waivers. With ``--show`` the script only writes the
+schema copy, for reading.
 
 5 Results
 =========
