@@ -182,12 +182,18 @@ def copy_tree(destination):
             shutil.copy2(entry, destination / entry.name)
 
 
-def apply_line(mutant, tree):
-    """The row's own line, for a row that takes a copy of its own. Returns
-    the line used."""
+def apply(mutant, tree):
+    """Apply the row's own line to a copy, for a row that takes a copy of its
+    own and for the proofs. Returns the line used, or None when the old text
+    is not found exactly once."""
     path = tree / mutant.file
+    if not path.is_file():
+        return None
     lines = path.read_text().splitlines(keepends=True)
-    index = schema.find_line([line.rstrip("\r\n") for line in lines], mutant)
+    try:
+        index = schema.find_line([line.rstrip("\r\n") for line in lines], mutant)
+    except schema.SchemaError:
+        return None
     text = lines[index]
     ending = text[len(text.rstrip("\r\n")):]
     lines[index] = schema.mutated_line(text.rstrip("\r\n"), mutant) + ending
@@ -380,6 +386,8 @@ class Stage:
             self.next_case(mutant)
         else:
             self.outcomes[mutant.id] = outcome
+            print(f"row      {mutant.id}  {job.node}  {outcome.verdict}  "
+                  f"{self.seconds[mutant.id]:5.0f} s  {outcome.detail}", flush=True)
 
     def drop_failed_controls(self):
         for job in list(self.waiting):
@@ -469,7 +477,9 @@ def main():
             trees[mutant.id] = args.work / mutant.id
             copy_tree(trees[mutant.id])
             shutil.rmtree(trees[mutant.id] / "runs", ignore_errors=True)
-            line = apply_line(mutant, trees[mutant.id])
+            line = apply(mutant, trees[mutant.id])
+            if line is None:
+                raise SystemExit(f"{mutant.id}: old text not found exactly once")
             if line != mutant.line:
                 notes[mutant.id] = f"moved to line {line}"
 
