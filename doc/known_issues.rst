@@ -427,24 +427,29 @@ unit designers and are not covered by a failing test.
        its 16 commits had headers accepted while pending. The other random
        tests of three tiles were not examined for this.
    * - Mutants without a killing case
-     - Four rows of ``dv/mutants/mutants.tsv`` survive their test and run
+     - Nine rows of ``dv/mutants/mutants.tsv`` survive their test and run
        as known survivors, counted as skipped (``doc/mutants.rst``, section
-       5). M51 (encoder loop bound) is equivalent by ``prove_m51.py``, but
+       5.2). M51 (encoder loop bound) is equivalent by ``prove_m51.py``, but
        both waivers are taken. M54 (``dacl_top`` initialization done, an
        AND made an OR) is not told apart by any test, because the counters
        finish their initialization last. M68 and M69 survive
        ``OneCopyShiftEngineTest``, so the hold of a table sequencer pass
        after a retry and its choice between a retry and a poisoned copy are
-       checked by no test.
+       checked by no test. Of the engine rows first run on the schema copy,
+       M58 (lane metadata scrub read), M66 (maintenance slot request of a vector command),
+       M67 (vector command done), M71 (action column of a deleted TCAM
+       entry) and M78 (tiles named by a profile command) survive their case
+       and the further engine cases tried, but not every engine case was
+       tried.
    * - Mutant rows of the engine sub-units
-     - The rows of ``dacl_update_lane_meta``, ``_bound_cmd``,
-       ``_bound_scan``, ``_vector_cmd``, ``_tcam_cmd``, ``_scrub``,
-       ``_err_report``, ``_profile_cmd`` and ``_rebuild``, and the second
-       rows of ``dacl_update_lane`` and ``_lane_config``, are drawn but not
-       run, and wait in ``dv/mutants/pending.tsv``. Each needs the engine
-       testbench. ``dacl_update_tile_port`` holds no line that an operator
-       of ``draw.sh`` changes, so it has no row, and
-       ``dacl_prio_resolve`` and ``dacl_secded_enc`` have data rows only.
+     - ``dacl_update_tile_port`` holds no line that an operator of
+       ``draw.sh`` changes, so it has no row, and ``dacl_prio_resolve`` and
+       ``dacl_secded_enc`` have data rows only.
+   * - Mutant at elaboration
+     - M08 changes the macro arrangement of ``dacl_ram_sp`` at elaboration,
+       so it cannot be placed behind the run-time selector of the schema
+       copy and still takes a tree copy and builds of its own in ``make
+       mutants``.
    * - Injection into tile codes 12 to 15
      - An ``ERR_INJECT`` request for the lane metadata (table 3) that names
        tile 12 to 15 reaches the lane metadata of the gang and position

@@ -650,8 +650,8 @@ table.
      - The test failed in any other way
      - failed
 
-The script prints one line per control run, then one line per mutant in
-table order, and ends with ``N passed, M failed, K skipped, C of D control
+The script prints a line for each control run and each row as it
+finishes, then one line per mutant in table order, and ends with ``N passed, M failed, K skipped, C of D control
 runs passed``. Passed counts the killed mutants, skipped the survivors whose
 row carries a waiver or is a known survivor, and failed every other mutant.
 It exits non-zero when any mutant is failed or any control run failed. The
@@ -1279,21 +1279,248 @@ was found by the lines around it. M43, M44, M76, M77, M88 and M89 were run
 again on the changed sources and killed with the same first failure. M22,
 M23, M28 and M83 were not run again.
 
-The 20 rows that were not run are kept in ``dv/mutants/pending.tsv`` and are
-not yet entered in the table, so ``make mutants`` does not run them. Each
-moves into ``mutants.tsv`` unchanged before its first run. Their cost was the
-reason: at about one whole engine build per row they would have added some
-33,000 s of CPU time to CI. Converted with ``-fno-dfg``, the engine build and a copy with M61 applied
-differed in 3 of their 415 C++ files, against 200 of 274 with DFG, so such a
-build would let a mutated copy find nearly all of its objects in the
-compiler cache (``doc/testplan.rst``, section 7.2). The engine testbench is
-still built with DFG, and no pending row has been run.
+The 20 engine rows drawn for ``dacl_update_lane_meta``, ``_bound_cmd``,
+``_bound_scan``, ``_vector_cmd``, ``_tcam_cmd``, ``_scrub``, ``_err_report``,
+``_profile_cmd``, ``_rebuild`` and the second rows of ``dacl_update_lane``
+and ``_lane_config`` (M57 to M60, M62 to M67, M70 to M75 and M78 to M81)
+waited unrun while every row cost a whole engine build. They were moved into
+``mutants.tsv`` with their text unchanged once the stage ran on one schema
+copy (section 4), and were first run in the schema run below.
 
-The four survivors M51, M54, M68 and M69 stay in the table as known
-survivors (``KNOWN_SURVIVORS`` in ``dv/mutants/run.py``). Each is run like
-any other row and counted as skipped, never as passed, and each is listed
-in ``doc/known_issues.rst``. M51 is equivalent (section 6), but both
-waivers are taken by M08 and M35. M54, M68 and M69 need a killing test.
+5.1 Schema Run
+--------------
+
+The whole table of 81 rows was run once with ``/usr/bin/time -v make mutants
+MUTANT_JOBS=3 BUILD_JOBS=3`` on an 8-core machine that other jobs kept at a
+load average of 23 to 28, with an empty compiler cache, so that every build
+of the copy was compiled in full. The stage made 34 builds in the schema copy
+and 9 in the copy of M08, and all 43 control runs passed. Its figures are given in the following
+table, against the per-copy stage of the last CI run, which ran the 61 rows
+then in the table with 8 jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Schema copy, 81 rows
+     - Per-copy, 61 rows
+   * - CPU time (user and system)
+     - 5,627 s
+     - 10,748 s
+   * - Wall time
+     - 32 min 14 s (3 jobs)
+     - not recorded as a whole
+   * - Peak memory of one process
+     - 2.0 GB
+     - -
+   * - Result
+     - 69 passed, 6 failed, 6 skipped
+     - 55 passed, 0 failed, 6 skipped
+
+Most of the wall time was the engine build, whose first control run
+(``commands-boundary_split_across_tiles``) took 1,268 s with the build. An
+engine case then took 8 to 131 s per row. The builds were made at ``-O1``
+(the default of ``dv/sim.py``), and ``-O0`` was not measured for them.
+
+Every one of the 61 rows of the last CI run had the same verdict and the
+same first failure in the schema run as under the per-copy method, so the
+derivation changes no row's result. The 20 engine rows gave the results in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 10 50
+
+   * - ID
+     - Case
+     - Verdict
+     - First failure
+   * - M57
+     - ``commands-ipv4_inserts_and_purge``
+     - killed
+     - checker ...u_lane.u_update_engine_checker.a_zero_never_free
+   * - M58
+     - ``walk_single_bit``
+     - survived
+     - -
+   * - M59
+     - ``errors-lane_metadata_double_error``
+     - survived
+     - -
+   * - M60
+     - ``commands-ipv4_inserts_and_purge``
+     - killed
+     - ipv4_inserts_and_purge: tile 0 chunk 8 value 1 bank 1: ID 1 holds 15, model 4
+   * - M62
+     - ``commands-boundary_split_across_tiles``
+     - killed
+     - boundary_split_across_tiles: tile 0 chunk 8 ID 0 bank 0: count 255, table 254
+   * - M63
+     - ``commands-boundary_split_across_tiles``
+     - killed
+     - boundary_split_across_tiles: tile 0 chunk 8 value 1 bank 0: ID 0 holds 0, model 2
+   * - M64
+     - ``commands-boundary_split_across_tiles``
+     - killed
+     - boundary_split_across_tiles: boundary remove 2000: status BOUNDARY_IN_USE, model DONE
+   * - M65
+     - ``commands-boundary_split_across_tiles``
+     - killed
+     - boundary_split_across_tiles: tile 0 chunk 8 ID 0 bank 0: count 255, table 254
+   * - M66
+     - ``commands-ipv4_inserts_and_purge``
+     - survived
+     - -
+   * - M67
+     - ``commands-ipv4_inserts_and_purge``
+     - survived
+     - -
+   * - M70
+     - ``commands-tcam_modify_and_counters``
+     - killed
+     - tcam_modify_and_counters: TCAM insert TCAM_ENTRY_BUSY
+   * - M71
+     - ``commands-tcam_modify_and_counters``
+     - survived
+     - -
+   * - M72
+     - ``walk_profile_steps``
+     - killed
+     - walk_profile_steps: profile bank 0 step: answered (corrected, uncorrectable) (0, 0), expected (1, 0)
+   * - M73
+     - ``walk_single_bit``
+     - killed
+     - walk_single_bit_lane_metadata: lane 0 ID 0 step: answered (corrected, uncorrectable) (0, 0), expected (1, 0)
+   * - M74
+     - ``walk_single_bit``
+     - killed
+     - walk_single_bit_lane_metadata: lane 0 ID 0 step: flag and count differ
+   * - M75
+     - ``walk_single_bit``
+     - killed
+     - walk_single_bit_lane_metadata: lane 1 ID 0 step: report logs table 3 address 0, expected table 3 lane 1
+   * - M78
+     - ``commands-ipv6_gang_insert``
+     - survived
+     - -
+   * - M79
+     - ``commands-ipv6_gang_insert``
+     - killed
+     - ipv6_gang_insert: tile 1 chunk 0 value 0 bank 1: ID 1 holds 200, model 0
+   * - M80
+     - ``lane_metadata_rebuild``
+     - killed
+     - checker ...u_tile_port.u_rebuild.u_update_rebuild_checker.a_flight_no_wrap
+   * - M81
+     - ``lane_metadata_rebuild``
+     - killed
+     - lane_metadata_rebuild: tile 0 chunk 0 ID 1: signature 0000 of vector ... is not the XOR of the si ...
+
+5.2 Survivors
+-------------
+
+M58, M59, M66, M67, M71 and M78 survived their case. Each was then run on
+further engine cases on the same build, chosen for the logic of the row
+(section 5.3). M59 was killed by ``walk_double_bit``, in which a double-bit
+upset of the lane metadata was answered as corrected (one bit of the flip
+landed on a check bit that was already one), and the row now names that
+case. ``python3 dv/mutants/run.py M58 M59 --jobs 2 --build-jobs 2``
+then reused the engine build of the schema copy, passed both control runs,
+killed M59 on that case with the same first failure and reported M58 as a
+known survivor. The other five survived every case tried. They stay in the table as known
+survivors (``KNOWN_SURVIVORS`` in ``dv/mutants/run.py``), counted as
+skipped, never as passed, and listed in ``doc/known_issues.rst``. Not every
+engine case was tried for them, so a killing case may still exist in the
+engine testbench. The known survivors and what a killing case must do are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 50
+
+   * - ID
+     - Change
+     - Killing case
+   * - M51
+     - Encoder loop bound of the cover table
+     - None, equivalent by ``prove_m51.py`` (section 6)
+   * - M54
+     - ``dacl_top`` initialization done with an OR in place of an AND
+     - The ingress must be offered headers or host commands while the
+       counters and the resolver have finished their initialization and a
+       tile, the engine or the action formatter has not. Every unit starts
+       at the same reset and the counter memory is the largest, so this
+       state may be unreachable. That was not proved.
+   * - M58
+     - Lane metadata scrub read while the scrub is active, whatever its
+       other conditions
+     - A scrub step of the lane metadata that meets a pending fix write or
+       a busy metadata state, where the extra read gives a second or a
+       wrong step report
+   * - M66
+     - Maintenance slots requested in every vector command state but
+       ``V_REPAIR_WAIT``
+     - A check that the engine requests no maintenance slot at its port
+       (``engine_ingress_slot_req``) while no vector command runs, or a
+       measure of the share of maintenance slots under traffic
+   * - M67
+     - Vector command done once either the action or the counter part is no
+       longer pending
+     - A vector command whose action and counter parts finish in different
+       cycles, with a check that the completion comes only after both
+   * - M68
+     - Retry hold of the table sequencer released while the repair is busy
+     - A copy pass that reads an uncorrectable source word while the tile
+       repairs that chunk, and whose repair ends in the cycle after the
+       retry. The design resumes the pass, and the mutant holds it, so the
+       command never completes and the cycle watchdog fires.
+   * - M69
+     - Retry decision of the table sequencer taken when the source decodes
+     - A resync or boundary shift that reads an uncorrectable source word
+       while the tile repairs that chunk. The design reads the word again
+       after the repair and copies clean data, and the mutant writes the
+       copy poisoned, so a later read or lookup of that word reports an
+       uncorrectable error.
+   * - M71
+     - Action column of a deleted TCAM entry written as zero
+     - A delete of an entry whose shadow action column is one, followed by
+       an insert at the same entry and lookups of the old rule across the
+       commit, where the column the insert takes decides which action the
+       lookups read
+   * - M78
+     - Tiles named by a profile command, AND made an OR
+     - A single-tile profile command (no whole gang) on a tile below the
+       last, after which the tiles above it must keep their own profile. The
+       engine testbench has three tiles, one gang.
+
+5.3 Further Cases
+-----------------
+
+The further cases were run one at a time on the build of the schema run,
+each with the plusarg of its row, by the functions of ``run.py``, two runs
+at a time. Each case first passed a control run without a selector on the
+same build, and every run but one survived. The cases tried are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - ID
+     - Further cases
+   * - M58
+     - ``walk_double_bit``, ``walk_step_times``, ``walk_waits_for_commands``, ``walk_meets_command``
+   * - M59
+     - ``errors-lane_metadata_injection_selects_tile``, ``lane_metadata_rebuild`` (``walk_double_bit`` killed it)
+   * - M66
+     - ``commands-lookups_follow_commit``, ``walk_step_times``, ``commands-landing_under_full_load``
+   * - M67
+     - ``commands-lookups_follow_commit``, ``vector_phase-insert_purge_back_to_back``, ``commands-purge_landing_many_vectors``
+   * - M71
+     - ``commands-lookups_follow_commit``, ``stale_slot_insert``
+   * - M78
+     - ``vector_phase-landing_plan_worst_case``, ``commands-landing_under_full_load``
 
 6 Equivalent Mutants
 ====================
