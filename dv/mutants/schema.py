@@ -5,7 +5,6 @@
 import re
 from collections import defaultdict
 from dataclasses import dataclass, field
-from pathlib import Path
 
 SELECTOR = "dacl_mutant_selected"
 PLUSARG = "dacl_mutant"
