@@ -19,6 +19,21 @@ def settings():
             int(os.environ["DACL_RAM_DEPTH"]))
 
 
+class Pins:
+    """Signals of the shape under test, named in the shapes harness after
+    the kind and size, with the clock that every shape shares"""
+
+    def __init__(self, dut):
+        kind, width, depth = settings()
+        self._dut = dut
+        self._prefix = f"{'sp' if kind == 'sp' else 'dual'}_{width}x{depth}_"
+
+    def __getattr__(self, name):
+        if name == "clk":
+            return self._dut.clk
+        return getattr(self._dut, self._prefix + name)
+
+
 def start_clock(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
 
@@ -59,6 +74,7 @@ class SpBench:
 async def sp_setup(dut):
     kind, width, depth = settings()
     assert kind == "sp"
+    dut = Pins(dut)
     start_clock(dut)
     dut.en.value = 0
     dut.we.value = 0
@@ -142,6 +158,7 @@ class DualBench:
 async def dual_setup(dut):
     kind, width, depth = settings()
     assert kind == "1r1w"
+    dut = Pins(dut)
     start_clock(dut)
     dut.wr_en.value = 0
     dut.rd_en.value = 0

@@ -21,11 +21,15 @@ def settings():
 
 
 async def apply(dut, data, flip):
-    dut.data.value = data
-    dut.flip.value = flip
+    """Drive the harness of the width under test, which shares the build
+    with the harnesses of the other widths"""
+    data_w, _ = settings()
+    harness = getattr(dut, f"u_{data_w}")
+    getattr(dut, f"data_{data_w}").value = data
+    getattr(dut, f"flip_{data_w}").value = flip
     await Timer(1, unit="ns")
-    return (int(dut.check.value), int(dut.data_corrected.value),
-            int(dut.single_error.value), int(dut.double_error.value))
+    return (int(harness.check.value), int(harness.data_corrected.value),
+            int(harness.single_error.value), int(harness.double_error.value))
 
 
 def test_words(data_w, rng):
