@@ -895,8 +895,8 @@ A Verilator build has two steps: the conversion to C++, which runs on one
 thread, and the C++ compilation. Every configuration is built once per
 session and shared by all the tests that use it. The builds that serve
 more than one test are given in the following table. Every other build
-(the other unit testbenches, the RAM and SECDED shapes and the formal
-twins) serves the cases of one test.
+(the other unit testbenches and the formal twins) serves the cases of one
+test.
 
 .. list-table::
    :header-rows: 1
@@ -920,6 +920,53 @@ twins) serves the cases of one test.
    * - Epoch controller
      - 2
      - ``test_common.py``
+   * - SECDED harness at the widths 6, 17, 39, 64 and 266
+     - 5
+     - ``test_common.py`` (``test_secded``)
+   * - RAM wrappers without macros (4 shapes)
+     - 4
+     - ``test_common.py`` (``test_ram``)
+   * - RAM wrappers on the ASAP7 macro models (5 shapes)
+     - 5
+     - ``test_common.py`` (``test_ram``)
+
+The SECDED harness is instanced at all five widths in one top
+(``dv/common/dacl_secded_widths_tb.sv``), and the RAM wrappers in all their
+shapes in another (``dv/common/dacl_ram_shapes_tb.sv``), which is built
+once without and once with ``dacl_macro_define.sv``, because the macro
+mapping is chosen by a define for the whole build. Each pytest case keeps
+its ID and its checks and drives the instance of its own configuration,
+whose inputs are variables of the top named after the width or shape. The
+old and new builds were compared with ``DACL_COVERAGE=1 DACL_BUILD_JOBS=1
+DACL_CPU_RECORD=cpu.jsonl python3 -m pytest -p no:xdist dv/tests/test_common.py -k
+"test_secded or test_ram"``, each in a fresh compiler cache that had first
+been filled by a run of the other tree, so that only the Verilator runtime
+hit the cache. The results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Builds
+     - Conversion (s)
+     - Compilation (s)
+     - 14 tests with their builds (s)
+   * - One build per configuration
+     - 14
+     - 2.8
+     - 76.0
+     - 90.4
+   * - One build per testbench and macro mapping
+     - 3
+     - 1.2
+     - 17.2
+     - 32.6
+
+Both runs reached the same 36 line and branch points of the RAM and SECDED
+sources. Mutant M91 of the encoder failed all five SECDED cases, and M49
+and M50 of the 1r1w wrapper failed ``test_ram[1r1w_88x200_asap7]`` and
+``test_ram[1r1w_12x16]``, as in the mutant table. The TCAM, action
+formatter, counter and tile testbenches are still built once per size.
 
 The per-cycle model code is compiled with ``-O1`` instead of Verilator's
 ``-Os``. The two were compared on an earlier version of the 3-tile
@@ -1128,16 +1175,21 @@ such a copy, so clang++ could make ``make mutants`` recompile every copy in
 full, and the mutant stage was not run with it. The models therefore stay
 with g++. ``DACL_CXX`` selects another compiler for such measurements.
 
-The 12-tile build serves only ``FullSizeMergeTest``. Its line and branch
-points were compared with those of every other build of ``make coverage``,
-by file, line, column and kind, as declared in the C++ and with the
-exclusions of section 5.3 applied. Every one of its 2,611 points is also
-declared in the 1-tile and 3-tile builds. Whether ``FullSizeMergeTest``
-reaches a point that no other test reaches has not been measured, because
-no ``make coverage`` run with the 12-tile data finished on these sources.
-The 12-tile build therefore stays instrumented, and it is also still
-compiled at ``-O1``, because the simulation time of ``FullSizeMergeTest`` at
-``-O0`` is not known.
+The 12-tile build serves ``FullSizeMergeTest`` and
+``FullSizeRandomSeedElm``. Whether its coverage data can be left out of
+``make coverage`` was checked on the 305 data files of the last CI run, one
+per simulation, with ``dv/coverage/unique.py``. The script keys every line
+and branch point by file, line, column, kind and branch name as
+``dv/coverage/report.py`` does, applies the exclusions of section 5.3, and
+lists the points and cover-point bins that the chosen simulations reach and
+no other simulation reaches. Of the 2,123 points and 45 bins that the two
+12-tile simulations reach, every bin and every line is also reached by
+another simulation, but one branch point is not: the ``else`` branch at
+line 389 of ``dacl_update_bound_cmd.sv``, where a boundary adjustment moves
+on to the next gang (``adjust_last`` low). ``FullSizeRandomSeedElm`` takes
+it nine times. With three tiles there is one gang, so ``adjust_last`` is
+always high. The 12-tile build therefore stays instrumented, and its data
+stays in the report.
 
 The 1-tile build is kept. It serves ``FiveRuleTest``, ``RandomSeedDogwood``
 and ``test_scrubber_top``, it is the only simulation of the design with
@@ -1387,13 +1439,9 @@ The elaboration of the three sizes in one run (section 7.4) takes at most
 which brings the estimate down to about 20,400 s. That needs at least 170
 minutes on 2 cores and 43 minutes on 8 cores, so the limits are still not
 met. The C++ flags of section 7.2 gave no further saving that outweighs the
-slower simulations. Several unit testbenches are built once per
-configuration: the SECDED testbench at five widths, the RAM wrappers in nine
-shapes, and the TCAM, action formatter, counter and tile testbenches at two
-sizes each. A testbench that instances each configuration once would save
-those builds, which cost 6 to 9 s of CPU time each in ``make coverage``.
-That change was not made. The two epoch controller tests, which were built
-twice from the same sources, now share the build ``common/epoch_ctrl``.
+slower simulations. The SECDED cases and the RAM cases now share
+builds (section 7.2). The two epoch controller tests, which were built
+twice from the same sources, share the build ``common/epoch_ctrl``.
 
 7.6 Measured CI Run
 -------------------
