@@ -30,7 +30,7 @@ COVERAGE_DIR := $(BUILD_DIR)/coverage
 # One compiler cache for the test builds and every mutant copy
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: all lint test test-full coverage elab formal mutants synth synth-unit synth-sources \
+.PHONY: all lint lint-slang test test-full coverage elab formal mutants synth synth-unit synth-sources \
         gate gate-sim gate-reset gate-top pnr pnr-unit pnr-latency clean
 
 all: lint test elab
@@ -45,11 +45,13 @@ lint-verilator-%:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(SIMLIST) \
 	  --top-module $(TOP) -GNumTiles=$*
 
+# One slang run checks the 1, 3 and 12-tile tops of syn/dacl_elab_sizes.sv
+# together, which parses the sources once. Its sizes must follow BUILDS.
 lint-slang:
-	@for tiles in $(BUILDS); do \
-	  echo "slang, $$tiles tiles"; \
-	  slang -q --top $(TOP) -G NumTiles=$$tiles -f $(SIMLIST) || exit 1; \
-	done
+	slang -q --top dacl_elab_sizes -f $(SIMLIST) syn/dacl_elab_sizes.sv
+
+lint-slang-%:
+	slang -q --top $(TOP) -G NumTiles=$* -f $(SIMLIST)
 
 # ============================================================================
 # Tests
