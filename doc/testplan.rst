@@ -842,7 +842,8 @@ following table.
        shared by every simulation build
    * - Lint
      - ``make -j$(nproc) lint``
-     - Verilator at 1, 3 and 12 tiles and slang, side by side
+     - Verilator at 1, 3 and 12 tiles and one slang run of the three sizes,
+       side by side
    * - Elaboration
      - ``make elab``
      - One Yosys run of the 1, 3 and 12-tile tops (section 7.4)
@@ -1252,8 +1253,8 @@ fields of each distinct header slice and reuses them, and the result monitor
 drives ``tready`` only when it changes, because a write in a cycle makes the
 simulator evaluate the design again in that cycle.
 
-7.4 Elaboration
----------------
+7.4 Elaboration and Lint
+------------------------
 
 ``make elab`` elaborates the 1, 3 and 12-tile tops in one Yosys run
 (``syn/elab.tcl``). The wrapper ``syn/dacl_elab_sizes.sv`` instances
@@ -1317,6 +1318,49 @@ module shared by the three tops, and the run failed with the cell in
 ``dacl_reset_sync$dacl_elab_sizes.g_build[0].u_top.u_reset_sync``, the
 shared module named after its first instance. Neither latch is part of the
 repository.
+
+``make lint`` runs Verilator with ``-Wall`` on ``dacl_top`` at 1, 3 and
+12 tiles, and slang on the same sizes. Each part was timed alone with
+``/usr/bin/time`` on the 8-core machine at a load average of about 20. The
+results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - CPU time (s)
+     - Peak memory (MB)
+   * - Verilator, 1 tile
+     - 51.8
+     - 668
+   * - Verilator, 3 tiles
+     - 145.8
+     - 1,757
+   * - Verilator, 12 tiles
+     - 249.2
+     - 2,375
+   * - slang, 1, 3 and 12 tiles in three runs
+     - 7.8
+     - 199
+   * - slang, ``dacl_elab_sizes`` in one run
+     - 3.1
+     - 280
+   * - Verilator, ``dacl_elab_sizes`` in one run
+     - Stopped after 552.9
+     - 4,845
+
+Verilator takes 98 % of the lint time. Its run at 12 tiles is kept, because
+only at that size are there four gangs (gang leads at tiles 3, 6 and 9 in
+``dacl_prio_merge`` and ``dacl_prio_resolve``) and loops and vectors over
+12 tiles, and ``-Wall`` checks widths and unused bits per parameter set. One Verilator
+run of the size wrapper was tried instead of three and rejected, because it
+had used more CPU time than the three runs together when it was stopped,
+at twice the memory of the 12-tile run. ``make lint`` now runs slang once on
+``syn/dacl_elab_sizes.sv``, which saves 4.7 s. To check that a fault at one
+size is still found, an ``$error`` under ``if (NumTiles == 12)`` was placed
+in ``dacl_top`` on a copy of the tree. The single slang run failed with the
+error in ``dacl_elab_sizes.g_build[2].u_top``, and a run of the 3-tile top
+alone passed. ``make lint-slang-N`` checks the top of N tiles alone.
 
 7.5 CPU Time
 ------------
