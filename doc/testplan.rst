@@ -1365,10 +1365,9 @@ alone passed. ``make lint-slang-N`` checks the top of N tiles alone.
 7.5 CPU Time
 ------------
 
-CI must end within 100 minutes on 2 cores (``CI=true taskset -c 0,1 bash
-.ci/run``) and within 40 minutes on 8 cores. Because every stage is bound
-by CPU time, the 2-core limit allows about 12,000 s of CPU time in all, less
-what is lost where one core waits for the other. The last clean run of
+CI must take at most 6,000 s of CPU time in all, and must end within 55
+minutes on 2 cores (``CI=true taskset -c 0,1 bash .ci/run``) and within 40
+minutes on 8 cores. The last clean run of
 ``bash .ci/run`` on 8 cores, before the changes of this section, took 57
 minutes. Its CPU time per stage, as printed by ``.ci/run``, is given in the
 following table.
