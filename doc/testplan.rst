@@ -1192,6 +1192,41 @@ it nine times. With three tiles there is one gang, so ``adjust_last`` is
 always high. The 12-tile build therefore stays instrumented, and its data
 stays in the report.
 
+The 12-tile build is compiled at ``-O0`` (``OPT_FAST_BUILDS`` in
+``dv/sim.py``). Both settings were measured with ``DACL_COVERAGE=1
+CCACHE_DISABLE=1 DACL_BUILD_JOBS=1 DACL_OPT_FAST=-O0`` (or ``-O1``)
+``python3 -m pytest -p no:xdist dv/tests/test_top.py -k test_top_full``,
+which runs the two tests of ``make test`` on one build, with
+``DACL_CPU_RECORD`` on. The two runs went side by side on the 8-core
+machine at load averages of 8 to 26. The results are given in the
+following table, in seconds of CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``OPT_FAST``
+     - Conversion
+     - Compilation
+     - ``FullSizeMergeTest``
+     - ``FullSizeRandomSeedElm``
+     - Total
+   * - ``-O1``
+     - 221.1
+     - 2,179.2
+     - 84.2
+     - 83.9
+     - 2,568.4
+   * - ``-O0``
+     - 217.7
+     - 864.1
+     - 268.5
+     - 257.1
+     - 1,607.4
+
+At ``-O0`` the two simulations take three times as long and lose 358 s,
+but the compilation saves 1,315 s, so the build and its tests cost 961 s
+less. The mutant copies of this build are compiled at ``-O0`` as well.
+
 The 1-tile build is kept. It serves ``FiveRuleTest``, ``RandomSeedDogwood``
 and ``test_scrubber_top``, it is the only simulation of the design with
 ``NumTiles`` at 1, and the scrub pass at 1 tile is measured on it. It stays

@@ -61,6 +61,13 @@ CONVERSION_MB = 3000
 # model runs as fast (doc/testplan.rst, section 7.2).
 OPT_FAST = os.environ.get("DACL_OPT_FAST", "-O1")
 
+# Builds whose per-cycle code is compiled without optimisation, because
+# their compilation at -O1 costs more CPU time than -O0 loses in their
+# simulations (doc/testplan.rst, section 7.2). DACL_OPT_FAST overrides them.
+OPT_FAST_BUILDS = {
+    "top/tiles12_tcam64": "-O0",
+}
+
 # The runtime stays at Verilator's -Os. At -O0 it compiles 9 s faster but
 # the cocotb VPI calls in it make every simulation about 30 % slower.
 OPT_GLOBAL = os.environ.get("DACL_OPT_GLOBAL", "-Os")
@@ -81,10 +88,11 @@ OUTPUT_GROUPS = os.environ.get("DACL_OUTPUT_GROUPS", "")
 class DaclVerilator(cocotb_tools.runner.Verilator):
     """Verilator runner with the project's build settings."""
 
-    def __init__(self, ports_only=False, public=None):
+    def __init__(self, ports_only=False, public=None, opt_fast=OPT_FAST):
         super().__init__()
         self.ports_only = ports_only
         self.public = public
+        self.opt_fast = opt_fast
         self.cpu = {}
 
     def _build_command(self):
@@ -115,7 +123,7 @@ class DaclVerilator(cocotb_tools.runner.Verilator):
         if OUTPUT_GROUPS:
             verilate[1:1] = ["--output-groups", OUTPUT_GROUPS]
 
-        compile_model += [f"CXX={CXX}", f"LINK={CXX}", f"OPT_FAST={OPT_FAST}",
+        compile_model += [f"CXX={CXX}", f"LINK={CXX}", f"OPT_FAST={self.opt_fast}",
                           f"OPT_GLOBAL={OPT_GLOBAL}"]
         return [verilate, compile_model]
 
@@ -309,7 +317,10 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
     if public:
         key["public"] = public.read_text()
     key["cxx"] = CXX
-    key["opt_fast"] = OPT_FAST
+    name = (build_dir.relative_to(BUILD).as_posix() if build_dir.is_relative_to(BUILD)
+            else build_dir.name)
+    opt_fast = OPT_FAST if "DACL_OPT_FAST" in os.environ else OPT_FAST_BUILDS.get(name, OPT_FAST)
+    key["opt_fast"] = opt_fast
     key["opt_global"] = OPT_GLOBAL
     key["output_split"] = OUTPUT_SPLIT
     if OUTPUT_GROUPS:
@@ -323,7 +334,7 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
             return
         stamp.unlink(missing_ok=True)
         start = time.time()
-        runner = DaclVerilator(ports_only, public)
+        runner = DaclVerilator(ports_only, public, opt_fast)
         runner.build(
             sources=[str(s) for s in sources],
             hdl_toplevel=toplevel,
@@ -334,8 +345,7 @@ def build(toplevel, sources, parameters, build_dir, waves=False, ports_only=Fals
             waves=waves,
         )
         stamp.write_text(json.dumps(key, indent=1) + "\n")
-        name = build_dir.relative_to(BUILD) if build_dir.is_relative_to(BUILD) else build_dir.name
-        record_build(str(name), runner.cpu, time.time() - start)
+        record_build(name, runner.cpu, time.time() - start)
 
 
 def run(toplevel, test_module, test_dir, sources=None, parameters=None,
