@@ -1225,7 +1225,8 @@ following table, in seconds of CPU time.
 
 At ``-O0`` the two simulations take three times as long and lose 358 s,
 but the compilation saves 1,315 s, so the build and its tests cost 961 s
-less. The mutant copies of this build are compiled at ``-O0`` as well.
+less. The setting follows the build name, so a mutant build of the
+12-tile top level under its own ``DACL_BUILD`` is also compiled at ``-O0``.
 
 The 1-tile build is kept. It serves ``FiveRuleTest``, ``RandomSeedDogwood``
 and ``test_scrubber_top``, it is the only simulation of the design with
@@ -1497,8 +1498,9 @@ converted C++ with one job, so that they compare directly. At ``-O0`` the
 build compiles in 257 s of CPU time against 469 s at ``-O1``, but
 ``FiveRuleTest`` then takes 34.1 s of CPU time instead of 12.3 s. ``-O0``
 therefore pays only on a build whose simulations at ``-O1`` take less
-than a quarter of its compilation, and ``OPT_FAST`` stays at ``-O1`` for
-every build until the simulation time of each build is known.
+than a quarter of its compilation. ``OPT_FAST`` stays at ``-O1`` for
+every build but the 12-tile top level (section 7.2), the only one whose
+simulations were measured at both settings.
 
 The builds, not the simulations, are the largest part of the CPU time.
 An estimate for CI with these changes starts from the stage totals of the
