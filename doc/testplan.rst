@@ -1094,7 +1094,8 @@ following table.
        shared by every simulation build
    * - Lint
      - ``make -j$(nproc) lint``
-     - Verilator at 1, 3 and 12 tiles and slang, side by side
+     - Verilator at 1, 3 and 12 tiles and one slang run of the three sizes,
+       side by side
    * - Elaboration
      - ``make elab``
      - One Yosys run of the 1, 3 and 12-tile tops (section 7.4)
@@ -1147,8 +1148,8 @@ A Verilator build has two steps: the conversion to C++, which runs on one
 thread, and the C++ compilation. Every configuration is built once per
 session and shared by all the tests that use it. The builds that serve
 more than one test are given in the following table. Every other build
-(the other unit testbenches, the RAM and SECDED shapes and the formal
-twins) serves the cases of one test.
+(the other unit testbenches and the formal twins) serves the cases of one
+test.
 
 .. list-table::
    :header-rows: 1
@@ -1172,6 +1173,53 @@ twins) serves the cases of one test.
    * - Epoch controller
      - 2
      - ``test_common.py``
+   * - SECDED harness at the widths 6, 17, 39, 64 and 266
+     - 5
+     - ``test_common.py`` (``test_secded``)
+   * - RAM wrappers without macros (4 shapes)
+     - 4
+     - ``test_common.py`` (``test_ram``)
+   * - RAM wrappers on the ASAP7 macro models (5 shapes)
+     - 5
+     - ``test_common.py`` (``test_ram``)
+
+The SECDED harness is instanced at all five widths in one top
+(``dv/common/dacl_secded_widths_tb.sv``), and the RAM wrappers in all their
+shapes in another (``dv/common/dacl_ram_shapes_tb.sv``), which is built
+once without and once with ``dacl_macro_define.sv``, because the macro
+mapping is chosen by a define for the whole build. Each pytest case keeps
+its ID and its checks and drives the instance of its own configuration,
+whose inputs are variables of the top named after the width or shape. The
+old and new builds were compared with ``DACL_COVERAGE=1 DACL_BUILD_JOBS=1
+DACL_CPU_RECORD=cpu.jsonl python3 -m pytest -p no:xdist dv/tests/test_common.py -k
+"test_secded or test_ram"``, each in a fresh compiler cache that had first
+been filled by a run of the other tree, so that only the Verilator runtime
+hit the cache. The results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Builds
+     - Conversion (s)
+     - Compilation (s)
+     - 14 tests with their builds (s)
+   * - One build per configuration
+     - 14
+     - 2.8
+     - 76.0
+     - 90.4
+   * - One build per testbench and macro mapping
+     - 3
+     - 1.2
+     - 17.2
+     - 32.6
+
+Both runs reached the same 36 line and branch points of the RAM and SECDED
+sources. Mutant M91 of the encoder failed all five SECDED cases, and M49
+and M50 of the 1r1w wrapper failed ``test_ram[1r1w_88x200_asap7]`` and
+``test_ram[1r1w_12x16]``, as in the mutant table. The TCAM, action
+formatter, counter and tile testbenches are still built once per size.
 
 The per-cycle model code is compiled with ``-O1`` instead of Verilator's
 ``-Os``. The two were compared on an earlier version of the 3-tile
@@ -1380,16 +1428,57 @@ such a copy, so clang++ could make ``make mutants`` recompile every copy in
 full, and the mutant stage was not run with it. The models therefore stay
 with g++. ``DACL_CXX`` selects another compiler for such measurements.
 
-The 12-tile build serves only ``FullSizeMergeTest``. Its line and branch
-points were compared with those of every other build of ``make coverage``,
-by file, line, column and kind, as declared in the C++ and with the
-exclusions of section 5.3 applied. Every one of its 2,611 points is also
-declared in the 1-tile and 3-tile builds. Whether ``FullSizeMergeTest``
-reaches a point that no other test reaches has not been measured, because
-no ``make coverage`` run with the 12-tile data finished on these sources.
-The 12-tile build therefore stays instrumented, and it is also still
-compiled at ``-O1``, because the simulation time of ``FullSizeMergeTest`` at
-``-O0`` is not known.
+The 12-tile build serves ``FullSizeMergeTest`` and
+``FullSizeRandomSeedElm``. Whether its coverage data can be left out of
+``make coverage`` was checked on the 305 data files of the last CI run, one
+per simulation, with ``dv/coverage/unique.py``. The script keys every line
+and branch point by file, line, column, kind and branch name as
+``dv/coverage/report.py`` does, applies the exclusions of section 5.3, and
+lists the points and cover-point bins that the chosen simulations reach and
+no other simulation reaches. Of the 2,123 points and 45 bins that the two
+12-tile simulations reach, every bin and every line is also reached by
+another simulation, but one branch point is not: the ``else`` branch at
+line 389 of ``dacl_update_bound_cmd.sv``, where a boundary adjustment moves
+on to the next gang (``adjust_last`` low). ``FullSizeRandomSeedElm`` takes
+it nine times. With three tiles there is one gang, so ``adjust_last`` is
+always high. The 12-tile build therefore stays instrumented, and its data
+stays in the report.
+
+The 12-tile build is compiled at ``-O0`` (``OPT_FAST_BUILDS`` in
+``dv/sim.py``). Both settings were measured with ``DACL_COVERAGE=1
+CCACHE_DISABLE=1 DACL_BUILD_JOBS=1 DACL_OPT_FAST=-O0`` (or ``-O1``)
+``python3 -m pytest -p no:xdist dv/tests/test_top.py -k test_top_full``,
+which runs the two tests of ``make test`` on one build, with
+``DACL_CPU_RECORD`` on. The two runs went side by side on the 8-core
+machine at load averages of 8 to 26. The results are given in the
+following table, in seconds of CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``OPT_FAST``
+     - Conversion
+     - Compilation
+     - ``FullSizeMergeTest``
+     - ``FullSizeRandomSeedElm``
+     - Total
+   * - ``-O1``
+     - 221.1
+     - 2,179.2
+     - 84.2
+     - 83.9
+     - 2,568.4
+   * - ``-O0``
+     - 217.7
+     - 864.1
+     - 268.5
+     - 257.1
+     - 1,607.4
+
+At ``-O0`` the two simulations take three times as long and lose 358 s,
+but the compilation saves 1,315 s, so the build and its tests cost 961 s
+less. The setting follows the build name, so a mutant build of the
+12-tile top level under its own ``DACL_BUILD`` is also compiled at ``-O0``.
 
 The 1-tile build is kept. It serves ``FiveRuleTest``, ``RandomSeedDogwood``,
 ``InitEndTest`` and ``test_scrubber_top``, it is the only simulation of the design with
@@ -1452,8 +1541,8 @@ fields of each distinct header slice and reuses them, and the result monitor
 drives ``tready`` only when it changes, because a write in a cycle makes the
 simulator evaluate the design again in that cycle.
 
-7.4 Elaboration
----------------
+7.4 Elaboration and Lint
+------------------------
 
 ``make elab`` elaborates the 1, 3 and 12-tile tops in one Yosys run
 (``syn/elab.tcl``). The wrapper ``syn/dacl_elab_sizes.sv`` instances
@@ -1518,13 +1607,55 @@ module shared by the three tops, and the run failed with the cell in
 shared module named after its first instance. Neither latch is part of the
 repository.
 
+``make lint`` runs Verilator with ``-Wall`` on ``dacl_top`` at 1, 3 and
+12 tiles, and slang on the same sizes. Each part was timed alone with
+``/usr/bin/time`` on the 8-core machine at a load average of about 20. The
+results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - CPU time (s)
+     - Peak memory (MB)
+   * - Verilator, 1 tile
+     - 51.8
+     - 668
+   * - Verilator, 3 tiles
+     - 145.8
+     - 1,757
+   * - Verilator, 12 tiles
+     - 249.2
+     - 2,375
+   * - slang, 1, 3 and 12 tiles in three runs
+     - 7.8
+     - 199
+   * - slang, ``dacl_elab_sizes`` in one run
+     - 3.1
+     - 280
+   * - Verilator, ``dacl_elab_sizes`` in one run
+     - Stopped after 552.9
+     - 4,845
+
+Verilator takes 98 % of the lint time. Its run at 12 tiles is kept, because
+only at that size are there four gangs (gang leads at tiles 3, 6 and 9 in
+``dacl_prio_merge`` and ``dacl_prio_resolve``) and loops and vectors over
+12 tiles, and ``-Wall`` checks widths and unused bits per parameter set. One Verilator
+run of the size wrapper was tried instead of three and rejected, because it
+had used more CPU time than the three runs together when it was stopped,
+at twice the memory of the 12-tile run. ``make lint`` now runs slang once on
+``syn/dacl_elab_sizes.sv``, which saves 4.7 s. To check that a fault at one
+size is still found, an ``$error`` under ``if (NumTiles == 12)`` was placed
+in ``dacl_top`` on a copy of the tree. The single slang run failed with the
+error in ``dacl_elab_sizes.g_build[2].u_top``, and a run of the 3-tile top
+alone passed. ``make lint-slang-N`` checks the top of N tiles alone.
+
 7.5 CPU Time
 ------------
 
-CI must end within 100 minutes on 2 cores (``CI=true taskset -c 0,1 bash
-.ci/run``) and within 40 minutes on 8 cores. Because every stage is bound
-by CPU time, the 2-core limit allows about 12,000 s of CPU time in all, less
-what is lost where one core waits for the other. The last clean run of
+CI must take at most 6,000 s of CPU time in all, and must end within 55
+minutes on 2 cores (``CI=true taskset -c 0,1 bash .ci/run``) and within 40
+minutes on 8 cores. The last clean run of
 ``bash .ci/run`` on 8 cores, before the changes of this section, took 57
 minutes. Its CPU time per stage, as printed by ``.ci/run``, is given in the
 following table.
@@ -1619,8 +1750,9 @@ converted C++ with one job, so that they compare directly. At ``-O0`` the
 build compiles in 257 s of CPU time against 469 s at ``-O1``, but
 ``FiveRuleTest`` then takes 34.1 s of CPU time instead of 12.3 s. ``-O0``
 therefore pays only on a build whose simulations at ``-O1`` take less
-than a quarter of its compilation, and ``OPT_FAST`` stays at ``-O1`` for
-every build until the simulation time of each build is known.
+than a quarter of its compilation. ``OPT_FAST`` stays at ``-O1`` for
+every build but the 12-tile top level (section 7.2), the only one whose
+simulations were measured at both settings.
 
 The builds, not the simulations, are the largest part of the CPU time.
 An estimate for CI with these changes starts from the stage totals of the
@@ -1639,13 +1771,9 @@ The elaboration of the three sizes in one run (section 7.4) takes at most
 which brings the estimate down to about 20,400 s. That needs at least 170
 minutes on 2 cores and 43 minutes on 8 cores, so the limits are still not
 met. The C++ flags of section 7.2 gave no further saving that outweighs the
-slower simulations. Several unit testbenches are built once per
-configuration: the SECDED testbench at five widths, the RAM wrappers in nine
-shapes, and the TCAM, action formatter, counter and tile testbenches at two
-sizes each. A testbench that instances each configuration once would save
-those builds, which cost 6 to 9 s of CPU time each in ``make coverage``.
-That change was not made. The two epoch controller tests, which were built
-twice from the same sources, now share the build ``common/epoch_ctrl``.
+slower simulations. The SECDED cases and the RAM cases now share
+builds (section 7.2). The two epoch controller tests, which were built
+twice from the same sources, share the build ``common/epoch_ctrl``.
 
 7.6 Measured CI Run
 -------------------
