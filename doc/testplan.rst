@@ -1431,14 +1431,12 @@ with g++. ``DACL_CXX`` selects another compiler for such measurements.
 The 12-tile build serves ``FullSizeMergeTest`` and
 ``FullSizeRandomSeedElm``. Whether its coverage data can be left out of
 ``make coverage`` was checked on the 305 data files of the last CI run, one
-per simulation, with ``dv/coverage/unique.py``. The script keys every line
-and branch point by file, line, column, kind and branch name as
-``dv/coverage/report.py`` does, applies the exclusions of section 5.3, and
-lists the points and cover-point bins that the chosen simulations reach and
-no other simulation reaches. Of the 2,123 points and 45 bins that the two
+per simulation, with ``python3 dv/coverage/reach.py --test test_top_full
+--leave-out test_top_full``, which counts the two 12-tile simulations as gone
+when it looks for the points that only they reach. Of the 2,123 points and 45 bins that the two
 12-tile simulations reach, every bin and every line is also reached by
-another simulation, but one branch point is not: the ``else`` branch at
-line 389 of ``dacl_update_bound_cmd.sv``, where a boundary adjustment moves
+another simulation, but one branch point is not: the ``else`` branch of
+the ``if`` at line 387 of ``dacl_update_bound_cmd.sv``, where a boundary adjustment moves
 on to the next gang (``adjust_last`` low). ``FullSizeRandomSeedElm`` takes
 it nine times. With three tiles there is one gang, so ``adjust_last`` is
 always high. The 12-tile build therefore stays instrumented, and its data
