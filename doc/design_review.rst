@@ -184,7 +184,8 @@ repository.
        the lowest shadow table entry that points at each, while the budget
        holds, and leaves the slot stale.
      - ``PartialPurgeTest`` and ``MaintenanceShareDenseTest`` (top level),
-       ``PartialPurgeOrderTest`` and ``RandomBudgetTest`` (top level),
+       ``PartialPurgeOrderTest`` and ``RandomBudgetTest`` (top level, ``make
+       test-full``),
        ``partial_purge_39``, ``partial_purge_commits``, ``stale_wildcards`` (``make test-full``),
        ``stale_insert_unchanged_reads`` and ``stale_slot_insert`` in
        ``test_engine.py``

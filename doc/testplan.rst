@@ -1068,9 +1068,10 @@ its own, so the kernel's autogroup scheduling, which shares the cores
 between sessions, cannot give the tests an equal share. Lint follows the
 proofs and ``make elab`` follows lint, so that lint, the elaboration and
 the Verilator conversions of the test builds, each of which holds
-gigabytes, do not all run at once. ``make mutants`` starts when the tests
-end, and builds its copies with the same instrumentation, so that they
-find the objects of the test builds in the compiler cache. Every stage
+gigabytes, do not all run at once. ``make mutants`` starts after the
+elaboration, beside the tests and in the idle class too, because its schema
+copy (``doc/mutants.rst``, section 4) is built without instrumentation and
+shares no build with the tests. Every stage
 runs to its end with a log of its own under ``build/ci``, and CI fails if
 any stage failed.
 
@@ -1101,9 +1102,8 @@ following table.
      - One Yosys run of the 1, 3 and 12-tile tops (section 7.4)
    * - Mutants
      - ``make mutants``
-     - ``$(nproc)`` test processes over all rows, at most half of them in
-       one row (one below four cores), and one pool of ``$(nproc)`` compile
-       jobs
+     - ``$(nproc)`` test processes over the control runs and the rows, and
+       one pool of ``$(nproc)`` compile jobs
 
 The compile pool is a GNU make jobserver (make 4.4 or later), opened by the
 pytest session or by the mutant runner and named in ``MAKEFLAGS``. Every
@@ -1130,16 +1130,14 @@ checking, and the other cases pass ``+lane_twins_off``, which holds the
 twins' check enable low. The lane twins therefore have no pytest entry of
 their own, and a twin assertion that fires fails the engine case.
 
-The mutant rows on the largest builds start first. The cases of a row run
-in collection order, each in a pytest process of its own, and the further
-cases start once the first build of the row is made. A row stops at its
-first failing case, and the cases of the row that are still running are
-stopped. The time limit of a row counts only while one of its cases runs.
+The mutant stage builds each testbench once in its schema copy, where every
+row sits behind a run-time selector, and runs one control case without a
+selector per case used before the rows of that case (``doc/mutants.rst``,
+section 4). The time limit of 2,400 s applies to each case run.
 
 Simulation builds are compiled through ccache. Sources are given to
-Verilator relative to the build folder, so the C++ of a mutant copy names
-the same files as the build it was copied from and reuses its objects
-where the code is unchanged.
+Verilator relative to the build folder, so the same build in another
+checkout gives the same C++ and reuses its objects.
 
 7.2 Simulation Builds
 ---------------------
