@@ -1497,9 +1497,10 @@ of C++ against 297 MB). A CI run with the engine testbench built with
 for another reason: ``make mutants`` named its work folder relative to the
 repository, each case ran inside its copy, and each mutated build was made
 two levels deeper than the test build, with other source paths in its C++.
-The runner now resolves the work folder. Because no mutant row has yet been
-run on a build without DFG and a resolved work folder, the engine
-testbench is built with DFG as before.
+The mutant stage now builds each testbench once in a schema copy that
+holds every row (``doc/mutants.rst``, section 4), so no build depends on
+the compiler cache across mutants, and the engine testbench is built with
+DFG.
 
 7.3 Simulation Time
 -------------------
