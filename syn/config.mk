@@ -30,15 +30,31 @@ export SYNTH_ARGS         = -noabc
 # Port clock latency
 # ============================================================================
 
-# Latency of the virtual clock that launches the inputs (constraint.sdc), in
-# ps, as minimum and maximum. The minimum is the earliest clock sink of the
-# unit at BC rounded down to 5 ps, and the maximum the latest sink at WC
-# rounded up, both from make pnr-latency. A unit without an entry is timed
-# from the ideal edge.
+# Reference sink of the port delays (constraint.sdc), as the clock pin and
+# the allowance in ps cut from the minimum input delay. The sink is the
+# earliest at BC after clock tree synthesis with placement parasitics. The
+# allowance covers its lead over the earliest sink at WC and the change of
+# the tree between runs. A dollar sign in a flop name is matched by "?",
+# because the name passes through make and the shell.
+#   unit                    sink                         BC       WC       earliest WC
+#   dacl_cmd_queue          hold_q[488]                  231.68   345.02   339.16
+#   dacl_update_tile_port   rebuild_lane_count[270]      149.12   231.40   231.40
+DACL_PORT_REFERENCE_dacl_cmd_queue        = g_queue[0].u_ram.g_macros.hold_q[488]?_DFF_P_/CLK 20
+DACL_PORT_REFERENCE_dacl_update_tile_port = u_rebuild.rebuild_lane_count[270]?_DFFE_PN0P_/CLK 20
+
+DACL_PORT_REFERENCE       = $(DACL_PORT_REFERENCE_$(DACL_UNIT))
+
+export DACL_PORT_REFERENCE_PIN       = $(word 1,$(DACL_PORT_REFERENCE))
+export DACL_PORT_REFERENCE_ALLOWANCE = $(or $(word 2,$(DACL_PORT_REFERENCE)),0)
+
+# Latency of the virtual clock that launches the inputs of a unit without a
+# reference sink, in ps, as minimum and maximum. The minimum is the earliest
+# clock sink of the unit at BC rounded down to 5 ps, and the maximum the
+# latest sink at WC rounded up, both from make pnr-latency before it
+# estimated wire parasitics, so both are well below the latency of the
+# routed tree. A unit in neither table is timed from the ideal edge.
 #   unit               earliest BC   latest WC
-#   dacl_cmd_queue     83.31         210.93
 #   dacl_update_cmd    66.94         148.10
-DACL_PORT_LATENCY_dacl_cmd_queue  = 80 215
 DACL_PORT_LATENCY_dacl_update_cmd = 65 150
 
 DACL_PORT_LATENCY         = $(or $(DACL_PORT_LATENCY_$(DACL_UNIT)),0 0)

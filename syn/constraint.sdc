@@ -13,32 +13,35 @@ set clk_period       2222
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 
 # ============================================================================
-# Launch clock of the inputs
+# Launch of the inputs
 # ============================================================================
 
 # In the block every input of a unit comes from a flop of another unit,
 # whose clock arrives as late through the tree as that of the capturing
-# flops. The inputs are therefore timed from a virtual clock of the same
-# period, delayed by the insertion latency of the unit itself. Counted from
-# the ideal edge, hold repair at the inputs of the command units reached its
-# buffer limit (RSZ-0060).
+# flops. Counted from the ideal edge, hold repair at the inputs of the
+# command units reached its buffer limit (RSZ-0060), so the inputs are
+# launched late by the insertion latency of the unit itself, in one of two
+# ways chosen per unit in config.mk.
 #
-# The minimum latency (hold) is the earliest sink at BC and the maximum
-# (setup) the latest sink at WC, both measured after clock tree synthesis of
-# the unit and listed per unit in syn/config.mk. Setup at the inputs is thus
-# harder than from the ideal edge by the maximum, and pnr_check.py fails a
-# run whose minimum exceeds the earliest sink of its own tree.
+# With a reference sink, the port delays are counted from the propagated
+# clock at one clock pin of the unit, which gives each corner its own
+# latency. The sink is the earliest one measured after clock tree synthesis,
+# and the minimum delay is cut by an allowance because the tree of the run
+# differs from the measured one. pnr_check.py fails a run whose sink, less
+# the allowance, is later than the earliest sink of its own tree at either
+# corner. Before clock tree synthesis the sink sees the ideal edge.
 #
-# The latency is a source latency. Clock tree synthesis marks every clock
-# propagated, the virtual one included, and a propagated clock without pins
-# drops its network latency, so hold repair saw the ideal edge again.
+# Otherwise the inputs come from a virtual clock of the same period whose
+# source latency is the earliest sink at BC for hold and the latest sink at
+# WC for setup. It is a source latency because clock tree synthesis marks
+# every clock propagated, the virtual one included, and a propagated clock
+# without pins drops its network latency. A unit in neither table gets no
+# latency and is timed from the ideal edge.
 set port_clk_name        core_clock_ports
 set port_clk_latency_min $::env(DACL_PORT_LATENCY_MIN)
 set port_clk_latency_max $::env(DACL_PORT_LATENCY_MAX)
-
-create_clock -name $port_clk_name -period $clk_period
-set_clock_latency -source -min $port_clk_latency_min [get_clocks $port_clk_name]
-set_clock_latency -source -max $port_clk_latency_max [get_clocks $port_clk_name]
+set reference_name       $::env(DACL_PORT_REFERENCE_PIN)
+set reference_allowance  $::env(DACL_PORT_REFERENCE_ALLOWANCE)
 
 # ============================================================================
 # Port delays
@@ -51,10 +54,27 @@ set output_delay_min 0
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $input_delay_max  -clock $port_clk_name $data_inputs
-set_input_delay  -min $input_delay_min  -clock $port_clk_name $data_inputs
+if {$reference_name ne ""} {
+  set reference_pin [get_pins $reference_name]
+  if {[llength $reference_pin] != 1} {
+    error "reference sink $reference_name matches [llength $reference_pin] pins"
+  }
+  set input_delay_min_reference [expr {$input_delay_min - $reference_allowance}]
 
-# Outputs stay on the ideal edge of core_clock. On the delayed clock their
+  set_input_delay -max $input_delay_max -clock $clk_name \
+    -reference_pin $reference_pin $data_inputs
+  set_input_delay -min $input_delay_min_reference -clock $clk_name \
+    -reference_pin $reference_pin -add_delay $data_inputs
+} else {
+  create_clock -name $port_clk_name -period $clk_period
+  set_clock_latency -source -min $port_clk_latency_min [get_clocks $port_clk_name]
+  set_clock_latency -source -max $port_clk_latency_max [get_clocks $port_clk_name]
+
+  set_input_delay -max $input_delay_max -clock $port_clk_name $data_inputs
+  set_input_delay -min $input_delay_min -clock $port_clk_name $data_inputs
+}
+
+# Outputs stay on the ideal edge of core_clock. On a delayed clock their
 # setup budget would grow by the latency.
 set_output_delay -max $output_delay_max -clock $clk_name [all_outputs]
 set_output_delay -min $output_delay_min -clock $clk_name [all_outputs]

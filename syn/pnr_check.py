@@ -16,6 +16,8 @@ SLACK_LINE = re.compile(
     r"slack (\w+)\s+(setup|hold)\s+(-?[\d.]+) ps\s+(\d+) violating")
 UNROUTED_LINE = re.compile(r"unrouted nets (\d+)")
 PORT_LATENCY_LINE = re.compile(r"port latency min (-?[\d.]+) ps max (-?[\d.]+) ps")
+PORT_REFERENCE_LINE = re.compile(
+    r"port reference (\w+)\s+(-?[\d.]+) ps allowance (-?[\d.]+) ps")
 LATENCY_LINE = re.compile(r"latency (\w+)\s+min (-?[\d.]+) ps max (-?[\d.]+) ps")
 NO_LATENCY_LINE = re.compile(r"latency (\w+)\s+none")
 SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
@@ -53,6 +55,7 @@ def read_corners(path):
     slacks = {}
     unrouted = None
     port_latency = None
+    references = {}
     latencies = {}
     for line in read_lines(path):
         if match := SLACK_LINE.fullmatch(line):
@@ -62,6 +65,8 @@ def read_corners(path):
             unrouted = int(match.group(1))
         elif match := PORT_LATENCY_LINE.fullmatch(line):
             port_latency = (float(match.group(1)), float(match.group(2)))
+        elif match := PORT_REFERENCE_LINE.fullmatch(line):
+            references[match.group(1)] = (float(match.group(2)), float(match.group(3)))
         elif match := LATENCY_LINE.fullmatch(line):
             latencies[match.group(1)] = (float(match.group(2)), float(match.group(3)))
         elif match := NO_LATENCY_LINE.fullmatch(line):
@@ -79,7 +84,9 @@ def read_corners(path):
     for corner in CORNERS:
         if corner not in latencies:
             raise CheckError(f"{path.name}: no clock latency at {corner}")
-    return slacks, unrouted, port_latency, latencies
+    if references and set(references) != set(CORNERS):
+        raise CheckError(f"{path.name}: reference sink arrival not at every corner")
+    return slacks, unrouted, port_latency, references, latencies
 
 
 def read_drc(path):
@@ -107,7 +114,7 @@ def check_run(work, name):
     logs = work / "logs" / "asap7" / "dacl" / name
     reports = work / "reports" / "asap7" / "dacl" / name
 
-    slacks, unrouted, port_latency, latencies = read_corners(reports / "6_corners.rpt")
+    slacks, unrouted, port_latency, references, latencies = read_corners(reports / "6_corners.rpt")
     drc = read_drc(reports / "5_route_drc.rpt")
     synth_cells = read_synth_cells(reports / "synth_stat.txt")
     route = read_metrics(logs / "5_2_route.json")
@@ -131,6 +138,7 @@ def check_run(work, name):
         "slacks": {f"{corner} {check}": slack
                    for (corner, check), (slack, _) in slacks.items()},
         "port_latency": port_latency,
+        "port_reference": references,
         "latency": latencies,
     }
 
@@ -153,6 +161,16 @@ def check_run(work, name):
                         f"than the earliest clock sink, {earliest:.2f} ps")
     if port_latency[0] > port_latency[1]:
         failures.append("port latency minimum exceeds its maximum")
+
+    # A reference sink launches the inputs at its own arrival, less the
+    # allowance, which must not be later than the earliest sink of the corner.
+    for corner, (arrival, allowance) in sorted(references.items()):
+        sinks = latencies[corner]
+        if sinks is None:
+            failures.append(f"reference sink given at {corner}, which has no clock sinks")
+        elif arrival - allowance > sinks[0]:
+            failures.append(f"reference sink at {arrival:.2f} ps less {allowance:.2f} ps "
+                            f"is later than the earliest sink at {corner}, {sinks[0]:.2f} ps")
     return result, failures
 
 
@@ -168,6 +186,8 @@ def print_result(result):
     latency = "  port latency {:.1f} to {:.1f} ps, clock sinks".format(*result["port_latency"])
     for corner, sinks in result["latency"].items():
         latency += f" {corner} " + ("none" if sinks is None else "{:.1f} to {:.1f} ps".format(*sinks))
+    for corner, (arrival, allowance) in sorted(result["port_reference"].items()):
+        latency += f", reference sink {corner} {arrival:.1f} ps less {allowance:.1f} ps"
     print(latency)
 
 

@@ -30,6 +30,22 @@ source [file join [file dirname [info script]] pnr_latency.tcl]
 
 puts $handle [format "port latency min %.2f ps max %.2f ps" \
                 $::env(DACL_PORT_LATENCY_MIN) $::env(DACL_PORT_LATENCY_MAX)]
+
+# Rising arrival at the reference sink of the port delays, per corner
+if {[info exists ::env(DACL_PORT_REFERENCE_PIN)] && $::env(DACL_PORT_REFERENCE_PIN) ne ""} {
+  set reference_pin [get_pins $::env(DACL_PORT_REFERENCE_PIN)]
+  foreach corner $::env(CORNERS) {
+    sta::redirect_string_begin
+    report_arrival -scene $corner -digits 2 $reference_pin
+    set arrival_text [sta::redirect_string_end]
+    if {![regexp {\(core_clock \^\) r (-?[\d.]+):} $arrival_text -> arrival]} {
+      error "no arrival at the reference sink at $corner"
+    }
+    puts $handle [format "port reference %-3s %.2f ps allowance %.2f ps" \
+                    $corner $arrival $::env(DACL_PORT_REFERENCE_ALLOWANCE)]
+  }
+}
+
 write_clock_latency $handle
 
 # ============================================================================
