@@ -100,7 +100,7 @@ run names the set it was made with, as given in the following table. The
 clock pin and the hold margin were added because four units failed with a
 spacing violation between the clock route and a signal pin on the next
 track, and the lane at 16 IDs missed hold by 1.7 ps at WC. For a unit that
-is in neither table of ``syn/config.mk``, sets B and C give the same
+is in none of the tables of ``syn/config.mk``, sets B, C and D give the same
 constraints and floorplan. Runs made under A have not been made again, so
 ``make pnr`` has not yet shown them under the current settings.
 
@@ -117,8 +117,10 @@ constraints and floorplan. Runs made under A have not been made again, so
        20 ps hold margin
    * - C
      - As B, with the port latency and utilization tables of
-       ``syn/config.mk`` (section 2) and the latency check of section 3.
-       These are the current settings
+       ``syn/config.mk`` (section 2) and the latency check of section 3
+   * - D
+     - As C, with the reference sink table of ``syn/config.mk`` (section 2)
+       and its check (section 3). These are the current settings
 
 2 Constraints
 =============
@@ -134,9 +136,13 @@ The constraints are given in the following table.
      - 2,222 ps (450 MHz), propagated after clock tree synthesis
    * - Clock ``core_clock_ports``
      - Virtual, 2,222 ps, with the minimum and maximum latency of the unit
-       from ``syn/config.mk`` (0 ps for a unit not in its table)
+       from ``syn/config.mk`` (0 ps for a unit not in its table). Not
+       created for a unit with a reference sink
    * - Input delay, every input but ``clk``
      - 555.5 ps maximum, 111.1 ps minimum, from ``core_clock_ports``
+   * - Input delay, unit with a reference sink
+     - 555.5 ps maximum, 111.1 ps less the allowance of the unit minimum,
+       from ``core_clock`` as propagated to the reference sink
    * - Output delay, every output
      - 555.5 ps maximum, 0 ps minimum, from the ideal edge of ``core_clock``
    * - Input driver and output load
@@ -148,24 +154,82 @@ In the block the inputs of a unit are driven by flops of other units, whose
 clock arrives through the same tree as that of the capturing flops. Counted
 from the ideal clock edge, the minimum input delay ignores that latency, and
 hold repair at the inputs of the command queue and the command unit reached
-its buffer limit (sections 4 and 6). The inputs are therefore launched by the
-virtual clock ``core_clock_ports``, delayed by the insertion latency of the
-unit. Hold checks use its minimum latency, which is the earliest clock sink
-of the unit at BC. Setup checks use its maximum latency, which is the latest
-sink at WC, so setup at the inputs is harder than from the ideal edge by that
+its buffer limit (sections 4 and 6). The inputs are therefore launched late
+by the insertion latency of the unit, in one of two ways chosen per unit in
+``syn/config.mk``.
+
+A unit with a reference sink has its input delays counted from the clock
+pin of one of its own flops, as the propagated clock reaches it
+(``set_input_delay -reference_pin``). Each corner then has its own latency,
+and hold and setup at the inputs use the same sink. The sink is the
+earliest one at BC after clock tree synthesis, and the minimum input delay
+is cut by an allowance of 20 ps. The allowance covers the lead of the
+earliest sink at WC, where another sink may be first, and the change of the
+tree between the measured run and the run being checked. Before clock tree
+synthesis the sink sees the ideal edge, so placement is timed as for a unit
+without an entry.
+
+A unit with a port latency entry has its inputs launched by the virtual
+clock ``core_clock_ports``, delayed by the insertion latency of the unit.
+Hold checks use its minimum latency, which is the earliest clock sink of the
+unit at BC. Setup checks use its maximum latency, which is the latest sink
+at WC, so setup at the inputs is harder than from the ideal edge by that
 amount. The outputs stay on the ideal edge, because the delayed clock would
 add its latency to their setup budget.
 
 ``make pnr-latency`` measures the latencies. It runs the flow of the unit
 to clock tree synthesis without timing repair and then reads
-``report_clock_latency`` at both corners (``syn/pnr_latency_cts.tcl``). The
-minimum is rounded down and the maximum up to 5 ps. The figures of the
-table were taken with these two steps run one at a time, and the target
-that joins them has not yet been run as a whole. A unit without an entry
-is timed from the ideal edge, as before the table existed, and its hold at
-the inputs is then pessimistic by its own latency. Its setup at the inputs
-is optimistic by the same amount against a block in which the driving flop
-sees that latency. The entries are given in the following table, with the
+``report_clock_latency`` at both corners, with wire parasitics estimated
+from the placement (``syn/pnr_latency_cts.tcl``). It also prints the
+earliest and latest sink by name. The entries of the port latency table were
+taken before that script estimated parasitics, and without wire parasitics
+the tree reads well under half of its latency. The earliest sink of the
+command queue read 83.3 ps at BC and 153.6 ps at WC without them, and
+231.7 ps and 339.2 ps with them, on the same tree. The entry of the command
+unit is therefore low. Its minimum is still below the earliest routed sink,
+so hold at its inputs is pessimistic, but its maximum is below the latest
+routed sink by 58 ps (section 4). A unit in neither table is timed from the
+ideal edge, as before the tables existed, and its hold at the inputs is then
+pessimistic by its own latency. Its setup at the inputs is optimistic by
+the same amount against a block in which the driving flop sees that
+latency.
+
+The reference sinks are given in the following table, with the arrival of
+the rising clock edge after clock tree synthesis in ps. The figures of the
+tile port were read by ``syn/pnr_latency_cts.tcl`` from the tree of its
+``make pnr-latency`` run. Those of the command queue were read, with the
+same placement parasitics, from the tree of an earlier run of the unit on
+the same unit sources, made under set A and stopped after clock tree
+synthesis, so its tree in a run under set D may differ. A ``$`` in a flop
+name is written ``?`` in ``syn/config.mk``, because the name passes through
+make and the shell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Reference sink
+     - Sink at BC
+     - Sink at WC
+     - Earliest sink at WC
+     - Allowance
+   * - ``dacl_cmd_queue``
+     - ``CmdQueueWords=16``
+     - ``g_queue[0].u_ram.g_macros.hold_q[488]$_DFF_P_/CLK``
+     - 231.7
+     - 345.0
+     - 339.2
+     - 20
+   * - ``dacl_update_tile_port``
+     - ``NumTiles=3``
+     - ``u_rebuild.rebuild_lane_count[270]$_DFFE_PN0P_/CLK``
+     - 149.1
+     - 231.4
+     - 231.4
+     - 20
+
+The port latency entries are given in the following table, with the
 measured figures in ps.
 
 .. list-table::
@@ -177,12 +241,6 @@ measured figures in ps.
      - Latest sink, WC
      - Minimum
      - Maximum
-   * - ``dacl_cmd_queue``
-     - ``CmdQueueWords=16``
-     - 83.3
-     - 210.9
-     - 80
-     - 215
    * - ``dacl_update_cmd``
      - ``NumTiles=3``, ``TcamEntries=16``
      - 66.9
@@ -215,10 +273,14 @@ passes when all of the following hold:
   violating endpoint;
 - the minimum latency of ``core_clock_ports`` is no later than the earliest
   clock sink of the routed unit at either corner, so the hold relief at the
-  inputs does not exceed what the tree of the unit gives.
+  inputs does not exceed what the tree of the unit gives;
+- for a unit with a reference sink, the arrival at that sink less the
+  allowance is no later than the earliest clock sink of the routed unit at
+  each corner, and the arrival is reported at both corners.
 
 The corner report also lists the earliest and latest clock sink at each
-corner and the latency of ``core_clock_ports``, and the check prints them.
+corner, the latency of ``core_clock_ports`` and the arrival at the
+reference sink, and the check prints them.
 
 ``make pnr-unit`` fails when the flow or the check fails, and ``make pnr``
 fails when any run fails.
@@ -382,18 +444,18 @@ column names the set of section 1 that the run was made with.
      - 6,891
    * - ``dacl_update_decode``
      - ``NumTiles=3``, ``TcamEntries=16``
-     - A
-     - 343
-     - 580
+     - D
+     - 328
+     - 566
      - 0
-     - 46.8
-     - 28.6 %
-     - 584.4
-     - 872.3
-     - 203.8
-     - 154.5
+     - 45.6
+     - 28.8 %
+     - 622.0
+     - 886.4
+     - 199.5
+     - 153.0
      - 0
-     - 1,370
+     - 1,374
    * - ``dacl_update_scrub``
      - ``NumTiles=3``
      - A
@@ -508,18 +570,18 @@ column names the set of section 1 that the run was made with.
      - 15,380
    * - ``dacl_update_profile_cmd``
      - ``NumTiles=3``
-     - B
-     - 294
-     - 458
+     - D
+     - 295
+     - 460
      - 0
-     - 39.5
+     - 39.4
      - 24.1 %
-     - 753.8
-     - 945.2
-     - 35.2
-     - 36.5
+     - 794.2
+     - 968.2
+     - 32.7
+     - 38.1
      - 0
-     - 937
+     - 938
    * - ``dacl_update_vector_cmd``
      - ``NumTiles=3``
      - C
@@ -549,6 +611,15 @@ column names the set of section 1 that the run was made with.
      - 0
      - 74,590
 
+
+The decoder and the profile command unit were laid out again on the
+current sources, in which the tile number is split into gang and position by
+a case table of the update package. Against their earlier layouts (343 and
+294 cells, setup slack 584.4 ps and 753.8 ps at WC) the decoder has 15
+fewer cells and 37.6 ps more setup slack at WC, and the profile command
+unit one more cell and 40.4 ps more. Both runs were made with ``make
+pnr-unit`` under set D, which for these units gives the constraints and
+floorplan of sets B and C.
 
 The runs of ``dacl_regs``, ``dacl_update_bound_cmd``,
 ``dacl_update_profile_cmd`` and ``dacl_update_table_seq`` were made with
