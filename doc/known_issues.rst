@@ -159,21 +159,25 @@ built only in part.
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
        entries, whole or at reduced sizes (``doc/layout.rst``), but it has
        been run only with a list of two entries. Of its 34 runs, 31 pass
-       alone under ``make pnr-unit`` at both corners, the engine's command
-       unit and the vector command unit among them since the port latency
-       and the utilization table of ``syn/config.mk``. The command queue
-       stops in clock tree synthesis, where hold repair at its inputs
-       reaches its buffer limit (two attempts, worst hold 14.3 ps after
-       repair against the 20 ps target). The rebuild unit has not routed
-       (three attempts, the last stopped in detailed routing for lack of
-       time after 431.9 ps of setup and 41.4 ps of hold slack at global
-       routing), and the tile port unit had one attempt, stopped in global
-       routing. The tile, the engine and the full block have no layout of
-       their own. The runs were made under three sets of flow settings,
-       and most passing runs predate the current one (``doc/layout.rst``).
-       Extraction uses one RC corner for both timing corners. The counters
-       have the smallest setup margin of a laid-out unit (74.0 ps at WC),
-       and the action formatter the smallest hold margin (1.8 ps at BC).
+       alone under ``make pnr-unit`` at both corners, the decoder and the
+       profile command unit among them on the current sources. The
+       command queue, the rebuild unit and the tile port unit have not
+       passed. With the reference sink of the port delays the
+       command queue passes clock tree synthesis with 17 hold buffers
+       (6,096 and a stop at the buffer limit before) and the tile port
+       unit with none, and the rebuild unit is being run to its end as
+       its third attempt. All three were still in detailed routing when
+       this entry was written. The port range, the resolver slice and the
+       resolver have not been laid out again since their sweep logic
+       changed. The tile, the engine and the full block have no layout of
+       their own. The runs were made under four sets of flow settings, and
+       most passing runs predate the current one. The port latency entry
+       of the command unit was measured without wire parasitics, so the
+       setup at its inputs is harder than from the ideal edge by 150 ps,
+       not by the 207.9 ps of its latest routed sink. Extraction uses one
+       RC corner for both timing corners. The counters have the smallest
+       setup margin of a laid-out unit (74.0 ps at WC), and the action
+       formatter the smallest hold margin (1.8 ps at BC).
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four

@@ -25,8 +25,8 @@ overrides change, and they are given on the command line:
 
 ``make pnr`` runs the list ``PNR_RUNS`` of the Makefile one unit after the
 other and prints the checked figures of every run. Settings that differ
-between units, the core utilization and the clock latency of the inputs,
-are held in tables inside ``syn/config.mk`` and selected by the unit name,
+between units, the core utilization and the clock that launches the
+inputs, are held in tables inside ``syn/config.mk`` and selected by the unit name,
 never given on the command line. Parameterized units run
 at the layout size of the specification (3 tiles, 16 TCAM entries).
 ``NAME`` gives a run its own folder, ``PNR_CORES`` sets the flow threads (2
@@ -978,10 +978,11 @@ section 1.
 6 Units Not Laid Out
 ====================
 
-The runs in the following table did not pass ``syn/pnr_check.py``. Each
-row gives the attempts and the best figures reached. Slack figures of a run
-that stopped before routing are estimates after global routing at WC, not
-extracted figures.
+The runs in the following table have not passed ``syn/pnr_check.py``.
+Each row gives the attempts and the best figures reached. Slack figures of
+a run that stopped before routing are estimates after global routing at WC,
+not extracted figures. A run still going when this table was written is
+given with the last stage it had reached.
 
 .. list-table::
    :header-rows: 1
@@ -1003,7 +1004,16 @@ extracted figures.
        ``queue_regs_cmd_level[2]`` against ``rst_n``), and inserted
        6,096 buffers. The worst hold slack was then 14.3 ps, short of
        the 20 ps target, at a write-data pin of a
-       ``fakeregfile_64x64`` macro.
+       ``fakeregfile_64x64`` macro. The third attempt, under set D with
+       the reference sink of section 2, had 26,389 synthesized cells and
+       passed clock tree synthesis with 17 endpoints below the target
+       before repair, the worst at 17.2 ps, and 17 hold buffers, after
+       which the worst hold slack was 20.1 ps. The slack before repair
+       equals the figure read at BC from the measured tree under these
+       constraints. After global routing its worst slack was 401.9 ps
+       for setup and 20.7 ps for hold. When this table was written it
+       was in detailed routing, so it has no routed, extracted or DRC
+       figure yet.
    * - ``dacl_update_rebuild``
      - ``NumTiles=3``
      - Two attempts. The first stopped at pin placement, with 7,686
@@ -1021,7 +1031,14 @@ extracted figures.
        for 102 endpoints below the target. After global routing its
        worst slack was 431.9 ps for setup and 41.4 ps for hold.
        Detailed routing was stopped for lack of time after about 10
-       minutes, at 539 violations halfway through an iteration.
+       minutes, at 539 violations halfway through an iteration. It was
+       made again from synthesis under the same settings (set D, which
+       for this unit gives the constraints and floorplan of set C), with
+       the same 102 endpoints and 185 hold buffers in clock tree
+       synthesis. Its detailed routing ended the first iteration with
+       3,401 violations. The second ended with 412, and when this table
+       was written, after 76 minutes of detailed routing, the run was in
+       its third iteration, so it has no routed figure yet.
 
 The hold failures of clock tree synthesis come from the input constraint.
 Under sets A and B the minimum input delay of 111.1 ps is counted from the
@@ -1032,15 +1049,15 @@ pessimistic for hold at inputs. The repair buffers most of these paths, and
 in the command queue and the command unit, where thousands of flops and
 macro pins take inputs directly, it reaches its buffer limit first.
 
-The port latency of set C removes part of that pessimism. Because one
-minimum latency serves both corners, it is the earliest sink at BC, and the
-hold checks at WC still launch the inputs earlier than the block would. In
-the command queue the sinks at WC arrive at 153.6 ps to 210.9 ps, against
-the minimum of 80 ps, so a hold check at WC gets 74 ps to 131 ps less
-relief than the block would give. Which corner held the worst endpoints of
-the repair is not in its log. A latency per corner would need the port delays to be referenced to a
-propagated clock pin of the unit (``set_input_delay -reference_pin``)
-instead of a virtual clock. This has not been tried.
+The port latency of set C removed part of that pessimism, but less than
+intended. One minimum latency served both corners, and it was measured
+without wire parasitics, so the command queue got 80 ps where its tree
+gives 231.7 ps at BC and 339.2 ps at WC. On the measured tree, read with
+placement parasitics, those constraints left 2,382 endpoints at BC and
+2,422 at WC below the 20 ps target before repair. The reference sink of
+set D launches the inputs at the clock of the unit at each corner. On the
+same tree and without the allowance it left one endpoint below the target
+at BC and none at WC, and with the allowance the third attempt had 17.
 
 The units in the following table have no layout at any size, so they have
 not been shown to route or to meet 450 MHz at both corners after layout.
@@ -1056,8 +1073,9 @@ not been shown to route or to meet 450 MHz at both corners after layout.
        (chunk select, error injection, scrub wait, tag pipeline) is not. At
        full size it has 139,306 cells. The tile now passes its
        ``VectorChunks`` parameter to its vectors, report and checker, which
-       at two chunks is estimated at about 25,000 cells, but no run has
-       been made at that size.
+       at two chunks is estimated at about 25,000 cells. No run has been
+       made at that size, because the three flow slots were held by the
+       runs above until the time of this table.
    * - ``dacl_update_engine``
      - Its sub-units but the rebuild and the tile port are laid out
        (sections 4 and 5), and its own logic is not. At one tile it holds
@@ -1069,8 +1087,12 @@ not been shown to route or to meet 450 MHz at both corners after layout.
        at 20 % utilization, without a port latency entry) placed its pins
        on 9,920 positions and passed clock tree synthesis with 3,493 hold
        buffers for 1,140 endpoints below the target. It was stopped in
-       global routing for lack of time. A second attempt has not been
-       made.
+       global routing for lack of time. The second attempt, under set D
+       with the reference sink of section 2 at 20 % utilization, passed
+       clock tree synthesis with no endpoint below the hold target and
+       no hold buffer. After global routing its worst slack was
+       134.8 ps for setup and 29.0 ps for hold. When this table was
+       written it was in the first iteration of detailed routing.
    * - ``dacl_top``
      - The full block has not been laid out at any size. At one tile and 16
        TCAM entries it has 1,302,640 cells (``doc/timing.rst``, section
