@@ -165,9 +165,10 @@ built only in part.
        passed. With the reference sink of the port delays the
        command queue passes clock tree synthesis with 17 hold buffers
        (6,096 and a stop at the buffer limit before) and the tile port
-       unit with none, and the rebuild unit is being run to its end as
-       its third attempt. All three were still in detailed routing when
-       this entry was written. The port range, the resolver slice and the
+       unit with none. Both were still in detailed routing when this entry
+       was written. The third attempt of the rebuild unit was stopped by
+       the out-of-memory killer at 9.3 GB in its third iteration of
+       detailed routing, at 398 violations (412 after the second). The port range, the resolver slice and the
        resolver have not been laid out again since their sweep logic
        changed. The tile, the engine and the full block have no layout of
        their own. The runs were made under four sets of flow settings, and

@@ -1036,9 +1036,12 @@ given with the last stage it had reached.
        for this unit gives the constraints and floorplan of set C), with
        the same 102 endpoints and 185 hold buffers in clock tree
        synthesis. Its detailed routing ended the first iteration with
-       3,401 violations. The second ended with 412, and when this table
-       was written, after 76 minutes of detailed routing, the run was in
-       its third iteration, so it has no routed figure yet.
+       3,401 violations and the second with 412. In the third, at 398
+       violations and 78 minutes into detailed routing, the router was
+       stopped by the out-of-memory killer of the machine at 9.3 GB, while
+       two other flows and other jobs held the rest of the memory. The
+       unit has no routed figure, and after three attempts it is listed
+       here with the figures above.
 
 The hold failures of clock tree synthesis come from the input constraint.
 Under sets A and B the minimum input delay of 111.1 ps is counted from the
