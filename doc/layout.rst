@@ -1077,8 +1077,9 @@ not been shown to route or to meet 450 MHz at both corners after layout.
        full size it has 139,306 cells. The tile now passes its
        ``VectorChunks`` parameter to its vectors, report and checker, which
        at two chunks is estimated at about 25,000 cells. No run has been
-       made at that size, because the three flow slots were held by the
-       runs above until the time of this table.
+       made at that size. The flow slots were held by the runs above, and
+       after the rebuild run was stopped by the out-of-memory killer no
+       flow was started beside the two still routing.
    * - ``dacl_update_engine``
      - Its sub-units but the rebuild and the tile port are laid out
        (sections 4 and 5), and its own logic is not. At one tile it holds
