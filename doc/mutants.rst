@@ -405,7 +405,7 @@ following table.
      - ``dacl_update_vector_cmd.sv:180``
      - control
      - draw
-     - ``test_engine.py::test_engine[commands-ipv4_inserts_and_purge]``
+     - ``test_engine.py::test_engine[idle_slots]``
    * - M67
      - ``dacl_update_vector_cmd.sv:138``
      - data
@@ -465,7 +465,7 @@ following table.
      - ``dacl_update_profile_cmd.sv:64``
      - data
      - draw
-     - ``test_engine.py::test_engine[commands-ipv6_gang_insert]``
+     - ``test_engine.py::test_engine[single_tile_profiles]``
    * - M79
      - ``dacl_update_profile_cmd.sv:72``
      - control
@@ -1439,7 +1439,8 @@ landed on a check bit that was already one), and the row now names that
 case. ``python3 dv/mutants/run.py M58 M59 --jobs 2 --build-jobs 2``
 then reused the engine build of the schema copy, passed both control runs,
 killed M59 on that case with the same first failure and reported M58 as a
-known survivor. The other five survived every case tried. They stay in the table as known
+known survivor. The other five survived every case tried. New cases
+written for them killed M66 and M78 (section 5.4). The rest stay in the table as known
 survivors (``KNOWN_SURVIVORS`` in ``dv/mutants/run.py``), counted as
 skipped, never as passed, and listed in ``doc/known_issues.rst``. Not every
 engine case was tried for them, so a killing case may still exist in the
@@ -1469,12 +1470,6 @@ given in the following table.
      - A scrub step of the lane metadata that meets a pending fix write or
        a busy metadata state, where the extra read gives a second or a
        wrong step report
-   * - M66
-     - Maintenance slots requested in every vector command state but
-       ``V_REPAIR_WAIT``
-     - A check that the engine requests no maintenance slot at its port
-       (``engine_ingress_slot_req``) while no vector command runs, or a
-       measure of the share of maintenance slots under traffic
    * - M67
      - Vector command done once either the action or the counter part is no
        longer pending
@@ -1486,11 +1481,6 @@ given in the following table.
        an insert at the same entry and lookups of the old rule across the
        commit, where the column the insert takes decides which action the
        lookups read
-   * - M78
-     - Tiles named by a profile command, AND made an OR
-     - A single-tile profile command (no whole gang) on a tile below the
-       last, after which the tiles above it must keep their own profile. The
-       engine testbench has three tiles, one gang.
 
 5.3 Further Cases
 -----------------
@@ -1519,6 +1509,29 @@ following table.
      - ``commands-lookups_follow_commit``, ``stale_slot_insert``
    * - M78
      - ``vector_phase-landing_plan_worst_case``, ``commands-landing_under_full_load``
+
+5.4 Killing Cases
+-----------------
+
+The cases of the following table were written for the known survivors and
+run with ``python3 dv/mutants/run.py --work build/mutants --jobs 2
+--build-jobs 2`` and the row ID, on the engine build of the schema copy.
+Each passed its control run and failed with the row selected. The row now
+names the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - ID
+     - Case
+     - First failure
+   * - M66
+     - ``idle_slots``
+     - after reset: maintenance slot requested in cycle 789 by an idle engine
+   * - M78
+     - ``single_tile_profiles``
+     - tile 0 disabled: tile 1 bank 0 profile 0, model 1
 
 6 Equivalent Mutants
 ====================

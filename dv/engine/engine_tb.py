@@ -2694,3 +2694,83 @@ async def lane_metadata_rebuild_restarted(dut):
     await bench.delete(0, 100)
     await bench.commit()
     bench.check_tile(0)
+
+
+# ============================================================================
+# Profiles of single tiles and idle slot requests
+# ============================================================================
+
+def check_profiles(bench, what):
+    """Each tile's profile in both banks against the model."""
+    word = int(bench.dut.engine_unit_profile.value)
+    shadow = bench.shadow_bank()
+    for bank, model_bank in ((shadow, bench.model.shadow), (1 - shadow, bench.model.active)):
+        for tile in range(NUM_TILES):
+            profile = (word >> (2 * (bank * NUM_TILES + tile))) & 3
+            assert profile == model_bank.profile[tile], (
+                "%s: tile %d bank %d profile %d, model %d" % (
+                    what, tile, bank, profile, model_bank.profile[tile]))
+
+
+@cocotb.test()
+async def single_tile_profiles(dut):
+    """Profile commands without the gang bit on tiles 0 and 1 change that
+    tile only, and the tiles above keep their profile and rules."""
+    bench = Bench(dut)
+    await bench.start()
+    for tile in range(NUM_TILES):
+        await bench.insert(tile, 10 + tile, host_rule(10 + tile, prio=20 + tile))
+    await bench.commit()
+    check_profiles(bench, "after the inserts")
+
+    for tile in (0, 1):
+        await bench.profile(tile, PROFILE_DISABLED, False)
+        check_profiles(bench, "tile %d disabled" % tile)
+        for other in range(NUM_TILES):
+            bench.check_tile(other)
+        await bench.commit()
+        check_profiles(bench, "tile %d disabled, committed" % tile)
+
+    # Back to IPv4, tile 2 still holds its rule
+    await bench.profile(0, PROFILE_IPV4, False)
+    check_profiles(bench, "tile 0 back to IPv4")
+    await bench.insert(1, 11, host_rule(11, prio=21))
+    await bench.commit()
+    check_profiles(bench, "final commit")
+    for tile in range(NUM_TILES):
+        bench.check_tile(tile)
+
+
+async def check_no_slot_request(bench, cycles, what):
+    dut = bench.dut
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert not int(dut.engine_ingress_slot_req.value), (
+            "%s: maintenance slot requested in cycle %d by an idle engine" % (what, bench.cycle))
+        assert not int(dut.slot_grant.value), (
+            "%s: maintenance slot granted in cycle %d to an idle engine" % (what, bench.cycle))
+    await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def idle_engine_requests_no_slot(dut):
+    """Under full lookup load, an idle engine asks the ingress for no
+    maintenance slot, after reset and after each kind of command."""
+    bench = Bench(dut)
+    await bench.start(load=True)
+    await check_no_slot_request(bench, 100, "after reset")
+
+    steps = (
+        ("insert", lambda: bench.insert(0, 3, host_rule(3))),
+        ("action change", lambda: bench.command(simple_words(OP_MODIFY_ACTION, 3, action=0x55))),
+        ("commit", bench.commit),
+        ("counter read", lambda: bench.command(simple_words(OP_READ_COUNTERS, 3))),
+        ("delete", lambda: bench.delete(0, 3)),
+        ("profile", lambda: bench.profile(1, PROFILE_DISABLED, False)),
+    )
+    for what, step in steps:
+        await step()
+        await wait_engine_idle(bench)
+        await ClockCycles(dut.clk, 4)
+        await check_no_slot_request(bench, 100, "after the " + what)

@@ -61,6 +61,8 @@ GROUPS = {
     "walk_meets_command": ["walk_step_meets_command"],
     "walk_profile_steps": ["walk_profile_steps"],
     "walk_meets_commit": ["walk_step_meets_commit"],
+    "single_tile_profiles": ["single_tile_profiles"],
+    "idle_slots": ["idle_engine_requests_no_slot"],
 }
 
 # Failing groups kept in the suite, with the reason
