@@ -413,7 +413,7 @@ unit designers and are not covered by a failing test.
        its 16 commits had headers accepted while pending. The other random
        tests of three tiles were not examined for this.
    * - Mutants without a killing case
-     - Five rows of ``dv/mutants/mutants.tsv`` survive their test and run
+     - Four rows of ``dv/mutants/mutants.tsv`` survive their test and run
        as known survivors, counted as skipped (``doc/mutants.rst``, section
        5.2). M51 (encoder loop bound) is equivalent by ``prove_m51.py``, but
        both waivers are taken. M54 (``dacl_top`` initialization done, an
@@ -423,9 +423,9 @@ unit designers and are not covered by a failing test.
        (``InitEndTest``), and every run of that test on the mutant passed. The interface
        specification bounds the initialization at 3,300 cycles and fixes
        no exact length. Of the engine rows first run on the schema copy,
-       M58 (lane metadata scrub read), M67 (vector command done) and M71
-       (action column of a deleted TCAM entry) survive their case and the
-       further engine cases tried, but not every engine case was tried.
+       M58 (lane metadata scrub read) and M71 (action column of a deleted
+       TCAM entry) survive their case and the further engine cases tried,
+       but not every engine case was tried.
    * - Mutant rows of the engine sub-units
      - ``dacl_update_tile_port`` holds no line that an operator of
        ``draw.sh`` changes, so it has no row, and ``dacl_prio_resolve`` and

@@ -410,7 +410,7 @@ following table.
      - ``dacl_update_vector_cmd.sv:138``
      - data
      - draw
-     - ``test_engine.py::test_engine[commands-ipv4_inserts_and_purge]``
+     - ``test_engine.py::test_engine[insert_counter_write]``
    * - M68
      - ``dacl_update_table_seq.sv:110``
      - control
@@ -1440,7 +1440,7 @@ case. ``python3 dv/mutants/run.py M58 M59 --jobs 2 --build-jobs 2``
 then reused the engine build of the schema copy, passed both control runs,
 killed M59 on that case with the same first failure and reported M58 as a
 known survivor. The other five survived every case tried. New cases
-written for them killed M66 and M78 (section 5.4). The rest stay in the table as known
+written for them killed M66, M67 and M78 (section 5.4). The rest stay in the table as known
 survivors (``KNOWN_SURVIVORS`` in ``dv/mutants/run.py``), counted as
 skipped, never as passed, and listed in ``doc/known_issues.rst``. Not every
 engine case was tried for them, so a killing case may still exist in the
@@ -1470,11 +1470,6 @@ given in the following table.
      - A scrub step of the lane metadata that meets a pending fix write or
        a busy metadata state, where the extra read gives a second or a
        wrong step report
-   * - M67
-     - Vector command done once either the action or the counter part is no
-       longer pending
-     - A vector command whose action and counter parts finish in different
-       cycles, with a check that the completion comes only after both
    * - M71
      - Action column of a deleted TCAM entry written as zero
      - A delete of an entry whose shadow action column is one, followed by
@@ -1529,6 +1524,10 @@ names the case.
    * - M66
      - ``idle_slots``
      - after reset: maintenance slot requested in cycle 789 by an idle engine
+   * - M67
+     - ``insert_counter_write``
+     - insert 40: completion in cycle 1184 before its writes (action take in
+       cycle 1017, counter take in cycle 1321)
    * - M78
      - ``single_tile_profiles``
      - tile 0 disabled: tile 1 bank 0 profile 0, model 1

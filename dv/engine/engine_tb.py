@@ -2774,3 +2774,65 @@ async def idle_engine_requests_no_slot(dut):
         await wait_engine_idle(bench)
         await ClockCycles(dut.clk, 4)
         await check_no_slot_request(bench, 100, "after the " + what)
+
+
+# ============================================================================
+# Insert completion against its counter write
+# ============================================================================
+
+class HeldCounterTake:
+    """Result output ready one cycle in four, so that every pipeline move
+    waits for it, and held low for a long stretch after each action take.
+    The counter take of the slot that took the action then waits for the
+    end of the stretch."""
+
+    def __init__(self, bench, stretch):
+        self.bench = bench
+        self.stretch = stretch
+        self.events = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.bench.dut
+        hold = 0
+        while True:
+            await RisingEdge(dut.clk)
+            if hold:
+                dut.m_axis_res_tready.value = 0
+                hold -= 1
+            else:
+                dut.m_axis_res_tready.value = int(self.bench.cycle % 4 == 0)
+            await ReadOnly()
+            for name, signal in (("action", dut.action_engine_wr_take),
+                                 ("counter", dut.counter_engine_req_take),
+                                 ("push", dut.cpl_push)):
+                if int(signal.value):
+                    self.events.append((name, self.bench.cycle))
+            if int(dut.action_engine_wr_take.value):
+                hold = self.stretch
+
+
+@cocotb.test()
+async def insert_completes_after_counter_write(dut):
+    """Inserts under full lookup load with the counter take held hundreds
+    of cycles after the action take of the same slot. No insert completes
+    before its counter take."""
+    bench = Bench(dut)
+    await bench.start(load=True)
+    held = HeldCounterTake(bench, 300)
+
+    apart = []
+    for step in range(2):
+        slot = 40 + step
+        mark = len(held.events)
+        await bench.insert(0, slot, host_rule(slot, prio=60 + step, action=0xC00 + step))
+        await ClockCycles(dut.clk, 350)
+        events = held.events[mark:]
+        push = [cycle for name, cycle in events if name == "push"][0]
+        actions = [cycle for name, cycle in events if name == "action"]
+        counters = [cycle for name, cycle in events if name == "counter"]
+        assert actions and counters, "insert %d: takes missing, events %s" % (slot, events)
+        assert max(counters + actions) <= push, (
+            "insert %d: completion in cycle %d before its writes, events %s" % (slot, push, events))
+        apart.append(counters[-1] - actions[-1])
+    assert max(apart) >= 200, "the counter take was never held apart: %s cycles" % apart

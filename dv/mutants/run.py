@@ -39,7 +39,6 @@ KNOWN_SURVIVORS = {
     "M51": "equivalent by prove_m51.py, no waiver left",
     "M54": "no case tells the mutant from the design",
     "M58": "scrub read enable of the lane metadata, no killing case",
-    "M67": "done of the vector command, no killing case",
     "M71": "action column of a deleted TCAM entry, no killing case",
 }
 BUILD_FAILED = "build_failed"

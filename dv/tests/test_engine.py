@@ -61,6 +61,7 @@ GROUPS = {
     "walk_meets_command": ["walk_step_meets_command"],
     "walk_profile_steps": ["walk_profile_steps"],
     "walk_meets_commit": ["walk_step_meets_commit"],
+    "insert_counter_write": ["insert_completes_after_counter_write"],
     "single_tile_profiles": ["single_tile_profiles"],
     "idle_slots": ["idle_engine_requests_no_slot"],
 }
