@@ -1532,6 +1532,24 @@ names the case.
      - ``single_tile_profiles``
      - tile 0 disabled: tile 1 bank 0 profile 0, model 1
 
+Cases were also written for M58 and M71 and run in the same way. Each
+passed its control run and survived, so neither was added to the suite.
+
+* M58. Every lane of tile 0 was stepped twice back to back, with each
+  request in the cycle after the previous ``done``, over single-bit upsets
+  in the words of IDs 0 and 1. The second step must find the word
+  corrected. At three tiles each lane holds one tile, so no step reads a
+  second tile, and a correction waits only behind a command or rebuild
+  write in the cycle of ``done``. A step of an idle engine did not meet
+  such a write.
+* M71. A TCAM entry was deleted and taken by another rule after the
+  commit, once from each action column, while headers of the old rule
+  streamed across both commits. Every result and both counter columns
+  matched the specification. The column of an entry that is invalid in
+  both banks is read by no lookup and decides only which column the next
+  insert writes, after the commit. The row is expected to be equivalent at
+  the engine ports, which was not proved.
+
 6 Equivalent Mutants
 ====================
 
