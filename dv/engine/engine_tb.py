@@ -2694,3 +2694,145 @@ async def lane_metadata_rebuild_restarted(dut):
     await bench.delete(0, 100)
     await bench.commit()
     bench.check_tile(0)
+
+
+# ============================================================================
+# Profiles of single tiles and idle slot requests
+# ============================================================================
+
+def check_profiles(bench, what):
+    """Each tile's profile in both banks against the model."""
+    word = int(bench.dut.engine_unit_profile.value)
+    shadow = bench.shadow_bank()
+    for bank, model_bank in ((shadow, bench.model.shadow), (1 - shadow, bench.model.active)):
+        for tile in range(NUM_TILES):
+            profile = (word >> (2 * (bank * NUM_TILES + tile))) & 3
+            assert profile == model_bank.profile[tile], (
+                "%s: tile %d bank %d profile %d, model %d" % (
+                    what, tile, bank, profile, model_bank.profile[tile]))
+
+
+@cocotb.test()
+async def single_tile_profiles(dut):
+    """Profile commands without the gang bit on tiles 0 and 1 change that
+    tile only, and the tiles above keep their profile and rules."""
+    bench = Bench(dut)
+    await bench.start()
+    for tile in range(NUM_TILES):
+        await bench.insert(tile, 10 + tile, host_rule(10 + tile, prio=20 + tile))
+    await bench.commit()
+    check_profiles(bench, "after the inserts")
+
+    for tile in (0, 1):
+        await bench.profile(tile, PROFILE_DISABLED, False)
+        check_profiles(bench, "tile %d disabled" % tile)
+        for other in range(NUM_TILES):
+            bench.check_tile(other)
+        await bench.commit()
+        check_profiles(bench, "tile %d disabled, committed" % tile)
+
+    # Back to IPv4, tile 2 still holds its rule
+    await bench.profile(0, PROFILE_IPV4, False)
+    check_profiles(bench, "tile 0 back to IPv4")
+    await bench.insert(1, 11, host_rule(11, prio=21))
+    await bench.commit()
+    check_profiles(bench, "final commit")
+    for tile in range(NUM_TILES):
+        bench.check_tile(tile)
+
+
+async def check_no_slot_request(bench, cycles, what):
+    dut = bench.dut
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert not int(dut.engine_ingress_slot_req.value), (
+            "%s: maintenance slot requested in cycle %d by an idle engine" % (what, bench.cycle))
+        assert not int(dut.slot_grant.value), (
+            "%s: maintenance slot granted in cycle %d to an idle engine" % (what, bench.cycle))
+    await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def idle_engine_requests_no_slot(dut):
+    """Under full lookup load, an idle engine asks the ingress for no
+    maintenance slot, after reset and after each kind of command."""
+    bench = Bench(dut)
+    await bench.start(load=True)
+    await check_no_slot_request(bench, 100, "after reset")
+
+    steps = (
+        ("insert", lambda: bench.insert(0, 3, host_rule(3))),
+        ("action change", lambda: bench.command(simple_words(OP_MODIFY_ACTION, 3, action=0x55))),
+        ("commit", bench.commit),
+        ("counter read", lambda: bench.command(simple_words(OP_READ_COUNTERS, 3))),
+        ("delete", lambda: bench.delete(0, 3)),
+        ("profile", lambda: bench.profile(1, PROFILE_DISABLED, False)),
+    )
+    for what, step in steps:
+        await step()
+        await wait_engine_idle(bench)
+        await ClockCycles(dut.clk, 4)
+        await check_no_slot_request(bench, 100, "after the " + what)
+
+
+# ============================================================================
+# Insert completion against its counter write
+# ============================================================================
+
+class HeldCounterTake:
+    """Result output ready one cycle in four, so that every pipeline move
+    waits for it, and held low for a long stretch after each action take.
+    The counter take of the slot that took the action then waits for the
+    end of the stretch."""
+
+    def __init__(self, bench, stretch):
+        self.bench = bench
+        self.stretch = stretch
+        self.events = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.bench.dut
+        hold = 0
+        while True:
+            await RisingEdge(dut.clk)
+            if hold:
+                dut.m_axis_res_tready.value = 0
+                hold -= 1
+            else:
+                dut.m_axis_res_tready.value = int(self.bench.cycle % 4 == 0)
+            await ReadOnly()
+            for name, signal in (("action", dut.action_engine_wr_take),
+                                 ("counter", dut.counter_engine_req_take),
+                                 ("push", dut.cpl_push)):
+                if int(signal.value):
+                    self.events.append((name, self.bench.cycle))
+            if int(dut.action_engine_wr_take.value):
+                hold = self.stretch
+
+
+@cocotb.test()
+async def insert_completes_after_counter_write(dut):
+    """Inserts under full lookup load with the counter take held hundreds
+    of cycles after the action take of the same slot. No insert completes
+    before its counter take."""
+    bench = Bench(dut)
+    await bench.start(load=True)
+    held = HeldCounterTake(bench, 300)
+
+    apart = []
+    for step in range(2):
+        slot = 40 + step
+        mark = len(held.events)
+        await bench.insert(0, slot, host_rule(slot, prio=60 + step, action=0xC00 + step))
+        await ClockCycles(dut.clk, 350)
+        events = held.events[mark:]
+        push = [cycle for name, cycle in events if name == "push"][0]
+        actions = [cycle for name, cycle in events if name == "action"]
+        counters = [cycle for name, cycle in events if name == "counter"]
+        assert actions and counters, "insert %d: takes missing, events %s" % (slot, events)
+        assert max(counters + actions) <= push, (
+            "insert %d: completion in cycle %d before its writes, events %s" % (slot, push, events))
+        apart.append(counters[-1] - actions[-1])
+    assert max(apart) >= 200, "the counter take was never held apart: %s cycles" % apart
