@@ -2095,6 +2095,20 @@ of the tables, counts and vectors comes from the engine model.
        nothing poisoned, and read the word again with a clean answer. E
        keeps the bad half through the resync, and the next insert must
        rebuild it
+   * - ``single_tile_profiles``
+     - Profile commands on tile 0 and then tile 1 alone, not a whole gang.
+       After each, the profile of every tile in both banks must match the
+       model, so a command must change only the tile it names
+   * - ``idle_engine_requests_no_slot``
+     - A header offered every cycle while the engine is idle after reset
+       and after each of six command kinds. The engine must request no
+       maintenance slot and be granted none in the 100 idle cycles that
+       follow
+   * - ``insert_completes_after_counter_write``
+     - The result output ready one cycle in four and held low for 300
+       cycles after each action take of an insert, so that its counter take
+       comes at least 200 cycles later. No insert may complete before both
+       takes
    * - ``lane_metadata_rebuild``
      - A double-bit flip in the lane metadata word of IDs 0 and 1 of tile 0
        in every lane. The delete that meets it leaves its slot stale and the
