@@ -433,8 +433,9 @@ unit designers and are not covered by a failing test.
        but not every engine case was tried.
    * - Mutant rows of the engine sub-units
      - ``dacl_update_tile_port`` holds no line that an operator of
-       ``draw.sh`` changes, so it has no row, and ``dacl_prio_resolve`` and
-       ``dacl_secded_enc`` have data rows only.
+       ``draw.sh`` changes, so its rows (M92, M93) were written by hand on
+       its port multiplexer. ``dacl_secded_enc`` has data rows only,
+       because it holds no control logic.
    * - Mutant at elaboration
      - M08 changes the macro arrangement of ``dacl_ram_sp`` at elaboration,
        so it cannot be placed behind the run-time selector of the schema
