@@ -586,7 +586,7 @@ group. The rows from M41 on are given in the following table.
      - ``dacl_update_engine.sv:336``
      - control
      - hand
-     - ``test_engine.py::test_engine[commands-ipv6_gang_insert]``
+     - ``test_engine.py::test_engine[vector_phase-landing_plan_worst_case]``
 
 4 Running
 =========
@@ -1657,13 +1657,23 @@ script prints it.
    * - M99
      - survived
      - 20 s
-     - -
+     - none on ``commands-ipv6_gang_insert``
 
 M96 was first placed on line 182 of ``dacl_ram_sp.sv`` and survived
 ``sp_266x64_asap7`` in this run (3 s) and then every case of ``test_ram``
 (section 3). The row at line 170 was run in a scratch table of its own, in
 a second copy under ``build/``, where all nine control runs of ``test_ram``
 passed and the row was killed with the first failure given above.
+
+M99 survived ``commands-ipv6_gang_insert``. It was then run on
+further cases on the same engine build, by the same command with a scratch
+table that names another case. Both control runs passed, and the row was
+killed by ``commands-purge_landing_many_vectors`` (126 s, tile 0 chunk 0
+value 10 bank 0: ID 0 holds 0, model 7ffffffffffdffff) and by
+``vector_phase-landing_plan_worst_case`` (20 s, tile 0 chunk 0 value 0
+bank 1: ID 0 holds 0, model ff). The row names the shorter case. A third
+case, ``commands-landing_under_full_load``, was started and stopped before
+its result.
 
 6 Equivalent Mutants
 ====================
