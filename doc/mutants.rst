@@ -1663,7 +1663,9 @@ M96 was first placed on line 182 of ``dacl_ram_sp.sv`` and survived
 ``sp_266x64_asap7`` in this run (3 s) and then every case of ``test_ram``
 (section 3). The row at line 170 was run in a scratch table of its own, in
 a second copy under ``build/``, where all nine control runs of ``test_ram``
-passed and the row was killed with the first failure given above.
+passed and the row was killed with the first failure given above. Once the
+table held the row, ``run.py M96 M97`` in the schema copy passed both
+control runs and killed both rows with the same first failures.
 
 M99 survived ``commands-ipv6_gang_insert``. It was then run on
 further cases on the same engine build, by the same command with a scratch
