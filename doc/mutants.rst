@@ -254,11 +254,11 @@ line. The hand rows are given in the following table.
      - Gang lead of each slice
      - None (no candidate line)
 
-Three files cannot take a full share. ``dacl_update_tile_port.sv`` holds
-only instances and a port multiplexer, and no line outside its generate
-loop holds an operator of the list, so it has no row.
-``dacl_prio_resolve.sv`` and ``dacl_secded_enc.sv`` have no control line by
-the rule of section 1. The row of ``dacl_prio_resolve.sv`` mutates a
+Three files took no full share from ``draw.sh``. ``dacl_update_tile_port.sv``
+holds only instances and a port multiplexer, and no line outside its
+generate loop holds an operator of the list, so its rows were placed by
+hand (M92 and M93, below). ``dacl_prio_resolve.sv`` and
+``dacl_secded_enc.sv`` had no control line by the rule of section 1. The row of ``dacl_prio_resolve.sv`` mutates a
 ``localparam`` line, which ``draw.sh`` skips. M51 turned out equivalent
 (section 6), so a second data line of ``dacl_secded_enc.sv`` was drawn as
 M91. The M61 draw named ``commands-ipv4_inserts_and_purge``, whose rules
