@@ -149,8 +149,11 @@ built only in part.
        passed. With the reference sink of the port delays the
        command queue passes clock tree synthesis with 17 hold buffers
        (6,096 and a stop at the buffer limit before) and the tile port
-       unit with none. Both were still in detailed routing when this entry
-       was written. The third attempt of the rebuild unit was stopped by
+       unit with none, but neither has a finished detailed route. The
+       tile port unit's second attempt was stopped in its first routing
+       iteration, at 5,109 violations and about 10 GB, to leave memory to
+       a CI run, and the command queue's third attempt ended its first
+       iteration at 7,898 violations with about 11 GB. The third attempt of the rebuild unit was stopped by
        the out-of-memory killer at 9.3 GB in its third iteration of
        detailed routing, at 398 violations (412 after the second). The port range, the resolver slice and the
        resolver have not been laid out again since their sweep logic

@@ -1011,9 +1011,11 @@ given with the last stage it had reached.
        which the worst hold slack was 20.1 ps. The slack before repair
        equals the figure read at BC from the measured tree under these
        constraints. After global routing its worst slack was 401.9 ps
-       for setup and 20.7 ps for hold. When this table was written it
-       was in detailed routing, so it has no routed, extracted or DRC
-       figure yet.
+       for setup and 20.7 ps for hold. Detailed routing was resumed
+       from the routing guides of that run, and its first iteration ended
+       at 7,898 violations with the router at about 11 GB. It has no
+       routed, extracted or DRC figure, and after three attempts it is
+       listed here with the figures above.
    * - ``dacl_update_rebuild``
      - ``NumTiles=3``
      - Two attempts. The first stopped at pin placement, with 7,686
@@ -1095,8 +1097,12 @@ not been shown to route or to meet 450 MHz at both corners after layout.
        with the reference sink of section 2 at 20 % utilization, passed
        clock tree synthesis with no endpoint below the hold target and
        no hold buffer. After global routing its worst slack was
-       134.8 ps for setup and 29.0 ps for hold. When this table was
-       written it was in the first iteration of detailed routing.
+       134.8 ps for setup and 29.0 ps for hold. Detailed routing was
+       resumed from the routing guides of that run. Its first iteration
+       held 5,109 violations at 90 % of the core, and the router held
+       about 10 GB when it was stopped to leave memory to a CI run. The
+       unit has no routed figure, and after two attempts it is listed
+       here with the figures above.
    * - ``dacl_top``
      - The full block has not been laid out at any size. At one tile and 16
        TCAM entries it has 1,302,640 cells (``doc/timing.rst``, section
