@@ -103,13 +103,16 @@ make target that measured it.
    * - CI duration
      - At most 6,000 s of CPU time for ``bash .ci/run``, 55 minutes on 2
        cores and 40 minutes on 8 cores
-     - Not met. The last run on 8 cores spent 22,090 s of CPU time in
-       formal, lint, elaboration and coverage alone, and its coverage stage
-       took 68 minutes beside layout flows. Its mutant stage was stopped
-       unfinished after the first 55 rows passed (section 7.6 of the test
-       plan). No run confined to two cores was made on these sources. An
-       earlier run on a host of this kind took 157 minutes on two cores.
-       CI times differ between hosts by about a factor of two.
+     - Not met after two attempts. The last run of ``bash .ci/run`` on 8
+       cores, on a shared machine, took 20,090 s of CPU time (formal 338,
+       lint 389, elaboration 62, coverage 15,162, mutants 4,139) and 82
+       minutes, against 32,846 s before the second attempt (``doc/testplan.rst``,
+       section 7.6). The builds of the 1, 3 and 12-tile tops and the engine
+       testbench with coverage, and the simulations of the 3-tile and engine
+       tests, hold most of it. By its CPU time a run confined to two cores
+       would need at least 168 minutes, past the 120-minute landing limit,
+       so a 2-core machine cannot land a change. No such run was made. CI
+       times differ between hosts by about a factor of two.
    * - Clock
      - 450 MHz on ASAP7
      - Met before placement by the design timed as one (``make synth``,

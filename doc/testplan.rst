@@ -1962,6 +1962,64 @@ time of the four finished stages, 22,090 s, is well past the target of
 6,000 s for the whole run, and a run confined to two cores was not made.
 By its CPU time it would take far longer than 55 minutes on two cores.
 
+The changes of sections 7.1 to 7.5 made after that run are the mutant
+schema copy, which builds each testbench once for every row and starts
+beside the tests, the 12-tile build at ``-O0``, the shared SECDED and RAM
+builds, one slang run for the three sizes, and ``RandomBudgetTest``,
+``RandomSeedBirch`` and ``stale_wildcards`` moved to ``make test-full`` with
+``collision_landing_full_chunk`` cut to 24 constants by their reach. A run
+of ``bash .ci/run`` on a clean clone with ``CI=true`` and an empty home
+folder, under ``/usr/bin/time -v``, was then made on the 8-core machine
+while two layout flows and one to three helper builds used it (load
+average 13 to 25). It ran the 81 mutant rows of that time. Its figures,
+as printed by ``.ci/run``, are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Start (s)
+     - Wall time (s)
+     - CPU time (s)
+   * - ``make formal``
+     - 8
+     - 102
+     - 338
+   * - ``make coverage``
+     - 8
+     - 4,917
+     - 15,162
+   * - ``make lint``
+     - 110
+     - 211
+     - 389
+   * - ``make elab``
+     - 321
+     - 62
+     - 62
+   * - ``make mutants``
+     - 383
+     - 1,002
+     - 4,139
+   * - Whole run
+     - 0
+     - 4,925
+     - 20,090
+
+The coverage stage passed 250 tests with two expected failures, with
+97.12 % of lines, 96.23 % of branches and every reachable cover-point bin.
+The mutant stage passed all 44 control runs, killed 72 rows and counted 9
+as skipped (two waived, seven known survivors). Against the run before
+(32,846 s) the CPU time fell by 39 %, most of it in the mutant stage
+(10,748 s for 61 rows against 4,139 s for 81). It is still more than three
+times the target of 6,000 s, and by its CPU time a run confined to two
+cores would need at least 168 minutes, so none was made. The wall time on
+8 cores, 82 minutes on a shared machine, is also past the 40-minute
+target. Three engine cases, ``single_tile_profiles``,
+``idle_engine_requests_no_slot`` and ``insert_completes_after_counter_write``
+(about 50 s of simulation together), and the mutant rows M92 to M99 were
+added after this run, and were run alone (``doc/mutants.rst``).
+
 8 Purge, Budget and Counter-Read Tests
 ======================================
 
