@@ -9,27 +9,6 @@ module dacl_ram_shapes_tb;
 
   logic clk;
 
-`ifdef DACL_ASAP7_MACROS
-
-  // sp 266x64
-  logic         sp_266x64_en;
-  logic         sp_266x64_we;
-  logic [  5:0] sp_266x64_addr;
-  logic [265:0] sp_266x64_wdata;
-  logic [265:0] sp_266x64_rdata;
-
-  dacl_ram_sp #(
-      .Width(266),
-      .Depth(64)
-  ) u_sp_266x64 (
-      .clk  (clk),
-      .en   (sp_266x64_en),
-      .we   (sp_266x64_we),
-      .addr (sp_266x64_addr),
-      .wdata(sp_266x64_wdata),
-      .rdata(sp_266x64_rdata)
-  );
-
   // sp 39x300
   logic         sp_39x300_en;
   logic         sp_39x300_we;
@@ -47,25 +26,6 @@ module dacl_ram_shapes_tb;
       .addr (sp_39x300_addr),
       .wdata(sp_39x300_wdata),
       .rdata(sp_39x300_rdata)
-  );
-
-  // sp 70x200
-  logic         sp_70x200_en;
-  logic         sp_70x200_we;
-  logic [  7:0] sp_70x200_addr;
-  logic [ 69:0] sp_70x200_wdata;
-  logic [ 69:0] sp_70x200_rdata;
-
-  dacl_ram_sp #(
-      .Width(70),
-      .Depth(200)
-  ) u_sp_70x200 (
-      .clk  (clk),
-      .en   (sp_70x200_en),
-      .we   (sp_70x200_we),
-      .addr (sp_70x200_addr),
-      .wdata(sp_70x200_wdata),
-      .rdata(sp_70x200_rdata)
   );
 
   // 1r1w 44x128
@@ -89,6 +49,46 @@ module dacl_ram_shapes_tb;
       .rd_en  (dual_44x128_rd_en),
       .rd_addr(dual_44x128_rd_addr),
       .rd_data(dual_44x128_rd_data)
+  );
+
+`ifdef DACL_ASAP7_MACROS
+
+  // sp 266x64
+  logic         sp_266x64_en;
+  logic         sp_266x64_we;
+  logic [  5:0] sp_266x64_addr;
+  logic [265:0] sp_266x64_wdata;
+  logic [265:0] sp_266x64_rdata;
+
+  dacl_ram_sp #(
+      .Width(266),
+      .Depth(64)
+  ) u_sp_266x64 (
+      .clk  (clk),
+      .en   (sp_266x64_en),
+      .we   (sp_266x64_we),
+      .addr (sp_266x64_addr),
+      .wdata(sp_266x64_wdata),
+      .rdata(sp_266x64_rdata)
+  );
+
+  // sp 70x200
+  logic         sp_70x200_en;
+  logic         sp_70x200_we;
+  logic [  7:0] sp_70x200_addr;
+  logic [ 69:0] sp_70x200_wdata;
+  logic [ 69:0] sp_70x200_rdata;
+
+  dacl_ram_sp #(
+      .Width(70),
+      .Depth(200)
+  ) u_sp_70x200 (
+      .clk  (clk),
+      .en   (sp_70x200_en),
+      .we   (sp_70x200_we),
+      .addr (sp_70x200_addr),
+      .wdata(sp_70x200_wdata),
+      .rdata(sp_70x200_rdata)
   );
 
   // 1r1w 88x200
@@ -134,25 +134,6 @@ module dacl_ram_shapes_tb;
       .rdata(sp_16x32_rdata)
   );
 
-  // sp 39x300
-  logic         sp_39x300_en;
-  logic         sp_39x300_we;
-  logic [  8:0] sp_39x300_addr;
-  logic [ 38:0] sp_39x300_wdata;
-  logic [ 38:0] sp_39x300_rdata;
-
-  dacl_ram_sp #(
-      .Width(39),
-      .Depth(300)
-  ) u_sp_39x300 (
-      .clk  (clk),
-      .en   (sp_39x300_en),
-      .we   (sp_39x300_we),
-      .addr (sp_39x300_addr),
-      .wdata(sp_39x300_wdata),
-      .rdata(sp_39x300_rdata)
-  );
-
   // 1r1w 12x16
   logic         dual_12x16_wr_en;
   logic [  3:0] dual_12x16_wr_addr;
@@ -176,28 +157,6 @@ module dacl_ram_shapes_tb;
       .rd_data(dual_12x16_rd_data)
   );
 
-  // 1r1w 44x128
-  logic         dual_44x128_wr_en;
-  logic [  6:0] dual_44x128_wr_addr;
-  logic [ 43:0] dual_44x128_wr_data;
-  logic [ 43:0] dual_44x128_wr_mask;
-  logic         dual_44x128_rd_en;
-  logic [  6:0] dual_44x128_rd_addr;
-  logic [ 43:0] dual_44x128_rd_data;
-
-  dacl_ram_1r1w #(
-      .Width(44),
-      .Depth(128)
-  ) u_1r1w_44x128 (
-      .clk    (clk),
-      .wr_en  (dual_44x128_wr_en),
-      .wr_addr(dual_44x128_wr_addr),
-      .wr_data(dual_44x128_wr_data),
-      .wr_mask(dual_44x128_wr_mask),
-      .rd_en  (dual_44x128_rd_en),
-      .rd_addr(dual_44x128_rd_addr),
-      .rd_data(dual_44x128_rd_data)
-  );
 `endif
 
 endmodule
