@@ -1472,18 +1472,7 @@ WALK_CHUNK     = 3
 def bad_engine_words(bench, tile):
     """Words of the tile's E copies with a half that does not decode clean,
     as (chunk, word)."""
-    found = []
-    for chunk in range(TILE_CHUNKS):
-        mem = bench.tile_handle(tile).g_chunk[chunk].u_chunk_table.u_engine_copy.g_flops.mem
-        for address in range(TABLE_WORDS):
-            word = int(mem[address].value)
-            for half in range(4):
-                code = (word >> (HALF_W * half)) & ((1 << HALF_W) - 1)
-                _, single, double = secded_model.decode(code & ID_MASK, code >> ID_W, ID_W)
-                if single or double:
-                    found.append((chunk, address))
-                    break
-    return found
+    return bad_table_words(bench, tile, "u_engine_copy")
 
 
 class TilePort:
