@@ -1677,6 +1677,17 @@ bank 1: ID 0 holds 0, model ff). The row names the shorter case. A third
 case, ``commands-landing_under_full_load``, was started and stopped before
 its result.
 
+5.6 Whole Table
+---------------
+
+``/usr/bin/time -v make mutants`` on a clean clone with all 89 rows, on the
+8-core machine beside one layout flow, took 13 minutes and 4,484 s of CPU
+time with an empty compiler cache. All 48 control runs passed, 83 rows were
+killed, each by the case its row names, and 6 were counted as skipped: M08
+and M35 (waived), and M51, M54, M58 and M71 (known survivors). M99 was
+killed by ``vector_phase-landing_plan_worst_case`` with the first failure
+given above.
+
 6 Equivalent Mutants
 ====================
 

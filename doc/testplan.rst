@@ -2018,7 +2018,10 @@ cores would need at least 168 minutes, so none was made. The wall time on
 target. Three engine cases, ``single_tile_profiles``,
 ``idle_engine_requests_no_slot`` and ``insert_completes_after_counter_write``
 (about 50 s of simulation together), and the mutant rows M92 to M99 were
-added after this run, and were run alone (``doc/mutants.rst``).
+added after this run. ``/usr/bin/time -v make mutants`` on a clean clone of
+the sources with them, beside one layout flow, then ran the 89 rows in 13
+minutes and 4,484 s of CPU time. It killed 83 rows, counted 6 as skipped
+(two waived, four known survivors) and passed all 48 control runs.
 
 8 Purge, Budget and Counter-Read Tests
 ======================================
