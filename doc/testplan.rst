@@ -1970,7 +1970,7 @@ builds, one slang run for the three sizes, and ``RandomBudgetTest``,
 ``collision_landing_full_chunk`` cut to 24 constants by their reach. A run
 of ``bash .ci/run`` on a clean clone with ``CI=true`` and an empty home
 folder, under ``/usr/bin/time -v``, was then made on the 8-core machine
-while two layout flows and one to three helper builds used it (load
+while two layout flows and one to three other simulation builds used it (load
 average 13 to 25). It ran the 81 mutant rows of that time. Its figures,
 as printed by ``.ci/run``, are given in the following table.
 
