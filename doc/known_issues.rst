@@ -20,7 +20,8 @@ fix of the chunk-table copies. The tests of the reduced layout
 configurations lost theirs when the tile and port range testbenches were
 given the sizes of the build (``doc/testplan.rst``, section 3.2). The tests
 marked as expected failures at present are two landing cases of the engine
-testbench, given in the following table.
+testbench and one case of the lane metadata testbench, given in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -36,6 +37,19 @@ testbench, given in the following table.
    * - ``landing_plan_two_e_rebuilds`` (``test_engine.py``)
      - The same insert meets two bad E words of the source-port chunk,
        walks three times and lands in 1,391 cycles (section 4).
+   * - ``injection_takes_next_word`` (``test_lane_meta.py``)
+     - ``meta_lane_inject_done`` of ``dacl_update_lane_meta`` comes one
+       cycle ahead of the word that takes the flip. A request raised before
+       a write-back of tile 2 and dropped in the cycle of done is answered
+       in the cycle after the strobe, and no word of any tile carries the
+       flip. A request raised in the cycle that writes pair 31 flips that
+       word, and done never comes, so a request that waits for done also
+       flips the next word written. Pair ``p`` is written ``p + 1`` cycles
+       after the strobe, and a request raised in that cycle for pairs 0 to
+       30 flips pair ``p`` alone with done one cycle later. The documents
+       do not say in which cycle the register block drops the request
+       after done. At the engine level a request held for one cycle after
+       done would flip pair 0 as specified, which was not checked.
 
 2 Targets
 =========
@@ -425,7 +439,7 @@ unit designers and are not covered by a failing test.
        tests of three tiles were not examined for this. ``RandomBudgetTest``
        now runs in ``make test-full`` only.
    * - Mutants without a killing case
-     - Four rows of ``dv/mutants/mutants.tsv`` survive their test and run
+     - Three rows of ``dv/mutants/mutants.tsv`` survive their test and run
        as known survivors, counted as skipped (``doc/mutants.rst``, section
        5.2). M51 (encoder loop bound) is equivalent by ``prove_m51.py``, but
        both waivers are taken. M54 (``dacl_top`` initialization done, an
@@ -435,9 +449,9 @@ unit designers and are not covered by a failing test.
        (``InitEndTest``), and every run of that test on the mutant passed. The interface
        specification bounds the initialization at 3,300 cycles and fixes
        no exact length. Of the engine rows first run on the schema copy,
-       M58 (lane metadata scrub read) and M71 (action column of a deleted
-       TCAM entry) survive their case and the further engine cases tried,
-       but not every engine case was tried.
+       M71 (action column of a deleted TCAM entry) survives its case and
+       the further engine cases tried, but not every engine case was
+       tried.
    * - Mutant rows of the engine sub-units
      - ``dacl_update_tile_port`` holds no line that an operator of
        ``draw.sh`` changes, so its rows (M92, M93) were written by hand on

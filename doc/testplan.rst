@@ -615,6 +615,73 @@ in each round, the insert of round 24, the last, would need 65 vectors and
 be refused with ``NO_VECTOR_SPACE`` where the model expects ``DONE``, so a
 shorter run would not see a leak of that size.
 
+3.4 Lane metadata testbench
+---------------------------
+
+``dv/tests/test_lane_meta.py`` runs ``dacl_update_lane_meta`` alone, with
+its checker bound, at ``LaneTiles=4`` and ``LaneIds=64``, which is the lane
+of a full-size gang position. The engine testbench holds one tile per lane,
+so only this testbench makes a scrub step read more than one word. The
+testbench (``dv/lane_meta/``) drives the unit's ports and compares every
+load and step answer with a word model written from section 11 of
+``doc/microarchitecture.rst``. Errors are placed with the injection port
+in a write-back, and each case is one pytest test on a shared build. The
+cases are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Checks
+   * - ``init_and_round_trip``
+     - After initialization every tile loads ID 0 at a count of 256 in
+       both banks and zero elsewhere. Random write-backs of every tile,
+       twice over, load back unchanged, each load answering the 32 pairs
+       in order in consecutive cycles, with no error reported.
+   * - ``step_time``
+     - A step of an idle lane answers exactly ``2 L + 1`` = 9 cycles after
+       its start, with steps back to back, clean and with one single-bit
+       word in each tile in turn or in all four. The second step of the
+       ID finds nothing.
+   * - ``step_counts``
+     - Single-bit words in tiles 0 and 2 and uncorrectable words in tiles
+       1 and 3 of one ID pair. Each step answers 2 corrected and 2
+       uncorrectable for both IDs, then 0 and 2. Tile 1 is offered for a
+       rebuild, then tile 3 after the rebuild write of tile 1, and the
+       rebuilt words load back.
+   * - ``steps_meet_sequences``
+     - A step of an ID with errors in tiles 1 to 3 started 1 cycle before,
+       with, and 1, 2, 4 and 7 cycles after a load or write-back of tile 0
+       or a resync. The sequence's busy cycles and load answers must equal
+       those of its run without a step, the loaded and written words those
+       of the model, and the counts the step's own words. After a resync
+       only the uncorrectable count is fixed, because the order of the
+       resync's and the step's reads of one word is not.
+   * - ``correction_meets_writeback``
+     - A write-back of tile 3 started 3 to 11 cycles after a step of an ID
+       with a single-bit word in tiles 0 and 3, for pairs 0, 13 and 30. The
+       written words must load back and a second step must find nothing.
+   * - ``injection_takes_next_word``
+     - An injection request raised before a write-back and one raised in
+       the cycle of its last word must each flip exactly one word and be
+       answered once. Expected to fail (``doc/known_issues.rst``,
+       section 1).
+
+The documents do not give the time of a step that meets a sequence. In
+the runs a step that met a load or write-back answered 34 to 41 cycles
+after its start and one that met a resync 132 to 139 cycles after it, and
+the cases only require the answer within their watchdog of 400 cycles.
+The documents also do not give the cycle in which a write-back writes each
+pair. The placement raises the injection ``p + 1`` cycles after the strobe
+for pair ``p``, and the steps and loads that find each flip check it.
+
+The testbench was measured with ``/usr/bin/time -v python3 -m pytest -n 2
+dv/tests/test_lane_meta.py`` with the compiler cache disabled. The build
+took 31.3 s of CPU time (0.3 s conversion, 31.0 s compilation) and the six
+cases about 8 s of simulator time together, 41.8 s for the whole run. With
+``DACL_COVERAGE=1`` the build took 37.6 s and the whole run 46.2 s.
+
 4 Measured Targets
 ==================
 
@@ -1180,6 +1247,9 @@ test.
    * - RAM wrappers on the ASAP7 macro models (5 shapes)
      - 5
      - ``test_common.py`` (``test_ram``)
+   * - Lane metadata, 4 tiles
+     - 6
+     - ``test_lane_meta.py``
 
 The SECDED harness is instanced at all five widths in one top
 (``dv/common/dacl_secded_widths_tb.sv``), and the RAM wrappers in all their
