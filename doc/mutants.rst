@@ -381,12 +381,12 @@ group. The rows from M41 on are given in the following table.
      - ``dacl_update_lane_meta.sv:196``
      - control
      - draw
-     - ``test_engine.py::test_engine[walk_single_bit]``
+     - ``test_lane_meta.py::test_lane_meta[step_time]``
    * - M59
      - ``dacl_update_lane_meta.sv:475``
      - data
      - draw
-     - ``test_engine.py::test_engine[errors-lane_metadata_double_error]``
+     - ``test_lane_meta.py::test_lane_meta[step_counts]``
    * - M60
      - ``dacl_update_lane_config.sv:41``
      - data
@@ -1495,8 +1495,9 @@ landed on a check bit that was already one), and the row now names that
 case. ``python3 dv/mutants/run.py M58 M59 --jobs 2 --build-jobs 2``
 then reused the engine build of the schema copy, passed both control runs,
 killed M59 on that case with the same first failure and reported M58 as a
-known survivor. The other five survived every case tried. New cases
-written for them killed M66, M67 and M78 (section 5.4). The rest stay in the table as known
+known survivor. Both rows now name cases of the lane metadata testbench
+(section 5.4). The other five survived every case tried. New cases
+written for them killed M66, M67, M78 and M58 (section 5.4). The rest stay in the table as known
 survivors (``KNOWN_SURVIVORS`` in ``dv/mutants/run.py``), counted as
 skipped, never as passed, and listed in ``doc/known_issues.rst``. Not every
 engine case was tried for them, so a killing case may still exist in the
@@ -1520,12 +1521,6 @@ given in the following table.
        tile, the engine or the action formatter has not. Every unit starts
        at the same reset and the counter memory is the largest, so this
        state may be unreachable. That was not proved.
-   * - M58
-     - Lane metadata scrub read while the scrub is active, whatever its
-       other conditions
-     - A scrub step of the lane metadata that meets a pending fix write or
-       a busy metadata state, where the extra read gives a second or a
-       wrong step report
    * - M71
      - Action column of a deleted TCAM entry written as zero
      - A delete of an entry whose shadow action column is one, followed by
@@ -1588,8 +1583,9 @@ names the case.
      - ``single_tile_profiles``
      - tile 0 disabled: tile 1 bank 0 profile 0, model 1
 
-Cases were also written for M58 and M71 and run in the same way. Each
-passed its control run and survived, so neither was added to the suite.
+Engine cases were also written for M58 and M71 and run in the same way.
+Each passed its control run and survived, so neither was added to the
+suite.
 
 * M58. Every lane of tile 0 was stepped twice back to back, with each
   request in the cycle after the previous ``done``, over single-bit upsets
@@ -1605,6 +1601,47 @@ passed its control run and survived, so neither was added to the suite.
   both banks is read by no lookup and decides only which column the next
   insert writes, after the commit. The row is expected to be equivalent at
   the engine ports, which was not proved.
+
+M58 was then killed by the lane metadata testbench (``test_lane_meta.py``),
+which runs ``dacl_update_lane_meta`` alone at four tiles. A step there reads
+four words, so the mutant's read in every cycle of the step shows in its
+timing and in reads during a load, write-back or resync. The five passing
+cases of the testbench were each run on both rows of
+``dacl_update_lane_meta.sv``, with the row's test column set to the case and
+``python3 dv/mutants/run.py --work build/mutants --jobs 2 --build-jobs 2``
+and the row ID. Every control run passed. The results are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Case
+     - M58
+     - M59
+   * - ``init_and_round_trip``
+     - Survived
+     - Survived
+   * - ``step_time``
+     - Killed, clean step of ID 0: done 6 cycles after the start, expected 9
+     - Survived
+   * - ``step_counts``
+     - Killed, first step of ID 45: done 7 cycles after the start, expected 9
+     - Killed, first step of ID 45: counts 4 corrected 0 uncorrectable,
+       expected 2 and 2
+   * - ``steps_meet_sequences``
+     - Killed, checker ``u_meta_checker.assert_scrub_read_idle``
+     - Killed, load with a step of ID 37 at -1: counts 2 corrected 0
+       uncorrectable, model (2, 1)
+   * - ``correction_meets_writeback``
+     - Killed, checker ``u_meta_checker.assert_scrub_read_idle``
+     - Survived
+
+M58 now names
+``step_time`` and M59 ``step_counts``, each of which runs in about 2 s in
+place of an engine case. A run of both rows with the final table passed
+both control runs and killed each row with the first failure given above,
+in 7.7 s of CPU time on a built schema copy.
 
 5.5 Rows M92 to M99
 -------------------
@@ -1686,7 +1723,8 @@ time with an empty compiler cache. All 48 control runs passed, 83 rows were
 killed, each by the case its row names, and 6 were counted as skipped: M08
 and M35 (waived), and M51, M54, M58 and M71 (known survivors). M99 was
 killed by ``vector_phase-landing_plan_worst_case`` with the first failure
-given above.
+given above. That run came before the lane metadata testbench, which now
+kills M58 (section 5.4), and the whole table has not been run again since.
 
 6 Equivalent Mutants
 ====================

@@ -38,7 +38,6 @@ MAX_WAIVERS = 2
 KNOWN_SURVIVORS = {
     "M51": "equivalent by prove_m51.py, no waiver left",
     "M54": "no case tells the mutant from the design",
-    "M58": "scrub read enable of the lane metadata, no killing case",
     "M71": "action column of a deleted TCAM entry, no killing case",
 }
 BUILD_FAILED = "build_failed"
