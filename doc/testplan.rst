@@ -648,8 +648,9 @@ cases are listed in the following table.
      - Single-bit words in tiles 0 and 2 and uncorrectable words in tiles
        1 and 3 of one ID pair. Each step answers 2 corrected and 2
        uncorrectable for both IDs, then 0 and 2. Tile 1 is offered for a
-       rebuild, then tile 3 after the rebuild write of tile 1, and the
-       rebuilt words load back.
+       rebuild, then tile 3 after the rebuild write of tile 1. The first
+       offer of tile 3 is dropped and the next step offers it again, and
+       the rebuilt words load back.
    * - ``steps_meet_sequences``
      - A step of an ID with errors in tiles 1 to 3 started 1 cycle before,
        with, and 1, 2, 4 and 7 cycles after a load or write-back of tile 0
@@ -677,10 +678,11 @@ pair. The placement raises the injection ``p + 1`` cycles after the strobe
 for pair ``p``, and the steps and loads that find each flip check it.
 
 The testbench was measured with ``/usr/bin/time -v python3 -m pytest -n 2
-dv/tests/test_lane_meta.py`` with the compiler cache disabled. The build
-took 31.3 s of CPU time (0.3 s conversion, 31.0 s compilation) and the six
-cases about 8 s of simulator time together, 41.8 s for the whole run. With
-``DACL_COVERAGE=1`` the build took 37.6 s and the whole run 46.2 s.
+dv/tests/test_lane_meta.py`` with the compiler cache disabled, twice on the
+shared 8-core machine. The build took 24.0 s and 31.3 s of CPU time (under
+0.5 s of it conversion), the six cases 6.3 s and 8.0 s of simulator time
+together, and the whole run 32.5 s and 41.8 s. With ``DACL_COVERAGE=1`` the
+build took 37.6 s and the whole run 46.2 s.
 
 4 Measured Targets
 ==================

@@ -290,3 +290,9 @@ class Bench:
         await self.wait_for(lambda: self.rebuild_offer is None, SEQ_LIMIT,
                             "end of the rebuild offer")
         self.model.rebuild_write(tile, pair, counts, sigs)
+
+    async def rebuild_drop(self):
+        self.pulse("lane_meta_rebuild_drop")
+        await self.wait_for(lambda: self.rebuild_offer is None, SEQ_LIMIT,
+                            "end of the dropped rebuild offer")
+        self.model.rebuild = None

@@ -131,15 +131,18 @@ async def step_counts(dut):
         check_step("second step of ID %d" % each_id, await bench.step(each_id),
                    STEP_TIME, *bench.model.step(each_id))
 
-    # Rebuild the two bad words in turn, each offered by the next step
-    for tile in (1, 3):
+    # Rebuild the two bad words in turn, each offered by the next step. The
+    # first offer of tile 3 is dropped, which leaves the word bad.
+    for tile, reply in ((1, "write"), (3, "drop"), (3, "write")):
         assert bench.rebuild_offer == (tile, pair), \
             "rebuild offer %s, expected tile %d pair %d" % (bench.rebuild_offer, tile, pair)
-        await bench.rebuild_write(*random_pair(rng))
+        if reply == "drop":
+            await bench.rebuild_drop()
+        else:
+            await bench.rebuild_write(*random_pair(rng))
         await bench.tick(2)
-        answer = await bench.step(vector_id)
-        check_step("step of ID %d after the rebuild of tile %d" % (vector_id, tile),
-                   answer, STEP_TIME, *bench.model.step(vector_id))
+        check_step("step of ID %d after the rebuild %s of tile %d" % (vector_id, reply, tile),
+                   await bench.step(vector_id), STEP_TIME, *bench.model.step(vector_id))
     assert bench.rebuild_offer is None, "rebuild offered with every word rebuilt"
     check_step("step of ID %d" % (vector_id ^ 1), await bench.step(vector_id ^ 1),
                STEP_TIME, 0, 0)
