@@ -20,8 +20,7 @@ fix of the chunk-table copies. The tests of the reduced layout
 configurations lost theirs when the tile and port range testbenches were
 given the sizes of the build (``doc/testplan.rst``, section 3.2). The tests
 marked as expected failures at present are two landing cases of the engine
-testbench and one case of the lane metadata testbench, given in the
-following table.
+testbench, given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -37,19 +36,6 @@ following table.
    * - ``landing_plan_two_e_rebuilds`` (``test_engine.py``)
      - The same insert meets two bad E words of the source-port chunk,
        walks three times and lands in 1,391 cycles (section 4).
-   * - ``injection_takes_next_word`` (``test_lane_meta.py``)
-     - ``meta_lane_inject_done`` of ``dacl_update_lane_meta`` comes one
-       cycle ahead of the word that takes the flip. A request raised before
-       a write-back of tile 2 and dropped in the cycle of done is answered
-       in the cycle after the strobe, and no word of any tile carries the
-       flip. A request raised in the cycle that writes pair 31 flips that
-       word, and done never comes, so a request that waits for done also
-       flips the next word written. Pair ``p`` is written ``p + 1`` cycles
-       after the strobe, and a request raised in that cycle for pairs 0 to
-       30 flips pair ``p`` alone with done one cycle later. The documents
-       do not say in which cycle the register block drops the request
-       after done. At the engine level a request held for one cycle after
-       done would flip pair 0 as specified, which was not checked.
 
 2 Targets
 =========

@@ -506,7 +506,9 @@ vector word is zero. Until every unit is done, the ingress keeps
 ``regs_unit_inject`` names a table (and a tile for tile tables) and a check
 bit mask. The owner of that table inverts the given check bits on its next
 write to the table, then pulses its ``*_inject_done`` output, and the
-register block disarms the request. The request, the error logs, the error
+register block disarms the request. The request is a flop of the register
+block, so it is still armed in the cycle of done. The lane metadata pulses
+done in the cycle of the write it flips. The request, the error logs, the error
 counts and the scrub counts are held in ``dacl_regs_errors``, which
 ``dacl_regs`` instantiates beside its bus interface and register decode.
 

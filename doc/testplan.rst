@@ -665,17 +665,20 @@ cases are listed in the following table.
        written words must load back and a second step must find nothing.
    * - ``injection_takes_next_word``
      - An injection request raised before a write-back and one raised in
-       the cycle of its last word must each flip exactly one word and be
-       answered once. Expected to fail (``doc/known_issues.rst``,
-       section 1).
+       the cycle of its last word must each flip exactly one word (pair 0
+       and pair 31) and be answered once, in the cycle of that write.
 
 The documents do not give the time of a step that meets a sequence. In
 the runs a step that met a load or write-back answered 34 to 41 cycles
 after its start and one that met a resync 132 to 139 cycles after it, and
 the cases only require the answer within their watchdog of 400 cycles.
 The documents also do not give the cycle in which a write-back writes each
-pair. The placement raises the injection ``p + 1`` cycles after the strobe
-for pair ``p``, and the steps and loads that find each flip check it.
+pair. The placement raises the injection in the cycle ``p + 1`` cycles
+after the strobe for pair ``p``, and the steps and loads that find each
+flip check it. The injection request is driven as the register block
+drives it, changed only just after a rising edge and dropped after the
+edge that ends the cycle of ``inject_done``, because the unit answers done
+in the cycle of the write it flips.
 
 The testbench was measured with ``/usr/bin/time -v python3 -m pytest -n 2
 dv/tests/test_lane_meta.py`` with the compiler cache disabled, twice on the

@@ -78,7 +78,7 @@ def pytest_unconfigure(config):
 
 def build_group(item):
     """Tests of one top-level configuration share one simulation build, and
-    so do the cases of the engine testbench."""
+    so do the cases of the engine and lane metadata testbenches."""
     callspec = getattr(item, "callspec", None)
     if callspec and {"tiles", "entries"} <= set(callspec.params):
         return ("top", callspec.params["tiles"], callspec.params["entries"])
@@ -88,6 +88,8 @@ def build_group(item):
         return ("top", item.module.TOP_TILES, item.module.TOP_TCAM_ENTRIES)
     if item.path.stem == "test_engine" and callspec:
         return ("engine",)
+    if item.path.stem == "test_lane_meta":
+        return ("lane_meta",)
     return item.nodeid
 
 

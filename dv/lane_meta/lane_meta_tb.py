@@ -248,31 +248,51 @@ class Bench:
                   for bank in range(2)]
         return counts, list(self.model.sigs[tile])
 
+    def end_pulses(self):
+        for name in self.pulsed:
+            getattr(self.dut, name).value = 0
+        self.pulsed.clear()
+
+    async def request_injection(self, edges):
+        """Raise the injection request just after a rising edge, as the
+        register block's flop does, and drop it just after the edge that ends
+        the cycle of inject_done. Done comes in the cycle of the write that
+        takes the flip, so a request changed between edges would move that
+        write. Returns, per request cycle, whether done was seen."""
+        dut = self.dut
+        for _ in range(edges):
+            await RisingEdge(dut.clk)
+            self.end_pulses()
+        dut.lane_meta_inject.value = 1
+        seen = []
+        for _ in range(SEQ_LIMIT):
+            await ReadOnly()
+            done = int(dut.meta_lane_inject_done.value)
+            seen.append(done)
+            await RisingEdge(dut.clk)
+            self.end_pulses()
+            if done:
+                break
+        dut.lane_meta_inject.value = 0
+        await FallingEdge(dut.clk)
+        return seen
+
     async def place(self, tile, pair, mask, counts=None, sigs=None):
         """Write a tile back with a check-bit flip in the word of one ID pair.
 
         The write-back writes pair p in cycle WRITE_DELAY + p after its
-        strobe, so the injection is raised in that cycle and dropped in the
-        cycle of inject_done. The documents do not give WRITE_DELAY, and
-        every case checks the placement through the steps and loads that
-        find the flip. The last pair is left out because its flip is never
-        answered (injection_takes_next_word)."""
-        assert pair < LANE_PAIRS - 1, "no placement in pair %d" % pair
+        strobe, so the request is raised from the edge that starts that
+        cycle. The documents do not give WRITE_DELAY, and every case checks
+        the placement through the steps and loads that find the flip."""
         if counts is None:
             counts, sigs = self.tile_data(tile)
         dut = self.dut
         dut.lane_meta_inject_tile.value = tile
         dut.lane_meta_inject_mask.value = mask
-        strobe = self.issue_writeback(tile, counts, sigs)
-        await self.tick(WRITE_DELAY + pair)
-        dut.lane_meta_inject.value = 1
-        armed = self.cycle
-        await self.wait_for(lambda: self.injects and self.injects[-1] > armed,
-                            SEQ_LIMIT, "injection done")
-        dut.lane_meta_inject.value = 0
-        assert self.injects[-1] == armed + 1, \
-            "injection raised in cycle %d after the strobe, done %d cycles later" % (
-                armed - strobe, self.injects[-1] - armed)
+        self.issue_writeback(tile, counts, sigs)
+        seen = await self.request_injection(WRITE_DELAY + pair)
+        assert seen == [1], \
+            "injection for pair %d: done in request cycles %s, expected the first" % (pair, seen)
         await self.wait_idle("end of write-back")
         self.model.writeback(tile, counts, sigs, pair, mask)
 

@@ -320,10 +320,10 @@ async def scan_pairs(bench):
 
 @cocotb.test()
 async def injection_takes_next_word(dut):
-    """An injection request flips exactly the next word written for its tile
-    and is answered with inject_done, which ends the request in the same
-    cycle. Raised before a write-back, it must land on pair 0, and raised in
-    the cycle of the last word, on pair 31."""
+    """An injection request held from a rising edge until the edge after
+    inject_done flips exactly the next word written for its tile, and done
+    comes in the cycle of that write. Raised before a write-back it lands on
+    pair 0, and raised in the cycle of the last word, on pair 31."""
     bench = Bench(dut)
     await bench.start()
     tile = 2
@@ -332,29 +332,26 @@ async def injection_takes_next_word(dut):
     dut.lane_meta_inject_mask.value = DOUBLE_MASKS[0]
     problems = []
 
-    for raised, pair in ((-2, 0), (WRITE_DELAY + LANE_PAIRS - 1, LANE_PAIRS - 1)):
+    for early, pair in ((True, 0), (False, LANE_PAIRS - 1)):
         counts, sigs = bench.tile_data(tile)
         dones = len(bench.injects)
-        if raised < 0:
-            dut.lane_meta_inject.value = 1
-            await bench.tick(-raised)
+        if early:
+            request = cocotb.start_soon(bench.request_injection(1))
+            await bench.tick(3)
             strobe = bench.issue_writeback(tile, counts, sigs)
         else:
             strobe = bench.issue_writeback(tile, counts, sigs)
-            await bench.tick(raised)
-            dut.lane_meta_inject.value = 1
-        for _ in range(LANE_PAIRS + 8):
-            await bench.tick()
-            if len(bench.injects) > dones:
-                break
-        dut.lane_meta_inject.value = 0
+            request = cocotb.start_soon(bench.request_injection(WRITE_DELAY + pair))
+        seen = await request
         await bench.wait_idle("end of write-back")
         took = [cycle - strobe for cycle in bench.injects[dones:]]
         bench.model.writeback(tile, counts, sigs, pair, DOUBLE_MASKS[0])
         found = await scan_pairs(bench)
-        what = "request raised %+d cycles from the strobe" % raised
-        if len(took) != 1:
-            problems.append("%s: inject_done in cycles %s after the strobe" % (what, took))
+        what = "request %s" % ("raised before the write-back" if early else
+                               "raised in the cycle of pair %d" % pair)
+        if sum(seen) != 1 or took != [WRITE_DELAY + pair]:
+            problems.append("%s: inject_done in cycles %s after the strobe, expected %d" % (
+                what, took, WRITE_DELAY + pair))
         if found != [(pair, 0, 1)]:
             problems.append("%s: uncorrectable pairs %s, expected pair %d" % (
                 what, [entry[0] for entry in found], pair))

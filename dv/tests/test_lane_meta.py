@@ -27,9 +27,7 @@ CASES = [
     "step_counts",
     "steps_meet_sequences",
     "correction_meets_writeback",
-    pytest.param("injection_takes_next_word", marks=pytest.mark.xfail(
-        strict=False, reason="inject_done one cycle ahead of the flipped word "
-                             "(doc/known_issues.rst, section 1)")),
+    "injection_takes_next_word",
 ]
 
 
