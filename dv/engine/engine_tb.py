@@ -2825,3 +2825,123 @@ async def insert_completes_after_counter_write(dut):
             "insert %d: completion in cycle %d before its writes, events %s" % (slot, push, events))
         apart.append(counters[-1] - actions[-1])
     assert max(apart) >= 200, "the counter take was never held apart: %s cycles" % apart
+
+
+# ============================================================================
+# TCAM entry reuse
+# ============================================================================
+
+TBL_TCAM      = 5
+DONE_TCAM     = NUM_TILES + 2
+INJECT_ARMED  = 1 << (12 + INJECT_TILE_W)
+
+
+async def arm_tcam_injection(bench, flip_mask):
+    bench.inject_applied = None
+    bench.dut.inject.value = INJECT_ARMED | (TBL_TCAM << (8 + INJECT_TILE_W)) | flip_mask
+    cocotb.start_soon(bench.watch_injection(DONE_TCAM))
+
+
+def tcam_result(word):
+    """(hit, rule ID, error, action) of a result word"""
+    return (word >> 44) & 1, (word >> 32) & 0xFFF, (word >> 45) & 1, word & 0xFFFFFFFF
+
+
+async def expect_tcam_lookups(bench, hdr, expected, what, count=2):
+    for word in await lookup(bench, [hdr] * count):
+        assert tcam_result(word) == expected, "%s: result %s, expected %s" % (
+            what, tcam_result(word), expected)
+
+
+async def expect_tcam_status(bench, words, expected, what):
+    status, cpl, _ = await bench.command(words)
+    assert status == expected, "%s: status %s, expected %s" % (
+        what, STATUS_NAMES.get(status, status), STATUS_NAMES.get(expected, expected))
+    return cpl
+
+
+async def expect_tcam_counts(bench, entry, hits, what):
+    """Read and clear: the hits since the last read, in either generation"""
+    cpl = await expect_tcam_status(bench, simple_words(OP_READ_COUNTERS, entry), DONE, what)
+    packets = cpl[3] + cpl[6]
+    octets = cpl[4] + cpl[7] + (((cpl[5] & 0xFFFF) + (cpl[5] >> 16)) << 32)
+    assert (packets, octets) == (hits, hits * FRAME_LEN), "%s: %d packets and %d bytes, " \
+        "expected %d and %d" % (what, packets, octets, hits, hits * FRAME_LEN)
+
+
+@cocotb.test()
+async def tcam_entry_reuse_across_commits(dut):
+    """A TCAM entry deleted, taken again after the commit, replaced through a
+    free entry with a modify action in the same batch, and poisoned in the
+    active bank before its delete, with lookups on both sides of every
+    commit and the counters of each rule."""
+    bench = Bench(dut)
+    await bench.start()
+    hdr = header_fields(0x0A020304, 0x0A090909, 1000, 80, 17)
+    hdr["meta"] = 0
+    miss = (0, 4095, 0, 0)
+    first, second = 3072, 3073
+
+    def tcam_rule(action):
+        return Rule(dst_value=0x0A090909, dst_mask=0xFFFFFFFF, prio=1, action=action,
+                    src_ports=(0, 0), dst_ports=(0, 0))
+
+    # Insert, modify, delete
+    await expect_tcam_status(bench, tcam_rule(0x5100_0001).words(OP_INSERT, first), DONE,
+                             "first insert")
+    await bench.commit()
+    await expect_tcam_lookups(bench, hdr, (1, first, 0, 0x5100_0001), "first insert")
+    await expect_tcam_status(bench, simple_words(OP_MODIFY_ACTION, first, action=0x5100_0002),
+                             DONE, "modify")
+    await expect_tcam_lookups(bench, hdr, (1, first, 0, 0x5100_0001), "modify before the commit")
+    await bench.commit()
+    await expect_tcam_lookups(bench, hdr, (1, first, 0, 0x5100_0002), "modify after the commit")
+    await expect_tcam_status(bench, simple_words(OP_DELETE, first), DONE, "delete")
+    await expect_tcam_lookups(bench, hdr, (1, first, 0, 0x5100_0002), "delete before the commit")
+    await expect_tcam_status(bench, tcam_rule(0x5100_0003).words(OP_INSERT, first),
+                             TCAM_ENTRY_BUSY, "insert before the commit")
+    await bench.commit()
+    await expect_tcam_lookups(bench, hdr, miss, "delete after the commit")
+    await expect_tcam_counts(bench, first, 8, "counters of the deleted rule")
+
+    # Same entry taken again after the resync
+    await expect_tcam_status(bench, tcam_rule(0x5200_0001).words(OP_INSERT, first), DONE,
+                             "insert after the resync")
+    await expect_tcam_lookups(bench, hdr, miss, "insert before the commit")
+    await bench.commit()
+    await expect_tcam_lookups(bench, hdr, (1, first, 0, 0x5200_0001), "insert after the commit")
+
+    # Replacement through a free entry, the new rule modified in the same batch
+    await expect_tcam_status(bench, tcam_rule(0x5300_0001).words(OP_INSERT, second), DONE,
+                             "replacement insert")
+    await expect_tcam_status(bench, simple_words(OP_DELETE, first), DONE, "replaced delete")
+    await expect_tcam_status(bench, simple_words(OP_MODIFY_ACTION, second, action=0x5300_0002),
+                             DONE, "replacement modify")
+    await expect_tcam_lookups(bench, hdr, (1, first, 0, 0x5200_0001), "replacement before the commit")
+    await bench.commit()
+    await expect_tcam_lookups(bench, hdr, (1, second, 0, 0x5300_0002), "replacement after the commit")
+    await expect_tcam_counts(bench, first, 4, "counters of the replaced rule")
+    await expect_tcam_counts(bench, second, 2, "counters of the replacement")
+
+    # Shadow bits poisoned by a modify, made active by the commit
+    await arm_tcam_injection(bench, 0x03)
+    await expect_tcam_status(bench, simple_words(OP_MODIFY_ACTION, second, action=0x5300_0003),
+                             DONE, "modify that takes the flip")
+    await ClockCycles(dut.clk, 200)
+    assert bench.inject_applied is not None, "TCAM injection not applied"
+    await expect_tcam_lookups(bench, hdr, (1, second, 0, 0x5300_0002), "shadow bits poisoned")
+    await bench.commit()
+    await expect_tcam_lookups(bench, hdr, (0, 4095, 1, 0), "active bits poisoned")
+    await expect_tcam_status(bench, simple_words(OP_MODIFY_ACTION, second, action=0x5300_0004),
+                             UNCORRECTABLE, "modify over poisoned bits")
+    await expect_tcam_status(bench, tcam_rule(0x5400_0001).words(OP_INSERT, second),
+                             UNCORRECTABLE, "insert over poisoned bits")
+    await expect_tcam_status(bench, simple_words(OP_DELETE, second), DONE, "delete of poisoned bits")
+    await bench.commit()
+    await expect_tcam_lookups(bench, hdr, miss, "poisoned entry deleted")
+    await expect_tcam_counts(bench, second, 2, "counters of the poisoned rule")
+    await expect_tcam_status(bench, tcam_rule(0x5400_0001).words(OP_INSERT, second), DONE,
+                             "insert after the poisoned delete")
+    await bench.commit()
+    await expect_tcam_lookups(bench, hdr, (1, second, 0, 0x5400_0001), "insert after the poison")
+    await expect_tcam_counts(bench, second, 2, "counters after the poison")

@@ -64,6 +64,7 @@ GROUPS = {
     "insert_counter_write": ["insert_completes_after_counter_write"],
     "single_tile_profiles": ["single_tile_profiles"],
     "idle_slots": ["idle_engine_requests_no_slot"],
+    "tcam_entry_reuse": ["tcam_entry_reuse_across_commits"],
 }
 
 # Failing groups kept in the suite, with the reason
