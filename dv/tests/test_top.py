@@ -17,6 +17,7 @@ TESTS = [
     ("FiveRuleTest", 1, 16),
     ("RandomSeedDogwood", 1, 16),
     ("InitEndTest", 1, 16),
+    ("InitDefaultCountTest", 1, 16),
     ("RandomSeedAlder", 3, 16),
     ("RandomSeedBirch", 3, 16),
     ("RandomSeedCedar", 3, 16),

@@ -561,6 +561,66 @@ class InitEndTest(TopTest):
         await self.from_release(rng, aimed + mixed[:100], self.clock.cycle)
 
 
+REG_SCRUB_CONTROL = 0x060
+REG_SCRUB_PASSES = 0x068
+REG_SCRUB_ERRORS = 0x06C
+SCRUB_FASTEST = 0x00000001
+
+
+def scrub_pass_cycles(tiles, entries):
+    """Scrub pass at the fastest interval without traffic, design specification 8.1"""
+    return max(2432, 4 * (2 * (256 * tiles + entries) + 2), 1664 * tiles + 4996) + 3
+
+
+@pyuvm.test()
+class InitDefaultCountTest(TopTest):
+    """Misses offered, the scrubber enabled and default-action commands pushed
+    from the first cycle after the reset release. The commands run after
+    initialization in their order, each read of the default counters returns
+    exactly the misses accepted before it, and the first scrub pass ends
+    without an error."""
+
+    async def body(self):
+        rng = random.Random("init_default_count")
+        misses = [headers.ipv4(src=f"10.{rng.randrange(256)}.0.1", dst="198.51.100.7", l4="udp",
+                               frame_len=64 + rng.randrange(1400)) for _ in range(120)]
+        release = self.clock.cycle
+        task = await self.send(misses, gaps=(0, 0, 1, 3), wait=False)
+
+        # Pushed during initialization
+        await self.host.write(REG_SCRUB_CONTROL, SCRUB_FASTEST)
+        early = [await self.push(image) for image in (
+            counters_image(DEFAULT_RULE), modify_image(DEFAULT_RULE, 0x0A01),
+            commit_image(), counters_image(DEFAULT_RULE))]
+        for record in early:
+            assert record.response == AxiResp.OKAY, \
+                f"{describe_image(record.words)}: push during initialization refused"
+        accepted = self.accepted()
+        if await self.host.read(Reg.STATUS) & STATUS_INIT_BUSY:
+            assert accepted == 0, f"{accepted} headers accepted before STATUS.INIT_BUSY read set"
+        self.logger.info(f"pushes ended {self.clock.cycle - release} cycles after the release")
+
+        await self.init()
+        await self.drain_commands()
+        for record in early:
+            expect_status(record, Status.DONE)
+        await task
+        await self.settle()
+        expect_status(await self.run(counters_image(DEFAULT_RULE)), Status.DONE)
+
+        limit = 4 * scrub_pass_cycles(self.num_tiles, self.tcam_entries)
+        while not await self.host.read(REG_SCRUB_PASSES):
+            assert self.clock.cycle - release <= limit, \
+                f"no scrub pass {limit} cycles after the release"
+        scrub_errors = await self.host.read(REG_SCRUB_ERRORS)
+        errors = await self.host.read(Reg.ERR_COUNTS)
+        irq_status = await self.host.read(Reg.IRQ_STATUS)
+        assert (scrub_errors, errors) == (0, 0), \
+            f"SCRUB_ERRORS {scrub_errors:#x}, ERR_COUNTS {errors:#x} after the first pass"
+        assert irq_status & IRQ_INIT_DONE, f"IRQ_STATUS.INIT_DONE clear ({irq_status:#x})"
+        assert not irq_status & IRQ_UNCORRECTABLE, f"IRQ_STATUS {irq_status:#x}"
+
+
 @pyuvm.test()
 class TileToGangTest(TopTest):
     """Three IPv4 tiles become an IPv6 gang under traffic, and back."""
