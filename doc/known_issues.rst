@@ -432,12 +432,14 @@ unit designers and are not covered by a failing test.
        AND made an OR) is not told apart by any test. With it the header
        input became ready one cycle earlier, 275 cycles after the release
        at 1 tile against 276 and 787 at 3 tiles against 788
-       (``InitEndTest``), and every run of that test on the mutant passed. The interface
-       specification bounds the initialization at 3,300 cycles and fixes
-       no exact length. Of the engine rows first run on the schema copy,
-       M71 (action column of a deleted TCAM entry) survives its case and
-       the further engine cases tried, but not every engine case was
-       tried.
+       (``InitEndTest``). At 1 tile ``STATUS.INIT_BUSY`` and
+       ``IRQ_STATUS.INIT_DONE`` moved with it. The interface specification
+       bounds the initialization at 3,300 cycles and fixes no exact
+       length. M71 (action column of a deleted TCAM entry) survives every
+       case of the suite that was run on it. A three-bit flip of the bank
+       bits written by a delete tells it apart, but the documents fix
+       neither the column that a delete writes nor the outcome of such a
+       flip, so that probe is not in the suite.
    * - Mutant rows of the engine sub-units
      - ``dacl_update_tile_port`` holds no line that an operator of
        ``draw.sh`` changes, so its rows (M92, M93) were written by hand on

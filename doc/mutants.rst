@@ -361,7 +361,7 @@ group. The rows from M41 on are given in the following table.
      - ``dacl_top.sv:210``
      - data
      - draw
-     - ``test_top.py::test_top[FiveRuleTest]``
+     - ``test_top.py::test_top[InitDefaultCountTest]``
    * - M55
      - ``dacl_top.sv:329``
      - control
@@ -446,7 +446,7 @@ group. The rows from M41 on are given in the following table.
      - ``dacl_update_tcam_cmd.sv:132``
      - data
      - draw
-     - ``test_engine.py::test_engine[commands-tcam_modify_and_counters]``
+     - ``test_engine.py::test_engine[tcam_entry_reuse]``
    * - M72
      - ``dacl_update_scrub.sv:143``
      - control
@@ -1516,17 +1516,16 @@ given in the following table.
      - None, equivalent by ``prove_m51.py`` (section 6)
    * - M54
      - ``dacl_top`` initialization done with an OR in place of an AND
-     - The ingress must be offered headers or host commands while the
-       counters and the resolver have finished their initialization and a
-       tile, the engine or the action formatter has not. Every unit starts
-       at the same reset and the counter memory is the largest, so this
-       state may be unreachable. That was not proved.
+     - A port behaviour fixed by the documents that changes when the
+       header input, ``STATUS.INIT_BUSY``, ``IRQ_STATUS.INIT_DONE`` and the
+       queued commands all move one cycle earlier, while one unit has not
+       yet written its last word. None was found (section 5.4).
    * - M71
      - Action column of a deleted TCAM entry written as zero
-     - A delete of an entry whose shadow action column is one, followed by
-       an insert at the same entry and lookups of the old rule across the
-       commit, where the column the insert takes decides which action the
-       lookups read
+     - Bank bits of a deleted entry that become valid without a write of
+       their action column. Within the SECDED guarantee no port sequence
+       does this. A three-bit flip does, but the documents fix neither its
+       outcome nor the column a delete writes (section 5.4).
 
 5.3 Further Cases
 -----------------
@@ -1543,6 +1542,8 @@ following table.
 
    * - ID
      - Further cases
+   * - M54
+     - ``InitEndTest``, ``ResetTest``
    * - M58
      - ``walk_double_bit``, ``walk_step_times``, ``walk_waits_for_commands``, ``walk_meets_command``
    * - M59
@@ -1552,7 +1553,10 @@ following table.
    * - M67
      - ``commands-lookups_follow_commit``, ``vector_phase-insert_purge_back_to_back``, ``commands-purge_landing_many_vectors``
    * - M71
-     - ``commands-lookups_follow_commit``, ``stale_slot_insert``
+     - ``commands-lookups_follow_commit``, ``stale_slot_insert``, ``commands-tcam_modify_and_counters``,
+       and the top-level ``TcamBankBitsRecoveryTest``, ``TcamContentRecoveryTest``, ``TcamSingleTest``,
+       ``TcamDoubleTest``, ``TcamValidBitTest``, ``TcamValidBitCommitTest``, ``TcamModifyTest``,
+       ``RandomSeedAlder`` and ``RandomSeedCedar``
    * - M78
      - ``vector_phase-landing_plan_worst_case``, ``commands-landing_under_full_load``
 
@@ -1599,8 +1603,71 @@ suite.
   streamed across both commits. Every result and both counter columns
   matched the specification. The column of an entry that is invalid in
   both banks is read by no lookup and decides only which column the next
-  insert writes, after the commit. The row is expected to be equivalent at
-  the engine ports, which was not proved.
+  insert writes, after the commit. The row was then expected to be
+  equivalent at the engine ports.
+
+A second attempt at M54 and M71 added the two cases of the following
+table to the suite. Each checks behaviour that the specifications fix, and
+each row now names its case. The cases of this attempt, listed for M54
+and M71 in section 5.3, were run on the same schema build by ``run.py``
+with a scratch copy of the table that names the case. Every control run
+passed, and both rows survived every case of the suite that was run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - ID
+     - Case
+     - Stimulus and checks
+   * - M54
+     - ``InitDefaultCountTest`` (1 tile)
+     - Misses offered, the scrubber enabled, and a read of the default
+       counters, a modify action of rule 4095, a commit and a second read
+       pushed from the first cycle after the reset release (the pushes end
+       50 cycles after it). The commands complete in order after
+       initialization, each read returns exactly the misses accepted before
+       its sequence number, every result carries the default action of its
+       epoch and the first scrub pass ends without an error.
+   * - M71
+     - ``tcam_entry_reuse``
+     - A TCAM entry modified, deleted, taken again after the resync,
+       replaced through a free entry with a modify action of the new rule
+       in the same batch, and poisoned in the active bank (double-bit flip
+       of a modify's bank write, then a commit) before its delete, with
+       lookups on both sides of every commit and a read of the counters of
+       each rule.
+
+With M54 the header input became ready one cycle earlier (``InitEndTest``,
+275 cycles after the release at 1 tile against 276). A probe case then read
+``STATUS`` and ``IRQ_STATUS`` over twelve resets, each read issued one
+cycle later than the last, from 8 cycles before the first ready cycle to 3
+cycles after it. With the mutant the first ready cycle, the last read of
+``INIT_BUSY`` set and the first read of ``INIT_DONE`` set all moved one
+cycle earlier together, so the registers never disagree with the header
+input. A header taken in the first ready cycle reaches the counter update
+at p20, and a read-and-clear reaches the counters in a maintenance slot just
+as late, so the unit that finishes one cycle after the input became ready
+has written its last word long before any transfer depends on it. The probe
+aims its reads by the length it measures and was not added to the suite. The
+specification bounds the initialization at 3,300 cycles and fixes no exact
+length, so no case can tell the row apart without predicting one. The row
+is expected to be equivalent at the ports, which was not proved.
+
+M71 can be told apart at the engine ports, but only outside the SECDED
+guarantee. A probe case inserted a TCAM rule at entry 3072 (action
+``0xAAAA0001``) and committed it, armed an injection of table 5 with check
+mask 0x0E (check bits 3:1) and deleted the entry. The three inverted
+check bits make the delete's bank bits decode as a single-bit error in the
+valid bit, so the repair port writes them back valid with the column and
+generation that the delete wrote, and the deleted rule matches again after the commit. The
+design returned the rule's own action, while the mutant, which writes
+column 0, returned rule 3072 with action 0 (result ``0x21c0000000000``).
+``run.py`` passed the control run and killed the row on the probe in 8 s.
+The documents fix neither the column that a delete writes into good bank
+bits nor the outcome of a three-bit flip, so the probe asserts a value taken
+from the design and was not added to the suite. The row stays a known
+survivor until the specification fixes the column that a delete keeps.
 
 M58 was then killed by the lane metadata testbench (``test_lane_meta.py``),
 which runs ``dacl_update_lane_meta`` alone at four tiles. A step there reads
