@@ -227,6 +227,13 @@ unit designers and are not covered by a failing test.
        the error flag: up to 512 cycles for slot records (503 cycles of
        wrong results measured by ``SweepPeriodTest`` in ``make test``), 515
        for boundaries and 260 for the TCAM at 64 entries.
+   * - Three-bit upsets of SECDED words (stated limit)
+     - The extended Hamming code corrects one bit and detects two. Three
+       flipped bits can decode as a single-bit error and be corrected to a
+       wrong word. A three-bit flip of check bits 3 to 1 of the TCAM bank
+       bits written by a delete decodes as an error in the valid bit, and
+       the repair writes the entry back valid, so the deleted rule matches
+       again after the commit, logged only as a corrected error.
    * - Stale bit of rebuilt records
      - The lookup copy has no stale bit, so an invalid master record rebuilt
        from it comes back stale, and a later delete of that slot completes

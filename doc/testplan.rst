@@ -158,6 +158,13 @@ of priority.
        action and no error, then hits on the pushed rule), and
        ``ERR_COUNTS`` must stay 0. Run at 1 tile, where the header input
        became ready 276 cycles after the release.
+   * - ``InitDefaultCountTest``
+     - Misses offered, the scrubber enabled, and two reads of the default
+       counters, a modify action of rule 4095 and a commit pushed within
+       50 cycles of the release, at 1 tile. The commands must run in their
+       order after initialization, each read must return exactly the misses
+       accepted before it by sequence number, and the first scrub pass must
+       end without an error
    * - ``TileToGangTest``
      - Three IPv4 tiles move to an IPv6 gang and back under traffic,
        single-tile reassignment of a gang member refused
@@ -2245,6 +2252,14 @@ of the tables, counts and vectors comes from the engine model.
        cycles after each action take of an insert, so that its counter take
        comes at least 200 cycles later. No insert may complete before both
        takes
+   * - ``tcam_entry_reuse``
+     - A TCAM entry modified and deleted, an insert into it refused with
+       ``TCAM_ENTRY_BUSY`` before the commit and taken after the resync,
+       then replaced through a free entry with a modify action of the new
+       rule in the same batch, and finally deleted and inserted again after
+       its bank bits were made uncorrectable in the active bank. Lookups on
+       both sides of every commit and the counters of each rule must be
+       the model's
    * - ``lane_metadata_rebuild``
      - A double-bit flip in the lane metadata word of IDs 0 and 1 of tile 0
        in every lane. The delete that meets it leaves its slot stale and the
