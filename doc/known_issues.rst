@@ -231,11 +231,6 @@ unit designers and are not covered by a failing test.
      - The lookup copy has no stale bit, so an invalid master record rebuilt
        from it comes back stale, and a later delete of that slot completes
        as a stale delete instead of ``SLOT_EMPTY``.
-   * - Master resync and engine
-     - The slot-record master resync (65 cycles) relies on the engine not
-       writing records before its own resync (about 130 cycles) ends. The
-       checkers assert this in every simulation, but no interlock in the
-       RTL enforces it.
    * - ``repair_busy`` and scrub drops
      - ``repair_busy`` is high whenever a chunk's repair logic is busy, not
        only while an E word is rebuilt. A tile scrub write-back is dropped

@@ -334,7 +334,8 @@ Otherwise a stall longer than one sweep pass would report the record
 uncorrectable again before the rebuild reports it corrected. The engine must not read or write a slot
 record while ``resolve_epoch_resync_busy`` is high or before
 ``resolve_top_init_done``, and ``dacl_prio_resolve_checker`` and
-``dacl_slot_records_checker`` assert this.
+``dacl_slot_records_checker`` assert this. The decode of the command unit
+enforces it after a commit (section 7).
 
 The resolver is split into units as the following table shows. The slice
 takes no parameter and no signal of other tiles except the AND vectors of
@@ -489,6 +490,15 @@ cycles. ``epoch_unit_resync_busy`` is high from the pulse until the engine
 has pulsed ``engine_epoch_resync_done`` and ``resolve_epoch_resync_busy``
 is low, and the commit ends with it. No repair, sweep or scrub write-back
 touches a table while it is high.
+
+``dacl_update_cmd`` decodes no command while ``epoch_unit_resync_busy`` is
+high. The engine's own resync is not held by it, so the controller still
+sees ``engine_epoch_resync_done``. A command taken from the queue in the
+cycle that ends the engine's resync waits in ``S_DECODE`` until the signal
+falls, which keeps its record reads and writes clear of the master resync
+of the resolver. The resolver's 65 cycles end before the engine's resync
+of at least 128 cycles, so the command then spends one cycle in
+``S_DECODE`` and a command queued behind a commit loses no cycle.
 
 8 Initialization
 ================

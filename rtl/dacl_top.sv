@@ -517,6 +517,7 @@ module dacl_top
     .epoch_engine_commit_seq        (epoch_engine_commit_seq),
     .epoch_engine_resync_start      (epoch_engine_resync_start),
     .engine_epoch_resync_done       (engine_epoch_resync_done),
+    .epoch_unit_resync_busy         (epoch_unit_resync_busy),
     .epoch_unit_shadow_bank         (epoch_unit_shadow_bank),
     .engine_tile_chunk_req          (engine_tile_chunk_req),
     .tile_engine_chunk_rsp          (tile_engine_chunk_rsp),

@@ -36,6 +36,7 @@ module dacl_update_cmd
     input  logic [SeqW-1:0]                      epoch_engine_commit_seq,
     input  logic                                 epoch_engine_resync_start,
     output logic                                 engine_epoch_resync_done,
+    input  logic                                 epoch_unit_resync_busy,
     input  logic                                 shadow_bank,
 
     // Profiles
@@ -212,12 +213,20 @@ module dacl_update_cmd
   // ==========================================================================
 
   logic resync_pending_q;
+  logic decode_go;
+
+  // A command taken in the cycle that ends the engine's own resync waits in
+  // decode while the epoch controller is still in its resync, so that it
+  // cannot write a slot record under the resolver's master resync. The pop
+  // is not held, so a command behind a commit loses no cycle when the
+  // resolver has finished first.
+  assign decode_go = state_q == S_DECODE && !epoch_unit_resync_busy;
 
   assign cmd_vector_start  = state_q == S_CHECK && check_state == S_VECTOR;
   assign cmd_tcam_start    = state_q == S_TCAM_WAIT && tcam_engine_rsp.valid &&
                              head.opcode != OP_READ_COUNTERS;
-  assign cmd_bound_start   = state_q == S_DECODE && decode_state == S_BOUND;
-  assign cmd_profile_start = state_q == S_DECODE && decode_state == S_PROFILE;
+  assign cmd_bound_start   = decode_go && decode_state == S_BOUND;
+  assign cmd_profile_start = decode_go && decode_state == S_PROFILE;
 
   assign cmd_profile_resync = state_q == S_RESYNC_WAIT && resync_pending_q;
 
@@ -394,22 +403,24 @@ module dacl_update_cmd
         end
 
         S_DECODE: begin
-          cmd_lane_slot     <= cmd_slot;
-          cmd_lane_slot_sig <= SlotSigs[cmd_slot];
-          cmd_lane_target   <= cmd_place.gang;
-          delete_q          <= !cmd_error_q && head.opcode == OP_DELETE;
-          if (decode_state == S_REC_READ &&
-              (head.opcode == OP_INSERT || head.opcode == OP_DELETE)) begin
-            cmd_lane_ipv6 <= decode_ipv6;
+          if (decode_go) begin
+            cmd_lane_slot     <= cmd_slot;
+            cmd_lane_slot_sig <= SlotSigs[cmd_slot];
+            cmd_lane_target   <= cmd_place.gang;
+            delete_q          <= !cmd_error_q && head.opcode == OP_DELETE;
+            if (decode_state == S_REC_READ &&
+                (head.opcode == OP_INSERT || head.opcode == OP_DELETE)) begin
+              cmd_lane_ipv6 <= decode_ipv6;
+            end
+            if (decode_default) begin
+              default_wr_q          <= 1'b1;
+              engine_action_default <= action_t'(cmd_q.word[CmdWordAction]);
+            end
+            if (decode_state == S_CPL) begin
+              status_q <= decode_status;
+            end
+            state_q <= decode_state;
           end
-          if (decode_default) begin
-            default_wr_q          <= 1'b1;
-            engine_action_default <= action_t'(cmd_q.word[CmdWordAction]);
-          end
-          if (decode_state == S_CPL) begin
-            status_q <= decode_status;
-          end
-          state_q <= decode_state;
         end
 
         // ------------------------------------------------------------------

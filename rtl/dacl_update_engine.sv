@@ -36,6 +36,7 @@ module dacl_update_engine
     input  logic [SeqW-1:0]      epoch_engine_commit_seq,
     input  logic                 epoch_engine_resync_start,
     output logic                 engine_epoch_resync_done,
+    input  logic                 epoch_unit_resync_busy,
     input  logic                 epoch_unit_shadow_bank,
 
     // Tiles
@@ -530,6 +531,7 @@ module dacl_update_engine
       .epoch_engine_commit_seq        (epoch_engine_commit_seq),
       .epoch_engine_resync_start      (epoch_engine_resync_start),
       .engine_epoch_resync_done       (engine_epoch_resync_done),
+      .epoch_unit_resync_busy         (epoch_unit_resync_busy),
       .shadow_bank                    (shadow_bank),
       .profile_cmd_value              (profile_q),
       .profile_cmd_bad                (profile_bad),

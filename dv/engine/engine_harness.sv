@@ -37,6 +37,8 @@ module engine_harness
   output logic [SeqW-1:0]      hdr_seq,
   output logic                 engine_busy,
   output logic                 ready,
+  input  logic                 resync_hold,
+  output logic                 resync_busy,
 
   // Engine walk steps
   input  scrub_req_t           scrub_req,
@@ -406,6 +408,7 @@ module engine_harness
   assign slot_grant                     = ingress_engine_slot_grant;
   assign hdr_seq                        = ingress_regs_hdr_seq;
   assign engine_busy                    = engine_regs_busy;
+  assign resync_busy                    = epoch_unit_resync_busy;
   assign ready                          = !init_busy;
   assign irq                            = 1'b0;
   assign s_axil_awready                 = 1'b0;
@@ -442,6 +445,9 @@ module engine_harness
     .epoch_engine_commit_seq        (epoch_engine_commit_seq),
     .epoch_engine_resync_start      (epoch_engine_resync_start),
     .engine_epoch_resync_done       (engine_epoch_resync_done),
+    // A case can hold the resync busy as the engine sees it, to stand in for
+    // a resolver resync that ends after the engine's
+    .epoch_unit_resync_busy         (epoch_unit_resync_busy || resync_hold),
     .epoch_unit_shadow_bank         (epoch_unit_shadow_bank),
     .engine_tile_chunk_req          (engine_tile_chunk_req),
     .tile_engine_chunk_rsp          (tile_engine_chunk_rsp),
