@@ -437,7 +437,10 @@ occur in that unit.
 
 The table field of ``ERR_*_LOG`` and ``ERR_INJECT`` is encoded as in the
 following table. The tile field of ``ERR_INJECT`` selects the tile for
-tables 0 to 3 and is ignored otherwise. An injection inverts the selected
+tables 0 to 3 and is ignored otherwise. A request for one of these tables
+that names a tile the block does not have (``NumTiles`` or above) is taken
+by no unit. No word is flipped, and ``ARMED`` stays set until software
+writes ``ERR_INJECT`` again. An injection inverts the selected
 check bits of the next word written to that table, so a single set bit in
 the mask makes a correctable word and two set bits an uncorrectable one.
 

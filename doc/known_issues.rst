@@ -443,13 +443,6 @@ unit designers and are not covered by a failing test.
        so it cannot be placed behind the run-time selector of the schema
        copy and still takes a tree copy and builds of its own in ``make
        mutants``.
-   * - Injection into tile codes 12 to 15
-     - An ``ERR_INJECT`` request for the lane metadata (table 3) that names
-       tile 12 to 15 reaches the lane metadata of the gang and position
-       that the tile placement table gives those codes (tiles 0, 1, 2 and
-       3), because a lane compares only the gang index. The other tables
-       ignore such codes. The interface specification does not say what
-       such a request does, and no test makes one.
 
 5 Open Points in the Specification
 ==================================

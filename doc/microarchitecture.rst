@@ -672,6 +672,9 @@ than from a divide. ``dacl_update_cmd`` and ``dacl_update_decode`` look up
 the tile of the latched command, ``dacl_update_profile_cmd`` that of the
 command image and ``dacl_update_engine`` that of ``regs_unit_inject``.
 Codes 12 to 15 follow the same pattern with the gang index cut to two bits.
+Such a code, or any code of ``NumTiles`` or above, still places lanes that
+exist, so the engine passes a lane-metadata injection to its lanes only
+when the tile field is below ``NumTiles``.
 
 ``dacl_update_lane_vector`` works through the touched ID pairs of the
 working set and issues their reads, compares and writes on the vector port

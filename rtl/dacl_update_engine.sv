@@ -193,7 +193,10 @@ module dacl_update_engine
   logic                  inject_lane;
   tile_place_t           inject_place;
 
-  assign inject_lane  = regs_unit_inject.armed && regs_unit_inject.table_id == TBL_LANE_META;
+  // Codes from NumTiles up name no tile of the block, but their placement
+  // still matches lanes that exist, so they are refused here
+  assign inject_lane  = regs_unit_inject.armed && regs_unit_inject.table_id == TBL_LANE_META &&
+                        32'(regs_unit_inject.tile) < NumTiles;
   assign inject_place = tile_place(regs_unit_inject.tile);
 
   dacl_update_lane_config u_lane_config (

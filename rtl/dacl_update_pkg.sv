@@ -141,8 +141,8 @@ package dacl_update_pkg;
   } tile_place_t;
 
   // Codes 12 to 15 name no tile. They follow the same pattern with the gang
-  // index cut to two bits, and an injection request naming one of them
-  // reaches the lanes of that place.
+  // index cut to two bits, so a user that must not act on them checks the
+  // code against NumTiles as well.
   function automatic tile_place_t tile_place(input logic [TileIdW-1:0] tile);
     tile_place_t place;
     unique case (tile)
