@@ -152,6 +152,25 @@ def test_engine_handover(case):
     assert ran == 1, f"{ran} of 1 tests ran"
 
 
+# Cases of interlock_tests.py, on the same build
+INTERLOCK_CASES = ["command_waits_for_resync", "lane_injection_without_tile"]
+
+
+@pytest.mark.parametrize("case", INTERLOCK_CASES)
+def test_engine_interlock(case):
+    ran = sim.run(
+        toplevel="engine_harness",
+        test_module="interlock_tests",
+        test_dir=ENGINE_DIR,
+        sources=engine_sources(),
+        parameters={"NumTiles": 3, "TcamEntries": 16},
+        build_name="engine",
+        testcase=[case],
+        plusargs=["+lane_twins_off"],
+    )
+    assert ran == 1, f"{ran} of 1 tests ran"
+
+
 def test_engine_groups_name_every_test():
     text = (ENGINE_DIR / "engine_tb.py").read_text()
     defined = re.findall(r"@cocotb\.test\(\)\nasync def (\w+)", text)
