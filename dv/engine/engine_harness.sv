@@ -37,7 +37,6 @@ module engine_harness
   output logic [SeqW-1:0]      hdr_seq,
   output logic                 engine_busy,
   output logic                 ready,
-  input  logic                 resync_hold,
   output logic                 resync_busy,
 
   // Engine walk steps
@@ -396,6 +395,12 @@ module engine_harness
   // Update path
   // ==========================================================================
 
+  // A case can hold the resync busy as the engine sees it, to stand in for a
+  // resolver resync that ends after the engine's. It is a variable written
+  // from the testbench rather than an input, so that cases which never touch
+  // it do not start from a random value.
+  logic resync_hold = 1'b0;
+
   // Command source replaces the register block and queues
   assign queue_engine_cmd_valid         = cmd_valid;
   assign queue_engine_cmd               = cmd_image_t'(cmd_image);
@@ -445,8 +450,6 @@ module engine_harness
     .epoch_engine_commit_seq        (epoch_engine_commit_seq),
     .epoch_engine_resync_start      (epoch_engine_resync_start),
     .engine_epoch_resync_done       (engine_epoch_resync_done),
-    // A case can hold the resync busy as the engine sees it, to stand in for
-    // a resolver resync that ends after the engine's
     .epoch_unit_resync_busy         (epoch_unit_resync_busy || resync_hold),
     .epoch_unit_shadow_bank         (epoch_unit_shadow_bank),
     .engine_tile_chunk_req          (engine_tile_chunk_req),

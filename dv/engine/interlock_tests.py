@@ -162,7 +162,6 @@ async def command_waits_for_resync(dut):
     held past the engine's own, the commit and the engine's resync keep
     their cycles and the command completes exactly the held cycles later."""
     bench = Bench(dut)
-    dut.resync_hold.value = 0
     await bench.start()
     await bench.insert(0, 1, host_rule(1))
     await bench.commit()
@@ -236,7 +235,6 @@ async def lane_injection_without_tile(dut):
     over IDs 0 and 1 of every lane then find nothing. An injection naming
     tile 0 is still taken by the next tile 0 insert, in all its lanes."""
     bench = Bench(dut)
-    dut.resync_hold.value = 0
     await bench.start()
     reports = EngineReports(bench)
     for tile in range(NUM_TILES):
