@@ -2201,6 +2201,25 @@ of the tables, counts and vectors comes from the engine model.
        ``walk_step_meets_commit``
      - A step waits while a command runs or waits, and a command or commit
        that meets a step is not delayed
+   * - ``command_waits_for_resync`` (``interlock_tests.py``)
+     - A command queued behind a commit is taken in the cycle after the
+       engine's resync ends and is decoded with the epoch resync already
+       over. With the engine's view of the epoch resync held high past the
+       pop, the commit and the resync keep their cycles and the command
+       completes exactly as many cycles later as the hold lasted after its
+       pop
+   * - ``lane_injection_without_tile`` (``interlock_tests.py``)
+     - Lane metadata injections naming tile 12 and tile 5 of the 3-tile
+       build are not taken by inserts on tiles 0 and 2 nor by the resync of
+       a commit, which writes every metadata word of every lane, and steps
+       over IDs 0 and 1 of all 39 lanes then find nothing. An injection
+       naming tile 0 is taken by the next tile 0 insert in all 13 lanes
+
+A command queued behind a commit was taken 145 cycles after the commit was
+raised, one cycle after the engine's resync ended at 144, and completed at
+151. With the hold it completed at 192, after 41 held cycles, and the commit
+and resync figures were unchanged (``command_waits_for_resync``,
+``make test``).
 
 The rebuild under retries ended 1,342 cycles (every 20 cycles) and 1,055
 cycles (every 100 cycles) after the first refusal, and under a stream of
