@@ -238,11 +238,6 @@ unit designers and are not covered by a failing test.
      - The lookup copy has no stale bit, so an invalid master record rebuilt
        from it comes back stale, and a later delete of that slot completes
        as a stale delete instead of ``SLOT_EMPTY``.
-   * - Master resync and engine
-     - The slot-record master resync (65 cycles) relies on the engine not
-       writing records before its own resync (about 130 cycles) ends. The
-       checkers assert this in every simulation, but no interlock in the
-       RTL enforces it.
    * - ``repair_busy`` and scrub drops
      - ``repair_busy`` is high whenever a chunk's repair logic is busy, not
        only while an E word is rebuilt. A tile scrub write-back is dropped
@@ -457,13 +452,6 @@ unit designers and are not covered by a failing test.
        so it cannot be placed behind the run-time selector of the schema
        copy and still takes a tree copy and builds of its own in ``make
        mutants``.
-   * - Injection into tile codes 12 to 15
-     - An ``ERR_INJECT`` request for the lane metadata (table 3) that names
-       tile 12 to 15 reaches the lane metadata of the gang and position
-       that the tile placement table gives those codes (tiles 0, 1, 2 and
-       3), because a lane compares only the gang index. The other tables
-       ignore such codes. The interface specification does not say what
-       such a request does, and no test makes one.
 
 5 Open Points in the Specification
 ==================================

@@ -36,6 +36,7 @@ module dacl_update_engine
     input  logic [SeqW-1:0]      epoch_engine_commit_seq,
     input  logic                 epoch_engine_resync_start,
     output logic                 engine_epoch_resync_done,
+    input  logic                 epoch_unit_resync_busy,
     input  logic                 epoch_unit_shadow_bank,
 
     // Tiles
@@ -192,7 +193,10 @@ module dacl_update_engine
   logic                  inject_lane;
   tile_place_t           inject_place;
 
-  assign inject_lane  = regs_unit_inject.armed && regs_unit_inject.table_id == TBL_LANE_META;
+  // Codes from NumTiles up name no tile of the block, but their placement
+  // still matches lanes that exist, so they are refused here
+  assign inject_lane  = regs_unit_inject.armed && regs_unit_inject.table_id == TBL_LANE_META &&
+                        32'(regs_unit_inject.tile) < NumTiles;
   assign inject_place = tile_place(regs_unit_inject.tile);
 
   dacl_update_lane_config u_lane_config (
@@ -530,6 +534,7 @@ module dacl_update_engine
       .epoch_engine_commit_seq        (epoch_engine_commit_seq),
       .epoch_engine_resync_start      (epoch_engine_resync_start),
       .engine_epoch_resync_done       (engine_epoch_resync_done),
+      .epoch_unit_resync_busy         (epoch_unit_resync_busy),
       .shadow_bank                    (shadow_bank),
       .profile_cmd_value              (profile_q),
       .profile_cmd_bad                (profile_bad),
