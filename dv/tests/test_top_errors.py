@@ -9,6 +9,8 @@ from test_top import run_top
 MODULE = "error_tests"
 TILES = 3
 TCAM_ENTRIES = 16
+FULL_TILES = 12
+FULL_TCAM_ENTRIES = 64
 
 TESTS = [
     "ActionWordSingleTest",
@@ -64,8 +66,15 @@ TESTS = [
     "ScrubGuardFourTest",
 ]
 
+# Tests also run on the full-size build, in make test-full only
+FULL_TESTS = [
+    "ScrubPassTest",
+]
+
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
+}
+FULL_KNOWN_ISSUES = {
 }
 
 
@@ -77,8 +86,22 @@ def cases():
         yield pytest.param(name, id=name, marks=marks)
 
 
+def full_cases():
+    for name in FULL_TESTS:
+        marks = [pytest.mark.full]
+        if name in FULL_KNOWN_ISSUES:
+            marks.append(pytest.mark.xfail(reason=FULL_KNOWN_ISSUES[name], strict=False))
+        yield pytest.param(name, FULL_TILES, FULL_TCAM_ENTRIES, id=name, marks=marks)
+
+
 # Same build and run as test_top.py, so every top-level file of this
 # configuration shares one build
 @pytest.mark.parametrize("name", list(cases()))
 def test_top_errors(name):
     run_top(MODULE, name, TILES, TCAM_ENTRIES)
+
+
+# The 12-tile build of the full-size tests in test_top.py
+@pytest.mark.parametrize("name, tiles, entries", list(full_cases()))
+def test_top_errors_full(name, tiles, entries):
+    run_top(MODULE, name, tiles, entries)
