@@ -90,8 +90,9 @@ make target that measured it.
    * - Scrub pass at the fastest interval without traffic
      - As stated in section 8.1 of the specification
      - 9,991 cycles at 3 tiles (``ScrubPassTest``). The 1-tile case of
-       ``test_scrub.py`` passes against 6,663 cycles. The 12-tile figure (25,099 cycles)
-       is stated from the formula and not measured.
+       ``test_scrub.py`` passes against 6,663 cycles. At 12 tiles and 64
+       TCAM entries three passes took 25,095 cycles each on average against
+       25,099 (``ScrubPassTest``, ``make test-full``).
    * - RTL line coverage
      - At least 90 % of the lines of ``rtl/``, less the files excluded in
        ``dv/coverage/exclusions.txt``

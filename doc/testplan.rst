@@ -301,7 +301,9 @@ for every one.
 The tests of the following table are built with 12 tiles and 64 TCAM
 entries (``dv/top/full_size_tests.py``). ``FullSizeMergeTest`` and
 ``FullSizeRandomSeedElm`` run in ``make test``, and the other three run in
-``make test-full``, which is not part of CI.
+``make test-full``, which is not part of CI. The same build serves
+``ScrubPassTest`` of ``dv/tests/test_top_errors.py`` in ``make test-full``
+(section 9.3).
 
 .. list-table::
    :header-rows: 1
@@ -1036,8 +1038,9 @@ copies and the commit and landing times across an E rebuild are checked by
 the tests of section 9.5. The scrubber is observed at the top level by
 ``ScrubPassTest``, the scrub repair tests of section 9.2 and the tests of
 section 9.3, and alone by its unit testbench (``test_scrubber`` in
-``dv/tests/test_scrub.py``). ``test_scrubber_top`` in the same file
-measures the pass length at one tile.
+``dv/tests/test_scrub.py``). The pass length is measured at one tile by
+``test_scrubber_top`` in the same file, at 3 tiles by ``ScrubPassTest`` in
+``make test``, and at 12 tiles by ``ScrubPassTest`` in ``make test-full``.
 
 The error cases not reached at the top level are listed at the end of
 section 9.5, and the paths that no test reaches in section 6 of
@@ -2476,7 +2479,8 @@ are listed in the following table.
      - All walked tables
      - ``SCRUB_CONTROL`` reads 0 after reset, and three passes at the
        fastest interval without traffic take the pass length of the design
-       specification, at most 16 cycles less each.
+       specification, at most 16 cycles less each. The test also runs on
+       the 12-tile build in ``make test-full``.
 
 9.3 Scrubber Targets
 --------------------
@@ -2491,7 +2495,10 @@ a worst landing time of 360 cycles (``ScrubLandingTimeTest``) and a guard
 cost of 0.0458 of the headers at 16 cycles and 0.0884 at 4 cycles under
 saturated input (``ScrubGuardSixteenTest``, ``ScrubGuardFourTest``).
 ``SweepPeriodTest`` measured wrong results of the upset record over 503
-cycles, the last 428 after the commit completion.
+cycles, the last 428 after the commit completion. ``make test-full`` runs
+``ScrubPassTest`` on the 12-tile build with 64 TCAM entries, where the action
+RAM walk is the longest, and measured 25,095 cycles per pass against 25,099.
+Its simulation took 1,130 s of CPU time on a made build.
 
 .. list-table::
    :header-rows: 1
@@ -2511,7 +2518,8 @@ cycles, the last 428 after the commit completion.
        update, costing at most one header in ``max(G, 4)`` cycles
    * - ``ScrubPassTest``
      - ``max(2432, 4 (2 (256 NumTiles + TcamEntries) + 2), 1664 NumTiles +
-       4996) + 3`` cycles per pass without traffic (9,991 at 3 tiles)
+       4996) + 3`` cycles per pass without traffic (9,991 at 3 tiles and
+       25,099 at 12 tiles with 64 TCAM entries)
 
 9.4 Readings
 ------------
