@@ -755,10 +755,12 @@ given in the following table.
 
 ``make test`` measures the pass at 1 tile and 16 TCAM entries
 (``dv/tests/test_scrub.py``, top-level case) and at 3 tiles and 16 TCAM
-entries (``ScrubPassTest`` in ``dv/tests/test_top_errors.py``) by polling
-``SCRUB_PASSES``, which resolves 8 cycles. Both cases take the update
-engine walk into the bound and accept a pass at most 16 cycles shorter and
-8 cycles longer than the table gives. Traffic lengthens a pass,
+entries (``ScrubPassTest`` in ``dv/tests/test_top_errors.py``), and ``make
+test-full`` measures it at 12 tiles and 64 TCAM entries (the same test on
+the full-size build), by polling ``SCRUB_PASSES``, which resolves 8
+cycles. The cases accept a pass at most 16 cycles shorter and 8 cycles
+longer than the table gives. At 12 tiles the action RAM walk bounds the
+pass, so the update engine walk is not measured there. Traffic lengthens a pass,
 because lookups and engine accesses take the RAM ports first, a tile step
 waits for a slot without a header for its L and vector reads (section
 3.3), and a lane-metadata step waits for an idle engine.

@@ -43,6 +43,7 @@ LONG_FIRST = [
     "test_top_errors[ScrubPassTest",
     "test_top[RandomSeedBirch",
     "test_top[RandomSeedAlder",
+    "test_top_errors_full",
     "test_top_full",
     "test_top[RandomSeedCedar",
     "test_top[",

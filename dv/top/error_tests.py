@@ -1549,7 +1549,7 @@ class ScrubPassTest(ScrubTest):
         cycles = await self.wait_passes(3, 4 * limit)
         self.logger.info(f"MEASURED scrub pass without traffic: {cycles / 3:.0f} cycles "
                          f"(limit {limit})")
-        assert 3 * (limit - 16) <= cycles <= 3 * limit + 3 * 20, \
+        assert 3 * (limit - 16) <= cycles <= 3 * limit + 3 * 8, \
             f"three scrub passes took {cycles} cycles"
         await self.expect_clean()
 
