@@ -146,8 +146,9 @@ built only in part.
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
        entries, whole or at reduced sizes (``doc/layout.rst``), but it has
        been run only with a list of two entries. Of its 34 runs, 31 pass
-       alone under ``make pnr-unit`` at both corners, the decoder and the
-       profile command unit among them on the current sources. The
+       alone under ``make pnr-unit`` at both corners, the decoder, the
+       profile command unit and the resolver slice among them on the
+       current sources. The
        command queue, the rebuild unit and the tile port unit have not
        passed. With the reference sink of the port delays the
        command queue passes clock tree synthesis with 17 hold buffers
@@ -158,7 +159,7 @@ built only in part.
        a CI run, and the command queue's third attempt ended its first
        iteration at 7,898 violations with about 11 GB. The third attempt of the rebuild unit was stopped by
        the out-of-memory killer at 9.3 GB in its third iteration of
-       detailed routing, at 398 violations (412 after the second). The port range, the resolver slice and the
+       detailed routing, at 398 violations (412 after the second). The port range and the
        resolver have not been laid out again since their sweep logic
        changed. The tile, the engine and the full block have no layout of
        their own. The runs were made under four sets of flow settings, and

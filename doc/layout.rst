@@ -806,18 +806,18 @@ column states how far the run stands for the unit at full size.
        full size.
    * - ``dacl_prio_slice``
      - ``SliceSlots=16``
-     - A
-     - 14,411
-     - 15,480
+     - D
+     - 14,341
+     - 15,430
      - 0
-     - 1,995.1
+     - 1,994.3
      - 20.8 %
-     - 542.8
-     - 932.5
-     - 6.6
-     - 29.1
+     - 599.6
+     - 936.0
+     - 45.5
+     - 30.8
      - 0
-     - 72,190
+     - 71,425
      - 16 of 256 slots with their records in both banks and the four tree
        stages. The master copy is in flops, not a macro.
    * - ``dacl_prio_resolve``
@@ -893,11 +893,11 @@ section 4). Each configuration is tested at its value by the tests of the
 pytest marker ``reduced`` (``doc/testplan.rst``, section 3.2), and every
 case of the tile and port range testbenches passes there. ``dacl_tile`` passes
 ``VectorChunks`` on to its vectors, its report and its checker, so the tile
-itself can be laid out at 2 chunks. The figures of the slice and the
-resolver at 16 slots predate the sweep that steps over a record under
-rebuild, and those of the port range at 11 boundaries predate the sweep
-that moves to the next list after each count record. Neither has been
-laid out again.
+itself can be laid out at 2 chunks. The slice at 16 slots was laid out
+again on the sources with the sweep that steps over a record under
+rebuild. The figures of the resolver at 16 slots predate that sweep, and
+those of the port range at 11 boundaries predate the sweep that moves to
+the next list after each count record. Neither has been laid out again.
 
 The sizes measured by ``make synth-unit`` for the choice of each reduced
 value are given in the following table.
@@ -943,8 +943,11 @@ The slice at 16 slots keeps its four registered minimum-tree stages and
 fills short groups with invalid leaves, so its latency is that of the full
 slice. Below 128 slots the RAM wrapper builds the master copy from flops
 instead of a macro, so the paths of the master macro are not represented.
-Its hold slack at WC (6.6 ps) runs from the input ``epoch_unit_resync``
-to ``u_records.resync_bank_q``, whose clock arrives about 187 ps late. The
+Against its earlier layout under set A (14,411 cells, setup slack 542.8 ps
+and hold slack 6.6 ps at WC) the slice has 70 fewer cells and 56.8 ps more
+setup slack at WC. Clock tree synthesis inserted 39 hold buffers for 70
+endpoints below the 20 ps target, and the hold slack at WC is now 45.5 ps.
+Detailed routing took 57 minutes with a peak of 6.1 GB. The
 resolver run at one tile holds one such slice, the merge and the
 resolver's own logic. The merge keeps slot numbers at the package width,
 so the slice's slot outputs are widened for it.
@@ -972,7 +975,7 @@ The first run of the tile vectors was stopped by the out-of-memory killer
 of the machine in detailed routing, at 7.2 GB, while other flows held most
 of the memory. The run in the table is the second, which took 55 minutes
 with a peak of 7.9 GB. It and every other run of this section except the
-lane were made before the clock pin placement and the hold margin of
+lane and the slice were made before the clock pin placement and the hold margin of
 section 1.
 
 6 Units Not Laid Out
