@@ -247,6 +247,7 @@ PNR_RUNS     ?= dacl_reset_sync: \
                 dacl_chunk_table: \
                 dacl_tile_report: \
                 dacl_tile_vectors:VectorChunks=2 \
+                dacl_tile:VectorChunks=2 \
                 dacl_prio_slice:SliceSlots=16 \
                 dacl_prio_resolve:NumTiles=1,SliceSlots=16 \
                 dacl_prio_merge:NumTiles=3 \

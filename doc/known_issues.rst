@@ -145,13 +145,12 @@ built only in part.
    * - Layout target
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
        entries, whole or at reduced sizes (``doc/layout.rst``), but it has
-       been run only with a list of two entries. Of its 34 runs, 31 pass
+       been run only with a list of two entries. Of its 35 runs, 31 pass
        alone under ``make pnr-unit`` at both corners, the decoder, the
        profile command unit and the resolver slice among them on the
-       current sources. The
-       command queue, the rebuild unit and the tile port unit have not
-       passed. With the reference sink of the port delays the
-       command queue passes clock tree synthesis with 17 hold buffers
+       current sources. The command queue, the rebuild unit, the tile
+       port unit and the tile at 2 of 13 chunks have not passed. With the
+       reference sink of the port delays the command queue passes clock tree synthesis with 17 hold buffers
        (6,096 and a stop at the buffer limit before) and the tile port
        unit with none, but neither has a finished detailed route. The
        tile port unit's second attempt was stopped in its first routing
@@ -159,11 +158,15 @@ built only in part.
        a CI run, and the command queue's third attempt ended its first
        iteration at 7,898 violations with about 11 GB. The third attempt of the rebuild unit was stopped by
        the out-of-memory killer at 9.3 GB in its third iteration of
-       detailed routing, at 398 violations (412 after the second). The port range and the
-       resolver have not been laid out again since their sweep logic
-       changed. The tile, the engine and the full block have no layout of
-       their own. The runs were made under four sets of flow settings, and
-       most passing runs predate the current one. The port latency entry
+       detailed routing, at 398 violations (412 after the second). The
+       first attempt of the tile passed clock tree synthesis with 5,399
+       hold buffers for 1,727 endpoints below the target, and its detailed
+       routing was stopped by the out-of-memory killer at 12.6 GB in its
+       second iteration, at 4,473 violations (6,115 after the first). The
+       port range and the resolver have not been laid out again since
+       their sweep logic changed. The engine and the full block have no
+       layout of their own. The runs were made under four sets of flow
+       settings, and most passing runs predate the current one. The port latency entry
        of the command unit was measured without wire parasitics, so the
        setup at its inputs is harder than from the ideal edge by 150 ps,
        not by the 207.9 ps of its latest routed sink. Extraction uses one

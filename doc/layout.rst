@@ -893,7 +893,8 @@ section 4). Each configuration is tested at its value by the tests of the
 pytest marker ``reduced`` (``doc/testplan.rst``, section 3.2), and every
 case of the tile and port range testbenches passes there. ``dacl_tile`` passes
 ``VectorChunks`` on to its vectors, its report and its checker, so the tile
-itself can be laid out at 2 chunks. The slice at 16 slots was laid out
+itself can be laid out at 2 chunks. Its first run at that size did not
+finish and is listed in section 6. The slice at 16 slots was laid out
 again on the sources with the sweep that steps over a record under
 rebuild. The figures of the resolver at 16 slots predate that sweep, and
 those of the port range at 11 boundaries predate the sweep that moves to
@@ -975,16 +976,17 @@ The first run of the tile vectors was stopped by the out-of-memory killer
 of the machine in detailed routing, at 7.2 GB, while other flows held most
 of the memory. The run in the table is the second, which took 55 minutes
 with a peak of 7.9 GB. It and every other run of this section except the
-lane and the slice were made before the clock pin placement and the hold margin of
-section 1.
+lane and the slice were made before the clock pin placement and the hold
+margin of section 1.
 
 6 Units Not Laid Out
 ====================
 
 The runs in the following table have not passed ``syn/pnr_check.py``.
 Each row gives the attempts and the best figures reached. Slack figures of
-a run that stopped before routing are estimates after global routing at WC,
-not extracted figures. A run still going when this table was written is
+a run that stopped before routing are the worst over both corners after
+global routing, with parasitics estimated from the global routes, not
+extracted figures. A run still going when this table was written is
 given with the last stage it had reached.
 
 .. list-table::
@@ -1047,6 +1049,24 @@ given with the last stage it had reached.
        two other flows and other jobs held the rest of the memory. The
        unit has no routed figure, and after three attempts it is listed
        here with the figures above.
+   * - ``dacl_tile``
+     - ``VectorChunks=2``
+     - One attempt, under set D, which for this unit gives the constraints
+       and floorplan of set C. It had 24,595 synthesized cells and 1,062
+       pins on 16,592 positions. Clock tree synthesis found 1,727
+       endpoints below the hold target, the worst at -240.9 ps at the read
+       address of a ``fakeregfile_128x64`` of a chunk table, and inserted
+       5,399 hold buffers, after which the worst hold slack was 20.1 ps
+       and the unit had 33,549 cells. After global routing its worst slack
+       was 240.9 ps for setup and 19.1 ps for hold. Detailed routing ended
+       its first iteration with 6,115 violations after 37 minutes. The
+       second had reached 4,473 violations at 70 % when, 79 minutes into
+       detailed routing, the router was stopped by the out-of-memory
+       killer of the machine at 12.6 GB, while another flow and a CI run
+       held the rest of the memory. The unit has no routed, extracted or
+       DRC figure. Its own logic (chunk select, error injection, scrub
+       wait, tag pipeline) has no layout, while its three sub-units are
+       laid out (section 5). At full size it has 139,306 cells.
 
 The hold failures of clock tree synthesis come from the input constraint.
 Under sets A and B the minimum input delay of 111.1 ps is counted from the
@@ -1076,15 +1096,6 @@ not been shown to route or to meet 450 MHz at both corners after layout.
 
    * - Unit
      - Status
-   * - ``dacl_tile``
-     - Its three sub-units are laid out (section 5), but its own logic
-       (chunk select, error injection, scrub wait, tag pipeline) is not. At
-       full size it has 139,306 cells. The tile now passes its
-       ``VectorChunks`` parameter to its vectors, report and checker, which
-       at two chunks is estimated at about 25,000 cells. No run has been
-       made at that size. The flow slots were held by the runs above, and
-       after the rebuild run was stopped by the out-of-memory killer no
-       flow was started beside the two still routing.
    * - ``dacl_update_engine``
      - Its sub-units but the rebuild and the tile port are laid out
        (sections 4 and 5), and its own logic is not. At one tile it holds
