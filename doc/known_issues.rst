@@ -163,8 +163,10 @@ built only in part.
        hold buffers for 1,727 endpoints below the target, and its detailed
        routing was stopped by the out-of-memory killer at 12.6 GB in its
        second iteration, at 4,473 violations (6,115 after the first). The
-       port range and the resolver have not been laid out again since
-       their sweep logic changed. The engine and the full block have no
+       port range has not been laid out again since its sweep logic
+       changed, and the run of the resolver on the current sources was
+       stopped for lack of time in its first iteration of detailed
+       routing. The engine and the full block have no
        layout of their own. The runs were made under four sets of flow
        settings, and most passing runs predate the current one. The port latency entry
        of the command unit was measured without wire parasitics, so the

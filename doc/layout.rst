@@ -896,9 +896,15 @@ case of the tile and port range testbenches passes there. ``dacl_tile`` passes
 itself can be laid out at 2 chunks. Its first run at that size did not
 finish and is listed in section 6. The slice at 16 slots was laid out
 again on the sources with the sweep that steps over a record under
-rebuild. The figures of the resolver at 16 slots predate that sweep, and
-those of the port range at 11 boundaries predate the sweep that moves to
-the next list after each count record. Neither has been laid out again.
+rebuild. The figures of the resolver at 16 slots predate that sweep. Its
+run on the current sources had 16,340 synthesized cells and passed clock
+tree synthesis with 417 hold buffers for 294 endpoints below the target.
+After global routing its worst slack over both corners was 281.4 ps for
+setup and 31.7 ps for hold. Detailed routing was stopped for lack of time
+at 90 % of its first iteration, at 2,551 violations, so that run has no
+routed figure. The figures of the port range at 11 boundaries predate the
+sweep that moves to the next list after each count record, and it has not
+been laid out again.
 
 The sizes measured by ``make synth-unit`` for the choice of each reduced
 value are given in the following table.
