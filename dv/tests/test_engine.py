@@ -138,11 +138,10 @@ def test_engine(tests):
 HANDOVER_CASES = ["rebuild_handover_gaps"]
 
 
-@pytest.mark.parametrize("case", HANDOVER_CASES)
-def test_engine_handover(case):
+def simulate_module(test_module, case):
     ran = sim.run(
         toplevel="engine_harness",
-        test_module="handover_tests",
+        test_module=test_module,
         test_dir=ENGINE_DIR,
         sources=engine_sources(),
         parameters={"NumTiles": 3, "TcamEntries": 16},
@@ -151,6 +150,11 @@ def test_engine_handover(case):
         plusargs=["+lane_twins_off"],
     )
     assert ran == 1, f"{ran} of 1 tests ran"
+
+
+@pytest.mark.parametrize("case", HANDOVER_CASES)
+def test_engine_handover(case):
+    simulate_module("handover_tests", case)
 
 
 # Cases of interlock_tests.py, on the same build
@@ -159,17 +163,7 @@ INTERLOCK_CASES = ["command_waits_for_resync", "lane_injection_without_tile"]
 
 @pytest.mark.parametrize("case", INTERLOCK_CASES)
 def test_engine_interlock(case):
-    ran = sim.run(
-        toplevel="engine_harness",
-        test_module="interlock_tests",
-        test_dir=ENGINE_DIR,
-        sources=engine_sources(),
-        parameters={"NumTiles": 3, "TcamEntries": 16},
-        build_name="engine",
-        testcase=[case],
-        plusargs=["+lane_twins_off"],
-    )
-    assert ran == 1, f"{ran} of 1 tests ran"
+    simulate_module("interlock_tests", case)
 
 
 def test_engine_groups_name_every_test():
