@@ -96,24 +96,26 @@ make target that measured it.
    * - RTL line coverage
      - At least 90 % of the lines of ``rtl/``, less the files excluded in
        ``dv/coverage/exclusions.txt``
-     - 97.12 % (1,789 of 1,842 lines with points), from the tests of ``make
+     - 97.12 % (1,790 of 1,843 lines with points), from the tests of ``make
        coverage`` (``doc/testplan.rst``, section 5.4)
    * - RTL branch coverage
      - At least 90 % of the branches of ``rtl/``, less the same files
-     - 96.23 % (1,453 of 1,510), from the same run
+     - 96.23 % (1,455 of 1,512), from the same run
    * - CI duration
      - At most 6,000 s of CPU time for ``bash .ci/run``, 55 minutes on 2
        cores and 40 minutes on 8 cores
      - Not met after two attempts. The last run of ``bash .ci/run`` on 8
-       cores, on a shared machine, took 20,090 s of CPU time (formal 338,
-       lint 389, elaboration 62, coverage 15,162, mutants 4,139) and 82
-       minutes, against 32,846 s before the second attempt (``doc/testplan.rst``,
-       section 7.6). The builds of the 1, 3 and 12-tile tops and the engine
-       testbench with coverage, and the simulations of the 3-tile and engine
-       tests, hold most of it. By its CPU time a run confined to two cores
-       would need at least 168 minutes, past the 120-minute landing limit,
-       so a 2-core machine cannot land a change. No such run was made. CI
-       times differ between hosts by about a factor of two.
+       cores, on a clean clone with ``CI=true`` and an empty home folder,
+       took 20,151 s of CPU time (formal 330, lint 740, elaboration 65,
+       coverage 14,856, mutants 4,155) and 53 minutes, while two layout
+       flows used the machine for its first 20 minutes (``doc/testplan.rst``,
+       section 7.6). The run before the second attempt took 32,846 s. The
+       builds of the 1, 3 and 12-tile tops and the engine testbench with
+       coverage, and the simulations of the 3-tile and engine tests, hold
+       most of it. By its CPU time a run confined to two cores would need at
+       least 168 minutes, past the 120-minute landing limit, so a 2-core
+       machine cannot land a change. No such run was made. CI times differ
+       between hosts by about a factor of two.
    * - Clock
      - 450 MHz on ASAP7
      - Met before placement by the design timed as one (``make synth``,

@@ -2108,6 +2108,58 @@ the sources with them, beside one layout flow, then ran the 89 rows in 13
 minutes and 4,484 s of CPU time. It killed 83 rows, counted 6 as skipped
 (two waived, four known survivors) and passed all 48 control runs.
 
+The last run of ``bash .ci/run``, on a clean clone with ``CI=true`` and an
+empty home folder under ``/usr/bin/time -v``, came after the lane metadata
+testbench (section 3.4), the cases ``tcam_entry_reuse``,
+``InitDefaultCountTest``, ``command_waits_for_resync`` and
+``lane_injection_without_tile``, and the resync interlock of the engine. It
+ran on the 8-core machine while a layout flow of the tile and one of the
+resolver used it for its first 20 minutes, the tile flow holding up to
+12.6 GB until the out-of-memory killer stopped it. Its figures, as printed
+by ``.ci/run``, are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Start (s)
+     - Wall time (s)
+     - CPU time (s)
+   * - ``make formal``
+     - 5
+     - 99
+     - 330
+   * - ``make coverage``
+     - 5
+     - 3,146
+     - 14,856
+   * - ``make lint``
+     - 104
+     - 416
+     - 740
+   * - ``make elab``
+     - 520
+     - 64
+     - 65
+   * - ``make mutants``
+     - 584
+     - 898
+     - 4,155
+   * - Whole run
+     - 0
+     - 3,151
+     - 20,151
+
+The CPU time of the whole run is that of ``/usr/bin/time -v`` (user and
+system time, 20,151 s), with the package installation, and the whole
+command took 52.5 minutes. The coverage stage passed 263 tests with two
+expected failures, with 97.12 % of lines (1,790 of 1,843), 96.23 % of
+branches (1,455 of 1,512) and every reachable cover-point bin. The mutant
+stage passed all 51 control runs, killed 84 of the 89 rows and counted 5 as
+skipped (two waived, three known survivors). The run is still more than
+three times the target of 6,000 s, and the 8-core wall time is past the
+40-minute target.
+
 8 Purge, Budget and Counter-Read Tests
 ======================================
 

@@ -126,7 +126,7 @@ CI (`bash .ci/run`) starts the proofs first and runs the tests beside them
 in the idle scheduling class, so that no proof runs out of its time limit.
 The target is 6,000 s of CPU time for the whole run, 55 minutes confined to
 two cores and 40 minutes on 8 cores, and it is not met. The last run of
-`bash .ci/run` on a clean clone on an 8-core machine shared with layout
-flows took 20,090 s of CPU time and 82 minutes, so a run on two cores
-would need about three hours. Figures differ between hosts of one kind by
+`bash .ci/run` on a clean clone on an 8-core machine shared with two layout
+flows for its first 20 minutes took 20,151 s of CPU time and 53 minutes, so
+a run on two cores would need about three hours. Figures differ between hosts of one kind by
 about a factor of two. Section 7.6 of `doc/testplan.rst` gives the stage times.
