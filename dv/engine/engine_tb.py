@@ -2560,6 +2560,26 @@ def other_tile_command(bench, index):
     return rule.words(OP_INSERT, 256 * tile + slot), bench.model.insert(tile, slot, rule)
 
 
+def command_image(words):
+    """Command words packed into the image of the command port"""
+    image = 0
+    for i, w in enumerate(words):
+        image |= (w & 0xFFFFFFFF) << (32 * i)
+    return image
+
+
+async def raise_until_pop(dut, image, what):
+    """Hold a command image on the port until the engine pops it"""
+    dut.cmd_image.value = image
+    dut.cmd_valid.value = 1
+    for _ in range(WATCHDOG):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.cmd_pop.value):
+            return
+    raise AssertionError("watchdog: %s not taken" % what)
+
+
 async def feed_other_tiles(bench, reports, held, issued):
     """Keep a command on tiles 1 and 2 waiting in every cycle until a few
     have been taken after the rebuild is logged."""
@@ -2570,18 +2590,8 @@ async def feed_other_tiles(bench, reports, held, issued):
             "%d commands on other tiles and no rebuild logged" % STREAM_LIMIT)
         words, status = other_tile_command(bench, len(issued))
         issued.append((words, status))
-        image = 0
-        for i, w in enumerate(words):
-            image |= (w & 0xFFFFFFFF) << (32 * i)
-        dut.cmd_image.value = image
-        dut.cmd_valid.value = 1
-        for _ in range(WATCHDOG):
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if int(dut.cmd_pop.value):
-                break
-        else:
-            raise AssertionError("watchdog: command %d of the stream not taken" % len(issued))
+        await raise_until_pop(dut, command_image(words),
+                              "command %d of the stream" % len(issued))
         if rebuild_end(reports, held) is not None:
             past_end += 1
         await RisingEdge(dut.clk)

@@ -19,8 +19,10 @@ from engine_tb import (
     WATCHDOG,
     Bench,
     EngineReports,
+    command_image,
     host_rule,
     lane_step,
+    raise_until_pop,
     simple_words,
 )
 
@@ -76,13 +78,6 @@ class CycleTrace:
         return next(row for row in self.rows if row["cycle"] == cycle)
 
 
-def image(words):
-    value = 0
-    for i, word in enumerate(words):
-        value |= (word & 0xFFFFFFFF) << (32 * i)
-    return value
-
-
 async def commit_then_command(bench, hold):
     """A commit with a delete of an empty slot queued behind it. With hold
     set, the engine's view of the epoch resync is held high from the
@@ -94,17 +89,9 @@ async def commit_then_command(bench, hold):
     bench.model.commit()
     trace = CycleTrace(bench)
     start = bench.cycle
-    dut.cmd_image.value = image(simple_words(OP_COMMIT, 0))
-    dut.cmd_valid.value = 1
-    for _ in range(WATCHDOG):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        if int(dut.cmd_pop.value):
-            break
-    else:
-        raise AssertionError("watchdog: commit not taken")
+    await raise_until_pop(dut, command_image(simple_words(OP_COMMIT, 0)), "commit")
     await RisingEdge(dut.clk)
-    dut.cmd_image.value = image(simple_words(OP_DELETE, 256 + 3))
+    dut.cmd_image.value = command_image(simple_words(OP_DELETE, 256 + 3))
 
     for _ in range(WATCHDOG):
         await ReadOnly()
