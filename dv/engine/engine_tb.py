@@ -69,6 +69,14 @@ STATUS_NAMES   = {
 # Bench
 # ============================================================================
 
+def command_image(words):
+    """Command words packed into the image of the command port"""
+    image = 0
+    for i, w in enumerate(words):
+        image |= (w & 0xFFFFFFFF) << (32 * i)
+    return image
+
+
 class Bench:
     def __init__(self, dut):
         self.dut = dut
@@ -128,10 +136,7 @@ class Bench:
         """Issue one command image, return (status, completion words, cycles
         from the cycle the engine took the command to its completion)."""
         dut = self.dut
-        image = 0
-        for i, w in enumerate(words):
-            image |= (w & 0xFFFFFFFF) << (32 * i)
-        dut.cmd_image.value = image
+        dut.cmd_image.value = command_image(words)
         dut.cmd_valid.value = 1
         start = None
         for _ in range(WATCHDOG):
@@ -195,10 +200,7 @@ class Bench:
     async def feed(self, images, taken):
         dut = self.dut
         for words in images:
-            image = 0
-            for i, w in enumerate(words):
-                image |= (w & 0xFFFFFFFF) << (32 * i)
-            dut.cmd_image.value = image
+            dut.cmd_image.value = command_image(words)
             dut.cmd_valid.value = 1
             while True:
                 await RisingEdge(dut.clk)
@@ -2117,10 +2119,7 @@ async def timed_command(bench, words):
     """Raise one command and return (status, cycles to its pop, cycles to
     its completion), counted from the cycle it was raised."""
     dut = bench.dut
-    image = 0
-    for i, w in enumerate(words):
-        image |= (w & 0xFFFFFFFF) << (32 * i)
-    dut.cmd_image.value = image
+    dut.cmd_image.value = command_image(words)
     dut.cmd_valid.value = 1
     edges = 0
     popped = None
@@ -2558,14 +2557,6 @@ def other_tile_command(bench, index):
     slot = STREAM_FIRST_SLOT + step
     rule = host_rule(1 + step % 40, prio=50 + step % 64)
     return rule.words(OP_INSERT, 256 * tile + slot), bench.model.insert(tile, slot, rule)
-
-
-def command_image(words):
-    """Command words packed into the image of the command port"""
-    image = 0
-    for i, w in enumerate(words):
-        image |= (w & 0xFFFFFFFF) << (32 * i)
-    return image
 
 
 async def raise_until_pop(dut, image, what):
