@@ -136,9 +136,7 @@ class Bench:
         """Move to the next cycle, ending every pulse of the last one"""
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
-            for name in self.pulsed:
-                getattr(self.dut, name).value = 0
-            self.pulsed.clear()
+            self.end_pulses()
 
     def pulse(self, name):
         getattr(self.dut, name).value = 1
