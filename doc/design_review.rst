@@ -15,10 +15,10 @@ full queues, errors and resets in mid-operation, and the cycle budgets. A
 second reading of the plan added cases R-15 to R-19, and a review of the
 revised slot-record storage, flop-table checks and scrubber added R-20 to
 R-24. A review of the flop-table recovery without reset and of the
-per-tile resolver added R-25 to R-28. Each finding is listed in the following table with the failing case,
-its severity, the fix taken into the specification (or the reason for none)
-and the test or run that covers it. A covering test named "not yet written" does not exist in the
-repository.
+per-tile resolver added R-25 to R-28. Each finding is listed in the
+following table with the failing case, its severity, the fix taken into
+the specification (or the reason for none) and the test or run that covers
+it.
 
 .. list-table::
    :header-rows: 1
@@ -214,8 +214,9 @@ repository.
        the per-tile minimum. The master copy is never read by lookups and
        resyncs in 128 cycles.
      - ``CommitTimeTest`` (top level) and the winner rule-bit tests of
-       ``test_tile.py::test_prio_resolve``. The 12-tile resolver synthesis
-       did not finish (known issues).
+       ``test_tile.py::test_prio_resolve``. The resolver slice of the
+       12-tile top level meets the clock before placement (``make synth``,
+       ``doc/timing.rst``, section 3).
    * - R-21
      - The scrubber reads a master slot record that the resync has not yet
        reached and rewrites the lookup copy from it, so a rule inserted in
@@ -263,7 +264,7 @@ repository.
        master rebuild under saturated input that matches in the tile is
        measured by ``MasterRebuildMatchingTest`` (top level) and by
        ``rebuild_under_matching_traffic`` in
-       ``test_tile.py::test_prio_resolve``, which is not yet merged.
+       ``test_tile.py::test_prio_resolve``.
    * - R-25
      - A three-bit upset poisons the content of a TCAM entry valid in both
        banks, so every header gets the error result, and the delete is
@@ -310,19 +311,14 @@ repository.
      - Low
      - The selected bits are registered with the slot index, and the
        record's bad flag is checked one stage later.
-     - ``upset_in_selection_cycle`` in ``test_tile.py::test_prio_resolve``,
-       written with the per-tile resolver slice and not yet merged
+     - ``upset_in_selection_cycle`` in ``test_tile.py::test_prio_resolve``
 
 2 Covering Tests Not Passing
 ============================
 
 Every test named in section 1 is defined in the test lists of ``dv/tests``.
-The tests of ``make test`` among them were run by the CI run of section 7.6
-of ``doc/testplan.rst``, and the top-level error, recovery and update tests
-again on the final sources, and every one passed except
-``ChunkBothCopiesTest`` (R-2). Its resync copied a half that is bad in both
-copies into the shadow half with fresh check bits, so the next insert over
-it was not refused. The table sequencer now writes such a copy poisoned
-(section 11.2 of ``doc/microarchitecture.rst``), and the top-level error,
-recovery and update tests were run again on those sources and every one
-passed. Named tests that only ``make test-full`` runs were not run.
+The tests of ``make test`` among them ran in the two CI runs of section 7.3
+of ``doc/testplan.rst``, and every one passed. The two tests that failed
+there as expected, listed in section 1 of ``doc/known_issues.rst``, are not
+named in section 1. Named tests that only ``make test-full`` runs were not
+run.

@@ -247,20 +247,16 @@ The worst paths of these units are given in the following table.
        (output), 2 levels
      - ``epoch_engine_commit_epoch`` to itself, 8 levels
 
-The scrubber missed the clock by 463.1 ps on the sum of the corrected
-counts of every tile into ``scrub_regs_corrected`` (54 levels), after the
-tile counts were widened. It now sums the counts in groups of four and then
-the groups, each in a cycle of its own. Its figures above are from ``make
-synth-unit UNIT=dacl_scrubber PARAMS="NumTiles=12 TcamEntries=64
-ScrubCountW=12"`` on that change.
+The scrubber sums the corrected counts of the tiles into
+``scrub_regs_corrected`` in groups of four and then the groups, each in a
+cycle of its own, because the sum in one cycle took 54 levels. Its figures
+above are from ``make synth-unit UNIT=dacl_scrubber PARAMS="NumTiles=12
+TcamEntries=64 ScrubCountW=12"``.
 
 Inside the engine, the vector take runs from the request of one lane
 through the tile port and the take decision to ``tile_lane_vec_take`` of
 another lane, with 791.7 ps of slack in 18 levels, measured by ``make
-synth-unit`` on the sources of section 3.2. Before the lane registered its
-metadata error reports (section 4.1), an earlier run of the engine gave -312.5 ps from
-``lane_engine_uncorrectable`` of a lane through the sum of the reports over
-the lanes to ``engine_regs_err``.
+synth-unit`` on the sources of section 3.2.
 
 Section 3.3 gives the figures of every unit from the run of section 3.2.
 
@@ -274,17 +270,6 @@ worst slack is 340.4 ps with no negative slack, on the chunk-table write
 address from the update engine to tile 8 (``engine_tile_chunk_req``), with
 no logic level in the glue. The ten worst paths all end at the chunk-table
 requests of tiles 8, 10 and 11, between 340.4 and 350.4 ps.
-
-The earlier run, before the vector take moved into the engine, missed the
-clock by -260.2 ps (-1,600.6 ps in all). Every failing path then started in
-the engine, left on ``engine_tile_vec_req``, crossed the request-to-take
-arc of one tile and came back on ``tile_engine_vec_take``, because the
-take was an answer in the same cycle to the request, registered on neither
-side. The tile now drives ``tile_engine_vec_slot`` and
-``tile_engine_vec_busy`` from its flops, and the engine drives
-``engine_tile_vec_go`` (``doc/microarchitecture.rst``, section 4), so no
-path leaves the engine for a tile and returns. The behaviour is the same
-to the cycle, and the landing figures of section 4.1 are unchanged.
 
 3.3 Totals
 ----------
@@ -437,10 +422,8 @@ its 39 lanes, which have a row of their own.
 The whole design comes to 5,761,362 cells, 601,537 flops and 840 macros,
 1,139,636.1 um\ :sup:`2` as synthesized. The twelve tiles hold 1,671,672
 cells, the twelve resolver slices 1,405,236, and the engine with its lanes
-2,031,246, of which the lanes are 1,941,225. The port range encoder grew from
-152,854 cells with the written flags, marks and restore port of its
-boundary lists, and to 206,820 with the second copy of its written flags. The area of a macro counts only in the unit that instances
-it.
+2,031,246, of which the lanes are 1,941,225. The area of a macro counts
+only in the unit that instances it.
 
 4 Update Lane
 =============
@@ -452,25 +435,23 @@ The lane picks the next pair to resolve as the pending ID with the lowest
 first shadow entry (purge) or the lowest ID (insert) by a tree of pairwise
 compares over the 64 IDs, six levels deep with an 8-bit compare at each.
 Computed in one cycle from the pair state (``vec_state_q`` to
-``next_id_q``) it left 28.5 ps of slack in 56 levels. The tree is now split
+``next_id_q``) the tree left 28.5 ps of slack in 56 levels, so it is split
 after its third level into eight registered group leads, and the last three
 levels write ``next_id_q`` one cycle later. The signature fetch and the
-signature compares of the next pair, two stages before, are now one stage,
-so the look-ahead is still ready three cycles after the pending set changes
-and no decision of the lane moves by a cycle. A pair started from the pick
-state now also restarts the look-ahead age, because it changes the pending
-set. A vector response comes three cycles after its request at the earliest,
-when the look-ahead is ready again. The landing figures are unchanged by
-the split, with 641 cycles for ``collision_landing_after_commit``, 1,087
-for ``collision_landing_full_chunk`` and 1,095 for
-``landing_plan_worst_case`` against the limit of 1,200 (``python3 -m
-pytest dv/tests/test_engine.py``, which ``make test`` also runs).
+signature compares of the next pair are one stage, so the look-ahead is
+ready three cycles after the pending set changes. A pair started from the
+pick state restarts the look-ahead age, because it changes the pending set.
+A vector response comes three cycles after its request at the earliest,
+when the look-ahead is ready again. The landing figures are 641 cycles for
+``collision_landing_after_commit``, 1,087 for
+``collision_landing_full_chunk`` and 1,095 for ``landing_plan_worst_case``
+against the limit of 1,200 (``python3 -m pytest dv/tests/test_engine.py``,
+which ``make test`` also runs).
 
 The lane's metadata error reports (``lane_engine_corrected`` and
-``lane_engine_uncorrectable``) came from the SECDED decode of the metadata
-RAM about 940 ps after the clock, and the engine sums them over the 39 lanes
-before its error report output. They now leave the lane registered, one
-cycle later than before.
+``lane_engine_uncorrectable``) leave the lane registered, because they come
+from the SECDED decode of the metadata RAM about 940 ps after the clock and
+the engine sums them over the 39 lanes before its error report output.
 
 4.2 Size
 --------
@@ -515,20 +496,13 @@ of each response, the free pool, the vacant IDs, the pending pairs and the
 signature matches of all 64 IDs. The ASAP7 library has no flop with an
 enable, so every one of the 4,906 flops also carries a multiplexer.
 
-Two changes do the same work with less logic. The count update adds one
-three-bit difference per ID instead of an increment and a decrement, and
-the non-zero flag of each count is formed once and shared by the reference
-and vacant masks. They reduce the generic cells, but logic mapping had
-already shared most of that logic, so the lane is not smaller after
-mapping. It has 50,352 cells against 50,019 in the earlier run of ``make
-synth-unit UNIT=dacl_update_lane NAME=lane PARAMS="LaneTiles=4"``, and 100
-more flops, which are the registered group leads of the next-pair search
-and the two registered error reports. A third change, one first-value
-compare per walked entry against the ID that the entry holds in place of
-one compare per ID, saved about 420 mapped cells in ``make synth-unit``
-runs on the sources before the resolver slice was merged. It put a 64-way
-selection of first values behind ``engine_lane_shadow_bank`` and left
-45.5 ps of slack into every ``first_value_q``, so it was taken out again.
+The count update adds one three-bit difference per ID instead of an
+increment and a decrement, and the non-zero flag of each count is formed
+once and shared by the reference and vacant masks. One first-value compare
+per walked entry, in place of one per ID, would put a 64-way selection of
+first values behind ``engine_lane_shadow_bank``, which left 45.5 ps of
+slack into every ``first_value_q`` (``make synth-unit``), so the lane keeps
+one compare per ID.
 
 The rest stays in flops for the following reasons.
 
@@ -553,34 +527,7 @@ many cycles instead of one. The worst landing already takes 1,095 of the
 every unit and the joined timing in 28:42 of wall time with a peak resident
 memory of 2.07 GB (``/usr/bin/time -v``), at a reduced priority on the
 8-core machine while simulations and two layout runs used it, and exited
-with status 0. The steps were also run one at a time on earlier sources, at a load average between about
-15 and 50, with the wall times and peak memory of the following table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Wall time
-     - Peak memory
-   * - Glue netlist and instance parameters (first step of ``make synth``)
-     - 0:13
-     - 0.9 GB
-   * - ``make synth-full-dacl_update_engine``, with the lane inside it
-     - 29:44
-     - 1.8 GB
-   * - ``make synth-full-dacl_prio_slice``
-     - 9:34
-     - 0.7 GB
-   * - ``make synth-full-dacl_tile``
-     - 7:26
-     - 0.8 GB
-   * - ``make synth-full-dacl_prio_merge``
-     - 1:09
-     - 0.4 GB
-   * - ``make synth-full-`` of ``dacl_action_format``, ``dacl_ingress``,
-       ``dacl_scrubber``, ``dacl_epoch_ctrl`` and ``dacl_reset_sync``
-     - 0:20 or less each
-     - 0.3 GB or less each
+with status 0.
 
 6 Gate-Level Check
 ==================
@@ -604,73 +551,12 @@ resolver slice in place of twelve, 16 TCAM entries in place of 64, and the
 13 update lanes of gang position 0, each serving one tile
 (``LaneTiles=1``), in place of 39 lanes serving four tiles each. The port
 range encoder, key extractor, ingress, command queue, epoch control and
-reset synchronizer have no size parameter. Sixteen entries is
-the configuration of ``FiveRuleTest`` in ``make test``, so the netlist runs
+reset synchronizer have no size parameter. Sixteen entries is the
+configuration of ``FiveRuleTest`` in ``make test``, so the netlist runs
 that test as it stands. The smallest accepted value, one entry, would save
-most of the 91,747 TCAM cells, which is 7 % of the netlist.
-
-The joined netlist holds 1,302,640 cells, 132,292 of them flops, and 119
-macros. The cells per instance are given in the following table, as
-counted by ``syn/gate_netlist.py`` on the synthesized netlists before cell
-mapping. Macros are not counted as cells.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Instances
-     - Cells
-   * - ``dacl_update_lane``
-     - 13
-     - 49,875
-   * - ``dacl_update_engine``, without its lanes
-     - 1
-     - 23,778
-   * - ``dacl_port_range``
-     - 1
-     - 201,137
-   * - ``dacl_tile``
-     - 1
-     - 133,906
-   * - ``dacl_prio_slice``
-     - 1
-     - 117,100
-   * - ``dacl_tcam``
-     - 1
-     - 91,747
-   * - ``dacl_cmd_queue``
-     - 1
-     - 40,822
-   * - ``dacl_key_extract``
-     - 1
-     - 12,328
-   * - ``dacl_regs``
-     - 1
-     - 9,975
-   * - ``dacl_counters``
-     - 1
-     - 9,509
-   * - ``dacl_action_format``
-     - 1
-     - 5,408
-   * - ``dacl_ingress``
-     - 1
-     - 4,173
-   * - ``dacl_prio_merge``
-     - 1
-     - 2,502
-   * - ``dacl_scrubber``
-     - 1
-     - 1,727
-   * - ``dacl_epoch_ctrl``
-     - 1
-     - 144
-   * - ``dacl_reset_sync``
-     - 1
-     - 5
-   * - Glue of ``dacl_top``
-     - 1
-     - 4
+most of the TCAM cells. The joined netlist of the current sources holds
+1,314,003 cells, 133,152 of them flops, and 119 macros, as counted by
+``syn/gate_netlist.py`` (section 6.4).
 
 6.2 Simulation Netlist
 ----------------------
@@ -692,7 +578,8 @@ reasons.
 * The Icarus compiler needs about 10 KB for each instance of those models
   (145 MB for the 12,328 cells of ``dacl_key_extract`` and 1.38 GB for the
   133,958 cells of ``dacl_tile``), which comes to an estimated 13 GB for
-  this netlist. The Liberty form was compiled in 9.1 GB (section 6.4).
+  this netlist. The Liberty form was compiled in about 9.2 GB (section
+  6.4).
 * Verilator 5.052 accepts the models, but in a test of the
   ``dacl_reset_sync`` netlist it released the reset one edge after
   ``rst_n`` rose instead of two, so its second flop took the value that
@@ -733,61 +620,15 @@ winners of ``dv/env/five_rule.py`` and the scoreboard's model.
 6.4 Results
 -----------
 
-The first run synthesized the sources before the vector take moved into
-the engine and before the chunk-table and written-flag fixes. The
-steps of ``make gate`` were run one at a time with the same commands as the
-target, on the shared 8-core machine at a load average between about 6 and
-28: ``make synth BUILD_DIR=build/gate FULL_PARAMS="NumTiles=1
-TcamEntries=16" SYNTH_JOBS=2``, then ``syn/gate_netlist.py``, the compile
-and simulation of ``make gate-reset``, and ``make gate-top``. ``make gate``
-itself has not been run from start to end. The results are given in the
-following table, with the peak resident memory from ``/usr/bin/time -v``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Wall time
-     - Peak memory
-     - Result
-   * - ``make synth`` at the gate configuration
-     - 27:21
-     - 1.26 GB
-     - Passed, worst slack of the joined timing 260.0 ps
-   * - ``syn/gate_netlist.py``, two Yosys jobs
-     - 3:03
-     - 2.60 GB
-     - 1,302,640 cells joined and mapped
-   * - Icarus compile of the reset check (``make gate-reset``)
-     - 28:14
-     - 9.14 GB
-     - Compiled
-   * - Reset check simulation (``make gate-reset``)
-     - 5:41
-     - 3.30 GB
-     - Passed. Every control output known in every cycle checked,
-       header ``tready`` high 275 cycles after the release, ``STATUS``
-       read as 0
-   * - Five-rule test with its Icarus compile (``make gate-top``)
-     - 34:22, of which the simulation 6:46
-     - 9.14 GB in the compile, about 3.3 GB in the simulation (seen by
-       ``ps``)
-     - Passed, 4,209 cycles simulated
-
-The Icarus compile exceeds the 8 GB that one step on the shared machine
-may use, and takes longer than either simulation. A first run of ``make
-gate-top`` was killed by the kernel for want of memory at 8.97 GB while a
-layout run shared the machine, and the run in the table was the second.
-``make gate-top`` compiles the netlist again for its own top level, so
-``make gate`` runs the two compiles one after the other.
-
-6.5 Run on the Current Sources
-------------------------------
-
-The same steps were run again on the current sources, while no other job
-but a second Icarus compile used the machine for most of the time. The
-reset check and the five-rule test were compiled at the same time. The
-results are given in the following table.
+The steps of ``make gate`` were run one at a time on the current sources
+with the same commands as the target: ``make synth BUILD_DIR=build/gate
+FULL_PARAMS="NumTiles=1 TcamEntries=16" SYNTH_JOBS=2``, then
+``syn/gate_netlist.py``, the compile and simulation of ``make gate-reset``,
+and ``make gate-top``. The reset check and the five-rule test were compiled
+at the same time, while no other job but that second compile used the
+machine for most of the time. ``make gate`` itself has not been run from
+start to end. The results are given in the following table, with the peak
+resident memory from ``/usr/bin/time -v`` where no other source is named.
 
 .. list-table::
    :header-rows: 1
@@ -816,10 +657,16 @@ results are given in the following table.
        header ``tready`` high 275 cycles after the release, ``STATUS``
        read as 0
    * - Five-rule test with its Icarus compile (``make gate-top``)
-     - FIVE_RULE_TIME
-     - About 9.2 GB in the compile (seen by ``ps``), FIVE_RULE_MEM in the
+     - Not given
+     - About 9.2 GB in the compile (seen by ``ps``), not given for the
        simulation
-     - FIVE_RULE_RESULT
+     - Passed (``doc/known_issues.rst``, section 3)
+
+The wall time and the simulation memory of the five-rule test on these
+sources are not given. The Icarus compile exceeds the 8 GB that one step
+on the shared machine may use, and takes longer than either simulation.
+``make gate-top`` compiles the netlist again for its own top level, so
+``make gate`` runs the two compiles one after the other.
 
 7 Not Measured
 ==============
