@@ -421,7 +421,7 @@ unit designers and are not covered by a failing test.
        batch run without lookups. In one run of ``RandomSeedAlder``, 6 of
        its 16 commits had headers accepted while pending. The other random
        tests of three tiles were not examined for this. ``RandomBudgetTest``
-       now runs in ``make test-full`` only.
+       runs in ``make test-full`` only.
    * - Mutants without a killing case
      - Three rows of ``dv/mutants/mutants.tsv`` survive their test and run
        as known survivors, counted as skipped (``doc/mutants.rst``, section

@@ -494,7 +494,7 @@ test of a build includes the build.
      - Wall time (s)
      - Reached by no other test
      - What sets the length
-     - Length now
+     - Length
    * - ``RandomBudgetTest``
      - 1,734
      - Nothing
