@@ -11,7 +11,8 @@ module dacl_prio_merge
     localparam int unsigned LookupW = PrioW + 4,
     localparam int unsigned WordSlots = 4,
     localparam int unsigned MasterW = WordSlots * 2 * CodeW,
-    localparam int unsigned WordW = SlotW - $clog2(WordSlots)
+    localparam int unsigned WordW = SlotW - $clog2(WordSlots),
+    localparam int unsigned ErrKinds = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,9 +47,11 @@ module dacl_prio_merge
     input  logic [NumTiles-1:0]              slice_ingress_slot_req,
     input  logic [NumTiles-1:0][        2:0] slice_merge_corrected,
     input  logic [NumTiles-1:0][        2:0] slice_merge_uncorrectable,
-    input  logic [NumTiles-1:0]              slice_merge_report_lookup,
-    input  logic [NumTiles-1:0][  SlotW-1:0] slice_merge_report_slot,
-    input  logic [NumTiles-1:0]              slice_merge_report_bank,
+    input  logic [NumTiles-1:0]              slice_merge_corrected_lookup,
+    input  logic [NumTiles-1:0][  SlotW-1:0] slice_merge_corrected_slot,
+    input  logic [NumTiles-1:0]              slice_merge_corrected_bank,
+    input  logic [NumTiles-1:0][  SlotW-1:0] slice_merge_uncorrectable_slot,
+    input  logic [NumTiles-1:0]              slice_merge_uncorrectable_bank,
 
     // Engine record port
     input  record_wr_t  engine_resolve_record_wr,
@@ -61,9 +64,9 @@ module dacl_prio_merge
     output logic resolve_ingress_slot_req,
 
     // Error injection and reporting
-    input  err_inject_t regs_unit_inject,
-    output logic        resolve_regs_inject_done,
-    output err_report_t resolve_regs_err
+    input  err_inject_t                regs_unit_inject,
+    output logic                       resolve_regs_inject_done,
+    output err_report_t [ErrKinds-1:0] resolve_regs_err
 );
 
   // ==========================================================================
@@ -72,6 +75,17 @@ module dacl_prio_merge
 
   localparam int unsigned Lanes = 2 * WordSlots;
   localparam int unsigned MergeTiles = 16;
+  localparam int unsigned ReportCorrected = 0;
+  localparam int unsigned ReportUncorrectable = 1;
+  localparam int unsigned ReportSources = 2 + NumTiles;
+  localparam int unsigned CountMax = (1 << ErrReportCountW) - 1;
+
+  // Errors of one cycle: two from the engine read, and per slice at most
+  // two corrected or four uncorrectable (a repair of a record bad in both
+  // copies beside a rebuild that poisons another)
+  if (2 + 4 * NumTiles > CountMax) begin : g_count_width_check
+    $error("ErrReportCountW cannot hold the errors of one cycle");
+  end
 
   typedef struct packed {
     logic [MasterCheckW-1:0] check;
@@ -294,57 +308,100 @@ module dacl_prio_merge
   // Error reports
   // ==========================================================================
 
-  logic   [ErrReportCountW-1:0] corrected_sum;
-  logic   [ErrReportCountW-1:0] uncorrectable_sum;
-  logic   [ErrReportCountW-1:0] read_corrected;
-  logic   [ErrReportCountW-1:0] read_uncorrectable;
-  table_e                       report_table;
-  logic   [               15:0] report_address;
+  typedef logic [ErrReportCountW-1:0] err_count_t;
+
+  typedef struct packed {
+    table_e      table_id;
+    logic [15:0] address;
+  } source_addr_t;
+
+  // Sources in log order: the engine read of bank 0 and bank 1, then the
+  // slices from tile 0. Every error of the cycle is counted, and each kind
+  // logs the first source that found one of that kind.
+  logic         [ReportSources-1:0][2:0] source_corrected;
+  logic         [ReportSources-1:0][2:0] source_uncorrectable;
+  source_addr_t [ReportSources-1:0]      source_corrected_addr;
+  source_addr_t [ReportSources-1:0]      source_uncorrectable_addr;
+  source_addr_t                          corrected_first;
+  source_addr_t                          uncorrectable_first;
+  err_count_t                            corrected_sum;
+  err_count_t                            uncorrectable_sum;
 
   always_comb begin
-    read_corrected     = '0;
-    read_uncorrectable = '0;
     for (int bank = 0; bank < 2; bank++) begin
-      if (read_valid_q && read_single_error[bank] && !read_double_error[bank]) begin
-        read_corrected = read_corrected + 1'b1;
-      end
-      if (read_valid_q && read_double_error[bank]) begin
-        read_uncorrectable = read_uncorrectable + 1'b1;
-      end
+      source_corrected[bank] =
+          3'(read_valid_q && read_single_error[bank] && !read_double_error[bank]);
+      source_uncorrectable[bank] = 3'(read_valid_q && read_double_error[bank]);
+      source_corrected_addr[bank] = '{
+          table_id: TBL_SLOT_RECORD,
+          address: {3'b000, 1'(bank), read_tile_q, read_slot_q}
+      };
+      source_uncorrectable_addr[bank] = source_corrected_addr[bank];
+    end
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      source_corrected[2+tile] = slice_merge_corrected[tile];
+      source_uncorrectable[2+tile] = slice_merge_uncorrectable[tile];
+      source_corrected_addr[2+tile] = '{
+          table_id: slice_merge_corrected_lookup[tile] ? TBL_SLOT_LOOKUP : TBL_SLOT_RECORD,
+          address: {
+            3'b000,
+            slice_merge_corrected_bank[tile],
+            TileIdW'(tile),
+            slice_merge_corrected_slot[tile]
+          }
+      };
+      source_uncorrectable_addr[2+tile] = '{
+          table_id: TBL_SLOT_RECORD,
+          address: {
+            3'b000,
+            slice_merge_uncorrectable_bank[tile],
+            TileIdW'(tile),
+            slice_merge_uncorrectable_slot[tile]
+          }
+      };
     end
   end
 
-  // The log names the engine read first, then the lowest reporting tile
   always_comb begin
-    corrected_sum = read_corrected;
-    uncorrectable_sum = read_uncorrectable;
-    report_table = TBL_SLOT_RECORD;
-    report_address = {
-      3'b000, !(read_single_error[0] || read_double_error[0]), read_tile_q, read_slot_q
-    };
-    for (int tile = NumTiles - 1; tile >= 0; tile--) begin
-      corrected_sum     = corrected_sum + ErrReportCountW'(slice_merge_corrected[tile]);
-      uncorrectable_sum = uncorrectable_sum + ErrReportCountW'(slice_merge_uncorrectable[tile]);
-      if ((read_corrected == '0) && (read_uncorrectable == '0) &&
-          ((slice_merge_corrected[tile] != '0) || (slice_merge_uncorrectable[tile] != '0))) begin
-        report_table = slice_merge_report_lookup[tile] ? TBL_SLOT_LOOKUP : TBL_SLOT_RECORD;
-        report_address = {
-          3'b000, slice_merge_report_bank[tile], TileIdW'(tile), slice_merge_report_slot[tile]
-        };
+    corrected_first     = '0;
+    uncorrectable_first = '0;
+    corrected_sum       = '0;
+    uncorrectable_sum   = '0;
+    for (int source = ReportSources - 1; source >= 0; source--) begin
+      if (source_corrected[source] != '0) begin
+        corrected_first = source_corrected_addr[source];
       end
+      if (source_uncorrectable[source] != '0) begin
+        uncorrectable_first = source_uncorrectable_addr[source];
+      end
+    end
+    for (int source = 0; source < ReportSources; source++) begin
+      corrected_sum += err_count_t'(source_corrected[source]);
+      uncorrectable_sum += err_count_t'(source_uncorrectable[source]);
     end
   end
 
+  // One report per kind, so that each names its own first error
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resolve_regs_err <= '0;
     end else begin
-      resolve_regs_err.correctable         <= corrected_sum != '0;
-      resolve_regs_err.uncorrectable       <= uncorrectable_sum != '0;
-      resolve_regs_err.corrected_count     <= corrected_sum;
-      resolve_regs_err.uncorrectable_count <= uncorrectable_sum;
-      resolve_regs_err.table_id            <= report_table;
-      resolve_regs_err.address             <= report_address;
+      resolve_regs_err[ReportCorrected] <= '{
+          corrected_count: corrected_sum,
+          uncorrectable_count: '0,
+          correctable: corrected_sum != '0,
+          uncorrectable: 1'b0,
+          table_id: corrected_first.table_id,
+          address: corrected_first.address
+      };
+      resolve_regs_err[ReportUncorrectable] <= '{
+          corrected_count: '0,
+          uncorrectable_count: uncorrectable_sum,
+          correctable: 1'b0,
+          uncorrectable: uncorrectable_sum != '0,
+          table_id: uncorrectable_first.table_id,
+          address: uncorrectable_first.address
+      };
     end
   end
 

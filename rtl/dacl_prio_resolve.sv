@@ -7,7 +7,8 @@ module dacl_prio_resolve
 #(
     parameter  int unsigned NumTiles   = 12,
     parameter  int unsigned SliceSlots = Slots,
-    localparam int unsigned SliceSlotW = $clog2(SliceSlots)
+    localparam int unsigned SliceSlotW = $clog2(SliceSlots),
+    localparam int unsigned ErrKinds   = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,9 +41,9 @@ module dacl_prio_resolve
     input  logic ingress_resolve_slot_grant,
 
     // Error injection and reporting
-    input  err_inject_t regs_unit_inject,
-    output logic        resolve_regs_inject_done,
-    output err_report_t resolve_regs_err
+    input  err_inject_t                regs_unit_inject,
+    output logic                       resolve_regs_inject_done,
+    output err_report_t [ErrKinds-1:0] resolve_regs_err
 );
 
   // ==========================================================================
@@ -78,11 +79,14 @@ module dacl_prio_resolve
   logic [NumTiles-1:0]                 slice_slot_req;
   logic [NumTiles-1:0][           2:0] slice_corrected;
   logic [NumTiles-1:0][           2:0] slice_uncorrectable;
-  logic [NumTiles-1:0]                 slice_report_lookup;
-  logic [NumTiles-1:0][     SlotW-1:0] slice_report_slot;
+  logic [NumTiles-1:0]                 slice_corrected_lookup;
+  logic [NumTiles-1:0][     SlotW-1:0] slice_corrected_slot;
+  logic [NumTiles-1:0]                 slice_corrected_bank;
+  logic [NumTiles-1:0][     SlotW-1:0] slice_uncorrectable_slot;
+  logic [NumTiles-1:0]                 slice_uncorrectable_bank;
   logic [NumTiles-1:0][SliceSlotW-1:0] narrow_winner_slot_p16;
-  logic [NumTiles-1:0][SliceSlotW-1:0] narrow_report_slot;
-  logic [NumTiles-1:0]                 slice_report_bank;
+  logic [NumTiles-1:0][SliceSlotW-1:0] narrow_corrected_slot;
+  logic [NumTiles-1:0][SliceSlotW-1:0] narrow_uncorrectable_slot;
 
   // A slice of fewer slots than the package takes only the low bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -110,46 +114,49 @@ module dacl_prio_resolve
 
     // The merge takes slot numbers of the full width
     assign winner_slot_p16[tile] = SlotW'(narrow_winner_slot_p16[tile]);
-    assign slice_report_slot[tile] = SlotW'(narrow_report_slot[tile]);
+    assign slice_corrected_slot[tile] = SlotW'(narrow_corrected_slot[tile]);
+    assign slice_uncorrectable_slot[tile] = SlotW'(narrow_uncorrectable_slot[tile]);
 
     dacl_prio_slice #(
         .SliceSlots(SliceSlots)
     ) u_slice (
-        .clk                        (clk),
-        .rst_n                      (rst_n),
-        .pipe_en                    (pipe_en),
-        .gang_lead                  (GangLead),
-        .tile_slice_vector_p11      (tile_resolve_vector_p11[tile]),
-        .tile_slice_gang_vectors_p11(gang_vectors),
-        .tile_slice_bank_p11        (tile_resolve_tag_p11.epoch[0]),
-        .tile_slice_l3_p11          (tile_resolve_tag_p11.l3),
-        .engine_slice_profile       (profile),
-        .slice_merge_match_bad_p13  (match_bad_p13[tile]),
-        .slice_merge_valid_p16      (winner_valid_p16[tile]),
-        .slice_merge_prio_p16       (winner_prio_p16[tile]),
-        .slice_merge_slot_p16       (narrow_winner_slot_p16[tile]),
-        .slice_merge_action_col_p17 (winner_action_col_p17[tile]),
-        .slice_merge_counter_gen_p17(winner_counter_gen_p17[tile]),
-        .slice_merge_bad_p17        (winner_bad_p17[tile]),
-        .merge_slice_wr_en          (slice_wr_en[tile]),
-        .merge_slice_wr_slot        (slice_wr_slot[SliceSlotW-1:0]),
-        .merge_slice_wr_code        (slice_wr_code),
-        .merge_slice_wr_lookup      (slice_wr_lookup),
-        .merge_slice_rd_en          (slice_rd_en[tile]),
-        .merge_slice_rd_word        (slice_rd_word[SliceWordW-1:0]),
-        .slice_merge_rd_word        (slice_master_word[tile]),
-        .epoch_unit_resync          (epoch_unit_resync),
-        .epoch_unit_shadow_bank     (epoch_unit_shadow_bank),
-        .epoch_unit_resync_busy     (epoch_unit_resync_busy),
-        .slice_merge_resync_busy    (slice_resync_busy[tile]),
-        .slice_merge_init_done      (slice_init_done[tile]),
-        .slice_ingress_slot_req     (slice_slot_req[tile]),
-        .ingress_slice_slot_grant   (ingress_resolve_slot_grant),
-        .slice_merge_corrected      (slice_corrected[tile]),
-        .slice_merge_uncorrectable  (slice_uncorrectable[tile]),
-        .slice_merge_report_lookup  (slice_report_lookup[tile]),
-        .slice_merge_report_slot    (narrow_report_slot[tile]),
-        .slice_merge_report_bank    (slice_report_bank[tile])
+        .clk                           (clk),
+        .rst_n                         (rst_n),
+        .pipe_en                       (pipe_en),
+        .gang_lead                     (GangLead),
+        .tile_slice_vector_p11         (tile_resolve_vector_p11[tile]),
+        .tile_slice_gang_vectors_p11   (gang_vectors),
+        .tile_slice_bank_p11           (tile_resolve_tag_p11.epoch[0]),
+        .tile_slice_l3_p11             (tile_resolve_tag_p11.l3),
+        .engine_slice_profile          (profile),
+        .slice_merge_match_bad_p13     (match_bad_p13[tile]),
+        .slice_merge_valid_p16         (winner_valid_p16[tile]),
+        .slice_merge_prio_p16          (winner_prio_p16[tile]),
+        .slice_merge_slot_p16          (narrow_winner_slot_p16[tile]),
+        .slice_merge_action_col_p17    (winner_action_col_p17[tile]),
+        .slice_merge_counter_gen_p17   (winner_counter_gen_p17[tile]),
+        .slice_merge_bad_p17           (winner_bad_p17[tile]),
+        .merge_slice_wr_en             (slice_wr_en[tile]),
+        .merge_slice_wr_slot           (slice_wr_slot[SliceSlotW-1:0]),
+        .merge_slice_wr_code           (slice_wr_code),
+        .merge_slice_wr_lookup         (slice_wr_lookup),
+        .merge_slice_rd_en             (slice_rd_en[tile]),
+        .merge_slice_rd_word           (slice_rd_word[SliceWordW-1:0]),
+        .slice_merge_rd_word           (slice_master_word[tile]),
+        .epoch_unit_resync             (epoch_unit_resync),
+        .epoch_unit_shadow_bank        (epoch_unit_shadow_bank),
+        .epoch_unit_resync_busy        (epoch_unit_resync_busy),
+        .slice_merge_resync_busy       (slice_resync_busy[tile]),
+        .slice_merge_init_done         (slice_init_done[tile]),
+        .slice_ingress_slot_req        (slice_slot_req[tile]),
+        .ingress_slice_slot_grant      (ingress_resolve_slot_grant),
+        .slice_merge_corrected         (slice_corrected[tile]),
+        .slice_merge_uncorrectable     (slice_uncorrectable[tile]),
+        .slice_merge_corrected_lookup  (slice_corrected_lookup[tile]),
+        .slice_merge_corrected_slot    (narrow_corrected_slot[tile]),
+        .slice_merge_corrected_bank    (slice_corrected_bank[tile]),
+        .slice_merge_uncorrectable_slot(narrow_uncorrectable_slot[tile]),
+        .slice_merge_uncorrectable_bank(slice_uncorrectable_bank[tile])
     );
   end
 
@@ -160,47 +167,49 @@ module dacl_prio_resolve
   dacl_prio_merge #(
       .NumTiles(NumTiles)
   ) u_merge (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .pipe_en                    (pipe_en),
-      .tile_resolve_error_p11     (tile_resolve_error_p11),
-      .tile_resolve_tag_p11       (tile_resolve_tag_p11),
-      .engine_unit_profile        (engine_unit_profile),
-      .engine_resolve_profile_bad (engine_resolve_profile_bad),
-      .tcam_resolve_winner_p16    (tcam_resolve_winner_p16),
-      .resolve_action_winner_p19  (resolve_action_winner_p19),
-      .resolve_action_tag_p19     (resolve_action_tag_p19),
-      .slice_merge_match_bad_p13  (match_bad_p13),
-      .slice_merge_valid_p16      (winner_valid_p16),
-      .slice_merge_prio_p16       (winner_prio_p16),
-      .slice_merge_slot_p16       (winner_slot_p16),
-      .slice_merge_action_col_p17 (winner_action_col_p17),
-      .slice_merge_counter_gen_p17(winner_counter_gen_p17),
-      .slice_merge_bad_p17        (winner_bad_p17),
-      .merge_slice_wr_en          (slice_wr_en),
-      .merge_slice_wr_slot        (slice_wr_slot),
-      .merge_slice_wr_code        (slice_wr_code),
-      .merge_slice_wr_lookup      (slice_wr_lookup),
-      .merge_slice_rd_en          (slice_rd_en),
-      .merge_slice_rd_word        (slice_rd_word),
-      .slice_merge_rd_word        (slice_master_word),
-      .slice_merge_resync_busy    (slice_resync_busy),
-      .slice_merge_init_done      (slice_init_done),
-      .slice_ingress_slot_req     (slice_slot_req),
-      .slice_merge_corrected      (slice_corrected),
-      .slice_merge_uncorrectable  (slice_uncorrectable),
-      .slice_merge_report_lookup  (slice_report_lookup),
-      .slice_merge_report_slot    (slice_report_slot),
-      .slice_merge_report_bank    (slice_report_bank),
-      .engine_resolve_record_wr   (engine_resolve_record_wr),
-      .engine_resolve_record_rd   (engine_resolve_record_rd),
-      .resolve_engine_record_rsp  (resolve_engine_record_rsp),
-      .resolve_epoch_resync_busy  (resolve_epoch_resync_busy),
-      .resolve_top_init_done      (resolve_top_init_done),
-      .resolve_ingress_slot_req   (resolve_ingress_slot_req),
-      .regs_unit_inject           (regs_unit_inject),
-      .resolve_regs_inject_done   (resolve_regs_inject_done),
-      .resolve_regs_err           (resolve_regs_err)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .pipe_en                       (pipe_en),
+      .tile_resolve_error_p11        (tile_resolve_error_p11),
+      .tile_resolve_tag_p11          (tile_resolve_tag_p11),
+      .engine_unit_profile           (engine_unit_profile),
+      .engine_resolve_profile_bad    (engine_resolve_profile_bad),
+      .tcam_resolve_winner_p16       (tcam_resolve_winner_p16),
+      .resolve_action_winner_p19     (resolve_action_winner_p19),
+      .resolve_action_tag_p19        (resolve_action_tag_p19),
+      .slice_merge_match_bad_p13     (match_bad_p13),
+      .slice_merge_valid_p16         (winner_valid_p16),
+      .slice_merge_prio_p16          (winner_prio_p16),
+      .slice_merge_slot_p16          (winner_slot_p16),
+      .slice_merge_action_col_p17    (winner_action_col_p17),
+      .slice_merge_counter_gen_p17   (winner_counter_gen_p17),
+      .slice_merge_bad_p17           (winner_bad_p17),
+      .merge_slice_wr_en             (slice_wr_en),
+      .merge_slice_wr_slot           (slice_wr_slot),
+      .merge_slice_wr_code           (slice_wr_code),
+      .merge_slice_wr_lookup         (slice_wr_lookup),
+      .merge_slice_rd_en             (slice_rd_en),
+      .merge_slice_rd_word           (slice_rd_word),
+      .slice_merge_rd_word           (slice_master_word),
+      .slice_merge_resync_busy       (slice_resync_busy),
+      .slice_merge_init_done         (slice_init_done),
+      .slice_ingress_slot_req        (slice_slot_req),
+      .slice_merge_corrected         (slice_corrected),
+      .slice_merge_uncorrectable     (slice_uncorrectable),
+      .slice_merge_corrected_lookup  (slice_corrected_lookup),
+      .slice_merge_corrected_slot    (slice_corrected_slot),
+      .slice_merge_corrected_bank    (slice_corrected_bank),
+      .slice_merge_uncorrectable_slot(slice_uncorrectable_slot),
+      .slice_merge_uncorrectable_bank(slice_uncorrectable_bank),
+      .engine_resolve_record_wr      (engine_resolve_record_wr),
+      .engine_resolve_record_rd      (engine_resolve_record_rd),
+      .resolve_engine_record_rsp     (resolve_engine_record_rsp),
+      .resolve_epoch_resync_busy     (resolve_epoch_resync_busy),
+      .resolve_top_init_done         (resolve_top_init_done),
+      .resolve_ingress_slot_req      (resolve_ingress_slot_req),
+      .regs_unit_inject              (regs_unit_inject),
+      .resolve_regs_inject_done      (resolve_regs_inject_done),
+      .resolve_regs_err              (resolve_regs_err)
   );
 
 endmodule

@@ -97,7 +97,7 @@ module dacl_regs_errors
   // ==========================================================================
 
   // Tiles come first, then the other units in the order of their ports. A
-  // unit names one error for both kinds.
+  // unit names one error for both kinds, or gives one report per kind.
   always_comb begin
     for (int i = 0; i < ErrSources; i++) begin
       if (i < TileSources) begin

@@ -53,12 +53,14 @@ module dacl_slot_records
     input  logic                  rebuild_rsp_valid,
     input  logic [     PrioW-1:0] rebuild_rsp_prio,
 
-    // Repair and sweep reports
+    // Repair, sweep and rebuild reports, one address per kind
     output logic [           2:0] report_corrected,
     output logic [           2:0] report_uncorrectable,
-    output logic                  report_lookup,
-    output logic [SliceSlotW-1:0] report_slot,
-    output logic                  report_bank
+    output logic                  report_corrected_lookup,
+    output logic [SliceSlotW-1:0] report_corrected_slot,
+    output logic                  report_corrected_bank,
+    output logic [SliceSlotW-1:0] report_uncorrectable_slot,
+    output logic                  report_uncorrectable_bank
 );
 
   // ==========================================================================
@@ -665,7 +667,7 @@ module dacl_slot_records
 
   logic [2:0] job_corrected;
   logic [2:0] job_uncorrectable;
-  logic       job_report;
+  logic [2:0] rebuild_uncorrectable;
 
   // A master record handed to the rebuild is reported by the rebuild
   always_comb begin
@@ -678,27 +680,41 @@ module dacl_slot_records
         job_corrected = 3'(job_c_q.repair) + 3'(job_c_single_q);
       end
     end
-    job_report = (job_corrected != '0) || (job_uncorrectable != '0);
   end
 
+  // A record bad in both copies counts once per copy
+  assign rebuild_uncorrectable = rebuild_poison ? 3'd2 : 3'd0;
+
+  // The repair or sweep job and the rebuild can report in one cycle, on
+  // two records. Both are counted, and each kind names the job's record
+  // ahead of the rebuild's.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_corrected     <= '0;
-      report_uncorrectable <= '0;
-      report_lookup        <= 1'b0;
-      report_slot          <= '0;
-      report_bank          <= 1'b0;
+      report_corrected          <= '0;
+      report_uncorrectable      <= '0;
+      report_corrected_lookup   <= 1'b0;
+      report_corrected_slot     <= '0;
+      report_corrected_bank     <= 1'b0;
+      report_uncorrectable_slot <= '0;
+      report_uncorrectable_bank <= 1'b0;
     end else begin
       report_corrected     <= job_corrected + 3'(rebuild_done);
-      report_uncorrectable <= job_uncorrectable + (rebuild_poison ? 3'd2 : 3'd0);
-      if (job_report) begin
-        report_lookup <= job_c_q.repair && !job_c_double_q && !job_c_single_q;
-        report_slot   <= job_c_q.slot;
-        report_bank   <= job_c_q.bank;
+      report_uncorrectable <= job_uncorrectable + rebuild_uncorrectable;
+      if (job_corrected != '0) begin
+        report_corrected_lookup <= job_c_q.repair && !job_c_single_q;
+        report_corrected_slot   <= job_c_q.slot;
+        report_corrected_bank   <= job_c_q.bank;
       end else begin
-        report_lookup <= 1'b0;
-        report_slot   <= rebuild_slot_q;
-        report_bank   <= rebuild_bank_q;
+        report_corrected_lookup <= 1'b0;
+        report_corrected_slot   <= rebuild_slot_q;
+        report_corrected_bank   <= rebuild_bank_q;
+      end
+      if (job_uncorrectable != '0) begin
+        report_uncorrectable_slot <= job_c_q.slot;
+        report_uncorrectable_bank <= job_c_q.bank;
+      end else begin
+        report_uncorrectable_slot <= rebuild_slot_q;
+        report_uncorrectable_bank <= rebuild_bank_q;
       end
     end
   end

@@ -54,13 +54,13 @@ module dacl_top
 
   localparam int unsigned ErrSrcTiles   = 0;
   localparam int unsigned ErrSrcResolve = NumTiles;
-  localparam int unsigned ErrSrcRange   = NumTiles + 1;
-  localparam int unsigned ErrSrcTcam    = NumTiles + 2;
-  localparam int unsigned ErrSrcAction  = NumTiles + 3;
-  localparam int unsigned ErrSrcCounter = NumTiles + 4;
-  localparam int unsigned ErrSrcEngine  = NumTiles + 5;
-  localparam int unsigned ErrSrcQueue   = NumTiles + 6;
-  localparam int unsigned ErrSources    = NumTiles + 7;
+  localparam int unsigned ErrSrcRange   = NumTiles + 2;
+  localparam int unsigned ErrSrcTcam    = NumTiles + 3;
+  localparam int unsigned ErrSrcAction  = NumTiles + 4;
+  localparam int unsigned ErrSrcCounter = NumTiles + 5;
+  localparam int unsigned ErrSrcEngine  = NumTiles + 6;
+  localparam int unsigned ErrSrcQueue   = NumTiles + 7;
+  localparam int unsigned ErrSources    = NumTiles + 8;
 
   localparam int unsigned ScrubCountW   = 12;
 
@@ -354,8 +354,12 @@ module dacl_top
     .ingress_resolve_slot_grant(ingress_engine_slot_grant),
     .regs_unit_inject          (regs_unit_inject),
     .resolve_regs_inject_done  (unit_regs_inject_done[ErrSrcResolve]),
-    .resolve_regs_err          (unit_regs_err[ErrSrcResolve])
+    .resolve_regs_err          (unit_regs_err[ErrSrcResolve+1:ErrSrcResolve])
   );
+
+  // The resolver takes two report sources, one per error kind, so that each
+  // log names its own first error. Injection is done through the first.
+  assign unit_regs_inject_done[ErrSrcResolve+1] = 1'b0;
 
   dacl_action_format #(
     .NumTiles    (NumTiles),

@@ -178,6 +178,7 @@ module engine_harness
 
   // Errors, injection and interrupts
   err_report_t [ErrSources-1:0] unit_regs_err;
+  err_report_t [1:0]         resolve_regs_err;
   tile_err_report_t [NumTiles-1:0] tile_regs_err;
   err_inject_t               regs_unit_inject;
   logic [ErrSources-1:0]     unit_regs_inject_done;
@@ -338,7 +339,7 @@ module engine_harness
     .ingress_resolve_slot_grant(ingress_engine_slot_grant),
     .regs_unit_inject          (regs_unit_inject),
     .resolve_regs_inject_done  (unit_regs_inject_done[ErrSrcResolve]),
-    .resolve_regs_err          (unit_regs_err[ErrSrcResolve])
+    .resolve_regs_err          (resolve_regs_err)
   );
 
   dacl_action_format #(
