@@ -14,7 +14,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 from dacl_structs import (DEFAULT_RULE_ID, ERR_INJECT, ERR_REPORT, L3_IPV4, L3_IPV6, L3_NONE,
                           PIPE_TAG, PROFILE_DISABLED, PROFILE_IPV4, PROFILE_IPV6, RECORD_RD,
                           RECORD_RSP, RECORD_WR, SLOT_RECORD, SLOTS as TILE_SLOTS,
-                          TBL_SLOT_RECORD, TCAM_RULE_BASE, WINNER, Struct)
+                          TBL_SLOT_RECORD, TCAM_RULE_BASE, WINNER, Struct, unpack_array)
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 import secded_model  # noqa: E402
@@ -40,6 +40,10 @@ WORD_SLOTS = 4
 LOOKUP = Struct(("parity", 1), ("valid", 1), ("prio", 14), ("action_col", 1), ("counter_gen", 1))
 LOOKUP_W = LOOKUP.width
 
+# Sweep order of the records of a tile, {bank, slot}
+RECORDS = 2 * SLOTS
+SWEEP_LEAD = 3
+
 # Limits the tests hold the design to
 REPAIR_WINDOW = 8
 SWEEP_LIMIT = 4 * SLOTS
@@ -56,6 +60,35 @@ def lookup_word(record):
     fields = {name: record[name] for name in ("valid", "prio", "action_col", "counter_gen")}
     ones = bin(LOOKUP.pack(**fields)).count("1")
     return LOOKUP.pack(parity=ones & 1, **fields)
+
+
+def resolver_report(value):
+    """The resolver's two reports, corrected errors in the first, as one record."""
+    corrected, uncorrectable = (ERR_REPORT.unpack(word)
+                                for word in unpack_array(ERR_REPORT.width, 2, value))
+    report = {"corrected_count": corrected["corrected_count"],
+              "correctable": corrected["correctable"],
+              "corrected_table_id": corrected["table_id"],
+              "corrected_address": corrected["address"],
+              "uncorrectable_count": uncorrectable["uncorrectable_count"],
+              "uncorrectable": uncorrectable["uncorrectable"],
+              "uncorrectable_table_id": uncorrectable["table_id"],
+              "uncorrectable_address": uncorrectable["address"]}
+    problems = []
+    if corrected["uncorrectable"] or corrected["uncorrectable_count"]:
+        problems.append("corrected report carries uncorrectable errors")
+    if uncorrectable["correctable"] or uncorrectable["corrected_count"]:
+        problems.append("uncorrectable report carries corrected errors")
+    if corrected["correctable"] != int(corrected["corrected_count"] != 0):
+        problems.append("corrected flag and count differ")
+    if uncorrectable["uncorrectable"] != int(uncorrectable["uncorrectable_count"] != 0):
+        problems.append("uncorrectable flag and count differ")
+    return report, problems
+
+
+def record_address(tile, bank, slot):
+    """Log address of a slot record: bank, tile and slot."""
+    return (bank << 12) | (tile << 8) | slot
 
 
 def expected_winner(records, profile, slot, bad=frozenset(), profile_bad=(0, 0)):
@@ -225,6 +258,16 @@ class ResolveBench:
         lane = (slot % WORD_SLOTS) * 2 + bank
         word.value = int(word.value) ^ (mask << (lane * CODE_W))
 
+    def sweep_record(self, tile, ahead):
+        """Bank and slot of the record that the sweep reads `ahead` records on."""
+        index = (int(self.tile_records(tile).sweep_index_q.value) + ahead) % RECORDS
+        return index // SLOTS, index % SLOTS
+
+    def master_double(self, tile, bank, slot):
+        mask = 0b11 << self.rng.randrange(CODE_W - 1)
+        self.master_flip(tile, bank, slot, mask)
+        return mask
+
     # ----------------------------------------------------------------------
     # Stimulus
     # ----------------------------------------------------------------------
@@ -338,7 +381,9 @@ class ResolveBench:
                         self.fail(f"record {tile}/{slot_index} bank {bank}: {got[bank]} "
                                   f"expected {want}")
 
-        report = ERR_REPORT.unpack(dut.resolve_regs_err.value)
+        report, problems = resolver_report(dut.resolve_regs_err.value)
+        for problem in problems:
+            self.fail(f"cycle {self.cycle_count}: {problem}: {report}")
         if report["correctable"] or report["uncorrectable"]:
             report["cycle"] = self.cycle_count
             self.reports.append(report)
@@ -656,16 +701,19 @@ async def record_injection(dut):
                 if got != record:
                     bench.fail(f"slot {target}: read {got} expected {record}")
             await FallingEdge(dut.clk)
-            report = ERR_REPORT.unpack(dut.resolve_regs_err.value)
+            report, problems = resolver_report(dut.resolve_regs_err.value)
+            for problem in problems:
+                bench.fail(f"slot {target}: {problem}: {report}")
             want = (int(flagged == "correctable"), int(flagged == "uncorrectable"))
             if (report["correctable"], report["uncorrectable"]) != want:
                 bench.fail(f"slot {target}: report {report} expected {want}")
             if (report["corrected_count"], report["uncorrectable_count"]) != want:
                 bench.fail(f"slot {target}: report counts {report} expected {want}")
-            if flagged and report["address"] != (shadow << 12) | (tile << 8) | target:
-                bench.fail(f"slot {target}: report address {report['address']:#x}")
-            if flagged and report["table_id"] != TBL_SLOT_RECORD:
-                bench.fail(f"slot {target}: report table {report['table_id']}")
+            kind = "corrected" if flagged == "correctable" else "uncorrectable"
+            if flagged and report[f"{kind}_address"] != (shadow << 12) | (tile << 8) | target:
+                bench.fail(f"slot {target}: report address {report[f'{kind}_address']:#x}")
+            if flagged and report[f"{kind}_table_id"] != TBL_SLOT_RECORD:
+                bench.fail(f"slot {target}: report table {report[f'{kind}_table_id']}")
     bench.finish("record_injection")
 
 
@@ -726,13 +774,14 @@ async def lookup_parity_error_and_repair(dut):
             if repaired is None and bench.lookup_get(tile, shadow, target) == lookup_word(record):
                 repaired = bench.cycle_count - release
         bench.bad.discard((shadow, tile, target))
-        lookup_reports = [r for r in bench.reports if r["table_id"] == TBL_SLOT_LOOKUP]
+        lookup_reports = [r for r in bench.reports
+                          if r["correctable"] and r["corrected_table_id"] == TBL_SLOT_LOOKUP]
         if repaired is None or repaired > REPAIR_WINDOW:
             bench.fail(f"trial {trial}: repaired after {repaired} cycles")
         else:
             windows.append(repaired)
         if len(lookup_reports) != 1 or lookup_reports[0]["corrected_count"] != 1 or \
-                lookup_reports[0]["address"] != (shadow << 12) | (tile << 8) | target:
+                lookup_reports[0]["corrected_address"] != (shadow << 12) | (tile << 8) | target:
             bench.fail(f"trial {trial}: reports {bench.reports}")
         bench.header_prob = 1.0
         await bench.run(20)
@@ -782,7 +831,7 @@ async def upset_repair_window(dut):
         if replaced and not bench.reports:
             dut._log.info(f"trial {trial}: record {tile}/{bank}/{target} rewritten before its "
                           f"repair, swept {swept}")
-        elif corrected != 1 or bench.reports[0]["table_id"] != TBL_SLOT_LOOKUP:
+        elif corrected != 1 or bench.reports[0]["corrected_table_id"] != TBL_SLOT_LOOKUP:
             bench.fail(f"trial {trial}: reports {bench.reports}")
 
     # Single-bit master upsets are found by the sweep and written back
@@ -794,7 +843,8 @@ async def upset_repair_window(dut):
         bench.master_flip(tile, bank, target, 1 << rng.randrange(CODE_W))
         bench.reports = []
         await bench.run(SWEEP_LIMIT)
-        master = [r for r in bench.reports if r["table_id"] == TBL_SLOT_RECORD]
+        master = [r for r in bench.reports
+                  if r["correctable"] and r["corrected_table_id"] == TBL_SLOT_RECORD]
         if sum(r["corrected_count"] for r in master) != 1:
             bench.fail(f"master trial {trial}: reports {bench.reports}")
         bench.read_override = {"rd_en": 1, "tile": tile, "slot": target}
@@ -989,8 +1039,8 @@ async def master_rebuilt_from_lookup_copy(dut):
         bench.reports = []
         await bench.run(SWEEP_LIMIT + 100)
         corrected = [r for r in bench.reports if r["corrected_count"]]
-        if (len(corrected) != 1 or corrected[0]["table_id"] != TBL_SLOT_RECORD or
-                corrected[0]["address"] != (bank << 12) | (tile << 8) | target or
+        if (len(corrected) != 1 or corrected[0]["corrected_table_id"] != TBL_SLOT_RECORD or
+                corrected[0]["corrected_address"] != (bank << 12) | (tile << 8) | target or
                 any(r["uncorrectable_count"] for r in bench.reports)):
             bench.fail(f"trial {trial}: reports {bench.reports}")
 
@@ -1122,7 +1172,8 @@ async def rebuild_under_matching_traffic(dut):
         span = None
         for _ in range(8 * REBUILD_BOUND):
             await bench.run(1)
-            if any(r["corrected_count"] and r["address"] == address for r in bench.reports):
+            if any(r["corrected_count"] and r["corrected_address"] == address
+                   for r in bench.reports):
                 span = bench.enabled_cycles - start_enabled
                 break
         if span is None or span > REBUILD_BOUND:
@@ -1144,3 +1195,211 @@ async def rebuild_under_matching_traffic(dut):
     await bench.drain()
     dut._log.info(f"rebuild under matching traffic: {spans} enabled cycles, {bench.grants} slots")
     bench.finish("rebuild_under_matching_traffic")
+
+
+# ==========================================================================
+# Reports that meet in one cycle
+# ==========================================================================
+
+async def report_delays(bench, tile):
+    """Cycles from a master upset SWEEP_LEAD records ahead of the sweep to its
+    report: a single-bit upset corrected by the sweep, and a double-bit upset
+    rebuilt from the lookup copy. They place the stimulus of the cases below."""
+    delays = []
+    for kind in ("single", "double"):
+        bank, slot = bench.sweep_record(tile, SWEEP_LEAD)
+        start_cycle = bench.cycle_count
+        if kind == "single":
+            bench.master_flip(tile, bank, slot, 1 << bench.rng.randrange(CODE_W))
+        else:
+            bench.master_double(tile, bank, slot)
+        bench.reports = []
+        await bench.run(SWEEP_LEAD + 4 * REBUILD_BOUND)
+        found = [r["cycle"] - start_cycle for r in bench.reports
+                 if r["correctable"] and r["corrected_address"] == record_address(tile, bank, slot)]
+        if len(found) != 1 or any(r["uncorrectable"] for r in bench.reports):
+            bench.fail(f"{kind}-bit master upset of {tile}/{bank}/{slot}: reports {bench.reports}")
+            return None
+        if kind == "double":
+            record = bench.records[bank][tile][slot]
+            record["stale"] = 1 - record["valid"]
+        delays.append(found[0])
+        await bench.run(4)
+    return delays
+
+
+def expect_report(bench, report, kind, count, table, address, case):
+    """One kind of the resolver report against the documents."""
+    if report[f"{kind}_count"] != count:
+        bench.fail(f"{case}: {kind} count {report[f'{kind}_count']}, expected {count}: {report}")
+    elif count and (report[f"{kind}_table_id"], report[f"{kind}_address"]) != (table, address):
+        bench.fail(f"{case}: {kind} log table {report[f'{kind}_table_id']} address "
+                   f"{report[f'{kind}_address']:#06x}, expected table {table} address "
+                   f"{address:#06x}")
+
+
+async def read_back(bench, tile, bank, slot):
+    """Engine read of a rebuilt record, which comes back stale when invalid."""
+    record = bench.records[bank][tile][slot]
+    record["stale"] = 1 - record["valid"]
+    bench.read_override = {"rd_en": 1, "tile": tile, "slot": slot}
+    await bench.run(3)
+
+
+async def second_record_rebuilt(bench, tile, bank, slot, case):
+    """A record left by the sweep while another was rebuilt is rebuilt on a
+    later pass, as one corrected error."""
+    address = record_address(tile, bank, slot)
+    bench.reports = []
+    for _ in range(2 * RECORDS + 4 * REBUILD_BOUND):
+        await bench.run(1)
+        if any(r["correctable"] and r["corrected_address"] == address for r in bench.reports):
+            break
+    await bench.run(4)
+    corrected = sum(r["corrected_count"] for r in bench.reports)
+    uncorrectable = sum(r["uncorrectable_count"] for r in bench.reports)
+    if (corrected, uncorrectable) != (1, 0) or bench.reports[0]["corrected_address"] != address \
+            or bench.reports[0]["corrected_table_id"] != TBL_SLOT_RECORD:
+        bench.fail(f"{case}: rebuild of {tile}/{bank}/{slot} on a later pass, reports "
+                   f"{bench.reports}")
+    await read_back(bench, tile, bank, slot)
+
+
+@cocotb.test()
+async def sweep_and_rebuild_reports_in_one_cycle(dut):
+    """A sweep report of one record in the cycle of the rebuild report of another, one tile."""
+    bench = await filled_bench(dut, seed=0x7C2)
+    rng = bench.rng
+    tile = rng.randrange(NUM_TILES)
+    delays = await report_delays(bench, tile)
+    if delays is None:
+        bench.finish("sweep_and_rebuild_reports_in_one_cycle")
+        return
+    sweep_delay, rebuild_delay = delays
+    gap = rebuild_delay - sweep_delay
+    dut._log.info(f"sweep report after {sweep_delay} cycles, rebuild report after "
+                  f"{rebuild_delay}, second record {gap} records after the first")
+    if gap < 1:
+        bench.fail(f"the rebuild reports before the sweep reaches a later record, gap {gap}")
+        bench.finish("sweep_and_rebuild_reports_in_one_cycle")
+        return
+
+    for trial in range(3):
+        # Two double-bit master upsets: the first is rebuilt, and the sweep
+        # reaches the second while the rebuild of the first is pending
+        first = bench.sweep_record(tile, SWEEP_LEAD)
+        second = bench.sweep_record(tile, SWEEP_LEAD + gap)
+        bench.master_double(tile, *first)
+        bench.master_double(tile, *second)
+        bench.reports = []
+        await bench.run(rebuild_delay + 8)
+        case = f"trial {trial}"
+        met = [r for r in bench.reports if r["correctable"] and r["uncorrectable"]]
+        if len(met) != 1 or len(bench.reports) != 1:
+            bench.fail(f"{case}: reports did not meet in one cycle {bench.reports}")
+            break
+
+        # The rebuilt record is a corrected error of table 4, and the record
+        # the sweep finds uncorrectable meanwhile an uncorrectable one
+        report = met[0]
+        expect_report(bench, report, "corrected", 1, TBL_SLOT_RECORD,
+                      record_address(tile, *first), case)
+        expect_report(bench, report, "uncorrectable", 1, TBL_SLOT_RECORD,
+                      record_address(tile, *second), case)
+        await read_back(bench, tile, *first)
+        await second_record_rebuilt(bench, tile, *second, case)
+    bench.finish("sweep_and_rebuild_reports_in_one_cycle")
+
+
+@cocotb.test(skip=NUM_TILES < 3)
+async def reports_of_tiles_and_engine_read_in_one_cycle(dut):
+    """Rebuilds in two tiles, a sweep report in the higher one and an engine read of a third tile, all in one cycle."""
+    bench = await filled_bench(dut, seed=0x3E8)
+    rng = bench.rng
+    low, high = sorted(rng.sample(range(NUM_TILES), 2))
+    reader = rng.choice([tile for tile in range(NUM_TILES) if tile not in (low, high)])
+    delays = await report_delays(bench, high)
+    if delays is None:
+        bench.finish("reports_of_tiles_and_engine_read_in_one_cycle")
+        return
+    sweep_delay, rebuild_delay = delays
+    gap = rebuild_delay - sweep_delay
+
+    # Cycles from an engine read to its report, measured on a single-bit upset
+    read_bank, read_slot = bench.sweep_record(reader, RECORDS - 4)
+    read_mask = 1 << rng.randrange(CODE_W)
+    bench.master_flip(reader, read_bank, read_slot, read_mask)
+    bench.reports = []
+    start_cycle = bench.cycle_count
+    bench.read_override = {"rd_en": 1, "tile": reader, "slot": read_slot}
+    await bench.run(2)
+    bench.master_flip(reader, read_bank, read_slot, read_mask)
+    await bench.run(4)
+    if len(bench.reports) != 1 or bench.reports[0]["corrected_address"] != \
+            record_address(reader, read_bank, read_slot):
+        bench.fail(f"engine read of a single-bit upset: reports {bench.reports}")
+        bench.finish("reports_of_tiles_and_engine_read_in_one_cycle")
+        return
+    read_delay = bench.reports[0]["cycle"] - start_cycle
+    dut._log.info(f"tiles {low} and {high}, engine read of tile {reader}: sweep report after "
+                  f"{sweep_delay} cycles, rebuild {rebuild_delay}, engine read {read_delay}")
+
+    for trial in range(3):
+        case = f"trial {trial}"
+        rebuilt_low = bench.sweep_record(low, SWEEP_LEAD)
+        rebuilt_high = bench.sweep_record(high, SWEEP_LEAD)
+        second = bench.sweep_record(high, SWEEP_LEAD + gap)
+        bench.master_double(low, *rebuilt_low)
+        bench.master_double(high, *rebuilt_high)
+        bench.master_double(high, *second)
+        bench.reports = []
+
+        # A single-bit master upset in the third tile, read by the engine so
+        # that its report lands in the same cycle. The record is one the
+        # sweep has just passed, and the flip is undone after the read.
+        read_bank, read_slot = bench.sweep_record(reader, RECORDS - 4)
+        read_mask = 1 << rng.randrange(CODE_W)
+        bench.master_flip(reader, read_bank, read_slot, read_mask)
+        await bench.run(rebuild_delay - read_delay)
+        bench.read_override = {"rd_en": 1, "tile": reader, "slot": read_slot}
+        await bench.run(2)
+        bench.master_flip(reader, read_bank, read_slot, read_mask)
+        await bench.run(read_delay + 6)
+
+        # Every error is counted. The engine read comes first in the
+        # corrected log, and the uncorrectable log names the only tile that
+        # found one, above the lowest reporting tile.
+        met = [r for r in bench.reports if r["correctable"] and r["uncorrectable"]]
+        if len(met) != 1 or len(bench.reports) != 1:
+            bench.fail(f"{case}: reports did not meet in one cycle {bench.reports}")
+            break
+        report = met[0]
+        expect_report(bench, report, "corrected", 3, TBL_SLOT_RECORD,
+                      record_address(reader, read_bank, read_slot), case)
+        expect_report(bench, report, "uncorrectable", 1, TBL_SLOT_RECORD,
+                      record_address(high, *second), case)
+        await read_back(bench, low, *rebuilt_low)
+        await read_back(bench, high, *rebuilt_high)
+        await second_record_rebuilt(bench, high, *second, case)
+
+    # Without the engine read the corrected log names the lower tile
+    rebuilt_low = bench.sweep_record(low, SWEEP_LEAD)
+    rebuilt_high = bench.sweep_record(high, SWEEP_LEAD)
+    second = bench.sweep_record(high, SWEEP_LEAD + gap)
+    bench.master_double(low, *rebuilt_low)
+    bench.master_double(high, *rebuilt_high)
+    bench.master_double(high, *second)
+    bench.reports = []
+    await bench.run(rebuild_delay + 8)
+    if len(bench.reports) != 1:
+        bench.fail(f"two tiles: reports did not meet in one cycle {bench.reports}")
+    else:
+        report = bench.reports[0]
+        expect_report(bench, report, "corrected", 2, TBL_SLOT_RECORD,
+                      record_address(low, *rebuilt_low), "two tiles")
+        expect_report(bench, report, "uncorrectable", 1, TBL_SLOT_RECORD,
+                      record_address(high, *second), "two tiles")
+        await read_back(bench, low, *rebuilt_low)
+        await read_back(bench, high, *rebuilt_high)
+        await second_record_rebuilt(bench, high, *second, "two tiles")
+    bench.finish("reports_of_tiles_and_engine_read_in_one_cycle")
