@@ -429,8 +429,11 @@ order tiles 0 to ``NumTiles - 1``, priority resolver, port range encoder,
 TCAM, action RAM, counters, update engine and command queue. Within a
 tile, the lookup reads of L come first, then the vector reads, the engine
 reads of E and the repair and scrub reads of the chunk tables, each in
-chunk order from 0 to 12. A tile names one error of each kind, so when both
-kinds occur in a tile in one cycle, ``ERR_CORR_LOG`` takes the first
+chunk order from 0 to 12. Within the priority resolver, an engine read of a
+slot record comes first (bank 0 before bank 1), then the tiles from tile 0,
+and within a tile the repair or sweep read before the master rebuild. A tile
+and the priority resolver name one error of each kind, so when both kinds
+occur in one of them in one cycle, ``ERR_CORR_LOG`` takes the first
 corrected error and ``ERR_UNCORR_LOG`` the first uncorrectable one. Any
 other unit names one error per cycle, which both logs take when both kinds
 occur in that unit.
@@ -554,12 +557,15 @@ writes into that tile. In the master copy the mask inverts check bits
 (bits 7 to 2). In the lookup copy mask bit 0 inverts the parity bit, or
 with ``data`` set mask bits [7:0] invert the same record bits. The log
 address of a slot-record error holds the slot in [7:0], the tile in [11:8]
-and the bank in [12]. An engine read that finds an error in both banks logs
-bank 0. A lookup record repaired from the master copy is logged as a
-corrected error of table 12, and a master record rebuilt from its lookup
-record as a corrected error of table 4. A record found bad in both copies is logged as
-uncorrectable, with a count of two, and is not logged again until it has
-been written.
+and the bank in [12]. An engine read that finds errors of one kind in both
+banks logs bank 0 for that kind. A lookup record repaired from the master
+copy is logged as a corrected error of table 12, and a master record rebuilt
+from its lookup record as a corrected error of table 4. A record found bad in
+both copies is logged as uncorrectable, with a count of two, and is not
+logged again until it has been written. A tile rebuilds one master record at
+a time. A master record that the sweep finds uncorrectable while another
+record of the tile is rebuilt is logged as an uncorrectable error of table 4
+with a count of one, and it is rebuilt when the sweep reaches it again.
 
 With ``ERR_INJECT[1]`` (``DATA``) set, the mask inverts the low data bits of
 the word instead of its check bits. For the port boundaries and the TCAM,

@@ -366,6 +366,49 @@ rule bits of the tiles arrive at p17, and each group takes those of its
 winner before the final four-way merge into p18. A header gets the error
 bit at p18 when any tile winner's record had its bad flag set at p17.
 
+Each slice reports the errors of a cycle with a count of each kind and one
+record of each kind. The repair or sweep job and the master rebuild can
+report in the same cycle on two records, and each kind then names the job's
+record. The rebuild takes one record at a time, so a master word that the
+sweep finds uncorrectable while a rebuild is pending is reported as one
+uncorrectable error and left for the next pass, which rebuilds it. The
+error sources of the resolver are listed in the following table with the
+most errors each can report in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Corrected
+     - Uncorrectable
+     - Record named
+   * - Engine read, bank 0, then bank 1
+     - 1 per bank
+     - 1 per bank
+     - The record read
+   * - Repair or sweep job of tile ``t``
+     - 2 (lookup record and master code)
+     - 2 (both copies), 1 (sweep while a rebuild is pending)
+     - The job's record
+   * - Master rebuild of tile ``t``
+     - 1
+     - 2 (lookup parity failed, both copies)
+     - The rebuilt record
+
+A rebuild write waits for a cycle in which the job writes no corrected
+master code, so a slice reports at most two corrected errors in a cycle. The
+merge adds the counts of every source, and at 12 tiles a cycle reports at
+most 26 corrected and 50 uncorrectable errors, within the 63 that a report
+holds. Each kind names its first source, taking the engine read first and
+then the tiles from tile 0, the job before the rebuild. The merge drives two
+reports, ``resolve_regs_err[0]`` with the corrected errors and
+``resolve_regs_err[1]`` with the uncorrectable ones, and the register block
+takes them as two neighbouring error sources, so each log gets its own
+record. ``dacl_prio_resolve_checker`` asserts that every error of the cycle
+is counted and that each kind names its first source, and
+``dacl_slot_records_checker`` asserts the same of the job and the rebuild
+within a slice.
+
 A TCAM ``content_wr`` writes value, mask, family and priority of an entry.
 The engine issues it only for an entry invalid in both banks. A TCAM
 ``bank_wr`` writes the shadow bank bits of an entry.
