@@ -1216,7 +1216,8 @@ async def report_delays(bench, tile):
         bench.reports = []
         await bench.run(SWEEP_LEAD + 4 * REBUILD_BOUND)
         found = [r["cycle"] - start_cycle for r in bench.reports
-                 if r["correctable"] and r["corrected_address"] == record_address(tile, bank, slot)]
+                 if r["correctable"]
+                 and r["corrected_address"] == record_address(tile, bank, slot)]
         if len(found) != 1 or any(r["uncorrectable"] for r in bench.reports):
             bench.fail(f"{kind}-bit master upset of {tile}/{bank}/{slot}: reports {bench.reports}")
             return None
@@ -1313,7 +1314,8 @@ async def sweep_and_rebuild_reports_in_one_cycle(dut):
 
 @cocotb.test(skip=NUM_TILES < 3)
 async def reports_of_tiles_and_engine_read_in_one_cycle(dut):
-    """Rebuilds in two tiles, a sweep report in the higher one and an engine read of a third tile, all in one cycle."""
+    """Rebuilds in two tiles, a sweep report in the higher one and an engine
+    read of a third tile, all in one cycle."""
     bench = await filled_bench(dut, seed=0x3E8)
     rng = bench.rng
     low, high = sorted(rng.sample(range(NUM_TILES), 2))
