@@ -1312,6 +1312,64 @@ async def sweep_and_rebuild_reports_in_one_cycle(dut):
     bench.finish("sweep_and_rebuild_reports_in_one_cycle")
 
 
+@cocotb.test()
+async def repair_and_rebuild_reports_in_one_cycle(dut):
+    """A lookup repair of one record in the cycle of the rebuild of another:
+    both corrected, and the log names the repair."""
+    bench = await filled_bench(dut, seed=0x61D)
+    rng = bench.rng
+    tile = rng.randrange(NUM_TILES)
+    delays = await report_delays(bench, tile)
+    if delays is None:
+        bench.finish("repair_and_rebuild_reports_in_one_cycle")
+        return
+    rebuild_delay = delays[1]
+
+    # Cycles from a lookup upset to the report of its repair
+    bank, slot = bench.sweep_record(tile, RECORDS // 2)
+    start_cycle = bench.cycle_count
+    bench.lookup_flip(tile, bank, slot, 1 << rng.randrange(LOOKUP_W))
+    bench.reports = []
+    await bench.run(2 * REPAIR_WINDOW)
+    if len(bench.reports) != 1 or bench.reports[0]["corrected_address"] != \
+            record_address(tile, bank, slot):
+        bench.fail(f"lookup upset of {tile}/{bank}/{slot}: reports {bench.reports}")
+        bench.finish("repair_and_rebuild_reports_in_one_cycle")
+        return
+    repair_delay = bench.reports[0]["cycle"] - start_cycle
+    lead = rebuild_delay - repair_delay
+    dut._log.info(f"repair report after {repair_delay} cycles, rebuild report after "
+                  f"{rebuild_delay}")
+    if lead < 0:
+        bench.fail(f"the repair reports after the rebuild, {lead} cycles")
+        bench.finish("repair_and_rebuild_reports_in_one_cycle")
+        return
+
+    for trial in range(3):
+        case = f"trial {trial}"
+        rebuilt = bench.sweep_record(tile, SWEEP_LEAD)
+        repaired = bench.sweep_record(tile, RECORDS // 2)
+        bench.master_double(tile, *rebuilt)
+        bench.reports = []
+        await bench.run(lead)
+        bench.lookup_flip(tile, *repaired, 1 << rng.randrange(LOOKUP_W))
+        await bench.run(repair_delay + 8)
+        if len(bench.reports) != 1:
+            bench.fail(f"{case}: reports did not meet in one cycle {bench.reports}")
+            break
+
+        # Two corrected errors, and the repair comes before the rebuild
+        report = bench.reports[0]
+        expect_report(bench, report, "corrected", 2, TBL_SLOT_LOOKUP,
+                      record_address(tile, *repaired), case)
+        expect_report(bench, report, "uncorrectable", 0, None, None, case)
+        if bench.lookup_get(tile, *repaired) != \
+                lookup_word(bench.records[repaired[0]][tile][repaired[1]]):
+            bench.fail(f"{case}: lookup record {tile}/{repaired} not repaired")
+        await read_back(bench, tile, *rebuilt)
+    bench.finish("repair_and_rebuild_reports_in_one_cycle")
+
+
 @cocotb.test(skip=NUM_TILES < 3)
 async def reports_of_tiles_and_engine_read_in_one_cycle(dut):
     """Rebuilds in two tiles, a sweep report in the higher one and an engine
