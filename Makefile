@@ -240,7 +240,7 @@ PNR_RUNS     ?= dacl_reset_sync: \
                 dacl_action_format:NumTiles=3,TcamEntries=16 \
                 dacl_counters:NumTiles=3,TcamEntries=16 \
                 dacl_scrubber:NumTiles=3,TcamEntries=16,ScrubCountW=12 \
-                dacl_regs:NumTiles=3,TcamEntries=16,ErrSources=10,ScrubCountW=12 \
+                dacl_regs:NumTiles=3,TcamEntries=16,ErrSources=11,ScrubCountW=12 \
                 dacl_cmd_queue:CmdQueueWords=16 \
                 dacl_tcam:TcamEntries=2 \
                 dacl_port_range:ListBoundaries=11 \
