@@ -297,6 +297,11 @@ registers are ignored, both with an OKAY response. Byte strobes apply to
      - 
      - [7:0] ``NumTiles``, [15:8] ``TcamEntries``, [23:16] lookup latency
        (23)
+   * - 0x008
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - [15:0] minor version, [31:16] major version
    * - 0x010
      - ``STATUS``
      - RO

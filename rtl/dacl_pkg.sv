@@ -493,6 +493,7 @@ package dacl_pkg;
 
   localparam logic [AxilAddrW-1:0] RegId           = 12'h000;
   localparam logic [AxilAddrW-1:0] RegConfig       = 12'h004;
+  localparam logic [AxilAddrW-1:0] RegVersion      = 12'h008;
   localparam logic [AxilAddrW-1:0] RegStatus       = 12'h010;
   localparam logic [AxilAddrW-1:0] RegEpoch        = 12'h014;
   localparam logic [AxilAddrW-1:0] RegQueueLevel   = 12'h018;
@@ -516,6 +517,10 @@ package dacl_pkg;
   localparam logic [AxilAddrW-1:0] RegCompletion   = 12'h180;
 
   localparam logic [31:0] BlockId = 32'h4441_434C;
+
+  // Release number read from RegVersion
+  localparam logic [15:0] VersionMajor = 16'd1;
+  localparam logic [15:0] VersionMinor = 16'd0;
 
   // Interrupt causes (bit positions of RegIrqStatus)
   localparam int unsigned IrqUncorrectable = 0;

@@ -84,6 +84,7 @@ module dacl_regs
 
   localparam word_addr_t WordId = word_addr_t'(RegId >> 2);
   localparam word_addr_t WordConfig = word_addr_t'(RegConfig >> 2);
+  localparam word_addr_t WordVersion = word_addr_t'(RegVersion >> 2);
   localparam word_addr_t WordStatus = word_addr_t'(RegStatus >> 2);
   localparam word_addr_t WordEpoch = word_addr_t'(RegEpoch >> 2);
   localparam word_addr_t WordQueueLevel = word_addr_t'(RegQueueLevel >> 2);
@@ -496,6 +497,7 @@ module dacl_regs
       case (read_addr_q)
         WordId: read_data = BlockId;
         WordConfig: read_data = {8'd0, 8'(LookupLatency), 8'(TcamEntries), 8'(NumTiles)};
+        WordVersion: read_data = {VersionMajor, VersionMinor};
         WordStatus:
         read_data = {
           28'd0, irq_status_q[IrqCmdOverflow], epoch_regs_busy, engine_regs_busy, init_busy

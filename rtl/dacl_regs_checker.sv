@@ -24,6 +24,8 @@ module dacl_regs_checker
     input logic                 queue_regs_cpl_valid,
     input logic                 write_fire,
     input logic                 write_cmd_push,
+    input logic                 read_held_q,
+    input logic [AxilAddrW-3:0] read_addr_q,
     input logic [IrqCauses-1:0] irq_status_q,
     input logic [IrqCauses-1:0] irq_mask_q
 );
@@ -79,6 +81,11 @@ module dacl_regs_checker
   a_bresp_legal :
   assert property (@(posedge clk) disable iff (!check_en_q)
     s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10});
+
+  a_version_constant :
+  assert property (@(posedge clk) disable iff (!check_en_q)
+    read_held_q && read_addr_q == RegVersion[AxilAddrW-1:2] |=>
+      s_axil_rdata == {VersionMajor, VersionMinor});
 
   // ==========================================================================
   // Queues
@@ -136,6 +143,8 @@ bind dacl_regs dacl_regs_checker u_checker (
     .queue_regs_cpl_valid(queue_regs_cpl_valid),
     .write_fire          (write_fire),
     .write_cmd_push      (write_cmd_push),
+    .read_held_q         (read_held_q),
+    .read_addr_q         (read_addr_q),
     .irq_status_q        (irq_status_q),
     .irq_mask_q          (irq_mask_q)
 );

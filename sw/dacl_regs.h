@@ -13,6 +13,7 @@
 
 #define DACL_REG_ID                     0x000u
 #define DACL_REG_CONFIG                 0x004u
+#define DACL_REG_VERSION                0x008u
 #define DACL_REG_STATUS                 0x010u
 #define DACL_REG_EPOCH                  0x014u
 #define DACL_REG_QUEUE_LEVEL            0x018u
@@ -53,6 +54,13 @@
 #define DACL_CONFIG_TCAM_ENTRIES_MASK   0x0000FF00u
 #define DACL_CONFIG_LATENCY_SHIFT       16u
 #define DACL_CONFIG_LATENCY_MASK        0x00FF0000u
+
+/* VERSION */
+#define DACL_VERSION_VALUE              0x00010000u
+#define DACL_VERSION_MINOR_SHIFT        0u
+#define DACL_VERSION_MINOR_MASK         0x0000FFFFu
+#define DACL_VERSION_MAJOR_SHIFT        16u
+#define DACL_VERSION_MAJOR_MASK         0xFFFF0000u
 
 /* STATUS */
 #define DACL_STATUS_INIT_BUSY_SHIFT     0u
