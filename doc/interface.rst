@@ -264,11 +264,53 @@ clock edges after ``rst_n`` rises. Until then no port accepts a transfer
 flight when reset is asserted is lost.
 
 After the release the block writes every RAM word with valid check bits.
-This takes at most 3,300 cycles. During initialization ``STATUS.INIT_BUSY``
-is set and the header input is not ready, but the register block answers
-every access and commands can be pushed. Pushed commands wait in the queue
-and run after initialization. ``IRQ_STATUS.INIT_DONE`` is set when
-initialization ends.
+The specification's limit for this initialization is 3,300 cycles. During
+initialization ``STATUS.INIT_BUSY`` is set and the header input is not
+ready, but the register block answers every access and commands can be
+pushed. Pushed commands wait in the queue and run after initialization.
+``IRQ_STATUS.INIT_DONE`` is set when initialization ends.
+
+Cycle 0 is the clock cycle that begins at the rising edge of ``clk`` that
+releases the logic, which is the second rising edge after ``rst_n`` rises.
+The longest sweep is that of the rule counters, which hold one word for
+every tile slot, every TCAM entry and the default action. The first cycle
+after initialization is therefore
+
+``N_init = 256 * NumTiles + TcamEntries + 1``
+
+From cycle ``N_init`` on, ``STATUS.INIT_BUSY`` reads clear and the header
+input is ready, except in a cycle given to a maintenance slot.
+``IRQ_STATUS.INIT_DONE`` reads set from cycle ``N_init + 1``. A register
+read returns the value of the cycle after its address handshake, so the
+first read that returns ``INIT_BUSY`` clear has its handshake in cycle
+``N_init - 1``. The first cycle of each condition at the built sizes is
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``NumTiles``
+     - ``TcamEntries``
+     - Header input ready
+     - ``INIT_BUSY`` clear
+     - ``INIT_DONE`` set
+   * - 1
+     - 16
+     - 273
+     - 273
+     - 274
+   * - 3
+     - 16
+     - 785
+     - 785
+     - 786
+   * - 12
+     - 64
+     - 3,137
+     - 3,137
+     - 3,138
+
+InitEndTest of ``make test`` measures the figures of 1 tile.
 
 6 Register Map
 ==============
