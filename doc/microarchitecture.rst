@@ -380,6 +380,13 @@ position of ``value`` (the number of shadow boundaries below it).
 edit to the shadow list when it is legal. The interval index of a port is
 the number of boundaries at or below it.
 
+``BOUND_RESTORE`` names a record by its position in ``value_hi`` and
+carries its value, or the count for the count record, in ``value``. In a
+list of fewer than 127 boundaries a position past the count record carries
+no mark, so the restore answers ``present``, and a count above the list
+length answers ``uncorrectable``. Neither writes a record, and no read
+leaves the list.
+
 An insert or removal changes the shadow list at the end of the cycle after
 its response, so the engine must not issue a boundary request in that
 cycle. An injection taken by an insert or removal is applied with it, and

@@ -32,6 +32,7 @@ module dacl_port_range
   localparam int unsigned Banks = 2;
   localparam int unsigned BoundCheckW = secded_check_w(PortW);
   localparam int unsigned CountCheckW = secded_check_w(BoundaryIdxW);
+  localparam int unsigned RecordIdxW = $clog2(ListBoundaries + 1);
 
   // The count is held in BoundaryIdxW bits and is also the record index of
   // the count word, so a list holds at most 2**BoundaryIdxW - 1 boundaries
@@ -257,36 +258,56 @@ module dacl_port_range
 
   // The restore judges its value against the neighbours that carry no mark.
   // A neighbour with odd parity and no mark is still in its repair window.
-  logic                          restore_request;
-  logic       [BoundaryIdxW-1:0] restore_position;
-  logic       [       PortW-1:0] restore_value;
-  logic                          restore_is_count;
-  logic       [ListBoundaries:0] restore_odd;
-  logic       [ListBoundaries:0] restore_marked;
-  logic                          restore_target_marked;
-  logic                          lower_used;
-  logic                          upper_used;
-  logic       [       PortW-1:0] lower_value;
-  logic       [       PortW-1:0] upper_value;
-  logic                          lower_bad;
-  logic                          upper_bad;
-  logic                          bound_order_ok;
-  logic                          bound_uncorrectable;
-  bound_vec_t                    restore_nonzero;
-  logic                          count_order_ok;
-  logic                          count_uncorrectable;
-  logic       [BoundaryIdxW-1:0] restore_count;
-  logic                          restore_uncorrectable;
-  logic                          restore_out_of_order;
+  logic                    restore_request;
+  logic [BoundaryIdxW-1:0] restore_position;
+  logic                    restore_position_past;
+  logic [  RecordIdxW-1:0] restore_record;
+  logic [       PortW-1:0] restore_value;
+  logic                    restore_is_count;
+  logic [ListBoundaries:0] restore_odd;
+  logic [ListBoundaries:0] restore_marked;
+  logic                    restore_target_marked;
+  logic                    lower_used;
+  logic                    upper_used;
+  logic [       PortW-1:0] lower_value;
+  logic [       PortW-1:0] upper_value;
+  logic                    lower_bad;
+  logic                    upper_bad;
+  logic                    bound_order_ok;
+  logic                    bound_uncorrectable;
+  logic [ListBoundaries:0] count_lower_ok;
+  logic [ListBoundaries:0] count_upper_ok;
+  logic                    count_order_ok;
+  logic                    count_uncorrectable;
+  logic [BoundaryIdxW-1:0] restore_count;
+  logic                    restore_count_past;
+  logic [  RecordIdxW-1:0] restore_count_record;
+  logic                    restore_uncorrectable;
+  logic                    restore_out_of_order;
 
-  assign restore_request       = engine_range_req.op == BOUND_RESTORE;
-  assign restore_position      = engine_range_req.value_hi[BoundaryIdxW-1:0];
-  assign restore_value         = engine_range_req.value;
-  assign restore_count         = engine_range_req.value[BoundaryIdxW-1:0];
-  assign restore_is_count      = restore_position == BoundaryIdxW'(ListBoundaries);
-  assign restore_odd           = record_odd[shadow_bank][engine_field];
-  assign restore_marked        = record_marked[shadow_bank][engine_field];
-  assign restore_target_marked = restore_marked[restore_position];
+  assign restore_request  = engine_range_req.op == BOUND_RESTORE;
+  assign restore_position = engine_range_req.value_hi[BoundaryIdxW-1:0];
+  assign restore_value    = engine_range_req.value;
+  assign restore_count    = engine_range_req.value[BoundaryIdxW-1:0];
+  assign restore_is_count = restore_position == BoundaryIdxW'(ListBoundaries);
+  assign restore_odd      = record_odd[shadow_bank][engine_field];
+  assign restore_marked   = record_marked[shadow_bank][engine_field];
+
+  // Positions and counts past the count record exist only in a list shorter
+  // than the field allows. Their indexes are forced to 0 so that no read
+  // leaves the list. Such a position holds no mark, and such a count is
+  // uncorrectable.
+  if (ListBoundaries < (1 << BoundaryIdxW) - 1) begin : g_short_list
+    assign restore_position_past = restore_position > BoundaryIdxW'(ListBoundaries);
+    assign restore_count_past    = restore_count > BoundaryIdxW'(ListBoundaries);
+  end else begin : g_full_list
+    assign restore_position_past = 1'b0;
+    assign restore_count_past    = 1'b0;
+  end
+
+  assign restore_record        = restore_position_past ? '0 : RecordIdxW'(restore_position);
+  assign restore_count_record  = restore_count_past ? '0 : RecordIdxW'(restore_count);
+  assign restore_target_marked = !restore_position_past && restore_marked[restore_record];
 
   always_comb begin
     lower_used  = 1'b0;
@@ -322,15 +343,18 @@ module dacl_port_range
     end
   end
 
+  // Bit n of the lower and upper vectors judges a count of n
   always_comb begin
+    count_lower_ok[0]              = 1'b1;
+    count_upper_ok[ListBoundaries] = 1'b1;
     for (int unsigned i = 0; i < ListBoundaries; i++) begin
-      restore_nonzero[i] = engine_values[i] != '0;
+      count_lower_ok[i+1] = engine_values[i] != '0;
+      count_upper_ok[i]   = engine_values[i] == '0;
     end
     count_order_ok = restore_marked[ListBoundaries-1:0] == '0 &&
-                     (restore_count == '0 || restore_nonzero[restore_count-BoundaryIdxW'(1)]) &&
-                     (restore_count == BoundaryIdxW'(ListBoundaries) ||
-                      !restore_nonzero[restore_count[BoundaryIdxW-1:0]]);
-    count_uncorrectable = |(restore_odd[ListBoundaries-1:0] & ~restore_marked[ListBoundaries-1:0]);
+                     count_lower_ok[restore_count_record] && count_upper_ok[restore_count_record];
+    count_uncorrectable = restore_count_past ||
+                          |(restore_odd[ListBoundaries-1:0] & ~restore_marked[ListBoundaries-1:0]);
   end
 
   assign restore_uncorrectable = restore_is_count ? count_uncorrectable : bound_uncorrectable;

@@ -20,7 +20,11 @@ module dacl_port_range_checker
     input logic        [BoundaryIdxW-1:0] rsp_position,
     input logic                           rsp_uncorrectable,
     input logic                           epoch_unit_resync,
-    input logic                           edit_valid_q
+    input logic                           edit_valid_q,
+    input logic                           restore_go,
+    input logic                           restore_count_go,
+    input logic        [BoundaryIdxW-1:0] restore_position,
+    input logic        [BoundaryIdxW-1:0] restore_count
 );
 
   // Properties start one cycle after reset, where $past is defined. Gating
@@ -98,6 +102,15 @@ module dacl_port_range_checker
     assert property (@(posedge clk)
       past_valid_q && rsp_valid && !rsp_uncorrectable |->
         32'(rsp_lo_index) <= ListBoundaries && 32'(rsp_position) <= ListBoundaries);
+
+    // A restore writes only a record of the list, and a count that fits it
+    assert_restore_in_list :
+    assert property (@(posedge clk)
+      past_valid_q && restore_go |-> 32'(restore_position) <= ListBoundaries &&
+        (!restore_count_go || 32'(restore_count) <= ListBoundaries));
+  end else begin : g_full_list
+    logic unused_restore;
+    assign unused_restore = ^{restore_go, restore_count_go, restore_position, restore_count};
   end
 
 endmodule
@@ -118,5 +131,9 @@ bind dacl_port_range dacl_port_range_checker #(
     .rsp_position     (range_engine_rsp.position),
     .rsp_uncorrectable(range_engine_rsp.uncorrectable),
     .epoch_unit_resync(epoch_unit_resync),
-    .edit_valid_q     (edit_valid_q)
+    .edit_valid_q     (edit_valid_q),
+    .restore_go       (restore_go),
+    .restore_count_go (restore_count_go),
+    .restore_position (restore_position),
+    .restore_count    (restore_count)
 );

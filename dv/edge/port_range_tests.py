@@ -801,6 +801,68 @@ async def restore_command(dut):
     bench.check_tables()
 
 
+def table_words(bench):
+    return {(bank, field, record): bench.record_word(bank, field, record)
+            for bank in (0, 1) for field in (FIELD_SRC, FIELD_DST) for record in range(RECORDS)}
+
+
+@cocotb.test()
+async def restore_past_list(dut):
+    """A restore of a poisoned count with a count past the end of the list is
+    refused as uncorrectable, and a restore at a position past the count
+    record answers present. Both leave every record as it was, the count
+    marked and its bank giving error results. A full list has no such count
+    or position, so there the largest count the field carries is refused as
+    out of order."""
+    rng = seeded("port_range_restore_past_list")
+    bench = Bench(dut)
+    await bench.start()
+    bench.set_shadow(1)
+    await build_random(bench, rng, min(20, BOUNDARIES - 3), field=FIELD_DST)
+    bounds = bench.lists[1][FIELD_DST]
+
+    # A count with two data bits flipped by a removal
+    await bench.request(BOUND_REMOVE, FIELD_DST, bounds[1], inject=0x05, inject_data=1)
+    count = len(bounds)
+    address = record_address(1, FIELD_DST, COUNT_RECORD)
+    await wait_poisoned(bench, address)
+    assert record_marked(bench, 1, FIELD_DST, COUNT_RECORD) == 1
+    bench.errors.clear()
+    before = table_words(bench)
+
+    # Counts past the list, among them 15 and 16, which a 4-bit record
+    # index would read outside the list or wrap to 0
+    count_max = (1 << COUNT_W) - 1
+    past_counts = sorted(n for n in {BOUNDARIES + 1, 15, 16, 64, count_max}
+                         if BOUNDARIES < n <= count_max)
+    for wrong in past_counts:
+        response = await restore_request(bench, FIELD_DST, COUNT_RECORD, wrong)
+        assert restore_outcome(response) == "uncorrectable", (wrong, response)
+    past_positions = sorted(p for p in {COUNT_RECORD + 1, 15, 16, count_max}
+                            if COUNT_RECORD < p <= count_max)
+    for position in past_positions:
+        response = await restore_request(bench, FIELD_DST, position, count)
+        assert restore_outcome(response) == "present", (position, response)
+    if not past_counts:
+        response = await restore_request(bench, FIELD_DST, COUNT_RECORD, count_max)
+        assert restore_outcome(response) == "out of order", response
+    dut._log.info(f"counts past the list {past_counts}, positions past it {past_positions}")
+
+    for _ in range(REPAIR_WINDOW + 4):
+        await bench.tick()
+    assert table_words(bench) == before
+    assert record_marked(bench, 1, FIELD_DST, COUNT_RECORD) == 1
+    assert not bench.errors, bench.errors
+    seen = await watch(bench, rng, 40, banks=(1,))
+    check_errors(seen, {1: [(0, 10**9)]})
+
+    # The right count ends the error results
+    assert restore_outcome(await restore_request(bench, FIELD_DST, COUNT_RECORD, count)) == "done"
+    bench.check_tables()
+    seen = await watch(bench, rng, 100)
+    check_errors(seen, {})
+
+
 @cocotb.test()
 async def resync_injection(dut):
     """An injection armed at a resync flips the source-port count written
