@@ -8,6 +8,7 @@ from dataclasses import dataclass, field
 # Register offsets
 ID = 0x000
 CONFIG = 0x004
+VERSION = 0x008
 STATUS = 0x010
 EPOCH = 0x014
 QUEUE_LEVEL = 0x018
@@ -33,6 +34,7 @@ COMPLETION = 0x180
 STAGING_WORDS = 32
 COMPLETION_WORDS = 8
 BLOCK_ID = 0x4441434C
+VERSION_VALUE = 0x00010000
 LOOKUP_LATENCY = 23
 QUEUE_DEPTH = 64
 
@@ -182,6 +184,8 @@ class HostModel:
             return BLOCK_ID
         if address == CONFIG:
             return self.num_tiles | self.tcam_entries << 8 | LOOKUP_LATENCY << 16
+        if address == VERSION:
+            return VERSION_VALUE
         if address == STATUS:
             return (int(self.init_busy) | int(self.engine_busy) << 1
                     | int(self.epoch_busy) << 2 | int(self.overflow) << 3)

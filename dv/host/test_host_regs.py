@@ -23,12 +23,12 @@ TBL_CHUNK_BOTH = 14
 CPL_W = 256
 WATCHDOG_CYCLES = 2000
 
-REGISTERS = [hm.ID, hm.CONFIG, hm.STATUS, hm.EPOCH, hm.QUEUE_LEVEL, hm.HDR_SEQ,
+REGISTERS = [hm.ID, hm.CONFIG, hm.VERSION, hm.STATUS, hm.EPOCH, hm.QUEUE_LEVEL, hm.HDR_SEQ,
              hm.IRQ_STATUS, hm.IRQ_MASK, hm.IRQ_CLEAR, hm.ERR_CORR_LOG,
              hm.ERR_UNCORR_LOG, hm.ERR_COUNTS, hm.ERR_INJECT, hm.STAT_TRUNC,
              hm.STAT_NONIP, hm.SCRUB_CONTROL, hm.SCRUB_GUARD, hm.SCRUB_PASSES,
              hm.SCRUB_ERRORS, hm.CMD_PUSH, hm.CPL_POP]
-UNLISTED = [0x008, 0x00C, 0x02C, 0x03C, 0x044, 0x058, 0x088, 0x0FC, 0x1A0, 0x200, 0xFFC]
+UNLISTED = [0x00C, 0x02C, 0x03C, 0x044, 0x058, 0x088, 0x0FC, 0x1A0, 0x200, 0xFFC]
 
 
 def random_words(rng, count):
@@ -247,9 +247,10 @@ async def test_reset_values(dut):
     bench = await start(dut)
     await bench.check_all("after reset")
     assert await bench.read(hm.STATUS) == 0x1
+    assert await bench.read(hm.VERSION) == 0x00010000
 
     # Read-only and unlisted writes are ignored with OKAY
-    for address in [hm.ID, hm.CONFIG, hm.STATUS, hm.EPOCH, hm.QUEUE_LEVEL, hm.HDR_SEQ,
+    for address in [hm.ID, hm.CONFIG, hm.VERSION, hm.STATUS, hm.EPOCH, hm.QUEUE_LEVEL, hm.HDR_SEQ,
                     hm.IRQ_STATUS, hm.ERR_CORR_LOG, hm.ERR_UNCORR_LOG] + UNLISTED \
             + [hm.COMPLETION + 4 * word for word in range(hm.COMPLETION_WORDS)]:
         await bench.write(address, 0xFFFFFFFF, expect=hm.OKAY)
@@ -793,6 +794,81 @@ async def test_push_first_cycle_after_reset(dut):
     await bench.check(hm.STATUS, "init busy")
     words, _ = await bench.engine_pop()
     assert words == bench.model.engine_pop()
+
+
+async def read_through_release(bench, address):
+    """Hold a read of one register on the bus through a reset. Returns the
+    cycle after the release in which the address was taken (0 for the first
+    cycle) and the read data."""
+    dut = bench.dut
+    dut.rst_n.value = 0
+    dut.init_busy.value = 1
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    dut.s_axil_araddr.value = address
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.model.reset()
+
+    # Sampled mid-cycle, so a handshake seen here completes at the next edge
+    taken = None
+    released = None
+    for cycle in range(20):
+        await FallingEdge(dut.clk)
+        if not int(dut.rst_n_sync.value):
+            assert not int(dut.s_axil_arready.value), "read address taken before the release"
+            assert not int(dut.s_axil_rvalid.value), "read data before the release"
+            continue
+        released = cycle if released is None else released
+        if int(dut.s_axil_arready.value):
+            taken = cycle - released
+            break
+    assert taken is not None, f"read of 0x{address:03x} not taken after the release"
+    await FallingEdge(dut.clk)
+    dut.s_axil_arvalid.value = 0
+    for _ in range(WATCHDOG_CYCLES):
+        if int(dut.s_axil_rvalid.value):
+            break
+        await FallingEdge(dut.clk)
+    else:
+        raise AssertionError("watchdog: no read data")
+    assert int(dut.s_axil_rresp.value) == hm.OKAY, f"read 0x{address:03x}: resp not OKAY"
+    data = int(dut.s_axil_rdata.value)
+    await FallingEdge(dut.clk)
+    return taken, data
+
+
+@cocotb.test()
+async def test_read_first_cycle_after_reset(dut):
+    """VERSION and ID read with the address held through a reset, then
+    writes to VERSION, which are ignored with OKAY."""
+    bench = Bench(dut, master=False)
+    for address in (hm.VERSION, hm.ID):
+        taken, data = await read_through_release(bench, address)
+        dut._log.info("read of 0x%03x taken in cycle %d after the release", address, taken)
+        expected = bench.model.read(address)
+        assert data == expected, \
+            f"read 0x{address:03x} after the release: got 0x{data:08x}, expected 0x{expected:08x}"
+
+    bench.attach_master()
+    await bench.write(hm.VERSION, 0x0002FFFF, expect=hm.OKAY)
+    await bench.write(hm.VERSION, 0, expect=hm.OKAY)
+    await bench.check(hm.VERSION, "after ignored writes")
+    await bench.check(hm.CONFIG, "beside VERSION")
+    await bench.check(hm.STATUS, "beside VERSION")
+
+
+@cocotb.test()
+async def test_read_taken_in_first_cycle(dut):
+    """A read waiting at the release is taken in the first cycle after it,
+    because the register block answers from that cycle."""
+    bench = Bench(dut, master=False)
+    taken, data = await read_through_release(bench, hm.VERSION)
+    assert data == hm.VERSION_VALUE, f"VERSION after the release: 0x{data:08x}"
+    assert taken == 0, f"read waiting at the release taken in cycle {taken} after it, " \
+                       f"expected the first (0)"
 
 
 @cocotb.test()

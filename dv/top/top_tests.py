@@ -12,12 +12,12 @@ from cocotbext.axi import AxiResp
 
 from env import headers
 from env.commands import (
-    DEFAULT_RULE, IRQ_CMD_OVERFLOW, IRQ_COMPLETION, IRQ_INIT_DONE, IRQ_UNCORRECTABLE,
+    BLOCK_ID, DEFAULT_RULE, IRQ_CMD_OVERFLOW, IRQ_COMPLETION, IRQ_INIT_DONE, IRQ_UNCORRECTABLE,
     LATENCY_LIMIT, LOOKUP_LATENCY, PROFILE_IPV4, PROFILE_IPV6, STATUS_ENGINE_BUSY,
-    STATUS_EPOCH_BUSY, STATUS_INIT_BUSY, STATUS_OVERFLOW, TCAM_RULE_BASE, Reg, Rule, Status,
-    add_boundary_image, commit_image, counters_image, delete_image, describe_image, insert_image,
-    ipv4_address, modify_image, prefix, profile_image, remove_boundary_image, status_name,
-    tcam_rule)
+    STATUS_EPOCH_BUSY, STATUS_INIT_BUSY, STATUS_OVERFLOW, TCAM_RULE_BASE, VERSION_VALUE, Reg, Rule,
+    Status, add_boundary_image, commit_image, counters_image, delete_image, describe_image,
+    insert_image, ipv4_address, modify_image, prefix, profile_image, remove_boundary_image,
+    status_name, tcam_rule)
 from env.five_rule import FIVE_RULE_BOUNDARIES, FIVE_RULE_CASES, five_rules
 from env.host import INIT_CYCLES_MAX
 from env.stimulus import BatchPlanner, BudgetPlanner, aimed_headers, header_for_rule
@@ -1020,6 +1020,23 @@ class RegisterConcurrencyTest(TopTest):
     async def body(self):
         await self.init()
         host = self.host
+
+        # Identity registers, and a write to VERSION that must be ignored
+        config = self.num_tiles | self.tcam_entries << 8 | LOOKUP_LATENCY << 16
+        identity = {Reg.ID: BLOCK_ID, Reg.CONFIG: config, Reg.VERSION: VERSION_VALUE}
+        for register, value in identity.items():
+            got = await host.read(register)
+            assert got == value, f"{register.name} reads {got:#010x}, expected {value:#010x}"
+        seen, response, value = await host.raw_access((Reg.VERSION, 0x0002FFFF, 0xF),
+                                                      Reg.VERSION)
+        assert same_cycle(seen), f"VERSION write and read not taken together: {seen}"
+        assert response == AxiResp.OKAY, f"VERSION write answered {response}, expected OKAY"
+        assert value == VERSION_VALUE, f"VERSION read beside the write returned {value:#x}"
+        assert await host.write(Reg.VERSION, 0) == AxiResp.OKAY, "VERSION write not OKAY"
+        for register, value in identity.items():
+            got = await host.read(register)
+            assert got == value, \
+                f"{register.name} reads {got:#010x} after the VERSION writes, expected {value:#010x}"
 
         # Same register, read and write in one cycle
         await host.write(Reg.IRQ_MASK, IRQ_COMPLETION | IRQ_CMD_OVERFLOW)
