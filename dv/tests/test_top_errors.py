@@ -37,6 +37,7 @@ TESTS = [
     "SweepPeriodTest",
     "SlotMasterSingleTest",
     "SlotMasterDoubleTest",
+    "SlotSweepPairTest",
     "TcamSingleTest",
     "TcamDoubleTest",
     "TcamValidBitTest",

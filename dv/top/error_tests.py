@@ -1112,6 +1112,124 @@ class SlotMasterDoubleTest(SlotMasterTest):
     mask = DOUBLE
 
 
+PAIR_SLOT = 5
+PAIR_TILES = (0, 1)
+PHASE_TILE = 2
+PAIR_MARGIN = 24
+
+# Slot-record sweep of one tile with no update active, design specification
+# section 4
+SWEEP_PASS = 512
+
+
+def pair_rule(tile):
+    return Rule(priority=6, action=0x7A00 + tile,
+                dst_addr=prefix(ipv4_address(f"198.18.{tile}.0"), 24))
+
+
+@pyuvm.test()
+class SlotSweepPairTest(ErrorTest):
+    """Single-bit upsets in the master records of one slot in tiles 0 and 1,
+    written between two visits of the sweep to that slot, so that the sweeps
+    of the two tiles find them in one cycle. ERR_COUNTS must go from none to
+    both between two back-to-back reads and count both, and ERR_CORR_LOG
+    must take the first of them in the order of interface specification
+    section 6.1."""
+
+    async def counts_trace(self, wanted, limit):
+        """Read ERR_COUNTS back to back until wanted corrected errors are
+        counted. Returns the first and last cycle of every read that saw a
+        new value, with the value, and the last cycle of the read before
+        the final one."""
+        trace = []
+        start = self.clock.cycle
+        before = None
+        while self.clock.cycle - start < limit:
+            first = self.clock.cycle
+            counts = await self.host.read(Reg.ERR_COUNTS)
+            if not trace or trace[-1][2] != counts:
+                trace.append((first, self.clock.cycle, counts))
+            if counts & 0xFFFF >= wanted:
+                return trace, before
+            before = self.clock.cycle
+        raise AssertionError(f"{wanted} corrected errors not counted within {limit} cycles: "
+                             f"{describe_trace(trace, start)}")
+
+    async def body(self):
+        assert self.num_tiles > PHASE_TILE, f"needs {PHASE_TILE + 1} tiles"
+        await self.init()
+        await self.clear_errors()
+
+        # Phase of the sweep and time from push to record write, from an
+        # upset of the same slot in a third tile
+        image = insert_image(256 * PHASE_TILE + PAIR_SLOT, pair_rule(PHASE_TILE))
+        await self.host.stage(image)
+        await self.inject(TABLE_SLOT_MASTER, SINGLE, tile=PHASE_TILE)
+        pushed = self.clock.cycle
+        record = await self.push(image)
+        landing = await self.wait_disarmed() - pushed
+        trace, _ = await self.counts_trace(1, 2 * SWEEP_PERIOD)
+        assert len(trace) > 1, f"upset of tile {PHASE_TILE} found before the first read, so " \
+                               f"the sweep phase is unknown: {describe_trace(trace, pushed)}"
+        visit = trace[-1][1]
+        await self.drain_commands()
+        expect_status(record, Status.DONE)
+        await self.clear_errors()
+
+        # The first record is written just after a visit and the second one
+        # an insert later, both before the next visit
+        await self.host.write(Reg.ERR_INJECT, inject_word(TABLE_SLOT_MASTER, SINGLE,
+                                                          PAIR_TILES[0]))
+        await self.host.stage(insert_image(PAIR_SLOT, pair_rule(PAIR_TILES[0])))
+        push_at = visit + PAIR_MARGIN - landing
+        push_at += -(-(self.clock.cycle + 8 - push_at) // SWEEP_PASS) * SWEEP_PASS
+        await self.cycles(push_at - self.clock.cycle)
+        start = push_at + landing - PAIR_MARGIN
+        records = [await self.push(insert_image(PAIR_SLOT, pair_rule(PAIR_TILES[0])))]
+        second = insert_image(256 * PAIR_TILES[1] + PAIR_SLOT, pair_rule(PAIR_TILES[1]))
+        await self.host.stage(second)
+        written = [await self.wait_disarmed() - start]
+        await self.host.write(Reg.ERR_INJECT, inject_word(TABLE_SLOT_MASTER, SINGLE,
+                                                          PAIR_TILES[1]))
+        records.append(await self.push(second))
+        written.append(await self.wait_disarmed() - start)
+        self.logger.info(f"insert landing {landing} cycles, records written by cycles "
+                         f"{written[0]} and {written[1]} after a sweep visit")
+        trace, before = await self.counts_trace(len(PAIR_TILES), 2 * SWEEP_PERIOD)
+        steps = describe_trace(trace, start)
+        if before is not None:
+            steps += f", the read before the last one ended in cycle {before - start}"
+        self.logger.info(f"ERR_COUNTS after the pair: {steps}")
+        corrected = [value & 0xFFFF for _, _, value in trace]
+        assert corrected == [0, len(PAIR_TILES)], \
+            f"the two upsets were not found between the same two reads: {steps}"
+        await self.drain_commands()
+        for record in records:
+            expect_status(record, Status.DONE)
+
+        # Corrected in place, so a further pass finds nothing
+        await self.cycles(SWEEP_PERIOD)
+        state = await self.error_state()
+        text = state.describe()
+        assert state.corrected == len(PAIR_TILES) and state.uncorrectable == 0, \
+            f"two corrected errors expected: {text}"
+        assert state.irq_status & IRQ_CORRECTABLE, "CORRECTABLE not set, " + text
+        assert not state.irq_status & IRQ_UNCORRECTABLE, "UNCORRECTABLE set, " + text
+        assert log_valid(state.corr_log) and log_table(state.corr_log) == TABLE_SLOT_MASTER, \
+            "ERR_CORR_LOG does not name a master slot record, " + text
+        address = state.corr_log & 0xFFFF
+        slot, tile = address & 0xFF, (address >> 8) & 0xF
+        assert (slot, tile) == (PAIR_SLOT, PAIR_TILES[0]), \
+            f"ERR_CORR_LOG names slot {slot} of tile {tile}, expected the first of the pair, " \
+            f"slot {PAIR_SLOT} of tile {PAIR_TILES[0]}: " + text
+        await self.check_irq_pin(IRQ_CORRECTABLE)
+
+
+def describe_trace(trace, start):
+    return ", ".join(f"{value:#x} read in cycles {first - start} to {last - start}"
+                     for first, last, value in trace) or "no read"
+
+
 # ============================================================================
 # TCAM entries
 # ============================================================================
