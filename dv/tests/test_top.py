@@ -18,6 +18,7 @@ TESTS = [
     ("RandomSeedDogwood", 1, 16),
     ("InitEndTest", 1, 16),
     ("InitDefaultCountTest", 1, 16),
+    ("InitEndTest", 3, 16),
     ("RandomSeedAlder", 3, 16),
     ("RandomSeedBirch", 3, 16),
     ("RandomSeedCedar", 3, 16),
@@ -48,14 +49,15 @@ TESTS = [
     ("MaintenanceShareDenseTest", 3, 16),
 ]
 
-# Full-size tests. Those marked for CI run in make test, the others in
-# make test-full.
+# Full-size tests, with their module. Those marked for CI run in make test,
+# the others in make test-full.
 FULL_TESTS = [
-    ("FullSizeMergeTest", True),
-    ("FullSizeRandomSeedElm", True),
-    ("FullSizeTcamTest", False),
-    ("FullSizeGangMoveTest", False),
-    ("FullSizeRandomTest", False),
+    ("full_size_tests", "FullSizeMergeTest", True),
+    ("full_size_tests", "FullSizeRandomSeedElm", True),
+    ("full_size_tests", "FullSizeTcamTest", False),
+    ("full_size_tests", "FullSizeGangMoveTest", False),
+    ("full_size_tests", "FullSizeRandomTest", False),
+    ("top_tests", "InitEndTest", False),
 ]
 
 
@@ -68,19 +70,24 @@ KNOWN_ISSUES = {}
 
 
 def cases(tests, module):
+    seen = set()
     for name, tiles, entries in tests:
         marks = [pytest.mark.full] if name in OUT_OF_CI else []
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
-        yield pytest.param(module, name, tiles, entries, id=name, marks=marks)
+
+        # A test run at a second size is named after its build as well
+        test_id = name if name not in seen else f"{name}-tiles{tiles}"
+        seen.add(name)
+        yield pytest.param(module, name, tiles, entries, id=test_id, marks=marks)
 
 
 def full_cases():
-    for name, in_ci in FULL_TESTS:
+    for module, name, in_ci in FULL_TESTS:
         marks = [] if in_ci else [pytest.mark.full]
         if name in KNOWN_ISSUES:
             marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
-        yield pytest.param("full_size_tests", name, 12, 64, id=name, marks=marks)
+        yield pytest.param(module, name, 12, 64, id=name, marks=marks)
 
 
 def sources():

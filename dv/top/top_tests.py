@@ -4,6 +4,7 @@
 
 import ipaddress
 import random
+from dataclasses import dataclass
 
 import cocotb
 import pyuvm
@@ -19,7 +20,7 @@ from env.commands import (
     insert_image, ipv4_address, modify_image, prefix, profile_image, remove_boundary_image,
     status_name, tcam_rule)
 from env.five_rule import FIVE_RULE_BOUNDARIES, FIVE_RULE_CASES, five_rules
-from env.host import INIT_CYCLES_MAX
+from env.host import INIT_CYCLES_MAX, RAW_LIMIT
 from env.stimulus import BatchPlanner, BudgetPlanner, aimed_headers, header_for_rule
 from env.tb import TopTest
 from modelled import ModelledTest
@@ -485,45 +486,148 @@ class ResetTest(TopTest):
         assert not irq_status & IRQ_UNCORRECTABLE, "uncorrectable error logged after reset"
 
 
+# First cycle after initialization, counted from cycle 0 that begins at the
+# edge releasing the logic, interface specification section 5. The header
+# input is ready and STATUS.INIT_BUSY is clear from that cycle, and
+# IRQ_STATUS.INIT_DONE is set from the next. A register read returns the
+# value of the cycle after its address handshake.
+RELEASE_EDGES = 2
+READ_DELAY = 1
+
+
+def init_end_cycle(tiles, entries):
+    return 256 * tiles + entries + 1
+
+
+@dataclass
+class InitTimes:
+    """First cycle after a release with the header input ready and with irq
+    high, sampled mid-cycle. Cycle 0 is the first cycle after the release."""
+    ready: int = None
+    irq: int = None
+
+
 @pyuvm.test()
 class InitEndTest(TopTest):
     """Headers offered and commands pushed from the first cycle after each
     reset release, once over the random power-up state and once over tables
     full of committed rules. The first header is taken only when every table
-    is written, so it misses without an error, and the pushed insert lands."""
+    is written, so it misses without an error, and the pushed insert lands.
+    The header input ready, STATUS.INIT_BUSY and IRQ_STATUS.INIT_DONE are
+    checked against the initialization length to the cycle."""
 
-    watchdog_cycles = 60000
+    watchdog_cycles = 150000
 
-    async def watch_ready(self, seen):
-        ready = self.dut.s_axis_hdr_tready
-        while True:
-            await RisingEdge(self.dut.clk)
-            if int(ready.value):
-                seen.append(self.clock.cycle)
-                return
+    def start_of_simulation_phase(self):
+        end = init_end_cycle(self.num_tiles, self.tcam_entries)
+        assert end <= INIT_CYCLES_MAX, f"initialization of {end} cycles above the limit"
+        self.ready_cycles = self.busy_cycles = end
+        self.done_cycles = end + 1
 
-    async def from_release(self, rng, traffic, release):
-        ready = []
-        ready_task = cocotb.start_soon(self.watch_ready(ready))
+    # ------------------------------------------------------------------------
+    # Timing of one release
+    # ------------------------------------------------------------------------
+
+    def watch_release(self):
+        """Start sampling at the edge after which rst_n rose. Returns the
+        release edge and the times, filled in as they are seen."""
+        release = self.clock.cycle + RELEASE_EDGES
+        times = InitTimes()
+        cocotb.start_soon(self.sample_release(release, times))
+        return release, times
+
+    async def sample_release(self, release, times):
+        dut = self.dut
+        cycle = -RELEASE_EDGES
+        limit = INIT_CYCLES_MAX + 100
+        while (times.ready is None or times.irq is None) and cycle <= limit:
+            await FallingEdge(dut.clk)
+            if times.ready is None and int(dut.s_axis_hdr_tready.value):
+                times.ready = cycle
+            if times.irq is None and int(dut.irq.value):
+                times.irq = cycle
+            cycle += 1
+
+    async def enable_done_irq(self, release):
+        """Let irq follow INIT_DONE alone, before initialization ends."""
+        await self.host.write(Reg.IRQ_MASK, IRQ_INIT_DONE)
+        written = self.clock.cycle - release
+        assert written < self.done_cycles, \
+            f"IRQ_MASK written in cycle {written}, after INIT_DONE is due"
+
+    async def read_at(self, address, cycle):
+        """Read one register with its address taken in the given cycle,
+        driven beside the AXI4-Lite master while it is idle."""
+        dut = self.dut
+        host = self.host
+        await host.axil.write_if.wait()
+        await host.axil.read_if.wait()
+        now = self.clock.edge_index(0)
+        assert cycle > now, f"read for cycle {cycle} placed in cycle {now}"
+        await self.clock.edges(cycle - now)
+        dut.s_axil_araddr.value = address
+        dut.s_axil_arvalid.value = 1
+        await FallingEdge(dut.clk)
+        assert int(dut.s_axil_arready.value), f"read of {address:#05x} not taken in its cycle"
+        await RisingEdge(dut.clk)
+        dut.s_axil_arvalid.value = 0
+        for _ in range(RAW_LIMIT):
+            await FallingEdge(dut.clk)
+            if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
+                break
+        else:
+            raise AssertionError(f"no read data for {address:#05x} within {RAW_LIMIT} cycles")
+        data = int(dut.s_axil_rdata.value)
+
+        # The master's response sink took the beat as well
+        await RisingEdge(dut.clk)
+        host.axil.read_if.r_channel.clear()
+        return data
+
+    async def wait_times(self, times, release):
+        while times.ready is None or times.irq is None:
+            assert self.clock.cycle - release <= INIT_CYCLES_MAX + 100, \
+                f"initialization not seen to end: {times}"
+            await self.cycles(16)
+
+    def check_times(self, times, what):
+        self.logger.info(f"MEASURED {what}: header input ready in cycle {times.ready} after the "
+                         f"release, irq for INIT_DONE in cycle {times.irq}")
+        assert times.ready == self.ready_cycles, \
+            f"{what}: header input ready in cycle {times.ready} after the release, " \
+            f"expected {self.ready_cycles}"
+
+        # The specification fixes no delay from a cause to irq, so irq is
+        # only checked not to rise before INIT_DONE is set
+        assert times.irq >= self.done_cycles, \
+            f"{what}: irq for INIT_DONE high from cycle {times.irq} after the release, " \
+            f"before INIT_DONE is set in cycle {self.done_cycles}"
+
+    # ------------------------------------------------------------------------
+    # Traffic and commands from the release
+    # ------------------------------------------------------------------------
+
+    async def from_release(self, rng, traffic, release, times, what):
         task = await self.send(traffic, wait=False)
+        await self.enable_done_irq(release)
         rule = Rule(priority=3, action=0x5A, dst_addr=prefix(ipv4_address("0.83.4.0"), 22))
         insert = await self.push(insert_image(2, rule))
         commit = await self.push(commit_image())
 
-        # INIT_BUSY is read back to back until it clears
-        busy_until = release
-        while await self.host.read(Reg.STATUS) & STATUS_INIT_BUSY:
-            busy_until = self.clock.cycle
-            assert busy_until - release <= INIT_CYCLES_MAX, \
-                f"STATUS.INIT_BUSY still set {busy_until - release} cycles after the release"
-        await ready_task
-        self.logger.info(f"MEASURED header input ready {ready[0] - release} cycles after the "
-                         f"release, INIT_BUSY last read set at {busy_until - release}")
-        assert ready[0] >= busy_until, \
-            f"header input ready at cycle {ready[0]}, INIT_BUSY still read set at {busy_until}"
+        # The read samples STATUS between its first and last cycle
+        first = self.clock.cycle - release
+        busy = await self.host.read(Reg.STATUS) & STATUS_INIT_BUSY
+        last = self.clock.cycle - release
+        assert (first < self.busy_cycles) if busy else (last >= self.busy_cycles), \
+            f"STATUS.INIT_BUSY reads {int(bool(busy))} in cycles {first} to {last} after the " \
+            f"release"
+        await self.wait_times(times, release)
+        self.check_times(times, what)
 
         irq_status = await self.host.read(Reg.IRQ_STATUS)
         assert irq_status & IRQ_INIT_DONE, f"IRQ_STATUS.INIT_DONE clear ({irq_status:#x})"
+        assert not await self.host.read(Reg.STATUS) & STATUS_INIT_BUSY, \
+            "STATUS.INIT_BUSY set after the header input became ready"
         await self.host.write(Reg.IRQ_MASK, IRQ_COMPLETION)
         await self.drain_commands()
         expect_status(insert, Status.DONE)
@@ -539,10 +643,23 @@ class InitEndTest(TopTest):
         assert errors == 0, f"ERR_COUNTS {errors:#x} after initialization"
         assert not irq_status & IRQ_UNCORRECTABLE, "uncorrectable error after initialization"
 
+    async def probe(self, register, cycle, bit):
+        """Reset and return one bit of a register as it is in the given
+        cycle after the release, read with its address handshake in the
+        cycle before."""
+        await self.apply_reset(mid_test=True)
+        release, times = self.watch_release()
+        await self.enable_done_irq(release)
+        value = await self.read_at(register, release + cycle - READ_DELAY)
+        await self.wait_times(times, release)
+        self.check_times(times, f"release before the {register.name} read of cycle {cycle}")
+        return bool(value & bit)
+
     async def body(self):
+        release, times = self.watch_release()
         rng = random.Random("init_end")
         mixed = [headers.random_header(rng) for _ in range(300)]
-        await self.from_release(rng, mixed, self.clock.cycle)
+        await self.from_release(rng, mixed, release, times, "power-up release")
 
         # Tables full of rules, actions and counts ahead of the second reset,
         # and a default action other than the reset value in both banks
@@ -558,7 +675,25 @@ class InitEndTest(TopTest):
         await self.send(aimed + mixed[:50])
 
         await self.apply_reset(mid_test=True)
-        await self.from_release(rng, aimed + mixed[:100], self.clock.cycle)
+        release, times = self.watch_release()
+        await self.from_release(rng, aimed + mixed[:100], release, times, "release over rules")
+
+        # Each status bit read on both sides of its change, one reset per read
+        busy_before = await self.probe(Reg.STATUS, self.busy_cycles - 1, STATUS_INIT_BUSY)
+        busy_after = await self.probe(Reg.STATUS, self.busy_cycles, STATUS_INIT_BUSY)
+        done_before = await self.probe(Reg.IRQ_STATUS, self.done_cycles - 1, IRQ_INIT_DONE)
+        done_after = await self.probe(Reg.IRQ_STATUS, self.done_cycles, IRQ_INIT_DONE)
+        self.logger.info(f"MEASURED STATUS.INIT_BUSY {int(busy_before)} in cycle "
+                         f"{self.busy_cycles - 1}, {int(busy_after)} in cycle {self.busy_cycles}; "
+                         f"IRQ_STATUS.INIT_DONE {int(done_before)} in cycle "
+                         f"{self.done_cycles - 1}, {int(done_after)} in cycle {self.done_cycles}")
+        assert busy_before and not busy_after, \
+            f"STATUS.INIT_BUSY reads {int(busy_before)} in cycle {self.busy_cycles - 1} and " \
+            f"{int(busy_after)} in cycle {self.busy_cycles} after the release, expected 1 then 0"
+        assert not done_before and done_after, \
+            f"IRQ_STATUS.INIT_DONE reads {int(done_before)} in cycle {self.done_cycles - 1} and " \
+            f"{int(done_after)} in cycle {self.done_cycles} after the release, expected 0 then 1"
+        await self.host.write(Reg.IRQ_MASK, IRQ_COMPLETION)
 
 
 REG_SCRUB_CONTROL = 0x060
@@ -1035,8 +1170,8 @@ class RegisterConcurrencyTest(TopTest):
         assert await host.write(Reg.VERSION, 0) == AxiResp.OKAY, "VERSION write not OKAY"
         for register, value in identity.items():
             got = await host.read(register)
-            assert got == value, \
-                f"{register.name} reads {got:#010x} after the VERSION writes, expected {value:#010x}"
+            assert got == value, (f"{register.name} reads {got:#010x} after the VERSION "
+                                  f"writes, expected {value:#010x}")
 
         # Same register, read and write in one cycle
         await host.write(Reg.IRQ_MASK, IRQ_COMPLETION | IRQ_CMD_OVERFLOW)
