@@ -38,6 +38,7 @@ TESTS = [
     "SlotMasterSingleTest",
     "SlotMasterDoubleTest",
     "SlotSweepPairTest",
+    "SlotRebuildPairTest",
     "TcamSingleTest",
     "TcamDoubleTest",
     "TcamValidBitTest",
@@ -74,6 +75,8 @@ FULL_TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
+    "SlotRebuildPairTest": "a rebuild report and an uncorrectable sweep report of one tile "
+                           "in one cycle stop the resolver checker (assert_report_one_kind)",
 }
 FULL_KNOWN_ISSUES = {
 }

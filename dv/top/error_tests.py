@@ -1116,6 +1116,10 @@ PAIR_SLOT = 5
 PAIR_TILES = (0, 1)
 PHASE_TILE = 2
 PAIR_MARGIN = 24
+SETTLE_CYCLES = 64
+
+# Second record of the rebuild scan, in slots after the first
+REBUILD_OFFSETS = range(1, 11)
 
 # Slot-record sweep of one tile with no update active, design specification
 # section 4
@@ -1127,20 +1131,29 @@ def pair_rule(tile):
                 dst_addr=prefix(ipv4_address(f"198.18.{tile}.0"), 24))
 
 
-@pyuvm.test()
-class SlotSweepPairTest(ErrorTest):
-    """Single-bit upsets in the master records of one slot in tiles 0 and 1,
-    written between two visits of the sweep to that slot, so that the sweeps
-    of the two tiles find them in one cycle. ERR_COUNTS must go from none to
-    both between two back-to-back reads and count both, and ERR_CORR_LOG
-    must take the first of them in the order of interface specification
-    section 6.1."""
+def slot_log(log):
+    """Table, tile and slot of a slot-record error log, or None when it is
+    not valid. The bank is left out, because both records are written into
+    the same shadow bank."""
+    if not log_valid(log):
+        return None
+    return log_table(log), (log >> 8) & 0xF, log & 0xFF
 
-    async def counts_trace(self, wanted, limit):
-        """Read ERR_COUNTS back to back until wanted corrected errors are
-        counted. Returns the first and last cycle of every read that saw a
-        new value, with the value, and the last cycle of the read before
-        the final one."""
+
+def describe_trace(trace, start):
+    return ", ".join(f"{value:#x} read in cycles {first - start} to {last - start}"
+                     for first, last, value in trace) or "no read"
+
+
+class SlotPairTest(ErrorTest):
+    """Two master slot-record upsets written between two visits of the sweep
+    to the first one's slot, timed from an upset of the same slot in a third
+    tile."""
+
+    async def counts_trace(self, done, limit):
+        """Read ERR_COUNTS back to back until done(value) holds. Returns the
+        first and last cycle of every read that saw a new value, with the
+        value, and the last cycle of the read before the final one."""
         trace = []
         start = self.clock.cycle
         before = None
@@ -1149,26 +1162,27 @@ class SlotSweepPairTest(ErrorTest):
             counts = await self.host.read(Reg.ERR_COUNTS)
             if not trace or trace[-1][2] != counts:
                 trace.append((first, self.clock.cycle, counts))
-            if counts & 0xFFFF >= wanted:
+            if done(counts):
                 return trace, before
             before = self.clock.cycle
-        raise AssertionError(f"{wanted} corrected errors not counted within {limit} cycles: "
-                             f"{describe_trace(trace, start)}")
+        raise AssertionError(f"ERR_COUNTS did not reach the expected value within {limit} "
+                             f"cycles: {describe_trace(trace, start)}")
 
-    async def body(self):
+    async def write_pair(self, first, second, mask):
+        """Write the records of first and second, each (tile, slot), with the
+        mask in the master copy. The first is written just after a visit of
+        the sweep to its slot and the second an insert later, both before the
+        next visit. Returns the cycle of that visit."""
         assert self.num_tiles > PHASE_TILE, f"needs {PHASE_TILE + 1} tiles"
-        await self.init()
-        await self.clear_errors()
 
-        # Phase of the sweep and time from push to record write, from an
-        # upset of the same slot in a third tile
-        image = insert_image(256 * PHASE_TILE + PAIR_SLOT, pair_rule(PHASE_TILE))
+        # Phase of the sweep and time from push to record write
+        image = insert_image(256 * PHASE_TILE + first[1], pair_rule(PHASE_TILE))
         await self.host.stage(image)
         await self.inject(TABLE_SLOT_MASTER, SINGLE, tile=PHASE_TILE)
         pushed = self.clock.cycle
         record = await self.push(image)
         landing = await self.wait_disarmed() - pushed
-        trace, _ = await self.counts_trace(1, 2 * SWEEP_PERIOD)
+        trace, _ = await self.counts_trace(lambda counts: counts, 2 * SWEEP_PERIOD)
         assert len(trace) > 1, f"upset of tile {PHASE_TILE} found before the first read, so " \
                                f"the sweep phase is unknown: {describe_trace(trace, pushed)}"
         visit = trace[-1][1]
@@ -1176,58 +1190,140 @@ class SlotSweepPairTest(ErrorTest):
         expect_status(record, Status.DONE)
         await self.clear_errors()
 
-        # The first record is written just after a visit and the second one
-        # an insert later, both before the next visit
-        await self.host.write(Reg.ERR_INJECT, inject_word(TABLE_SLOT_MASTER, SINGLE,
-                                                          PAIR_TILES[0]))
-        await self.host.stage(insert_image(PAIR_SLOT, pair_rule(PAIR_TILES[0])))
+        # Both records written between two visits
+        images = [insert_image(256 * tile + slot, pair_rule(tile))
+                  for tile, slot in (first, second)]
+        await self.host.write(Reg.ERR_INJECT, inject_word(TABLE_SLOT_MASTER, mask, first[0]))
+        await self.host.stage(images[0])
         push_at = visit + PAIR_MARGIN - landing
         push_at += -(-(self.clock.cycle + 8 - push_at) // SWEEP_PASS) * SWEEP_PASS
         await self.cycles(push_at - self.clock.cycle)
         start = push_at + landing - PAIR_MARGIN
-        records = [await self.push(insert_image(PAIR_SLOT, pair_rule(PAIR_TILES[0])))]
-        second = insert_image(256 * PAIR_TILES[1] + PAIR_SLOT, pair_rule(PAIR_TILES[1]))
-        await self.host.stage(second)
+        records = [await self.push(images[0])]
+        await self.host.stage(images[1])
         written = [await self.wait_disarmed() - start]
-        await self.host.write(Reg.ERR_INJECT, inject_word(TABLE_SLOT_MASTER, SINGLE,
-                                                          PAIR_TILES[1]))
-        records.append(await self.push(second))
+        await self.host.write(Reg.ERR_INJECT, inject_word(TABLE_SLOT_MASTER, mask, second[0]))
+        records.append(await self.push(images[1]))
         written.append(await self.wait_disarmed() - start)
-        self.logger.info(f"insert landing {landing} cycles, records written by cycles "
-                         f"{written[0]} and {written[1]} after a sweep visit")
-        trace, before = await self.counts_trace(len(PAIR_TILES), 2 * SWEEP_PERIOD)
+        self.logger.info(f"insert landing {landing} cycles, records {first} and {second} "
+                         f"written by cycles {written[0]} and {written[1]} after a sweep visit")
+        self.pair_records = records
+        return start
+
+    async def finish_pair(self):
+        await self.drain_commands()
+        for record in self.pair_records:
+            expect_status(record, Status.DONE)
+
+
+@pyuvm.test()
+class SlotSweepPairTest(SlotPairTest):
+    """Single-bit upsets in the master records of one slot in tiles 0 and 1,
+    which the sweeps of the two tiles find in one cycle. ERR_COUNTS must go
+    from none to both between two back-to-back reads and count both, and
+    ERR_CORR_LOG must take the first of them in the order of interface
+    specification section 6.1."""
+
+    async def body(self):
+        await self.init()
+        await self.clear_errors()
+        pair = [(tile, PAIR_SLOT) for tile in PAIR_TILES]
+        start = await self.write_pair(pair[0], pair[1], SINGLE)
+        trace, before = await self.counts_trace(lambda counts: counts & 0xFFFF >= 2,
+                                                2 * SWEEP_PERIOD)
         steps = describe_trace(trace, start)
         if before is not None:
             steps += f", the read before the last one ended in cycle {before - start}"
         self.logger.info(f"ERR_COUNTS after the pair: {steps}")
         corrected = [value & 0xFFFF for _, _, value in trace]
-        assert corrected == [0, len(PAIR_TILES)], \
+        assert corrected == [0, 2], \
             f"the two upsets were not found between the same two reads: {steps}"
-        await self.drain_commands()
-        for record in records:
-            expect_status(record, Status.DONE)
+        await self.finish_pair()
 
         # Corrected in place, so a further pass finds nothing
         await self.cycles(SWEEP_PERIOD)
         state = await self.error_state()
         text = state.describe()
-        assert state.corrected == len(PAIR_TILES) and state.uncorrectable == 0, \
+        assert state.corrected == 2 and state.uncorrectable == 0, \
             f"two corrected errors expected: {text}"
         assert state.irq_status & IRQ_CORRECTABLE, "CORRECTABLE not set, " + text
         assert not state.irq_status & IRQ_UNCORRECTABLE, "UNCORRECTABLE set, " + text
-        assert log_valid(state.corr_log) and log_table(state.corr_log) == TABLE_SLOT_MASTER, \
-            "ERR_CORR_LOG does not name a master slot record, " + text
-        address = state.corr_log & 0xFFFF
-        slot, tile = address & 0xFF, (address >> 8) & 0xF
-        assert (slot, tile) == (PAIR_SLOT, PAIR_TILES[0]), \
-            f"ERR_CORR_LOG names slot {slot} of tile {tile}, expected the first of the pair, " \
-            f"slot {PAIR_SLOT} of tile {PAIR_TILES[0]}: " + text
+        assert slot_log(state.corr_log) == (TABLE_SLOT_MASTER, PAIR_TILES[0], PAIR_SLOT), \
+            f"ERR_CORR_LOG should name slot {PAIR_SLOT} of tile {PAIR_TILES[0]}, the first " \
+            f"of the pair: " + text
         await self.check_irq_pin(IRQ_CORRECTABLE)
 
 
-def describe_trace(trace, start):
-    return ", ".join(f"{value:#x} read in cycles {first - start} to {last - start}"
-                     for first, last, value in trace) or "no read"
+@pyuvm.test()
+class SlotRebuildPairTest(SlotPairTest):
+    """Double-bit upsets in the master records of two slots of tile 0, the
+    second one 1 to 10 slots after the first, written in one sweep pass. The
+    sweep finds the first uncorrectable and rebuilds it from its lookup
+    record, a corrected error. When the sweep reaches the second while that
+    rebuild is pending, the second is an uncorrectable error with a count of
+    one and is rebuilt on the next pass. Otherwise it is rebuilt in turn.
+    Near the largest offset with the first outcome, the sweep's report of
+    the second record and the rebuild's report of the first fall in one
+    cycle, a corrected and an uncorrectable error of the resolver. Every
+    offset is checked for ERR_COUNTS and both logs against interface
+    specification section 6.1."""
+
+    async def scan(self, offset, base):
+        first, second = (0, base), (0, base + offset)
+        before = await self.error_state()
+        start = await self.write_pair(first, second, DOUBLE)
+
+        # Both found in one pass, then left to settle
+        trace, _ = await self.counts_trace(lambda counts: counts, 2 * SWEEP_PERIOD)
+        await self.cycles(SETTLE_CYCLES)
+        found = await self.error_state()
+        await self.cycles(SWEEP_PASS + SETTLE_CYCLES)
+        after = await self.error_state()
+        await self.finish_pair()
+        text = (f"offset {offset}: ERR_COUNTS {describe_trace(trace, start)}, then "
+                f"{found.describe()}, a pass later {after.describe()}")
+        self.logger.info(text)
+
+        first_log = (TABLE_SLOT_MASTER,) + first
+        second_log = (TABLE_SLOT_MASTER,) + second
+        both = IRQ_CORRECTABLE | IRQ_UNCORRECTABLE
+        if found.counts == 0x00010001:
+            assert found.irq_status & both == both, "both error causes should be set, " + text
+            assert slot_log(found.corr_log) == first_log, \
+                "ERR_CORR_LOG should name the first record's rebuild, " + text
+            assert slot_log(found.uncorr_log) == second_log, \
+                "ERR_UNCORR_LOG should name the second record, " + text
+            assert after.counts == 0x00010002, \
+                "the second record should be rebuilt on the next pass, " + text
+            assert slot_log(after.corr_log) == second_log, \
+                "ERR_CORR_LOG should name the second record's rebuild, " + text
+            pending = True
+        else:
+            assert found.counts == 0x00000002, \
+                "two rebuilds, or a rebuild and an uncorrectable error, expected, " + text
+            assert found.irq_status & both == IRQ_CORRECTABLE, \
+                "only CORRECTABLE should be set, " + text
+            assert slot_log(found.corr_log) == second_log, \
+                "ERR_CORR_LOG should name the second record's rebuild, " + text
+            assert found.uncorr_log == before.uncorr_log, "ERR_UNCORR_LOG changed, " + text
+            assert after.counts == found.counts, "error counted a pass later, " + text
+            pending = False
+        await self.clear_errors()
+        return pending
+
+    async def body(self):
+        await self.init()
+        await self.clear_errors()
+        outcomes = {}
+        for index, offset in enumerate(REBUILD_OFFSETS):
+            outcomes[offset] = await self.scan(offset, 20 + 16 * index)
+        pending = [offset for offset, value in outcomes.items() if value]
+        self.logger.info(f"MEASURED second record found while the first is rebuilt at "
+                         f"offsets {pending} of {list(REBUILD_OFFSETS)}")
+        assert pending and pending[-1] < REBUILD_OFFSETS[-1], \
+            f"the scan does not reach past the rebuild of the first record: {outcomes}"
+        assert pending == list(range(REBUILD_OFFSETS[0], pending[-1] + 1)), \
+            f"outcome not monotonic in the offset: {outcomes}"
 
 
 # ============================================================================
