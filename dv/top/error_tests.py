@@ -1121,8 +1121,7 @@ SETTLE_CYCLES = 64
 # Second record of the rebuild scan, in slots after the first
 REBUILD_OFFSETS = range(1, 11)
 
-# Slot-record sweep of one tile with no update active, design specification
-# section 4
+# Slot-record sweep pass of one tile with no update active
 SWEEP_PASS = 512
 
 
@@ -1221,8 +1220,7 @@ class SlotSweepPairTest(SlotPairTest):
     """Single-bit upsets in the master records of one slot in tiles 0 and 1,
     which the sweeps of the two tiles find in one cycle. ERR_COUNTS must go
     from none to both between two back-to-back reads and count both, and
-    ERR_CORR_LOG must take the first of them in the order of interface
-    specification section 6.1."""
+    ERR_CORR_LOG must take the first of them in log order, tile 0."""
 
     async def body(self):
         await self.init()
@@ -1262,11 +1260,10 @@ class SlotRebuildPairTest(SlotPairTest):
     record, a corrected error. When the sweep reaches the second while that
     rebuild is pending, the second is an uncorrectable error with a count of
     one and is rebuilt on the next pass. Otherwise it is rebuilt in turn.
-    Near the largest offset with the first outcome, the sweep's report of
-    the second record and the rebuild's report of the first fall in one
-    cycle, a corrected and an uncorrectable error of the resolver. Every
-    offset is checked for ERR_COUNTS and both logs against interface
-    specification section 6.1."""
+    At the largest offset with the first outcome, the sweep's report of the
+    second record and the rebuild's report of the first fall in one cycle, a
+    corrected and an uncorrectable error of the resolver. Every offset is
+    checked for ERR_COUNTS, both logs and the error causes."""
 
     async def scan(self, offset, base):
         first, second = (0, base), (0, base + offset)

@@ -487,10 +487,10 @@ class ResetTest(TopTest):
 
 
 # First cycle after initialization, counted from cycle 0 that begins at the
-# edge releasing the logic, interface specification section 5. The header
-# input is ready and STATUS.INIT_BUSY is clear from that cycle, and
-# IRQ_STATUS.INIT_DONE is set from the next. A register read returns the
-# value of the cycle after its address handshake.
+# edge releasing the logic. The header input is ready and STATUS.INIT_BUSY
+# is clear from that cycle, and IRQ_STATUS.INIT_DONE is set from the next.
+# A register read returns the value of the cycle after its address
+# handshake.
 RELEASE_EDGES = 2
 READ_DELAY = 1
 
@@ -597,8 +597,8 @@ class InitEndTest(TopTest):
             f"{what}: header input ready in cycle {times.ready} after the release, " \
             f"expected {self.ready_cycles}"
 
-        # The specification fixes no delay from a cause to irq, so irq is
-        # only checked not to rise before INIT_DONE is set
+        # No delay from a cause to irq is given, so irq is only checked not
+        # to rise before INIT_DONE is set
         assert times.irq >= self.done_cycles, \
             f"{what}: irq for INIT_DONE high from cycle {times.irq} after the release, " \
             f"before INIT_DONE is set in cycle {self.done_cycles}"
