@@ -283,8 +283,9 @@ input is ready, except in a cycle given to a maintenance slot.
 ``IRQ_STATUS.INIT_DONE`` reads set from cycle ``N_init + 1``. A register
 read returns the value of the cycle after its address handshake, so the
 first read that returns ``INIT_BUSY`` clear has its handshake in cycle
-``N_init - 1``. The first cycle of each condition at the built sizes is
-given in the following table.
+``N_init - 1``. The AXI4-Lite ready outputs rise in cycle 1, so an access
+offered at the release has its handshake in cycle 1. The first cycle of
+each condition at the built sizes is given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -310,7 +311,8 @@ given in the following table.
      - 3,137
      - 3,138
 
-InitEndTest of ``make test`` measures the figures of 1 tile.
+``InitEndTest`` measures the figures at 1 and 3 tiles in ``make test`` and
+at 12 tiles in ``make test-full``.
 
 6 Register Map
 ==============

@@ -686,7 +686,8 @@ count rewritten by later hits.
 After reset every RAM word is written with valid check bits, every chunk
 entry points at ID 0 in both banks and every vector is zero. This takes at
 most 3,300 cycles, during which the header input is not ready and the engine
-waits. The register block answers from the first cycle after the reset
+waits. Section 5 of the interface specification gives the exact cycles. The
+register block takes accesses from the second cycle after the reset
 release, and pushed commands wait in the queue.
 
 A single-bit error on a lookup read is corrected in flight and reported.

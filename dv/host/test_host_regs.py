@@ -861,14 +861,14 @@ async def test_read_first_cycle_after_reset(dut):
 
 
 @cocotb.test()
-async def test_read_taken_in_first_cycle(dut):
-    """A read waiting at the release is taken in the first cycle after it,
-    because the register block answers from that cycle."""
+async def test_read_waiting_at_release(dut):
+    """A read waiting at the release has its handshake in cycle 1 after it,
+    where the ready outputs rise."""
     bench = Bench(dut, master=False)
     taken, data = await read_through_release(bench, hm.VERSION)
     assert data == hm.VERSION_VALUE, f"VERSION after the release: 0x{data:08x}"
-    assert taken == 0, f"read waiting at the release taken in cycle {taken} after it, " \
-                       f"expected the first (0)"
+    assert taken == 1, f"read waiting at the release taken in cycle {taken} after it, " \
+                       f"expected cycle 1"
 
 
 @cocotb.test()

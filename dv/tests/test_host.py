@@ -38,40 +38,9 @@ HOST_SOURCES = [
 # Simulation
 # ============================================================================
 
-# Failing cases kept in the suite, each listed in doc/known_issues.rst. They
-# run on their own, so that the other cases of the module still gate CI.
-KNOWN_ISSUES = {
-    "test_read_taken_in_first_cycle":
-        "a read waiting at the release is taken in the second cycle after it",
-}
-
-
-def host_cases():
-    """Names of the cocotb tests of test_host_regs.py, in file order."""
-    tree = ast.parse((HOST_DIR / "test_host_regs.py").read_text())
-    names = []
-    for node in tree.body:
-        if isinstance(node, ast.AsyncFunctionDef):
-            for decorator in node.decorator_list:
-                call = decorator.func if isinstance(decorator, ast.Call) else decorator
-                if ast.unparse(call) == "cocotb.test":
-                    names.append(node.name)
-    assert names, "no cocotb test found in test_host_regs.py"
-    return names
-
-
 def test_host_regs_sim():
-    cases = [name for name in host_cases() if name not in KNOWN_ISSUES]
     sim.run("dacl_host_harness", "test_host_regs", HOST_DIR, sources=HOST_SOURCES,
-            build_name="host/regs", testcase=",".join(cases))
-
-
-@pytest.mark.parametrize("name", [
-    pytest.param(name, marks=pytest.mark.xfail(reason=reason, strict=False))
-    for name, reason in KNOWN_ISSUES.items()])
-def test_host_regs_known(name):
-    sim.run("dacl_host_harness", "test_host_regs", HOST_DIR, sources=HOST_SOURCES,
-            build_name="host/regs", testcase=name)
+            build_name="host/regs")
 
 
 # ============================================================================

@@ -75,8 +75,6 @@ FULL_TESTS = [
 
 # Failing tests kept in the suite, each listed in doc/known_issues.rst
 KNOWN_ISSUES = {
-    "SlotRebuildPairTest": "a rebuild report and an uncorrectable sweep report of one tile "
-                           "in one cycle stop the resolver checker (assert_report_one_kind)",
 }
 FULL_KNOWN_ISSUES = {
 }
