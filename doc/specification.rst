@@ -527,31 +527,64 @@ A delete first clears the slot's shadow record, so the rule leaves the
 lookups at the next commit whatever follows. It then purges. If the full
 purge fits the budget the slot ends free, otherwise the purge is partial and
 the slot stale, and the completion says which. An uncorrectable read in the
-walk or the vector phase leaves every table unchanged and the slot stale,
-with the interrupt raised. A delete of a stale slot continues the purge, and
-an insert into a stale slot purges and sets in one pass, judged on its final
-state. No committed rule set ever depends on the budget for a delete.
+walk, its re-reads or the vector phase leaves every table unchanged and
+the slot stale, with the interrupt raised. A delete of a stale slot
+continues the purge, and an insert into a stale slot purges and sets in one
+pass, judged on its final state. No committed rule set ever depends on the budget for a delete.
 
 An uncorrectable read of E that arrives while the tile reports
 ``repair_busy`` is not final, because the tile is rebuilding that word of E
-from L. The engine waits until the rebuild has ended, requesting
-maintenance slots meanwhile because L is read only in a slot without a
-header, and then loads the lanes and walks again. A boundary scan is
-repeated in the same way. At most two repeats are made in one command, and
-a word that is still uncorrectable after them refuses the command as above.
+from L, or will rebuild it when it is read again. The engine then reads
+again only such words, never walks again and never loads the lanes again:
+
+* Each lane keeps the address of every word that its walk read
+  uncorrectable in the shadow half of an entry while ``repair_busy`` was
+  high, with those entries, for at most two words. The other entries of the
+  word are taken as the walk read them.
+* From the second cycle after such an answer until the answers of the
+  last round of re-reads, the engine requests a maintenance slot in every
+  cycle, because L is read only in a slot without a header. A rebuild can
+  therefore end while the walk goes on.
+* When the walk has ended and a lane keeps a word, the engine waits until
+  ``repair_busy`` is low on every chunk the command walks. It then makes a
+  round of re-reads over two consecutive cycles, the same two cycles in
+  every lane: a lane reads the word it kept first in the first cycle and
+  the word it kept second in the second cycle, each only while it is still
+  kept. No other word is read. The kept entries of a
+  word answered correctable are taken into the touched IDs, counts and
+  purge order keys exactly as the walk would have taken them.
+* A kept entry answered uncorrectable while ``repair_busy`` is high stays
+  kept for a second round, made in the same way after a second wait. The
+  tile starts a rebuild on the first re-read of a word that it did not
+  rebuild during the walk, because the chunk was then busy with another
+  word, so that word is final on its second re-read.
+* At most two rounds are made in one command, so a chunk is read at most
+  four times after its walk, and a command that meets no such word makes no
+  round.
+
+A word is uncorrectable for the command, and refuses it as above, when the
+walk or a re-read answers a half of it uncorrectable with ``repair_busy``
+low, when the second round still answers it uncorrectable, or when the
+walk answers it uncorrectable with ``repair_busy`` high while its lane
+already keeps two words (a third such word of one chunk). The refusal is
+the same as for any other uncorrectable read: status ``UNCORRECTABLE``,
+every table unchanged, and for a delete the slot stale. A boundary scan
+that meets such a word is still repeated after the rebuild, at most twice,
+and a word that is still uncorrectable after that refuses the command.
 
 6.4 Landing time
 ----------------
 
-An insert or delete lands in the shadow tables within 1,200 cycles of the
-command's start under full lookup load. The planned worst case is given in
-the following table, counting three slots per touched ID (read, a compare
-that may fail, write). A deferred ID takes a read in the vector phase and a
-read and a write in the fill, which is also three slots when its signature
-meets no false match. A deferred ID with a false match takes five, or four
-when the compare of the fill is left out because the slot bit of the
-matching vector is already known to differ. A compare with the ID of the
-next pair rides on that pair's read and takes no slot of its own.
+Every insert or delete lands in the shadow tables within 1,200 cycles of
+the command's start under full lookup load, also when its walk meets words
+of E that a tile is rebuilding (section 6.3). The planned worst case is
+given in the following table, counting three slots per touched ID (read, a
+compare that may fail, write). A deferred ID takes a read in the vector
+phase and a read and a write in the fill, which is also three slots when
+its signature meets no false match. A deferred ID with a false match takes
+five, or four when the compare of the fill is left out because the slot
+bit of the matching vector is already known to differ. A compare with the
+ID of the next pair rides on that pair's read and takes no slot of its own.
 
 .. list-table::
    :header-rows: 1
@@ -560,6 +593,8 @@ next pair rides on that pair's read and takes no slot of its own.
      - Cycles
    * - Load lane state and walk
      - 140
+   * - Re-reads of words under rebuild, two rounds
+     - 50
    * - Vector phase, 192 slot operations at one slot per four cycles
      - 770
    * - Budget decision
@@ -567,14 +602,20 @@ next pair rides on that pair's read and takes no slot of its own.
    * - Rewrite with counts and signatures
      - 150
    * - Total
-     - 1,070
+     - 1,120
 
-The limit applies to a command whose walk meets no word of E that a tile is
-rebuilding. A command that meets such a word walks again after the rebuild,
-at most twice (section 6.3), and each repeat adds a lane load and a walk of
-about 150 cycles to its landing time. On this error path a command can take
-the planned worst case plus two repeats, about 1,400 cycles, which is past
-the limit of 1,200 cycles and is listed as a missed target.
+A round of re-reads takes 5 cycles from its first read until the engine
+has the lanes' outcome: two read cycles, the answer and the lanes' walk
+stage. The wait before a round ends when every rebuild of the walked
+chunks has ended. Under full load a maintenance slot reaches the read of L
+six cycles after it is granted and the ingress grants one in four cycles,
+so a rebuild takes at most 10 cycles from the answer that starts it when
+slots were already requested, and at most 16 cycles otherwise. The 50
+cycles of the table are two rounds of 5 cycles, each after a wait of at
+most 20 cycles.
+A command that meets no word under rebuild makes no round and its landing
+time is unchanged, and a refusal for an uncorrectable word ends the command
+after the last round without a vector phase.
 
 6.5 Boundaries, profiles and actions
 ------------------------------------
