@@ -622,8 +622,9 @@ in the following table.
      - Decode and status checks of the latched command, without state
        (instantiated in ``dacl_update_cmd``)
    * - ``dacl_update_vector_cmd``
-     - Insert and purge of tile rules: delete mark, walk, vector phase,
-       budget, fill, rewrite, writeback and the final record write
+     - Insert and purge of tile rules: delete mark, walk, re-reads of kept
+       words, vector phase, budget, fill, rewrite, writeback and the final
+       record write
    * - ``dacl_update_tcam_cmd``
      - Insert, delete and modify of TCAM rules
    * - ``dacl_update_bound_cmd``
@@ -633,7 +634,7 @@ in the following table.
    * - ``dacl_update_lane``
      - One lane: working set of the target tile (reference counts,
        signatures, allocations, remaps and purge order keys), the walk and
-       rewrite stage and the free ID pool
+       rewrite stage, the two kept-word registers and the free ID pool
    * - ``dacl_update_lane_vector``
      - Vector port sequence of one lane, the budget check of deferred pairs
        and the next pair look-ahead (instantiated in ``dacl_update_lane``)
@@ -648,7 +649,7 @@ in the following table.
        table sequencer and the lane metadata rebuild
    * - ``dacl_update_table_seq``
      - Chunk-table passes (walk, rewrite, resync copy, clear, scan and shift)
-       (instantiated in ``dacl_update_tile_port``)
+       and the lanes' re-reads (instantiated in ``dacl_update_tile_port``)
    * - ``dacl_update_bound_scan``
      - Port chunk of every tile and the IDs captured by a boundary scan
        (instantiated in ``dacl_update_bound_cmd``)
@@ -799,7 +800,7 @@ them, so the merge is an OR for the strobes and requests and a priority
 select for the sequencer start. The maintenance slot request is the OR of
 the pending action and counter requests, the counter read slot, the
 vector and fill phases of ``dacl_update_vector_cmd``, the rebuild waits
-of section 11.2 and the hold of the table sequencer.
+and re-reads of section 11.2 and the hold of the table sequencer.
 
 The checker ``dacl_update_cmd_checker``, bound to ``dacl_update_engine``,
 asserts that at most one unit starts in a cycle and only while no unit
@@ -813,24 +814,66 @@ the resync.
 11.2 Re-read after a rebuild
 ----------------------------
 
-``dacl_update_vector_cmd`` marks a walk for repetition when a chunk-table
-response of an active lane carries ``rd_valid``, ``repair_busy`` and an
-uncorrectable half of the shadow bank. The lane itself counts that read as
-an error. When the walk ends with the mark set, the unit waits in its
-repair state until ``repair_busy`` is low on every active lane and then
-walks again. The new walk starts with a lane load, which clears the lane's
-read error and the mark. ``dacl_update_bound_scan`` keeps the same mark for
-the port chunks read by a boundary scan, and ``dacl_update_bound_cmd``
-repeats the scan after waiting in the same way. Both units request a
-maintenance slot in every cycle of the wait, because the tile reads L only
-in a slot without a header.
+A walk reads every word of the active chunks once and is never repeated.
+Each lane takes the answer of a walk read in its register stage, one cycle
+after ``rd_valid``, together with the answer's ``repair_busy``. An entry
+whose shadow half is uncorrectable is left out of the touched IDs, the stay
+marks and the purge order keys. When ``repair_busy`` was high with the
+answer, the lane keeps the word in one of its two kept-word registers
+(valid bit, table address and the mask of the entries left out), filling
+register 0 first. A third such word, or an uncorrectable answer with
+``repair_busy`` low, is a read error of the lane as before, and the budget
+step refuses the command. ``lane_engine_reread`` is high while a register
+is valid, and the engine ORs it over the active lanes.
 
-Each unit repeats at most twice in one command. A third walk or scan that
-still carries the mark is treated like any other uncorrectable read, so a
-word that is bad in both copies refuses the command. Each repeat adds one
-walk or scan and the rebuild time to the command, so a command that meets
-a rebuild can take longer than the landing time of section 6.4 of the
-specification.
+``dacl_update_vector_cmd`` requests a maintenance slot in every cycle of
+``V_WALK_WAIT`` in which a lane keeps a word, so that the tile's rebuild of
+that word, which reads L only in a slot without a header, can end during
+the walk. When the walk has ended and a lane keeps a word, the unit waits
+in ``V_REPAIR_WAIT`` until ``repair_busy`` is low on every active chunk of
+the target tile or gang, requesting slots, and then makes a round in
+``V_REREAD``. The round strobes ``reread`` to the active lanes in its first
+cycle. A lane reads the word of register 0 in that cycle and the word of
+register 1 in the next, each only while the register is valid, on its own
+``lane_tile_rd_en`` and ``lane_tile_rd_addr``. ``dacl_update_table_seq``
+passes them to the read port of the lane's chunk, which no pass uses then,
+with the lane's address in place of the sequencer's. The answers go
+through the same register stage as the walk's, with the register's
+address and entry mask in place of the sequencer's address and both
+entries, so only the entries left out by the walk are taken, exactly as
+the walk takes them. Every walk update of the working set sets a bit or
+lowers a purge order key, so the order of the answers does not matter.
+The lanes load nothing again, and a re-read answered correctable clears
+its register.
+
+A re-read answered uncorrectable with ``repair_busy`` high keeps its
+register, with the entries still uncorrectable, for the next round, except
+in the last round of the command (``RereadRounds``, 2, in
+``dacl_update_lane_pkg``), where it is a read error like one answered with
+``repair_busy`` low. Each lane counts its rounds from its load. The unit
+decides in the fifth cycle of a round, when the lanes' registers and
+errors hold the answers of both reads: it waits and makes a second round
+while a lane still keeps a word and fewer than two rounds have been made,
+and otherwise starts the vector phase. A lane with a read error makes no
+vector operation, and the budget step refuses the command with
+``UNCORRECTABLE``. A round adds five cycles and the wait for the rebuilds
+to a command. Under full load a rebuild started while slots are already
+requested ends about ten cycles after the answer that started it.
+
+``dacl_update_cmd_checker`` asserts that a command makes at most two
+rounds and loads its lanes only before its first round, that a lane
+re-read is never answered in the same cycle as a pass read (the
+sequencer's response flag is low in the cycle after a lane read), and that
+no active lane keeps a word when the vector phase starts.
+
+``dacl_update_bound_scan`` keeps a mark for the port chunks read by a
+boundary scan when a read is answered uncorrectable in the shadow half
+with ``repair_busy`` high, and ``dacl_update_bound_cmd`` repeats the scan
+after waiting until ``repair_busy`` is low, requesting a maintenance slot
+in every cycle of the wait. It repeats at most twice in one command, and a
+third scan that still carries the mark is treated like any other
+uncorrectable read. A boundary command is not bound by the landing time of
+section 6.4 of the specification.
 
 ``dacl_update_table_seq`` applies the same rule to the passes that copy one
 half into another. The resync copies the active half of both entries into

@@ -5,6 +5,7 @@
 module dacl_update_cmd_checker
   import dacl_pkg::*;
   import dacl_update_pkg::*;
+  import dacl_update_lane_pkg::RereadRounds;
 (
     input logic         clk,
     input logic         rst_n,
@@ -28,7 +29,10 @@ module dacl_update_cmd_checker
     input bound_req_t   bound_range_req,
     input logic         cpl_push,
     input cpl_head_t    cpl_head,
-    input logic         engine_busy
+    input logic         engine_busy,
+    input logic         lane_read,
+    input logic         seq_rsp,
+    input logic         lanes_reread
 );
 
   // ==========================================================================
@@ -145,6 +149,53 @@ module dacl_update_cmd_checker
   a_idle_after_cpl :
   assert property (p_idle_after_cpl);
 
+  // ==========================================================================
+  // Re-reads of kept walk words
+  // ==========================================================================
+
+  // Rounds of the running insert or purge
+  logic [2:0] rounds_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rounds_q <= '0;
+    end else if (vector_start) begin
+      rounds_q <= '0;
+    end else if (vector_strobe.reread && rounds_q != '1) begin
+      rounds_q <= rounds_q + 3'd1;
+    end
+  end
+
+  // A command never walks again and makes at most two rounds
+  property p_rounds_bounded;
+    @(posedge clk) disable iff (!check_en_q)
+      vector_strobe.reread |-> 32'(rounds_q) < RereadRounds && !vector_strobe.load;
+  endproperty
+  a_rounds_bounded :
+  assert property (p_rounds_bounded);
+
+  property p_one_walk;
+    @(posedge clk) disable iff (!check_en_q)
+      vector_strobe.load |-> rounds_q == '0;
+  endproperty
+  a_one_walk :
+  assert property (p_one_walk);
+
+  // A lane reads a kept word only while no pass reads, so the answer of the
+  // next cycle is its own
+  property p_lane_read_alone;
+    @(posedge clk) disable iff (!check_en_q) lane_read |=> !seq_rsp;
+  endproperty
+  a_lane_read_alone :
+  assert property (p_lane_read_alone);
+
+  // Every kept word is final before the vector phase
+  property p_none_kept_at_vector;
+    @(posedge clk) disable iff (!check_en_q) vector_strobe.vec_start |-> !lanes_reread;
+  endproperty
+  a_none_kept_at_vector :
+  assert property (p_none_kept_at_vector);
+
   logic unused_bits;
   assign unused_bits = ^{cpl_head.valid, cpl_head.reserved_hi, cpl_head.rule_id,
                          cpl_head.reserved_mid, cpl_head.reserved_lo};
@@ -175,5 +226,8 @@ bind dacl_update_engine dacl_update_cmd_checker u_update_cmd_checker (
     .bound_range_req   (bound_range_req),
     .cpl_push          (engine_queue_cpl_push),
     .cpl_head          (engine_queue_cpl.word[dacl_pkg::CplWordHead]),
-    .engine_busy       (engine_regs_busy)
+    .engine_busy       (engine_regs_busy),
+    .lane_read         (lane_rd_en != '0),
+    .seq_rsp           (seq_rsp_q),
+    .lanes_reread      (lanes_reread)
 );

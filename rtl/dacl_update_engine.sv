@@ -171,6 +171,9 @@ module dacl_update_engine
   logic [Positions-1:0][TileChunks-1:0][TableAddrW-1:0] lane_wr_addr;
   logic [Positions-1:0][TileChunks-1:0][1:0][1:0]       lane_wr_mask;
   chunk_word_t [Positions-1:0][TileChunks-1:0]          lane_wr_data;
+  logic [Positions-1:0][TileChunks-1:0]                 lane_rd_en;
+  logic [Positions-1:0][TileChunks-1:0][TableAddrW-1:0] lane_rd_addr;
+  logic [Positions-1:0][TileChunks-1:0]                 lane_reread;
   vec_req_t    [Positions-1:0][TileChunks-1:0]          lane_vec_req;
   logic        [NumTiles-1:0]                           tile_vec_take;
   chunk_config_t [Positions-1:0][TileChunks-1:0]        lane_config;
@@ -260,6 +263,7 @@ module dacl_update_engine
             .engine_lane_walk_rsp      (active && seq_rsp_q && seq_rsp_kind_q == SEQ_WALK),
             .engine_lane_rewrite_rsp   (active && seq_rsp_q && seq_rsp_kind_q == SEQ_REWRITE),
             .engine_lane_rsp_addr      (seq_rsp_addr_q),
+            .engine_lane_reread        (lane_strobe.reread && active),
             .engine_lane_vec_start     (lane_strobe.vec_start && active),
             .engine_lane_vec_fill      (lane_strobe.vec_fill && active),
             .engine_lane_greedy        (lane_greedy_q),
@@ -275,6 +279,8 @@ module dacl_update_engine
             .lane_tile_wr_addr         (lane_wr_addr[position][chunk]),
             .lane_tile_wr_mask         (lane_wr_mask[position][chunk]),
             .lane_tile_wr_data         (lane_wr_data[position][chunk]),
+            .lane_tile_rd_en           (lane_rd_en[position][chunk]),
+            .lane_tile_rd_addr         (lane_rd_addr[position][chunk]),
             .lane_tile_vec_req         (lane_vec_req[position][chunk]),
             .tile_lane_vec_take        (vec_take && active),
             .tile_lane_vec_rsp         (active ? vec_rsp : '0),
@@ -282,6 +288,7 @@ module dacl_update_engine
             .lane_engine_vec_done      (lane_vec_done[position][chunk]),
             .lane_engine_vec_fail      (lane_vec_fail[position][chunk]),
             .lane_engine_error         (lane_error[position][chunk]),
+            .lane_engine_reread        (lane_reread[position][chunk]),
             .engine_lane_scrub_start         (lane_scrub_start[position][chunk]),
             .engine_lane_scrub_id            (lane_scrub_id),
             .lane_engine_scrub_done          (lane_scrub_done[position][chunk]),
@@ -321,6 +328,9 @@ module dacl_update_engine
         assign lane_wr_addr[position][chunk]       = '0;
         assign lane_wr_mask[position][chunk]       = '0;
         assign lane_wr_data[position][chunk]       = '0;
+        assign lane_rd_en[position][chunk]         = 1'b0;
+        assign lane_rd_addr[position][chunk]       = '0;
+        assign lane_reread[position][chunk]        = 1'b0;
         assign lane_vec_req[position][chunk]       = '0;
 
         logic unused_lane;
@@ -335,11 +345,13 @@ module dacl_update_engine
   logic lanes_vec_done;
   logic lanes_vec_fail;
   logic lanes_error;
+  logic lanes_reread;
 
   assign lanes_busy     = |(lane_busy & lane_present);
   assign lanes_vec_done = &(lane_vec_done | ~lane_active_q);
   assign lanes_vec_fail = |(lane_vec_fail & lane_active_q);
   assign lanes_error    = |(lane_error & lane_active_q);
+  assign lanes_reread   = |(lane_reread & lane_active_q);
 
   assign engine_top_init_done    = &lane_init_done;
   assign engine_regs_inject_done = |lane_inject_done || profile_inject_done;
@@ -407,6 +419,8 @@ module dacl_update_engine
       .lane_wr_addr             (lane_wr_addr),
       .lane_wr_mask             (lane_wr_mask),
       .lane_wr_data             (lane_wr_data),
+      .lane_rd_en               (lane_rd_en),
+      .lane_rd_addr             (lane_rd_addr),
       .lane_vec_req             (lane_vec_req),
       .engine_rebuild_ready     (engine_ready),
       .queue_rebuild_cmd_valid  (queue_engine_cmd_valid),
@@ -623,10 +637,8 @@ module dacl_update_engine
       .lane_vector_done           (lanes_vec_done),
       .lane_vector_fail           (lanes_vec_fail),
       .lane_vector_error          (lanes_error),
+      .lane_vector_reread         (lanes_reread),
       .seq_vector_done            (seq_done),
-      .seq_vector_rsp             (seq_rsp_q),
-      .seq_vector_rsp_kind        (seq_rsp_kind_q),
-      .shadow_bank                (shadow_bank),
       .lane_vector_active         (lane_active_q),
       .lane_vector_target         (lane_target_q),
       .tile_vector_chunk_rsp      (tile_engine_chunk_rsp),

@@ -32,6 +32,7 @@ module dacl_update_lane
     input  logic                  engine_lane_walk_rsp,
     input  logic                  engine_lane_rewrite_rsp,
     input  logic [TableAddrW-1:0] engine_lane_rsp_addr,
+    input  logic                  engine_lane_reread,
     input  logic                  engine_lane_vec_start,
     input  logic                  engine_lane_vec_fill,
     input  logic                  engine_lane_greedy,
@@ -49,6 +50,8 @@ module dacl_update_lane
     output logic [TableAddrW-1:0] lane_tile_wr_addr,
     output logic [1:0][1:0]       lane_tile_wr_mask,
     output chunk_word_t           lane_tile_wr_data,
+    output logic                  lane_tile_rd_en,
+    output logic [TableAddrW-1:0] lane_tile_rd_addr,
     output vec_req_t              lane_tile_vec_req,
     input  logic                  tile_lane_vec_take,
     input  vec_rsp_t              tile_lane_vec_rsp,
@@ -58,6 +61,7 @@ module dacl_update_lane
     output logic                  lane_engine_vec_done,
     output logic                  lane_engine_vec_fail,
     output logic                  lane_engine_error,
+    output logic                  lane_engine_reread,
 
     // Metadata scrub
     input  logic                  engine_lane_scrub_start,
@@ -231,14 +235,26 @@ module dacl_update_lane
   // Walk and rewrite register stage
   // ==========================================================================
 
+  // A walk answer, or the answer of a kept word read again, is taken in the
+  // register stage. word_take_q names the entries it brings: both for a
+  // walk or rewrite answer, the kept entries for a re-read.
   logic                  walk_q;
   logic                  rewrite_q;
   logic [TableAddrW-1:0] word_addr_q;
   chunk_word_t           word_q;
   logic [1:0]            word_error_q;
+  logic [1:0]            word_take_q;
+  logic                  word_busy_q;
+  logic [1:0]            word_kept_q;
   logic [1:0]            entry_match;
   logic [1:0][VecIdW-1:0] entry_old;
   logic [1:0][VecIdW-1:0] entry_new;
+
+  logic [1:0]                 keep_valid_q;
+  logic [1:0][TableAddrW-1:0] keep_addr_q;
+  logic [1:0][1:0]            keep_entries_q;
+  logic                       reread_second_q;
+  logic [1:0]                 reread_rsp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,12 +263,21 @@ module dacl_update_lane
       word_addr_q  <= '0;
       word_q       <= '0;
       word_error_q <= '0;
+      word_take_q  <= '0;
+      word_busy_q  <= 1'b0;
+      word_kept_q  <= '0;
     end else begin
-      walk_q    <= engine_lane_walk_rsp && tile_lane_chunk_rsp.rd_valid;
-      rewrite_q <= engine_lane_rewrite_rsp && tile_lane_chunk_rsp.rd_valid;
+      walk_q      <= (engine_lane_walk_rsp || reread_rsp_q != '0) &&
+                     tile_lane_chunk_rsp.rd_valid;
+      rewrite_q   <= engine_lane_rewrite_rsp && tile_lane_chunk_rsp.rd_valid;
+      word_kept_q <= tile_lane_chunk_rsp.rd_valid ? reread_rsp_q : '0;
       if (tile_lane_chunk_rsp.rd_valid) begin
-        word_addr_q <= engine_lane_rsp_addr;
+        word_addr_q <= reread_rsp_q[1] ? keep_addr_q[1] :
+                       reread_rsp_q[0] ? keep_addr_q[0] : engine_lane_rsp_addr;
+        word_take_q <= reread_rsp_q[1] ? keep_entries_q[1] :
+                       reread_rsp_q[0] ? keep_entries_q[0] : 2'b11;
         word_q      <= tile_lane_chunk_rsp.rd_data;
+        word_busy_q <= tile_lane_chunk_rsp.repair_busy;
         for (int entry = 0; entry < 2; entry++) begin
           word_error_q[entry] <=
               tile_lane_chunk_rsp.rd_uncorrectable[entry][engine_lane_shadow_bank];
@@ -260,6 +285,78 @@ module dacl_update_lane
       end
     end
   end
+
+  // ==========================================================================
+  // Words answered during an E rebuild
+  // ==========================================================================
+
+  // An entry answered uncorrectable while the tile's repair is busy is not
+  // final. The lane keeps the word with those entries, at most two words,
+  // and reads them again after the walk, one word per cycle in a round of
+  // two cycles. An answer still uncorrectable while the repair is busy is
+  // kept for the next round, except in the last. Any other uncorrectable
+  // answer of a taken entry is a read error of the command.
+  logic [1:0] word_bad;
+  logic       word_keep;
+  logic       walk_error;
+  logic [1:0] round_q;
+  logic       round_last_q;
+
+  assign word_bad   = word_error_q & word_take_q;
+  assign word_keep  = walk_q && word_bad != '0 && word_busy_q &&
+                      (word_kept_q != '0 ? !round_last_q : keep_valid_q != 2'b11);
+  assign walk_error = walk_q && word_bad != '0 && !word_keep;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_valid_q    <= '0;
+      keep_addr_q     <= '0;
+      keep_entries_q  <= '0;
+      reread_second_q <= 1'b0;
+      reread_rsp_q    <= '0;
+      round_q         <= '0;
+      round_last_q    <= 1'b0;
+    end else begin
+      reread_second_q <= engine_lane_reread;
+      reread_rsp_q    <= {reread_second_q && keep_valid_q[1],
+                          engine_lane_reread && keep_valid_q[0]};
+      if (engine_lane_load) begin
+        keep_valid_q <= '0;
+        round_q      <= '0;
+        round_last_q <= 1'b0;
+      end else begin
+        if (engine_lane_reread) begin
+          round_q      <= round_q + 2'd1;
+          round_last_q <= 32'(round_q) + 1 >= RereadRounds;
+        end
+        if (walk_q && word_kept_q != '0) begin
+          for (int kept = 0; kept < 2; kept++) begin
+            if (word_kept_q[kept]) begin
+              keep_valid_q[kept]   <= word_keep;
+              keep_entries_q[kept] <= word_bad;
+            end
+          end
+        end else if (word_keep) begin
+          if (!keep_valid_q[0]) begin
+            keep_valid_q[0]   <= 1'b1;
+            keep_addr_q[0]    <= word_addr_q;
+            keep_entries_q[0] <= word_bad;
+          end else begin
+            keep_valid_q[1]   <= 1'b1;
+            keep_addr_q[1]    <= word_addr_q;
+            keep_entries_q[1] <= word_bad;
+          end
+        end
+      end
+    end
+  end
+
+  // The first kept word is read in the strobe cycle and the second in the
+  // next. The table sequencer is idle then.
+  assign lane_tile_rd_en    = (engine_lane_reread && keep_valid_q[0]) ||
+                              (reread_second_q && keep_valid_q[1]);
+  assign lane_tile_rd_addr  = reread_second_q ? keep_addr_q[1] : keep_addr_q[0];
+  assign lane_engine_reread = keep_valid_q != '0;
 
   // Entry a sits in half 0 and entry a + 128 in half 1 of word a
   for (genvar entry = 0; entry < 2; entry++) begin : g_entry
@@ -344,7 +441,7 @@ module dacl_update_lane
       .lane_vector_fill          (engine_lane_vec_fill),
       .lane_vector_discard       (engine_lane_discard),
       .lane_vector_writeback     (engine_lane_writeback),
-      .lane_vector_read_error    (meta_load_error || (walk_q && |word_error_q)),
+      .lane_vector_read_error    (meta_load_error || walk_error),
       .lane_vector_ids           (vector_ids),
       .lane_vector_first_value   (first_value_q),
       .lane_vector_sig           (sig_q),
@@ -379,6 +476,10 @@ module dacl_update_lane
   // ==========================================================================
 
   logic adjust_apply;
+  logic [1:0] word_taken;
+
+  // Entries of a walk or re-read answer that decode, among those it brings
+  assign word_taken = walk_q ? word_take_q & ~word_error_q : 2'b00;
 
   assign adjust_apply = engine_lane_adjust && engine_lane_adjust_inc != engine_lane_adjust_dec;
 
@@ -402,12 +503,12 @@ module dacl_update_lane
     assign chain_hit = vector_pair.chain_id == Id;
 
     for (genvar entry = 0; entry < 2; entry++) begin : g_walk
-      assign walk_hit[entry]   = walk_q && !word_error_q[entry] && entry_old[entry] == Id;
-      assign walk_set[entry]   = walk_q && !word_error_q[entry] && entry_old[entry] == Id &&
+      assign walk_hit[entry]   = word_taken[entry] && entry_old[entry] == Id;
+      assign walk_set[entry]   = word_taken[entry] && entry_old[entry] == Id &&
                                  entry_match[entry];
-      assign walk_clear[entry] = walk_q && !word_error_q[entry] && entry_old[entry] == Id &&
+      assign walk_clear[entry] = word_taken[entry] && entry_old[entry] == Id &&
                                  !entry_match[entry] && engine_lane_purge_en && id != 0;
-      assign walk_keep[entry]  = walk_q && !word_error_q[entry] && entry_old[entry] == Id &&
+      assign walk_keep[entry]  = word_taken[entry] && entry_old[entry] == Id &&
                                  !entry_match[entry] && !(engine_lane_purge_en && id != 0);
     end
 
@@ -586,6 +687,6 @@ module dacl_update_lane
   assign lane_engine_busy = meta_busy;
 
   logic unused_tiles;
-  assign unused_tiles = tile_lane_chunk_rsp.repair_busy ^ stay_q[0] ^ target_q[0];
+  assign unused_tiles = stay_q[0] ^ target_q[0];
 
 endmodule

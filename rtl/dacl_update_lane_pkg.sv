@@ -7,6 +7,14 @@ package dacl_update_lane_pkg;
   import dacl_pkg::*;
 
   // ==========================================================================
+  // Re-reads of walk words answered during an E rebuild
+  // ==========================================================================
+
+  // A lane keeps at most two such words, and reads them again in rounds of
+  // two cycles, at most this many rounds in one command
+  localparam int unsigned RereadRounds = 2;
+
+  // ==========================================================================
   // Lane and vector unit handshakes
   // ==========================================================================
 

@@ -42,6 +42,7 @@ package dacl_update_pkg;
   // Lane phase strobes, gated per lane by its active bit
   typedef struct packed {
     logic load;
+    logic reread;
     logic vec_start;
     logic vec_fill;
     logic discard;

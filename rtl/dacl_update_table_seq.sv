@@ -35,6 +35,8 @@ module dacl_update_table_seq
     input  logic [GangTiles-1:0][TileChunks-1:0][TableAddrW-1:0]  lane_wr_addr,
     input  logic [GangTiles-1:0][TileChunks-1:0][1:0][1:0]        lane_wr_mask,
     input  chunk_word_t [GangTiles-1:0][TileChunks-1:0]           lane_wr_data,
+    input  logic [GangTiles-1:0][TileChunks-1:0]                  lane_rd_en,
+    input  logic [GangTiles-1:0][TileChunks-1:0][TableAddrW-1:0]  lane_rd_addr,
     input  vec_req_t    [GangTiles-1:0][TileChunks-1:0]           lane_vec_req,
 
     // Tiles
@@ -229,11 +231,14 @@ module dacl_update_table_seq
         end
       end
 
+      // A lane reads its kept words again only while no pass runs, so its
+      // read takes the port's read alone
       always_comb begin
         engine_tile_chunk_req[tile][chunk] = '0;
         if (lane_owned) begin
-          engine_tile_chunk_req[tile][chunk].rd_en   = seq_read;
-          engine_tile_chunk_req[tile][chunk].rd_addr = seq_addr_q;
+          engine_tile_chunk_req[tile][chunk].rd_en   = seq_read || lane_rd_en[Position][chunk];
+          engine_tile_chunk_req[tile][chunk].rd_addr = lane_rd_en[Position][chunk] ?
+                                                       lane_rd_addr[Position][chunk] : seq_addr_q;
           engine_tile_chunk_req[tile][chunk].wr_en   = lane_wr_en[Position][chunk];
           engine_tile_chunk_req[tile][chunk].wr_addr = lane_wr_addr[Position][chunk];
           engine_tile_chunk_req[tile][chunk].wr_mask = lane_wr_mask[Position][chunk];

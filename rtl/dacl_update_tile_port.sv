@@ -29,6 +29,8 @@ module dacl_update_tile_port
     input  logic [GangTiles-1:0][TileChunks-1:0][TableAddrW-1:0] lane_wr_addr,
     input  logic [GangTiles-1:0][TileChunks-1:0][1:0][1:0]       lane_wr_mask,
     input  chunk_word_t [GangTiles-1:0][TileChunks-1:0]          lane_wr_data,
+    input  logic [GangTiles-1:0][TileChunks-1:0]                 lane_rd_en,
+    input  logic [GangTiles-1:0][TileChunks-1:0][TableAddrW-1:0] lane_rd_addr,
     input  vec_req_t    [GangTiles-1:0][TileChunks-1:0]          lane_vec_req,
 
     // Rebuild
@@ -84,6 +86,8 @@ module dacl_update_tile_port
       .lane_wr_addr          (lane_wr_addr),
       .lane_wr_mask          (lane_wr_mask),
       .lane_wr_data          (lane_wr_data),
+      .lane_rd_en            (lane_rd_en),
+      .lane_rd_addr          (lane_rd_addr),
       .lane_vec_req          (lane_vec_req),
       .engine_tile_chunk_req (seq_chunk_req),
       .tile_engine_chunk_rsp (tile_engine_chunk_rsp),

@@ -5,6 +5,7 @@
 module dacl_update_vector_cmd
   import dacl_pkg::*;
   import dacl_update_pkg::*;
+  import dacl_update_lane_pkg::RereadRounds;
 #(
     parameter int unsigned NumTiles = 12
 ) (
@@ -29,10 +30,8 @@ module dacl_update_vector_cmd
     input  logic                                         lane_vector_done,
     input  logic                                         lane_vector_fail,
     input  logic                                         lane_vector_error,
+    input  logic                                         lane_vector_reread,
     input  logic                                         seq_vector_done,
-    input  logic                                         seq_vector_rsp,
-    input  seq_kind_e                                    seq_vector_rsp_kind,
-    input  logic                                         shadow_bank,
     input  logic         [GangTiles-1:0][TileChunks-1:0] lane_vector_active,
     input  logic         [1:0]                           lane_vector_target,
     input  chunk_rsp_t   [NumTiles-1:0][TileChunks-1:0]  tile_vector_chunk_rsp,
@@ -55,6 +54,7 @@ module dacl_update_vector_cmd
     V_WALK,
     V_WALK_WAIT,
     V_REPAIR_WAIT,
+    V_REREAD,
     V_VECTOR,
     V_BUDGET,
     V_FILL,
@@ -86,34 +86,31 @@ module dacl_update_vector_cmd
   assign record_shadow = cmd_vector_record_shadow;
 
   // ==========================================================================
-  // Walk reads answered during a rebuild
+  // Walk words answered during a rebuild
   // ==========================================================================
 
-  localparam logic [1:0] RepairRetries = 2'd2;
+  // The lanes keep the words their walk read uncorrectable while the tile's
+  // repair was busy. After the walk, each round waits for every repair of
+  // the walked chunks to end and reads the kept words again. A round takes
+  // the strobe cycle, the second read, the answers and the lanes' register
+  // stage, and the lanes' kept words and errors are known in its fifth
+  // cycle.
+  localparam logic [2:0] RereadLast = 3'd4;
 
-  logic       walk_repair;
   logic       repair_busy;
-  logic       walk_retry_q;
   logic [1:0] retry_count_q;
+  logic [2:0] reread_age_q;
 
   always_comb begin
-    walk_repair = 1'b0;
     repair_busy = 1'b0;
     for (int tile = 0; tile < NumTiles; tile++) begin
       for (int chunk = 0; chunk < TileChunks; chunk++) begin
         if (32'(lane_vector_target) == tile / GangTiles &&
             lane_vector_active[tile%GangTiles][chunk]) begin
           repair_busy = repair_busy || tile_vector_chunk_rsp[tile][chunk].repair_busy;
-          if (tile_vector_chunk_rsp[tile][chunk].rd_valid &&
-              tile_vector_chunk_rsp[tile][chunk].repair_busy &&
-              (tile_vector_chunk_rsp[tile][chunk].rd_uncorrectable[0][shadow_bank] ||
-               tile_vector_chunk_rsp[tile][chunk].rd_uncorrectable[1][shadow_bank])) begin
-            walk_repair = 1'b1;
-          end
         end
       end
     end
-    walk_repair = walk_repair && seq_vector_rsp && seq_vector_rsp_kind == SEQ_WALK;
   end
 
   // ==========================================================================
@@ -153,6 +150,7 @@ module dacl_update_vector_cmd
   always_comb begin
     vector_lane_strobe           = '0;
     vector_lane_strobe.load      = state_q == V_WALK && !settle_q;
+    vector_lane_strobe.reread    = state_q == V_REREAD && reread_age_q == '0;
     vector_lane_strobe.vec_start = state_q == V_VECTOR && !settle_q;
     vector_lane_strobe.vec_fill  = state_q == V_FILL && !settle_q;
     vector_lane_strobe.discard   = state_q == V_BUDGET &&
@@ -177,7 +175,8 @@ module dacl_update_vector_cmd
 
   assign vector_lane_greedy      = greedy_q;
   assign vector_ingress_slot_req = state_q == V_VECTOR || state_q == V_FILL ||
-                                   state_q == V_REPAIR_WAIT;
+                                   (state_q == V_WALK_WAIT && lane_vector_reread) ||
+                                   state_q == V_REREAD || state_q == V_REPAIR_WAIT;
 
   // ==========================================================================
   // Sequence
@@ -189,18 +188,12 @@ module dacl_update_vector_cmd
       status_q                 <= ST_DONE;
       settle_q                 <= 1'b0;
       greedy_q                 <= 1'b0;
-      walk_retry_q             <= 1'b0;
       retry_count_q            <= '0;
+      reread_age_q             <= '0;
       vector_resolve_record_wr <= '0;
     end else begin
       settle_q                 <= 1'b0;
       vector_resolve_record_wr <= '0;
-
-      if (vector_lane_strobe.load) begin
-        walk_retry_q <= 1'b0;
-      end else if (walk_repair) begin
-        walk_retry_q <= 1'b1;
-      end
 
       unique case (state_q)
         V_IDLE: begin
@@ -230,17 +223,30 @@ module dacl_update_vector_cmd
 
         V_WALK_WAIT: begin
           if (!settle_q && seq_vector_done && !lane_vector_busy) begin
-            state_q <= (walk_retry_q && retry_count_q != RepairRetries) ? V_REPAIR_WAIT : V_VECTOR;
+            state_q <= lane_vector_reread ? V_REPAIR_WAIT : V_VECTOR;
           end
         end
 
         // The tile reads the lookup copy only in a maintenance slot, so
-        // slots are requested until every rebuild has ended. The lanes are
-        // then loaded again, which clears the read error of the first walk.
+        // slots are requested until every rebuild has ended. The lanes then
+        // read their kept words again, without a load or a second walk.
         V_REPAIR_WAIT: begin
           if (!repair_busy) begin
             retry_count_q <= retry_count_q + 1'b1;
-            state_q       <= V_WALK;
+            reread_age_q  <= '0;
+            state_q       <= V_REREAD;
+          end
+        end
+
+        // A lane still keeps a word only when its answer came during a
+        // repair again, which the lanes allow in every round but the last
+        V_REREAD: begin
+          if (reread_age_q != RereadLast) begin
+            reread_age_q <= reread_age_q + 1'b1;
+          end else if (lane_vector_reread && 32'(retry_count_q) < RereadRounds) begin
+            state_q <= V_REPAIR_WAIT;
+          end else begin
+            state_q <= V_VECTOR;
           end
         end
 

@@ -29,6 +29,7 @@ module dacl_update_lane_formal
     input logic                                                 engine_lane_walk_rsp,
     input logic                                                 engine_lane_rewrite_rsp,
     input logic       [TableAddrW-1:0]                          engine_lane_rsp_addr,
+    input logic                                                 engine_lane_reread,
     input logic                                                 engine_lane_vec_start,
     input logic                                                 engine_lane_vec_fill,
     input logic                                                 engine_lane_greedy,
@@ -66,6 +67,9 @@ module dacl_update_lane_formal
   logic        [TableAddrW-1:0]      lane_tile_wr_addr;
   logic        [           1:0][1:0] lane_tile_wr_mask;
   chunk_word_t                       lane_tile_wr_data;
+  logic                              lane_tile_rd_en;
+  logic        [TableAddrW-1:0]      lane_tile_rd_addr;
+  logic                              lane_engine_reread;
   vec_req_t                          lane_tile_vec_req;
   logic                              tile_lane_vec_take;
   vec_rsp_t                          tile_lane_vec_rsp;
@@ -105,6 +109,7 @@ module dacl_update_lane_formal
       .engine_lane_walk_rsp           (engine_lane_walk_rsp),
       .engine_lane_rewrite_rsp        (engine_lane_rewrite_rsp),
       .engine_lane_rsp_addr           (engine_lane_rsp_addr),
+      .engine_lane_reread             (engine_lane_reread),
       .engine_lane_vec_start          (engine_lane_vec_start),
       .engine_lane_vec_fill           (engine_lane_vec_fill),
       .engine_lane_greedy             (engine_lane_greedy),
@@ -120,6 +125,8 @@ module dacl_update_lane_formal
       .lane_tile_wr_addr              (lane_tile_wr_addr),
       .lane_tile_wr_mask              (lane_tile_wr_mask),
       .lane_tile_wr_data              (lane_tile_wr_data),
+      .lane_tile_rd_en                (lane_tile_rd_en),
+      .lane_tile_rd_addr              (lane_tile_rd_addr),
       .lane_tile_vec_req              (lane_tile_vec_req),
       .tile_lane_vec_take             (tile_lane_vec_take),
       .tile_lane_vec_rsp              (tile_lane_vec_rsp),
@@ -127,6 +134,7 @@ module dacl_update_lane_formal
       .lane_engine_vec_done           (lane_engine_vec_done),
       .lane_engine_vec_fail           (lane_engine_vec_fail),
       .lane_engine_error              (lane_engine_error),
+      .lane_engine_reread             (lane_engine_reread),
       .engine_lane_inject             (engine_lane_inject),
       .engine_lane_inject_tile        (engine_lane_inject_tile),
       .engine_lane_inject_mask        (engine_lane_inject_mask),
@@ -287,11 +295,12 @@ module dacl_update_lane_formal
 
   // At most one strobe per cycle, except that a profile clear comes with its
   // write-back
-  logic [8:0] strobes;
+  logic [9:0] strobes;
 
   assign strobes = {
     engine_lane_load,
     engine_lane_walk_rsp,
+    engine_lane_reread,
     engine_lane_rewrite_rsp,
     engine_lane_vec_start,
     engine_lane_vec_fill,
@@ -305,10 +314,14 @@ module dacl_update_lane_formal
   // greedily whenever a lane failed the budget
   always_comb begin
     if (check) begin
-      assume ((strobes & (strobes - 9'd1)) == '0);
+      assume ((strobes & (strobes - 10'd1)) == '0);
       assume (!engine_lane_load || phase_q == PHASE_IDLE && !lane_engine_busy);
       assume (!engine_lane_resync || phase_q == PHASE_IDLE && !lane_engine_busy);
       assume (!engine_lane_walk_rsp || phase_q == PHASE_LOADED);
+      // Kept walk words are read again after the walk, and none is left
+      // when the vector phase starts
+      assume (!engine_lane_reread || phase_q == PHASE_LOADED);
+      assume (!engine_lane_vec_start || !lane_engine_reread);
       assume (!engine_lane_vec_start || phase_q == PHASE_LOADED && !lane_engine_busy);
       assume (!engine_lane_adjust || phase_q == PHASE_LOADED && !lane_engine_busy);
       assume (!engine_lane_clear_shadow || engine_lane_writeback);
