@@ -176,7 +176,8 @@ module dacl_update_vector_cmd
   assign vector_lane_greedy      = greedy_q;
   assign vector_ingress_slot_req = state_q == V_VECTOR || state_q == V_FILL ||
                                    (state_q == V_WALK_WAIT && lane_vector_reread) ||
-                                   state_q == V_REREAD || state_q == V_REPAIR_WAIT;
+                                   state_q == V_REREAD ||
+                                   state_q == V_REPAIR_WAIT;
 
   // ==========================================================================
   // Sequence
