@@ -1463,13 +1463,18 @@ async def engine_copy_rebuild(dut):
 # Landing across E rebuilds
 # ============================================================================
 
-ID_W           = 6
-CHUNK_REQ_W    = 48
-VEC_REQ_W      = 17
-TILE_REPORT_W  = 58
-SRC_PORT_CHUNK = 8
-WALK_CHUNK     = 3
-
+ID_W            = 6
+CHUNK_REQ_W     = 48
+CHUNK_RSP_W     = 30
+VEC_REQ_W       = 17
+TILE_REPORT_W   = 58
+SRC_PORT_CHUNK  = 8
+WALK_CHUNK      = 3
+ROUND_CYCLES    = 2
+MAX_ROUNDS      = 2
+E_REBUILD_LIMIT = 16
+E_REBUILD_SLOTS = 10
+ROUNDS_LIMIT    = 50
 
 def bad_engine_words(bench, tile):
     """Words of the tile's E copies with a half that does not decode clean,
@@ -1478,12 +1483,16 @@ def bad_engine_words(bench, tile):
 
 
 class TilePort:
-    """Chunk-table reads and vector operations of the engine on tile 0, and
-    the uncorrectable E reads that tile reports, by cycle."""
+    """Chunk-table reads, answers and repair_busy of tile 0, the engine's
+    vector operations and slot requests, and the uncorrectable E reads that
+    tile reports, by cycle."""
 
     def __init__(self, bench):
         self.bench = bench
         self.reads = []
+        self.answers = []
+        self.busy = {}
+        self.slot_requests = set()
         self.vector_ops = []
         self.reports = []
         cocotb.start_soon(self.watch())
@@ -1491,29 +1500,84 @@ class TilePort:
     async def watch(self):
         dut = self.bench.dut
         req_mask = (1 << CHUNK_REQ_W) - 1
+        rsp_mask = (1 << CHUNK_RSP_W) - 1
+        in_flight = [[] for _ in range(TILE_CHUNKS)]
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
+            cycle = self.bench.cycle
             requests = int(dut.engine_tile_chunk_req.value)
+            answers = int(dut.tile_engine_chunk_rsp.value)
             vectors = int(dut.engine_tile_vec_req.value)
+            if int(dut.engine_ingress_slot_req.value):
+                self.slot_requests.add(cycle)
             if any((vectors >> (VEC_REQ_W * chunk + VEC_REQ_W - 2)) & 3
                    for chunk in range(TILE_CHUNKS)):
-                self.vector_ops.append(self.bench.cycle)
+                self.vector_ops.append(cycle)
+
+            # Answers pair with the reads of their chunk in order
+            busy = 0
+            for chunk in range(TILE_CHUNKS):
+                rsp = (answers >> (CHUNK_RSP_W * chunk)) & rsp_mask
+                busy |= (rsp >> 29 & 1) << chunk
+                if rsp >> 28 & 1:
+                    address = in_flight[chunk].pop(0) if in_flight[chunk] else None
+                    self.answers.append((cycle, chunk, address, rsp & 0xF, rsp >> 29 & 1))
+            self.busy[cycle] = busy
+
             for chunk in range(TILE_CHUNKS):
                 req = (requests >> (CHUNK_REQ_W * chunk)) & req_mask
                 if req >> 47 & 1:
-                    self.reads.append((self.bench.cycle, chunk, (req >> 40) & 0x7F))
+                    address = (req >> 40) & 0x7F
+                    in_flight[chunk].append(address)
+                    self.reads.append((cycle, chunk, address))
             report = int(dut.tile_regs_err.value) & ((1 << TILE_REPORT_W) - 1)
             if report >> 40 & 1 and (report >> 16) & 0xF == TBL_CHUNK_E:
-                self.reports.append((self.bench.cycle, report & 0xFFFF))
+                self.reports.append((cycle, report & 0xFFFF, (report >> 42) & 0xFF))
 
-    def walks(self, since):
-        """Walks started from a cycle on: reads of word 0 of the walk chunk
-        before the first vector operation."""
-        vector_phase = min((cycle for cycle in self.vector_ops if cycle >= since), default=None)
-        return [cycle for cycle, chunk, address in self.reads
-                if cycle >= since and chunk == WALK_CHUNK and address == 0 and
-                (vector_phase is None or cycle < vector_phase)]
+    def walk(self, since, shadow):
+        """The reads of one command up to its vector phase, split into the
+        walk and the re-reads after it. Returns (walk reads by chunk, last
+        walk read cycle, re-reads as (cycle, chunk, word), words kept by
+        each chunk in the order of their walk answers)."""
+        vector_phase = min((cycle for cycle in self.vector_ops if cycle >= since),
+                           default=None)
+        assert vector_phase is not None, "no vector operation after cycle %d" % since
+        shadow_halves = (1 << shadow) | (1 << (2 + shadow))
+        walked = {chunk: [] for chunk in range(TILE_CHUNKS)}
+        rereads = []
+        walk_end = {}
+        for cycle, chunk, address in self.reads:
+            if not since <= cycle < vector_phase:
+                continue
+            if chunk in walk_end:
+                rereads.append((cycle, chunk, address))
+                continue
+            walked[chunk].append(address)
+            if len(set(walked[chunk])) == TABLE_WORDS:
+                walk_end[chunk] = cycle
+        kept = {chunk: [] for chunk in range(TILE_CHUNKS)}
+        for cycle, chunk, address, bad, busy in self.answers:
+            if (since <= cycle <= walk_end.get(chunk, vector_phase) + 1 and
+                    bad & shadow_halves and busy and address not in kept[chunk]):
+                kept[chunk].append(address)
+        last = max(walk_end.values(), default=None)
+        return walked, last, rereads, kept
+
+    def rebuild_times(self, since, until):
+        """Each uncorrectable answer that raised repair_busy on an idle
+        chunk, as (chunk, word, cycles after the answer with repair_busy
+        still high, slots requested in the cycle before the answer)."""
+        times = []
+        for cycle, chunk, address, bad, busy in self.answers:
+            if not (since <= cycle <= until and bad and busy and
+                    not self.busy.get(cycle - 1, 0) >> chunk & 1):
+                continue
+            end = cycle + 1
+            while self.busy.get(end, 0) >> chunk & 1:
+                end += 1
+            times.append((chunk, address, end - cycle - 1, cycle - 1 in self.slot_requests))
+        return times
 
 
 async def armed(bench, command):
@@ -1522,33 +1586,140 @@ async def armed(bench, command):
     assert bench.inject_applied is not None, "E injection not applied"
 
 
-async def landing_over_bad_words(bench, port, words, repeats):
+def check_reports(port, start, end):
+    """Every uncorrectable answer of E from start to end is counted by the
+    tile's report, which names the first such word of its cycle in chunk
+    order. Returns the reports as (cycle from start, chunk, word, count)."""
+    bad_answers = {}
+    for cycle, chunk, address, bad, _ in port.answers:
+        if start <= cycle <= end and bad:
+            bad_answers.setdefault(cycle, []).append((chunk, address, bin(bad).count("1")))
+    reports = {cycle: (address, count) for cycle, address, count in port.reports
+               if cycle >= start}
+    assert bad_answers, "no uncorrectable answer from E"
+    first = min(bad_answers)
+    delay = min((cycle for cycle in reports if cycle >= first), default=first) - first
+    for cycle, found in sorted(bad_answers.items()):
+        chunk, address, _ = min(found)
+        expected = ((chunk << 8) | address, sum(halves for _, _, halves in found))
+        got = reports.pop(cycle + delay, None)
+        assert got == expected, (
+            "uncorrectable answers %s in cycle %d reported as (address, count) %s, "
+            "expected %s" % (found, cycle, got, expected))
+    assert not reports, "uncorrectable E reports without an answer: %s" % reports
+    return [(cycle + delay - start, *min(found)[:2], sum(halves for _, _, halves in found))
+            for cycle, found in sorted(bad_answers.items())]
+
+
+def split_rounds(rereads):
+    """Re-reads grouped into rounds of ROUND_CYCLES consecutive cycles,
+    each round opened by the first re-read after the previous one."""
+    rounds = []
+    for cycle, chunk, address in sorted(rereads):
+        if not rounds or cycle >= rounds[-1][0] + ROUND_CYCLES:
+            rounds.append((cycle, []))
+        rounds[-1][1].append((cycle, chunk, address))
+    return rounds
+
+
+def check_rereads(port, start, shadow, before, rounds_expected):
+    """One walk of every chunk, then rounds of re-reads of the kept words
+    only, with the waits, slot requests and rebuild times of the
+    specification. Returns the rounds, the rebuild times and the cycles
+    from the last walk read to the last re-read."""
+    walked, last_walk, rereads, kept = port.walk(start, shadow)
+    for chunk, addresses in walked.items():
+        assert sorted(addresses) == list(range(TABLE_WORDS)), (
+            "chunk %d walked %d reads over %d words" % (
+                chunk, len(addresses), len(set(addresses))))
+    bad = {}
+    for chunk, address in before:
+        bad.setdefault(chunk, set()).add(address)
+    for chunk in range(TILE_CHUNKS):
+        assert set(kept[chunk]) == bad.get(chunk, set()), (
+            "chunk %d kept words %s, bad words %s" % (
+                chunk, kept[chunk], sorted(bad.get(chunk, set()))))
+
+    # Rounds over the kept words
+    rounds = split_rounds(rereads)
+    assert len(rounds) == rounds_expected, "%d rounds of re-reads, expected %d, first %s" % (
+        len(rounds), rounds_expected, rereads[:8])
+    for first, reads in rounds:
+        assert first > last_walk, "re-read in cycle %d before the walk ended in %d" % (
+            first, last_walk)
+        assert port.busy.get(first, 0) == 0, (
+            "round in cycle %d started with repair_busy %#x" % (first, port.busy[first]))
+        for cycle, chunk, address in reads:
+            assert address in kept[chunk], "word %d of chunk %d read again, kept %s" % (
+                address, chunk, kept[chunk])
+            order = kept[chunk].index(address)
+            assert cycle == first + order, (
+                "word %d of chunk %d, kept %s, read in cycle %d of a round from %d" % (
+                    address, chunk, kept[chunk], cycle, first))
+    for chunk in range(TILE_CHUNKS):
+        count = sum(1 for _, reread, _ in rereads if reread == chunk)
+        assert count <= MAX_ROUNDS * 2, "chunk %d read %d times after its walk" % (chunk, count)
+
+    # The last round answers every word it reads correctable
+    answers = {(cycle, chunk): (address, bad_halves)
+               for cycle, chunk, address, bad_halves, _ in port.answers}
+    for cycle, chunk, address in rounds[-1][1] if rounds else []:
+        answer = answers.get((cycle + 1, chunk))
+        assert answer is not None and answer[0] == address, (
+            "no answer to the re-read of word %d of chunk %d in cycle %d" % (
+                address, chunk, cycle))
+        assert not answer[1], "word %d of chunk %d still uncorrectable in cycle %d" % (
+            address, chunk, cycle + 1)
+
+    # Slot requests from the second cycle after the first kept answer
+    if rounds:
+        kept_answers = [cycle for cycle, chunk, address, bad_halves, busy in port.answers
+                        if cycle >= start and bad_halves and busy and address in kept[chunk]]
+        window = range(min(kept_answers) + 2, max(cycle for cycle, _, _ in rereads) + 2)
+        missing = [cycle for cycle in window if cycle not in port.slot_requests]
+        assert not missing, "no slot request in %d cycles from %d to %d, first %s" % (
+            len(missing), window.start, window.stop - 1, missing[:8])
+
+    # Rebuild times
+    times = port.rebuild_times(start, max((cycle for cycle, _, _ in rereads), default=last_walk))
+    for chunk, address, cycles, requested in times:
+        limit = E_REBUILD_SLOTS if requested else E_REBUILD_LIMIT
+        assert cycles <= limit, "rebuild of word %d of chunk %d took %d cycles, limit %d" % (
+            address, chunk, cycles, limit)
+    span = max((cycle for cycle, _, _ in rereads), default=last_walk) - last_walk
+    return rounds, times, span
+
+
+async def landing_over_bad_words(bench, port, words, rounds):
     """The insert of landing_plan_worst_case over E words of tile 0 that are
     uncorrectable in E only. Returns its landing time."""
     dut = bench.dut
     before = bad_engine_words(bench, 0)
     assert len(before) == words, "%d bad E words before the insert, expected %d: %s" % (
         len(before), words, before)
+    referenced = set(bench.model.vectors(bench.model.shadow, 0, WALK_CHUNK)) | {0}
+    assert len(referenced) == VEC_IDS - 1, "chunk %d holds %d vectors" % (
+        WALK_CHUNK, len(referenced))
     dut._log.info("bad E words of tile 0 as (chunk, word): %s", before)
     bench.check_tile(0)
 
     bench.set_load(True)
     await ClockCycles(dut.clk, 20)
     start = bench.cycle
+    shadow = bench.shadow_bank()
     _, cycles = await bench.insert(0, 100, Rule(prio=1, action=0x55))
     bench.set_load(False)
-    walks = port.walks(start)
-    reports = [(cycle - start, address) for cycle, address in port.reports if cycle >= start]
-    dut._log.info("walks started %s cycles after the insert was taken, uncorrectable E "
-                  "reports (cycle, address) %s", [cycle - start for cycle in walks], reports)
     dut._log.info("MEASURED landing over 63 touched IDs and %d bad E words: %d cycles "
                   "(limit %d)", words, cycles, LANDING_LIMIT)
 
-    reported = {address for _, address in reports}
-    for chunk, address in before:
-        assert (chunk << 8) | address in reported, (
-            "bad E word %d of chunk %d not reported during the insert" % (address, chunk))
-    assert len(walks) == 1 + repeats, "%d walks, expected %d" % (len(walks), 1 + repeats)
+    reports = check_reports(port, start, bench.cycle)
+    dut._log.info("uncorrectable E reports (cycle, chunk, word, count) %s", reports)
+    found, times, span = check_rereads(port, start, shadow, before, rounds)
+    dut._log.info("MEASURED rounds of re-reads at cycles %s, rebuilds (chunk, word, cycles, "
+                  "slots already requested) %s, %d cycles from the last walk read to the "
+                  "last re-read (limit %d)",
+                  [first - start for first, _ in found], times, span, ROUNDS_LIMIT)
+    assert span <= ROUNDS_LIMIT, "re-reads ended %d cycles after the walk" % span
     assert bad_engine_words(bench, 0) == [], "E words still bad after the insert: %s" % (
         bad_engine_words(bench, 0),)
     bench.check_tile(0)
@@ -1559,14 +1730,15 @@ async def landing_over_bad_words(bench, port, words, repeats):
 async def landing_plan_one_e_rebuild(dut):
     """The insert of landing_plan_worst_case over one E word made
     uncorrectable by the last rule before it. Its walk meets the word, the
-    tile rebuilds it from L and the insert walks once more."""
+    tile rebuilds it from L while the walk goes on and one round reads the
+    word again."""
     bench = Bench(dut)
     await bench.start()
     port = TilePort(bench)
     for slot, (value, mask) in enumerate(SPLIT_RULES[:-1]):
         await bench.insert(0, slot, last_byte_rule(value, mask))
     await armed(bench, bench.insert(0, len(SPLIT_RULES) - 1, last_byte_rule(*SPLIT_RULES[-1])))
-    cycles = await landing_over_bad_words(bench, port, words=1, repeats=1)
+    cycles = await landing_over_bad_words(bench, port, words=1, rounds=1)
     assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
 
 
@@ -1576,8 +1748,8 @@ async def landing_plan_two_e_rebuilds(dut):
     source-port chunk, words 1 and 127. They are made by a boundary removal,
     whose shift writes word 1 first, and an add above the removed boundary,
     whose shift writes word 127 first and whose scan stays above word 1.
-    The rebuild of word 1 is still running when the walk reads word 127, so
-    the insert walks three times."""
+    The rebuild of word 1 ends during the walk, and one round reads both
+    words again, word 1 first."""
     bench = Bench(dut)
     await bench.start()
     port = TilePort(bench)
@@ -1589,7 +1761,7 @@ async def landing_plan_two_e_rebuilds(dut):
     await armed(bench, bench.boundary(True, False, 5000))
     assert {chunk for chunk, _ in bad_engine_words(bench, 0)} == {SRC_PORT_CHUNK}, (
         "bad E words outside the source-port chunk: %s" % bad_engine_words(bench, 0))
-    cycles = await landing_over_bad_words(bench, port, words=2, repeats=2)
+    cycles = await landing_over_bad_words(bench, port, words=2, rounds=1)
     assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
 
 
@@ -1599,8 +1771,7 @@ async def landing_plan_two_e_rebuilds(dut):
 
 # Reads in the answer cycle and the next are let through, because they can
 # leave before the sequencer has taken the answer in
-CHUNK_RSP_W = 30
-READ_SLACK  = 2
+READ_SLACK = 2
 
 
 def bad_table_words(bench, tile, copy):

@@ -268,3 +268,57 @@ def test_signature_system_finds_nonlinear_signatures():
     for vector, _ in against:
         combined ^= vector
     assert combined == bad
+
+
+def test_reread_checks_find_faults():
+    """The re-read checks of the landing cases pass a trace that follows
+    section 6.3 of the specification and fail each trace with one fault."""
+    import sys
+    sys.path.insert(0, str(ENGINE_DIR))
+    import engine_tb as tb
+
+    start, bad = 100, [(tb.SRC_PORT_CHUNK, 0), (tb.SRC_PORT_CHUNK, 127)]
+    chunk_bit = 1 << tb.SRC_PORT_CHUNK
+
+    def trace(round_start=250, order=(0, 127), extra_reads=(), no_slot=(), busy_at=(),
+              rebuilds=(13, 6), bad_reread=False):
+        port = tb.TilePort.__new__(tb.TilePort)
+        port.reads, port.answers, port.reports = [], [], []
+        port.busy = {cycle: 0 for cycle in range(start - 10, round_start + 20)}
+        port.vector_ops = [round_start + 10]
+        reads = [(start + word, chunk, word) for word in range(tb.TABLE_WORDS)
+                 for chunk in range(tb.TILE_CHUNKS)]
+        reads += [(round_start + index, tb.SRC_PORT_CHUNK, word)
+                  for index, word in enumerate(order)]
+        reads += list(extra_reads)
+        for cycle, chunk, word in sorted(reads):
+            port.reads.append((cycle, chunk, word))
+            is_bad = (chunk, word) in bad and (cycle < round_start or bad_reread)
+            port.answers.append((cycle + 1, chunk, word, 0x3 if is_bad else 0, int(is_bad)))
+        for answer, rebuild in zip((start + 1, start + 128), rebuilds):
+            for cycle in range(answer, answer + rebuild + 1):
+                port.busy[cycle] |= chunk_bit
+        for cycle in busy_at:
+            port.busy[cycle] |= chunk_bit
+        port.slot_requests = set(range(start + 3, round_start + 5)) - set(no_slot)
+        return port
+
+    def check(port, rounds=1):
+        tb.check_rereads(port, start, 0, bad, rounds)
+
+    check(trace())
+    faults = {
+        "second walk": dict(extra_reads=[(246, 3, 0)]),
+        "kept words out of order": dict(order=(127, 0)),
+        "no slot request": dict(no_slot=[180]),
+        "round while busy": dict(busy_at=[250]),
+        "slow first rebuild": dict(rebuilds=(17, 6)),
+        "slow rebuild with slots requested": dict(rebuilds=(13, 11)),
+        "word still bad": dict(bad_reread=True),
+    }
+    for name, fault in faults.items():
+        with pytest.raises(AssertionError):
+            check(trace(**fault))
+            raise RuntimeError(f"{name} passed the checks")
+    with pytest.raises(AssertionError):
+        check(trace(), rounds=2)
