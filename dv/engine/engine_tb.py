@@ -1469,12 +1469,22 @@ CHUNK_RSP_W     = 30
 VEC_REQ_W       = 17
 TILE_REPORT_W   = 58
 SRC_PORT_CHUNK  = 8
+DST_PORT_CHUNK  = 9
 WALK_CHUNK      = 3
 ROUND_CYCLES    = 2
 MAX_ROUNDS      = 2
 E_REBUILD_LIMIT = 16
 E_REBUILD_SLOTS = 10
 ROUNDS_LIMIT    = 50
+
+# Rule whose rewrite changes word 0 of the source-port chunk and no lower
+# chunk at word 0, so that an armed E flip lands there. Its last byte holds
+# a vector of its own in chunk 3, so the chunk keeps 63 referenced IDs.
+PORT_WORD_SLOT = 8
+PORT_WORD_RULE = Rule(prio=40, src_value=0x0A010202, src_mask=0xFFFFFFFF,
+                      dst_value=0x14040508, dst_mask=0xFFFFFFFF, src_ports=(0, 999),
+                      proto_value=6, proto_mask=0xFF, meta_value=0x0101, meta_mask=0xFFFF)
+
 
 def bad_engine_words(bench, tile):
     """Words of the tile's E copies with a half that does not decode clean,
@@ -1761,6 +1771,51 @@ async def landing_plan_two_e_rebuilds(dut):
     await armed(bench, bench.boundary(True, False, 5000))
     assert {chunk for chunk, _ in bad_engine_words(bench, 0)} == {SRC_PORT_CHUNK}, (
         "bad E words outside the source-port chunk: %s" % bad_engine_words(bench, 0))
+    cycles = await landing_over_bad_words(bench, port, words=2, rounds=1)
+    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+
+
+@cocotb.test()
+async def landing_plan_first_and_last_e_words(dut):
+    """The insert of landing_plan_worst_case over words 0 and 127 of the
+    source-port chunk, the first and the last word its walk reads there.
+    Word 0 is made bad by an exact rule over source-port interval 0, the
+    only change at word 0 of any chunk up to the port chunk, and word 127
+    by a boundary add whose scan starts at interval 3. One round reads word
+    0 and then word 127 again."""
+    bench = Bench(dut)
+    await bench.start()
+    port = TilePort(bench)
+    for slot, (value, mask) in enumerate(SPLIT_RULES):
+        await bench.insert(0, slot, last_byte_rule(value, mask))
+    for value in (1000, 2000, 3000):
+        await bench.boundary(True, False, value)
+    await armed(bench, bench.insert(0, PORT_WORD_SLOT, PORT_WORD_RULE))
+    await armed(bench, bench.boundary(True, False, 5000))
+    assert bad_engine_words(bench, 0) == [(SRC_PORT_CHUNK, 0), (SRC_PORT_CHUNK, 127)], (
+        "bad E words %s" % bad_engine_words(bench, 0))
+    cycles = await landing_over_bad_words(bench, port, words=2, rounds=1)
+    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+
+
+@cocotb.test()
+async def landing_plan_e_words_in_two_chunks(dut):
+    """The insert of landing_plan_worst_case over word 127 of both port
+    chunks, read in the same cycle of its walk, so that two chunks of the
+    tile rebuild at once. Each word is made bad by a boundary add of its
+    field, whose shift writes word 127 first. One round reads both again
+    in its first cycle."""
+    bench = Bench(dut)
+    await bench.start()
+    port = TilePort(bench)
+    for slot, (value, mask) in enumerate(SPLIT_RULES):
+        await bench.insert(0, slot, last_byte_rule(value, mask))
+    for value in (1000, 2000, 3000):
+        await bench.boundary(True, False, value)
+    await armed(bench, bench.boundary(True, False, 5000))
+    await armed(bench, bench.boundary(True, True, 443))
+    assert bad_engine_words(bench, 0) == [(SRC_PORT_CHUNK, 127), (DST_PORT_CHUNK, 127)], (
+        "bad E words %s" % bad_engine_words(bench, 0))
     cycles = await landing_over_bad_words(bench, port, words=2, rounds=1)
     assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
 

@@ -48,6 +48,8 @@ GROUPS = {
     "engine_copy_rebuild": ["engine_copy_rebuild"],
     "landing_one_e_rebuild": ["landing_plan_one_e_rebuild"],
     "landing_two_e_rebuilds": ["landing_plan_two_e_rebuilds"],
+    "landing_first_last_e_words": ["landing_plan_first_and_last_e_words"],
+    "landing_e_words_two_chunks": ["landing_plan_e_words_in_two_chunks"],
     "resync_hold": ["resync_holds_for_rebuild"],
     "lane_metadata_rebuild": ["lane_metadata_rebuild"],
     "rebuild_retry_20": ["lane_metadata_rebuild_retry_20"],
