@@ -70,12 +70,7 @@ GROUPS = {
 }
 
 # Failing groups kept in the suite, with the reason
-KNOWN_ISSUES = {
-    "landing_one_e_rebuild": "an insert that walks again after an E rebuild passes the "
-                             "landing limit of 1,200 cycles (doc/known_issues.rst)",
-    "landing_two_e_rebuilds": "an insert that walks again after an E rebuild passes the "
-                              "landing limit of 1,200 cycles (doc/known_issues.rst)",
-}
+KNOWN_ISSUES = {}
 
 # Groups run only by make test-full. Every line and branch each reaches is
 # reached by the groups left in make test, and none measures a target
