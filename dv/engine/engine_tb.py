@@ -1621,13 +1621,15 @@ def check_reports(port, start, end):
             for cycle, found in sorted(bad_answers.items())]
 
 
-def split_rounds(rereads):
-    """Re-reads grouped into rounds of ROUND_CYCLES consecutive cycles,
-    each round opened by the first re-read after the previous one."""
+def split_rounds(rereads, kept):
+    """Re-reads grouped into rounds of ROUND_CYCLES consecutive cycles. A
+    lane reads its second kept word in the second cycle of a round, also
+    when its first is no longer kept, so the round starts a cycle earlier."""
     rounds = []
     for cycle, chunk, address in sorted(rereads):
-        if not rounds or cycle >= rounds[-1][0] + ROUND_CYCLES:
-            rounds.append((cycle, []))
+        first = cycle - (kept[chunk].index(address) if address in kept[chunk] else 0)
+        if not rounds or first >= rounds[-1][0] + ROUND_CYCLES:
+            rounds.append((first, []))
         rounds[-1][1].append((cycle, chunk, address))
     return rounds
 
@@ -1651,7 +1653,7 @@ def check_rereads(port, start, shadow, before, rounds_expected):
                 chunk, kept[chunk], sorted(bad.get(chunk, set()))))
 
     # Rounds over the kept words
-    rounds = split_rounds(rereads)
+    rounds = split_rounds(rereads, kept)
     assert len(rounds) == rounds_expected, "%d rounds of re-reads, expected %d, first %s" % (
         len(rounds), rounds_expected, rereads[:8])
     for first, reads in rounds:
@@ -1772,6 +1774,28 @@ async def landing_plan_two_e_rebuilds(dut):
     assert {chunk for chunk, _ in bad_engine_words(bench, 0)} == {SRC_PORT_CHUNK}, (
         "bad E words outside the source-port chunk: %s" % bad_engine_words(bench, 0))
     cycles = await landing_over_bad_words(bench, port, words=2, rounds=1)
+    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+
+
+@cocotb.test()
+async def landing_plan_second_round(dut):
+    """The insert of landing_plan_worst_case over words 1 and 3 of the
+    source-port chunk, made bad by the shifts of two boundary removals
+    whose scans stay above word 1. The walk reads word 3 while the tile
+    still rebuilds word 1, so the first round starts the rebuild of word 3
+    and a second round reads it again in its second cycle."""
+    bench = Bench(dut)
+    await bench.start()
+    port = TilePort(bench)
+    for slot, (value, mask) in enumerate(SPLIT_RULES):
+        await bench.insert(0, slot, last_byte_rule(value, mask))
+    for value in (1000, 2000, 3000, 4000):
+        await bench.boundary(True, False, value)
+    await armed(bench, bench.boundary(False, False, 1000))
+    await armed(bench, bench.boundary(False, False, 4000))
+    assert bad_engine_words(bench, 0) == [(SRC_PORT_CHUNK, 1), (SRC_PORT_CHUNK, 3)], (
+        "bad E words %s" % bad_engine_words(bench, 0))
+    cycles = await landing_over_bad_words(bench, port, words=2, rounds=2)
     assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
 
 

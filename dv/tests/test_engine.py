@@ -50,6 +50,7 @@ GROUPS = {
     "landing_two_e_rebuilds": ["landing_plan_two_e_rebuilds"],
     "landing_first_last_e_words": ["landing_plan_first_and_last_e_words"],
     "landing_e_words_two_chunks": ["landing_plan_e_words_in_two_chunks"],
+    "landing_second_round": ["landing_plan_second_round"],
     "resync_hold": ["resync_holds_for_rebuild"],
     "lane_metadata_rebuild": ["lane_metadata_rebuild"],
     "rebuild_retry_20": ["lane_metadata_rebuild_retry_20"],
@@ -268,54 +269,67 @@ def test_signature_system_finds_nonlinear_signatures():
 
 
 def test_reread_checks_find_faults():
-    """The re-read checks of the landing cases pass a trace that follows
-    section 6.3 of the specification and fail each trace with one fault."""
+    """The re-read checks of the landing cases pass traces that follow
+    section 6.3 of the specification, with one round and with two, and fail
+    each trace with one fault."""
     import sys
     sys.path.insert(0, str(ENGINE_DIR))
     import engine_tb as tb
 
-    start, bad = 100, [(tb.SRC_PORT_CHUNK, 0), (tb.SRC_PORT_CHUNK, 127)]
-    chunk_bit = 1 << tb.SRC_PORT_CHUNK
+    start, chunk = 100, tb.SRC_PORT_CHUNK
+    bad = [(chunk, 0), (chunk, 127)]
+    one_round = [(250, 0, False), (251, 127, False)]
+    two_rounds = [(250, 0, False), (251, 127, True), (271, 127, False)]
 
-    def trace(round_start=250, order=(0, 127), extra_reads=(), no_slot=(), busy_at=(),
-              rebuilds=(13, 6), bad_reread=False):
+    def trace(rereads=one_round, extra_reads=(), no_slot=(), busy_at=(), rebuilds=(13, 6)):
+        """Walk of every chunk from cycle 100, then re-reads (cycle, word,
+        answered bad) of the source-port chunk."""
         port = tb.TilePort.__new__(tb.TilePort)
         port.reads, port.answers, port.reports = [], [], []
-        port.busy = {cycle: 0 for cycle in range(start - 10, round_start + 20)}
-        port.vector_ops = [round_start + 10]
-        reads = [(start + word, chunk, word) for word in range(tb.TABLE_WORDS)
-                 for chunk in range(tb.TILE_CHUNKS)]
-        reads += [(round_start + index, tb.SRC_PORT_CHUNK, word)
-                  for index, word in enumerate(order)]
-        reads += list(extra_reads)
-        for cycle, chunk, word in sorted(reads):
+        last = max(cycle for cycle, _, _ in rereads)
+        port.busy = {cycle: 0 for cycle in range(start - 10, last + 20)}
+        port.vector_ops = [last + 10]
+        for word in range(tb.TABLE_WORDS):
+            for walked in range(tb.TILE_CHUNKS):
+                port.reads.append((start + word, walked, word))
+                answer_bad = (walked, word) in bad
+                port.answers.append((start + word + 1, walked, word, 0x3 * answer_bad,
+                                     int(answer_bad)))
+        starts = [start + 1, start + 128]
+        for cycle, word, answer_bad in rereads:
             port.reads.append((cycle, chunk, word))
-            is_bad = (chunk, word) in bad and (cycle < round_start or bad_reread)
-            port.answers.append((cycle + 1, chunk, word, 0x3 if is_bad else 0, int(is_bad)))
-        for answer, rebuild in zip((start + 1, start + 128), rebuilds):
+            port.answers.append((cycle + 1, chunk, word, 0x3 * answer_bad, int(answer_bad)))
+            if answer_bad:
+                starts.append(cycle + 1)
+                rebuilds += (6,)
+        port.reads += list(extra_reads)
+        port.reads.sort()
+        for answer, rebuild in zip(starts, rebuilds):
             for cycle in range(answer, answer + rebuild + 1):
-                port.busy[cycle] |= chunk_bit
+                port.busy[cycle] |= 1 << chunk
         for cycle in busy_at:
-            port.busy[cycle] |= chunk_bit
-        port.slot_requests = set(range(start + 3, round_start + 5)) - set(no_slot)
+            port.busy[cycle] |= 1 << chunk
+        port.slot_requests = set(range(start + 3, last + 5)) - set(no_slot)
         return port
 
     def check(port, rounds=1):
         tb.check_rereads(port, start, 0, bad, rounds)
 
     check(trace())
+    check(trace(two_rounds), rounds=2)
     faults = {
-        "second walk": dict(extra_reads=[(246, 3, 0)]),
-        "kept words out of order": dict(order=(127, 0)),
-        "no slot request": dict(no_slot=[180]),
-        "round while busy": dict(busy_at=[250]),
-        "slow first rebuild": dict(rebuilds=(17, 6)),
-        "slow rebuild with slots requested": dict(rebuilds=(13, 11)),
-        "word still bad": dict(bad_reread=True),
+        "second walk": (dict(extra_reads=[(246, 3, 0)]), 1),
+        "kept words out of order": (dict(rereads=[(250, 127, False), (251, 0, False)]), 1),
+        "third round": (dict(rereads=two_rounds + [(291, 127, False)]), 2),
+        "no slot request": (dict(no_slot=[180]), 1),
+        "round while busy": (dict(busy_at=[250]), 1),
+        "slow first rebuild": (dict(rebuilds=(17, 6)), 1),
+        "slow rebuild with slots requested": (dict(rebuilds=(13, 11)), 1),
+        "word still bad": (dict(rereads=[(250, 0, False), (251, 127, True)]), 1),
     }
-    for name, fault in faults.items():
+    for name, (fault, rounds) in faults.items():
         with pytest.raises(AssertionError):
-            check(trace(**fault))
+            check(trace(**fault), rounds)
             raise RuntimeError(f"{name} passed the checks")
     with pytest.raises(AssertionError):
         check(trace(), rounds=2)
