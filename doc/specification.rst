@@ -563,10 +563,12 @@ again only such words, never walks again and never loads the lanes again:
   round.
 
 A word is uncorrectable for the command, and refuses it as above, when the
-walk or a re-read answers a half of it uncorrectable with ``repair_busy``
-low, when the second round still answers it uncorrectable, or when the
-walk answers it uncorrectable with ``repair_busy`` high while its lane
-already keeps two words (a third such word of one chunk). The refusal is
+walk answers the shadow half of one of its entries uncorrectable with
+``repair_busy`` low, when a re-read so answers a kept entry, when the
+second round still answers a kept entry uncorrectable, or when the walk
+answers it uncorrectable with ``repair_busy`` high while its lane already
+keeps two words (a third such word of one chunk). Only the kept entries of
+a re-read answer are looked at. The refusal is
 the same as for any other uncorrectable read: status ``UNCORRECTABLE``,
 every table unchanged, and for a delete the slot stale. A boundary scan
 that meets such a word is still repeated after the rebuild, at most twice,
