@@ -319,6 +319,8 @@ it.
 Every test named in section 1 is defined in the test lists of ``dv/tests``.
 The tests of ``make test`` among them ran in the two CI runs of section 7.3
 of ``doc/testplan.rst``, and every one passed. The two tests that failed
-there as expected, listed in section 1 of ``doc/known_issues.rst``, are not
-named in section 1. Named tests that only ``make test-full`` runs were not
+there as expected, ``landing_plan_one_e_rebuild`` and
+``landing_plan_two_e_rebuilds``, are not named in section 1, and they carry
+no expected-failure mark since the engine reads kept E words again in place
+of a second walk. Named tests that only ``make test-full`` runs were not
 run.

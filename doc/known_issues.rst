@@ -12,23 +12,11 @@ Driffield-ACL Known Issues
 A test that fails is kept in the suite, listed here with its failure and
 reason, and marked as an expected failure in pytest (``strict=False``), so
 that it does not stop ``make test`` and is reported as XPASS once it
-passes. The tests marked as expected failures are two landing cases of the
-engine testbench, given in the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Failure
-   * - ``landing_plan_one_e_rebuild`` (``test_engine.py``)
-     - The insert of ``landing_plan_worst_case`` meets one E word made
-       uncorrectable by the insert before it, walks again after the tile
-       rebuilds the word, and lands in 1,243 cycles against the limit of
-       1,200. Every other check of the case passes (section 4).
-   * - ``landing_plan_two_e_rebuilds`` (``test_engine.py``)
-     - The same insert meets two bad E words of the source-port chunk,
-       walks three times and lands in 1,391 cycles (section 4).
+passes. No test is marked as an expected failure at present. The
+``KNOWN_ISSUES`` dictionaries of ``test_engine.py``,
+``test_key_extract.py``, ``test_top.py``, ``test_top_recovery.py`` and
+``test_top_update.py`` in ``dv/tests`` are empty, and so are
+``KNOWN_ISSUES`` and ``FULL_KNOWN_ISSUES`` of ``test_top_errors.py``.
 
 2 Targets
 =========
@@ -64,17 +52,22 @@ make target that measured it.
    * - Insert or delete landing time under full load
      - At most 1,200 cycles
      - 430 cycles worst (``LandingTimeTest``), 360 with the scrubber running
-       (``ScrubLandingTimeTest``), 500 for an insert whose walk meets words
-       of E that a tile rebuilds (``LandingRebuildTimeTest``). In ``test_engine.py``: 641 cycles for a
-       wildcard insert over 30 colliding committed vectors
+       (``ScrubLandingTimeTest``). An insert whose walk meets a word of E
+       that a tile rebuilds lands in 354 cycles, one that meets two such
+       words in 357, and the insert that writes the bad word in 352
+       (``LandingRebuildTimeTest``). In ``test_engine.py``: 641 cycles for
+       a wildcard insert over 30 colliding committed vectors
        (``collision_landing_after_commit``), 1,087 over 62 colliding vectors
        that only the shadow bank holds (``collision_landing_full_chunk``)
        and 1,095 for the plan's worst case of three slot operations for
        each of 63 touched IDs (``landing_plan_worst_case``). The same
-       insert over E words that the tile rebuilds during its walk takes
-       1,243 cycles with one repeated walk and 1,391 with two, over the
-       limit (``landing_plan_one_e_rebuild`` and
-       ``landing_plan_two_e_rebuilds``, section 4).
+       insert over E words under rebuild lands in 1,100 cycles over one
+       word (``landing_plan_one_e_rebuild``), 1,101 over words 1 and 127 of
+       the source-port chunk (``landing_plan_two_e_rebuilds``), 1,100 over
+       its words 0 and 127 (``landing_plan_first_and_last_e_words``), 1,107
+       over word 127 of chunks 8 and 9 (``landing_plan_e_words_in_two_chunks``)
+       and 1,109 when a word takes a second round of re-reads
+       (``landing_plan_second_round``). All in ``make test``.
    * - Commit drain and resynchronization
      - At most 330 cycles
      - At most 168 cycles from the push (``CommitTimeTest``), and at most
@@ -194,25 +187,27 @@ unit designers and are not covered by a failing test.
        its own. At 16 IDs its proofs are
        run instead, and the engine checker bound to it is only linted and
        elaborated, never simulated.
-   * - Error kinds of the resolver report
-     - ``assert_report_one_kind`` of the resolver checker requires one kind
-       of error per cycle. Two slot-record errors of different kinds can
-       still meet in one cycle, for example a sweep report of one record
-       beside the rebuild report of another, or reports of two tiles. No
-       test has produced this, but it would fail the assertion, and the
-       slice report names only one of the two records.
+   * - Master record found while another is rebuilt
+     - A tile rebuilds one master record at a time. A master record that
+       the sweep finds uncorrectable while another record of its tile is
+       rebuilt is counted once as uncorrectable, which raises the
+       uncorrectable interrupt, and again as corrected when the next pass
+       rebuilds it, where one corrected error per record would be
+       expected. Section 6.1 of the interface specification describes this
+       behaviour, and ``SlotRebuildPairTest`` and the resolver cases of
+       ``test_prio_resolve`` check it.
+   * - Lookup upset of a record whose rebuild is pending
+     - A lookup upset of a record whose master rebuild is pending can be
+       reported twice. The repair poisons the record and reports it, and
+       the rebuild, which does not check the poison mark, can report it
+       again. Section 6.1 of the interface specification logs a record bad
+       in both copies only once until it has been written. This was found
+       by reasoning and is not tested.
    * - Lookup upset rewritten by the sweep
      - The sweep rewrites every lookup record from the master copy without
        reading it. A lookup upset that the sweep rewrites before the repair
        picks it is removed without a report, so ``ERR_COUNTS`` does not
        count it. At 16 slots this was seen in ``upset_repair_window``.
-   * - Restore count at a short boundary list
-     - A restore of the count record checks the boundary at the restored
-       count, which is read past the end of the list when the count exceeds
-       ``ListBoundaries``. At 127 boundaries the count field cannot exceed
-       the list. At a reduced size such a restore reads an undefined value,
-       and Verilator lint warns of the index widths there. This was found
-       by reasoning and is not tested.
    * - ``make synth-unit`` on a unit without flops
      - The timing step stops (STA-0511) for a unit that holds no flop, such
        as ``dacl_update_decode``, so no Liberty model or abstract is written
@@ -299,29 +294,15 @@ unit designers and are not covered by a failing test.
        holds a single-bit error and takes a second flip before the scrub
        walk reaches it is not logged again, although it is then counted by
        the walk as uncorrectable.
-   * - Landing time of a command that meets an E rebuild
-     - The engine waits for the tile to rebuild the word from L, reloads the
-       lanes and walks again, at most twice. ``LandingRebuildTimeTest``
-       measures 500 cycles under full load for an IPv4 insert whose walk
-       meets one word bad in E, 148 cycles more than the insert before it,
-       which met none. An insert whose walks meet two such words of tile 0,
-       reported 20 and 148 cycles after its push, also takes 500 cycles.
-       Each repeat adds 148 cycles to the planned worst case as well, which
-       lands in 1,095 cycles without a bad word. With one bad word of chunk
-       0 it lands in 1,243 cycles (``landing_plan_one_e_rebuild``). With
-       words 1 and 127 of the source-port chunk bad it lands in 1,391
-       cycles (``landing_plan_two_e_rebuilds``), because the rebuild of word
-       1 has not ended when the walk reads word 127. Word 127 is then
-       reported a second time in the next walk and rebuilt there, which
-       takes a third walk. Both cases fail against the limit of 1,200
-       cycles and are marked as expected failures. Words 1 and 127 are
-       read 126 cycles apart, so two bad words of one chunk seem to give the
-       second repeat wherever they lie in the walk. Only this pair was run.
-       Section 6.4 of the specification states this error path (about
-       1,400 cycles) as a miss of the 1,200-cycle limit. Bounding the
-       repeat by reading again only the words that were rebuilt, without a
-       lane load, is estimated to bring two repeats under the limit, and
-       has not been built.
+   * - Kept words of a walk that meets an E rebuild
+     - A walk keeps at most two words of each chunk that it reads
+       uncorrectable while the tile reports ``repair_busy``, and reads only
+       those again after the rebuild, in at most two rounds. A third such
+       word of one chunk, or a word still uncorrectable with the tile busy
+       at its second re-read (for example when a scrub of the chunk starts
+       between the wait and the round), refuses the command with
+       ``UNCORRECTABLE``, although the tile could rebuild the word.
+       Boundary scans still repeat the whole scan, at most twice.
    * - Commit time of a resync that meets an E rebuild
      - The resync holds while a tile rebuilds a word whose active half it
        read uncorrectable, then reads again from that word.
@@ -423,21 +404,14 @@ unit designers and are not covered by a failing test.
        tests of three tiles were not examined for this. ``RandomBudgetTest``
        runs in ``make test-full`` only.
    * - Mutants without a killing case
-     - Three rows of ``dv/mutants/mutants.tsv`` survive their test and run
+     - Two rows of ``dv/mutants/mutants.tsv`` survive their test and run
        as known survivors, counted as skipped (``doc/mutants.rst``, section
        5.2). M51 (encoder loop bound) is equivalent by ``prove_m51.py``, but
-       both waivers are taken. M54 (``dacl_top`` initialization done, an
-       AND made an OR) is not told apart by any test. With it the header
-       input became ready one cycle earlier, 275 cycles after the release
-       at 1 tile against 276 and 787 at 3 tiles against 788
-       (``InitEndTest``). At 1 tile ``STATUS.INIT_BUSY`` and
-       ``IRQ_STATUS.INIT_DONE`` moved with it. The interface specification
-       bounds the initialization at 3,300 cycles and fixes no exact
-       length. M71 (action column of a deleted TCAM entry) survives every
-       case of the suite that was run on it. A three-bit flip of the bank
-       bits written by a delete tells it apart, but the documents fix
-       neither the column that a delete writes nor the outcome of such a
-       flip, so that probe is not in the suite.
+       both waivers are taken. M71 (action column of a deleted TCAM entry)
+       survives every case of the suite that was run on it. A three-bit
+       flip of the bank bits written by a delete tells it apart, but the
+       documents fix neither the column that a delete writes nor the
+       outcome of such a flip, so that probe is not in the suite.
    * - Mutant rows of the engine sub-units
      - ``dacl_update_tile_port`` holds no line that an operator of
        ``draw.sh`` changes, so its rows (M92, M93) were written by hand on
@@ -495,6 +469,18 @@ scan before a shift refuses a boundary command whose port chunk reads
 uncorrectable. ``OneCopyShiftEngineTest`` checks only that an uncorrectable
 read of the engine copy is logged, which the scan before the shift also
 makes, so it does not show that the shift met the bad half.
+
+The re-reads of E words kept by a walk are tested by the landing cases of
+``test_engine.py`` (``doc/testplan.rst``, section 8.2), with one or two
+kept words in one chunk, kept words in two chunks and a second round. No
+case reaches a refusal by a third kept word of one chunk or by a word still
+uncorrectable after the second round. Repeated boundary scans and deletes
+whose walk meets bad E words are not covered by these cases. Whether the
+lanes are loaded again is not visible at the ports of the engine harness,
+so ``dacl_update_cmd_checker`` asserts it. The testbench dates a round from
+the reads it sees, so when only one lane re-reads in a round, a lane that
+reads its second kept word first cannot be told apart from one that keeps
+the order.
 
 The lane metadata rebuild bound under saturated lookup input (3,324 cycles)
 is tested by ``MetadataSaturatedBoundTest``, with modify actions on tile 1

@@ -375,10 +375,11 @@ class LandingRebuildTimeTest(RebuildTimeTest):
     the exact rule into slot 9, whose rewrite writes it into the shadow half
     of its first E word. The next insert, into slot 10 in the same batch,
     walks the shadow half of every E word of the tile, so its walk is the
-    first read of the word. The tile rebuilds the word from L, and the
-    engine waits, requesting maintenance slots, and walks again. A later
-    insert into slot 14 meets the two words of two_bad_words, which can
-    take the second repeat. The landing time is taken as in LandingTimeTest,
+    first read of the word. The tile rebuilds the word from L while the
+    engine requests maintenance slots, and after the walk the engine reads
+    the kept word again. A later insert into slot 14 meets the two words of
+    two_bad_words, which the engine keeps and re-reads in the same way. The
+    landing time is taken as in LandingTimeTest,
     from the push to the completion interrupt, and ERR_COUNTS is polled
     meanwhile, so each uncorrectable read must be reported while the insert
     that meets it runs, and none during the insert that writes the flip."""

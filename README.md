@@ -108,7 +108,7 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 | Lookup latency | Fixed, at most 28 cycles | 23 cycles for every header |
 | Throughput, no update | 1 header per cycle | 1.000, also with the scrubber at its fastest interval |
 | Throughput, back-to-back updates | At least 2/3 header per cycle | 0.977, also with the scrubber at its fastest interval, 0.933 with denser batches, 0.859 with the engine busy 99.7 % of the time |
-| Insert or delete landing, full load | At most 1,200 cycles | 430 cycles worst, 500 for an insert whose walk meets words of E that a tile rebuilds; in `test_engine.py` 641 with 30 forced signature collisions, 1,087 with 62 on shadow-only vectors and 1,095 for three slot operations over 63 touched IDs. Not met on the error path: the last case takes 1,243 cycles when its walk meets one E word under rebuild and 1,391 with two (`doc/known_issues.rst`) |
+| Insert or delete landing, full load | At most 1,200 cycles | 430 cycles worst, 357 for an insert whose walk meets words of E that a tile rebuilds; in `test_engine.py` 641 with 30 forced signature collisions, 1,087 with 62 on shadow-only vectors, 1,095 for three slot operations over 63 touched IDs and 1,100 to 1,109 when that insert's walk meets one or two E words under rebuild |
 | Commit drain and resync | At most 330 cycles | At most 168 cycles, 200 when the resync meets words of E that the tiles rebuild |
 | RTL coverage | 90 % of lines and branches, every reachable cover-point bin | 97.12 % of lines and 96.23 % of branches, and every bin not marked unreachable (`make coverage`) |
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth`, `doc/timing.rst`) |
