@@ -152,12 +152,20 @@ of priority.
      - Headers offered and an insert and a commit pushed from the first
        cycle after the release, over the random power-up state and again
        after a reset over committed rules and a default action other than
-       0 in both banks. The header input must stay not ready while
-       ``STATUS.INIT_BUSY`` reads set, ``IRQ_STATUS.INIT_DONE`` must be set,
-       every result must be the model's (a miss with the reset default
-       action and no error, then hits on the pushed rule), and
-       ``ERR_COUNTS`` must stay 0. Run at 1 tile, where the header input
-       became ready 276 cycles after the release.
+       0 in both banks. Every result must be the model's (a miss with the
+       reset default action and no error, then hits on the pushed rule),
+       and ``ERR_COUNTS`` must stay 0. The header input must become ready
+       exactly in cycle ``N_init = 256 * NumTiles + TcamEntries + 1`` after
+       the release (interface specification, section 5), and ``irq`` with
+       only ``INIT_DONE`` enabled must not rise before cycle ``N_init + 1``.
+       Four more resets each read one bit with its address handshake in
+       the cycle before: ``STATUS.INIT_BUSY`` must read set in cycle
+       ``N_init - 1`` and clear in ``N_init``, and ``IRQ_STATUS.INIT_DONE``
+       clear in ``N_init`` and set in ``N_init + 1``. Run at 1 and 3 tiles
+       with 16 TCAM entries in ``make test`` (header input ready and
+       ``INIT_BUSY`` clear from cycles 273 and 785, ``INIT_DONE`` set from
+       274 and 786) and at 12 tiles with 64 entries in ``make test-full``
+       (3,137 and 3,138), and it passed at all three sizes.
    * - ``InitDefaultCountTest``
      - Misses offered, the scrubber enabled, and two reads of the default
        counters, a modify action of rule 4095 and a commit pushed within
@@ -201,7 +209,9 @@ of priority.
        the pop. An insert image is built in ``STAGING`` from byte and
        half-word writes and executed, ``IRQ_MASK`` takes byte lane 0 only,
        and ``STAT_NONIP``, ``CMD_PUSH`` and ``CPL_POP`` act on writes with
-       a single strobe in another lane.
+       a single strobe in another lane. ``ID``, ``CONFIG`` and ``VERSION``
+       read their fixed values, and a write of ``VERSION`` taken in the
+       cycle of its read is answered OKAY and changes none of them.
    * - ``MaintenanceShareTest``
      - Maintenance slots while the engine runs wide IPv4 rules over the 21
        distinct vectors of 20 host rules, wildcard inserts and purges,
@@ -292,8 +302,9 @@ The tests of the following table are built with 12 tiles and 64 TCAM
 entries (``dv/top/full_size_tests.py``). ``FullSizeMergeTest`` and
 ``FullSizeRandomSeedElm`` run in ``make test``, and the other three run in
 ``make test-full``, which is not part of CI. The same build serves
-``ScrubPassTest`` of ``dv/tests/test_top_errors.py`` in ``make test-full``
-(section 9.3).
+``ScrubPassTest`` of ``dv/tests/test_top_errors.py`` (section 9.3) and
+``InitEndTest`` of ``dv/top/top_tests.py`` (section 3) in ``make
+test-full``.
 
 .. list-table::
    :header-rows: 1
@@ -414,14 +425,16 @@ table.
      - Cases
    * - ``test_prio_resolve_slots_16``
      - ``dacl_prio_resolve``, ``NumTiles=1``, ``SliceSlots=16``
-     - The 12 resolver cases (``DACL_SLICE_SLOTS``)
+     - The 15 resolver cases (``DACL_SLICE_SLOTS``), of which
+       ``reports_of_tiles_and_engine_read_in_one_cycle`` needs three tiles
+       and is skipped, so 14 pass
    * - ``test_host_regs_cmd_queue_words_16``
      - ``dacl_cmd_queue`` in the host harness, ``CmdQueueWords=16``
      - Every case of ``test_host_regs.py``. Command words above the 16
        stored ones are expected back as zero (``DACL_CMD_QUEUE_WORDS``).
    * - ``test_port_range_boundaries_11``
      - ``dacl_port_range``, ``ListBoundaries=11``
-     - The 14 port range cases (``DACL_LIST_BOUNDARIES``)
+     - The 15 port range cases (``DACL_LIST_BOUNDARIES``)
    * - ``test_tile_vector_chunks_2``
      - ``dacl_tile`` in the tile harness, ``VectorChunks=2``
      - The 15 tile cases (``DACL_VECTOR_CHUNKS``)
@@ -467,7 +480,9 @@ lane.
 The tests were run with ``python3 -m pytest -m reduced
 dv/tests/test_reduced.py``, in parts. Every test passed with every case,
 the three lane proofs took 53 s, 58 s and 100 s, and each of the four
-planted lane bugs failed its proof.
+planted lane bugs failed its proof. The resolver and port range tests were
+run again with their new cases (section 3.5). The resolver passed 14 cases
+and skipped the three-tile case, and the port range passed all 15.
 
 3.3 Length of the long top-level tests
 --------------------------------------
@@ -670,6 +685,66 @@ shared 8-core machine. The build took 24.0 s and 31.3 s of CPU time (under
 together, and the whole run 32.5 s and 41.8 s. With ``DACL_COVERAGE=1`` the
 build took 37.6 s and the whole run 46.2 s.
 
+3.5 Unit cases of the registers, resolver and port range
+--------------------------------------------------------
+
+The unit cases of the following table check the ``VERSION`` register, the
+resolver reports that meet in one cycle and the restore of a short boundary
+list. The host cases run in ``test_host.py::test_host_regs_sim``, the
+resolver cases in ``test_tile.py::test_prio_resolve`` at 6 tiles and the
+port range case in ``test_edge.py::test_port_range`` at 127 boundaries, all
+in ``make test``, and again at the reduced sizes of section 3.2 in ``make
+test-full``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Checks
+   * - ``test_reset_values`` (host)
+     - Among the other reset values, ``VERSION`` reads 0x00010000 (major
+       1, minor 0). A write of all ones to it is ignored with OKAY.
+   * - ``test_read_first_cycle_after_reset`` (host)
+     - Reads of ``VERSION`` and ``ID`` whose address is held on the bus
+       through a reset are not taken before the release and return the
+       register values. Two writes of ``VERSION`` are ignored with OKAY,
+       and ``CONFIG`` and ``STATUS`` keep their values.
+   * - ``test_read_waiting_at_release`` (host)
+     - A read of ``VERSION`` waiting at the release has its address
+       handshake in cycle 1 after it, where the AXI4-Lite ready outputs
+       rise (interface specification, section 5), and returns 0x00010000.
+   * - ``sweep_and_rebuild_reports_in_one_cycle`` (resolver)
+     - Double-bit master upsets in two records of one tile, placed so that
+       the sweep finds the second while the first is rebuilt. The report
+       of that cycle must count one corrected error naming the rebuilt
+       record and one uncorrectable error naming the second, and the
+       second must be rebuilt on a later pass as one corrected error. Three
+       trials.
+   * - ``repair_and_rebuild_reports_in_one_cycle`` (resolver)
+     - A lookup repair of one record in the cycle of the master rebuild of
+       another in the same tile. The report must count two corrected
+       errors and name the repaired lookup record, and nothing
+       uncorrectable. Three trials.
+   * - ``reports_of_tiles_and_engine_read_in_one_cycle`` (resolver)
+     - Rebuilds in two tiles, a sweep report of a second record in the
+       higher one and an engine read of a single-bit upset in a third
+       tile, all reported in one cycle. The report must count three
+       corrected errors naming the engine read and one uncorrectable error
+       naming the higher tile's second record. Without the engine read the
+       corrected log must name the lower tile. Skipped below 3 tiles.
+   * - ``restore_past_list`` (port range)
+     - A count record poisoned by a removal is restored with counts past
+       the end of the list, which must be refused as uncorrectable, and
+       restores at positions past the count record must answer present.
+       Neither may change a record or clear the mark, and headers of the
+       bank must keep the error result until the right count is restored.
+       At 127 boundaries the 7-bit count field cannot pass the list and no
+       position lies past the count record, so the case instead requires
+       the largest count, 127, to be refused as out of order. At 11
+       boundaries the counts 12, 15, 16, 64 and 127 are refused and the
+       positions 12, 15, 16 and 127 answer present.
+
 4 Measured Targets
 ==================
 
@@ -758,9 +833,10 @@ their simulation on the made build, from the records of
        1,087 cycles
      - 222
    * - ``test_prio_resolve``
-     - Twelve cases on one build, shorter lengths not measured
+     - Fifteen cases on one build, shorter lengths not measured
      - Not measured
-     - 598 with the build (``make coverage``)
+     - 598 with the build, measured with the first twelve cases (``make
+       coverage``)
 
 The signature constants of ``collision_landing_after_commit`` and
 ``collision_landing_full_chunk`` are read by inserting and deleting an
@@ -1312,10 +1388,11 @@ table.
      - 22.6 min
      - 82.5 min
 
-In both runs 263 tests passed and two failed as expected (the landing cases
-of ``doc/known_issues.rst``, section 1), every proof passed, and the mutant
-stage killed 84 rows and counted 5 as skipped (``doc/mutants.rst``, section
-5).
+In both runs 263 tests passed and two failed as expected
+(``landing_plan_one_e_rebuild`` and ``landing_plan_two_e_rebuilds``, which
+were marked as expected failures at that commit and carry no mark since the
+re-reads of section 8.2), every proof passed, and the mutant stage killed
+84 rows and counted 5 as skipped (``doc/mutants.rst``, section 5).
 
 8 Purge, Budget and Counter-Read Tests
 ======================================
@@ -1429,14 +1506,39 @@ of the tables, counts and vectors comes from the engine model.
      - Landing time of a wildcard insert over 63 shadow-only IDs of one
        chunk memory, ID 0 among them, under full lookup load
    * - ``landing_plan_one_e_rebuild``
-     - The insert of ``landing_plan_worst_case`` over one E word of chunk 0
-       made uncorrectable through the injection of the last rule before it.
-       The word must be reported, rebuilt and walked again once, and the
-       tables must follow the model
+     - The insert of ``landing_plan_worst_case`` over one E word made
+       uncorrectable through the injection of the last rule before it. The
+       tile rebuilds the word during the walk, and the insert must walk
+       once and then read the kept word again in one round
    * - ``landing_plan_two_e_rebuilds``
      - The same insert over words 1 and 127 of the source-port chunk, made
-       bad by the shifts of a boundary removal and a boundary add. The
-       insert must walk three times
+       bad by the shifts of a boundary removal and a boundary add. One walk,
+       then one round that reads word 1 and then word 127
+   * - ``landing_plan_first_and_last_e_words``
+     - The same insert over words 0 and 127 of the source-port chunk, the
+       first and the last word its walk reads there, made bad by an exact
+       rule over source-port interval 0 and by a boundary add. One walk,
+       then one round that reads word 0 and then word 127
+   * - ``landing_plan_e_words_in_two_chunks``
+     - The same insert over word 127 of chunks 8 and 9, made bad by a
+       boundary add of each field and read in the same cycle of the walk,
+       so that two chunks rebuild at once. One walk, then one round that
+       reads both words in its first cycle
+   * - ``landing_plan_second_round``
+     - The same insert over words 1 and 3 of chunk 8, made bad by the
+       shifts of two boundary removals. The walk reads word 3 while the
+       tile still rebuilds word 1, so the first round starts the rebuild of
+       word 3 and a second round reads it again
+   * - ``test_reread_checks_find_faults``
+     - Pure Python, without a simulation. Made-up traces are fed to the
+       re-read checks of the five cases above. The two good traces (one
+       round and two rounds) must pass, and each of eight traces with one
+       fault must fail: a second walk, kept words read out of order, a
+       third round, a cycle without a slot request, a round started while
+       ``repair_busy`` is high, a slow rebuild without and with slots
+       already requested, and a word still uncorrectable in the last round.
+       The good trace of one round must also fail when two rounds are
+       expected
    * - ``engine_copy_rebuild``
      - A double-bit flip in the E copy of one word only, which the next
        insert meets in its walk and completes after the tile rebuilds the
@@ -1538,11 +1640,48 @@ shadow-only IDs without forced collisions, which is the planned worst case
 of three slots per touched ID, landed in 1,095 cycles
 (``landing_plan_worst_case``). The three figures
 come from ``dv/tests/test_engine.py`` at 3 tiles, run by ``make test``.
-The same insert landed in 1,243 cycles over one bad E word and in 1,391
-cycles over two bad words of one chunk, which took a second repeated walk
-(``landing_plan_one_e_rebuild`` and ``landing_plan_two_e_rebuilds``, run by
-``make coverage``). Both are over the limit and are listed in
-``doc/known_issues.rst``.
+
+Every case of the same insert over E words under rebuild checks one walk
+of every chunk, the kept words against the bad ones, the number of rounds,
+that each round starts after the walk with ``repair_busy`` low on every
+chunk and reads only kept words in the order they were kept, a slot
+request in every cycle from the second cycle after the first kept answer
+to the last re-read, a correctable answer to every read of the last round,
+the report of every uncorrectable answer and the tables against the model.
+A rebuild may take at most 16 cycles from its answer, or 10 when slots were
+already requested, and the re-reads must end within 50 cycles of the last
+walk read (section 6.4 of the specification). The landing times against
+the limit of 1,200 cycles are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 34 20
+
+   * - Case
+     - Bad E words
+     - Landing (cycles)
+   * - ``landing_plan_one_e_rebuild``
+     - One word, one round
+     - 1,100
+   * - ``landing_plan_two_e_rebuilds``
+     - Words 1 and 127 of chunk 8
+     - 1,101
+   * - ``landing_plan_first_and_last_e_words``
+     - Words 0 and 127 of chunk 8
+     - 1,100
+   * - ``landing_plan_e_words_in_two_chunks``
+     - Word 127 of chunks 8 and 9
+     - 1,107
+   * - ``landing_plan_second_round``
+     - Words 1 and 3 of chunk 8, two rounds
+     - 1,109
+
+A rebuild took 13 cycles when no slot had been requested before its answer
+and 6 to 7 cycles when slots were already requested, against the planned 16
+and 10. The last re-read came 8 to 19 cycles after the last walk read,
+against the planned 50. These figures come from ``dv/tests/test_engine.py``
+at 3 tiles, run by ``make test``, as does the 1,095 cycles of
+``landing_plan_worst_case``, which is unchanged.
 
 The collisions are built from the linearity of the signatures. The
 constant of each slot is read as the signature of a one-slot vector left by
@@ -1695,6 +1834,24 @@ are listed in the following table.
        delete and commits on that slot, all ``DONE``, and a corrected error
        of table 4. Double: the modify follows one sweep period after the
        insert, so that the sweep has rebuilt the word from the lookup copy.
+   * - ``SlotSweepPairTest``
+     - Slot records, master copy
+     - Single-bit flips in the master records of slot 5 of tiles 0 and 1,
+       written between two visits of the sweep, which finds both in one
+       cycle. ``ERR_COUNTS`` read back to back must go from 0 to 2
+       corrected errors between two reads (four cycles apart in the run),
+       and ``ERR_CORR_LOG`` must name tile 0, the first in log order.
+   * - ``SlotRebuildPairTest``
+     - Slot records, master copy
+     - Double-bit flips in the master records of two slots of tile 0, the
+       second 1 to 10 slots after the first, written in one sweep pass.
+       While the sweep meets the second record during the rebuild of the
+       first, ``ERR_COUNTS`` must read 0x00010001, with ``ERR_CORR_LOG``
+       naming the first record and ``ERR_UNCORR_LOG`` the second, and
+       0x00010002 a pass later, when the second is rebuilt. Otherwise it
+       must read 0x00000002. In the run offsets 1 to 7 gave the first
+       outcome and 8 to 10 the second, and at offset 7 both reports fell in
+       one cycle.
    * - ``TcamSingleTest``
      - TCAM entries
      - Flip in an inserted entry under saturated input with no update.
@@ -1799,6 +1956,13 @@ are listed in the following table.
        fastest interval without traffic take the pass length of the design
        specification, at most 16 cycles less each. The test also runs on
        the 12-tile build in ``make test-full``.
+
+``SlotSweepPairTest`` and ``SlotRebuildPairTest`` find the phase of the
+sweep from a single-bit upset in tile 2 and place their records by the
+sweep timing measured at run time (one slot per cycle in order, the tiles
+in step), which the specification does not give. If that timing changes,
+they fail with a message that says so. Both ran in ``make test`` and
+passed.
 
 9.3 Scrubber Targets
 --------------------
@@ -2066,8 +2230,9 @@ following table.
        later step must report nothing.
    * - ``LandingRebuildTimeTest``
      - An insert whose rewrite takes the flip, then an insert in the same
-       batch whose walk meets the word, and later an insert whose walks
-       meet two words made as in ``CommitRebuildTimeTest``. ``ERR_COUNTS``
+       batch whose walk meets the word and reads it again after the
+       rebuild, and later an insert whose walk meets two words made as in
+       ``CommitRebuildTimeTest``. ``ERR_COUNTS``
        is polled while each insert runs, so every uncorrectable read must be
        reported before the completion of the insert that meets it, and
        every insert must land within 1,200 cycles of its push.
@@ -2075,7 +2240,8 @@ following table.
 Run alone on one core, ``CommitRebuildTimeTest`` simulates 8,556 cycles in
 10.9 s, ``CommitRebuildCopyTest`` 6,697 cycles in 9.2 s and
 ``LandingRebuildTimeTest`` 7,589 cycles in 9.9 s, counted from the start of
-pytest on the existing build.
+pytest on the existing build. These times were taken before the engine
+read kept words again in place of a second walk, and were not taken again.
 
 The figures measured so far by these tests of ``make test`` at 3 tiles and
 16 TCAM entries, printed with the prefix ``MEASURED``, are given in the
@@ -2110,8 +2276,8 @@ following table.
      - 330 cycles
    * - Landing of an insert whose walk meets bad E words, under full load
        (``LandingRebuildTimeTest``)
-     - 500 cycles for one word and for two, and 352 for the insert before
-       them
+     - 354 cycles for one word and 357 for two, and 352 for the insert
+       that writes the bad word
      - 1,200 cycles
 
 The following cases are not reached at the top level, for the reasons
