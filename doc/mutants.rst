@@ -357,9 +357,15 @@ script only writes the schema copy, for reading.
 ``make mutants`` runs every row in CI (``doc/testplan.rst``, section 7.3).
 In the two runs of ``bash .ci/run`` given there, on 8 cores and on two
 CPUs, every control run passed, 84 rows were killed and 5 were counted as
-skipped. The outcome of each row is given in the following table with the
-test or case that its row names. A row that names a whole test is killed by
-its first failing case.
+skipped, M54 among them. M54 now names ``InitEndTest``, which checks the end
+of initialization to the cycle and kills it with ``InitEndTest: power-up
+release: header input ready in cycle 272 after the release, expected 273``.
+The table therefore holds 85 killed rows and 4 that are not killed, two
+waived and two known survivors. ``KNOWN_SURVIVORS`` of ``dv/mutants/run.py``
+still lists M54, and a known survivor that is killed counts as passed. The
+outcome of each row is given in the
+following table with the test or case that its row names. A row that names
+a whole test is killed by its first failing case.
 
 ===  ==============================  =======  =====================================================================  ==============
 ID   File                            Kind     Killing test or case                                                   Outcome
@@ -407,7 +413,7 @@ M50  ``dacl_ram_1r1w.sv``            data     ``test_common.py::test_ram[1r1w_12
 M51  ``dacl_secded_enc.sv``          data     ``test_common.py::test_secded[6]``                                     known survivor
 M52  ``dacl_update_profile.sv``      data     ``test_update_profile.py::test_update_profile``                        killed
 M53  ``dacl_update_profile.sv``      control  ``test_update_profile.py::test_update_profile``                        killed
-M54  ``dacl_top.sv``                 data     ``test_top.py::test_top[InitDefaultCountTest]``                        known survivor
+M54  ``dacl_top.sv``                 data     ``test_top.py::test_top[InitEndTest]``                                 killed
 M55  ``dacl_top.sv``                 control  ``test_top.py::test_top[FiveRuleTest]``                                killed
 M56  ``dacl_update_lane.sv``         control  ``test_engine.py::test_engine[commands-ipv4_inserts_and_purge]``       killed
 M57  ``dacl_update_lane.sv``         data     ``test_engine.py::test_engine[commands-ipv4_inserts_and_purge]``       killed
@@ -458,9 +464,9 @@ M99  ``dacl_update_engine.sv``       control  ``test_engine.py::test_engine[vect
 5.1 Further Cases
 -----------------
 
-M54 and M71 were also run on further cases on the schema build, each case
-with a control run without a selector. Every control run passed and both
-rows survived every case of the following table.
+M71 was also run on further cases on the schema build, each case with a
+control run without a selector. Every control run passed and the row
+survived every case of the following table.
 
 .. list-table::
    :header-rows: 1
@@ -468,8 +474,6 @@ rows survived every case of the following table.
 
    * - ID
      - Further cases
-   * - M54
-     - ``InitEndTest``, ``ResetTest``
    * - M71
      - ``commands-lookups_follow_commit``, ``stale_slot_insert``,
        ``commands-tcam_modify_and_counters``, and the top-level
@@ -481,9 +485,9 @@ rows survived every case of the following table.
 5.2 Survivors
 -------------
 
-The five rows that are not killed are given in the following table with
+The four rows that are not killed are given in the following table with
 their reasons. M08 and M35 carry the two waivers that the table allows. The
-other three are known survivors (``KNOWN_SURVIVORS`` in
+other two are known survivors (``KNOWN_SURVIVORS`` in
 ``dv/mutants/run.py``), counted as skipped, never as passed, and listed in
 ``doc/known_issues.rst``.
 
@@ -511,30 +515,10 @@ other three are known survivors (``KNOWN_SURVIVORS`` in
      - Known survivor
      - Equivalent, proved by ``prove_m51.py`` at the data widths 6, 17,
        39, 64 and 266 (section 6), with no waiver left for it
-   * - M54
-     - ``dacl_top`` initialization done with an OR in place of an AND
-     - Known survivor
-     - Expected to be equivalent at the ports, not proved
    * - M71
      - Action column of a deleted TCAM entry written as zero
      - Known survivor
      - Told apart only outside the SECDED guarantee
-
-M54 lets the ingress start once the counters and the resolver have
-initialized, whatever the other units report. With it the header input
-became ready one cycle earlier (``InitEndTest``, 275 cycles after the
-release at 1 tile against 276), and ``STATUS.INIT_BUSY`` and
-``IRQ_STATUS.INIT_DONE`` moved one cycle earlier with it, so the registers
-never disagree with the header input. A header taken in the first ready
-cycle reaches the counter update at p20, and a read-and-clear reaches the
-counters in a maintenance slot just as late, so a unit that finishes one
-cycle after the input became ready has written its last word long before
-any transfer depends on it. The specification bounds the initialization at
-3,300 cycles and fixes no exact length, so no case can tell the row apart
-without predicting one. A killing case must find a port behaviour fixed by
-the documents that changes when the header input, ``STATUS.INIT_BUSY``,
-``IRQ_STATUS.INIT_DONE`` and the queued commands all move one cycle
-earlier, while one unit has not yet written its last word.
 
 M71 writes action column 0 into the bank bits of a deleted TCAM entry. The
 column of an entry that is invalid in both banks is read by no lookup and
