@@ -887,9 +887,7 @@ Each reduction is a parameter of the unit whose default is the package
 value that the top level uses, so every build of the design is unchanged by
 it, and the reduced values serve layout only. A value outside the range a
 unit accepts stops elaboration. Each reduced configuration was linted alone
-with Verilator and slang. Only the port range at 11 boundaries leaves
-warnings, three index widths in its restore checks (``doc/known_issues.rst``,
-section 4). Each configuration is tested at its value by the tests of the
+with Verilator and slang, without warnings. Each configuration is tested at its value by the tests of the
 pytest marker ``reduced`` (``doc/testplan.rst``, section 3.2), and every
 case of the tile and port range testbenches passes there. ``dacl_tile`` passes
 ``VectorChunks`` on to its vectors, its report and its checker, so the tile
