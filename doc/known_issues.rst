@@ -128,36 +128,29 @@ built only in part.
    * - Layout target
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
        entries, whole or at reduced sizes (``doc/layout.rst``), but it has
-       been run only with a list of two entries. Of its 35 runs, 31 pass
-       alone under ``make pnr-unit`` at both corners, the decoder, the
-       profile command unit and the resolver slice among them on the
-       current sources. The command queue, the rebuild unit, the tile
-       port unit and the tile at 2 of 13 chunks have not passed. With the
-       reference sink of the port delays the command queue passes clock tree synthesis with 17 hold buffers
-       (6,096 and a stop at the buffer limit before) and the tile port
-       unit with none, but neither has a finished detailed route. The
-       tile port unit's second attempt was stopped in its first routing
-       iteration, at 5,109 violations and about 10 GB, to leave memory to
-       a CI run, and the command queue's third attempt ended its first
-       iteration at 7,898 violations with about 11 GB. The third attempt of the rebuild unit was stopped by
-       the out-of-memory killer at 9.3 GB in its third iteration of
-       detailed routing, at 398 violations (412 after the second). The
-       first attempt of the tile passed clock tree synthesis with 5,399
-       hold buffers for 1,727 endpoints below the target, and its detailed
-       routing was stopped by the out-of-memory killer at 12.6 GB in its
-       second iteration, at 4,473 violations (6,115 after the first). The
-       port range has not been laid out again since its sweep logic
-       changed, and the run of the resolver on the current sources was
-       stopped for lack of time in its first iteration of detailed
-       routing. The engine and the full block have no
-       layout of their own. The runs were made under four sets of flow
-       settings, and most passing runs predate the current one. The port latency entry
-       of the command unit was measured without wire parasitics, so the
-       setup at its inputs is harder than from the ideal edge by 150 ps,
-       not by the 207.9 ps of its latest routed sink. Extraction uses one
-       RC corner for both timing corners. The counters have the smallest
-       setup margin of a laid-out unit (74.0 ps at WC), and the action
-       formatter the smallest hold margin (1.8 ps at BC).
+       never run its whole list. Of its 35 runs, 32 pass alone under ``make
+       pnr-unit`` at both corners. The tile at 2 of 13 chunks passed at its
+       second attempt, alone on the machine with the reference sink of its
+       port delays (setup 309.9 ps at WC, hold 27.6 ps at BC). The command
+       queue, the rebuild unit and the tile port unit have not passed. With
+       the reference sink the command queue passes clock tree synthesis
+       with 17 hold buffers and the tile port unit with none, but neither
+       has a finished detailed route. The tile port unit's second attempt
+       was stopped in its first routing iteration, at 5,109 violations and
+       about 10 GB, and the command queue's third attempt ended its first
+       iteration at 7,898 violations with about 11 GB. The third attempt
+       of the rebuild unit was stopped by the out-of-memory killer at 9.3
+       GB in its third iteration of detailed routing, at 398 violations.
+       Each of these shared the machine with another flow or a CI run. The
+       units changed by the release fixes (the register block, the port
+       range, the resolver, its slice and slot records, the update lane and
+       the engine sub-units) have not been laid out again on the current
+       sources, and most passing runs predate the current flow settings.
+       The engine's own logic and the top-level glue have no layout. The
+       port latency entry of the command unit was measured without wire
+       parasitics, so the setup at its inputs is harder than from the
+       ideal edge by 150 ps, not by the 207.9 ps of its latest routed sink.
+       Extraction uses one RC corner for both timing corners.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
        time-out fails the stage. Beside a second ``make formal`` and four

@@ -159,7 +159,7 @@ by the insertion latency of the unit, in one of two ways chosen per unit in
 ``syn/config.mk``.
 
 A unit with a reference sink has its input delays counted from the clock
-pin of one of its own flops, as the propagated clock reaches it
+pin of one of its own flops or macros, as the propagated clock reaches it
 (``set_input_delay -reference_pin``). Each corner then has its own latency,
 and hold and setup at the inputs use the same sink. The sink is the
 earliest one at BC after clock tree synthesis, and the minimum input delay
@@ -196,8 +196,8 @@ latency.
 
 The reference sinks are given in the following table, with the arrival of
 the rising clock edge after clock tree synthesis in ps. The figures of the
-tile port were read by ``syn/pnr_latency_cts.tcl`` from the tree of its
-``make pnr-latency`` run. Those of the command queue were read, with the
+tile port and the tile were read by ``syn/pnr_latency_cts.tcl`` from the
+tree of their ``make pnr-latency`` runs. Those of the command queue were read, with the
 same placement parasitics, from the tree of an earlier run of the unit on
 the same unit sources, made under set A and stopped after clock tree
 synthesis, so its tree in a run under set D may differ. A ``$`` in a flop
@@ -227,6 +227,13 @@ make and the shell.
      - 149.1
      - 231.4
      - 231.4
+     - 20
+   * - ``dacl_tile``
+     - ``VectorChunks=2``
+     - ``rclk`` of the lookup-copy macro of chunk 0 (``g_chunk[0].u_chunk_table.u_lookup_copy.g_macros.g_group[1].g_used.g_row[0].g_col[0].g_128x64.u_macro``)
+     - 217.9
+     - 313.2
+     - 313.2
      - 20
 
 The port latency entries are given in the following table, with the
@@ -772,6 +779,23 @@ column states how far the run stands for the unit at full size.
      - 143,459
      - 2 of the 13 chunks, each with its two vector RAMs, SECDED, engine port
        and scrub. The AND over 13 chunks is deeper than over 2.
+   * - ``dacl_tile``
+     - ``VectorChunks=2``
+     - D
+     - 24,595
+     - 30,580
+     - 8
+     - 8,077.6
+     - 20.9 %
+     - 309.9
+     - 951.9
+     - 53.4
+     - 27.6
+     - 0
+     - 248,849
+     - The whole tile at 2 of the 13 chunks of its vector path, with all 13
+       chunk tables, the report and the tile's own logic. The AND over 13
+       chunks is deeper than over 2.
    * - ``dacl_port_range``
      - ``ListBoundaries=11``
      - A
@@ -891,8 +915,17 @@ with Verilator and slang, without warnings. Each configuration is tested at its 
 pytest marker ``reduced`` (``doc/testplan.rst``, section 3.2), and every
 case of the tile and port range testbenches passes there. ``dacl_tile`` passes
 ``VectorChunks`` on to its vectors, its report and its checker, so the tile
-itself can be laid out at 2 chunks. Its first run at that size did not
-finish and is listed in section 6. The slice at 16 slots was laid out
+itself can be laid out at 2 chunks. Its first run at that size was stopped
+by the out-of-memory killer in detailed routing while other flows shared the
+machine. The run in the table is the second, made alone on the machine with
+the reference sink of section 2 at commit 94c30e3. Clock tree synthesis
+found 345 endpoints below the hold target and inserted 2,239 hold buffers,
+where the first run, timed from the ideal edge, inserted 5,399 for 1,727
+endpoints. Detailed routing ended its iterations at 7,178, 1,126, 783, 18,
+3, 3 and 0 violations in 44 minutes with a peak of 12.6 GB, and the whole
+flow took 70 minutes with 4 threads. The routed clock sinks arrive at
+133.8 ps to 280.2 ps at BC and 219.9 ps to 374.4 ps at WC, and the
+reference sink at 138.4 ps and 224.9 ps. The slice at 16 slots was laid out
 again on the sources with the sweep that steps over a record under
 rebuild. The figures of the resolver at 16 slots predate that sweep. Its
 run on the current sources had 16,340 synthesized cells and passed clock
@@ -1053,24 +1086,6 @@ given with the last stage it had reached.
        two other flows and other jobs held the rest of the memory. The
        unit has no routed figure, and after three attempts it is listed
        here with the figures above.
-   * - ``dacl_tile``
-     - ``VectorChunks=2``
-     - One attempt, under set D, which for this unit gives the constraints
-       and floorplan of set C. It had 24,595 synthesized cells and 1,062
-       pins on 16,592 positions. Clock tree synthesis found 1,727
-       endpoints below the hold target, the worst at -240.9 ps at the read
-       address of a ``fakeregfile_128x64`` of a chunk table, and inserted
-       5,399 hold buffers, after which the worst hold slack was 20.1 ps
-       and the unit had 33,549 cells. After global routing its worst slack
-       was 240.9 ps for setup and 19.1 ps for hold. Detailed routing ended
-       its first iteration with 6,115 violations after 37 minutes. The
-       second had reached 4,473 violations at 70 % when, 79 minutes into
-       detailed routing, the router was stopped by the out-of-memory
-       killer of the machine at 12.6 GB, while another flow and a CI run
-       held the rest of the memory. The unit has no routed, extracted or
-       DRC figure. Its own logic (chunk select, error injection, scrub
-       wait, tag pipeline) has no layout, while its three sub-units are
-       laid out (section 5). At full size it has 139,306 cells.
 
 The hold failures of clock tree synthesis come from the input constraint.
 Under sets A and B the minimum input delay of 111.1 ps is counted from the

@@ -112,7 +112,7 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 | Commit drain and resync | At most 330 cycles | At most 168 cycles, 200 when the resync meets words of E that the tiles rebuild |
 | RTL coverage | 90 % of lines and branches, every reachable cover-point bin | 97.12 % of lines and 96.23 % of branches, and every bin not marked unreachable (`make coverage`) |
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth`, `doc/timing.rst`) |
-| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by 31 of the 35 runs of `make pnr`, each made alone by `make pnr-unit`: 21 units and engine sub-units whole, the tile's chunk table and report whole and its vector path at 2 of 13 chunks, the port range at 11 of 127 boundaries per list, the TCAM at 2 entries, the resolver slice and the resolver at 16 of 256 slots, and the update lane at 16 of 64 IDs with its two sub-units whole; setup slack 74.0 ps or more and hold slack 1.8 ps or more at either corner. The decoder, the profile command unit and the resolver slice pass again on the current sources, while the port range and the resolver passed on sources before their sweep logic changed. Not met by the command queue (at 16 of 32 command words), the rebuild unit and the tile port unit, each listed after two or more attempts: with the reference sink of the port delays the command queue and the tile port unit pass clock tree synthesis (setup 401.9 ps and 134.8 ps, hold 20.7 ps and 29.0 ps after global routing) but have no finished detailed route, and the rebuild unit's detailed routing was stopped by the out-of-memory killer at 398 violations and 9.3 GB. Not met by the tile at 2 of 13 chunks, whose first run was stopped by the out-of-memory killer in detailed routing at 4,473 violations and 12.6 GB. The engine and the full block have no layout of their own (`doc/layout.rst`) |
+| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by 32 of the 35 runs of `make pnr`, each made alone by `make pnr-unit`: 21 units and engine sub-units whole, the tile at 2 of 13 chunks with its chunk table, report and vector path also laid out alone, the port range at 11 of 127 boundaries per list, the TCAM at 2 entries, the resolver slice and the resolver at 16 of 256 slots, and the update lane at 16 of 64 IDs with its two sub-units whole; setup slack 74.0 ps or more and hold slack 1.8 ps or more at either corner. Not met by the command queue (at 16 of 32 command words), the rebuild unit and the tile port unit, listed after two or more attempts without a finished detailed route. The units changed by the release fixes have not been laid out again, and the engine's own logic, the top-level glue and the full block have no layout (`doc/layout.rst`, `doc/known_issues.rst`) |
 
 The full design has not been laid out. `make synth` maps each unit once
 (the resolver as one slice per tile) and times the glue with a timing model
