@@ -1704,7 +1704,7 @@ def check_rereads(port, start, shadow, before, rounds_expected):
 
 async def landing_over_bad_words(bench, port, words, rounds):
     """The insert of landing_plan_worst_case over E words of tile 0 that are
-    uncorrectable in E only. Returns its landing time."""
+    uncorrectable in E only, landing within the limit."""
     dut = bench.dut
     before = bad_engine_words(bench, 0)
     assert len(before) == words, "%d bad E words before the insert, expected %d: %s" % (
@@ -1735,7 +1735,20 @@ async def landing_over_bad_words(bench, port, words, rounds):
     assert bad_engine_words(bench, 0) == [], "E words still bad after the insert: %s" % (
         bad_engine_words(bench, 0),)
     bench.check_tile(0)
-    return cycles
+    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+
+
+async def split_rules_bench(dut, boundaries):
+    """A bench holding every rule of SPLIT_RULES in tile 0, with the given
+    source-port boundaries added."""
+    bench = Bench(dut)
+    await bench.start()
+    port = TilePort(bench)
+    for slot, (value, mask) in enumerate(SPLIT_RULES):
+        await bench.insert(0, slot, last_byte_rule(value, mask))
+    for value in boundaries:
+        await bench.boundary(True, False, value)
+    return bench, port
 
 
 @cocotb.test()
@@ -1750,8 +1763,7 @@ async def landing_plan_one_e_rebuild(dut):
     for slot, (value, mask) in enumerate(SPLIT_RULES[:-1]):
         await bench.insert(0, slot, last_byte_rule(value, mask))
     await armed(bench, bench.insert(0, len(SPLIT_RULES) - 1, last_byte_rule(*SPLIT_RULES[-1])))
-    cycles = await landing_over_bad_words(bench, port, words=1, rounds=1)
-    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+    await landing_over_bad_words(bench, port, words=1, rounds=1)
 
 
 @cocotb.test()
@@ -1762,19 +1774,12 @@ async def landing_plan_two_e_rebuilds(dut):
     whose shift writes word 127 first and whose scan stays above word 1.
     The rebuild of word 1 ends during the walk, and one round reads both
     words again, word 1 first."""
-    bench = Bench(dut)
-    await bench.start()
-    port = TilePort(bench)
-    for slot, (value, mask) in enumerate(SPLIT_RULES):
-        await bench.insert(0, slot, last_byte_rule(value, mask))
-    for value in (1000, 2000, 3000):
-        await bench.boundary(True, False, value)
+    bench, port = await split_rules_bench(dut, (1000, 2000, 3000))
     await armed(bench, bench.boundary(False, False, 1000))
     await armed(bench, bench.boundary(True, False, 5000))
     assert {chunk for chunk, _ in bad_engine_words(bench, 0)} == {SRC_PORT_CHUNK}, (
         "bad E words outside the source-port chunk: %s" % bad_engine_words(bench, 0))
-    cycles = await landing_over_bad_words(bench, port, words=2, rounds=1)
-    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+    await landing_over_bad_words(bench, port, words=2, rounds=1)
 
 
 @cocotb.test()
@@ -1784,19 +1789,12 @@ async def landing_plan_second_round(dut):
     whose scans stay above word 1. The walk reads word 3 while the tile
     still rebuilds word 1, so the first round starts the rebuild of word 3
     and a second round reads it again in its second cycle."""
-    bench = Bench(dut)
-    await bench.start()
-    port = TilePort(bench)
-    for slot, (value, mask) in enumerate(SPLIT_RULES):
-        await bench.insert(0, slot, last_byte_rule(value, mask))
-    for value in (1000, 2000, 3000, 4000):
-        await bench.boundary(True, False, value)
+    bench, port = await split_rules_bench(dut, (1000, 2000, 3000, 4000))
     await armed(bench, bench.boundary(False, False, 1000))
     await armed(bench, bench.boundary(False, False, 4000))
     assert bad_engine_words(bench, 0) == [(SRC_PORT_CHUNK, 1), (SRC_PORT_CHUNK, 3)], (
         "bad E words %s" % bad_engine_words(bench, 0))
-    cycles = await landing_over_bad_words(bench, port, words=2, rounds=2)
-    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+    await landing_over_bad_words(bench, port, words=2, rounds=2)
 
 
 @cocotb.test()
@@ -1807,19 +1805,12 @@ async def landing_plan_first_and_last_e_words(dut):
     only change at word 0 of any chunk up to the port chunk, and word 127
     by a boundary add whose scan starts at interval 3. One round reads word
     0 and then word 127 again."""
-    bench = Bench(dut)
-    await bench.start()
-    port = TilePort(bench)
-    for slot, (value, mask) in enumerate(SPLIT_RULES):
-        await bench.insert(0, slot, last_byte_rule(value, mask))
-    for value in (1000, 2000, 3000):
-        await bench.boundary(True, False, value)
+    bench, port = await split_rules_bench(dut, (1000, 2000, 3000))
     await armed(bench, bench.insert(0, PORT_WORD_SLOT, PORT_WORD_RULE))
     await armed(bench, bench.boundary(True, False, 5000))
     assert bad_engine_words(bench, 0) == [(SRC_PORT_CHUNK, 0), (SRC_PORT_CHUNK, 127)], (
         "bad E words %s" % bad_engine_words(bench, 0))
-    cycles = await landing_over_bad_words(bench, port, words=2, rounds=1)
-    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+    await landing_over_bad_words(bench, port, words=2, rounds=1)
 
 
 @cocotb.test()
@@ -1829,19 +1820,12 @@ async def landing_plan_e_words_in_two_chunks(dut):
     tile rebuild at once. Each word is made bad by a boundary add of its
     field, whose shift writes word 127 first. One round reads both again
     in its first cycle."""
-    bench = Bench(dut)
-    await bench.start()
-    port = TilePort(bench)
-    for slot, (value, mask) in enumerate(SPLIT_RULES):
-        await bench.insert(0, slot, last_byte_rule(value, mask))
-    for value in (1000, 2000, 3000):
-        await bench.boundary(True, False, value)
+    bench, port = await split_rules_bench(dut, (1000, 2000, 3000))
     await armed(bench, bench.boundary(True, False, 5000))
     await armed(bench, bench.boundary(True, True, 443))
     assert bad_engine_words(bench, 0) == [(SRC_PORT_CHUNK, 127), (DST_PORT_CHUNK, 127)], (
         "bad E words %s" % bad_engine_words(bench, 0))
-    cycles = await landing_over_bad_words(bench, port, words=2, rounds=1)
-    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+    await landing_over_bad_words(bench, port, words=2, rounds=1)
 
 
 # ============================================================================
