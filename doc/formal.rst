@@ -241,7 +241,9 @@ The lemmas ``a_next_fresh``, ``a_pair_pending``, ``a_chain_apart``,
 ``a_walk_in_phase``, ``a_loaded_clean``, ``a_deferred_agrees``,
 ``a_fill_pending``, ``a_fill_uncounted``, ``a_fill_checked`` and
 ``a_vector_checked`` relate the recorded pairs to the lane's touched and
-deferred masks and to its next-pair look-ahead.
+deferred masks and to its next-pair look-ahead. ``a_reread_in_phase`` and
+``a_keep_in_phase`` hold the re-read of kept walk words to the loaded
+phase (section 5).
 
 5 Results
 =========
@@ -290,7 +292,7 @@ table.
    * - ``lane_vectors.sby vectors``
      - ``dacl_update_lane``
      - smtbmc bitwuzla, k-induction
-     - Unbounded (k = 3)
+     - Unbounded (k = 4)
      - Pass
    * - ``lane_vectors.sby fill``
      - ``dacl_update_lane``
@@ -299,10 +301,18 @@ table.
      - Pass
 
 The depth k of a lane task is the length of its base case from reset and of
-the induction window. The induction steps of all three lane tasks close with
-two assumed cycles, so k = 3 gives an unbounded result. A larger k would only
-lengthen the base case, which cannot reach a command within the 128 cycles
-of the lane's metadata initialization.
+the induction window. The induction steps of the counts and fill tasks
+close with two assumed cycles, so k = 3 gives an unbounded result. The
+vectors task needs k = 4, because the re-read of a kept walk word takes
+three cycles from its strobe to the lane's register stage, and at k = 3 its
+induction step starts inside that pipeline with a pool that no reachable
+state holds. The harness assumes that the engine changes no phase while a
+round of re-reads is in flight and never starts the vector phase in the
+cycle of an answer that keeps a word, and asserts that the re-read pipeline
+is empty outside the loaded phase (``a_reread_in_phase``) and that no word
+is kept outside the loaded and idle phases (``a_keep_in_phase``). A larger
+k would only lengthen the base case, which cannot reach a command within
+the 128 cycles of the lane's metadata initialization.
 
 The planted bugs in the following table are deliberate test bugs. Each is
 applied by ``run_formal.py`` to a copy of one RTL file under
@@ -335,7 +345,7 @@ task must fail on the copy.
      - ``a_drain_age``
    * - ``free_ignores_alloc``
      - An ID allocated earlier in the command still counts as free
-     - ``a_write_free_id``, ``a_write_id_free`` (induction step)
+     - ``a_write_id_free`` (induction step)
    * - ``count_keeps_old``
      - The old ID of table entry 1 is not decremented
      - ``a_count_moves`` (induction step)
@@ -352,7 +362,7 @@ a trace from reset, because the lane spends 128 cycles initializing its
 metadata before it takes a command and a trace of that depth was not reached
 in the time limit. For the same reason ``run_formal.py`` runs only the
 induction step on them (``smtbmc --induction``). The base case, at depth 3
-from reset, cannot reach a command and so cannot fail.
+or 4 from reset, cannot reach a command and so cannot fail.
 
 5.1 Run times
 -------------

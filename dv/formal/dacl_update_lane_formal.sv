@@ -322,6 +322,13 @@ module dacl_update_lane_formal
       // when the vector phase starts
       assume (!engine_lane_reread || phase_q == PHASE_LOADED);
       assume (!engine_lane_vec_start || !lane_engine_reread);
+      // A round of re-reads ends before any phase change, as the engine
+      // waits out the round, and the vector start never meets an answer
+      // that keeps a word
+      assume (!(dut.reread_second_q || dut.reread_rsp_q != '0 || dut.word_kept_q != '0) ||
+              !engine_lane_writeback && !engine_lane_vec_start && !engine_lane_load &&
+              !engine_lane_resync);
+      assume (!engine_lane_vec_start || !dut.word_keep);
       assume (!engine_lane_vec_start || phase_q == PHASE_LOADED && !lane_engine_busy);
       assume (!engine_lane_adjust || phase_q == PHASE_LOADED && !lane_engine_busy);
       assume (!engine_lane_clear_shadow || engine_lane_writeback);
@@ -780,6 +787,11 @@ module dacl_update_lane_formal
       a_resolved_left :
       assert ((resolved_q[1] & dut.touched_set_q) == '0 &&
           (resolved_q[0] & dut.touched_clear_q) == '0);
+      a_reread_in_phase :
+      assert (phase_q == PHASE_LOADED ||
+          !dut.reread_second_q && dut.reread_rsp_q == '0 && dut.word_kept_q == '0);
+      a_keep_in_phase :
+      assert (dut.keep_valid_q == '0 || phase_q == PHASE_LOADED || phase_q == PHASE_IDLE);
       a_walk_in_phase :
       assert (!dut.walk_q || phase_q == PHASE_LOADED ||
           phase_q == PHASE_VECTOR && deferred_q == '0 && resolved_q == '0);

@@ -15,7 +15,7 @@ vcd off
 counts: mode prove
 counts: depth 3
 vectors: mode prove
-vectors: depth 3
+vectors: depth 4
 fill: mode prove
 fill: depth 3
 
