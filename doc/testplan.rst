@@ -1265,7 +1265,7 @@ in the following table. Every other build serves the cases of one test.
      - Tests
      - Test files
    * - Top level, 3 tiles, 16 TCAM entries
-     - 111
+     - 114
      - ``test_top.py``, ``test_top_errors.py``, ``test_top_update.py``,
        ``test_top_recovery.py``
    * - Top level, 1 tile, 16 TCAM entries
@@ -1275,7 +1275,7 @@ in the following table. Every other build serves the cases of one test.
      - 2
      - ``test_top.py`` (``FullSizeMergeTest``, ``FullSizeRandomSeedElm``)
    * - Engine testbench, 3 tiles, with the lane twins
-     - 37
+     - 49
      - ``test_engine.py``
    * - Epoch controller
      - 2
