@@ -1110,10 +1110,10 @@ has no line of its own in these figures.
      - Measured
      - Target
    * - RTL lines
-     - 97.12 % (1,790 of 1,843)
+     - 97.16 % (1,816 of 1,869)
      - 90 %
    * - RTL branches
-     - 96.23 % (1,455 of 1,512)
+     - 96.11 % (1,482 of 1,542)
      - 90 %
    * - Cover-point bins
      - Every one of the 102 bins not marked unreachable (107 of the 209
@@ -1393,6 +1393,14 @@ In both runs 263 tests passed and two failed as expected
 were marked as expected failures at that commit and carry no mark since the
 re-reads of section 8.2), every proof passed, and the mutant stage killed
 84 rows and counted 5 as skipped (``doc/mutants.rst``, section 5).
+
+After the release fixes the run confined to two CPUs was repeated on a
+clean clone of commit 139a1db in the same way. It passed in 89.4 minutes
+and 10,531 s of CPU time (formal 176 s, coverage 7,640 s, lint 243 s, elab
+30 s, mutants 2,442 s), within the target by 0.6 minutes. 272 tests passed,
+every proof passed, and the mutant stage killed 85 rows and counted 4 as
+skipped. The run on all cores was not repeated on that commit. The later
+commits change documents only.
 
 8 Purge, Budget and Counter-Read Tests
 ======================================

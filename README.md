@@ -110,7 +110,7 @@ tiles and 16 TCAM entries, and by `make synth` for the clock.
 | Throughput, back-to-back updates | At least 2/3 header per cycle | 0.977, also with the scrubber at its fastest interval, 0.933 with denser batches, 0.859 with the engine busy 99.7 % of the time |
 | Insert or delete landing, full load | At most 1,200 cycles | 430 cycles worst, 357 for an insert whose walk meets words of E that a tile rebuilds; in `test_engine.py` 641 with 30 forced signature collisions, 1,087 with 62 on shadow-only vectors, 1,095 for three slot operations over 63 touched IDs and 1,100 to 1,109 when that insert's walk meets one or two E words under rebuild |
 | Commit drain and resync | At most 330 cycles | At most 168 cycles, 200 when the resync meets words of E that the tiles rebuild |
-| RTL coverage | 90 % of lines and branches, every reachable cover-point bin | 97.12 % of lines and 96.23 % of branches, and every bin not marked unreachable (`make coverage`) |
+| RTL coverage | 90 % of lines and branches, every reachable cover-point bin | 97.16 % of lines and 96.11 % of branches, and every bin not marked unreachable (`make coverage`) |
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth`, `doc/timing.rst`) |
 | Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by 32 of the 35 runs of `make pnr`, each made alone by `make pnr-unit`: 21 units and engine sub-units whole, the tile at 2 of 13 chunks with its chunk table, report and vector path also laid out alone, the port range at 11 of 127 boundaries per list, the TCAM at 2 entries, the resolver slice and the resolver at 16 of 256 slots, and the update lane at 16 of 64 IDs with its two sub-units whole; setup slack 74.0 ps or more and hold slack 1.8 ps or more at either corner. Not met by the command queue (at 16 of 32 command words), the rebuild unit and the tile port unit, listed after two or more attempts without a finished detailed route. The units changed by the release fixes have not been laid out again, and the engine's own logic, the top-level glue and the full block have no layout (`doc/layout.rst`, `doc/known_issues.rst`) |
 
@@ -127,6 +127,8 @@ mutants beside them in the idle scheduling class, so that no proof runs out
 of its time limit. CI must finish within 120 minutes. The target is at most
 30 minutes on 8 cores and at most 90 minutes confined to two CPUs, both on
 an idle machine, and it is met. On a clean clone on an idle 8-core machine,
-`CI=true bash .ci/run` passed in 22.6 minutes and 9,919 s of CPU time, and
-`CI=true taskset -c 0,1 bash .ci/run` in 82.5 minutes and 9,724 s. Section
-7.3 of `doc/testplan.rst` gives the CPU time of each stage.
+`CI=true taskset -c 0,1 bash .ci/run` passed in 89.4 minutes and 10,531 s
+of CPU time on the current sources, 0.6 minutes inside the target.
+`CI=true bash .ci/run` passed in 22.6 minutes and 9,919 s before the
+release fixes and has not been repeated since. Section 7.3 of
+`doc/testplan.rst` gives the CPU time of each stage.
