@@ -1097,8 +1097,8 @@ design file is excluded.
 ---------------------
 
 The figures of the following table come from the tests of ``make
-coverage`` in a run of ``bash .ci/run`` on a clean clone, in which 263
-tests passed and two failed as expected, reported by
+coverage`` in the run of ``bash .ci/run`` of section 7.3 on commit
+139a1db, in which 272 tests passed, reported by
 ``dv/coverage/report.py``. A test that fails writes no coverage data.
 Verilator gives points only to procedural code, so a continuous assignment
 has no line of its own in these figures.
