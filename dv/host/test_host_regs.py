@@ -22,6 +22,10 @@ UNIT_COUNT_MAX = 63
 TBL_CHUNK_BOTH = 14
 CPL_W = 256
 WATCHDOG_CYCLES = 2000
+# doc/interface.rst section 5: cycle 0 begins at the edge that releases the
+# logic and the AXI4-Lite ready outputs rise in cycle 1, so an access offered
+# at the release has its handshake in cycle 1
+READY_CYCLE = 1
 
 REGISTERS = [hm.ID, hm.CONFIG, hm.VERSION, hm.STATUS, hm.EPOCH, hm.QUEUE_LEVEL, hm.HDR_SEQ,
              hm.IRQ_STATUS, hm.IRQ_MASK, hm.IRQ_CLEAR, hm.ERR_CORR_LOG,
@@ -215,6 +219,19 @@ class Bench:
         if lookup_error:
             self.model.lookup_error()
 
+    async def hold_errors(self, reports, cycles):
+        """Hold the same reports on the error inputs for a run of cycles, for
+        the counts to saturate. The model takes cycles + 1 of them."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.other_regs_err.value = report_vector(reports)
+        await ClockCycles(dut.clk, cycles)
+        await FallingEdge(dut.clk)
+        dut.other_regs_err.value = 0
+        for _ in range(cycles + 1):
+            self.model.error_cycle(reports)
+        await self.settle()
+
 
     async def scrub(self, table, address, cycles=200):
         """Hold one scrub request until the queue answers, return its counts."""
@@ -236,6 +253,28 @@ async def start(dut, init_busy=True):
     bench = Bench(dut)
     await bench.reset(init_busy=init_busy)
     return bench
+
+
+async def pop_flipped_command(bench, clean, image, single, address, note):
+    """Pop the clean commands pushed ahead of a command pushed with an
+    injected flip at the given queue address, then that command: a single
+    flip comes back corrected, a double one flagged. The queue's report goes
+    to the model and the block is given time to log it."""
+    model = bench.model
+    for expected in clean:
+        model.engine_pop()
+        words, uncorrectable = await bench.engine_pop()
+        assert words == hm.stored_command(expected) and not uncorrectable
+    model.engine_pop()
+    words, uncorrectable = await bench.engine_pop()
+    if single:
+        assert not uncorrectable and words == hm.stored_command(image), \
+            f"single flip not corrected, {note}"
+    else:
+        assert uncorrectable, f"double flip not flagged, {note}"
+    model.error_cycle([ErrorReport(ERR_SRC_QUEUE, correctable=single, uncorrectable=not single,
+                                   table=hm.TBL_CMD_QUEUE, address=address)])
+    await bench.settle()
 
 
 # ============================================================================
@@ -522,15 +561,7 @@ async def test_error_logs_counts(dut):
 
     # Every source reports every cycle until the corrected count saturates
     all_sources = [ErrorReport(s, correctable=True, table=1, address=s) for s in sources]
-    await FallingEdge(dut.clk)
-    dut.other_regs_err.value = report_vector(all_sources)
-    cycles = 0xFFFF // len(all_sources) + 20
-    await ClockCycles(dut.clk, cycles)
-    await FallingEdge(dut.clk)
-    dut.other_regs_err.value = 0
-    for _ in range(cycles + 1):
-        bench.model.error_cycle(all_sources)
-    await bench.settle()
+    await bench.hold_errors(all_sources, 0xFFFF // len(all_sources) + 20)
     await bench.check(hm.ERR_COUNTS, "saturated")
     await bench.check(hm.ERR_CORR_LOG, "saturated")
 
@@ -612,22 +643,10 @@ async def test_error_injection(dut):
         image = random_words(rng, hm.STAGING_WORDS)
         address = await push_command(image)
         await bench.check(hm.ERR_INJECT, "disarmed by the push")
-        for expected in clean:
-            model.engine_pop()
-            words, uncorrectable = await bench.engine_pop()
-            assert words == hm.stored_command(expected) and not uncorrectable
-        model.engine_pop()
-        words, uncorrectable = await bench.engine_pop()
-        if single:
-            assert not uncorrectable and words == hm.stored_command(image), \
-                "single flip not corrected"
-        else:
-            assert uncorrectable, "double flip not flagged"
-        model.error_cycle([ErrorReport(ERR_SRC_QUEUE, correctable=single, uncorrectable=not single,
-                                       table=hm.TBL_CMD_QUEUE, address=address)])
-        await bench.settle()
+        note = f"command queue, mask 0x{flip_mask:02x}, {ahead} ahead"
+        await pop_flipped_command(bench, clean, image, single, address, note)
         for register in [hm.ERR_CORR_LOG, hm.ERR_UNCORR_LOG, hm.ERR_COUNTS, hm.IRQ_STATUS]:
-            await bench.check(register, f"command queue, mask 0x{flip_mask:02x}, {ahead} ahead")
+            await bench.check(register, note)
 
         # The next word is clean again
         image = random_words(rng, hm.STAGING_WORDS)
@@ -743,71 +762,29 @@ async def test_same_cycle_write_read(dut):
 # Reset
 # ============================================================================
 
-@cocotb.test()
-async def test_push_first_cycle_after_reset(dut):
-    bench = Bench(dut, master=False)
-    dut.rst_n.value = 0
-    dut.init_busy.value = 1
-    await ClockCycles(dut.clk, 3)
-
-    # Requests wait on the bus through the reset
-    await FallingEdge(dut.clk)
-    dut.s_axil_awaddr.value = hm.STAGING
-    dut.s_axil_awvalid.value = 1
-    dut.s_axil_wdata.value = 0x00010007
-    dut.s_axil_wstrb.value = 0xF
-    dut.s_axil_wvalid.value = 1
-    dut.s_axil_bready.value = 1
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    bench.model.reset()
-
-    accepted_at = None
-    cycle = 0
-    while accepted_at is None and cycle < 20:
-        await RisingEdge(dut.clk)
-        cycle += 1
-        if not int(dut.rst_n_sync.value):
-            assert not int(dut.s_axil_awready.value), "ready before the release"
-            continue
-        if int(dut.s_axil_awready.value) and int(dut.s_axil_wready.value):
-            accepted_at = cycle
-    assert accepted_at is not None, "write never accepted"
-    await FallingEdge(dut.clk)
-    dut.s_axil_awvalid.value = 0
-    dut.s_axil_wvalid.value = 0
-    bench.model.write(hm.STAGING, 0x00010007)
-    for _ in range(WATCHDOG_CYCLES):
-        if int(dut.s_axil_bvalid.value):
-            break
-        await FallingEdge(dut.clk)
-    else:
-        raise AssertionError("watchdog: no write response")
-    assert int(dut.s_axil_bresp.value) == hm.OKAY
-    await FallingEdge(dut.clk)
-    bench.attach_master()
-    dut._log.info("first write accepted %d cycles after rst_n rose", accepted_at)
-
-    # Push straight away, while initialization is still running
-    await bench.write(hm.CMD_PUSH, 0, expect=hm.OKAY)
-    await bench.check(hm.QUEUE_LEVEL, "queued during init")
-    await bench.check(hm.STATUS, "init busy")
-    words, _ = await bench.engine_pop()
-    assert words == bench.model.engine_pop()
-
-
-async def read_through_release(bench, address):
-    """Hold a read of one register on the bus through a reset. Returns the
-    cycle after the release in which the address was taken (0 for the first
-    cycle) and the read data."""
+async def offer_through_release(bench, requests, response, what):
+    """Hold one AXI4-Lite request on the bus through a reset and up to its
+    handshake. requests maps each request channel ("aw", "w", "ar") to the
+    payload it drives, {"addr": ...} or {"data": ..., "strb": ...}, and
+    response names the channel that answers ("b" or "r"). Returns the cycle
+    after the release in which the request was taken (0 for the cycle of
+    the release) and, for a read, the read data. The response must be
+    OKAY."""
     dut = bench.dut
+
+    def port(channel, name):
+        return getattr(dut, f"s_axil_{channel}{name}")
+
+    response_valid = port(response, "valid")
     dut.rst_n.value = 0
     dut.init_busy.value = 1
     await ClockCycles(dut.clk, 3)
     await FallingEdge(dut.clk)
-    dut.s_axil_araddr.value = address
-    dut.s_axil_arvalid.value = 1
-    dut.s_axil_rready.value = 1
+    for channel, payload in requests.items():
+        for name, value in payload.items():
+            port(channel, name).value = value
+        port(channel, "valid").value = 1
+    port(response, "ready").value = 1
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     bench.model.reset()
@@ -818,26 +795,59 @@ async def read_through_release(bench, address):
     for cycle in range(20):
         await FallingEdge(dut.clk)
         if not int(dut.rst_n_sync.value):
-            assert not int(dut.s_axil_arready.value), "read address taken before the release"
-            assert not int(dut.s_axil_rvalid.value), "read data before the release"
+            for channel in requests:
+                assert not int(port(channel, "ready").value), \
+                    f"{what}: {channel}ready before the release"
+            assert not int(response_valid.value), f"{what}: response before the release"
             continue
         released = cycle if released is None else released
-        if int(dut.s_axil_arready.value):
+        if all(int(port(channel, "ready").value) for channel in requests):
             taken = cycle - released
             break
-    assert taken is not None, f"read of 0x{address:03x} not taken after the release"
+    assert taken is not None, f"{what} not taken after the release"
     await FallingEdge(dut.clk)
-    dut.s_axil_arvalid.value = 0
+    for channel in requests:
+        port(channel, "valid").value = 0
     for _ in range(WATCHDOG_CYCLES):
-        if int(dut.s_axil_rvalid.value):
+        if int(response_valid.value):
             break
         await FallingEdge(dut.clk)
     else:
-        raise AssertionError("watchdog: no read data")
-    assert int(dut.s_axil_rresp.value) == hm.OKAY, f"read 0x{address:03x}: resp not OKAY"
-    data = int(dut.s_axil_rdata.value)
+        raise AssertionError(f"watchdog: no response to {what}")
+    assert int(port(response, "resp").value) == hm.OKAY, f"{what}: resp not OKAY"
+    data = int(dut.s_axil_rdata.value) if response == "r" else None
     await FallingEdge(dut.clk)
     return taken, data
+
+
+async def read_through_release(bench, address):
+    """Hold a read of one register on the bus through a reset. Returns the
+    cycle after the release in which the address was taken and the read
+    data."""
+    return await offer_through_release(bench, {"ar": {"addr": address}}, "r",
+                                       f"read of 0x{address:03x}")
+
+
+@cocotb.test()
+async def test_push_first_cycle_after_reset(dut):
+    """A write waiting at the release has its handshake in cycle 1 after it,
+    and a push straight after it is queued during initialization."""
+    bench = Bench(dut, master=False)
+    taken, _ = await offer_through_release(
+        bench, {"aw": {"addr": hm.STAGING}, "w": {"data": 0x00010007, "strb": 0xF}}, "b",
+        "write of STAGING")
+    assert bench.model.write(hm.STAGING, 0x00010007) == hm.OKAY
+    dut._log.info("first write taken in cycle %d after the release", taken)
+    assert taken == READY_CYCLE, f"write waiting at the release taken in cycle {taken} " \
+                                 f"after it, expected cycle {READY_CYCLE}"
+    bench.attach_master()
+
+    # Push straight away, while initialization is still running
+    await bench.write(hm.CMD_PUSH, 0, expect=hm.OKAY)
+    await bench.check(hm.QUEUE_LEVEL, "queued during init")
+    await bench.check(hm.STATUS, "init busy")
+    words, _ = await bench.engine_pop()
+    assert words == bench.model.engine_pop()
 
 
 @cocotb.test()
@@ -867,8 +877,8 @@ async def test_read_waiting_at_release(dut):
     bench = Bench(dut, master=False)
     taken, data = await read_through_release(bench, hm.VERSION)
     assert data == hm.VERSION_VALUE, f"VERSION after the release: 0x{data:08x}"
-    assert taken == 1, f"read waiting at the release taken in cycle {taken} after it, " \
-                       f"expected cycle 1"
+    assert taken == READY_CYCLE, f"read waiting at the release taken in cycle {taken} " \
+                                 f"after it, expected cycle {READY_CYCLE}"
 
 
 @cocotb.test()
@@ -1147,15 +1157,7 @@ async def test_error_counts_added(dut):
     await bench.pulse_errors(everything)
     await bench.settle()
     await bench.check(hm.ERR_COUNTS, "one cycle of largest counts")
-    await FallingEdge(dut.clk)
-    dut.other_regs_err.value = report_vector(everything)
-    cycles = 0xFFFF // (UNIT_COUNT_MAX * len(everything)) + 10
-    await ClockCycles(dut.clk, cycles)
-    await FallingEdge(dut.clk)
-    dut.other_regs_err.value = 0
-    for _ in range(cycles + 1):
-        bench.model.error_cycle(everything)
-    await bench.settle()
+    await bench.hold_errors(everything, 0xFFFF // (UNIT_COUNT_MAX * len(everything)) + 10)
     await bench.check(hm.ERR_COUNTS, "saturated by counts")
 
 
@@ -1307,24 +1309,10 @@ async def test_queue_data_injection(dut):
             address = pushed % hm.QUEUE_DEPTH
             pushed += 1
             await bench.check(hm.ERR_INJECT, "data injection applied")
-            for expected in clean:
-                model.engine_pop()
-                words, uncorrectable = await bench.engine_pop()
-                assert words == hm.stored_command(expected) and not uncorrectable
-            model.engine_pop()
-            words, uncorrectable = await bench.engine_pop()
-            if single:
-                assert words == hm.stored_command(image) and not uncorrectable, \
-                    "data flip not corrected"
-            else:
-                assert uncorrectable, "two data flips not flagged"
-            model.error_cycle([ErrorReport(ERR_SRC_QUEUE, correctable=single,
-                                           uncorrectable=not single, table=hm.TBL_CMD_QUEUE,
-                                           address=address)])
-            await bench.settle()
-            await bench.check(hm.ERR_CORR_LOG, f"data flip 0x{flip_mask:02x}, {ahead} ahead")
-            await bench.check(hm.ERR_UNCORR_LOG, f"data flip 0x{flip_mask:02x}, {ahead} ahead")
-            await bench.check(hm.ERR_COUNTS, f"data flip 0x{flip_mask:02x}, {ahead} ahead")
+            note = f"data flip 0x{flip_mask:02x}, {ahead} ahead"
+            await pop_flipped_command(bench, clean, image, single, address, note)
+            for register in [hm.ERR_CORR_LOG, hm.ERR_UNCORR_LOG, hm.ERR_COUNTS]:
+                await bench.check(register, note)
 
     # Completion queue: the status bits take the flip and come back corrected
     words = random_words(rng, hm.COMPLETION_WORDS)
