@@ -1,4 +1,9 @@
-# Driffield-ACL
+# Driffield-ACL 1.0
+
+This is release 1.0 of Driffield-ACL. The read-only `VERSION` register at
+offset 0x008 reads 0x00010000, major version 1 and minor version 0
+(`doc/interface.rst`, section 6, and `DACL_VERSION_VALUE` in
+`sw/dacl_regs.h`).
 
 Driffield-ACL is an algorithmic multi-field packet classifier for the ingress
 policy stage of a switch. It holds up to 3,072 IPv4 or 1,024 IPv6 five-tuple
@@ -65,7 +70,7 @@ commits under traffic without any lookup seeing a half-applied change.
 |---|---|
 | `rtl/` | SystemVerilog sources and the file list `dacl.f` |
 | `dv/` | cocotb testbenches, the reference model and test inputs |
-| `doc/` | Specification, interface specification, design review, test plan, known issues |
+| `doc/` | Specification, interface specification, microarchitecture, design review, test plan, known issues, formal proofs, mutants, timing, layout |
 | `syn/` | Elaboration script and flow configuration |
 | `sw/` | Register header for software |
 
@@ -100,19 +105,79 @@ Further targets:
 
 ## Measured results
 
-The figures below were measured by the top-level tests of `make test` at 3
-tiles and 16 TCAM entries, and by `make synth` for the clock.
+Each target of the specification, the interface specification and CI is
+given below with its limit and the figure the documents give for it, with
+the make target and test that measured it. Top-level figures are at 3 tiles
+and 16 TCAM entries unless a size is named. "Not measured" means the
+documents give no figure; where a test checks the limit without printing a
+figure, the test is named.
+
+### Performance
 
 | Target | Limit | Measured |
 |---|---|---|
-| Lookup latency | Fixed, at most 28 cycles | 23 cycles for every header |
-| Throughput, no update | 1 header per cycle | 1.000, also with the scrubber at its fastest interval |
-| Throughput, back-to-back updates | At least 2/3 header per cycle | 0.977, also with the scrubber at its fastest interval, 0.933 with denser batches, 0.859 with the engine busy 99.7 % of the time |
-| Insert or delete landing, full load | At most 1,200 cycles | 430 cycles worst, 357 for an insert whose walk meets words of E that a tile rebuilds; in `test_engine.py` 641 with 30 forced signature collisions, 1,087 with 62 on shadow-only vectors, 1,095 for three slot operations over 63 touched IDs and 1,100 to 1,109 when that insert's walk meets one or two E words under rebuild |
-| Commit drain and resync | At most 330 cycles | At most 168 cycles, 200 when the resync meets words of E that the tiles rebuild |
-| RTL coverage | 90 % of lines and branches, every reachable cover-point bin | 97.16 % of lines and 96.11 % of branches, and every bin not marked unreachable (`make coverage`) |
+| Lookup latency | Fixed, at most 28 cycles (23 by design) | 23 cycles for every header (`make test`, `LatencyTest`) |
+| Throughput, no update | 1 header per cycle | 1.000, also with the scrubber at its fastest interval (`make test`, `ThroughputIdleTest`, `ScrubThroughputIdleTest`) |
+| Throughput, update batches back to back | At least 300 million headers per second (2/3 header per cycle at 450 MHz) | 0.977, also with the scrubber at its fastest interval; 0.933 with denser batches; 0.859 with the engine busy in 99.7 % of the cycles (`make test`, `ThroughputUpdatesTest`, `ScrubThroughputUpdatesTest`, `MaintenanceShareTest`, `MaintenanceShareDenseTest`) |
+| Maintenance slots while a header waits | At most one in any four consecutive cycles | 14.1 % of the cycles with a header waiting, never more than one in four cycles (`make test`, `MaintenanceShareDenseTest`); 6.7 % (`MaintenanceShareTest`) |
+| Insert or delete landing, full lookup load | At most 1,200 cycles from the command's start | 430 cycles worst, 360 with the scrubber running, 354 and 357 when the walk meets one or two E words under rebuild (`make test`, `LandingTimeTest`, `ScrubLandingTimeTest`, `LandingRebuildTimeTest`); in the engine testbench 641 cycles over 30 forced signature collisions, 1,087 over 62, 1,095 for the planned worst case of 63 touched IDs and 1,100 to 1,109 when that insert's walk meets E words under rebuild (`make test`, `test_engine.py`) |
+| E word rebuild and re-reads within a landing | Rebuild within 16 cycles of its answer, 10 when slots were already requested; re-reads within 50 cycles | 13 cycles, and 6 to 7 cycles; last re-read 8 to 19 cycles after the last walk read (`make test`, `landing_plan_*` cases of `test_engine.py`) |
+| Commit drain and resync, no output stall | At most 330 cycles | At most 168 cycles from the push, at most 200 when the resync meets words of E under rebuild (`make test`, `CommitTimeTest`, `CommitRebuildTimeTest`) |
+| Initialization after reset | At most 3,300 cycles; header input ready in cycle `256 NumTiles + TcamEntries + 1` | Cycle 273 at 1 tile and 785 at 3 tiles (`make test`), 3,137 at 12 tiles and 64 entries (`make test-full`), all `InitEndTest` |
+| Register access after reset | From the second cycle after the reset release (cycle 1) | A read waiting at the release has its handshake in cycle 1 (`make test`, `test_read_waiting_at_release`) |
+| Scrub pass, fastest interval, no traffic | 6,663, 9,991 and 25,099 cycles at 1, 3 and 12 tiles | 9,991 cycles (`make test`, `ScrubPassTest`); the 1-tile case passes against 6,663 (`make test`, `test_scrubber_top`); 25,095 cycles per pass on average at 12 tiles and 64 entries (`make test-full`, `ScrubPassTest`) |
+| Scrubber starvation guard `G` | At most one header in `max(G, 4)` cycles | 0.0458 of the headers at `G` = 16 and 0.0884 at `G` = 4, against 0.0625 and 0.25 (`make test`, `ScrubGuardSixteenTest`, `ScrubGuardFourTest`) |
+
+### Capacity
+
+| Target | Limit | Measured |
+|---|---|---|
+| Rules | 3,072 IPv4 or 1,024 IPv6 rules in 12 tiles of 256 slots, and 64 TCAM entries | Not measured |
+| Build parameters | `NumTiles` 1, 3, 6, 9 or 12; `TcamEntries` 1 to 64 | Not measured at 6 or 9 tiles; the top level is linted, elaborated and tested at 1, 3 and 12 tiles with 16 or 64 entries (`make lint`, `make elab`, `make test`) |
+| Vectors per chunk memory | 64, ID 0 included | 63 host rules fill a chunk memory and the next distinct vector is refused with `NO_VECTOR_SPACE` (`make test`, `BudgetRefusalTest`) |
+| Port boundaries | 127 per field | 127 destination boundaries held, the next refused with `BOUNDARY_LIST_FULL` (`make test`, `BoundaryListFullTest`) |
+| Command queue | 64 commands; a push into a full queue gets SLVERR and a sticky overflow | Not measured as a level; a push into a full queue is refused, `OVERFLOW` is set and a later commit is refused until the cause is cleared (`make test`, `QueueOverflowTest`, `test_full_queue_overflow`) |
+| Rule counters | Saturate at 2^32 - 1 packets and 2^48 - 1 bytes | Not measured at the top level; checked in the counter unit (`make test`, `saturation`, `saturation_corners`) |
+
+### Errors and repair
+
+| Target | Limit | Measured |
+|---|---|---|
+| `ERR_COUNTS` | Every error counted, also errors that coincide in one unit and cycle; 16 bits per kind, saturating | Not measured; checked in the units (`make test`, `test_error_counts_added`, `test_error_logs_counts`, `coincident_error_counts`) |
+| Error report of one unit in one cycle | Up to 255 errors of each kind for a tile, 63 for any other unit | Not measured; 64 corrected errors of a tile in one cycle are checked at full size (`make test`, `error_counts_above_report_limit`) |
+| Single-bit upset, port boundaries | Corrected by the start of cycle `t + 4` | Not measured; the top-level tests allow 16 cycles (`make test`, `BoundarySingleTest`, `upset_every_record`) |
+| Single-bit upset, slot records | Rewritten 5 cycles later | Not measured; the top-level tests allow 16 cycles (`make test`, `SlotLookupCommitTest`, `upset_repair_window`) |
+| Single-bit upset, TCAM | Corrected by the start of cycle `t + 8` | Not measured; the top-level tests allow 16 cycles (`make test`, `TcamSingleTest`, `upset_every_entry`) |
+| Even-weight upset, slot records | Rewritten within one sweep pass, 512 cycles with no update | At most 507 cycles from an upset to its rewrite (`make test`, `test_prio_resolve`); wrong results over 503 cycles (`make test`, `SweepPeriodTest`) |
+| Even-weight upset, port boundaries | Poisoned within 515 cycles | Not measured (`make test`, `sweep_period` of `test_port_range`) |
+| Even-weight upset, TCAM | Found within `4 x TcamEntries + 4` cycles (260 at 64 entries) | Not measured (`make test`, `sweep_period` of `test_tcam`) |
+| Master slot record rebuild | Written within 32 enabled cycles of its start under any header traffic | Not measured; checked by `rebuild_under_matching_traffic` (`make test`); logged 224 cycles after the insert's completion against 560 (`make test`, `MasterRebuildMatchingTest`) |
+| Lane metadata rebuild | At most 800 cycles without traffic, 2,300 under saturated input | 372 cycles without traffic (`make test`, `MetadataRestart` tests); not measured under saturated input alone |
+| Lane metadata rebuild under commands | Within 1,824 cycles of being held without traffic, 3,324 under saturated input, plus the running command | 1,728 cycles against 3,324 plus 204 (`make test`, `MetadataSaturatedBoundTest`); 1,342, 1,055 and 1,452 cycles against 1,824 (`make test`, `test_engine.py`) |
+| Command delayed by a paused rebuild | 1 cycle in the chunk-table walk, at most 15 in the vector reads | Not measured |
+
+### Implementation
+
+| Target | Limit | Measured |
+|---|---|---|
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth`, `doc/timing.rst`) |
 | Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by 32 of the 35 runs of `make pnr`, each made alone by `make pnr-unit`: 21 units and engine sub-units whole, the tile at 2 of 13 chunks with its chunk table, report and vector path also laid out alone, the port range at 11 of 127 boundaries per list, the TCAM at 2 entries, the resolver slice and the resolver at 16 of 256 slots, and the update lane at 16 of 64 IDs with its two sub-units whole; setup slack 74.0 ps or more and hold slack 1.8 ps or more at either corner. Not met by the command queue (at 16 of 32 command words), the rebuild unit and the tile port unit, listed after two or more attempts without a finished detailed route. The units changed by the release fixes have not been laid out again, and the engine's own logic, the top-level glue and the full block have no layout (`doc/layout.rst`, `doc/known_issues.rst`) |
+
+### Verification and CI
+
+| Target | Limit | Measured |
+|---|---|---|
+| Tests | Every test of `make test` passes | 272 tests passed, none marked as an expected failure (`make coverage` in the CI run confined to two CPUs on commit 139a1db) |
+| Lint | Verilator `-Wall` and slang at 1, 3 and 12 tiles | Passed (`make lint`, same run) |
+| Elaboration | No latch, loop, undriven or multiply driven net | Passed (`make elab`, same run) |
+| RTL line coverage | At least 90 % of the lines of `rtl/`, less the excluded files | 97.16 % (1,816 of 1,869) (`make coverage`, same run) |
+| RTL branch coverage | At least 90 % of the branches of `rtl/`, less the same files | 96.11 % (1,482 of 1,542) (`make coverage`, same run) |
+| Cover-point bins | Every bin not marked unreachable | Every one of the 102 bins not marked unreachable; 107 of the 209 are marked (`make coverage`, same run) |
+| Formal | Every proof passes, each within 900 s | Every proof passed (`make formal`, same run); the slowest task took 731 s beside a second `make formal` and four busy loops |
+| Mutants | Every row killed but the waived rows (at most two) and the known survivors | 85 rows killed, 4 counted as skipped (`make mutants`, same run) |
+| CI time, 8 cores | At most 30 minutes on an idle machine | 22.6 minutes before the release fixes, not repeated since (`CI=true bash .ci/run`) |
+| CI time, two CPUs | At most 90 minutes on an idle machine | 89.4 minutes on commit 139a1db (`CI=true taskset -c 0,1 bash .ci/run`) |
+| CI time, limit | Within 120 minutes | 89.4 minutes, the longest run |
 
 The full design has not been laid out. `make synth` maps each unit once
 (the resolver as one slice per tile) and times the glue with a timing model
