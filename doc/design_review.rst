@@ -36,7 +36,8 @@ it.
      - High
      - A push into a full queue gets SLVERR and sets a sticky overflow. Every
        push is refused until software clears it.
-     - ``QueueOverflowTest`` (top level) and ``test_host.py`` (unit)
+     - ``QueueOverflowTest`` (top level) and ``test_full_queue_overflow``
+       (unit, ``test_host.py::test_host_regs_sim``)
    * - R-2
      - A double-bit error in the engine copy of a chunk-table word is read
        by the resync or a walk, and the bad ID corrupts later updates and
@@ -48,15 +49,19 @@ it.
        ``ChunkEngineScrubTest`` and ``ChunkEngineRereadTest`` (top level), ``engine_copy_rebuild`` in
        ``test_engine.py`` (the engine reads the word again after the tile
        rebuilds E), and the tile unit tests of E rebuilt from L
-       and L rebuilt from E (``test_tile.py``). A word bad in both copies
-       is made with ``ERR_INJECT.BOTH_COPIES`` in ``ChunkBothCopiesTest``
-       (top level) and also tested in ``test_tile.py``.
+       and L rebuilt from E (``engine_read_rebuilds_engine_copy`` and
+       ``scrub_chunk_tables`` in ``test_tile.py::test_tile``). A word bad in
+       both copies is made with ``ERR_INJECT.BOTH_COPIES`` in
+       ``ChunkBothCopiesTest`` (top level) and also tested by
+       ``both_copies_injection`` and ``poison_write_marks_both_copies`` in
+       ``test_tile.py::test_tile``.
    * - R-3
      - Modify action on a TCAM rule is either visible before the commit or
        lost.
      - High
      - TCAM entries carry a per-bank action column and counter generation.
-     - ``TcamModifyTest`` (top level) and ``test_engine.py``
+     - ``TcamModifyTest`` (top level), and ``tcam_modify_and_counters`` and
+       ``tcam_entry_reuse_across_commits`` in ``test_engine.py``
    * - R-4
      - One tile of a live IPv6 gang is set to IPv4, so the gang AND mixes
        profiles.
@@ -70,7 +75,9 @@ it.
      - High
      - A delete clears the shadow record first, so the rule always leaves
        at the commit, and leaves the slot stale when the purge fails.
-     - ``StaleDeleteTest`` (top level) and ``test_engine.py``
+     - ``StaleDeleteTest`` (top level), and ``partial_purge_wildcard_among_39``
+       and, in ``make test-full``, ``wildcard_among_exact_rules`` in
+       ``test_engine.py``
    * - R-6
      - A slot is deleted and reinserted in one batch, and old-epoch hits
        during the drain mix with the new rule's counts.
@@ -97,11 +104,18 @@ it.
      - Check bits on every table. Engine reads check before use. An
        uncorrectable lane metadata word is rebuilt from the chunk table and
        the vector while the engine is idle.
-     - Unit tests with injected errors in ``test_tile.py`` and
-       ``test_edge.py``. ``VectorMidUpdateTest``, ``SlotMasterDoubleTest``,
-       ``LaneMetadataRebuildTest`` and ``LaneMetadataScrubTest`` (top
-       level), ``lane_metadata_rebuild`` and the ``rebuild`` cases of
-       ``test_engine.py``. The rebuild bound under saturated input and a
+     - Unit tests with injected errors: ``injected_errors`` and
+       ``data_bit_injection`` (``test_tile.py::test_tile``),
+       ``record_injection`` (``test_tile.py::test_prio_resolve``),
+       ``upset_every_record`` (``test_edge.py::test_port_range``),
+       ``upset_every_entry`` (``test_edge.py::test_tcam``) and
+       ``step_counts`` (``test_lane_meta.py``). ``VectorMidUpdateTest``,
+       ``SlotMasterDoubleTest``, ``LaneMetadataRebuildTest`` and
+       ``LaneMetadataScrubTest`` (top level), ``lane_metadata_rebuild``,
+       ``lane_metadata_rebuild_retry_20``,
+       ``lane_metadata_rebuild_retry_100``,
+       ``lane_metadata_rebuild_other_tiles`` and
+       ``lane_metadata_rebuild_restarted`` in ``test_engine.py``. The rebuild bound under saturated input and a
        command stream is measured by ``MetadataSaturatedBoundTest``, and its
        restart by a commit and by each boundary command, against an insert
        into another tile that keeps its progress, by the
@@ -112,8 +126,8 @@ it.
      - Medium
      - The word stays marked and its read-and-clear returns the
        uncorrectable status.
-     - ``CounterDoubleTest`` (top level) and ``test_edge.py`` (counter
-       unit)
+     - ``CounterDoubleTest`` (top level), and ``uncorrectable_mark`` and
+       ``data_injection`` (counter unit, ``test_edge.py::test_counters``)
    * - R-10
      - A command pushed in the first cycle after reset runs during
        initialization and is overwritten by the initialization sweep.
@@ -147,7 +161,10 @@ it.
        into two stages.
      - Low
      - Three stages for the merges, latency 23.
-     - ``make synth-unit`` timing of ``dacl_prio_resolve`` (``doc/timing.rst``)
+     - ``make synth`` timing of ``dacl_prio_merge``, which holds both
+       merges, with the 12-tile parameters (``doc/timing.rst``, sections 3.1
+       and 3.3), and its layout at 3 tiles by ``make pnr-unit``
+       (``doc/layout.rst``, section 4)
    * - R-14
      - With all TCAM entries valid a TCAM rule cannot be replaced in one
        batch.
@@ -172,8 +189,11 @@ it.
        repair port per table corrects a single-bit upset within a few
        cycles.
      - ``SlotLookupCommitTest``, ``TcamSingleTest`` and ``BoundarySingleTest``
-       (top level), the unit tests of ``test_tile.py`` and ``test_edge.py``,
-       and ``TcamValidBitTest`` (top level, an upset of the shadow bank's
+       (top level), the unit tests ``lookup_parity_error_and_repair`` and
+       ``upset_repair_window`` (``test_tile.py::test_prio_resolve``),
+       ``upset_every_entry`` (``test_edge.py::test_tcam``) and
+       ``upset_every_record`` (``test_edge.py::test_port_range``), and
+       ``TcamValidBitTest`` (top level, an upset of the shadow bank's
        bits, which no header may see).
    * - R-17
      - A purge over the budget is all or nothing, so with 40 live vectors a
@@ -183,12 +203,12 @@ it.
      - A purge over the budget cleans whole vectors, in ascending order of
        the lowest shadow table entry that points at each, while the budget
        holds, and leaves the slot stale.
-     - ``PartialPurgeTest`` and ``MaintenanceShareDenseTest`` (top level),
-       ``PartialPurgeOrderTest`` and ``RandomBudgetTest`` (top level, ``make
-       test-full``),
-       ``partial_purge_39``, ``partial_purge_commits``, ``stale_wildcards`` (``make test-full``),
-       ``stale_insert_unchanged_reads`` and ``stale_slot_insert`` in
-       ``test_engine.py``
+     - ``PartialPurgeTest``, ``PartialPurgeOrderTest`` and
+       ``MaintenanceShareDenseTest`` (top level), ``RandomBudgetTest`` (top
+       level, ``make test-full``), and ``partial_purge_wildcard_among_39``,
+       ``partial_purge_over_commits``, ``stale_insert_unchanged_reads``,
+       ``stale_slot_insert`` and, in ``make test-full``,
+       ``wildcard_among_exact_rules`` in ``test_engine.py``
    * - R-18
      - A batch that writes one slot twice flips the shadow counter
        generation back onto the live rule's column and clears its counts.
@@ -212,8 +232,9 @@ it.
      - They stay in the lookup copy of the slot records, covered by its
        parity check, and are selected for the winner by slot index after
        the per-tile minimum. The master copy is never read by lookups and
-       resyncs in 128 cycles.
-     - ``CommitTimeTest`` (top level) and the winner rule-bit tests of
+       resyncs in 64 cycles (specification, section 5.1).
+     - ``CommitTimeTest`` (top level) and the winner rule-bit tests
+       ``rule_bits_on_ties`` and ``upset_in_selection_cycle`` of
        ``test_tile.py::test_prio_resolve``. The resolver slice of the
        12-tile top level meets the clock before placement (``make synth``,
        ``doc/timing.rst``, section 3).
@@ -225,9 +246,12 @@ it.
      - Repair and sweep leave a table alone while a resync runs on it, and
        a write-back is dropped if either copy was written after the read.
        The same holds for the L and E copies of chunk tables.
-     - ``ResyncInjectionTest`` (top level). The unit
-       tests of ``test_tile.py`` drop write-backs during a resync and after
-       a newer write.
+     - ``ResyncInjectionTest`` (top level). The unit tests
+       ``resync_under_sweep_and_repair`` and
+       ``write_back_dropped_after_newer_write``
+       (``test_tile.py::test_prio_resolve``) and ``scrub_write_back_rules``
+       (``test_tile.py::test_tile``) drop write-backs during a resync and
+       after a newer write.
    * - R-22
      - An upset clears the valid or type bit of a TCAM entry, the entry's
        check is skipped because headers depended only on valid entries of
@@ -236,7 +260,8 @@ it.
      - Every header depends on every TCAM entry, whatever its valid and
        type bits.
      - ``TcamValidBitTest`` and ``TcamValidBitCommitTest`` (top level) and the TCAM
-       unit tests of bad flags on invalid entries (``test_edge.py``).
+       unit test of bad flags on invalid entries (``upset_every_entry`` in
+       ``test_edge.py::test_tcam``).
        ``ERR_INJECT`` reaches only the bank bits that the engine writes,
        which are those of the shadow bank, so the active bank's valid bit is
        upset at the top level only when the commit of
@@ -249,7 +274,10 @@ it.
      - Each flop table has its own repair port (priority encoder over the
        bad flags, one decoder, write-back) that needs no pipeline slot.
      - ``TcamSingleTest`` and ``BoundarySingleTest`` (top level), and the
-       repair windows measured in ``test_edge.py`` and ``test_tile.py``.
+       repair windows checked by ``upset_every_entry``
+       (``test_edge.py::test_tcam``), ``upset_every_record``
+       (``test_edge.py::test_port_range``) and ``upset_repair_window``
+       (``test_tile.py::test_prio_resolve``).
        ``BoundaryMarkedRepairTest`` (top level) measures the window beside
        a poisoned boundary (R-27).
    * - R-24
@@ -257,7 +285,10 @@ it.
        priority picks the wrong rule with no error flag.
      - Medium
      - A background sweep decodes every record, or rewrites it from the
-       master, at least every 1,024 cycles with no update. The remaining
+       master, at least every 1,024 cycles with no update (the
+       specification gives one pass per 512 cycles for the slot records and
+       the port boundaries and per ``4 x TcamEntries`` cycles for the
+       TCAM). The remaining
        window is a stated limit (known issues). A master word with a
        double-bit error is rebuilt from the lookup copy.
      - ``SweepPeriodTest`` and ``SlotMasterDoubleTest`` (top level). The
@@ -287,9 +318,12 @@ it.
        resync. While it is clear, the repair restores a poisoned record from
        the other bank, and the resync copies only written records.
      - ``BoundaryShadowRestoreTest``, ``BoundaryActiveRestoreTest`` and
-       ``ProfileRestoreTest`` (top level). An injection reaches the default
-       action only in an engine write, so its restore from the other bank
-       is not reached at the top level.
+       ``ProfileRestoreTest`` (top level). No top-level test arms an
+       injection of the default action for a resync, so its restore from
+       the other bank is not reached at the top level. The action
+       formatter unit test ``default_restore_from_other_bank``
+       (``test_edge.py::test_action_format``, at 1 and 12 tiles) covers
+       it.
    * - R-27
      - A poisoned boundary waits for software with its bad flag set, so the
        repair's priority encoder returns it every time, and a later
@@ -316,11 +350,22 @@ it.
 2 Covering Tests Not Passing
 ============================
 
-Every test named in section 1 is defined in the test lists of ``dv/tests``.
-The tests of ``make test`` among them ran in the two CI runs of section 7.3
-of ``doc/testplan.rst``, and every one passed. The two tests that failed
-there as expected, ``landing_plan_one_e_rebuild`` and
-``landing_plan_two_e_rebuilds``, are not named in section 1, and they carry
-no expected-failure mark since the engine reads kept E words again in place
-of a second walk. Named tests that only ``make test-full`` runs were not
-run.
+Every test named in section 1 is defined in ``dv/`` and run by a pytest
+entry of ``dv/tests``. A top-level test is named by its class, and a unit
+case by its cocotb test with the pytest entry that runs it. The cases of
+``test_engine.py`` are named by their cocotb test in
+``dv/engine/engine_tb.py``. Their pytest IDs are the group names of
+``GROUPS`` in ``dv/tests/test_engine.py``, followed by the case name in a
+group of several (for example ``partial_purge_39`` for
+``partial_purge_wildcard_among_39`` and
+``vector_phase-landing_plan_worst_case``). The tests of
+``make test`` among them ran in the CI run confined to two CPUs on commit
+139a1db (``doc/testplan.rst``, section 7.3), in which 272 tests passed, and
+no test is marked as an expected failure (``doc/known_issues.rst``,
+section 1). In the two earlier CI runs on commit 9ff38ba,
+``landing_plan_one_e_rebuild`` and ``landing_plan_two_e_rebuilds`` failed
+as expected. They are not named in section 1, and they carry no
+expected-failure mark since the engine reads kept E words again in place of
+a second walk. Named tests that only ``make test-full`` runs
+(``RandomBudgetTest`` and ``wildcard_among_exact_rules``) were not run in
+those CI runs.
