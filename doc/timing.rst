@@ -121,90 +121,19 @@ with its inputs launched at its own clock latency.
 3.1 Units
 ---------
 
-The units in the following table were synthesized and timed on the current
-sources by the ``make synth-full-UNIT`` steps of ``make synth``
-(``synth-full-`` followed by the unit name), which build each unit with
-the parameters of the 12-tile top level. The engine step builds
-the lane inside the engine with ``LaneTiles=4``. Each unit is timed alone with
-its own ports as the boundary, so a path from an input port to an output
-port has half the period. Cells and flops are counted as synthesized,
-before fanout buffering. The macros are the ``fakeram7`` and ``fakeregfile``
-instances. The slack is the worst
-setup slack after fanout buffering, and the internal slack that of the
-worst path which starts and ends inside the unit. The engine figures count
-its own cells, with the 39 lanes timed through their model.
+The figures of sections 3 and 5 come from one run of ``make synth
+SYNTH_JOBS=2`` on the sources of commit ``aaeed65``, unless another run is
+named. Its ``synth-full-UNIT`` steps (``synth-full-`` followed by the unit
+name) build each unit with the parameters of the 12-tile top level, and the
+engine step builds the lane inside the engine with ``LaneTiles=4``. The RTL
+of most units has changed since that commit, and ``make synth`` has not
+been run on the current sources.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - Macros
-     - Worst slack (ps)
-     - Internal slack (ps)
-   * - ``dacl_update_lane``
-     - 50,352
-     - 4,906
-     - 2
-     - 402.2
-     - 602.2
-   * - ``dacl_update_engine`` with its lanes
-     - 90,021
-     - 10,300
-     - 0
-     - 315.3
-     - 432.2
-   * - ``dacl_prio_slice``
-     - 117,103
-     - 12,353
-     - 3
-     - 809.0
-     - 874.9
-   * - ``dacl_tile``
-     - 139,306
-     - 14,973
-     - 52
-     - 326.6
-     - 326.6
-   * - ``dacl_prio_merge``
-     - 8,288
-     - 477
-     - 0
-     - 401.2
-     - 918.6
-   * - ``dacl_action_format``
-     - 5,324
-     - 594
-     - 4
-     - 836.3
-     - 1,181.7
-   * - ``dacl_ingress``
-     - 4,173
-     - 1,252
-     - 0
-     - 675.3
-     - 1,572.1
-   * - ``dacl_scrubber``
-     - 2,926
-     - 295
-     - 0
-     - 835.8
-     - 1,350.1
-   * - ``dacl_epoch_ctrl``
-     - 144
-     - 27
-     - 0
-     - 1,024.5
-     - 1,726.9
-   * - ``dacl_reset_sync``
-     - 5
-     - 2
-     - 0
-     - 1,553.3
-     - 2,092.8
-
-The worst paths of these units are given in the following table.
+Each unit is timed alone with its own ports as the boundary, so a path from
+an input port to an output port has half the period. The worst paths of
+nine units are given in the following table. Those of the lane were
+recorded in an earlier run of ``make synth-full-dacl_update_engine``, on the
+sources of commit ``49338a7``, and not in the run of ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -249,35 +178,34 @@ The worst paths of these units are given in the following table.
 
 The scrubber sums the corrected counts of the tiles into
 ``scrub_regs_corrected`` in groups of four and then the groups, each in a
-cycle of its own, because the sum in one cycle took 54 levels. Its figures
-above are from ``make synth-unit UNIT=dacl_scrubber PARAMS="NumTiles=12
-TcamEntries=64 ScrubCountW=12"``.
+cycle of its own, because the sum in one cycle took 54 levels.
 
 Inside the engine, the vector take runs from the request of one lane
 through the tile port and the take decision to ``tile_lane_vec_take`` of
 another lane, with 791.7 ps of slack in 18 levels, measured by ``make
-synth-unit`` on the sources of section 3.2.
-
-Section 3.3 gives the figures of every unit from the run of section 3.2.
+synth-unit`` on the same sources.
 
 3.2 Worst Paths of the Whole Design
 -----------------------------------
 
-One run of ``make synth SYNTH_JOBS=2`` on the current sources (section 5)
-synthesized every unit and timed the glue of ``dacl_top`` with the timing
-model of every unit. The whole design meets the clock before placement. The
-worst slack is 340.4 ps with no negative slack, on the chunk-table write
-address from the update engine to tile 8 (``engine_tile_chunk_req``), with
-no logic level in the glue. The ten worst paths all end at the chunk-table
-requests of tiles 8, 10 and 11, between 340.4 and 350.4 ps.
+The run of section 3.1 synthesized every unit and timed the glue of
+``dacl_top`` with the timing model of every unit. On those sources the
+whole design meets the clock before placement. The worst slack is 340.4 ps
+with no negative slack, on the chunk-table write address from the update
+engine to tile 8 (``engine_tile_chunk_req``), with no logic level in the
+glue. The ten worst paths all end at the chunk-table requests of tiles 8,
+10 and 11, between 340.4 and 350.4 ps.
 
 3.3 Totals
 ----------
 
 The figures of every unit from that run are given in the following table.
-Cells, flops and macros are per instance, and the unit cells and area are
-for every instance of the unit together. The engine's own figures exclude
-its 39 lanes, which have a row of their own.
+Cells, flops, macros and area are per instance. Cells and flops are counted
+as synthesized, before fanout buffering, and the macros are the
+``fakeram7`` and ``fakeregfile`` instances. The slack is the worst setup
+slack after fanout buffering, and the internal slack that of the worst path
+which starts and ends inside the unit. The engine's own figures exclude its
+39 lanes, which are timed through their model and have a row of their own.
 
 .. list-table::
    :header-rows: 1
@@ -419,11 +347,11 @@ its 39 lanes, which have a row of their own.
      - 1,350.1
      - 389.2
 
-The whole design comes to 5,761,362 cells, 601,537 flops and 840 macros,
-1,139,636.1 um\ :sup:`2` as synthesized. The twelve tiles hold 1,671,672
-cells, the twelve resolver slices 1,405,236, and the engine with its lanes
-2,031,246, of which the lanes are 1,941,225. The area of a macro counts
-only in the unit that instances it.
+The whole design, with the top-level glue, comes to 5,761,362 cells,
+601,537 flops and 840 macros, 1,139,636.1 um\ :sup:`2` as synthesized.
+The twelve tiles hold 1,671,672 cells, the twelve resolver slices
+1,405,236, and the engine with its lanes 2,031,246, of which the lanes are
+1,941,225. The area of a macro counts only in the unit that instances it.
 
 4 Update Lane
 =============
@@ -442,11 +370,8 @@ signature compares of the next pair are one stage, so the look-ahead is
 ready three cycles after the pending set changes. A pair started from the
 pick state restarts the look-ahead age, because it changes the pending set.
 A vector response comes three cycles after its request at the earliest,
-when the look-ahead is ready again. The landing figures are 641 cycles for
-``collision_landing_after_commit``, 1,087 for
-``collision_landing_full_chunk`` and 1,095 for ``landing_plan_worst_case``
-against the limit of 1,200 (``python3 -m pytest dv/tests/test_engine.py``,
-which ``make test`` also runs).
+when the look-ahead is ready again. The landing times of the engine cases
+with this search are given in ``doc/known_issues.rst``, section 2.
 
 The lane's metadata error reports (``lane_engine_corrected`` and
 ``lane_engine_uncorrectable``) leave the lane registered, because they come
@@ -459,8 +384,9 @@ the engine sums them over the 39 lanes before its error report output.
 The 39 lanes hold about 96 % of the cells of the engine with its lanes
 (section 3.3). ``make synth-sources UNIT=dacl_update_lane NAME=lane
 PARAMS=LaneTiles=4`` attributes the generic cells of one lane, before
-logic mapping, to their source lines. Its 48,317 generic cells, 4,906 of
-them flops, fall into the groups in the following table.
+logic mapping, to their source lines. In a run on the sources of commit
+``49338a7`` its 48,317 generic cells, 4,906 of them flops, fell into the
+groups in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -517,14 +443,15 @@ The rest stays in flops for the following reasons.
 
 Moving the working set into the lane RAM would turn each of these
 all-ID decisions into a sequence of RAM reads, so a lane decision would take
-many cycles instead of one. The worst landing already takes 1,095 of the
-1,200 cycles allowed, so that was not tried.
+many cycles instead of one. The worst landing of the engine cases is
+already close to its limit (``doc/known_issues.rst``, section 2), so that
+was not tried.
 
 5 Run Time and Memory
 =====================
 
-``make synth SYNTH_JOBS=2`` on a clone of the current sources finished
-every unit and the joined timing in 28:42 of wall time with a peak resident
+The run of section 3.1, on a clone of commit ``aaeed65``, finished every
+unit and the joined timing in 28:42 of wall time with a peak resident
 memory of 2.07 GB (``/usr/bin/time -v``), at a reduced priority on the
 8-core machine while simulations and two layout runs used it, and exited
 with status 0.
@@ -554,9 +481,8 @@ range encoder, key extractor, ingress, command queue, epoch control and
 reset synchronizer have no size parameter. Sixteen entries is the
 configuration of ``FiveRuleTest`` in ``make test``, so the netlist runs
 that test as it stands. The smallest accepted value, one entry, would save
-most of the TCAM cells. The joined netlist of the current sources holds
-1,314,003 cells, 133,152 of them flops, and 119 macros, as counted by
-``syn/gate_netlist.py`` (section 6.4).
+most of the TCAM cells. The size of the joined netlist, as counted by
+``syn/gate_netlist.py``, is given in section 6.4.
 
 6.2 Simulation Netlist
 ----------------------
@@ -620,9 +546,10 @@ winners of ``dv/env/five_rule.py`` and the scoreboard's model.
 6.4 Results
 -----------
 
-The steps of ``make gate`` were run one at a time on the current sources
-with the same commands as the target: ``make synth BUILD_DIR=build/gate
-FULL_PARAMS="NumTiles=1 TcamEntries=16" SYNTH_JOBS=2``, then
+The steps of ``make gate`` were run one at a time on the sources of commit
+``dad38a4`` with the same commands as the target: ``make synth
+BUILD_DIR=build/gate FULL_PARAMS="NumTiles=1 TcamEntries=16"
+SYNTH_JOBS=2``, then
 ``syn/gate_netlist.py``, the compile and simulation of ``make gate-reset``,
 and ``make gate-top``. The reset check and the five-rule test were compiled
 at the same time, while no other job but that second compile used the
@@ -672,5 +599,7 @@ on the shared machine may use, and takes longer than either simulation.
 ==============
 
 Every unit and the whole design were synthesized and timed before
-placement. The gate-level check (section 6) was run at one tile and 16 TCAM
-entries only, and never on the netlist of the full size.
+placement, on the sources of commit ``aaeed65``, and not on the current
+sources. The gate-level check (section 6) was run on the sources of commit
+``dad38a4`` at one tile and 16 TCAM entries only, and never on the netlist
+of the full size.
