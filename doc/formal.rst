@@ -43,6 +43,8 @@ The harness files are listed in the following table.
      - RAM wrappers whose read data is free in every cycle
    * - ``action_order.sby``, ``epoch_drain.sby``, ``lane_vectors.sby``
      - Proof and cover tasks
+   * - ``lane_vectors_16.sby``
+     - The lane tasks at 16 IDs (section 4)
    * - ``run_formal.py``
      - Runs every task and the planted bugs of section 5
    * - ``dacl_formal_sva.sv``, ``dacl_formal_sva_tb.sv``
@@ -126,8 +128,11 @@ specification.
      - At most 4 busy cycles of a commit are spent outside the wait for
        old-bank headers and for the engine's resync
    * - ``a_done_in_time``
-     - Progress task: ``epoch_engine_commit_done`` comes in the second busy
-       cycle, two cycles after the request is seen in idle
+     - Progress task: ``epoch_engine_commit_done`` comes only in the second
+       busy cycle, two cycles after the request is seen in idle
+   * - ``a_done_before_drain``
+     - Progress task: a commit busy for more than two cycles has had its
+       ``epoch_engine_commit_done``
    * - ``a_idle_in_time``
      - Progress task: ``epoch_regs_busy`` falls after at most
        ``ResyncLimit`` + 4 cycles
@@ -142,9 +147,14 @@ smallest that holds, and 3 fails.
 ========================================
 
 The update lane is proved at ``LaneTiles = 1``, the smallest value it
-takes. The vector count (64), the reference count width and the 256 entries
-of a chunk table are package constants, so the working set is proved at full
-size. The metadata RAMs are replaced by ``dacl_ram_1r1w_free.sv``, so a load
+takes. Its ID count ``LaneIds`` defaults to the 64 vector IDs of the
+package, and the reference count width and the 256 entries of a chunk table
+are package constants, so ``lane_vectors.sby`` proves the working set at
+full size. ``lane_vectors_16.sby`` runs the same three tasks at
+``LaneIds = 16``, the size of the lane's layout run. It is not part of
+``make formal`` and runs under ``make test-full`` by
+``dv/tests/test_reduced.py`` (``doc/testplan.rst``, section 3.2). The
+metadata RAMs are replaced by ``dacl_ram_1r1w_free.sv``, so a load
 may bring any counts and signatures.
 
 The harness models the engine as a sequence of phases: a load, then either a
@@ -206,7 +216,8 @@ total of a bank's counts stays at the value loaded or set by a profile clear
 ``a_vec_in_phase``, ``a_filled_phase``, ``a_fill_in_phase``,
 ``a_no_chain_in_fill``, ``a_alloc_in_phase`` and ``a_free_fresh`` tie the
 harness phase to the lane state so that k-induction closes. They are
-assertions and are proved with the rest.
+assertions and are proved with the rest. ``a_ids_in_lane`` holds every ID
+of the lane below ``LaneIds``, which the proofs at 16 IDs need.
 
 4.1 Fill pass
 -------------
@@ -358,11 +369,11 @@ task must fail on the copy.
      - ``a_fill_pending`` (induction step)
 
 The four lane bugs are shown by a failed induction step (``UNKNOWN``), not by
-a trace from reset, because the lane spends 128 cycles initializing its
-metadata before it takes a command and a trace of that depth was not reached
-in the time limit. For the same reason ``run_formal.py`` runs only the
-induction step on them (``smtbmc --induction``). The base case, at depth 3
-or 4 from reset, cannot reach a command and so cannot fail.
+a trace from reset, because such a trace must first pass the lane's
+metadata initialization and a trace of that length was not reached in the
+time limit. For the same reason ``run_formal.py`` runs only the induction
+step on them (``smtbmc --induction``). The base case, at depth 3 or 4
+from reset, cannot reach a command and so cannot fail.
 
 5.1 Run times
 -------------
@@ -373,7 +384,11 @@ task in two runs of ``make formal`` on an 8-core machine are listed in the
 following table. In the first run the machine was shared with other builds
 (one-minute load average 19.8 at the end). In the second run a further
 ``make formal`` and four busy loops ran beside it (load average 23.8 at the
-end). Each task has a limit of 900 seconds.
+end). Both runs were made on the sources of commit ``d63acd4``. The action
+unit, the update lane and the lane harness have changed since, among other
+things by the split of the lane's next-pair search, the re-read of kept
+walk words and k = 4 for the vectors task, and the run times have not been
+measured again.
 
 .. list-table::
    :header-rows: 1
@@ -440,15 +455,16 @@ The lane tasks spend most of their time in elaboration and in the induction
 step, and both stretch with the load. ``a_count_moves`` watches one ID
 (section 4) and the planted lane bugs skip the base case and write no VCD,
 which keeps the lane tasks within the limit under load. The ``fill`` task
-has the least margin, 731 of 900 seconds in the loaded run. Neither run had
-the test stage of ``.ci/run`` beside it.
+has the least margin in the loaded run. Neither run had the test stage of
+``.ci/run`` beside it.
 
 6 Concurrent twins
 ==================
 
-``dv/formal/dacl_formal_sva.sv`` holds every property of sections 2 and 3 as
-a concurrent assertion, with the same tracking logic, in checker modules
-bound to ``dacl_action_format`` and ``dacl_epoch_ctrl``. The environment
+``dv/formal/dacl_formal_sva.sv`` holds every property in the tables of
+sections 2 and 3 but ``a_done_before_drain`` as a concurrent assertion,
+with the same tracking logic, in checker modules bound to
+``dacl_action_format`` and ``dacl_epoch_ctrl``. The environment
 rules of the harnesses appear there as ``assume property`` statements, which
 Verilator checks like assertions. The twin of ``a_idle_in_time`` applies
 only to commits in which no old-bank header is in flight after the flip and
@@ -461,9 +477,12 @@ and the pipeline stalled.
 
 ``dv/tests/test_formal_sva.py`` builds the testbench with
 ``verilator --binary --assert`` and runs it with three seeds. It then builds
-it once for each planted bug of section 5 and requires a twin assertion to
-fail. In the last run every seed passed and every planted bug tripped the
-same property as in the proofs (``drain_stuck`` trips ``a_own_cycles``).
+it once for each of the six planted bugs of section 5 in the action unit
+and the epoch controller and requires a twin assertion to fail. In a run of
+``python3 -m pytest dv/tests/test_formal_sva.py`` on the current sources
+every seed passed, and every planted bug tripped the twin of the property
+that fails in its proof, except ``drain_stuck``, whose proof fails on the
+lemma ``a_drain_age`` and which trips ``a_own_cycles``.
 
 The lane properties are written again in ``dv/formal/dacl_formal_sva_lane.sv``
 and bound to ``dacl_update_lane``. They are built into the update engine
@@ -495,7 +514,6 @@ up (entries kept, remap targets), so they do not show that this record
 matches the tables. That a fill pass after a budget check that passed never
 fails, and a bound on the length of a fill pass, are not proved.
 
-
 The action RAM and the lane metadata RAMs are free in the proofs, so no
 property depends on stored data. The epoch harness holds at most 4 headers
 in flight, and the twin testbench holds up to 40.
@@ -504,10 +522,11 @@ in flight, and the twin testbench holds up to 40.
 =========
 
 ``make formal`` runs ``dv/formal/run_formal.py``, which runs every task of
-section 5 and every planted bug. ``dv/tests/test_formal_sva.py`` runs with
-``make test``. Work folders go to ``build/formal/``. The script prints one line per task
-with its status and wall-clock seconds, the one-minute load average at the
-end, and ``formal: PASS`` or ``formal: FAIL`` with the number of failures.
-The lane tasks write no counterexample VCD, because writing one took
+section 5 and every planted bug, the lane tasks and lane bugs first in the
+order of their run times in section 5.1. ``dv/tests/test_formal_sva.py``
+runs with ``make test``. Work folders go to ``build/formal/``. The script
+prints one line per task with its status and wall-clock seconds, the
+one-minute load average at the end, and ``formal: PASS`` or
+``formal: FAIL`` with the number of failures. The lane tasks write no counterexample VCD, because writing one took
 minutes on a loaded machine. The Yosys witness file (``.yw``) in the
 engine folder holds the trace instead.
