@@ -9,13 +9,13 @@ Driffield-ACL Mutant Testing
 1 Mutants
 =========
 
-The tests are measured against one-line faults planted in the RTL. Every
-row of ``dv/mutants/mutants.tsv`` is a deliberate test bug. It is applied
-only to a copy of the source tree under ``build/mutants/`` and never to the
-product (section 4). The table holds each row as its file, the line number
-at draw time, its kind (control or data), the old and new text of the line,
-the pytest node ID of the test or case that must kill it, and a waiver
-column. It holds 89 rows.
+The tests are measured against one-line faults planted in the RTL. Every row
+of ``dv/mutants/mutants.tsv`` is a deliberate test bug. It is applied only
+to a copy of the source tree under ``build/mutants/`` and never to the
+product (section 4). The table holds each row as its file, its line number
+(at draw time, or where a later move of the row put it), its kind (control
+or data), the old and new text of the line, the pytest node ID of the test
+or case that must kill it, and a waiver column. It holds 89 rows.
 
 A line counts as control when its code contains ``if``, ``else``, ``case``,
 a state, an enable, a valid, a ready, a request, a grant or a reset. Every
@@ -38,10 +38,11 @@ source. Rows are only ever appended, and a later draw for the same file takes
 the next lines of the same order.
 
 A candidate line is a line of code, outside the port list and the parameter
-and type declarations, that matches one of the operators in the following
-table. The operators are tried in order and the first one found in the line
-is applied at its first occurrence. The left side of a nonblocking
-assignment is never changed, so its ``<=`` is never taken for a comparison.
+and type declarations and without a system function (``$``) or ``genvar``,
+that matches one of the operators in the following table. The operators are
+tried in order and the first one found in the line is applied at its first
+occurrence. The left side of a nonblocking assignment is never changed, so
+its ``<=`` is never taken for a comparison.
 
 .. list-table::
    :header-rows: 1
@@ -355,17 +356,11 @@ script only writes the schema copy, for reading.
 =========
 
 ``make mutants`` runs every row in CI (``doc/testplan.rst``, section 7.3).
-In the two runs of ``bash .ci/run`` given there, on 8 cores and on two
-CPUs, every control run passed, 84 rows were killed and 5 were counted as
-skipped, M54 among them. M54 now names ``InitEndTest``, which checks the end
-of initialization to the cycle and kills it with ``InitEndTest: power-up
-release: header input ready in cycle 272 after the release, expected 273``.
-The table therefore holds 85 killed rows and 4 that are not killed, two
-waived and two known survivors. ``KNOWN_SURVIVORS`` of ``dv/mutants/run.py``
-still lists M54, and a known survivor that is killed counts as passed. The
-outcome of each row is given in the
-following table with the test or case that its row names. A row that names
-a whole test is killed by its first failing case.
+In the run of ``bash .ci/run`` confined to two CPUs on commit ``139a1db``
+given there, the stage passed with 85 rows killed and 4 counted as skipped,
+the two waived rows and the two known survivors. The outcome of each row is
+given in the following table with the test or case that its row names. A
+row that names a whole test is killed by its first failing case.
 
 ===  ==============================  =======  =====================================================================  ==============
 ID   File                            Kind     Killing test or case                                                   Outcome
@@ -486,10 +481,9 @@ survived every case of the following table.
 -------------
 
 The four rows that are not killed are given in the following table with
-their reasons. M08 and M35 carry the two waivers that the table allows. The
-other two are known survivors (``KNOWN_SURVIVORS`` in
-``dv/mutants/run.py``), counted as skipped, never as passed, and listed in
-``doc/known_issues.rst``.
+their reasons. M08 and M35 carry waivers. The other two are known survivors
+(``KNOWN_SURVIVORS`` in ``dv/mutants/run.py``), counted as skipped, never as
+passed, and listed in ``doc/known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -525,15 +519,14 @@ column of an entry that is invalid in both banks is read by no lookup and
 decides only which column the next insert writes, after the commit.
 ``tcam_entry_reuse``, which the row names, modifies, deletes, reuses,
 replaces and poisons an entry with lookups on both sides of every commit.
-A three-bit flip of check bits 3 to 1 of the bank bits written by a delete
-decodes as a single-bit error in the valid bit, so the repair writes the
-entry back valid with the column that the delete wrote, and the deleted
-rule matches again after the commit. The design then returns the rule's own
+The three-bit flip of the bank bits written by a delete, a limit of the code
+(``doc/known_issues.rst``, section 4), brings such an entry back valid with
+the column that the delete wrote. The design then returns the rule's own
 action and the mutant action 0. A probe case of that flip killed the row,
-but the documents fix neither the column that a delete writes into good
-bank bits nor the outcome of a three-bit flip, so the probe asserts a value
-taken from the design and is not in the suite. The row stays a known
-survivor until the specification fixes the column that a delete keeps.
+but the documents fix neither the column that a delete writes into good bank
+bits nor the outcome of a three-bit flip, so the probe asserts a value taken
+from the design and is not in the suite. The row stays a known survivor
+until the specification fixes the column that a delete keeps.
 
 6 Equivalent Mutants
 ====================
@@ -595,17 +588,15 @@ is unchanged. ``python3 dv/mutants/prove_m35.py`` proves this with eqy in the
 same way as M08, with the whole unit in one partition, for NumTiles 1 and 3
 with TcamEntries 16, and both builds were proved. A run at NumTiles 12 with
 TcamEntries 64 did not finish within 30 minutes and was stopped, so that
-build is not proved. M08 and M35 are the two waived rows.
+build is not proved.
 
 M51 widens the loop that fills the parity cover table of
 ``dacl_secded_enc`` to ``i <= ParityW``. The extra pass writes a row past
 the top of the table, which the language drops, so the encoder is
 unchanged. ``python3 dv/mutants/prove_m51.py`` proves the equivalence
 with eqy in the same way as M35, for the data widths 6, 17, 39, 64 and 266,
-and every width was proved. slang stops on the out-of-range write in the constant function,
-so the script reads both sides with ``-Wno-index-oob``. To show that the
-proof can fail, it was run once more with the change of M91 in place of
-M51, and no width was proved.
-
-M51 carries no waiver, because the table already holds the two that are
-allowed, so it runs as a known survivor (section 5.2).
+and every width was proved. slang stops on the out-of-range write in the
+constant function, so the script reads both sides with ``-Wno-index-oob``.
+To show that the proof can fail, it was run once more with the change of
+M91 in place of M51, and no width was proved. M51 runs as a known survivor
+(section 5.2).
