@@ -72,7 +72,8 @@ make target that measured it.
      - At most 330 cycles
      - At most 168 cycles from the push (``CommitTimeTest``), and at most
        200 cycles when the resync meets one or two words of E that a tile
-       rebuilds from L (``CommitRebuildTimeTest``, section 4)
+       rebuilds from L (``CommitRebuildTimeTest``, section 4). Both in
+       ``make test``.
    * - Scrub pass at the fastest interval without traffic
      - As stated in section 8.1 of the specification
      - 9,991 cycles at 3 tiles (``ScrubPassTest``). The 1-tile case of
@@ -99,11 +100,13 @@ make target that measured it.
        since. Stage figures in ``doc/testplan.rst``, section 7.3.
    * - Clock
      - 450 MHz on ASAP7
-     - Met before placement by the design timed as one (``make synth``,
-       ``doc/timing.rst`` section 3.2), with 340.4 ps of worst slack. Every
-       unit meets the clock alone, the narrowest the port range encoder
-       (254.5 ps). Placement adds wire delay, and the units laid out so far
-       are listed in ``doc/layout.rst``.
+     - Met before placement on the sources of commit ``aaeed65`` by the
+       design timed as one, with 340.4 ps of worst slack, and by every unit
+       alone (``make synth``, ``doc/timing.rst`` section 3). Most units have
+       changed since that commit, and ``make synth`` has not been run on
+       the current sources, so the clock is not shown for them. Placement
+       adds wire delay, and the units laid out so far are listed in
+       ``doc/layout.rst``.
 
 3 Features Not Yet Built
 ========================
@@ -119,13 +122,14 @@ built only in part.
      - State
    * - Gate-level check
      - ``make gate`` runs at one tile and 16 TCAM entries only
-       (``doc/timing.rst``, section 6). On the netlist of the current
-       sources the reset check from X and ``FiveRuleTest`` passed. The
-       cells are simulated from their Liberty functions, because the Icarus
-       compiler would need an estimated 13 GB for the ASAP7 Verilog cell
-       models at this size. Even so it peaks at 9.35 GB per compile, past
-       the 8 GB of a step on a shared machine, and the full size (5.7
-       million cells) has not been simulated.
+       (``doc/timing.rst``, section 6). On the netlist of commit
+       ``dad38a4`` the reset check from X and ``FiveRuleTest`` passed, and
+       the check has not been run on the current sources. The cells are
+       simulated from their Liberty functions, because the Icarus compile
+       of the ASAP7 Verilog cell models would need more memory still
+       (``doc/timing.rst``, section 6.2). Even the Liberty form needs more
+       than the 8 GB of a step on a shared machine for each compile
+       (section 6.4 there), and the full size has not been simulated.
    * - Layout target
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
        entries, whole or at reduced sizes (``doc/layout.rst``), but it has
@@ -153,19 +157,22 @@ built only in part.
        ideal edge by 150 ps, not by the 207.9 ps of its latest routed sink.
        Extraction uses one RC corner for both timing corners.
    * - Formal under load
-     - Every proof of ``make formal`` has a wall-clock limit of 900 s, and a
-       time-out fails the stage. Beside a second ``make formal`` and four
-       busy loops the slowest task (``fill`` of ``lane_vectors``) took
-       731 s, so a machine loaded harder than that can still fail the stage.
-       CI starts the proofs first and runs the tests beside them in the idle
-       scheduling class for this reason. Other processes of the machine,
-       outside CI, are not held back, and neither is a second CI run.
+     - Every proof of ``make formal`` has a wall-clock limit, and a time-out
+       fails the stage (``doc/formal.rst``, section 1). Beside a second
+       ``make formal`` and four busy loops the ``fill`` task of
+       ``lane_vectors`` came closest to the limit (``doc/formal.rst``,
+       section 5.1), so a machine loaded harder than that can still fail
+       the stage. Those run times were measured on an earlier lane and have
+       not been measured again. CI starts the proofs first and runs the
+       tests beside them in the idle scheduling class for this reason.
+       Other processes of the machine, outside CI, are not held back, and
+       neither is a second CI run.
 
 4 Weaknesses
 ============
 
-The weaknesses in the following table were found by reasoning or by the
-unit designers and are not covered by a failing test.
+The weaknesses in the following table were found by reasoning or in the
+design of the units and are not covered by a failing test.
 
 .. list-table::
    :header-rows: 1
@@ -201,7 +208,8 @@ unit designers and are not covered by a failing test.
      - The sweep rewrites every lookup record from the master copy without
        reading it. A lookup upset that the sweep rewrites before the repair
        picks it is removed without a report, so ``ERR_COUNTS`` does not
-       count it. At 16 slots this was seen in ``upset_repair_window``.
+       count it. At 16 slots this was seen in ``upset_repair_window``
+       (``test_prio_resolve_slots_16``, ``make test-full``).
    * - ``make synth-unit`` on a unit without flops
      - The timing step stops (STA-0511) for a unit that holds no flop, such
        as ``dacl_update_decode``, so no Liberty model or abstract is written
@@ -228,9 +236,6 @@ unit designers and are not covered by a failing test.
        only while an E word is rebuilt. A tile scrub write-back is dropped
        for any engine write after the request was taken, which drops some
        safe write-backs. Each chunk remembers only its last poisoned word.
-   * - L scrubs under saturated input
-     - L reads of the scrubber need a slot without a header, so under
-       saturated input they wait for engine slots or the starvation guard.
    * - Repeated error reports
      - A lookup or hit that reads an action or counter word between a scrub
        read and its write-back reports the same single-bit error again. An
@@ -267,10 +272,10 @@ unit designers and are not covered by a failing test.
    * - Macro selection
      - The two RAM wrappers carry the same macro selection functions. A
        shared function would serve both.
-   * - Tile walk under traffic
+   * - Tile walk under saturated input
      - The scrubber's L reads need a slot without a header, so under
-       saturated input the tile walk has no bound unless ``SCRUB_GUARD`` is
-       set.
+       saturated input they wait for engine slots or the starvation guard,
+       and the tile walk has no bound unless ``SCRUB_GUARD`` is set.
    * - One held word per lane
      - Each lane holds only the first uncorrectable metadata word it reads.
        A second bad word of the same lane is rebuilt only after it is read
@@ -299,14 +304,13 @@ unit designers and are not covered by a failing test.
        Boundary scans still repeat the whole scan, at most twice.
    * - Commit time of a resync that meets an E rebuild
      - The resync holds while a tile rebuilds a word whose active half it
-       read uncorrectable, then reads again from that word.
-       ``CommitRebuildTimeTest`` measures at most 200 cycles from the push
-       under full load without output stall, against 168 cycles for a
-       commit without a bad word. A resync that meets one bad word of tile
-       0, or one in each of the three tiles, takes 184 cycles, and one that
-       meets two words of tile 0 takes 200. Each word of one tile added 16
-       cycles, and a resync that meets more of them is not measured, so
-       the limit of 330 cycles is not shown for it.
+       read uncorrectable, then reads again from that word. Under full load
+       without output stall, a resync that meets one bad word of tile 0, or
+       one in each of the three tiles, takes 184 cycles, and two words of
+       tile 0 give the worst figure of section 2 (``CommitRebuildTimeTest``,
+       ``make test``). Each word of one tile added 16 cycles. A resync that
+       meets more of them is not measured, so the limit is not shown for
+       it.
    * - E half found bad by a resync
      - A resync that reads a half of E uncorrectable copies the value
        corrected from L, but no rewrite is made while a resync runs. The
@@ -324,12 +328,13 @@ unit designers and are not covered by a failing test.
      - The specification does not give the slot signature constants, so the
        engine testbench checks only that the stored signatures are linear in
        one constant per slot (every stored pair agrees with the pairs before
-       it), and picks colliding slots from a copy of the engine's table. The
-       lane proof covers the fill pass without a progress bound, without the
-       claim that a fill after a passed budget never fails, and without
-       matching the lane's given-up IDs to the tables (``doc/formal.rst``).
-       Every planted lane bug is caught by a failed induction step, never by
-       a trace from reset.
+       it), and picks colliding slots from a copy of the engine's table.
+   * - Lane proofs
+     - The lane proofs rest on an assumption about the chunk tables, have
+       no cover task, bound no fill pass and do not match the lane's
+       given-up IDs to the tables. The planted lane bugs fail only an
+       induction step, never a trace from reset (``doc/formal.rst``,
+       sections 5 and 7).
    * - Rebuild hold without slots
      - Once a rebuild has been pending for 1,024 cycles the command queue is
        held until it ends. Its vector reads need pipeline slots, so while no
@@ -398,24 +403,16 @@ unit designers and are not covered by a failing test.
        tests of three tiles were not examined for this. ``RandomBudgetTest``
        runs in ``make test-full`` only.
    * - Mutants without a killing case
-     - Two rows of ``dv/mutants/mutants.tsv`` survive their test and run
-       as known survivors, counted as skipped (``doc/mutants.rst``, section
-       5.2). M51 (encoder loop bound) is equivalent by ``prove_m51.py``, but
-       both waivers are taken. M71 (action column of a deleted TCAM entry)
-       survives every case of the suite that was run on it. A three-bit
-       flip of the bank bits written by a delete tells it apart, but the
-       documents fix neither the column that a delete writes nor the
-       outcome of such a flip, so that probe is not in the suite.
-   * - Mutant rows of the engine sub-units
-     - ``dacl_update_tile_port`` holds no line that an operator of
-       ``draw.sh`` changes, so its rows (M92, M93) were written by hand on
-       its port multiplexer. ``dacl_secded_enc`` has data rows only,
-       because it holds no control logic.
-   * - Mutant at elaboration
-     - M08 changes the macro arrangement of ``dacl_ram_sp`` at elaboration,
-       so it cannot be placed behind the run-time selector of the schema
-       copy and still takes a tree copy and builds of its own in ``make
-       mutants``.
+     - Two rows of ``dv/mutants/mutants.tsv`` survive their test in
+       ``make mutants`` and run as known survivors, counted as skipped
+       (``doc/mutants.rst``, section 5.2). M51 (encoder loop bound) is
+       equivalent by ``prove_m51.py``, but both waivers are taken. M71
+       (action column of a deleted TCAM entry) survives every case of the
+       suite that was run on it. The three-bit flip of the limit above
+       tells it apart, but the documents fix neither the column that a
+       delete writes nor the outcome of that flip, so that probe is not in
+       the suite. The rows chosen by hand and the row built outside the
+       schema copy (M08) are given in sections 3 and 4.1 there.
 
 5 Open Points in the Specification
 ==================================
