@@ -140,7 +140,7 @@ specification.
 The progress task also proves five step lemmas that relate the busy age to
 the controller state (``a_flip_age``, ``a_drain_age``, ``a_pending_state``,
 ``a_resync_age``, ``a_resync_limit``). Without them ``abc pdr`` does not
-converge on the 300-cycle counter. The bound of ``a_own_cycles`` is the
+converge on the counter of ``ResyncLimit`` cycles. The bound of ``a_own_cycles`` is the
 smallest that holds, and 3 fails.
 
 4 Vector allocation and reference counts

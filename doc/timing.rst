@@ -11,11 +11,11 @@ Driffield-ACL Synthesis Timing
 
 Each unit is synthesized flat by Yosys (``syn/synth.tcl``) and timed by
 OpenROAD (``syn/sta.tcl``) against the ASAP7 RVT cells at the slow corner
-(SS NLDM Liberty, 0.63 V). The clock target is 450 MHz, a period of
-2,222 ps. The RAM wrappers are built with ``DACL_ASAP7_MACROS`` defined, so
-every array over 4,096 bits maps to ``fakeram7`` or ``fakeregfile`` macros,
-which are read as black boxes from their Liberty views and timed with their
-own clock-to-output and setup arcs.
+(SS NLDM Liberty, 0.63 V). The clock target is 450 MHz. The RAM wrappers are
+built with ``DACL_ASAP7_MACROS`` defined, so every array over 4,096 bits
+maps to ``fakeram7`` or ``fakeregfile`` macros, which are read as black
+boxes from their Liberty views and timed with their own clock-to-output and
+setup arcs.
 
 The synthesis steps are listed in the following table.
 
@@ -32,7 +32,8 @@ The synthesis steps are listed in the following table.
    * - Flop mapping
      - ``dfflibmap`` on the RVT SS Liberty files
    * - Logic mapping
-     - ``abc`` with the layout flow's speed script, delay target 2,222 ps
+     - ``abc`` with the layout flow's speed script, delay target of one
+       clock period
    * - Excluded cells
      - ``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*`` (as in the layout flow)
 
@@ -420,7 +421,7 @@ Almost all of this is repeated once per vector ID, because the lane
 decides one vector operation per maintenance slot and needs, in the cycle
 of each response, the free pool, the vacant IDs, the pending pairs and the
 signature matches of all 64 IDs. The ASAP7 library has no flop with an
-enable, so every one of the 4,906 flops also carries a multiplexer.
+enable, so every one of its flops also carries a multiplexer.
 
 The count update adds one three-bit difference per ID instead of an
 increment and a decrement, and the non-zero flag of each count is formed
@@ -504,8 +505,8 @@ reasons.
 * The Icarus compiler needs about 10 KB for each instance of those models
   (145 MB for the 12,328 cells of ``dacl_key_extract`` and 1.38 GB for the
   133,958 cells of ``dacl_tile``), which comes to an estimated 13 GB for
-  this netlist. The Liberty form was compiled in about 9.2 GB (section
-  6.4).
+  this netlist. The Liberty form compiles in less, as given in section
+  6.4.
 * Verilator 5.052 accepts the models, but in a test of the
   ``dacl_reset_sync`` netlist it released the reset one edge after
   ``rst_n`` rose instead of two, so its second flop took the value that
