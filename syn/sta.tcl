@@ -142,9 +142,14 @@ proc summarize_paths {title path_ends} {
 
 summarize_paths "worst setup paths" \
   [find_timing_paths -path_delay max -group_path_count $path_count -sort_by_slack]
-summarize_paths "worst internal setup paths" \
-  [find_timing_paths -path_delay max -group_path_count $path_count -sort_by_slack \
-     -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+# A unit without flops has no internal path, and the query fails on it
+if {[llength [all_registers]] > 0} {
+  summarize_paths "worst internal setup paths" \
+    [find_timing_paths -path_delay max -group_path_count $path_count -sort_by_slack \
+       -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+} else {
+  puts "worst internal setup paths: none, the unit holds no flop"
+}
 
 # Paths that leave one unit and enter another, through the glue
 if {$models ne ""} {
