@@ -25,10 +25,12 @@ COUNT_RECORD = BOUNDARIES
 VALUE_W, VALUE_CHECK_W = 16, 6
 COUNT_W, COUNT_CHECK_W = 7, 5
 
-# Figures of the specification: an upset record is good again at most
-# REPAIR_WINDOW cycles after it appears, and the sweep decodes every record
-# once per SWEEP_PERIOD cycles with no bad record in the table. The sweep
-# reads one record a cycle, so shorter lists give a shorter period.
+# Figures of the specification: a single-bit upset that appears in cycle t
+# is corrected by the start of cycle t + REPAIR_WINDOW, and the sweep decodes
+# every record once per SWEEP_PERIOD cycles with no bad record in the table.
+# A flip written into the flops appears in the cycle of the write, whose
+# header is the first to be compared against it. The sweep reads one record
+# a cycle, so shorter lists give a shorter period.
 REPAIR_WINDOW = 4
 SWEEP_PERIOD = 512 * RECORDS // 128
 SWEEP_REPORT = SWEEP_PERIOD + 3
@@ -522,7 +524,8 @@ async def upset_every_record(dut):
                 windows.append(window)
                 check_errors(seen, {bank: [(upset["cycle"], fixed[0]["cycle"] - 1)]})
     bench.check_tables()
-    dut._log.info(f"repair window {min(windows)} to {max(windows)} cycles")
+    dut._log.info(f"single-bit upsets of {len(windows)} records corrected by the start of "
+                  f"cycle t + {min(windows)} to t + {max(windows)}, limit t + {REPAIR_WINDOW}")
 
 
 @cocotb.test()
@@ -895,8 +898,11 @@ async def resync_injection(dut):
 
 @cocotb.test()
 async def sweep_period(dut):
-    """Even-weight upsets in one record of each list at once: each is found
-    within the sweep period, and the finds are spaced by the sweep order."""
+    """Even-weight upsets in every record at once, under a header every
+    cycle. Each is found within the sweep period in the sweep order, and
+    the headers of a bank get the error result from its first find on. The
+    sweep reads one record a cycle, so the records cover every phase of the
+    upset against the sweep, and the latest find is the worst case."""
     rng = seeded("port_range_sweep")
     bench = Bench(dut)
     await bench.start()
@@ -905,32 +911,49 @@ async def sweep_period(dut):
     targets = []
     for bank in (0, 1):
         for field in (FIELD_SRC, FIELD_DST):
-            record = rng.randrange(RECORDS)
-            data_w = COUNT_W if record == COUNT_RECORD else VALUE_W
-            check_w = COUNT_CHECK_W if record == COUNT_RECORD else VALUE_CHECK_W
-            bits = rng.sample(range(data_w + check_w), 2)
-            targets.append((bank, field, record, bits))
+            for record in range(RECORDS):
+                data_w = COUNT_W if record == COUNT_RECORD else VALUE_W
+                check_w = COUNT_CHECK_W if record == COUNT_RECORD else VALUE_CHECK_W
+                bits = rng.sample(range(data_w + check_w), 2)
+                targets.append((bank, field, record, bits))
     for _ in range(rng.randrange(SWEEP_PERIOD)):
         await bench.tick()
-    start = bench.cycle
-    for bank, field, record, bits in targets:
-        bench.flip(bank, field, record, bits)
-    for _ in range(SWEEP_REPORT + 2):
-        await bench.tick()
+    assert not bench.errors, bench.errors
+    upset = {}
 
-    finds = []
+    def hit(now):
+        upset["cycle"] = now
+        for bank, field, record, bits in targets:
+            bench.flip(bank, field, record, bits)
+
+    seen = await watch(bench, rng, SWEEP_REPORT + 2, events={0: hit})
+    start = upset["cycle"]
+
+    # One find per record, one record a cycle in the sweep order
+    delays = {}
     for bank, field, record, _ in targets:
         address = record_address(bank, field, record)
         found = reports_for(bench, address, "uncorrectable")
-        assert len(found) == 1, f"record {address:#x}: {bench.errors}"
-        assert found[0]["cycle"] - start <= SWEEP_REPORT
-        finds.append((address, found[0]["cycle"]))
-    assert len(bench.errors) == len(targets)
-    for address, cycle in finds[1:]:
-        spacing = (cycle - finds[0][1]) % SWEEP_PERIOD
-        assert spacing == (sweep_position(address) - sweep_position(finds[0][0])) % SWEEP_PERIOD, \
-            finds
-    dut._log.info(f"finds {[(hex(a), c - start) for a, c in finds]}")
+        assert len(found) == 1 and found[0]["uncorrectable_count"] == 1, \
+            f"record {address:#x}: {found}"
+        delays[address] = found[0]["cycle"] - start
+    assert len(bench.errors) == len(targets), bench.errors
+    phases = {(delay - sweep_position(address)) % SWEEP_PERIOD
+              for address, delay in delays.items()}
+    assert len(phases) == 1, f"finds out of the sweep order: {sorted(delays.items())}"
+
+    # No error result before the first find of a bank, and one for every IP
+    # header of the bank from that cycle on
+    first = {bank: start + min(delay for address, delay in delays.items()
+                               if address >> 8 == bank) for bank in (0, 1)}
+    for header in seen:
+        poisoned = header["l3"] != L3_NONE and header["cycle"] >= first[header["bank"]]
+        assert header["error"] == int(poisoned), f"header {header}, first finds {first}"
+
+    worst = max(delays.values())
+    dut._log.info(f"even-weight upsets of {len(delays)} records found after "
+                  f"{min(delays.values())} to {worst} cycles, limit {SWEEP_REPORT}")
+    assert worst <= SWEEP_REPORT, f"even-weight upset found after {worst} cycles"
 
 
 @cocotb.test()

@@ -20,9 +20,11 @@ CONTENT_W, CONTENT_CHECK_W = 640, 11
 BITS_W, BITS_CHECK_W = 3, 4
 VALID_BIT = 2
 
-# Figures of the specification: an upset entry is good again at most
-# REPAIR_WINDOW cycles after it appears, and the sweep decodes every entry
-# once per SWEEP_PERIOD cycles with no bad entry in the table.
+# Figures of the specification: a single-bit upset that appears in cycle t
+# is corrected by the start of cycle t + REPAIR_WINDOW, and the sweep decodes
+# every entry once per SWEEP_PERIOD cycles with no bad entry in the table. A
+# flip written into the flops appears in the cycle of the write, whose header
+# is the first to be matched against it.
 REPAIR_WINDOW = 8
 SWEEP_PERIOD = 4 * ENTRIES
 SWEEP_REPORT = SWEEP_PERIOD + 4
@@ -482,7 +484,7 @@ async def upset_every_entry(dut):
     for entry in rng.sample(range(ENTRIES), ENTRIES // 4):
         await bench.replace(entry, random_entry(rng))
 
-    windows = []
+    windows = {}
     for entry in range(ENTRIES):
         for bank in (None, 0, 1):
             width = CONTENT_W + CONTENT_CHECK_W if bank is None else BITS_W + BITS_CHECK_W
@@ -501,12 +503,15 @@ async def upset_every_entry(dut):
             assert fixed[0]["address"] == entry and fixed[0]["corrected_count"] == 1
             window = fixed[0]["cycle"] - upset["cycle"]
             assert 0 < window <= REPAIR_WINDOW, f"entry {entry} repaired after {window}"
-            windows.append(window)
+            windows[window] = windows.get(window, 0) + 1
             span = (upset["cycle"], fixed[0]["cycle"] - 1)
             banks = valid_banks(bench, entry) if bank is None else (bank,)
             check_errors(seen, {b: [span] for b in banks})
     bench.check_tables()
-    dut._log.info(f"repair window {min(windows)} to {max(windows)} cycles")
+    dut._log.info(f"single-bit upsets of {sum(windows.values())} records corrected by the "
+                  f"start of cycle t + {min(windows)} to t + {max(windows)}, limit "
+                  f"t + {REPAIR_WINDOW}; upsets by cycles to correction "
+                  f"{dict(sorted(windows.items()))}")
 
 
 @cocotb.test()
@@ -647,7 +652,10 @@ async def restore_from_other_bank(dut):
 @cocotb.test()
 async def sweep_period(dut):
     """Even-weight upsets in several entries at once: each is found within
-    the sweep period, spaced by the sweep order."""
+    the sweep period, spaced by the sweep order. The finds give the cycle in
+    which the sweep would report each other entry, and fresh entries are
+    then upset 0 to 7 cycles before it. The small offsets miss the sweep
+    and wait a whole pass, which is the worst case."""
     rng = seeded(f"tcam_sweep_{ENTRIES}")
     bench = Bench(dut)
     await bench.start()
@@ -674,6 +682,53 @@ async def sweep_period(dut):
         spacing = (cycle - finds[0][1]) % SWEEP_PERIOD
         assert spacing == 4 * ((entry - finds[0][0]) % ENTRIES), finds
     dut._log.info(f"finds {[(e, c - start) for e, c in finds]}")
+    delays = [c - start for _, c in finds]
+
+    # Report cycle of any entry, from the first find and the sweep order
+    anchor_entry, anchor_cycle = finds[0]
+
+    def report_cycle(entry, earliest):
+        cycle = anchor_cycle + 4 * ((entry - anchor_entry) % ENTRIES)
+        return cycle - ((cycle - earliest) // SWEEP_PERIOD) * SWEEP_PERIOD
+
+    # Offsets 0 to 7 in each part of an entry, as far as the fresh entries go
+    parts = (None, 0, 1)
+    pairs = [(i % 8, parts[(i // 8 + i) % 3]) for i in range(24)]
+    fresh = [entry for entry in range(ENTRIES) if entry not in targets]
+    rng.shuffle(fresh)
+    plan = []
+    earliest = bench.cycle + 1
+    for entry, (offset, part) in zip(fresh, pairs):
+        plan.append({"entry": entry, "offset": offset, "part": part,
+                     "at": report_cycle(entry, earliest + offset) - offset,
+                     "bits": odd_flips(rng, BITS_W, BITS_CHECK_W, 2)})
+    bench.errors.clear()
+    last = max(upset["at"] for upset in plan)
+    while bench.cycle <= last + SWEEP_REPORT + 2:
+        for upset in plan:
+            if upset["at"] == bench.cycle:
+                bench.flip(upset["entry"], upset["part"], upset["bits"])
+        await bench.tick()
+
+    for upset in plan:
+        found = [e for e in bench.errors if e["address"] == upset["entry"] and e["uncorrectable"]]
+        assert len(found) == 1, f"upset {upset}: {bench.errors}"
+        upset["delay"] = found[0]["cycle"] - upset["at"]
+        assert upset["delay"] in (upset["offset"], upset["offset"] + SWEEP_PERIOD), \
+            f"upset {upset} found off the sweep order"
+    assert len(bench.errors) == len(plan), bench.errors
+
+    # The sweep catches every upset from one offset on, in every part
+    missed = [upset["offset"] for upset in plan if upset["delay"] > upset["offset"]]
+    caught = [upset["offset"] for upset in plan if upset["delay"] == upset["offset"]]
+    assert missed and caught and max(missed) < min(caught), \
+        f"offsets missed {sorted(missed)}, caught {sorted(caught)}"
+    delays += [upset["delay"] for upset in plan]
+    worst = max(delays)
+    dut._log.info(f"upsets up to {max(missed)} cycles before the sweep's report missed it, "
+                  f"from {min(caught)} on caught; worst {worst} cycles over "
+                  f"{len(delays)} upsets, limit {SWEEP_REPORT}")
+    assert worst <= SWEEP_REPORT, f"even-weight upset found after {worst} cycles"
 
 
 @cocotb.test()

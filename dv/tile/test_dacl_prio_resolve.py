@@ -44,7 +44,11 @@ LOOKUP_W = LOOKUP.width
 RECORDS = 2 * SLOTS
 SWEEP_LEAD = 3
 
-# Limits the tests hold the design to
+# Limits the tests hold the design to. A lookup record upset in cycle t is
+# rewritten by the start of cycle t + REPAIR_DELAY, and a flip written into
+# the flops in a cycle counts as an upset in that cycle. REPAIR_WINDOW bounds
+# a repair held off by a resync, which has no figure of its own.
+REPAIR_DELAY = 5
 REPAIR_WINDOW = 8
 SWEEP_LIMIT = 4 * SLOTS
 INIT_LIMIT = 80
@@ -257,6 +261,12 @@ class ResolveBench:
         word = self.tile_records(tile).u_master.g_flops.mem[slot // WORD_SLOTS]
         lane = (slot % WORD_SLOTS) * 2 + bank
         word.value = int(word.value) ^ (mask << (lane * CODE_W))
+
+    def master_get(self, tile, bank, slot):
+        """Master code of one record, {check, data}."""
+        word = self.tile_records(tile).u_master.g_flops.mem[slot // WORD_SLOTS]
+        lane = (slot % WORD_SLOTS) * 2 + bank
+        return (int(word.value) >> (lane * CODE_W)) & ((1 << CODE_W) - 1)
 
     def sweep_record(self, tile, ahead):
         """Bank and slot of the record that the sweep reads `ahead` records on."""
@@ -795,7 +805,8 @@ async def lookup_parity_error_and_repair(dut):
 
 @cocotb.test()
 async def upset_repair_window(dut):
-    """Single-bit upsets in either copy, corrected within the repair window."""
+    """Single-bit upsets in either copy: a lookup record rewritten within the
+    repair delay, a master word written back by the sweep."""
     bench = await filled_bench(dut, seed=0x5E7)
     rng = bench.rng
     windows = []
@@ -816,8 +827,9 @@ async def upset_repair_window(dut):
             want = lookup_word(bench.records[bank][tile][target])
             if repaired is None and bench.lookup_get(tile, bank, target) == want:
                 repaired = bench.cycle_count - start_cycle
-        if repaired is None or repaired > REPAIR_WINDOW:
-            bench.fail(f"trial {trial}: lookup upset repaired after {repaired} cycles")
+        if repaired is None or repaired > REPAIR_DELAY:
+            bench.fail(f"trial {trial}: lookup upset repaired after {repaired} cycles, "
+                       f"limit {REPAIR_DELAY}")
         else:
             windows.append(repaired)
 
@@ -852,7 +864,8 @@ async def upset_repair_window(dut):
         await bench.run(3)
         if bench.reports:
             bench.fail(f"master trial {trial}: master word not written back {bench.reports}")
-    dut._log.info(f"lookup upset repaired after {windows} cycles")
+    dut._log.info(f"lookup upset in cycle t rewritten by the start of cycle t + n, n = "
+                  f"{windows}, limit {REPAIR_DELAY}")
     bench.finish("upset_repair_window")
 
 
@@ -1139,61 +1152,88 @@ async def upset_in_selection_cycle(dut):
 
 @cocotb.test()
 async def rebuild_under_matching_traffic(dut):
-    """A master rebuild ends within its bound when every header matches in every tile."""
+    """A master rebuild ends within its bound when every header matches in
+    every tile. The bound counts the enabled cycles from the first cycle of
+    the rebuild to the edge that writes the master word."""
     bench = await filled_bench(dut, seed=0x3B7)
     rng = bench.rng
     bench.fixed_vectors = [(1 << SLOTS) - 1] * NUM_TILES
     bench.header_prob = 1.0
     bench.stall_prob = 0.2
     spans = []
+    report_lags = []
     for trial in range(5):
         tile = rng.randrange(NUM_TILES)
         bank = rng.randrange(2)
         target = rng.randrange(SLOTS)
         record = dict(bench.records[bank][tile][target])
+        record["stale"] = 1 - record["valid"]
         address = (bank << 12) | (tile << 8) | target
         await bench.run(1)
         first = rng.randrange(CODE_W - 1)
-        bench.master_flip(tile, bank, target, (1 << first) | (1 << rng.randrange(first + 1, CODE_W)))
+        mask = (1 << first) | (1 << rng.randrange(first + 1, CODE_W))
+        corrupt = bench.master_get(tile, bank, target) ^ mask
+        bench.master_flip(tile, bank, target, mask)
         bench.reports = []
 
-        # The sweep finds the word and hands it to the rebuild
+        # The sweep finds the word and hands it to the rebuild, whose first
+        # cycle is the first one in state 1. The enabled count is taken
+        # before each cycle, so that this cycle is counted.
         state = bench.tile_records(tile).rebuild_state_q
+        start = None
         for _ in range(2 * SWEEP_LIMIT):
-            if int(state.value) == 1:
-                break
+            enabled = bench.enabled_cycles
             await bench.run(1)
-        if int(state.value) != 1:
+            if int(state.value) == 1:
+                start = enabled
+                break
+        if start is None:
             bench.fail(f"trial {trial}: rebuild of {tile}/{bank}/{target} never started")
             continue
 
-        start_enabled = bench.enabled_cycles
+        # The master write, then its report
         start_grants = bench.grants
-        span = None
+        span = written = reported = None
         for _ in range(8 * REBUILD_BOUND):
+            enabled = bench.enabled_cycles
             await bench.run(1)
-            if any(r["corrected_count"] and r["corrected_address"] == address
-                   for r in bench.reports):
-                span = bench.enabled_cycles - start_enabled
+            if written is None and bench.master_get(tile, bank, target) != corrupt:
+                span = enabled - start
+                written = bench.cycle_count
+            if reported is None and any(r["corrected_count"] and r["corrected_address"] == address
+                                        for r in bench.reports):
+                reported = bench.cycle_count
+            if written is not None and reported is not None:
                 break
         if span is None or span > REBUILD_BOUND:
-            bench.fail(f"trial {trial}: rebuild took {span} enabled cycles, bound {REBUILD_BOUND}")
+            bench.fail(f"trial {trial}: master word written after {span} enabled cycles of "
+                       f"the rebuild, limit {REBUILD_BOUND}")
         else:
             spans.append(span)
+        if reported is None:
+            bench.fail(f"trial {trial}: no corrected report of the rebuild {bench.reports}")
+        elif written is not None:
+            report_lags.append(reported - written)
+        code = bench.master_get(tile, bank, target)
+        data, check = code & ((1 << RECORD_W) - 1), code >> RECORD_W
+        decoded, single, double = secded_model.decode(data, check, RECORD_W)
+        if single or double or decoded != SLOT_RECORD.pack(**record):
+            bench.fail(f"trial {trial}: master code {code:#x} is not the rebuilt {record}")
         if bench.grants == start_grants:
             bench.fail(f"trial {trial}: rebuild ended without a maintenance slot")
         if any(r["uncorrectable_count"] for r in bench.reports):
             bench.fail(f"trial {trial}: reports {bench.reports}")
 
         # The rebuilt word reads back, stale when the record is invalid
-        record["stale"] = 1 - record["valid"]
         bench.records[bank][tile][target] = record
         bench.read_override = {"rd_en": 1, "tile": tile, "slot": target}
         await bench.run(2)
     bench.header_prob = 0.0
     bench.fixed_vectors = None
     await bench.drain()
-    dut._log.info(f"rebuild under matching traffic: {spans} enabled cycles, {bench.grants} slots")
+    dut._log.info(f"rebuild under matching traffic: master word written after {spans} enabled "
+                  f"cycles of the rebuild, limit {REBUILD_BOUND}; reported {report_lags} "
+                  f"cycles after the write; {bench.grants} slots")
     bench.finish("rebuild_under_matching_traffic")
 
 
