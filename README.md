@@ -145,13 +145,13 @@ figure, the test is named.
 |---|---|---|
 | `ERR_COUNTS` | Every error counted, also errors that coincide in one unit and cycle; 16 bits per kind, saturating | Not measured; checked in the units (`make test`, `test_error_counts_added`, `test_error_logs_counts`, `coincident_error_counts`) |
 | Error report of one unit in one cycle | Up to 255 errors of each kind for a tile, 63 for any other unit | Not measured; 64 corrected errors of a tile in one cycle are checked at full size (`make test`, `error_counts_above_report_limit`) |
-| Single-bit upset, port boundaries | Corrected by the start of cycle `t + 4` | Not measured; the top-level tests allow 16 cycles (`make test`, `BoundarySingleTest`, `upset_every_record`) |
-| Single-bit upset, slot records | Rewritten 5 cycles later | Not measured; the top-level tests allow 16 cycles (`make test`, `SlotLookupCommitTest`, `upset_repair_window`) |
-| Single-bit upset, TCAM | Corrected by the start of cycle `t + 8` | Not measured; the top-level tests allow 16 cycles (`make test`, `TcamSingleTest`, `upset_every_entry`) |
+| Single-bit upset, port boundaries | Corrected by the start of cycle `t + 4` | `t + 4` for every one of the 512 records under a header every cycle (`make test`, `upset_every_record` of `test_port_range`); the top-level tests allow 16 cycles (`BoundarySingleTest`) |
+| Single-bit upset, slot records | Rewritten 5 cycles later | 5 cycles for each of 12 lookup records (`make test`, `upset_repair_window` of `test_prio_resolve`); the top-level tests allow 16 cycles (`SlotLookupCommitTest`) |
+| Single-bit upset, TCAM | Corrected by the start of cycle `t + 8` | `t + 3` to `t + 8` over 192 records at 64 entries and 48 at 16 entries (`make test`, `upset_every_entry` of `test_tcam`); the top-level tests allow 16 cycles (`TcamSingleTest`) |
 | Even-weight upset, slot records | Rewritten within one sweep pass, 512 cycles with no update | At most 507 cycles from an upset to its rewrite (`make test`, `test_prio_resolve`); wrong results over 503 cycles (`make test`, `SweepPeriodTest`) |
-| Even-weight upset, port boundaries | Poisoned within 515 cycles | Not measured (`make test`, `sweep_period` of `test_port_range`) |
-| Even-weight upset, TCAM | Found within `4 x TcamEntries + 4` cycles (260 at 64 entries) | Not measured (`make test`, `sweep_period` of `test_tcam`) |
-| Master slot record rebuild | Written within 32 enabled cycles of its start under any header traffic | Not measured; checked by `rebuild_under_matching_traffic` (`make test`); logged 224 cycles after the insert's completion against 560 (`make test`, `MasterRebuildMatchingTest`) |
+| Even-weight upset, port boundaries | Poisoned within 515 cycles | 513 cycles at worst over upsets of all 512 records at once, one at each phase of the sweep (`make test`, `sweep_period` of `test_port_range`) |
+| Even-weight upset, TCAM | Found within `4 x TcamEntries + 4` cycles (260 at 64 entries) | 258 cycles at 64 entries and 66 at 16 entries, for an upset 2 cycles before the sweep would report its entry (`make test`, `sweep_period` of `test_tcam`) |
+| Master slot record rebuild | Written within 32 enabled cycles of its start under any header traffic | 24 enabled cycles in each of 5 rebuilds with every header matching in every tile (`make test`, `rebuild_under_matching_traffic` of `test_prio_resolve`); logged 224 cycles after the insert's completion against 560 (`make test`, `MasterRebuildMatchingTest`) |
 | Lane metadata rebuild | At most 800 cycles without traffic, 2,300 under saturated input | 372 cycles without traffic (`make test`, `MetadataRestart` tests); not measured under saturated input alone |
 | Lane metadata rebuild under commands | Within 1,824 cycles of being held without traffic, 3,324 under saturated input, plus the running command | 1,728 cycles against 3,324 plus 204 (`make test`, `MetadataSaturatedBoundTest`); 1,342, 1,055 and 1,452 cycles against 1,824 (`make test`, `test_engine.py`) |
 | Command delayed by a paused rebuild | 1 cycle in the chunk-table walk, at most 15 in the vector reads | Not measured |
