@@ -569,8 +569,9 @@ second round still answers a kept entry uncorrectable, or when the walk
 answers it uncorrectable with ``repair_busy`` high while its lane already
 keeps two words (a third such word of one chunk). Only the kept entries of
 a re-read answer are looked at. The refusal is
-the same as for any other uncorrectable read: status ``UNCORRECTABLE``,
-every table unchanged, and for a delete the slot stale. A boundary scan
+the same as for any other uncorrectable read: every table unchanged and
+``IRQ_STATUS.UNCORRECTABLE`` raised, with status ``UNCORRECTABLE`` for an
+insert, and for a delete the slot stale with status ``DONE_STALE``. A boundary scan
 that meets such a word is still repeated after the rebuild, at most twice,
 and a word that is still uncorrectable after that refuses the command.
 
