@@ -73,13 +73,13 @@ module engine_harness
 
   localparam int unsigned ErrSrcTiles   = 0;
   localparam int unsigned ErrSrcResolve = NumTiles;
-  localparam int unsigned ErrSrcRange   = NumTiles + 1;
-  localparam int unsigned ErrSrcTcam    = NumTiles + 2;
-  localparam int unsigned ErrSrcAction  = NumTiles + 3;
-  localparam int unsigned ErrSrcCounter = NumTiles + 4;
-  localparam int unsigned ErrSrcEngine  = NumTiles + 5;
-  localparam int unsigned ErrSrcQueue   = NumTiles + 6;
-  localparam int unsigned ErrSources    = NumTiles + 7;
+  localparam int unsigned ErrSrcRange   = NumTiles + 2;
+  localparam int unsigned ErrSrcTcam    = NumTiles + 3;
+  localparam int unsigned ErrSrcAction  = NumTiles + 4;
+  localparam int unsigned ErrSrcCounter = NumTiles + 5;
+  localparam int unsigned ErrSrcEngine  = NumTiles + 6;
+  localparam int unsigned ErrSrcQueue   = NumTiles + 7;
+  localparam int unsigned ErrSources    = NumTiles + 8;
 
   // ==========================================================================
   // Nets
@@ -177,9 +177,8 @@ module engine_harness
   logic                      queue_engine_cpl_full;
 
   // Errors, injection and interrupts
-  err_report_t [ErrSources-1:0] unit_regs_err;
-  err_report_t [1:0]         resolve_regs_err;
   tile_err_report_t [NumTiles-1:0] tile_regs_err;
+  err_report_t [ErrSources-1:ErrSrcResolve] unit_regs_err;
   err_inject_t               regs_unit_inject;
   logic [ErrSources-1:0]     unit_regs_inject_done;
   logic                      action_regs_lookup_error;
@@ -339,8 +338,12 @@ module engine_harness
     .ingress_resolve_slot_grant(ingress_engine_slot_grant),
     .regs_unit_inject          (regs_unit_inject),
     .resolve_regs_inject_done  (unit_regs_inject_done[ErrSrcResolve]),
-    .resolve_regs_err          (resolve_regs_err)
+    .resolve_regs_err          (unit_regs_err[ErrSrcResolve+1:ErrSrcResolve])
   );
+
+  // The resolver takes two report sources, one per error kind, so that each
+  // log names its own first error. Injection is done through the first.
+  assign unit_regs_inject_done[ErrSrcResolve+1] = 1'b0;
 
   dacl_action_format #(
     .NumTiles    (NumTiles),
@@ -425,6 +428,10 @@ module engine_harness
   assign s_axil_rvalid                  = 1'b0;
   assign s_axil_rdata                   = '0;
   assign s_axil_rresp                   = '0;
+
+  // The command source stands in for the queue's error source
+  assign unit_regs_err[ErrSrcQueue]         = '0;
+  assign unit_regs_inject_done[ErrSrcQueue] = 1'b0;
 
   dacl_update_engine #(
     .NumTiles    (NumTiles),

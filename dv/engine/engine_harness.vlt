@@ -1,5 +1,6 @@
 // ============================================================================
-// engine_harness.vlt : internal signals the engine testbench reads
+// engine_harness.vlt : internal signals the engine testbench reads, and the
+// lint waivers of the harness
 // ============================================================================
 
 `verilator_config
@@ -12,3 +13,9 @@ public_flat_rw -module "dacl_update_engine" -var "engine_regs_err"
 
 // Resync hold written by the interlock cases
 public_flat_rw -module "engine_harness" -var "resync_hold"
+
+// Error reports and injection completions of every error source go to the
+// register block in the top level, which the harness leaves out
+lint_off -rule UNUSEDSIGNAL -file "*engine_harness.sv" -match "*'unit_regs_err'"
+lint_off -rule UNUSEDSIGNAL -file "*engine_harness.sv" -match "*'unit_regs_inject_done'"
+lint_off -rule UNUSEDSIGNAL -file "*engine_harness.sv" -match "*'tile_regs_err'"

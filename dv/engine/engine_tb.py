@@ -54,8 +54,10 @@ TBL_CHUNK_E    = 1
 TBL_VECTOR     = 2
 TBL_LANE_META  = 3
 INJECT_TILE_W  = 4
+# Bits of unit_regs_inject_done, numbered as the ErrSrc* sources of
+# engine_harness.sv and dacl_top.sv
 DONE_TILES     = 0
-DONE_ENGINE    = NUM_TILES + 5
+DONE_ENGINE    = NUM_TILES + 6
 STATUS_NAMES   = {
     0: "DONE", 1: "DONE_STALE", 2: "SLOT_OCCUPIED", 3: "SLOT_EMPTY",
     4: "NO_VECTOR_SPACE", 5: "RANGE_NOT_ON_BOUNDARIES", 6: "BOUNDARY_LIST_FULL",
@@ -3067,7 +3069,7 @@ async def insert_completes_after_counter_write(dut):
 # ============================================================================
 
 TBL_TCAM      = 5
-DONE_TCAM     = NUM_TILES + 2
+DONE_TCAM     = NUM_TILES + 3   # ErrSrcTcam
 INJECT_ARMED  = 1 << (12 + INJECT_TILE_W)
 
 
