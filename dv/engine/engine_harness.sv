@@ -151,6 +151,7 @@ module engine_harness
   profile_e   [1:0][NumTiles-1:0]            engine_unit_profile;
   record_wr_t                engine_resolve_record_wr;
   record_rd_t                engine_resolve_record_rd;
+  logic [1:0]                engine_resolve_profile_bad;
   record_rsp_t               resolve_engine_record_rsp;
   tcam_wr_t                  engine_tcam_wr;
   logic                      engine_tcam_rd_en;
@@ -328,7 +329,7 @@ module engine_harness
     .engine_resolve_record_wr  (engine_resolve_record_wr),
     .engine_resolve_record_rd  (engine_resolve_record_rd),
     .resolve_engine_record_rsp (resolve_engine_record_rsp),
-    .engine_resolve_profile_bad(2'b00),
+    .engine_resolve_profile_bad(engine_resolve_profile_bad),
     .epoch_unit_resync         (epoch_unit_resync),
     .epoch_unit_shadow_bank    (epoch_unit_shadow_bank),
     .epoch_unit_resync_busy    (epoch_unit_resync_busy),
@@ -470,6 +471,7 @@ module engine_harness
     .engine_unit_profile            (engine_unit_profile),
     .engine_resolve_record_wr       (engine_resolve_record_wr),
     .engine_resolve_record_rd       (engine_resolve_record_rd),
+    .engine_resolve_profile_bad     (engine_resolve_profile_bad),
     .resolve_engine_record_rsp      (resolve_engine_record_rsp),
     .engine_tcam_wr                 (engine_tcam_wr),
     .engine_tcam_rd_en              (engine_tcam_rd_en),
