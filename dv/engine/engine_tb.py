@@ -1829,6 +1829,291 @@ async def landing_plan_e_words_in_two_chunks(dut):
 
 
 # ============================================================================
+# Refusals over E words under rebuild
+# ============================================================================
+
+# Source-port boundaries of the refusal cases. Removing the boundary at
+# position k of the list (from 1) writes word k of the source-port chunk
+# first, and its scan and shift stay at word k - 1 and above, so removing
+# 1000 (position 1), then 4000 (position 3), then 7000 (position 5), each
+# with an E injection armed, leaves words 1, 3 and 5 bad in E only.
+REFUSAL_BOUNDS   = (1000, 2000, 3000, 4000, 5000, 6000, 7000)
+REFUSAL_REMOVALS = (1000, 4000, 7000)
+REFUSAL_WORDS    = [(SRC_PORT_CHUNK, 1), (SRC_PORT_CHUNK, 3), (SRC_PORT_CHUNK, 5)]
+REFUSAL_SLOT     = 5
+REFUSED_SLOT     = 6
+REPORT_SLACK     = 10
+
+
+def bad_engine_halves(bench, tile, chunk, address):
+    """Halves (2 * entry + bank) of one E word that do not decode clean."""
+    mem = bench.tile_handle(tile).g_chunk[chunk].u_chunk_table.u_engine_copy.g_flops.mem
+    word = int(mem[address].value)
+    halves = set()
+    for half in range(4):
+        code = (word >> (HALF_W * half)) & ((1 << HALF_W) - 1)
+        _, single, double = secded_model.decode(code & ID_MASK, code >> ID_W, ID_W)
+        if single or double:
+            halves.add(half)
+    return halves
+
+
+async def refusal_bench(dut):
+    """A bench with one live exact rule in tile 0 and the source-port
+    boundaries of REFUSAL_BOUNDS."""
+    bench = Bench(dut)
+    await bench.start()
+    port = TilePort(bench)
+    await bench.insert(0, REFUSAL_SLOT, host_rule(1))
+    for value in REFUSAL_BOUNDS:
+        await bench.boundary(True, False, value)
+    return bench, port
+
+
+def refusal_reads(port, start, end, shadow):
+    """Reads of tile 0 from start to end by a command that ends without a
+    vector phase, split as in TilePort.walk. Returns (walk reads by chunk,
+    last walk read cycle, re-reads as (cycle, chunk, word), the words each
+    chunk's walk answered uncorrectable in a shadow half with repair_busy
+    high, in answer order)."""
+    shadow_halves = (1 << shadow) | (1 << (2 + shadow))
+    walked = {chunk: [] for chunk in range(TILE_CHUNKS)}
+    rereads = []
+    walk_end = {}
+    for cycle, chunk, address in port.reads:
+        if not start <= cycle <= end:
+            continue
+        if chunk in walk_end:
+            rereads.append((cycle, chunk, address))
+            continue
+        walked[chunk].append(address)
+        if len(set(walked[chunk])) == TABLE_WORDS:
+            walk_end[chunk] = cycle
+    met = {chunk: [] for chunk in range(TILE_CHUNKS)}
+    for cycle, chunk, address, bad, busy in port.answers:
+        if (start <= cycle <= walk_end.get(chunk, end) + 1 and bad & shadow_halves and
+                busy and address not in met[chunk]):
+            met[chunk].append(address)
+    return walked, max(walk_end.values(), default=None), rereads, met
+
+
+def check_refusal_reads(port, start, end, shadow, met_expected, rounds_expected):
+    """One walk of every chunk, the words met under rebuild, and rounds that
+    follow section 6.3 of the specification: at most two, each after the
+    walk with repair_busy low on every chunk, reading in its first cycle
+    the word a lane kept first and in its second cycle the word it kept
+    second, each while it is still kept, and a slot request in every cycle
+    from the second cycle after the first kept answer to the answers of
+    the last round. A lane keeps the first two words met. rounds_expected
+    is None where the specification leaves the number open. Returns (the
+    rounds, the kept words, the answers by (cycle, chunk))."""
+    walked, last_walk, rereads, met = refusal_reads(port, start, end, shadow)
+    for chunk, addresses in walked.items():
+        assert sorted(addresses) == list(range(TABLE_WORDS)), (
+            "chunk %d walked %d reads over %d words" % (
+                chunk, len(addresses), len(set(addresses))))
+    for chunk in range(TILE_CHUNKS):
+        assert met[chunk] == met_expected.get(chunk, []), (
+            "chunk %d walk met words %s uncorrectable under rebuild, expected %s" % (
+                chunk, met[chunk], met_expected.get(chunk, [])))
+    kept = {chunk: words[:2] for chunk, words in met.items()}
+    shadow_halves = (1 << shadow) | (1 << (2 + shadow))
+    answers = {(cycle, chunk): (address, bad, busy)
+               for cycle, chunk, address, bad, busy in port.answers}
+
+    rounds = split_rounds(rereads, kept)
+    if rounds_expected is not None:
+        assert len(rounds) == rounds_expected, (
+            "%d rounds of re-reads, expected %d, first %s" % (
+                len(rounds), rounds_expected, rereads[:8]))
+    assert len(rounds) <= MAX_ROUNDS, "%d rounds of re-reads: %s" % (len(rounds), rereads)
+    still = {chunk: list(words) for chunk, words in kept.items() if words}
+    for first, reads in rounds:
+        assert first > last_walk, "re-read in cycle %d before the walk ended in %d" % (
+            first, last_walk)
+        assert port.busy.get(first, 0) == 0, (
+            "round in cycle %d started with repair_busy %#x" % (first, port.busy[first]))
+        read = {(chunk, address) for _, chunk, address in reads}
+        expected = {(chunk, address) for chunk, words in still.items() for address in words}
+        assert read == expected, "round from cycle %d read %s, still kept %s" % (
+            first, sorted(read), sorted(expected))
+        for cycle, chunk, address in reads:
+            order = kept[chunk].index(address)
+            assert cycle == first + order, (
+                "word %d of chunk %d, kept %s, read in cycle %d of a round from %d" % (
+                    address, chunk, kept[chunk], cycle, first))
+            answer = answers.get((cycle + 1, chunk))
+            assert answer is not None and answer[0] == address, (
+                "no answer to the re-read of word %d of chunk %d in cycle %d" % (
+                    address, chunk, cycle))
+            if not (answer[1] & shadow_halves and answer[2]):
+                still[chunk].remove(address)
+        still = {chunk: words for chunk, words in still.items() if words}
+    for chunk in range(TILE_CHUNKS):
+        count = sum(1 for _, reread, _ in rereads if reread == chunk)
+        assert count <= MAX_ROUNDS * 2, "chunk %d read %d times after its walk" % (chunk, count)
+
+    if rounds:
+        kept_answers = [cycle for cycle, chunk, address, bad, busy in port.answers
+                        if start <= cycle <= last_walk + 1 and bad & shadow_halves and busy and
+                        address in kept[chunk]]
+        window = range(min(kept_answers) + 2, max(cycle for cycle, _, _ in rereads) + 2)
+        missing = [cycle for cycle in window if cycle not in port.slot_requests]
+        assert not missing, "no slot request in %d cycles from %d to %d, first %s" % (
+            len(missing), window.start, window.stop - 1, missing[:8])
+    return rounds, kept, answers
+
+
+async def refused_over_bad_words(bench, port, words, expected, met, rounds):
+    """Run one command on tile 0 under full lookup load over the bad E words
+    of the case and check its refusal: the status, the landing limit, no
+    tables and counts unchanged and as the model gives them, the report of
+    every uncorrectable answer, and the reads. Returns (rounds, answers by
+    (cycle, chunk), cycles after the start with a vector port request of
+    tile 0), so that the case checks the vector phase last."""
+    dut = bench.dut
+    bench.check_tile(0)
+    before = bench.snapshot(range(NUM_TILES))
+    bench.set_load(True)
+    await ClockCycles(dut.clk, 20)
+    start = bench.cycle
+    shadow = bench.shadow_bank()
+    status, _, cycles = await bench.command(words)
+    end = bench.cycle
+    bench.set_load(False)
+    dut._log.info("MEASURED refusal over bad E words %s: status %s in %d cycles (limit %d)",
+                  REFUSAL_WORDS, STATUS_NAMES.get(status, status), cycles, LANDING_LIMIT)
+    await ClockCycles(dut.clk, REPORT_SLACK)
+
+    assert status == expected, "status %s, expected %s" % (
+        STATUS_NAMES.get(status, status), STATUS_NAMES.get(expected, expected))
+    assert cycles <= LANDING_LIMIT, "command ended after %d cycles, limit %d" % (
+        cycles, LANDING_LIMIT)
+    assert bench.snapshot(range(NUM_TILES)) == before, (
+        "a refused command changed tables or counts")
+    bench.check_tile(0)
+
+    reports = check_reports(port, start, end)
+    dut._log.info("uncorrectable E reports (cycle, chunk, word, count) %s", reports)
+    found, kept, answers = check_refusal_reads(port, start, end, shadow, met, rounds)
+    dut._log.info("kept words %s, rounds of re-reads at cycles %s",
+                  {chunk: words for chunk, words in kept.items() if words},
+                  [(first - start, [(c - start, ch, a) for c, ch, a in reads])
+                   for first, reads in found])
+    vector_ops = [cycle - start for cycle in port.vector_ops if start <= cycle <= end]
+    return found, answers, vector_ops
+
+
+def check_no_vector_phase(vector_ops):
+    """A refusal for an uncorrectable word ends the command after the last
+    round without a vector phase (specification, section 6.4). Checked
+    last, so that every other check of the case has run."""
+    assert not vector_ops, (
+        "vector port requests in %d cycles of a refused command, first in cycles %s "
+        "after its start" % (len(vector_ops), vector_ops[:8]))
+
+
+async def make_refusal_words(bench, commit_after_first):
+    """Remove the boundaries of REFUSAL_REMOVALS with an E injection armed
+    for each, with a commit after the first when asked."""
+    for index, value in enumerate(REFUSAL_REMOVALS):
+        await armed(bench, bench.boundary(False, False, value))
+        if commit_after_first and index == 0:
+            await bench.commit()
+    assert bad_engine_words(bench, 0) == REFUSAL_WORDS, "bad E words %s, expected %s" % (
+        bad_engine_words(bench, 0), REFUSAL_WORDS)
+
+
+@cocotb.test()
+async def refusal_by_third_kept_word(dut):
+    """An insert under full lookup load whose walk meets words 1, 3 and 5
+    of the source-port chunk, each bad in E only, in its shadow halves. The
+    tile rebuilds word 1 from its answer, so the walk answers words 3 and 5
+    uncorrectable with repair_busy high, and word 5 is a third such word of
+    the lane, which keeps words 1 and 3. The insert returns UNCORRECTABLE
+    without a vector phase, every table as it was, every uncorrectable
+    answer reported, within 1,200 cycles, and the slot is still free."""
+    bench, port = await refusal_bench(dut)
+    await make_refusal_words(bench, commit_after_first=False)
+    words = host_rule(2).words(OP_INSERT, REFUSED_SLOT)
+    _, _, vector_ops = await refused_over_bad_words(
+        bench, port, words, UNCORRECTABLE, {SRC_PORT_CHUNK: [1, 3, 5]}, None)
+    await bench.delete(0, REFUSED_SLOT)
+    dut._log.info("MEASURED case length %d cycles", bench.cycle)
+    check_no_vector_phase(vector_ops)
+
+
+@cocotb.test()
+async def refusal_after_second_round(dut):
+    """An insert under full lookup load whose walk meets word 1 of the
+    source-port chunk bad in its active half only, left in E by a removal
+    before a commit, then words 3 and 5 bad in their shadow halves. The
+    tile starts a rebuild of word 1, which the lane does not keep, so it
+    keeps words 3 and 5 unrebuilt. The first round starts the rebuild of
+    word 3, so word 5 is still answered uncorrectable with repair_busy
+    high, and the second round starts the rebuild of word 5, so its second
+    re-read is answered uncorrectable with repair_busy high. The insert
+    returns UNCORRECTABLE after that round, without a vector phase, every
+    table as it was, every uncorrectable answer reported, within 1,200
+    cycles, and the slot is still free."""
+    bench, port = await refusal_bench(dut)
+    await make_refusal_words(bench, commit_after_first=True)
+    active = 1 - bench.shadow_bank()
+    assert bad_engine_halves(bench, 0, SRC_PORT_CHUNK, 1) <= {active, 2 + active}, (
+        "word 1 bad in halves %s, active bank %d" % (
+            bad_engine_halves(bench, 0, SRC_PORT_CHUNK, 1), active))
+    words = host_rule(2).words(OP_INSERT, REFUSED_SLOT)
+    found, answers, vector_ops = await refused_over_bad_words(
+        bench, port, words, UNCORRECTABLE, {SRC_PORT_CHUNK: [3, 5]}, MAX_ROUNDS)
+    last = [(cycle, chunk, address) for cycle, chunk, address in found[-1][1]
+            if (chunk, address) == (SRC_PORT_CHUNK, 5)]
+    assert last, "word 5 not read in the second round: %s" % (found[-1][1],)
+    shadow = bench.shadow_bank()
+    _, bad, busy = answers[(last[0][0] + 1, SRC_PORT_CHUNK)]
+    assert bad & ((1 << shadow) | (1 << (2 + shadow))) and busy, (
+        "second re-read of word 5 answered with bad halves %#x and repair_busy %d, so the "
+        "case does not reach a word still under rebuild at its second re-read" % (bad, busy))
+    await bench.delete(0, REFUSED_SLOT)
+    dut._log.info("MEASURED case length %d cycles", bench.cycle)
+    check_no_vector_phase(vector_ops)
+
+
+@cocotb.test()
+async def delete_refused_over_kept_words(dut):
+    """A delete of a live rule under full lookup load whose walk meets the
+    words of refusal_by_third_kept_word. The lane keeps words 1 and 3 and
+    word 5 refuses the purge: the shadow record is cleared and the slot is
+    left stale with DONE_STALE (interface specification, section 7.2),
+    every table as it was, every uncorrectable answer reported, within
+    1,200 cycles. A second delete then continues the purge over the words
+    still bad, lands with DONE and leaves E clean, and a third finds the
+    slot free."""
+    bench, port = await refusal_bench(dut)
+    await make_refusal_words(bench, commit_after_first=False)
+    words = [0] * 32
+    words[0] = OP_DELETE | (REFUSAL_SLOT << 16)
+    _, _, vector_ops = await refused_over_bad_words(
+        bench, port, words, DONE_STALE, {SRC_PORT_CHUNK: [1, 3, 5]}, None)
+    rule, _ = bench.model.shadow.slots[0][REFUSAL_SLOT]
+    bench.model.shadow.slots[0][REFUSAL_SLOT] = (rule, False)
+    bench.check_tile(0)
+
+    left = bad_engine_words(bench, 0)
+    dut._log.info("bad E words after the refused delete: %s", left)
+    assert set(left) <= set(REFUSAL_WORDS), "new bad E words %s" % left
+    _, cycles = await bench.delete(0, REFUSAL_SLOT)
+    dut._log.info("MEASURED delete of the stale slot over bad E words %s: %d cycles",
+                  left, cycles)
+    assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+    assert bad_engine_words(bench, 0) == [], "E words still bad after the delete: %s" % (
+        bad_engine_words(bench, 0),)
+    bench.check_tile(0)
+    await bench.delete(0, REFUSAL_SLOT)
+    dut._log.info("MEASURED case length %d cycles", bench.cycle)
+    check_no_vector_phase(vector_ops)
+
+
+# ============================================================================
 # Table sequencer hold
 # ============================================================================
 

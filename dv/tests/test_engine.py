@@ -51,6 +51,9 @@ GROUPS = {
     "landing_first_last_e_words": ["landing_plan_first_and_last_e_words"],
     "landing_e_words_two_chunks": ["landing_plan_e_words_in_two_chunks"],
     "landing_second_round": ["landing_plan_second_round"],
+    "refusal_third_kept_word": ["refusal_by_third_kept_word"],
+    "refusal_second_round": ["refusal_after_second_round"],
+    "refusal_delete_kept_words": ["delete_refused_over_kept_words"],
     "resync_hold": ["resync_holds_for_rebuild"],
     "lane_metadata_rebuild": ["lane_metadata_rebuild"],
     "rebuild_retry_20": ["lane_metadata_rebuild_retry_20"],
@@ -333,3 +336,76 @@ def test_reread_checks_find_faults():
             raise RuntimeError(f"{name} passed the checks")
     with pytest.raises(AssertionError):
         check(trace(), rounds=2)
+
+
+def test_refusal_checks_find_faults():
+    """The read checks of the refusal cases pass a trace that follows
+    section 6.3 of the specification, in which a kept word is still
+    answered uncorrectable with repair_busy high in the second round, and
+    fail each trace with one fault."""
+    import sys
+    sys.path.insert(0, str(ENGINE_DIR))
+    import engine_tb as tb
+
+    start, chunk = 100, tb.SRC_PORT_CHUNK
+    good = [(250, 3, True), (251, 5, True), (270, 3, False), (271, 5, True)]
+
+    def trace(rereads=good, bad=(3, 5), extra_reads=(), no_slot=(), busy_at=()):
+        """Walk of every chunk from cycle 100 over words bad in E under
+        rebuild, then re-reads (cycle, word, answered bad with repair_busy
+        high) of the source-port chunk."""
+        port = tb.TilePort.__new__(tb.TilePort)
+        port.reads, port.answers, port.reports, port.vector_ops = [], [], [], []
+        last = max(cycle for cycle, _, _ in rereads)
+        port.busy = {cycle: 0 for cycle in range(start - 10, last + 20)}
+        for word in range(tb.TABLE_WORDS):
+            for walked in range(tb.TILE_CHUNKS):
+                port.reads.append((start + word, walked, word))
+                answer_bad = walked == chunk and word in bad
+                port.answers.append((start + word + 1, walked, word, int(answer_bad),
+                                     int(answer_bad)))
+        busy = [(start + min(bad) + 1, 20)]
+        for cycle, word, answer_bad in rereads:
+            port.reads.append((cycle, chunk, word))
+            port.answers.append((cycle + 1, chunk, word, int(answer_bad), int(answer_bad)))
+            if answer_bad:
+                busy.append((cycle + 1, 8))
+        port.reads += list(extra_reads)
+        port.reads.sort()
+        for answer, length in busy:
+            for cycle in range(answer, answer + length + 1):
+                port.busy[cycle] |= 1 << chunk
+        for cycle in busy_at:
+            port.busy[cycle] |= 1 << chunk
+        port.slot_requests = set(range(start + 3, last + 5)) - set(no_slot)
+        return port
+
+    def check(port, met=(3, 5), rounds=2):
+        tb.check_refusal_reads(port, start, last_cycle(port), 0, {chunk: list(met)}, rounds)
+
+    def last_cycle(port):
+        return max(cycle for cycle, _, _ in port.reads) + 2
+
+    check(trace())
+    third = [(250, 1, False), (251, 3, True), (271, 3, False)]
+    check(trace(third, bad=(1, 3, 5)), met=(1, 3, 5), rounds=None)
+    faults = {
+        "third round": (dict(rereads=good + [(291, 5, False)]), {}),
+        "word read after a clean answer": (
+            dict(rereads=[(250, 3, False), (251, 5, True), (270, 3, False), (271, 5, True)]), {}),
+        "kept words out of order": (
+            dict(rereads=[(250, 5, True), (251, 3, True), (270, 3, False), (271, 5, True)]), {}),
+        "kept word left out of a round": (
+            dict(rereads=[(250, 3, True), (251, 5, True), (271, 5, True)]), {}),
+        "third word read again": (
+            dict(rereads=third + [(252, 5, False)], bad=(1, 3, 5)),
+            dict(met=(1, 3, 5), rounds=None)),
+        "second walk": (dict(extra_reads=[(246, 3, 0)]), {}),
+        "no slot request": (dict(no_slot=[200]), {}),
+        "round while busy": (dict(busy_at=[270]), {}),
+        "met words": (dict(bad=(3, 5, 7)), {}),
+    }
+    for name, (fault, expect) in faults.items():
+        with pytest.raises(AssertionError):
+            check(trace(**fault), **expect)
+            raise RuntimeError(f"{name} passed the checks")
