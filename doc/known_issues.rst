@@ -466,10 +466,24 @@ makes, so it does not show that the shift met the bad half.
 
 The re-reads of E words kept by a walk are tested by the landing cases of
 ``test_engine.py`` (``doc/testplan.rst``, section 8.2), with one or two
-kept words in one chunk, kept words in two chunks and a second round. No
-case reaches a refusal by a third kept word of one chunk or by a word still
-uncorrectable after the second round. Repeated boundary scans and deletes
-whose walk meets bad E words are not covered by these cases. Whether the
+kept words in one chunk, kept words in two chunks and a second round. The
+refusal cases of the same file reach the refusals. A third kept word of one
+chunk refuses an insert (``refusal_by_third_kept_word``) and a delete
+(``delete_refused_over_kept_words``), and a word still answered
+uncorrectable with ``repair_busy`` high at its second re-read refuses an
+insert (``refusal_after_second_round``). That word is reached only because
+a word whose active half alone is bad keeps the chunk rebuilding during the
+walk, so the first round starts the rebuild of the first kept word and not
+of the second. The delete case expects ``DONE_STALE``, as section 7.2 of the
+interface specification gives it, where section 6.3 of the specification
+names ``UNCORRECTABLE`` for every refusal by a kept word. The three cases
+fail their last check. Status, tables, counts, reports and re-reads are as
+specified, but after the last round the lanes that met no bad word send a
+``VEC_READ_SET`` and then a ``VEC_WRITE`` into a free ID (insert) or a
+``VEC_COMPARE`` (delete) before the completion, where section 6.4 of the
+specification ends the command without a vector phase. Repeated boundary
+scans, and a refusal by a word bad in both copies, which a re-read answers
+uncorrectable with ``repair_busy`` low, are not covered by these cases. Whether the
 lanes are loaded again is not visible at the ports of the engine harness,
 so ``dacl_update_cmd_checker`` asserts it. The testbench dates a round from
 the reads it sees, so when only one lane re-reads in a round, a lane that

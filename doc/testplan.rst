@@ -1547,6 +1547,34 @@ of the tables, counts and vectors comes from the engine model.
        already requested, and a word still uncorrectable in the last round.
        The good trace of one round must also fail when two rounds are
        expected
+   * - ``refusal_by_third_kept_word``
+     - An insert under full lookup load over words 1, 3 and 5 of chunk 8,
+       made bad in E by three boundary removals. The walk keeps words 1 and
+       3 and meets word 5 as a third kept word, so the insert must return
+       ``UNCORRECTABLE``, and a delete of its slot then ``SLOT_EMPTY``
+   * - ``refusal_after_second_round``
+     - The same insert over words 3 and 5 of chunk 8, after word 1 was left
+       bad in its active half only by a removal before a commit. The tile
+       rebuilds word 1 during the walk, so the lane keeps words 3 and 5
+       unrebuilt, the first round starts the rebuild of word 3 only, and
+       word 5 is answered uncorrectable with ``repair_busy`` high at its
+       second re-read. Two rounds, then ``UNCORRECTABLE``
+   * - ``delete_refused_over_kept_words``
+     - A delete of a live rule over the words of
+       ``refusal_by_third_kept_word``. It must return ``DONE_STALE`` with
+       the slot stale, a second delete must continue the purge over the
+       word left bad, land with ``DONE`` and leave E clean, and a third
+       must return ``SLOT_EMPTY``
+   * - ``test_refusal_checks_find_faults``
+     - Pure Python, without a simulation. Made-up traces are fed to the
+       read checks of the three refusal cases. A trace of two rounds whose
+       second kept word is still under rebuild in the second round, and one
+       with a third kept word, must pass, and each of nine traces with one
+       fault must fail: a third round, a word read again after a clean
+       answer, kept words out of order, a kept word left out of a round, the
+       third word read again, a second walk, a cycle without a slot request,
+       a round started while ``repair_busy`` is high, and other words met
+       than those made bad
    * - ``engine_copy_rebuild``
      - A double-bit flip in the E copy of one word only, which the next
        insert meets in its walk and completes after the tile rebuilds the
@@ -1690,6 +1718,37 @@ and 10. The last re-read came 8 to 19 cycles after the last walk read,
 against the planned 50. These figures come from ``dv/tests/test_engine.py``
 at 3 tiles, run by ``make test``, as does the 1,095 cycles of
 ``landing_plan_worst_case``, which is unchanged.
+
+Each refusal case checks the status, a completion within 1,200 cycles,
+tables and counts unchanged and as the model gives them, the report of
+every uncorrectable answer, one walk of every chunk, the words met under
+rebuild against the bad ones, at most two rounds that each start after the
+walk with ``repair_busy`` low on every chunk and read the words still kept
+in the order they were kept, and a slot request in every cycle from the
+second cycle after the first kept answer to the last re-read. It checks
+last that the command sends no vector port request (section 6.4 of the
+specification). The commands ended as given in the following table, each
+case on one bench of one rule and seven source-port boundaries, in about
+5,000 simulated cycles and 10 s of wall time (``DACL_BUILD_JOBS=2``, two
+workers). All three fail the last check (``doc/known_issues.rst``,
+section 6).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Rounds
+     - Completion (cycles)
+   * - ``refusal_by_third_kept_word``
+     - Two, words 1 and 3, then 3
+     - 184, ``UNCORRECTABLE``
+   * - ``refusal_after_second_round``
+     - Two, words 3 and 5 in both
+     - 186, ``UNCORRECTABLE``
+   * - ``delete_refused_over_kept_words``
+     - Two, words 1 and 3, then 3
+     - 179, ``DONE_STALE``, then 346 for the second delete
 
 The collisions are built from the linearity of the signatures. The
 constant of each slot is read as the signature of a one-slot vector left by
