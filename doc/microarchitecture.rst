@@ -872,9 +872,9 @@ marks and the purge order keys. When ``repair_busy`` was high with the
 answer, the lane keeps the word in one of its two kept-word registers
 (valid bit, table address and the mask of the entries left out), filling
 register 0 first. A third such word, or an uncorrectable answer with
-``repair_busy`` low, is a read error of the lane as before, and the budget
-step refuses the command. ``lane_engine_reread`` is high while a register
-is valid, and the engine ORs it over the active lanes.
+``repair_busy`` low, is a read error of the lane and refuses the command.
+``lane_engine_reread`` is high while a register is valid, and the engine
+ORs it over the active lanes.
 
 ``dacl_update_vector_cmd`` requests a maintenance slot in every cycle of
 ``V_WALK_WAIT`` in which a lane keeps a word, so that the tile's rebuild of
@@ -903,12 +903,19 @@ in the last round of the command (``RereadRounds``, 2, in
 ``repair_busy`` low. Each lane counts its rounds from its load. The unit
 decides in the fifth cycle of a round, when the lanes' registers and
 errors hold the answers of both reads: it waits and makes a second round
-while a lane still keeps a word and fewer than two rounds have been made,
-and otherwise starts the vector phase. A lane with a read error makes no
-vector operation, and the budget step refuses the command with
-``UNCORRECTABLE``. A round adds five cycles and the wait for the rebuilds
-to a command. Under full load a rebuild started while slots are already
-requested ends about ten cycles after the answer that started it.
+while a lane still keeps a word and fewer than two rounds have been made.
+A round adds five cycles and the wait for the rebuilds to a command. Under
+full load a rebuild started while slots are already requested ends about
+ten cycles after the answer that started it.
+
+When the walk and its rounds have ended, the unit starts the vector phase
+only if no active lane has a read error. Otherwise, also for an error of
+the lane metadata load, it moves to ``V_REFUSE``, which completes an
+insert with ``UNCORRECTABLE`` and a delete with ``DONE_STALE`` in one
+cycle and strobes ``discard`` to the lanes. The delete mark has already
+left the slot stale. Every lane is then still idle in its vector sequence,
+so no vector operation is sent and no table is written, and the next load
+starts the lanes afresh.
 
 ``dacl_update_cmd_checker`` asserts that a command makes at most two
 rounds and loads its lanes only before its first round, that a lane

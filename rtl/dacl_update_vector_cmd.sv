@@ -55,6 +55,7 @@ module dacl_update_vector_cmd
     V_WALK_WAIT,
     V_REPAIR_WAIT,
     V_REREAD,
+    V_REFUSE,
     V_VECTOR,
     V_BUDGET,
     V_FILL,
@@ -126,6 +127,10 @@ module dacl_update_vector_cmd
         vector_cmd_status = !lane_vector_error ? ST_NO_VECTOR_SPACE :
                             delete_cmd           ? ST_DONE_STALE : ST_UNCORRECTABLE;
       end
+      V_REFUSE: begin
+        vector_cmd_done   = 1'b1;
+        vector_cmd_status = delete_cmd ? ST_DONE_STALE : ST_UNCORRECTABLE;
+      end
       V_FILL: begin
         vector_cmd_done   = settle_q && lane_vector_done && !delete_cmd &&
                             (lane_vector_error || lane_vector_fail);
@@ -153,7 +158,8 @@ module dacl_update_vector_cmd
     vector_lane_strobe.reread    = state_q == V_REREAD && reread_age_q == '0;
     vector_lane_strobe.vec_start = state_q == V_VECTOR && !settle_q;
     vector_lane_strobe.vec_fill  = state_q == V_FILL && !settle_q;
-    vector_lane_strobe.discard   = state_q == V_BUDGET &&
+    vector_lane_strobe.discard   = state_q == V_REFUSE ||
+                                   state_q == V_BUDGET &&
                                    (lane_vector_error || (lane_vector_fail && !delete_cmd));
     vector_lane_strobe.writeback = state_q == V_WRITEBACK && !settle_q;
   end
@@ -224,7 +230,8 @@ module dacl_update_vector_cmd
 
         V_WALK_WAIT: begin
           if (!settle_q && seq_vector_done && !lane_vector_busy) begin
-            state_q <= lane_vector_reread ? V_REPAIR_WAIT : V_VECTOR;
+            state_q <= lane_vector_reread ? V_REPAIR_WAIT :
+                       lane_vector_error  ? V_REFUSE : V_VECTOR;
           end
         end
 
@@ -247,8 +254,15 @@ module dacl_update_vector_cmd
           end else if (lane_vector_reread && 32'(retry_count_q) < RereadRounds) begin
             state_q <= V_REPAIR_WAIT;
           end else begin
-            state_q <= V_VECTOR;
+            state_q <= lane_vector_error ? V_REFUSE : V_VECTOR;
           end
+        end
+
+        // A read error of the walk or its rounds refuses the command here.
+        // Every lane is still idle in its vector sequence, where the discard
+        // only clears the allocation and fill flags.
+        V_REFUSE: begin
+          state_q <= V_IDLE;
         end
 
         V_VECTOR: begin
