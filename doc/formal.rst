@@ -159,7 +159,8 @@ may bring any counts and signatures.
 
 The harness models the engine as a sequence of phases: a load, then either a
 walk followed by the vector phase, a boundary adjust, or a profile clear,
-and then a write-back or a discard. A vector phase that the lane ends
+and then a write-back or a discard. A walk refused by a read error is
+discarded without a vector phase. A vector phase that the lane ends
 without a read error may be followed by one fill pass (``engine_lane_vec_fill``)
 before the rewrite, and the harness then waits for the lane's done again. A
 resync runs on its own. At most one strobe is raised per cycle, except that

@@ -198,7 +198,8 @@ module dacl_update_lane_formal
   // ==========================================================================
 
   // One command at a time: a load, then a walk and the vector phase, a
-  // boundary adjust or a profile clear, then a write-back or a discard. The
+  // boundary adjust or a profile clear, then a write-back or a discard. A
+  // walk refused by a read error is discarded without a vector phase. The
   // vector phase may be followed by one fill pass before the rewrite. A
   // resync runs on its own. Context inputs hold from load to the end of the
   // write-back, and the greedy flag from the fill strobe.
@@ -247,7 +248,7 @@ module dacl_update_lane_formal
           end
         end
         PHASE_LOADED: begin
-          if (engine_lane_writeback) begin
+          if (engine_lane_writeback || engine_lane_discard) begin
             phase_q <= PHASE_IDLE;
           end else if (engine_lane_vec_start) begin
             phase_q <= PHASE_VECTOR;
@@ -326,8 +327,8 @@ module dacl_update_lane_formal
       // waits out the round, and the vector start never meets an answer
       // that keeps a word
       assume (!(dut.reread_second_q || dut.reread_rsp_q != '0 || dut.word_kept_q != '0) ||
-              !engine_lane_writeback && !engine_lane_vec_start && !engine_lane_load &&
-              !engine_lane_resync);
+              !engine_lane_writeback && !engine_lane_vec_start && !engine_lane_discard &&
+              !engine_lane_load && !engine_lane_resync);
       assume (!engine_lane_vec_start || !dut.word_keep);
       assume (!engine_lane_vec_start || phase_q == PHASE_LOADED && !lane_engine_busy);
       assume (!engine_lane_adjust || phase_q == PHASE_LOADED && !lane_engine_busy);
@@ -335,7 +336,8 @@ module dacl_update_lane_formal
       assume (!engine_lane_writeback || !lane_engine_busy &&
               (phase_q == PHASE_LOADED || phase_q == PHASE_VECTOR_DONE ||
                phase_q == PHASE_FILL_DONE || phase_q == PHASE_REWRITE));
-      assume (!engine_lane_discard || phase_q == PHASE_VECTOR_DONE);
+      assume (!engine_lane_discard || phase_q == PHASE_LOADED ||
+              phase_q == PHASE_VECTOR_DONE);
       assume (!engine_lane_vec_fill || phase_q == PHASE_VECTOR_DONE && !lane_engine_error &&
               (!lane_engine_vec_fail || engine_lane_greedy));
       assume (!engine_lane_rewrite_rsp || phase_q == PHASE_VECTOR_DONE ||
