@@ -471,21 +471,17 @@ uncorrectable with ``repair_busy`` high at its second re-read refuses an
 insert (``refusal_after_second_round``). That word is reached only because
 a word whose active half alone is bad keeps the chunk rebuilding during the
 walk, so the first round starts the rebuild of the first kept word and not
-of the second. The delete case expects ``DONE_STALE``, as section 7.2 of the
-interface specification gives it, where section 6.3 of the specification
-names ``UNCORRECTABLE`` for every refusal by a kept word. The three cases
-fail their last check. Status, tables, counts, reports and re-reads are as
-specified, but after the last round the lanes that met no bad word send a
-``VEC_READ_SET`` and then a ``VEC_WRITE`` into a free ID (insert) or a
-``VEC_COMPARE`` (delete) before the completion, where section 6.4 of the
-specification ends the command without a vector phase. Repeated boundary
-scans, and a refusal by a word bad in both copies, which a re-read answers
-uncorrectable with ``repair_busy`` low, are not covered by these cases. Whether the
-lanes are loaded again is not visible at the ports of the engine harness,
-so ``dacl_update_cmd_checker`` asserts it. The testbench dates a round from
-the reads it sees, so when only one lane re-reads in a round, a lane that
-reads its second kept word first cannot be told apart from one that keeps
-the order.
+of the second. The three cases check that the command ends after its last
+round without a vector port request. A refusal by a walk read answered
+uncorrectable with ``repair_busy`` low, or by a lane metadata load, takes
+the same path in ``dacl_update_vector_cmd``, but no case checks its vector
+port. Repeated boundary scans, and a refusal by a word bad in both copies,
+which a re-read answers uncorrectable with ``repair_busy`` low, are not
+covered by these cases. Whether the lanes are loaded again is not visible
+at the ports of the engine harness, so ``dacl_update_cmd_checker`` asserts
+it. The testbench dates a round from the reads it sees, so when only one
+lane re-reads in a round, a lane that reads its second kept word first
+cannot be told apart from one that keeps the order.
 
 The lane metadata rebuild bound under saturated lookup input (3,324 cycles)
 is tested by ``MetadataSaturatedBoundTest``, with modify actions on tile 1

@@ -1730,8 +1730,7 @@ last that the command sends no vector port request (section 6.4 of the
 specification). The commands ended as given in the following table, each
 case on one bench of one rule and seven source-port boundaries, in about
 5,000 simulated cycles and 10 s of wall time (``DACL_BUILD_JOBS=2``, two
-workers). All three fail the last check (``doc/known_issues.rst``,
-section 6).
+workers). All three pass, with no vector port request after the start.
 
 .. list-table::
    :header-rows: 1
@@ -1742,13 +1741,13 @@ section 6).
      - Completion (cycles)
    * - ``refusal_by_third_kept_word``
      - Two, words 1 and 3, then 3
-     - 184, ``UNCORRECTABLE``
+     - 165, ``UNCORRECTABLE``
    * - ``refusal_after_second_round``
      - Two, words 3 and 5 in both
-     - 186, ``UNCORRECTABLE``
+     - 167, ``UNCORRECTABLE``
    * - ``delete_refused_over_kept_words``
      - Two, words 1 and 3, then 3
-     - 179, ``DONE_STALE``, then 346 for the second delete
+     - 160, ``DONE_STALE``, then 346 for the second delete
 
 The collisions are built from the linearity of the signatures. The
 constant of each slot is read as the signature of a one-slot vector left by
