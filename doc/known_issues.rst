@@ -463,15 +463,25 @@ makes, so it does not show that the shift met the bad half.
 
 The re-reads of E words kept by a walk are tested by the landing cases of
 ``test_engine.py`` (``doc/testplan.rst``, section 8.2), with one or two
-kept words in one chunk, kept words in two chunks and a second round. No
-case reaches a refusal by a third kept word of one chunk or by a word still
-uncorrectable after the second round. Repeated boundary scans and deletes
-whose walk meets bad E words are not covered by these cases. Whether the
-lanes are loaded again is not visible at the ports of the engine harness,
-so ``dacl_update_cmd_checker`` asserts it. The testbench dates a round from
-the reads it sees, so when only one lane re-reads in a round, a lane that
-reads its second kept word first cannot be told apart from one that keeps
-the order.
+kept words in one chunk, kept words in two chunks and a second round. The
+refusal cases of the same file reach the refusals. A third kept word of one
+chunk refuses an insert (``refusal_by_third_kept_word``) and a delete
+(``delete_refused_over_kept_words``), and a word still answered
+uncorrectable with ``repair_busy`` high at its second re-read refuses an
+insert (``refusal_after_second_round``). That word is reached only because
+a word whose active half alone is bad keeps the chunk rebuilding during the
+walk, so the first round starts the rebuild of the first kept word and not
+of the second. The three cases check that the command ends after its last
+round without a vector port request. A refusal by a walk read answered
+uncorrectable with ``repair_busy`` low, or by a lane metadata load, takes
+the same path in ``dacl_update_vector_cmd``, but no case checks its vector
+port. Repeated boundary scans, and a refusal by a word bad in both copies,
+which a re-read answers uncorrectable with ``repair_busy`` low, are not
+covered by these cases. Whether the lanes are loaded again is not visible
+at the ports of the engine harness, so ``dacl_update_cmd_checker`` asserts
+it. The testbench dates a round from the reads it sees, so when only one
+lane re-reads in a round, a lane that reads its second kept word first
+cannot be told apart from one that keeps the order.
 
 The lane metadata rebuild bound under saturated lookup input (3,324 cycles)
 is tested by ``MetadataSaturatedBoundTest``, with modify actions on tile 1
