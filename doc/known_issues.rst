@@ -299,8 +299,9 @@ design of the units and are not covered by a failing test.
        those again after the rebuild, in at most two rounds. A third such
        word of one chunk, or a word still uncorrectable with the tile busy
        at its second re-read (for example when a scrub of the chunk starts
-       between the wait and the round), refuses the command with
-       ``UNCORRECTABLE``, although the tile could rebuild the word.
+       between the wait and the round), refuses the command
+       (``UNCORRECTABLE`` for an insert, ``DONE_STALE`` for a delete),
+       although the tile could rebuild the word.
        Boundary scans still repeat the whole scan, at most twice.
    * - Commit time of a resync that meets an E rebuild
      - The resync holds while a tile rebuilds a word whose active half it
@@ -482,6 +483,13 @@ at the ports of the engine harness, so ``dacl_update_cmd_checker`` asserts
 it. The testbench dates a round from the reads it sees, so when only one
 lane re-reads in a round, a lane that reads its second kept word first
 cannot be told apart from one that keeps the order.
+
+A delete whose fill pass meets an uncorrectable read goes on to the
+rewrite and completes with ``DONE_STALE``, where an insert is refused at
+that point. Specification 6.3 counts an uncorrectable read of the vector
+phase among those that leave every table unchanged, and no case checks
+what the rewrite of such a delete writes. This was found by reading
+``dacl_update_vector_cmd`` and has not been tested.
 
 The lane metadata rebuild bound under saturated lookup input (3,324 cycles)
 is tested by ``MetadataSaturatedBoundTest``, with modify actions on tile 1
