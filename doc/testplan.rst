@@ -14,9 +14,9 @@ checks every result and every completion against a transaction-level
 reference model. The model (``dv/env/model.py``) is written from the
 interface specification. It keeps the rule set of each bank as a rule list,
 finds the winner by linear search (lowest priority, then lowest rule ID),
-executes every command in queue order with the statuses of section 7.2 of
-the specification, and computes the vector budget of section 7.3 from the
-rule sets themselves.
+executes every command in queue order with the statuses of its section
+7.2, and computes the vector budget of its section 7.3 from the rule sets
+themselves.
 
 The testbench is built from cocotb and pyuvm. Its components are listed in
 the following table.
@@ -88,11 +88,12 @@ The checks applied to every test are given in the following table.
 3 Tests
 =======
 
-The tests are run by ``dv/tests/test_top.py`` (``make test``). The first
-two tests are built with one tile, and every other test of the following
-table with three tiles and 16 TCAM entries. The tests at full size are
-given in section 3.1. The tests are listed in the following table in order
-of priority.
+The tests are run by ``dv/tests/test_top.py`` (``make test``), all with 16
+TCAM entries. ``FiveRuleTest``, ``RandomSeedDogwood`` and
+``InitDefaultCountTest`` are built with one tile, ``InitEndTest`` with one
+and with three tiles, and every other test of the following table with
+three tiles. The tests at full size are given in section 3.1. The tests are
+listed in the following table in order of priority.
 
 .. list-table::
    :header-rows: 1
@@ -185,6 +186,12 @@ of priority.
    * - ``CounterGenerationTest``
      - Counter generations and counts of a slot reused after a delete and
        after an assign-profile command
+   * - ``SlotRewriteTest``
+     - A committed rule in slot 5 takes hits while one batch deletes the
+       slot and inserts a new rule into it, twice over. A read and clear
+       before the commit and one after it must return the model's counts,
+       so the second insert must not turn the shadow counter generation
+       back onto the live rule's column (design review, R-18).
    * - ``LatencyTest``
      - Fixed lookup latency, equal to ``CONFIG`` and to the specified 23
        cycles
@@ -357,7 +364,8 @@ statuses and moves reached are printed with the prefix ``REACHED``.
 
 ``FullSizeRandomSeedElm`` runs one warm-up batch and two rounds of 150
 headers. The command stream of its seed, run through the model with these
-lengths, completes every required kind ``DONE``. What it reached in one run on the 12-tile build of ``make coverage``, alone with
+lengths, completes every required kind ``DONE``. What it reached in one
+run on the 12-tile build of ``make coverage``, alone with
 ``DACL_COVERAGE=1``, is given in the following table.
 
 .. list-table::
@@ -409,12 +417,13 @@ scheduled moves was committed inside the headers of its round, and it took
 3.2 Reduced layout configurations
 ---------------------------------
 
-Every unit that ``make pnr`` lays out at a reduced parameter is tested at
-that value by ``dv/tests/test_reduced.py``, under the pytest marker
-``reduced``. The unit testbenches take the size from an environment
-variable, and their models follow it, so each check of the full size is
-made at the reduced size as well. The tests are listed in the following
-table.
+Every unit that ``make pnr`` lays out at a reduced parameter, except the
+TCAM, is tested at that value by ``dv/tests/test_reduced.py``, under the
+pytest marker ``reduced``. The TCAM is laid out at 2 entries and tested at
+16 and 64 entries only (``test_edge.py::test_tcam``). The unit testbenches
+take the size from an environment variable, and their models follow it,
+so each check of the full size is made at the reduced size as well. The
+tests are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -453,8 +462,9 @@ edits leave room for. The full-size values are unchanged. The following
 cases reach less at the reduced size:
 
 * The port range sweep reads one record per cycle, so at 11 boundaries it
-  passes the 48 records of the four lists every 48 cycles rather than 512,
-  and ``sweep_period`` checks the finds against that period and order.
+  passes the 48 records of the four lists every 48 cycles rather than 512.
+  ``sweep_period`` upsets all 48 records and checks the finds against that
+  period and order, and the latest against 51 cycles rather than 515.
 * At 2 chunks, ``scrub_vectors`` scrubs one corrected chunk beside the
   uncorrectable one. Its resync part corrects both chunks of one vector in
   one scrub, so the write-back of several chunks is still reached.
@@ -482,7 +492,11 @@ dv/tests/test_reduced.py``, in parts. Every test passed with every case,
 the three lane proofs took 53 s, 58 s and 100 s, and each of the four
 planted lane bugs failed its proof. The resolver and port range tests were
 run again with their new cases (section 3.5). The resolver passed 14 cases
-and skipped the three-tile case, and the port range passed all 15.
+and skipped the three-tile case, and the port range passed all 15. These
+runs came before the later changes to the port range ``sweep_period``, the
+resolver cases ``upset_repair_window`` and ``rebuild_under_matching_traffic``
+and the host reset cases (section 3.5), and no run of the changed cases at
+the reduced sizes is recorded.
 
 3.3 Length of the long top-level tests
 --------------------------------------
@@ -685,16 +699,21 @@ shared 8-core machine. The build took 24.0 s and 31.3 s of CPU time (under
 together, and the whole run 32.5 s and 41.8 s. With ``DACL_COVERAGE=1`` the
 build took 37.6 s and the whole run 46.2 s.
 
-3.5 Unit cases of the registers, resolver and port range
---------------------------------------------------------
+3.5 Unit cases of the registers and flop tables
+-----------------------------------------------
 
-The unit cases of the following table check the ``VERSION`` register, the
-resolver reports that meet in one cycle and the restore of a short boundary
-list. The host cases run in ``test_host.py::test_host_regs_sim``, the
-resolver cases in ``test_tile.py::test_prio_resolve`` at 6 tiles and the
-port range case in ``test_edge.py::test_port_range`` at 127 boundaries, all
-in ``make test``, and again at the reduced sizes of section 3.2 in ``make
-test-full``.
+The unit cases of the following table check register access across a
+reset, the repair, sweep and rebuild of the flop tables against the figures
+of the specification, the resolver reports that meet in one cycle and the
+restore of a short boundary list. The host cases run in
+``test_host.py::test_host_regs_sim``, the resolver cases in
+``test_tile.py::test_prio_resolve`` at 6 tiles, the port range cases in
+``test_edge.py::test_port_range`` at 127 boundaries and the TCAM cases in
+``test_edge.py::test_tcam`` at 64 and 16 entries, all in ``make test``. The
+host, resolver and port range cases run again at the reduced sizes of
+section 3.2 in ``make test-full``. Below, ``t`` is the cycle in which an
+upset appears, which for a flip written into the flops is the cycle of the
+write.
 
 .. list-table::
    :header-rows: 1
@@ -714,6 +733,69 @@ test-full``.
      - A read of ``VERSION`` waiting at the release has its address
        handshake in cycle 1 after it, where the AXI4-Lite ready outputs
        rise (interface specification, section 5), and returns 0x00010000.
+   * - ``test_push_first_cycle_after_reset`` (host)
+     - A write of ``STAGING`` whose address and data are held on the bus
+       through a reset must likewise have its handshake in cycle 1 after
+       the release and be answered OKAY. A push right after it, while
+       initialization runs, must be queued and pop the staged image. The
+       three cases held through a reset share one driver, which also
+       requires the ready outputs of the offered channels and the response
+       to stay low before the release.
+   * - ``upset_every_record`` (port range)
+     - A single-bit upset in each of the 512 records in turn, under a header
+       every cycle. Every IPv4 and IPv6 header of the record's bank must get
+       the error result from cycle ``t`` until the correction and no other
+       header may, one corrected error must be reported, and the record
+       must be corrected by the start of cycle ``t + 4``. The case prints
+       the earliest and latest correction cycle.
+   * - ``sweep_period`` (port range)
+     - Even-weight upsets in all 512 records at once, at a random phase of
+       the sweep and under a header every cycle. Every record must be
+       reported uncorrectable exactly once and the finds must follow the
+       sweep order, one record a cycle. Every IPv4 and IPv6 header of a bank
+       must get the error result from the first find in that bank on, and
+       none before it. The upsets meet the sweep at every phase, so the
+       latest find is the worst case, and it must come within 515 cycles.
+   * - ``upset_every_entry`` (TCAM)
+     - A single-bit upset in the content and in the bits of each bank of
+       every entry in turn, valid or not, under a header every cycle. The
+       headers that depend on the record (for the content, those of the
+       banks in which the entry is valid) must get the error result until
+       the correction and no others, one corrected error must be reported,
+       and the record must be corrected by the start of cycle ``t + 8``.
+       The case prints the earliest and latest correction cycle and the
+       number of upsets at each.
+   * - ``sweep_period`` (TCAM)
+     - In a first round, even-weight upsets in four entries at once must
+       each be found once within ``4 x TcamEntries + 4`` cycles, spaced four
+       cycles per entry in the sweep order. From these finds the case works
+       out the cycle in which the sweep reports each other entry, and in a
+       second round it upsets fresh entries 0 to 7 cycles ahead of that
+       cycle, each offset in the content and in the bits of both banks, as
+       far as the fresh entries go. Each upset must be found once, at its
+       offset or one sweep pass later, and every offset that waits a pass
+       must be smaller than every offset that does not. The latest find of
+       both rounds must come within ``4 x TcamEntries + 4`` cycles (260 at 64
+       entries and 68 at 16).
+   * - ``upset_repair_window`` (resolver)
+     - Twelve single-bit upsets of lookup records. Each must be rewritten by
+       the start of cycle ``t + 5`` and reported once as a corrected error of
+       table 12, unless an engine write or a resync replaced the record
+       first, or in the reduced slice a sweep rewrite (a weakness listed in
+       section 4 of ``doc/known_issues.rst``). Four single-bit
+       master upsets must each be reported once as corrected within
+       ``4 x SliceSlots`` cycles and written back, so that a later read of
+       the record reports nothing.
+   * - ``rebuild_under_matching_traffic`` (resolver)
+     - Five double-bit master upsets, with a header offered every cycle that
+       matches in every tile and the pipeline enable low in 20 % of the
+       cycles. From the first cycle of each rebuild to the edge that writes
+       the master word, at most 32 enabled cycles may pass. The written word
+       must decode clean to the record (stale when the record is invalid),
+       the rebuild must be reported as one corrected error, take at least
+       one maintenance slot and report nothing uncorrectable, and the
+       record must read back. The case prints the enabled cycles and the
+       cycles from the write to the report.
    * - ``sweep_and_rebuild_reports_in_one_cycle`` (resolver)
      - Double-bit master upsets in two records of one tile, placed so that
        the sweep finds the second while the first is rebuilt. The report
@@ -744,6 +826,16 @@ test-full``.
        the largest count, 127, to be refused as out of order. At 11
        boundaries the counts 12, 15, 16, 64 and 127 are refused and the
        positions 12, 15, 16 and 127 answer present.
+
+In ``make test`` the flop-table cases gave the following figures. Every
+single-bit upset of a boundary record was corrected by the start of cycle
+``t + 4`` and every one of a TCAM record by ``t + 3`` to ``t + 8`` (192
+records at 64 entries, 48 at 16). The latest even-weight find came after
+513 cycles for the boundaries, and for the TCAM after 258 cycles at 64
+entries and 66 at 16, for an upset 2 cycles before the sweep would report
+its entry. Each of the 12 lookup records was rewritten 5 cycles after its
+upset, and each of the 5 master rebuilds wrote its word after 24 enabled
+cycles.
 
 4 Measured Targets
 ==================
@@ -1269,7 +1361,7 @@ in the following table. Every other build serves the cases of one test.
      - ``test_top.py``, ``test_top_errors.py``, ``test_top_update.py``,
        ``test_top_recovery.py``
    * - Top level, 1 tile, 16 TCAM entries
-     - 3
+     - 5
      - ``test_top.py``, ``test_scrub.py`` (``test_scrubber_top``)
    * - Top level, 12 tiles, 64 TCAM entries
      - 2
@@ -1470,7 +1562,14 @@ entries.
 
 The engine tests of the following table are run by
 ``dv/tests/test_engine.py`` on the engine testbench, in which every check
-of the tables, counts and vectors comes from the engine model.
+of the tables, counts and vectors comes from the engine model. Its harness
+(``dv/engine/engine_harness.sv``) connects the lookup units and the update
+engine as ``dacl_top`` does, without the register block and the queues.
+The error sources are numbered as in ``dacl_top``
+(``ErrSources = NumTiles + 8``, two of them for the resolver, one per error
+kind), and the resolver takes the engine's profile-bad flags, so a header
+of a bank with a bad profile word gets the error result as at the top
+level.
 
 .. list-table::
    :header-rows: 1
@@ -1711,9 +1810,9 @@ make the block write the word that takes the flip, and check results,
 statuses, the interrupt, the error logs and ``ERR_COUNTS`` through the ports
 only. An injection is armed only when ``STATUS`` shows neither a command nor
 a commit's drain and resync running, so that a resync cannot take a flip
-meant for the next command. Every test runs traffic while the word is bad and after it is
-repaired, on the same build as ``test_top.py`` at 3 tiles and 16 TCAM
-entries.
+meant for the next command. Every test runs traffic while the word is bad
+and after it is repaired, on the same build as ``test_top.py`` at 3 tiles
+and 16 TCAM entries.
 
 The error result is the default action of the header's epoch with
 ``hit = 0``, ``rule_id = 4095`` and ``error = 1``. The reference model
@@ -1819,8 +1918,9 @@ are listed in the following table.
    * - ``LaneMetadataSingleTest``, ``LaneMetadataDoubleTest``
      - Lane metadata
      - Flip in a metadata word of the insert. Double: the next commands on
-       the tile may be refused, and after two sweep periods they must
-       succeed.
+       the tile may be refused, and 2,048 cycles later they must succeed.
+       This is a wait and not the rebuild bound, which
+       ``LaneMetadataRebuildTest`` and the tests of section 9.5 check.
    * - ``SlotLookupSingleTest``
      - Slot records, lookup copy
      - Data flip in a shadow record, repaired before the commit, so every
@@ -1833,15 +1933,18 @@ are listed in the following table.
    * - ``SweepPeriodTest``
      - Slot records, lookup copy
      - Two-bit data flip committed at once. Headers of the rule may get any
-       result until the sweep rewrites the record, which must happen within
-       330 cycles of resynchronization and the 1,024-cycle sweep period
-       after the commit completion.
+       result until the sweep rewrites the record, and the last wrong result
+       must come within 1,354 cycles of the commit completion, 330 for the
+       resync and 1,024 for the sweep. The specification gives a sweep pass
+       of 512 cycles, so the test does not hold the design to it (section
+       9.4).
    * - ``SlotMasterSingleTest``, ``SlotMasterDoubleTest``
      - Slot records, master copy
      - Flip in the master word of an insert, then a modify action, a
        delete and commits on that slot, all ``DONE``, and a corrected error
-       of table 4. Double: the modify follows one sweep period after the
-       insert, so that the sweep has rebuilt the word from the lookup copy.
+       of table 4. Double: the modify follows at least 1,024 cycles after
+       the insert, so that the sweep has rebuilt the word from the lookup
+       copy.
    * - ``SlotSweepPairTest``
      - Slot records, master copy
      - Single-bit flips in the master records of slot 5 of tiles 0 and 1,
@@ -1882,12 +1985,12 @@ are listed in the following table.
        is repaired before the commit, so every result is exact.
    * - ``BoundaryDoubleTest``
      - Port boundaries
-     - The commit follows one sweep period after the add, when the record
-       is marked. The resync copies the record and its mark into the
-       other bank, so every header from the commit on must get the error
-       result and a removal of the boundary returns ``UNCORRECTABLE``. A
-       restore of the lost value and a commit must end the error results,
-       and the removal then succeeds.
+     - The commit follows at least 1,224 cycles after the add, when the
+       sweep has marked the record. The resync copies the record and its
+       mark into the other bank, so every header from the commit on must get
+       the error result and a removal of the boundary returns
+       ``UNCORRECTABLE``. A restore of the lost value and a commit must end
+       the error results, and the removal then succeeds.
    * - ``ProfileSingleTest``, ``ProfileDoubleTest``
      - Tile profiles
      - Flip in a profile command. Double: every header must get the error
@@ -1922,7 +2025,10 @@ are listed in the following table.
        13 lanes of tile 0. The next insert is refused, and after a second
        injection the next delete leaves its slot stale. Each time the
        engine must rebuild the words once idle, logged as 13 corrected
-       errors, and the command after it must complete as the model says.
+       errors within 2,400 cycles of reading the completion of the command
+       that met the word (2,300 cycles for a rebuild under saturated input
+       and 100 cycles of polling), and the command after it must complete
+       as the model says.
    * - ``ProfileScrubSingleTest``, ``ProfileScrubDoubleTest``
      - Tile profiles
      - Flip in the shadow profile of tile 2, found by the engine walk
@@ -2014,39 +2120,78 @@ Its simulation took 1,130 s of CPU time on a made build.
 9.4 Readings
 ------------
 
-The interface specification does not yet state the points of the following
-table. The tests take the readings given there.
+The specification gives the repair window and the sweep of each flop table
+(section 2.3 for the port boundaries, 4 for the slot records and 6.6 for
+the TCAM), and section 6.4 of the interface specification gives the bounds
+of a lane metadata rebuild. The unit cases of section 3.5 check the repair
+windows, the boundary and TCAM sweeps and the master rebuild against these
+figures. The rebuild bounds are checked by ``LaneMetadataRebuildTest``,
+``LaneMetadataRetryTest`` and the tests of section 9.5. The limits of the
+following table are looser than the figures they stand for, so the tests
+named there would pass a design that misses a figure by less than the
+difference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Limit
+     - Specification
+     - Tests
+   * - Repair of a single-bit upset in a flop record
+     - By the start of cycle ``t + 4`` for the port boundaries, 5 cycles for
+       the lookup copy of the slot records and ``t + 8`` for the TCAM
+     - The top-level tests allow 16 cycles (``REPAIR_WINDOW`` in
+       ``dv/top/error_tests.py``):
+       ``SlotLookupCommitTest``, ``TcamSingleTest``,
+       ``TcamValidBitCommitTest``, ``BoundarySingleTest``,
+       ``ResyncInjectionTest``, ``BoundaryActiveRestoreTest`` and
+       ``BoundaryMarkedRepairTest``
+   * - Sweep of the lookup copy of the slot records
+     - One pass in 512 cycles with no update active
+     - ``SweepPeriodTest`` allows 330 + 1,024 cycles after the commit
+       completion (``SWEEP_PERIOD`` in ``dv/top/error_tests.py``), and the
+       resolver case ``sweep_period`` allows ``4 x SliceSlots`` cycles
+       (1,024 at 256 slots)
+
+The interface specification also gives the data bits that the flip
+mask reaches in the flop records (section 6.1), and the tests follow it,
+for example with mask 0x04 and ``DATA`` for the valid bit of the TCAM bank
+bits. A hit whose counter word is uncorrectable gets its normal result,
+because the counter does not feed the result (interface specification,
+section 4.1).
+
+The documents leave open the points of the following table, and the tests
+take the readings given there.
 
 .. list-table::
    :header-rows: 1
 
    * - Point
      - Reading of the tests
-   * - Address field of the error logs
-     - Checked for tables 0 to 2 against the chunk and value of the exact
-       rule, for lane metadata (table 3) as a lane of tile 0
-       (``LaneMetadataScrubTest``, ``LaneMetadataRebuildTest``), and for the
-       port boundaries (table 6) as the field and position of the bad record
-       (``BoundaryDoubleTest`` and the boundary tests of section 9.5). Not
-       checked for the other tables.
-   * - Corrected errors counted per read or per word
+   * - Address field of the error logs of the action RAM, the counters,
+       the queues and the tile profiles (tables 7 to 11)
+     - Not checked
+   * - Corrected errors counted for a word that several reads find before
+       its repair
      - At least one
-   * - Vector or lane metadata word that takes the flip when one insert
-       writes all 13 chunks of a tile
-     - Any word the insert writes
-   * - Bits reached by the flip mask in flop records
-     - Mask 0x01 with ``DATA`` set reaches the valid bit of a TCAM entry's
-       bank bits, and 0x03 changes a result of the slot record
+   * - Vector word that takes the flip when one insert writes all 13
+       chunks of a tile
+     - Any vector the insert writes
    * - Completion of a command whose queued image is uncorrectable
      - ``UNCORRECTABLE`` with the pushed opcode and rule ID
    * - Completion record read while uncorrectable
      - Not compared
-   * - Result of a hit while its counter word is uncorrectable
-     - The normal result, since the counter does not feed the result
-   * - Repair window of the flop tables
-     - 16 cycles, read from the plan's few cycles
-   * - Rebuild of an uncorrectable lane metadata word
-     - Within two sweep periods
+
+The address field, where the interface specification gives it, is checked
+for tables 0 to 2 against the chunk and value of the exact rule, for the
+lane metadata (table 3) as a lane of tile 0 (``LaneMetadataScrubTest``,
+``LaneMetadataRebuildTest``), for the master slot records (table 4) as the
+tile and slot (``SlotSweepPairTest``, ``SlotRebuildPairTest``), and for the
+port boundaries (table 6) as the field and position of the bad record
+(``BoundaryDoubleTest`` and the boundary tests of section 9.5). It is not
+checked for the TCAM (table 5), the lookup copy of the slot records (table
+12) or the default action (table 13).
 
 9.5 Recovery and Rebuild Tests
 ------------------------------
