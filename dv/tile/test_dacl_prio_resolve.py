@@ -50,7 +50,7 @@ SWEEP_LEAD = 3
 # a repair held off by a resync, which has no figure of its own.
 REPAIR_DELAY = 5
 REPAIR_WINDOW = 8
-SWEEP_LIMIT = 4 * SLOTS
+SWEEP_LIMIT = 2 * SLOTS
 INIT_LIMIT = 80
 REBUILD_BOUND = 32
 

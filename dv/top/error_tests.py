@@ -64,11 +64,12 @@ METADATA_REBUILD_LIMIT = 2300 + 100
 METADATA_HELD_LIMIT = 3324
 RETRY_INTERVAL = 100
 
-# Flop-table repair window and sweep period. The sweep period is the
-# specification's limit. The repair window is not yet stated in cycles, so
-# the plan's few cycles are read as at most 16.
+# Flop-table repair window and waits for the sweep. The repair window is
+# read as at most 16 cycles. A sweep pass over the 512 slot records of a tile
+# takes 512 cycles with no update active, and the waits allow twice that.
 REPAIR_WINDOW = 16
 SWEEP_PERIOD = 1024
+SLOT_SWEEP_PASS = 512
 INJECT_LIMIT = 4000
 
 
@@ -1049,7 +1050,7 @@ class SweepPeriodTest(ErrorTest):
         await self.drain_commands()
         expect_status(insert, Status.DONE)
         expect_status(commit, Status.DONE)
-        limit = commit.pop_cycle + 330 + SWEEP_PERIOD
+        limit = commit.pop_cycle + 330 + SLOT_SWEEP_PASS
         self.add_window(ErrorWindow("silent slot record upset", armed, limit,
                                     depends=matches_rule(exact_rule()), silent=True,
                                     by_cycle=True))
@@ -1066,7 +1067,7 @@ class SweepPeriodTest(ErrorTest):
         self.logger.info(f"MEASURED sweep: wrong results of the upset record for "
                          f"{wrong[-1] - wrong[0] + 1} cycles, the last "
                          f"{wrong[-1] - commit.pop_cycle} cycles after the commit completion "
-                         f"(limit {330 + SWEEP_PERIOD})")
+                         f"(limit {330 + SLOT_SWEEP_PASS})")
         assert wrong[-1] <= limit, f"upset still visible {wrong[-1] - commit.pop_cycle} cycles " \
                                    f"after the commit completion"
 
