@@ -182,7 +182,8 @@ design of the units and are not covered by a failing test.
      - Effect
    * - Reduced layout configurations
      - The reduced units are tested at the values of ``make pnr``
-       (``doc/testplan.rst``, section 3.2). A tile of 2 chunks cannot count
+       (``doc/testplan.rst``, section 3.2), except the TCAM, which is laid
+       out at 2 entries and tested at 16 and 64. A tile of 2 chunks cannot count
        more than 9 corrected errors in one cycle, so the report count above
        63 is reached at full size only. The update lane has no testbench of
        its own. At 16 IDs its proofs are

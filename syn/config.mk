@@ -41,11 +41,13 @@ export SYNTH_ARGS         = -noabc
 #   dacl_update_tile_port   rebuild_lane_count[270]      149.12   231.40   231.40
 #   dacl_tile               chunk 0 lookup macro rclk    217.93   313.19   313.19
 #   dacl_update_tcam_cmd    bank_bits_q[0]                74.87        -   140.67
+#   dacl_ingress            ingress_extract_beat_p0[240]  89.61   153.11   153.11
 # The command queue takes 30 ps, because its routed tree put the earliest
 # sink at WC 22.75 ps ahead of the reference sink (241.20 ps against
 # 218.45 ps), more than 20 ps allows.
 DACL_PORT_REFERENCE_dacl_cmd_queue        = g_queue[0].u_ram.g_macros.hold_q[488]?_DFF_P_/CLK 30
 DACL_PORT_REFERENCE_dacl_update_tile_port = u_rebuild.rebuild_lane_count[270]?_DFFE_PN0P_/CLK 20
+DACL_PORT_REFERENCE_dacl_ingress          = ingress_extract_beat_p0[240]?_DFFE_PP_/CLK 20
 DACL_PORT_REFERENCE_dacl_update_tcam_cmd  = bank_bits_q[0]?_DFFE_PN0P_/CLK 20
 DACL_PORT_REFERENCE_dacl_tile             = g_chunk[0].u_chunk_table.u_lookup_copy.g_macros.g_group[1].g_used.g_row[0].g_col[0].g_128x64.u_macro/rclk 20
 
