@@ -101,8 +101,8 @@ clock pin and the hold margin were added because four units failed with a
 spacing violation between the clock route and a signal pin on the next
 track, and the lane at 16 IDs missed hold by 1.7 ps at WC. For a unit that
 is in none of the tables of ``syn/config.mk``, sets B, C and D give the same
-constraints and floorplan. Runs made under A have not been made again, so
-``make pnr`` has not yet shown them under the current settings.
+constraints and floorplan. The rows of sections 4 and 5 marked "not
+rerun" were made under an earlier set.
 
 .. list-table::
    :header-rows: 1
@@ -196,11 +196,16 @@ latency.
 
 The reference sinks are given in the following table, with the arrival of
 the rising clock edge after clock tree synthesis in ps. The figures of the
-tile port and the tile were read by ``syn/pnr_latency_cts.tcl`` from the
-tree of their ``make pnr-latency`` runs. Those of the command queue were read, with the
+tile port, the tile, the TCAM command unit and the ingress unit were read
+by ``syn/pnr_latency_cts.tcl`` from the tree of their ``make pnr-latency``
+runs. The script prints the earliest and latest sink at each corner, so for
+the TCAM command unit, whose earliest sinks at BC and WC differ, the
+arrival of the reference sink at WC was not read. Those of the command queue were read, with the
 same placement parasitics, from the tree of an earlier run of the unit on
 the same unit sources, made under set A and stopped after clock tree
-synthesis, so its tree in a run under set D may differ. A ``$`` in a flop
+synthesis. Its routed tree under set D put the earliest sink at WC
+22.7 ps ahead of the reference sink, more than the 20 ps allowance, so its
+allowance is now 30 ps (section 6). A ``$`` in a flop
 name is written ``?`` in ``syn/config.mk``, because the name passes through
 make and the shell.
 
@@ -220,7 +225,7 @@ make and the shell.
      - 231.7
      - 345.0
      - 339.2
-     - 20
+     - 30
    * - ``dacl_update_tile_port``
      - ``NumTiles=3``
      - ``u_rebuild.rebuild_lane_count[270]$_DFFE_PN0P_/CLK``
@@ -234,6 +239,20 @@ make and the shell.
      - 217.9
      - 313.2
      - 313.2
+     - 20
+   * - ``dacl_update_tcam_cmd``
+     - None
+     - ``bank_bits_q[0]$_DFFE_PN0P_/CLK``
+     - 74.9
+     - Not read
+     - 140.7
+     - 20
+   * - ``dacl_ingress``
+     - None
+     - ``ingress_extract_beat_p0[240]$_DFFE_PP_/CLK``
+     - 89.6
+     - 153.1
+     - 153.1
      - 20
 
 The port latency entries are given in the following table, with the
@@ -296,21 +315,27 @@ fails when any run fails.
 =========
 
 Every unit in the following table was laid out whole by ``make pnr-unit``
-with the unit and parameters of its row and passed ``syn/pnr_check.py``.
-``make pnr`` itself has been run only with a list of its first two entries
-(``dacl_reset_sync`` and ``dacl_epoch_ctrl``), which gave the figures of
-their rows again. Cells are counted after synthesis and after routing (tap,
-tie, buffer and hold cells included, fill cells excluded). Area is the
-placed cell and macro area, and utilization is that area over the core
-area. Slack is the worst slack after extraction, in ps. The settings
-column names the set of section 1 that the run was made with.
+with the unit and parameters of its row. The run column gives the set of
+section 1 and the commit of the run. A run under set D passed
+``syn/pnr_check.py`` on the sources of that commit. The unit sources of
+``3686a5f`` are those of the release except ``dacl_update_vector_cmd``,
+which was laid out on ``45d48d2``, and ``syn/config.mk`` gained the
+reference sinks of the TCAM command unit and the ingress unit for their
+runs (section 2). A row marked "not rerun" gives the figures of an earlier
+run, under the set named, on sources that predate the release. ``make
+pnr`` itself has not been run with its whole list, so each row is a run of
+its entry made alone by ``make pnr-unit``. Cells are counted after
+synthesis and after routing (tap, tie, buffer and hold cells included,
+fill cells excluded). Area is the placed cell and macro area, and
+utilization is that area over the core area. Slack is the worst slack after
+extraction, in ps.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Parameters
-     - Settings
+     - Run
      - Cells, synthesized
      - Cells, routed
      - Macros
@@ -421,7 +446,7 @@ column names the set of section 1 that the run was made with.
      - 0
      - 20,302
    * - ``dacl_regs``
-     - ``NumTiles=3``, ``TcamEntries=16``, ``ErrSources=10``,
+     - ``NumTiles=3``, ``TcamEntries=16``, ``ErrSources=11``,
        ``ScrubCountW=12``
      - B
      - 10,312
@@ -619,90 +644,22 @@ column names the set of section 1 that the run was made with.
      - 74,590
 
 
-The decoder and the profile command unit were laid out again on the
-current sources, in which the tile number is split into gang and position by
-a case table of the update package. Against their earlier layouts (343 and
-294 cells, setup slack 584.4 ps and 753.8 ps at WC) the decoder has 15
-fewer cells and 37.6 ps more setup slack at WC, and the profile command
-unit one more cell and 40.4 ps more. Both runs were made with ``make
-pnr-unit`` under set D, which for these units gives the constraints and
-floorplan of sets B and C.
-
-The runs of ``dacl_regs``, ``dacl_update_bound_cmd``,
-``dacl_update_profile_cmd`` and ``dacl_update_table_seq`` were made with
-the clock pin placement and the hold margin of section 1. Their first runs,
-without them, ended with one or two spacing violations between the clock
-route and the signal pin on the next track (``rst_n`` in the register
-block), which the router did not clear. Those of the profile and boundary
-command units ran all 64 router iterations, and those of the register block
-and the table sequencer were stopped after more than ten iterations without
-change. The hold slack of the boundary command unit at WC was 1.9 ps in its
-first run. Every other run of the table was made before those two settings
-were added.
-
-The action formatter was laid out again on the current sources, with its
-default-action written flag held twice. Against the earlier layout (4,912
-cells, setup slack 600.2 ps at WC, hold slack 3.3 ps at BC) it has 235 more
-cells and 46.8 ps less setup slack at WC. Its hold slack at BC (1.8 ps) is
-the smallest margin of any laid-out unit. That path runs from
-``init_addr_q[3]`` through two cells to the address of a
-``fakeram7_2048x39``, whose clock arrives at 146.2 ps after five delay
-buffers, against 111.5 ps at the launching flop, and whose hold time is
-50 ps. The two macros of the unit are ``fakeram7_2048x39``.
-
-The 21 macros of the counter unit are ``fakeregfile_128x64``. Its worst
-setup path at WC runs from the ``pipe_en`` input through the address logic
-to the read address of a macro (74.0 ps). It passes through 18 buffers from
-hold repair, because the macro clock pins are reached late (310 ps at BC,
-against 149 ps at a launching flop). The worst hold path at BC (3.5 ps)
-ends at the write data of a macro.
-
-The scrubber row is the version whose error count sum takes two registered
-stages. Its ``ScrubCountW`` is the value the top level passes. The merge
-has no other parameter, because its widths follow from the package. Its
-hold slack at WC (9.9 ps) is the removal check of a tag flop against
-``rst_n``. In the TCAM command unit the hold slack at WC (11.0 ps) runs from
-the input ``cmd_tcam_image[187]`` through two cells to a flop whose clock
-arrives at 143.8 ps.
-
-The command unit passed in its second attempt, under set C with a port
-latency of 65 ps to 150 ps. Hold repair in clock tree synthesis inserted
-857 buffers for 833 endpoints below the 20 ps target, and detailed routing
-took 58 minutes. After routing its clock sinks arrive at 79.3 ps to
-124.6 ps at BC and 146.7 ps to 207.9 ps at WC, later than at the latency
-measurement before repair (66.9 ps to 148.1 ps). The maximum of 150 ps is
-therefore below the latest routed sink, so the setup at its inputs is
-harder than from the ideal edge by 150 ps but not by the full latency. Its
-first attempt, under set A, stopped in clock tree synthesis at the buffer
-limit of hold repair, with 1,492 endpoints below the target (the worst at
--110.6 ps at inputs of the command image) and -58.7 ps left after 3,125
-buffers. A run with the table of set C, but with the port latency given as
-a network latency, ended the same way (1,492 endpoints, 3,125 buffers).
-Tree synthesis marks the virtual clock propagated, and its network latency
-is then dropped, so the port latency is given as a source latency.
-
-The vector command unit has 2,414 pins and 492 synthesized cells. Its
-fourth attempt, under set C at 6 % utilization, is the run in the table,
-and the pin placer had 2,800 positions for it on M4 and M5. The first
-attempt stopped at pin placement with 2,414 pins for 1,632 positions
-(PPL-0024). The second, with the signal pins also on M6 and M7, routed
-every net with setup slack of 828.4 ps at WC and hold slack of 57.4 ps and
-37.7 ps, but left two spacing violations between the clock pin and signal
-pins on M7. The third, with signal pins on M4, M5 and M6, had 2,228
-positions and stopped at pin placement. The pin layers of the second and
-third attempts were given on the command line.
-
 The error report, the lane configuration and the decoder of the engine hold
 no flop, so their figures are those of the paths from their inputs to their
 outputs. The first two have no ``clk`` port and are timed against a clock
-without a source. In the error report the worst path at WC runs through
-the 34 stages of the search for the last lane that reported an error,
-inside the 1,111 ps that the two port delays leave.
+without a source.
 
-The routed cell count of the ingress unit is about twice the synthesized
-count. The flow buffers its ports (1,204 input and 1,269 output buffers),
-and clock tree synthesis inserts 1,222 hold buffers for the 1,130 endpoints
-that missed hold before repair.
+The TCAM command unit and the ingress unit take their input delays from a
+reference sink (section 2), measured by ``make pnr-latency`` at
+``3686a5f``. Timed from the ideal edge with the 20 ps hold margin, hold
+repair in clock tree synthesis reached its buffer limit (RSZ-0060) in
+both, with 683 endpoints below the target in the TCAM command unit and
+1,192 in the ingress unit. With the reference sink neither unit had an
+endpoint below the target.
+
+The register block runs with ``ErrSources=11``, the value of the 3-tile top
+level, where the resolver reports two errors of each kind per cycle. The
+vector command unit has 2,414 pins and runs at 6 % utilization (section 1).
 
 5 Reduced and Sub-Unit Runs
 ===========================
@@ -711,16 +668,16 @@ A unit of more than about 40,000 cells after synthesis is laid out at
 reduced parameters or as its sub-units. These runs use the flow,
 constraints and checks of sections 1 to 3 and were made by ``make
 pnr-unit`` with the unit and parameters of their rows, which are also
-entries of ``make pnr``. Every run in the following table passed
-``syn/pnr_check.py``. The columns are those of section 4, and the last
-column states how far the run stands for the unit at full size.
+entries of ``make pnr``. The columns are those of section 4, and the last
+column states how far the run stands for the unit at full size. The run
+column is that of section 4.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Parameters
-     - Settings
+     - Run
      - Cells, synthesized
      - Cells, routed
      - Macros
@@ -911,31 +868,18 @@ Each reduction is a parameter of the unit whose default is the package
 value that the top level uses, so every build of the design is unchanged by
 it, and the reduced values serve layout only. A value outside the range a
 unit accepts stops elaboration. Each reduced configuration was linted alone
-with Verilator and slang, without warnings. Each configuration is tested at its value by the tests of the
-pytest marker ``reduced`` (``doc/testplan.rst``, section 3.2), and every
-case of the tile and port range testbenches passes there. ``dacl_tile`` passes
+with Verilator and slang, without warnings. Each configuration but the TCAM
+at 2 entries is tested at its value by the tests of the pytest marker
+``reduced`` (``doc/testplan.rst``, section 3.2). ``dacl_tile`` passes
 ``VectorChunks`` on to its vectors, its report and its checker, so the tile
-itself can be laid out at 2 chunks. Its first run at that size was stopped
-by the out-of-memory killer in detailed routing while other flows shared the
-machine. The run in the table is the second, made alone on the machine with
-the reference sink of section 2 at commit 94c30e3. Clock tree synthesis
-found 345 endpoints below the hold target and inserted 2,239 hold buffers,
-where the first run, timed from the ideal edge, inserted 5,399 for 1,727
-endpoints. Detailed routing ended its iterations at 7,178, 1,126, 783, 18,
-3, 3 and 0 violations in 44 minutes with a peak of 12.6 GB, and the whole
-flow took 70 minutes with 4 threads. The routed clock sinks arrive at
-133.8 ps to 280.2 ps at BC and 219.9 ps to 374.4 ps at WC, and the
-reference sink at 138.4 ps and 224.9 ps. The slice at 16 slots was laid out
-again on the sources with the sweep that steps over a record under
-rebuild. The figures of the resolver at 16 slots predate that sweep. Its
-run on the current sources had 16,340 synthesized cells and passed clock
-tree synthesis with 417 hold buffers for 294 endpoints below the target.
-After global routing its worst slack over both corners was 281.4 ps for
-setup and 31.7 ps for hold. Detailed routing was stopped for lack of time
-at 90 % of its first iteration, at 2,551 violations, so that run has no
-routed figure. The figures of the port range at 11 boundaries predate the
-sweep that moves to the next list after each count record, and it has not
-been laid out again.
+itself can be laid out at 2 chunks. Its run in the table was made alone on
+the machine at ``94c30e3``, whose unit sources equal those of
+``3686a5f``. Clock tree synthesis found 345 endpoints below the hold
+target and inserted 2,239 hold buffers. Detailed routing ended its
+iterations at 7,178, 1,126, 783, 18, 3, 3 and 0 violations in 44 minutes
+with a peak of 12.6 GB, and the whole flow took 70 minutes with 4 threads.
+The routed clock sinks arrive at 133.8 ps to 280.2 ps at BC and 219.9 ps to
+374.4 ps at WC, and the reference sink at 138.4 ps and 224.9 ps.
 
 The sizes measured by ``make synth-unit`` for the choice of each reduced
 value are given in the following table.
@@ -962,31 +906,17 @@ value are given in the following table.
      - ``ListBoundaries`` 11, 15, 127
      - 21,611, 27,903, 206,820
 
-The port range was laid out again on the current sources, whose written
-flags of the boundary lists are held twice. Against the earlier layout
-(21,502 cells, setup slack 294.5 ps at WC) it has 149 more cells and
-71.1 ps less setup slack at WC. Its worst setup path at WC runs from
-``engine_range_req[37]`` to ``edit_count_check_q[0]``. A record select or
-an interval encoder over 11 boundaries is 4 levels deep where 127 need 7,
-so the setup slack of the full unit is expected to be smaller than in this
-run. The full unit has been timed only after synthesis
-(``doc/timing.rst``).
-
-The TCAM at two entries keeps the content and bank check bits, both banks,
-the repair and the match of every entry. Its detailed routing took 27
-iterations (5,373 violations in the first, one left from the fifth to the
-26th). The selection over 16 or 64 entries is deeper than over two.
+A record select or an interval encoder of the port range over 11
+boundaries is 4 levels deep where 127 need 7, and the selection of the TCAM
+over 16 or 64 entries is deeper than over two, so the setup slack of these
+units at full size is expected to be smaller than in their runs. The full
+units have been timed only after synthesis (``doc/timing.rst``).
 
 The slice at 16 slots keeps its four registered minimum-tree stages and
 fills short groups with invalid leaves, so its latency is that of the full
 slice. Below 128 slots the RAM wrapper builds the master copy from flops
 instead of a macro, so the paths of the master macro are not represented.
-Against its earlier layout under set A (14,411 cells, setup slack 542.8 ps
-and hold slack 6.6 ps at WC) the slice has 70 fewer cells and 56.8 ps more
-setup slack at WC. Clock tree synthesis inserted 39 hold buffers for 70
-endpoints below the 20 ps target, and the hold slack at WC is now 45.5 ps.
-Detailed routing took 57 minutes with a peak of 6.1 GB. The
-resolver run at one tile holds one such slice, the merge and the
+The resolver run at one tile holds one such slice, the merge and the
 resolver's own logic. The merge keeps slot numbers at the package width,
 so the slice's slot outputs are widened for it.
 
@@ -994,37 +924,22 @@ The lane at 16 IDs keeps the 6-bit IDs on every port and the two
 ``fakeregfile_128x64`` macros of its metadata, so its ports are those of
 the full lane. Its own logic, outside the two sub-units, is about 32,000
 of the 49,877 cells at full size, and nearly all of it is repeated per ID
-(``doc/timing.rst``, section 4.2). The engine checker bound to the lane
-takes ``LaneIds`` and elaborates at 16 IDs. The lane's first run, before the hold margin of section 1, missed hold by
-1.7 ps at WC on one endpoint, a path from the input
-``engine_lane_inject_mask[2]`` through the check-bit flip to the write data
-of a metadata macro whose clock arrives 214.6 ps late. The second run, with
-the clock pin and the hold margin, passed. The sub-units ``dacl_update_lane_meta`` and
-``dacl_update_lane_vector`` were also laid out whole, at ``LaneTiles=1``,
-the value of every lane of the 3-tile top. The metadata unit's hold slack
-of 9.9 ps at WC and 7.8 ps at BC are both at the metadata macros.
+(``doc/timing.rst``, section 4.2). The sub-units ``dacl_update_lane_meta``
+and ``dacl_update_lane_vector`` are also laid out whole, at
+``LaneTiles=1``, the value of every lane of the 3-tile top.
 
-The chunk table and the tile report are laid out whole, and the tile holds
-13 chunk tables and one report. The two macros of the chunk table are
-``fakeregfile_128x64``, and its hold slack is 3.4 ps at WC and 4.5 ps at
-BC.
-
-The first run of the tile vectors was stopped by the out-of-memory killer
-of the machine in detailed routing, at 7.2 GB, while other flows held most
-of the memory. The run in the table is the second, which took 55 minutes
-with a peak of 7.9 GB. It and every other run of this section except the
-lane and the slice were made before the clock pin placement and the hold
-margin of section 1.
+The TCAM at 2 entries was laid out again at ``3686a5f`` and stopped by the
+out-of-memory killer in its second detailed routing iteration, at 9.3 GB
+with 5,729 violations after the first, while other flows shared the
+machine, so its row gives the earlier run.
 
 6 Units Not Laid Out
 ====================
 
 The runs in the following table have not passed ``syn/pnr_check.py``.
-Each row gives the attempts and the best figures reached. Slack figures of
-a run that stopped before routing are the worst over both corners after
-global routing, with parasitics estimated from the global routes, not
-extracted figures. A run still going when this table was written is
-given with the last stage it had reached.
+Each row gives the latest attempt and its best figures. Slack figures of a
+run that stopped before routing are the worst over both corners after
+global routing, with parasitics estimated from the global routes.
 
 .. list-table::
    :header-rows: 1
@@ -1032,82 +947,55 @@ given with the last stage it had reached.
 
    * - Unit
      - Parameters
-     - Attempts and best figures
+     - Latest attempt and best figures
    * - ``dacl_cmd_queue``
      - ``CmdQueueWords=16``
-     - Two attempts, both stopped in clock tree synthesis when hold
-       repair reached its buffer limit (RSZ-0060), so neither has a
-       route, slack or DRC figure. The first, under set A, had 3,489
-       endpoints below the hold target before repair and inserted
-       6,104 hold buffers. An earlier start was stopped in synthesis
-       to free memory for other runs. The second, under set C with a
-       port latency of 80 ps to 215 ps, had 2,625 endpoints below the
-       target, the worst at -172.0 ps (the removal check of
-       ``queue_regs_cmd_level[2]`` against ``rst_n``), and inserted
-       6,096 buffers. The worst hold slack was then 14.3 ps, short of
-       the 20 ps target, at a write-data pin of a
-       ``fakeregfile_64x64`` macro. The third attempt, under set D with
-       the reference sink of section 2, had 26,389 synthesized cells and
-       passed clock tree synthesis with 17 endpoints below the target
-       before repair, the worst at 17.2 ps, and 17 hold buffers, after
-       which the worst hold slack was 20.1 ps. The slack before repair
-       equals the figure read at BC from the measured tree under these
-       constraints. After global routing its worst slack was 401.9 ps
-       for setup and 20.7 ps for hold. Detailed routing was resumed
-       from the routing guides of that run, and its first iteration ended
-       at 7,898 violations with the router at about 11 GB. It has no
-       routed, extracted or DRC figure, and after three attempts it is
-       listed here with the figures above.
+     - Routed and extracted at ``3686a5f`` under set D with an allowance
+       of 20 ps, at 2 threads: 26,389 synthesized and 30,513 routed cells,
+       14 macros, 6,978.8 um2 at 20.7 %, every net routed and no DRC
+       violation. Worst slack 386.4 ps (setup) and 82.5 ps (hold) at WC,
+       773.7 ps and 26.8 ps at BC. Clock tree synthesis inserted 17 hold
+       buffers for 17 endpoints. Detailed routing ended its iterations at
+       7,898, 1,222, 731, 18, 3, 3 and 0 violations in 61 minutes with a
+       peak of 12.4 GB, and the whole flow took 79 minutes. The check fails
+       on the reference sink alone. The routed tree reaches the sink at
+       241.2 ps at WC and the earliest sink at 218.5 ps, so the allowance
+       of 20 ps gives the inputs 2.7 ps more hold relief at WC than the
+       tree of the unit. Every hold slack at WC is at least 82.5 ps, more
+       than that excess, but no run has timed the layout with the allowance
+       cut. The allowance of the unit is now 30 ps (``syn/config.mk``), and
+       the unit has not been laid out with it.
+   * - ``dacl_update_tile_port``
+     - ``NumTiles=3``
+     - It has 21,233 synthesized cells and 7,329 pins, and holds the table
+       sequencer and the rebuild. Its latest attempt, at ``3686a5f`` under
+       set D with the reference sink of section 2, passed clock tree
+       synthesis with no endpoint below the hold target and no hold
+       buffer. Its detailed routing reached 70 % of the first iteration,
+       at 3,764 violations and about 10 GB, beside the command queue at
+       11 GB, and was stopped so that no two flows of that size shared the
+       machine. An earlier attempt under the same settings stopped at
+       5,109 violations in its first iteration to leave memory to a CI run.
+       The unit has no routed figure.
    * - ``dacl_update_rebuild``
      - ``NumTiles=3``
-     - Two attempts. The first stopped at pin placement, with 7,686
-       pins for 7,256 positions (PPL-0024). The second, with the
-       clock pin and the hold margin of section 1 and the signal pins
-       also on M6 (given on the command line, not part of
-       ``syn/config.mk``), placed its pins on 9,962 positions and had
-       12,259 synthesized cells. After global routing it had no hold
-       violation and 521.4 ps of setup slack at WC. Detailed routing
-       left three shorts between signal pins at the left edge of the
-       core after 11 iterations, and the run was stopped there for
-       lack of time. A third attempt, under set C at 10 %
-       utilization with the signal pins on M4 and M5 (10,176
-       positions), passed clock tree synthesis with 185 hold buffers
-       for 102 endpoints below the target. After global routing its
-       worst slack was 431.9 ps for setup and 41.4 ps for hold.
-       Detailed routing was stopped for lack of time after about 10
-       minutes, at 539 violations halfway through an iteration. It was
-       made again from synthesis under the same settings (set D, which
-       for this unit gives the constraints and floorplan of set C), with
-       the same 102 endpoints and 185 hold buffers in clock tree
-       synthesis. Its detailed routing ended the first iteration with
-       3,401 violations and the second with 412. In the third, at 398
-       violations and 78 minutes into detailed routing, the router was
-       stopped by the out-of-memory killer of the machine at 9.3 GB, while
-       two other flows and other jobs held the rest of the memory. The
-       unit has no routed figure, and after three attempts it is listed
-       here with the figures above.
+     - It has 12,259 synthesized cells and 7,686 pins, at 10 %
+       utilization. Its latest attempt, at ``3686a5f`` under set D, was
+       stopped in clock tree synthesis, 8 minutes after its start, to leave
+       the machine to the CI run. The attempt before it, under the same
+       settings, passed clock tree synthesis with 185 hold buffers for 102
+       endpoints below the target and had 431.9 ps of setup and 41.4 ps of
+       hold slack after global routing. Its detailed routing ended the
+       first iteration with 3,401 violations and the second with 412, and
+       was stopped by the out-of-memory killer at 9.3 GB in the third, at
+       398 violations, while two other flows held the rest of the memory.
+       The unit has no routed figure.
 
-The hold failures of clock tree synthesis come from the input constraint.
-Under sets A and B the minimum input delay of 111.1 ps is counted from the
-ideal clock edge, while the clock of the capturing flops arrives 70 ps to
-310 ps later through the tree. In the block the inputs of a unit are driven
-by flops of another unit whose clock arrives as late, so that constraint is
-pessimistic for hold at inputs. The repair buffers most of these paths, and
-in the command queue and the command unit, where thousands of flops and
-macro pins take inputs directly, it reaches its buffer limit first.
-
-The port latency of set C removed part of that pessimism, but less than
-intended. One minimum latency served both corners, and it was measured
-without wire parasitics, so the command queue got 80 ps where its tree
-gives 231.7 ps at BC and 339.2 ps at WC. On the measured tree, read with
-placement parasitics, those constraints left 2,382 endpoints at BC and
-2,422 at WC below the 20 ps target before repair. The reference sink of
-set D launches the inputs at the clock of the unit at each corner. On the
-same tree and without the allowance it left one endpoint below the target
-at BC and none at WC, and with the allowance the third attempt had 17.
-
-The units in the following table have no layout at any size, so they have
-not been shown to route or to meet 450 MHz at both corners after layout.
+The units in the following table have no layout of their own. Their cell
+and flop counts were measured by ``make synth-unit`` at 3 tiles and 16
+TCAM entries with every sub-unit as a black box (the engine) and by the
+first Yosys step of ``make synth`` (the top-level glue at 3 tiles), both at
+commit ``3686a5f``.
 
 .. list-table::
    :header-rows: 1
@@ -1116,27 +1004,17 @@ not been shown to route or to meet 450 MHz at both corners after layout.
    * - Unit
      - Status
    * - ``dacl_update_engine``
-     - Its sub-units but the rebuild and the tile port are laid out
-       (sections 4 and 5), and its own logic is not. At one tile it holds
-       13 lanes of about 50,000 cells, so a run needs a reduced lane count,
-       which the engine does not offer.
-   * - ``dacl_update_tile_port``
-     - It has 21,233 synthesized cells and 7,329 pins, and holds the table
-       sequencer and the rebuild. Its first attempt (``NumTiles=3``, set C
-       at 20 % utilization, without a port latency entry) placed its pins
-       on 9,920 positions and passed clock tree synthesis with 3,493 hold
-       buffers for 1,140 endpoints below the target. It was stopped in
-       global routing for lack of time. The second attempt, under set D
-       with the reference sink of section 2 at 20 % utilization, passed
-       clock tree synthesis with no endpoint below the hold target and
-       no hold buffer. After global routing its worst slack was
-       134.8 ps for setup and 29.0 ps for hold. Detailed routing was
-       resumed from the routing guides of that run. Its first iteration
-       held 5,109 violations at 90 % of the core, and the router held
-       about 10 GB when it was stopped to leave memory to a CI run. The
-       unit has no routed figure, and after two attempts it is listed
-       here with the figures above.
+     - Its own logic, outside its 49 sub-unit instances (39 lanes and 10
+       other units), is 4,093 cells and no flop, the selects between the
+       sub-units. Every sub-unit but the rebuild and the tile port is laid
+       out (sections 4 and 5). The stock flow cannot lay out a unit with
+       black-box instances. Its netlist reader rejects the parameter lists
+       that the black boxes keep, and linking fails on an instance with no
+       LEF (ORD-2013), so the flow stops in its synthesis step. An abstract
+       (LEF and Liberty) of every sub-unit, taken from its own layout, is
+       needed first, and the lane at 64 IDs and the tile port have none.
    * - ``dacl_top``
-     - The full block has not been laid out at any size. At one tile and 16
-       TCAM entries it has 1,302,640 cells (``doc/timing.rst``, section
-       6.1).
+     - The glue outside its units is 6 cells and no flop at 3 tiles. The
+       full block has not been laid out at any size, for the reason above,
+       and at one tile and 16 TCAM entries it has 1,314,003 cells
+       (``doc/timing.rst``, section 6.4).
