@@ -349,63 +349,63 @@ extraction, in ps.
      - Wire (um)
    * - ``dacl_reset_sync``
      - None
-     - A
+     - D, ``3686a5f``
      - 5
      - 26
      - 0
      - 1.8
      - 45.4 %
-     - 1,473.5
+     - 1,472.7
      - 1,576.9
-     - 58.7
-     - 33.8
+     - 58.9
+     - 33.9
      - 0
-     - 13
+     - 15
    * - ``dacl_epoch_ctrl``
      - None
-     - A
+     - D, ``3686a5f``
      - 184
      - 283
      - 0
      - 27.4
      - 23.2 %
-     - 972.2
-     - 1,044.2
-     - 28.7
-     - 43.0
+     - 971.7
+     - 1,044.1
+     - 31.1
+     - 43.1
      - 0
-     - 408
+     - 410
    * - ``dacl_ingress``
      - None
-     - A
+     - D, ``3686a5f``
      - 4,361
-     - 8,587
+     - 7,372
      - 0
-     - 1,052.2
-     - 27.9 %
-     - 572.7
-     - 869.4
-     - 23.5
-     - 45.9
+     - 962.4
+     - 25.5 %
+     - 384.7
+     - 771.2
+     - 73.9
+     - 46.0
      - 0
-     - 37,811
+     - 36,337
    * - ``dacl_action_format``
      - ``NumTiles=3``, ``TcamEntries=16``
-     - A
+     - D, ``3686a5f``
      - 5,147
-     - 9,041
+     - 9,953
      - 2
-     - 7,601.6
-     - 20.4 %
-     - 553.4
-     - 863.8
-     - 22.5
-     - 1.8
+     - 7,668.1
+     - 20.6 %
+     - 446.3
+     - 807.4
+     - 83.3
+     - 37.6
      - 0
-     - 42,099
+     - 43,549
    * - ``dacl_counters``
      - ``NumTiles=3``, ``TcamEntries=16``
-     - A
+     - A, not rerun
      - 10,278
      - 16,733
      - 21
@@ -419,64 +419,64 @@ extraction, in ps.
      - 197,503
    * - ``dacl_key_extract``
      - None
-     - A
+     - D, ``3686a5f``
      - 12,382
-     - 15,010
+     - 14,961
      - 0
-     - 2,063.5
+     - 2,066.0
      - 22.3 %
-     - 838.1
-     - 971.8
-     - 39.7
-     - 40.4
+     - 691.4
+     - 972.5
+     - 47.6
+     - 38.4
      - 0
-     - 81,491
+     - 81,212
    * - ``dacl_prio_merge``
      - ``NumTiles=3``
-     - A
-     - 3,877
-     - 5,550
+     - D, ``3686a5f``
+     - 3,767
+     - 5,452
      - 0
-     - 627.1
-     - 24.0 %
-     - 270.3
-     - 770.6
-     - 9.9
-     - 37.0
+     - 603.6
+     - 24.3 %
+     - 214.4
+     - 730.2
+     - 30.1
+     - 37.2
      - 0
-     - 20,302
+     - 18,534
    * - ``dacl_regs``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ErrSources=11``,
        ``ScrubCountW=12``
-     - B
-     - 10,312
-     - 15,797
+     - D, ``3686a5f``
+     - 10,798
+     - 16,334
      - 0
-     - 1,751.5
-     - 25.2 %
-     - 881.5
-     - 1,005.8
-     - 31.6
-     - 30.1
+     - 1,802.1
+     - 25.0 %
+     - 912.8
+     - 1,017.7
+     - 40.1
+     - 33.2
      - 0
-     - 70,120
+     - 69,605
    * - ``dacl_scrubber``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ScrubCountW=12``
-     - A
+     - D, ``3686a5f``
      - 1,979
-     - 2,715
+     - 2,719
      - 0
-     - 295.9
+     - 296.3
      - 23.1 %
-     - 1,045.1
-     - 1,383.6
-     - 22.4
-     - 30.7
+     - 1,050.0
+     - 1,384.7
+     - 36.0
+     - 31.1
      - 0
-     - 6,891
+     - 6,816
    * - ``dacl_update_decode``
      - ``NumTiles=3``, ``TcamEntries=16``
-     - D
+     - D, ``3686a5f``
      - 328
      - 566
      - 0
@@ -490,49 +490,49 @@ extraction, in ps.
      - 1,374
    * - ``dacl_update_scrub``
      - ``NumTiles=3``
-     - A
+     - D, ``3686a5f``
      - 512
      - 1,019
      - 0
      - 95.6
      - 29.6 %
-     - 701.2
-     - 924.5
-     - 68.9
+     - 670.4
+     - 910.5
+     - 67.0
      - 37.6
      - 0
-     - 3,883
+     - 3,902
    * - ``dacl_update_bound_scan``
      - ``NumTiles=3``
-     - A
+     - D, ``3686a5f``
      - 608
      - 1,046
      - 0
-     - 98.8
+     - 98.9
      - 27.2 %
-     - 729.9
-     - 939.1
-     - 33.0
-     - 47.0
+     - 719.3
+     - 930.4
+     - 30.2
+     - 47.4
      - 0
-     - 3,165
+     - 3,145
    * - ``dacl_update_bound_cmd``
      - ``NumTiles=3``
-     - B
-     - 1,323
-     - 2,046
+     - D, ``3686a5f``
+     - 1,324
+     - 2,039
      - 0
-     - 194.9
-     - 25.0 %
-     - 639.6
-     - 892.2
-     - 24.4
-     - 36.0
+     - 193.6
+     - 24.8 %
+     - 663.2
+     - 904.1
+     - 27.3
+     - 33.6
      - 0
-     - 5,797
+     - 5,809
    * - ``dacl_update_err_report``
      - None
-     - A
+     - D, ``3686a5f``
      - 739
      - 999
      - 0
@@ -546,21 +546,21 @@ extraction, in ps.
      - 2,599
    * - ``dacl_update_profile``
      - ``NumTiles=3``
-     - A
+     - D, ``3686a5f``
      - 1,083
-     - 1,291
+     - 1,288
      - 0
-     - 127.2
-     - 21.3 %
-     - 844.6
-     - 995.9
-     - 55.7
-     - 37.3
+     - 126.8
+     - 21.2 %
+     - 846.2
+     - 991.1
+     - 66.8
+     - 37.6
      - 0
-     - 3,443
+     - 3,500
    * - ``dacl_update_lane_config``
      - None
-     - A
+     - D, ``3686a5f``
      - 1,288
      - 2,546
      - 0
@@ -574,63 +574,63 @@ extraction, in ps.
      - 10,507
    * - ``dacl_update_table_seq``
      - ``NumTiles=3``
-     - B
-     - 9,239
-     - 19,270
+     - D, ``3686a5f``
+     - 9,681
+     - 20,182
      - 0
-     - 1,967.1
-     - 30.9 %
-     - 370.9
-     - 738.9
-     - 31.0
-     - 32.5
+     - 2,042.8
+     - 31.1 %
+     - 339.4
+     - 721.6
+     - 36.8
+     - 33.0
      - 0
-     - 150,194
+     - 169,846
    * - ``dacl_update_tcam_cmd``
      - None
-     - A
+     - D, ``3686a5f``
      - 2,197
-     - 5,203
+     - 4,508
      - 0
-     - 550.3
-     - 30.9 %
-     - 761.9
-     - 949.4
-     - 11.0
-     - 36.6
+     - 499.4
+     - 28.1 %
+     - 615.9
+     - 879.3
+     - 80.1
+     - 36.5
      - 0
-     - 15,380
+     - 14,885
    * - ``dacl_update_profile_cmd``
      - ``NumTiles=3``
-     - D
-     - 295
-     - 460
+     - D, ``3686a5f``
+     - 296
+     - 461
      - 0
-     - 39.4
+     - 39.5
      - 24.1 %
-     - 794.2
-     - 968.2
-     - 32.7
-     - 38.1
+     - 792.4
+     - 966.2
+     - 48.5
+     - 37.6
      - 0
-     - 938
+     - 936
    * - ``dacl_update_vector_cmd``
      - ``NumTiles=3``
-     - C
-     - 492
-     - 1,171
+     - D, ``45d48d2``
+     - 356
+     - 812
      - 0
-     - 93.3
-     - 9.8 %
-     - 811.3
-     - 979.0
-     - 54.1
-     - 36.8
+     - 66.3
+     - 8.8 %
+     - 830.8
+     - 984.3
+     - 58.4
+     - 39.3
      - 0
-     - 5,742
+     - 3,729
    * - ``dacl_update_cmd``
      - ``NumTiles=3``, ``TcamEntries=16``
-     - C
+     - C, not rerun
      - 9,860
      - 16,524
      - 0
@@ -692,37 +692,37 @@ column is that of section 4.
      - Representation
    * - ``dacl_chunk_table``
      - None
-     - A
+     - D, ``3686a5f``
      - 2,596
-     - 3,378
+     - 3,395
      - 2
-     - 931.3
+     - 932.4
      - 20.9 %
-     - 614.1
-     - 1,066.8
-     - 3.4
-     - 4.5
+     - 627.2
+     - 1,112.4
+     - 42.2
+     - 24.1
      - 0
-     - 15,098
+     - 15,122
      - Whole, one of the 13 chunk tables of a tile.
    * - ``dacl_tile_report``
      - None
-     - A
+     - D, ``3686a5f``
      - 4,827
-     - 6,088
+     - 6,083
      - 0
-     - 633.1
+     - 632.4
      - 22.7 %
-     - 140.7
-     - 973.8
-     - 36.3
-     - 52.2
+     - 113.7
+     - 957.8
+     - 35.2
+     - 52.1
      - 0
-     - 25,521
+     - 25,498
      - Whole, the one report of a tile.
    * - ``dacl_tile_vectors``
      - ``VectorChunks=2``
-     - A
+     - A, not rerun
      - 17,900
      - 20,653
      - 4
@@ -738,7 +738,7 @@ column is that of section 4.
        and scrub. The AND over 13 chunks is deeper than over 2.
    * - ``dacl_tile``
      - ``VectorChunks=2``
-     - D
+     - D, ``94c30e3``
      - 24,595
      - 30,580
      - 8
@@ -755,23 +755,23 @@ column is that of section 4.
        chunks is deeper than over 2.
    * - ``dacl_port_range``
      - ``ListBoundaries=11``
-     - A
-     - 21,651
-     - 26,074
+     - D, ``3686a5f``
+     - 21,101
+     - 24,943
      - 0
-     - 3,015.5
-     - 22.0 %
-     - 223.4
-     - 989.6
-     - 71.8
-     - 38.2
+     - 2,907.0
+     - 21.7 %
+     - 221.0
+     - 972.8
+     - 46.4
+     - 38.7
      - 0
-     - 144,986
+     - 142,732
      - Every structure of the unit at 11 of the 127 boundaries per list.
        Selects and encoders over a list are shallower than at full size.
    * - ``dacl_tcam``
      - ``TcamEntries=2``
-     - A
+     - A, not rerun
      - 17,946
      - 22,915
      - 0
@@ -787,79 +787,79 @@ column is that of section 4.
        full size.
    * - ``dacl_prio_slice``
      - ``SliceSlots=16``
-     - D
-     - 14,341
-     - 15,430
+     - D, ``3686a5f``
+     - 14,265
+     - 15,559
      - 0
-     - 1,994.3
-     - 20.8 %
-     - 599.6
-     - 936.0
-     - 45.5
-     - 30.8
+     - 2,003.7
+     - 21.0 %
+     - 524.8
+     - 916.0
+     - 53.6
+     - 25.1
      - 0
-     - 71,425
+     - 71,611
      - 16 of 256 slots with their records in both banks and the four tree
        stages. The master copy is in flops, not a macro.
    * - ``dacl_prio_resolve``
      - ``NumTiles=1``, ``SliceSlots=16``
-     - A
-     - 16,460
-     - 18,355
+     - D, ``3686a5f``
+     - 17,563
+     - 18,956
      - 0
-     - 2,375.9
-     - 21.2 %
-     - 460.4
-     - 933.0
-     - 31.6
-     - 25.9
+     - 2,422.4
+     - 20.8 %
+     - 326.8
+     - 913.7
+     - 50.3
+     - 31.9
      - 0
-     - 77,971
+     - 81,052
      - One slice as in the row above, the merge and the resolver's own logic.
    * - ``dacl_update_lane_meta``
      - ``LaneTiles=1``
-     - A
+     - D, ``3686a5f``
      - 7,068
-     - 10,431
+     - 10,588
      - 2
-     - 1,508.0
-     - 23.2 %
-     - 358.1
-     - 930.6
-     - 9.9
-     - 7.8
+     - 1,519.9
+     - 23.4 %
+     - 371.7
+     - 920.5
+     - 43.5
+     - 25.8
      - 0
-     - 59,374
+     - 59,510
      - Whole, at the lane size of the 3-tile top.
    * - ``dacl_update_lane_vector``
      - None
-     - A
+     - D, ``3686a5f``
      - 11,173
-     - 14,241
+     - 14,252
      - 0
-     - 1,429.3
+     - 1,428.4
      - 23.1 %
-     - 226.6
-     - 715.8
-     - 26.9
-     - 31.6
+     - 223.2
+     - 713.9
+     - 36.8
+     - 31.1
      - 0
-     - 74,082
+     - 74,274
      - Whole.
    * - ``dacl_update_lane``
      - ``LaneTiles=1``, ``LaneIds=16``
-     - B
-     - 14,329
-     - 18,078
+     - D, ``3686a5f``
+     - 14,605
+     - 18,315
      - 2
-     - 2,623.1
+     - 2,657.3
      - 21.8 %
-     - 656.0
-     - 902.1
-     - 49.7
-     - 16.2
+     - 680.8
+     - 915.2
+     - 33.2
+     - 31.1
      - 0
-     - 74,603
+     - 73,580
      - 16 of the 64 vector IDs, with the metadata macros and ports of the
        full lane.
 
