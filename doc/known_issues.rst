@@ -132,30 +132,30 @@ built only in part.
        (section 6.4 there), and the full size has not been simulated.
    * - Layout target
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
-       entries, whole or at reduced sizes (``doc/layout.rst``), but it has
-       never run its whole list. Of its 35 runs, 32 pass alone under ``make
-       pnr-unit`` at both corners. The tile at 2 of 13 chunks passed at its
-       second attempt, alone on the machine with the reference sink of its
-       port delays (setup 309.9 ps at WC, hold 27.6 ps at BC). The command
-       queue, the rebuild unit and the tile port unit have not passed. With
-       the reference sink the command queue passes clock tree synthesis
-       with 17 hold buffers and the tile port unit with none, but neither
-       has a finished detailed route. The tile port unit's second attempt
-       was stopped in its first routing iteration, at 5,109 violations and
-       about 10 GB, and the command queue's third attempt ended its first
-       iteration at 7,898 violations with about 11 GB. The third attempt
-       of the rebuild unit was stopped by the out-of-memory killer at 9.3
-       GB in its third iteration of detailed routing, at 398 violations.
-       Each of these shared the machine with another flow or a CI run. The
-       units changed by the release fixes (the register block, the port
-       range, the resolver, its slice and slot records, the update lane and
-       the engine sub-units) have not been laid out again on the current
-       sources, and most passing runs predate the current flow settings.
-       The engine's own logic and the top-level glue have no layout. The
-       port latency entry of the command unit was measured without wire
-       parasitics, so the setup at its inputs is harder than from the
-       ideal edge by 150 ps, not by the 207.9 ps of its latest routed sink.
-       Extraction uses one RC corner for both timing corners.
+       entries, whole or at reduced sizes (``doc/layout.rst``), and has
+       never run its whole list in one call. Of its 35 runs, 28 pass alone
+       under ``make pnr-unit`` on the release sources, with setup slack
+       of 113.7 ps or more and hold slack of 24.2 ps or more. The counters,
+       the command unit, the tile vectors at 2 chunks and the TCAM at 2
+       entries passed on earlier sources and settings and have not been
+       laid out again. The new run of the TCAM was stopped by the
+       out-of-memory killer at 9.3 GB. The command queue routes with no
+       DRC violation and positive slack at both corners (hold 82.5 ps at
+       WC, 26.8 ps at BC) but fails the reference-sink check, because its
+       routed tree puts the earliest sink at WC 22.7 ps ahead of the
+       reference sink against an allowance of 20 ps. Its allowance is now
+       30 ps and it has not been laid out with it. The tile port unit
+       (3,764 violations at 70 % of its first routing iteration, about
+       10 GB) and the rebuild unit (stopped in clock tree synthesis, and
+       398 violations in the third iteration of its attempt before) have no
+       finished route, because each needs the machine alone for more than
+       an hour. The engine's own logic (4,093 cells, no flop) and the
+       top-level glue (6 cells) have no layout, because the flow stops on
+       black-box instances without an abstract. The port latency entry of
+       the command unit was measured without wire parasitics, so the setup
+       at its inputs is harder than from the ideal edge by 150 ps, not by
+       the 207.9 ps of its latest routed sink. Extraction uses one RC
+       corner for both timing corners.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit, and a time-out
        fails the stage (``doc/formal.rst``, section 1). Beside a second
