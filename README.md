@@ -160,7 +160,7 @@ figure, the test is named.
 
 | Target | Limit | Measured |
 |---|---|---|
-| Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth`, `doc/timing.rst`) |
+| Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth` on commit aaeed65, `doc/timing.rst`). Not repeated on the release sources |
 | Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by 28 of the 35 runs of `make pnr` on the release sources, each made alone by `make pnr-unit`: every unit and engine sub-unit laid out whole, the tile at 2 of 13 chunks, the port range at 11 of 127 boundaries per list, the resolver slice and the resolver at 16 of 256 slots and the update lane at 16 of 64 IDs; setup slack 113.7 ps or more and hold slack 24.2 ps or more at either corner. The counters, the command unit, the tile vectors at 2 chunks and the TCAM at 2 entries passed on earlier sources and settings and have not been laid out again (the TCAM's new run was stopped by the out-of-memory killer). Not met by the command queue at 16 of 32 words, which routes with no DRC violation and positive slack but fails the reference-sink check by 2.7 ps, nor by the tile port unit and the rebuild unit, whose latest attempts were stopped before a finished detailed route. The engine's own logic, the top-level glue and the full block have no layout (`make pnr-unit`, `doc/layout.rst`, `doc/known_issues.rst`) |
 
 ### Verification and CI
@@ -182,9 +182,11 @@ figure, the test is named.
 The full design has not been laid out. `make synth` maps each unit once
 (the resolver as one slice per tile) and times the glue with a timing model
 of every unit; the whole design comes to 5.76 million cells and 601,537
-flops before placement. The synthesized netlist of the 1-tile top with 16
-TCAM entries leaves reset from X with every control output known and passes
-the five-rule test in Icarus (`make gate`, `doc/timing.rst` section 6). The
+flops before placement (commit aaeed65). The synthesized netlist of the
+1-tile top with 16 TCAM entries leaves reset from X with every control
+output known and passes the five-rule test in Icarus (the steps of `make
+gate` on commit dad38a4, `doc/timing.rst` section 6). Neither has been
+repeated on the release sources. The
 open items are listed in `doc/known_issues.rst`.
 
 CI (`bash .ci/run`) starts the proofs first and runs the tests and the
