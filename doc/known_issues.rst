@@ -83,21 +83,21 @@ make target that measured it.
    * - RTL line coverage
      - At least 90 % of the lines of ``rtl/``, less the files excluded in
        ``dv/coverage/exclusions.txt``
-     - 97.16 % (1,816 of 1,869 lines with points), from the tests of ``make
-       coverage`` (``doc/testplan.rst``, section 5.4)
+     - 97.12 % (1,820 of 1,874 lines with points), from the tests of ``make
+       coverage`` in the CI run on commit 124ba37
    * - RTL branch coverage
      - At least 90 % of the branches of ``rtl/``, less the same files
-     - 96.11 % (1,482 of 1,542), from the same run
+     - 95.93 % (1,485 of 1,548), from the same run
    * - CI duration
      - ``bash .ci/run`` in at most 30 minutes on 8 cores and at most 90
        minutes confined to two CPUs, both on an idle machine. CI must
        finish within 120 minutes.
-     - Met, with 0.6 minutes to spare on two CPUs. On a clean clone on an
-       idle 8-core machine, confined to two CPUs (``CI=true taskset -c 0,1
-       bash .ci/run``), 89.4 minutes and 10,531 s of CPU time on the
-       sources of the release fixes. On all cores (``CI=true bash
-       .ci/run``) 22.6 minutes and 9,919 s before those fixes, not repeated
-       since. Stage figures in ``doc/testplan.rst``, section 7.3.
+     - On a clean clone on an idle 8-core machine, on all cores
+       (``CI=true bash .ci/run``) 23.8 minutes and 10,420 s of CPU time on
+       commit 124ba37. Confined to two CPUs (``CI=true taskset -c 0,1 bash
+       .ci/run``) 89.4 minutes and 10,531 s on commit 139a1db, 0.6 minutes
+       inside the target, not repeated on 124ba37. Stage figures in
+       ``doc/testplan.rst``, section 7.3.
    * - Clock
      - 450 MHz on ASAP7
      - Met before placement on the sources of commit ``aaeed65`` by the

@@ -1189,8 +1189,8 @@ design file is excluded.
 ---------------------
 
 The figures of the following table come from the tests of ``make
-coverage`` in the run of ``bash .ci/run`` of section 7.3 on commit
-139a1db, in which 272 tests passed, reported by
+coverage`` in the run of ``bash .ci/run`` on all cores of section 7.3 on
+commit 124ba37, in which 276 tests passed, reported by
 ``dv/coverage/report.py``. A test that fails writes no coverage data.
 Verilator gives points only to procedural code, so a continuous assignment
 has no line of its own in these figures.
@@ -1202,10 +1202,10 @@ has no line of its own in these figures.
      - Measured
      - Target
    * - RTL lines
-     - 97.16 % (1,816 of 1,869)
+     - 97.12 % (1,820 of 1,874)
      - 90 %
    * - RTL branches
-     - 96.11 % (1,482 of 1,542)
+     - 95.93 % (1,485 of 1,548)
      - 90 %
    * - Cover-point bins
      - Every one of the 102 bins not marked unreachable (107 of the 209
@@ -1491,8 +1491,17 @@ clean clone of commit 139a1db in the same way. It passed in 89.4 minutes
 and 10,531 s of CPU time (formal 176 s, coverage 7,640 s, lint 243 s, elab
 30 s, mutants 2,442 s), within the target by 0.6 minutes. 272 tests passed,
 every proof passed, and the mutant stage killed 85 rows and counted 4 as
-skipped. The run on all cores was not repeated on that commit. The later
-commits change documents only.
+skipped.
+
+The run on all cores was repeated on a clean clone of commit 124ba37, after
+the refusal of a command by a kept word ends without a vector phase, on
+the 8-core machine with nothing else running. It passed in 23.8 minutes
+and 10,420 s of CPU time (formal 184 s, coverage 7,504 s, lint 255 s, elab
+33 s, mutants 2,440 s). 276 tests passed, every proof passed, the mutant
+stage killed 85 rows and counted 4 as skipped with all 51 controls passing,
+and coverage reached 97.12 % of lines (1,820 of 1,874) and 95.93 % of
+branches (1,485 of 1,548) with every reachable bin hit. The run confined
+to two CPUs was not repeated on that commit.
 
 8 Purge, Budget and Counter-Read Tests
 ======================================

@@ -167,16 +167,16 @@ figure, the test is named.
 
 | Target | Limit | Measured |
 |---|---|---|
-| Tests | Every test of `make test` passes | 272 tests passed, none marked as an expected failure (`make coverage` in the CI run confined to two CPUs on commit 139a1db) |
+| Tests | Every test of `make test` passes | 276 tests passed, none marked as an expected failure (`make coverage` in the CI run on all cores on commit 124ba37) |
 | Lint | Verilator `-Wall` and slang at 1, 3 and 12 tiles | Passed (`make lint`, same run) |
 | Elaboration | No latch, loop, undriven or multiply driven net | Passed (`make elab`, same run) |
-| RTL line coverage | At least 90 % of the lines of `rtl/`, less the excluded files | 97.16 % (1,816 of 1,869) (`make coverage`, same run) |
-| RTL branch coverage | At least 90 % of the branches of `rtl/`, less the same files | 96.11 % (1,482 of 1,542) (`make coverage`, same run) |
+| RTL line coverage | At least 90 % of the lines of `rtl/`, less the excluded files | 97.12 % (1,820 of 1,874) (`make coverage`, same run) |
+| RTL branch coverage | At least 90 % of the branches of `rtl/`, less the same files | 95.93 % (1,485 of 1,548) (`make coverage`, same run) |
 | Cover-point bins | Every bin not marked unreachable | Every one of the 102 bins not marked unreachable; 107 of the 209 are marked (`make coverage`, same run) |
 | Formal | Every proof passes, each within 900 s | Every proof passed (`make formal`, same run); the slowest task took 731 s beside a second `make formal` and four busy loops |
 | Mutants | Every row killed but the waived rows (at most two) and the known survivors | 85 rows killed, 4 counted as skipped (`make mutants`, same run) |
-| CI time, 8 cores | At most 30 minutes on an idle machine | 22.6 minutes before the release fixes, not repeated since (`CI=true bash .ci/run`) |
-| CI time, two CPUs | At most 90 minutes on an idle machine | 89.4 minutes on commit 139a1db (`CI=true taskset -c 0,1 bash .ci/run`) |
+| CI time, 8 cores | At most 30 minutes on an idle machine | 23.8 minutes on commit 124ba37 (`CI=true bash .ci/run`) |
+| CI time, two CPUs | At most 90 minutes on an idle machine | 89.4 minutes on commit 139a1db, not repeated on 124ba37, whose run on all cores took 111 s less CPU time (`CI=true taskset -c 0,1 bash .ci/run`) |
 | CI time, limit | Within 120 minutes | 89.4 minutes, the longest run |
 
 The full design has not been laid out. `make synth` maps each unit once
@@ -193,9 +193,9 @@ CI (`bash .ci/run`) starts the proofs first and runs the tests and the
 mutants beside them in the idle scheduling class, so that no proof runs out
 of its time limit. CI must finish within 120 minutes. The target is at most
 30 minutes on 8 cores and at most 90 minutes confined to two CPUs, both on
-an idle machine, and it is met. On a clean clone on an idle 8-core machine,
-`CI=true taskset -c 0,1 bash .ci/run` passed in 89.4 minutes and 10,531 s
-of CPU time on the current sources, 0.6 minutes inside the target.
-`CI=true bash .ci/run` passed in 22.6 minutes and 9,919 s before the
-release fixes and has not been repeated since. Section 7.3 of
+an idle machine. On a clean clone on an idle 8-core machine, `CI=true bash
+.ci/run` passed in 23.8 minutes and 10,420 s of CPU time on commit
+124ba37, and `CI=true taskset -c 0,1 bash .ci/run` passed in 89.4 minutes
+and 10,531 s on commit 139a1db, 0.6 minutes inside the target. The
+two-CPU run has not been repeated on 124ba37. Section 7.3 of
 `doc/testplan.rst` gives the CPU time of each stage.
