@@ -1555,26 +1555,7 @@ class TilePort:
         vector_phase = min((cycle for cycle in self.vector_ops if cycle >= since),
                            default=None)
         assert vector_phase is not None, "no vector operation after cycle %d" % since
-        shadow_halves = (1 << shadow) | (1 << (2 + shadow))
-        walked = {chunk: [] for chunk in range(TILE_CHUNKS)}
-        rereads = []
-        walk_end = {}
-        for cycle, chunk, address in self.reads:
-            if not since <= cycle < vector_phase:
-                continue
-            if chunk in walk_end:
-                rereads.append((cycle, chunk, address))
-                continue
-            walked[chunk].append(address)
-            if len(set(walked[chunk])) == TABLE_WORDS:
-                walk_end[chunk] = cycle
-        kept = {chunk: [] for chunk in range(TILE_CHUNKS)}
-        for cycle, chunk, address, bad, busy in self.answers:
-            if (since <= cycle <= walk_end.get(chunk, vector_phase) + 1 and
-                    bad & shadow_halves and busy and address not in kept[chunk]):
-                kept[chunk].append(address)
-        last = max(walk_end.values(), default=None)
-        return walked, last, rereads, kept
+        return split_walk(self, since, vector_phase - 1, vector_phase, shadow)
 
     def rebuild_times(self, since, until):
         """Each uncorrectable answer that raised repair_busy on an idle
@@ -1590,6 +1571,33 @@ class TilePort:
                 end += 1
             times.append((chunk, address, end - cycle - 1, cycle - 1 in self.slot_requests))
         return times
+
+
+def split_walk(port, since, last_read, last_walk, shadow):
+    """Reads of tile 0 from since to last_read, split into the walk and the
+    re-reads after each chunk's walk, with the words each chunk's walk
+    answered uncorrectable in a shadow half with repair_busy high, in answer
+    order. An answer counts up to the cycle after the chunk's last walk read,
+    or after last_walk for a chunk whose walk did not end."""
+    shadow_halves = (1 << shadow) | (1 << (2 + shadow))
+    walked = {chunk: [] for chunk in range(TILE_CHUNKS)}
+    rereads = []
+    walk_end = {}
+    for cycle, chunk, address in port.reads:
+        if not since <= cycle <= last_read:
+            continue
+        if chunk in walk_end:
+            rereads.append((cycle, chunk, address))
+            continue
+        walked[chunk].append(address)
+        if len(set(walked[chunk])) == TABLE_WORDS:
+            walk_end[chunk] = cycle
+    met = {chunk: [] for chunk in range(TILE_CHUNKS)}
+    for cycle, chunk, address, bad, busy in port.answers:
+        if (since <= cycle <= walk_end.get(chunk, last_walk) + 1 and bad & shadow_halves and
+                busy and address not in met[chunk]):
+            met[chunk].append(address)
+    return walked, max(walk_end.values(), default=None), rereads, met
 
 
 async def armed(bench, command):
@@ -1878,25 +1886,7 @@ def refusal_reads(port, start, end, shadow):
     last walk read cycle, re-reads as (cycle, chunk, word), the words each
     chunk's walk answered uncorrectable in a shadow half with repair_busy
     high, in answer order)."""
-    shadow_halves = (1 << shadow) | (1 << (2 + shadow))
-    walked = {chunk: [] for chunk in range(TILE_CHUNKS)}
-    rereads = []
-    walk_end = {}
-    for cycle, chunk, address in port.reads:
-        if not start <= cycle <= end:
-            continue
-        if chunk in walk_end:
-            rereads.append((cycle, chunk, address))
-            continue
-        walked[chunk].append(address)
-        if len(set(walked[chunk])) == TABLE_WORDS:
-            walk_end[chunk] = cycle
-    met = {chunk: [] for chunk in range(TILE_CHUNKS)}
-    for cycle, chunk, address, bad, busy in port.answers:
-        if (start <= cycle <= walk_end.get(chunk, end) + 1 and bad & shadow_halves and
-                busy and address not in met[chunk]):
-            met[chunk].append(address)
-    return walked, max(walk_end.values(), default=None), rereads, met
+    return split_walk(port, start, end, end, shadow)
 
 
 def check_refusal_reads(port, start, end, shadow, met_expected, rounds_expected):
