@@ -137,7 +137,8 @@ action, and it is counted in ``STAT_NONIP``.
    * - Source and destination port
      - 16 each
      - TCP or UDP ports. For ICMP (IPv4 protocol 1) and ICMPv6 (IPv6 next
-       header 58) the type and code.
+       header 58), the type as the source port and the code as the
+       destination port, each zero-extended.
    * - Protocol
      - 8
      - IPv4 protocol, or the IPv6 next header after the skipped extension
@@ -156,15 +157,18 @@ action, and it is counted in ``STAT_NONIP``.
      - ``tuser[20:16]``
 
 IPv6 extension headers of types 0, 43, 60 (length ``8 * (len + 1)`` bytes)
-and 44 (8 bytes) are skipped, at most two of them. Ports and TCP flags are
-zero for a non-first fragment, for a protocol other than TCP, UDP, ICMP or
-ICMPv6, and when the transport header is not reachable. The transport header
-is not reachable when a third extension header follows two skipped ones,
-when an extension header is not entirely within the valid bytes (in both
-cases the protocol field holds the extension header type at which parsing
-stopped), or when the bytes that the transport fields need (14 for TCP, 4
-for UDP, 2 for ICMP) are not all within the valid bytes. Such a header is
-counted in ``STAT_TRUNC``.
+and 44 (8 bytes) are skipped, at most two of them. Parsing ends at the
+fragment header of a non-first fragment, whose next header is then the
+protocol. Ports and TCP flags are zero for a non-first fragment, for a
+protocol other than TCP, UDP, ICMP or ICMPv6, and when the transport header
+is not reachable. The transport header is not reachable when a third
+extension header follows two skipped ones, when an extension header is not
+entirely within the valid bytes (in both cases the protocol field holds the
+extension header type at which parsing stopped), or when the bytes that the
+transport fields need (14 for TCP, 4 for UDP, 2 for ICMP) are not all
+within the valid bytes. Such a header is counted in ``STAT_TRUNC``. A
+non-first fragment has no transport header to reach and is never counted
+for the bytes that follow its IPv4 header or its IPv6 fragment header.
 
 4 Result Stream
 ===============
@@ -318,9 +322,10 @@ at 12 tiles in ``make test-full``.
 ==============
 
 The registers are listed in the following table. Offsets are in bytes.
-Reads of unlisted offsets return zero, and writes to them or to read-only
-registers are ignored, both with an OKAY response. Byte strobes apply to
-``STAGING`` and ``IRQ_MASK``. Other writable registers take the whole word.
+Reads of unlisted offsets and of write-only registers return zero, and
+writes to unlisted offsets and to read-only registers are ignored, all with
+an OKAY response. Byte strobes apply to ``STAGING`` and ``IRQ_MASK``. Other
+writable registers take the whole word.
 
 .. list-table::
    :header-rows: 1
@@ -362,7 +367,8 @@ registers are ignored, both with an OKAY response. Byte strobes apply to
      - ``QUEUE_LEVEL``
      - RO
      - 0
-     - [6:0] command queue level, [22:16] completion queue level
+     - [6:0] command queue level, [22:16] completion queue level. The
+       command that is executing has left the queue and is not counted.
    * - 0x01C
      - ``HDR_SEQ``
      - RO
@@ -486,6 +492,45 @@ occur in one of them in one cycle, ``ERR_CORR_LOG`` takes the first
 corrected error and ``ERR_UNCORR_LOG`` the first uncorrectable one. Any
 other unit names one error per cycle, which both logs take when both kinds
 occur in that unit.
+
+The logs and ``IRQ_STATUS`` take an error one cycle before ``ERR_COUNTS``
+counts it. For an error that a lookup read finds, the following table gives
+the first cycle in which each holds it, counted from the first cycle in
+which the header's result is valid, with the output never stalled. A
+register read returns the value of the cycle after its address handshake
+(section 5).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table read by the lookup
+     - Logs and ``IRQ_STATUS``
+     - ``ERR_COUNTS``
+   * - Chunk table, lookup copy
+     - 11 cycles before
+     - 10 cycles before
+   * - Vector memory
+     - 9 cycles before
+     - 8 cycles before
+   * - Action RAM
+     - 1 cycle after
+     - 2 cycles after
+   * - Rule counters
+     - 3 cycles after
+     - 4 cycles after
+
+Slot records, TCAM entries and port boundaries report their errors from the
+repair port and the sweep, and profiles and default actions when the error
+appears, not from the lookup read. An error result sets
+``IRQ_STATUS.UNCORRECTABLE`` at the latest two cycles after it is first
+valid.
+
+An error that an engine read finds while a command executes shows in the
+logs and in ``IRQ_STATUS`` at the latest in the cycle before ``QUEUE_LEVEL``
+first counts the command's completion, and in ``ERR_COUNTS`` at the latest
+in that cycle. A counter error found by a read and clear meets both limits
+exactly while the completion queue has room. The resync of a commit reads
+after the commit's completion, and these limits do not apply to it.
 
 The table field of ``ERR_*_LOG`` and ``ERR_INJECT`` is encoded as in the
 following table. The tile field of ``ERR_INJECT`` selects the tile for
@@ -1056,18 +1101,23 @@ is reported like any other half whenever it is read.
   Replacing a TCAM rule within one batch therefore needs a free entry: the
   new rule is inserted there and the old one deleted.
 * **Delete.** ``UNCORRECTABLE`` for a tile rule when the tile's shadow
-  profile is uncorrectable. ``SLOT_EMPTY`` when the slot or entry is neither
-  live nor stale in the shadow bank. A delete of a live tile rule first clears its
-  shadow record whatever the budget, so the rule leaves lookups at the next
-  commit whatever follows. The delete then purges the slot's bit from the
+  profile is uncorrectable. ``SLOT_EMPTY`` when the slot is neither live
+  nor stale in the shadow bank. A delete of a live tile rule first clears
+  the valid bit of its shadow record whatever the budget, so the rule leaves
+  lookups at the next commit whatever follows. The record keeps its counter
+  generation, and the next insert into the slot after the commit takes the
+  other one. The delete then purges the slot's bit from the
   vectors as described in section 7.3, with ``DONE`` when the slot ends free
   and ``DONE_STALE`` when it ends stale. A stale slot matches nothing. A
   later delete of the stale slot continues the purge in the same way. An
   uncorrectable read before any vector is changed leaves the tables as they
   were and the slot stale, returns ``DONE_STALE`` and raises
-  ``IRQ_STATUS.UNCORRECTABLE``. A TCAM delete returns ``DONE`` and writes
-  the entry's shadow bits invalid, also when they are poisoned in either
-  bank.
+  ``IRQ_STATUS.UNCORRECTABLE``. A TCAM delete whose entry's shadow bits
+  decode and are invalid returns ``SLOT_EMPTY`` and changes nothing. Any
+  other TCAM delete returns ``DONE``. It clears the valid bit of the shadow
+  bits and keeps their action column and counter generation, or writes all
+  three bits zero when they are poisoned. Word 2 bit 9 of a read and clear
+  shows the kept generation.
 * **Modify action.** Rule 4095 sets the default action of the shadow bank,
   whatever the word held, so it also clears a poisoned default action.
   ``UNCORRECTABLE`` for a TCAM rule whose bits are poisoned in either bank.
@@ -1135,13 +1185,14 @@ is reported like any other half whenever it is read.
 
 Each chunk memory of a tile holds 64 vectors, and vector ID 0 always holds
 the all-zero vector. A vector is the 256-bit set of slots whose rule, live
-or stale, covers that chunk value. The budget rule is judged per chunk
-memory of the target tile or gang: the distinct vector IDs referenced by
-the active bank's chunk table and by the shadow bank's chunk table as it
-will be after the command, ID 0 included, must not exceed 64. It is decided
-before any referenced ID is overwritten. A vector that only the shadow bank
-referenced and that the command leaves unreferenced is free again within
-the same command.
+or stale, covers that chunk value. A port-chunk entry above the interval of
+the highest boundary points at ID 0, also after a boundary removal. The
+budget rule is judged per chunk memory of the target tile or gang: the
+distinct vector IDs referenced by the active bank's chunk table and by the
+shadow bank's chunk table as it will be after the command, ID 0 included,
+must not exceed 64. It is decided before any referenced ID is overwritten.
+A vector that only the shadow bank referenced and that the command leaves
+unreferenced is free again within the same command.
 
 An insert that fails the rule in any chunk memory returns
 ``NO_VECTOR_SPACE``. It leaves every table, count and record unchanged and
@@ -1169,9 +1220,10 @@ table, and needs no command. Otherwise it is marked known-uncorrectable and
 stays so until the engine writes it. The headers that get the error result
 from a marked record, and the commands that clear it, are given in the
 following table, which also gives a chunk-table half that is bad in both
-copies (L and E). A command that writes the shadow bank takes effect in the
-active bank with the next commit, whose resync copies the record into the
-other bank, and a resync copies a bad chunk-table half as bad.
+copies (L and E) and an uncorrectable vector. A command that writes the
+shadow bank takes effect in the active bank with the next commit, whose
+resync copies the record into the other bank, and a resync copies a bad
+chunk-table half as bad.
 
 .. list-table::
    :header-rows: 1
@@ -1209,6 +1261,11 @@ other bank, and a resync copies a bad chunk-table half as bad.
        is bad. An insert whose walk reads the half is refused with
        ``UNCORRECTABLE``. For a port-chunk entry, so is a boundary command
        on its field whose interval lies at or below the entry (section 7.2).
+   * - Uncorrectable vector
+     - Every header whose chunk entry in its bank points at the vector
+     - Assign profile naming the tile (the gang for IPv6), then commit. A
+       delete of a rule that covers the vector ends ``DONE_STALE`` and
+       leaves the vector referenced.
 
 A record poisoned in the active bank and not written since the last resync
 is restored from the shadow bank without a command, and one in the shadow
@@ -1313,8 +1370,9 @@ in the following table.
    * - Write and read of one register handled in the same cycle
      - The read returns the value before the write
    * - Push into a full command queue
-     - SLVERR response, nothing is queued, ``CMD_OVERFLOW`` is set and the
-       interrupt is raised
+     - The queue is full at a level of 64, so 64 commands can wait behind
+       the one that executes. SLVERR response, nothing is queued,
+       ``CMD_OVERFLOW`` is set and the interrupt is raised.
    * - Push while ``CMD_OVERFLOW`` is set
      - SLVERR response and nothing is queued, until software clears
        ``CMD_OVERFLOW`` through ``IRQ_CLEAR``. A commit pushed after a lost
@@ -1331,6 +1389,10 @@ in the following table.
        command executes meanwhile. Lookups never wait.
    * - Read and clear against hits on the same rule
      - Ordered by the completion's sequence number, as in section 8
+   * - ``IRQ_CLEAR`` or a write of ``ERR_COUNTS`` handled in the cycle in
+       which a new error report reaches the register
+     - The report is kept. Its cause stays set, and the count restarts from
+       it.
    * - Command pushed during initialization
      - Queued, and executed after initialization
    * - Reset in mid-traffic

@@ -411,10 +411,10 @@ design of the units and are not covered by a failing test.
        equivalent by ``prove_m51.py``, but both waivers are taken. M71
        (action column of a deleted TCAM entry) survives every case of the
        suite that was run on it. The three-bit flip of the limit above
-       tells it apart, but the documents fix neither the column that a
-       delete writes nor the outcome of that flip, so that probe is not in
-       the suite. The rows chosen by hand and the row built outside the
-       schema copy (M08) are given in sections 3 and 4.1 there.
+       tells it apart. The interface specification (section 7.2) fixes the
+       column that a delete keeps, but not the outcome of that flip, so that
+       probe is not in the suite. The rows chosen by hand and the row built
+       outside the schema copy (M08) are given in sections 3 and 4.1 there.
 
 5 Open Points in the Specification
 ==================================
@@ -439,8 +439,6 @@ specification is silent.
    * - Completion word 2 bits 8 and 9 and words 3 to 7 for commands other
        than read and clear
      - Not checked.
-   * - Queue level at which a push is refused
-     - 64, the level read just before the refused push.
    * - Repair window of flop tables
      - The top-level error tests allow 16 cycles. The unit designs state 4
        (boundaries), 5 (slot records) and 8 cycles (TCAM).
@@ -515,3 +513,7 @@ is tested only in the action formatter testbench
 from the other bank only in ``tcam_tests.py``. The full-size tests other
 than ``FullSizeMergeTest`` and ``FullSizeRandomSeedElm`` run under ``make
 test-full``, outside CI.
+
+The cycles in which the logs, ``IRQ_STATUS`` and ``ERR_COUNTS`` take an
+error (interface specification, section 6.1) are taken from the RTL, and no
+test checks them.

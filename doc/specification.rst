@@ -2,9 +2,9 @@
 .. specification.rst : Driffield-ACL design specification
 .. ===========================================================================
 
-=================================
+==================================
 Driffield-ACL Design Specification
-=================================
+==================================
 
 1 Design
 ========
@@ -44,7 +44,9 @@ interface document.
 ----------------
 
 An IPv4 key has 13 chunks and an IPv6 key 37, laid out as in the following
-table. Addresses are cut most significant byte first.
+table. Addresses and the metadata word are cut most significant byte first,
+so chunk 11 (35 for IPv6) holds metadata bits 15:8 and chunk 12 (36) bits
+7:0.
 
 .. list-table::
    :header-rows: 1
