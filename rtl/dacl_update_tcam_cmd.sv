@@ -46,6 +46,7 @@ module dacl_update_tcam_cmd
   action_t             action;
   tcam_content_t       content;
   logic                insert_ready;
+  logic                delete_ready;
 
   assign head       = cmd_head_t'(cmd_tcam_image.word[CmdWordHead]);
   assign key        = cmd_rule_key(cmd_tcam_image);
@@ -65,6 +66,9 @@ module dacl_update_tcam_cmd
 
   assign insert_ready = !cmd_tcam_shadow.valid && !cmd_tcam_active.valid;
 
+  // Poisoned bits are deleted whatever they hold
+  assign delete_ready = cmd_tcam_shadow.valid || cmd_tcam_error;
+
   // ==========================================================================
   // Completion and requests
   // ==========================================================================
@@ -74,7 +78,8 @@ module dacl_update_tcam_cmd
     tcam_cmd_status = ST_DONE;
     if (state_q == T_WRITE) begin
       if (head.opcode == OP_DELETE) begin
-        tcam_cmd_done = 1'b1;
+        tcam_cmd_done   = 1'b1;
+        tcam_cmd_status = delete_ready ? ST_DONE : ST_SLOT_EMPTY;
       end else if (cmd_tcam_error) begin
         tcam_cmd_done   = 1'b1;
         tcam_cmd_status = ST_UNCORRECTABLE;
@@ -122,7 +127,7 @@ module dacl_update_tcam_cmd
                                 content: content, bank_bits: '0};
             bank_bits_q    <= '{valid: 1'b1, action_col: !cmd_tcam_active.action_col,
                                 counter_gen: !cmd_tcam_active.counter_gen};
-          end else if (head.opcode == OP_DELETE) begin
+          end else if (head.opcode == OP_DELETE && delete_ready) begin
             // Poisoned bits are written invalid with zero columns, and good
             // ones keep their columns
             engine_tcam_wr <= '{content_wr: 1'b0, bank_wr: 1'b1, entry: tcam_entry,
@@ -132,7 +137,7 @@ module dacl_update_tcam_cmd
                                                          !cmd_tcam_error,
                                              counter_gen: cmd_tcam_shadow.counter_gen &&
                                                           !cmd_tcam_error}};
-          end else begin
+          end else if (head.opcode != OP_DELETE) begin
             bank_bits_q <= '{valid: 1'b1, action_col: !cmd_tcam_active.action_col,
                              counter_gen: cmd_tcam_shadow.counter_gen};
           end

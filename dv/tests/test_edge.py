@@ -46,6 +46,16 @@ def test_tcam(entries):
     )
 
 
+def test_tcam_cmd():
+    sim.run(
+        "dacl_update_tcam_cmd",
+        "tcam_cmd_tests",
+        EDGE,
+        sources=sources("dacl_update_pkg.sv", "dacl_update_tcam_cmd.sv"),
+        build_name="edge/tcam_cmd",
+    )
+
+
 @pytest.mark.parametrize("tiles", [1, 12])
 def test_action_format(tiles):
     sim.run(
