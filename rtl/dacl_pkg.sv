@@ -384,7 +384,7 @@ package dacl_pkg;
   typedef struct packed {
     logic                  valid;
     tcam_bank_bits_t [1:0] bank;
-    logic                  uncorrectable;
+    logic            [1:0] uncorrectable;
   } tcam_rsp_t;
 
   typedef struct packed {

@@ -256,10 +256,8 @@ module dacl_tcam
   logic            [ContentCheckW-1:0] write_content_word_check;
   logic            [   BankCheckW-1:0] write_bank_word_check;
   logic            [    EntryIdxW-1:0] write_index;
-  logic            [    EntryIdxW-1:0] read_index;
 
   assign write_index = EntryIdxW'(engine_tcam_wr.entry);
-  assign read_index = EntryIdxW'(engine_tcam_rd_entry);
   assign shadow_bank = epoch_unit_shadow_bank;
   assign engine_write = engine_tcam_wr.content_wr || engine_tcam_wr.bank_wr;
 
@@ -303,13 +301,24 @@ module dacl_tcam
   // Engine read
   // ==========================================================================
 
-  tcam_bank_bits_t [Banks-1:0]                 read_raw_bits;
-  logic            [Banks-1:0][BankCheckW-1:0] read_raw_check;
-  logic            [Banks-1:0]                 read_poisoned;
-  tcam_bank_bits_t [Banks-1:0]                 read_bits;
-  logic            [Banks-1:0]                 read_single;
-  logic            [Banks-1:0]                 read_double;
+  // A read whose bits decode as uncorrectable in a bank without a mark
+  // waits, and the repair port takes its entry next. The port restores or
+  // marks those bits, so only marked bits are answered uncorrectable.
+  tcam_bank_bits_t [    Banks-1:0]                 read_raw_bits;
+  logic            [    Banks-1:0][BankCheckW-1:0] read_raw_check;
+  logic            [    Banks-1:0]                 read_poisoned;
+  tcam_bank_bits_t [    Banks-1:0]                 read_bits;
+  logic            [    Banks-1:0]                 read_single;
+  logic            [    Banks-1:0]                 read_double;
+  logic            [    Banks-1:0]                 read_unsettled;
+  logic                                            read_wait_q;
+  logic            [EntryIdxW-1:0]                 read_entry_q;
+  logic            [EntryIdxW-1:0]                 read_index;
+  logic                                            read_busy;
+  logic                                            read_ready;
+  logic                                            read_want;
 
+  assign read_index     = read_wait_q ? read_entry_q : EntryIdxW'(engine_tcam_rd_entry);
   assign read_raw_bits  = bank_bits_q[read_index];
   assign read_raw_check = bank_check_q[read_index];
   assign read_poisoned  = bits_poisoned_q[read_index];
@@ -326,16 +335,27 @@ module dacl_tcam
     );
   end
 
+  assign read_unsettled = read_double & ~read_poisoned;
+  assign read_busy      = engine_tcam_rd_en || read_wait_q;
+  assign read_ready     = read_busy && read_unsettled == '0;
+  assign read_want      = read_wait_q && read_unsettled != '0;
+
   logic unused_read_single;
   assign unused_read_single = ^read_single;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_wait_q     <= 1'b0;
+      read_entry_q    <= '0;
       tcam_engine_rsp <= '0;
     end else begin
-      tcam_engine_rsp.valid         <= engine_tcam_rd_en;
+      read_wait_q <= read_busy && !read_ready;
+      if (engine_tcam_rd_en) begin
+        read_entry_q <= read_index;
+      end
+      tcam_engine_rsp.valid         <= read_ready;
       tcam_engine_rsp.bank          <= read_bits;
-      tcam_engine_rsp.uncorrectable <= |read_poisoned || |read_double;
+      tcam_engine_rsp.uncorrectable <= read_poisoned;
     end
   end
 
@@ -379,6 +399,12 @@ module dacl_tcam
         repair_want  = 1'b1;
         repair_entry = EntryIdxW'(e);
       end
+    end
+
+    // A waiting engine read goes first
+    if (read_want) begin
+      repair_want  = 1'b1;
+      repair_entry = read_entry_q;
     end
   end
 

@@ -21,6 +21,7 @@ module dacl_tcam_checker
     input logic                                        engine_tcam_rd_en,
     input logic            [   TcamIdxW-1:0]           engine_tcam_rd_entry,
     input logic                                        rsp_valid,
+    input logic                                        read_wait_q,
     input logic                                        epoch_unit_resync,
     input logic                                        epoch_unit_resync_busy,
     input logic                                        op_write
@@ -47,8 +48,36 @@ module dacl_tcam_checker
   // Engine port
   // ==========================================================================
 
+  // A read that does not wait is answered in the next cycle
   assert_rsp_timing :
-  assert property (@(posedge clk) past_valid_q |-> rsp_valid == $past(engine_tcam_rd_en));
+  assert property (@(posedge clk)
+    past_valid_q && $past(engine_tcam_rd_en) |-> rsp_valid != read_wait_q);
+
+  assert_rsp_for_read :
+  assert property (@(posedge clk)
+    past_valid_q && rsp_valid |-> $past(engine_tcam_rd_en || read_wait_q));
+
+  assert_read_not_while_waiting :
+  assert property (@(posedge clk) past_valid_q && engine_tcam_rd_en |-> !read_wait_q);
+
+  // Wait of a read in cycles, counted from the end of any resync
+  localparam int unsigned ReadWaitMax = 8;
+
+  logic [3:0] read_wait_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_wait_count_q <= '0;
+    end else if (!read_wait_q || epoch_unit_resync || epoch_unit_resync_busy) begin
+      read_wait_count_q <= '0;
+    end else if (read_wait_count_q != '1) begin
+      read_wait_count_q <= read_wait_count_q + 4'd1;
+    end
+  end
+
+  assert_read_wait_bound :
+  assert property (@(posedge clk)
+    past_valid_q && read_wait_q |-> 32'(read_wait_count_q) < ReadWaitMax);
 
   assert_entry_range :
   assert property (@(posedge clk)
@@ -134,6 +163,7 @@ bind dacl_tcam dacl_tcam_checker #(
     .engine_tcam_rd_en      (engine_tcam_rd_en),
     .engine_tcam_rd_entry   (engine_tcam_rd_entry),
     .rsp_valid              (tcam_engine_rsp.valid),
+    .read_wait_q            (read_wait_q),
     .epoch_unit_resync      (epoch_unit_resync),
     .epoch_unit_resync_busy (epoch_unit_resync_busy),
     .op_write               (op_write)

@@ -51,7 +51,8 @@ module dacl_update_cmd
     output slot_record_t                         cmd_unit_record_shadow,
     output tcam_bank_bits_t                      cmd_unit_tcam_active,
     output tcam_bank_bits_t                      cmd_unit_tcam_shadow,
-    output logic                                 cmd_unit_tcam_error,
+    output logic                                 cmd_unit_tcam_active_error,
+    output logic                                 cmd_unit_tcam_shadow_error,
     output logic                                 cmd_unit_action_pending,
     output logic                                 cmd_unit_counter_pending,
 
@@ -243,7 +244,8 @@ module dacl_update_cmd
 
   tcam_bank_bits_t            tcam_active_q;
   tcam_bank_bits_t            tcam_shadow_q;
-  logic                       tcam_error_q;
+  logic                       tcam_active_error_q;
+  logic                       tcam_shadow_error_q;
   logic [EpochW-1:0]          epoch_q;
   logic [SeqW-1:0]            cpl_seq_q;
   logic                       cpl_seq_valid_q;
@@ -285,7 +287,8 @@ module dacl_update_cmd
       record_error_q           <= 1'b0;
       tcam_active_q            <= '0;
       tcam_shadow_q            <= '0;
-      tcam_error_q             <= 1'b0;
+      tcam_active_error_q      <= 1'b0;
+      tcam_shadow_error_q      <= 1'b0;
       range_error_q            <= 1'b0;
       range_off_q              <= 1'b0;
       cmd_error_q              <= 1'b0;
@@ -394,7 +397,8 @@ module dacl_update_cmd
             cpl_packets_q   <= '0;
             cpl_bytes_q     <= '0;
             record_error_q  <= 1'b0;
-            tcam_error_q    <= 1'b0;
+            tcam_active_error_q <= 1'b0;
+            tcam_shadow_error_q <= 1'b0;
             range_error_q   <= 1'b0;
             range_off_q     <= 1'b0;
             delete_q        <= 1'b0;
@@ -462,7 +466,8 @@ module dacl_update_cmd
           if (tcam_engine_rsp.valid) begin
             tcam_active_q <= tcam_engine_rsp.bank[active_bank];
             tcam_shadow_q <= tcam_engine_rsp.bank[shadow_bank];
-            tcam_error_q  <= tcam_engine_rsp.uncorrectable;
+            tcam_active_error_q <= tcam_engine_rsp.uncorrectable[active_bank];
+            tcam_shadow_error_q <= tcam_engine_rsp.uncorrectable[shadow_bank];
             cpl_gen_q     <= {tcam_engine_rsp.bank[shadow_bank].counter_gen,
                               tcam_engine_rsp.bank[active_bank].counter_gen};
             state_q       <= (head.opcode == OP_READ_COUNTERS) ? S_COUNT_QUIET : S_TCAM_WRITE;
@@ -620,7 +625,7 @@ module dacl_update_cmd
         // Read and clear counters
         // ------------------------------------------------------------------
         S_COUNT_QUIET: begin
-          if (record_error_q || tcam_error_q) begin
+          if (record_error_q || tcam_active_error_q || tcam_shadow_error_q) begin
             status_q <= ST_UNCORRECTABLE;
             state_q  <= S_CPL;
           end else if (!slots_in_flight && !ingress_engine_slot_grant) begin
@@ -708,15 +713,16 @@ module dacl_update_cmd
   assign cmd_regs_busy            = state_q != S_IDLE && state_q != S_INIT;
   assign cmd_ingress_slot_req     = action_pending_q || counter_pending_q || slot_wanted_q;
 
-  assign cmd_unit_image           = cmd_q;
-  assign cmd_unit_delete          = delete_q;
-  assign cmd_unit_record_active   = record_active_q;
-  assign cmd_unit_record_shadow   = record_shadow_q;
-  assign cmd_unit_tcam_active     = tcam_active_q;
-  assign cmd_unit_tcam_shadow     = tcam_shadow_q;
-  assign cmd_unit_tcam_error      = tcam_error_q;
-  assign cmd_unit_action_pending  = action_pending_q;
-  assign cmd_unit_counter_pending = counter_pending_q;
+  assign cmd_unit_image             = cmd_q;
+  assign cmd_unit_delete            = delete_q;
+  assign cmd_unit_record_active     = record_active_q;
+  assign cmd_unit_record_shadow     = record_shadow_q;
+  assign cmd_unit_tcam_active       = tcam_active_q;
+  assign cmd_unit_tcam_shadow       = tcam_shadow_q;
+  assign cmd_unit_tcam_active_error = tcam_active_error_q;
+  assign cmd_unit_tcam_shadow_error = tcam_shadow_error_q;
+  assign cmd_unit_action_pending    = action_pending_q;
+  assign cmd_unit_counter_pending   = counter_pending_q;
 
   logic unused_bits;
   assign unused_bits = ^{head.reserved_hi, head.reserved_lo, head.field_dst, key.src_value,

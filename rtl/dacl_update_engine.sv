@@ -474,7 +474,8 @@ module dacl_update_engine
   slot_record_t    record_shadow;
   tcam_bank_bits_t tcam_active;
   tcam_bank_bits_t tcam_shadow;
-  logic            tcam_error;
+  logic            tcam_active_error;
+  logic            tcam_shadow_error;
   logic            delete_cmd;
   logic            action_pending;
   logic            counter_pending;
@@ -559,7 +560,8 @@ module dacl_update_engine
       .cmd_unit_record_shadow         (record_shadow),
       .cmd_unit_tcam_active           (tcam_active),
       .cmd_unit_tcam_shadow           (tcam_shadow),
-      .cmd_unit_tcam_error            (tcam_error),
+      .cmd_unit_tcam_active_error     (tcam_active_error),
+      .cmd_unit_tcam_shadow_error     (tcam_shadow_error),
       .cmd_unit_action_pending        (action_pending),
       .cmd_unit_counter_pending       (counter_pending),
       .cmd_vector_start               (vector_start),
@@ -656,7 +658,8 @@ module dacl_update_engine
       .cmd_tcam_image           (cmd_image),
       .cmd_tcam_active          (tcam_active),
       .cmd_tcam_shadow          (tcam_shadow),
-      .cmd_tcam_error           (tcam_error),
+      .cmd_tcam_active_error    (tcam_active_error),
+      .cmd_tcam_shadow_error    (tcam_shadow_error),
       .cmd_tcam_action_pending  (action_pending),
       .cmd_tcam_counter_pending (counter_pending),
       .tcam_cmd_done            (tcam_done),

@@ -14,7 +14,8 @@ module dacl_update_tcam_cmd
     input  cmd_image_t      cmd_tcam_image,
     input  tcam_bank_bits_t cmd_tcam_active,
     input  tcam_bank_bits_t cmd_tcam_shadow,
-    input  logic            cmd_tcam_error,
+    input  logic            cmd_tcam_active_error,
+    input  logic            cmd_tcam_shadow_error,
     input  logic            cmd_tcam_action_pending,
     input  logic            cmd_tcam_counter_pending,
     output logic            tcam_cmd_done,
@@ -45,6 +46,7 @@ module dacl_update_tcam_cmd
   logic [PrioW-1:0]    prio;
   action_t             action;
   tcam_content_t       content;
+  logic                entry_error;
   logic                insert_ready;
   logic                delete_ready;
 
@@ -64,10 +66,10 @@ module dacl_update_tcam_cmd
                             head.ipv6 ? key.dst_mask : {96'd0, key.dst_mask[31:0]},
                             head.ipv6 ? key.src_mask : {96'd0, key.src_mask[31:0]}}};
 
+  // Insert and modify read both banks, a delete the shadow bank only
+  assign entry_error  = cmd_tcam_active_error || cmd_tcam_shadow_error;
   assign insert_ready = !cmd_tcam_shadow.valid && !cmd_tcam_active.valid;
-
-  // Poisoned bits are deleted whatever they hold
-  assign delete_ready = cmd_tcam_shadow.valid || cmd_tcam_error;
+  assign delete_ready = cmd_tcam_shadow.valid || cmd_tcam_shadow_error;
 
   // ==========================================================================
   // Completion and requests
@@ -80,7 +82,7 @@ module dacl_update_tcam_cmd
       if (head.opcode == OP_DELETE) begin
         tcam_cmd_done   = 1'b1;
         tcam_cmd_status = delete_ready ? ST_DONE : ST_SLOT_EMPTY;
-      end else if (cmd_tcam_error) begin
+      end else if (entry_error) begin
         tcam_cmd_done   = 1'b1;
         tcam_cmd_status = ST_UNCORRECTABLE;
       end else if (head.opcode == OP_INSERT) begin
@@ -122,7 +124,7 @@ module dacl_update_tcam_cmd
         end
 
         T_WRITE: begin
-          if (!cmd_tcam_error && head.opcode == OP_INSERT && insert_ready) begin
+          if (!entry_error && head.opcode == OP_INSERT && insert_ready) begin
             engine_tcam_wr <= '{content_wr: 1'b1, bank_wr: 1'b0, entry: tcam_entry,
                                 content: content, bank_bits: '0};
             bank_bits_q    <= '{valid: 1'b1, action_col: !cmd_tcam_active.action_col,
@@ -134,9 +136,9 @@ module dacl_update_tcam_cmd
                                 content: '0,
                                 bank_bits: '{valid: 1'b0,
                                              action_col: cmd_tcam_shadow.action_col &&
-                                                         !cmd_tcam_error,
+                                                         !cmd_tcam_shadow_error,
                                              counter_gen: cmd_tcam_shadow.counter_gen &&
-                                                          !cmd_tcam_error}};
+                                                          !cmd_tcam_shadow_error}};
           end else if (head.opcode != OP_DELETE) begin
             bank_bits_q <= '{valid: 1'b1, action_col: !cmd_tcam_active.action_col,
                              counter_gen: cmd_tcam_shadow.counter_gen};

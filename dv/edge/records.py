@@ -63,7 +63,7 @@ TCAM_CONTENT = Record(("l3", 2), ("prio", 14), ("value", 312), ("mask", 312))
 TCAM_BANK_BITS = Record(("valid", 1), ("action_col", 1), ("counter_gen", 1))
 TCAM_WR = Record(("content_wr", 1), ("bank_wr", 1), ("entry", 6), ("content", 640),
                  ("bank_bits", 3))
-TCAM_RSP = Record(("valid", 1), ("bank1", 3), ("bank0", 3), ("uncorrectable", 1))
+TCAM_RSP = Record(("valid", 1), ("bank1", 3), ("bank0", 3), ("uncorrectable", 2))
 WINNER = Record(("hit", 1), ("error", 1), ("rule_id", 12), ("prio", 14), ("action_col", 1),
                 ("counter_gen", 1))
 RESULT = Record(("reserved", 8), ("epoch", 8), ("reserved_flags", 2), ("error", 1), ("hit", 1),

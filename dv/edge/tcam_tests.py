@@ -29,6 +29,11 @@ REPAIR_WINDOW = 8
 SWEEP_PERIOD = 4 * ENTRIES
 SWEEP_REPORT = SWEEP_PERIOD + 4
 
+# An engine read of bits that decode as uncorrectable without a mark is
+# answered at most READ_WAIT cycles later than a clean read, with no resync
+# running
+READ_WAIT = 8
+
 # ============================================================================
 # Bench
 # ============================================================================
@@ -115,14 +120,25 @@ class Bench:
         return await self.write(entry, content=content, bits=bits, inject=inject,
                                 inject_data=inject_data)
 
-    async def read(self, entry):
+    async def read(self, entry, wait_max=0):
+        """One engine read, answered in the next cycle or up to wait_max
+        cycles later. The response carries the cycles it waited and the
+        cycle in which it was seen."""
         dut = self.dut
         dut.engine_tcam_rd_en.value = 1
         dut.engine_tcam_rd_entry.value = entry
         await self.tick()
         dut.engine_tcam_rd_en.value = 0
+        waited = 0
         response = TCAM_RSP.unpack(dut.tcam_engine_rsp.value)
-        assert response["valid"] == 1
+        while not response["valid"]:
+            assert waited < wait_max, f"read of entry {entry} not answered after {waited} " \
+                f"cycles of wait"
+            await self.tick()
+            waited += 1
+            response = TCAM_RSP.unpack(dut.tcam_engine_rsp.value)
+        response["waited"] = waited
+        response["cycle"] = self.cycle
         await self.tick()
         assert TCAM_RSP.unpack(dut.tcam_engine_rsp.value)["valid"] == 0
         return response
@@ -574,7 +590,7 @@ async def poisoned_until_rewrite(dut):
     assert found[0]["cycle"] - upset["cycle"] <= REPAIR_WINDOW
     check_errors(seen, {1: [(upset["cycle"], 10**9)]})
     response = await bench.read(entry)
-    assert response["uncorrectable"] == 1
+    assert response["uncorrectable"] == 0b10
     await bench.resync()
     response = await bench.read(entry)
     assert response["uncorrectable"] == 0
@@ -647,6 +663,103 @@ async def restore_from_other_bank(dut):
     assert len(fixed) == 1 and len(bench.errors) == 1, bench.errors
     assert fixed[0]["address"] == entry
     bench.check_tables()
+
+
+async def read_at_phase(bench, entry, bank, flips, phase):
+    """Flip bits of one bank in the cycle of an engine read that starts
+    when the repair port is in the given phase."""
+    while int(bench.dut.phase_q.value) != phase:
+        await bench.tick()
+    bench.flip(entry, bank, flips)
+    return await bench.read(entry, wait_max=READ_WAIT)
+
+
+@cocotb.test()
+async def read_waits_for_repair(dut):
+    """An engine read of bank bits that decode as uncorrectable and carry no
+    mark waits for the repair port, from every phase of the port. Bits
+    unwritten since the resync are restored from the other bank and
+    answered clean after one corrected error. Bits written since are marked
+    and counted, then answered uncorrectable in their bank only. A single-bit
+    error is answered corrected in the next cycle."""
+    rng = seeded(f"tcam_read_wait_{ENTRIES}")
+    bench = Bench(dut)
+    await bench.start()
+    await load_random(bench, rng)
+    bench.set_shadow(1)
+    await bench.resync()
+    assert not bench.errors, bench.errors
+    waits = []
+
+    # Two flips, restored from the other bank
+    for phase in range(4):
+        for bank in (0, 1):
+            bench.errors.clear()
+            entry = rng.randrange(ENTRIES)
+            flips = odd_flips(rng, BITS_W, BITS_CHECK_W, 2)
+            response = await read_at_phase(bench, entry, bank, flips, phase)
+            what = f"entry {entry} bank {bank} phase {phase}"
+            assert response["uncorrectable"] == 0, f"{what}: {response}"
+            for other in (0, 1):
+                assert TCAM_BANK_BITS.unpack(response[f"bank{other}"]) == \
+                    bench.bits[entry][other], f"{what}: {response}"
+            fixed = [e for e in bench.errors if e["correctable"]]
+            assert len(fixed) == 1 and len(bench.errors) == 1, f"{what}: {bench.errors}"
+            assert fixed[0]["address"] == entry and fixed[0]["cycle"] < response["cycle"]
+            waits.append(response["waited"])
+            bench.check_tables()
+
+    # Two flips in bits written since the resync, marked
+    for phase in range(4):
+        for bank in (0, 1):
+            entry = rng.randrange(ENTRIES)
+            new_bits = dict(bench.bits[entry][1])
+            new_bits["counter_gen"] ^= 1
+            await bench.write(entry, bits=new_bits)
+            bench.errors.clear()
+            flips = odd_flips(rng, BITS_W, BITS_CHECK_W, 2)
+            response = await read_at_phase(bench, entry, bank, flips, phase)
+            what = f"written entry {entry} bank {bank} phase {phase}"
+            assert response["uncorrectable"] == 1 << bank, f"{what}: {response}"
+            found = [e for e in bench.errors if e["uncorrectable"]]
+            assert len(found) == 1 and len(bench.errors) == 1, f"{what}: {bench.errors}"
+            assert found[0]["address"] == entry and found[0]["uncorrectable_count"] == 1
+            assert found[0]["cycle"] < response["cycle"]
+            waits.append(response["waited"])
+
+            # The resync copies the clean active bits over marked shadow bits,
+            # and a poisoned active bank keeps its mark until written
+            await bench.resync()
+            if bank == 0:
+                bench.set_shadow(0)
+                await bench.write(entry, bits=bench.bits[entry][1])
+                bench.set_shadow(1)
+                await bench.resync()
+            response = await bench.read(entry)
+            assert response["uncorrectable"] == 0, f"{what}, rewritten: {response}"
+            bench.check_tables()
+    assert max(waits) > 0, "no read waited"
+
+    # One flip, answered corrected at once
+    for phase in range(4):
+        for bank in (0, 1):
+            bench.errors.clear()
+            entry = rng.randrange(ENTRIES)
+            flips = [rng.randrange(BITS_W + BITS_CHECK_W)]
+            response = await read_at_phase(bench, entry, bank, flips, phase)
+            what = f"single flip, entry {entry} bank {bank} phase {phase}"
+            assert response["waited"] == 0 and response["uncorrectable"] == 0, \
+                f"{what}: {response}"
+            for other in (0, 1):
+                assert TCAM_BANK_BITS.unpack(response[f"bank{other}"]) == \
+                    bench.bits[entry][other], f"{what}: {response}"
+            for _ in range(REPAIR_WINDOW):
+                await bench.tick()
+            assert [e["correctable"] for e in bench.errors] == [1], f"{what}: {bench.errors}"
+            bench.check_tables()
+    dut._log.info(f"reads of uncorrectable bits without a mark answered after "
+                  f"{min(waits)} to {max(waits)} cycles of wait, limit {READ_WAIT}; "
+                  f"reads by wait {dict(sorted((w, waits.count(w)) for w in set(waits)))}")
 
 
 @cocotb.test()
