@@ -32,6 +32,7 @@ module dacl_action_format
 
     output logic action_top_init_done,
     output logic action_regs_lookup_error,
+    output logic action_counter_error_p21,
 
     input  err_inject_t regs_unit_inject,
     output logic        action_regs_inject_done,
@@ -357,23 +358,22 @@ module dacl_action_format
 
   pipe_tag_t               tag_p21;
   logic                    hit_p21;
-  logic                    error_p21;
   logic      [RuleIdW-1:0] rule_id_p21;
   action_t                 action_p21;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_p21     <= '0;
-      hit_p21     <= 1'b0;
-      error_p21   <= 1'b0;
-      rule_id_p21 <= '0;
-      action_p21  <= '0;
+      tag_p21                  <= '0;
+      hit_p21                  <= 1'b0;
+      action_counter_error_p21 <= 1'b0;
+      rule_id_p21              <= '0;
+      action_p21               <= '0;
     end else if (pipe_en) begin
-      tag_p21     <= tag_p20;
-      hit_p21     <= winner_p20.hit && !winner_p20.error;
-      error_p21   <= winner_p20.error || (read_p20 && read_double_p20);
-      rule_id_p21 <= winner_p20.rule_id;
-      action_p21  <= read_action_p20;
+      tag_p21                  <= tag_p20;
+      hit_p21                  <= winner_p20.hit && !winner_p20.error;
+      action_counter_error_p21 <= winner_p20.error || (read_p20 && read_double_p20);
+      rule_id_p21              <= winner_p20.rule_id;
+      action_p21               <= read_action_p20;
     end
   end
 
@@ -605,12 +605,12 @@ module dacl_action_format
   always_comb begin
     result_p21       = '0;
     result_p21.epoch = tag_p21.epoch;
-    if (hit_p21 && !error_p21) begin
+    if (hit_p21 && !action_counter_error_p21) begin
       result_p21.hit     = 1'b1;
       result_p21.rule_id = rule_id_p21;
       result_p21.action  = action_p21;
     end else begin
-      result_p21.error   = error_p21 || default_double_p21;
+      result_p21.error   = action_counter_error_p21 || default_double_p21;
       result_p21.rule_id = RuleIdW'(DefaultRuleId);
       result_p21.action  = default_action_p21;
     end

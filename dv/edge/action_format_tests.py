@@ -56,6 +56,8 @@ class Bench:
         self.scrubs = deque()            # (table, address) requests to send in order
         self.scrub_answers = []          # (table, address, corrected, uncorrectable)
         self.scrub_wait = 0
+        self.counter_flags = [None, None]   # flag due at p20 and p21 for a header that hit
+        self.counter_flag_counts = [0, 0]   # flags checked low and high
 
     async def start(self, clock=True):
         dut = self.dut
@@ -153,6 +155,13 @@ class Bench:
             self.results += 1
             self.retires += 1
 
+        # Error flag to the counters, for a header that hit a rule
+        flag = int(dut.action_counter_error_p21.value)
+        if self.counter_flags[1] is not None:
+            assert flag == self.counter_flags[1], \
+                f"counter error flag {flag}, result error {self.counter_flags[1]}"
+            self.counter_flag_counts[flag] += 1
+
         # Scrub answer, held request until then
         done, corrected, uncorrectable = scrub_response(dut.action_scrub_rsp.value)
         if done:
@@ -183,11 +192,15 @@ class Bench:
 
         # Slot advance
         if pipe_en:
+            flag_due = None
             if slot["kind"] == "header":
                 result = self.result_of(slot["winner"], slot["tag"])
                 self.error_results += result["error"]
                 self.expected.append(result)
                 self.issued.append(self.cycle_count)
+                if slot["winner"]["hit"]:
+                    flag_due = result["error"]
+            self.counter_flags = [flag_due, self.counter_flags[0]]
             self.slot = source()
         return done
 
@@ -477,6 +490,36 @@ async def error_injection(dut):
     for _ in range(60):
         await bench.cycle(mixed_source(rng, [], bank=1, maint_rate=0.0))
     await bench.drain()
+    assert bench.lookup_errors == bench.error_results
+
+
+@cocotb.test()
+async def counter_error_flag(dut):
+    """The flag to the counters is raised at p21 for every header that hit a
+    rule and got an error result, whether from its winner or from an
+    uncorrectable action word, and for no other hit."""
+    rng = seeded(f"action_counter_flag_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    rules = await program(bench, rng, 8)
+    bad_rule = TCAM_RULE_BASE + 3
+    bench.requests.append(({"rule_id": bad_rule, "column": 1, "action": 0x0BAD_0001}, True))
+    while bench.requests:
+        await bench.cycle(maint_slot, inject=0x06)
+
+    def source():
+        slot = mixed_source(rng, rules, maint_rate=0.1, empty_rate=0.1)()
+        if slot["kind"] == "header" and rng.random() < 0.4:
+            slot["winner"].update(hit=1, rule_id=bad_rule, action_col=1)
+        return slot
+
+    for rate in (1.0, 0.5):
+        bench.tready_rate = rate
+        for _ in range(400):
+            await bench.cycle(source)
+    await bench.drain()
+    assert bench.stall_cycles > 20
+    assert min(bench.counter_flag_counts) > 50, bench.counter_flag_counts
     assert bench.lookup_errors == bench.error_results
 
 
