@@ -14,6 +14,7 @@ module dacl_counters
 
     input winner_t   resolve_counter_winner_p19,
     input pipe_tag_t resolve_counter_tag_p19,
+    input logic      action_counter_error_p21,
 
     input  counter_req_t engine_counter_req,
     output logic         counter_engine_req_take,
@@ -118,10 +119,10 @@ module dacl_counters
   logic         [     Columns-1:0] scrub_fix;
   logic         [     Columns-1:0] p23_mask_next;
   logic         [CounterAddrW-1:0] scrub_addr;
-  counter_op_e                     op_p21;
-  column_t      [     Columns-1:0] read_fixed_p21;
-  logic         [     Columns-1:0] read_single_p21;
-  logic         [     Columns-1:0] read_double_p21;
+  counter_op_e                     op_p22;
+  column_t      [     Columns-1:0] read_fixed_p22;
+  logic         [     Columns-1:0] read_single_p22;
+  logic         [     Columns-1:0] read_double_p22;
   logic         [     Columns-1:0] write_mask_p22;
   logic         [     Columns-1:0] write_mask_p23;
   logic         [CounterAddrW-1:0] write_addr_p23;
@@ -159,13 +160,15 @@ module dacl_counters
   end
 
   // ==========================================================================
-  // RAM read (p20 to p21)
+  // Slot binding (p20 to p21)
   // ==========================================================================
 
   logic                           take;
-  logic                           read_en;
-  logic        [CounterAddrW-1:0] read_addr;
   counter_op_e                    op_p20;
+  counter_op_e                    op_p21;
+  logic        [CounterAddrW-1:0] addr_p21;
+  logic                           column_p21;
+  logic        [   FrameLenW-1:0] frame_len_p21;
 
   assign take = pipe_en && !init_active_q && maint_p20 && engine_counter_req.valid;
   assign counter_engine_req_take = take;
@@ -179,22 +182,83 @@ module dacl_counters
     end
   end
 
-  assign read_en = pipe_en && op_p20 != CNT_NONE;
-  assign read_addr = take ? counter_address(engine_counter_req.rule_id) : addr_p20;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_p21        <= CNT_NONE;
+      addr_p21      <= '0;
+      column_p21    <= 1'b0;
+      frame_len_p21 <= '0;
+    end else if (pipe_en) begin
+      op_p21        <= op_p20;
+      addr_p21      <= take ? counter_address(engine_counter_req.rule_id) : addr_p20;
+      column_p21    <= take ? engine_counter_req.column : column_p20;
+      frame_len_p21 <= frame_len_p20;
+    end
+  end
+
+  // ==========================================================================
+  // RAM read (p21 to p22)
+  // ==========================================================================
+
+  // The action word of a header is checked at p20, after its counter address
+  // is chosen. A hit that this check turns into an error result reads and
+  // counts the default in generation 0 instead of its rule.
+  logic                    redirect_p21;
+  logic                    read_en;
+  logic [CounterAddrW-1:0] read_addr;
+  logic                    read_column;
+
+  assign redirect_p21 = op_p21 == CNT_HIT && action_counter_error_p21;
+  assign read_en      = pipe_en && op_p21 != CNT_NONE;
+  assign read_addr    = redirect_p21 ? CounterAddrW'(DefaultAddr) : addr_p21;
+  assign read_column  = column_p21 && !redirect_p21;
+
+  // Forwarding: the two slots ahead write after this slot's read was issued,
+  // the second in the same cycle as the read, which returns old data. Their
+  // address matches are found here, a stage before the add.
+  logic    [CounterAddrW-1:0] addr_p22;
+  logic                       column_p22;
+  logic    [   FrameLenW-1:0] frame_len_p22;
+  logic    [     Columns-1:0] forward_write_p22;
+  logic    [     Columns-1:0] forward_last_p22;
+
+  column_t [     Columns-1:0] write_data_p22;
+  column_t [     Columns-1:0] write_data_p23;
+  column_t [     Columns-1:0] last_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_p22            <= CNT_NONE;
+      addr_p22          <= '0;
+      column_p22        <= 1'b0;
+      frame_len_p22     <= '0;
+      forward_write_p22 <= '0;
+      forward_last_p22  <= '0;
+    end else if (pipe_en) begin
+      op_p22        <= op_p21;
+      addr_p22      <= read_addr;
+      column_p22    <= read_column;
+      frame_len_p22 <= frame_len_p21;
+      for (int unsigned c = 0; c < Columns; c++) begin
+        forward_write_p22[c] <= write_mask_p22[c] && addr_p22 == read_addr;
+        forward_last_p22[c]  <= write_mask_p23[c] && write_addr_p23 == read_addr;
+      end
+    end
+  end
 
   // ==========================================================================
   // Scrub port
   // ==========================================================================
 
   // A scrub read takes the read port when no slot reads and no read waits
-  // in p21 behind a stall. The write-back is planned a cycle ahead, for a
+  // in p22 behind a stall. The write-back is planned a cycle ahead, for a
   // cycle in which p23 writes nothing, so that the write mask comes from
   // flops. It is dropped if the word was written since the read.
 
   assign scrub_req = scrub_counter_req.valid && scrub_counter_req.table_id == TBL_COUNTER;
   assign scrub_addr = CounterAddrW'(scrub_counter_req.address);
   assign scrub_read = scrub_req && scrub_state_q == SCRUB_IDLE && !counter_scrub_rsp.done &&
-                      !init_active_q && !read_en && !(op_p21 != CNT_NONE && !pipe_en);
+                      !init_active_q && !read_en && !(op_p22 != CNT_NONE && !pipe_en);
 
   // A column is rewritten if it was corrected, or marked if it is newly
   // uncorrectable. A column already marked keeps its mark.
@@ -254,26 +318,8 @@ module dacl_counters
     end
   end
 
-  logic [CounterAddrW-1:0] addr_p21;
-  logic                    column_p21;
-  logic [   FrameLenW-1:0] frame_len_p21;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_p21        <= CNT_NONE;
-      addr_p21      <= '0;
-      column_p21    <= 1'b0;
-      frame_len_p21 <= '0;
-    end else if (pipe_en) begin
-      op_p21        <= op_p20;
-      addr_p21      <= read_addr;
-      column_p21    <= take ? engine_counter_req.column : column_p20;
-      frame_len_p21 <= frame_len_p20;
-    end
-  end
-
   // ==========================================================================
-  // Read correct (p21 to p22)
+  // Read correct (p22)
   // ==========================================================================
 
   column_word_t [Columns-1:0] ram_rd_data;
@@ -284,63 +330,10 @@ module dacl_counters
     ) u_read_dec (
         .data          (ram_rd_data[c].data),
         .check         (ram_rd_data[c].check),
-        .data_corrected(read_fixed_p21[c]),
-        .single_error  (read_single_p21[c]),
-        .double_error  (read_double_p21[c])
+        .data_corrected(read_fixed_p22[c]),
+        .single_error  (read_single_p22[c]),
+        .double_error  (read_double_p22[c])
     );
-  end
-
-  // Forwarding: the three slots ahead write after this slot's read was
-  // issued, the third in the same cycle as the read, which returns old data.
-  // Their address matches are found here, a stage before the add.
-  counter_op_e                    op_p22;
-  logic        [CounterAddrW-1:0] addr_p22;
-  logic                           column_p22;
-  logic        [   FrameLenW-1:0] frame_len_p22;
-  column_t     [     Columns-1:0] read_fixed_p22;
-  logic        [     Columns-1:0] read_single_p22;
-  logic        [     Columns-1:0] read_double_p22;
-  logic        [     Columns-1:0] forward_write_p22;
-  logic        [     Columns-1:0] forward_last_p22;
-  logic        [     Columns-1:0] forward_older_p22;
-
-  column_t     [     Columns-1:0] write_data_p22;
-  column_t     [     Columns-1:0] write_data_p23;
-  logic        [     Columns-1:0] last_mask_q;
-  logic        [CounterAddrW-1:0] last_addr_q;
-  column_t     [     Columns-1:0] last_data_q;
-  column_t     [     Columns-1:0] older_data_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_p22            <= CNT_NONE;
-      addr_p22          <= '0;
-      column_p22        <= 1'b0;
-      frame_len_p22     <= '0;
-      read_single_p22   <= '0;
-      read_double_p22   <= '0;
-      forward_write_p22 <= '0;
-      forward_last_p22  <= '0;
-      forward_older_p22 <= '0;
-    end else if (pipe_en) begin
-      op_p22          <= op_p21;
-      addr_p22        <= addr_p21;
-      column_p22      <= column_p21;
-      frame_len_p22   <= frame_len_p21;
-      read_single_p22 <= op_p21 != CNT_NONE ? read_single_p21 : '0;
-      read_double_p22 <= op_p21 != CNT_NONE ? read_double_p21 : '0;
-      for (int unsigned c = 0; c < Columns; c++) begin
-        forward_write_p22[c] <= write_mask_p22[c] && addr_p22 == addr_p21;
-        forward_last_p22[c]  <= write_mask_p23[c] && write_addr_p23 == addr_p21;
-        forward_older_p22[c] <= last_mask_q[c] && last_addr_q == addr_p21;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      read_fixed_p22 <= read_fixed_p21;
-    end
   end
 
   // The scrubbed word is decoded by the same decoders, in the cycle after
@@ -353,11 +346,11 @@ module dacl_counters
       scrub_mark_q   <= '0;
     end else if (scrub_state_q == SCRUB_CHECK) begin
       for (int unsigned c = 0; c < Columns; c++) begin
-        scrub_data_q[c]          <= read_fixed_p21[c];
-        scrub_data_q[c].poisoned <= read_fixed_p21[c].poisoned || read_double_p21[c];
-        scrub_single_q[c]        <= read_single_p21[c];
-        scrub_double_q[c]        <= read_double_p21[c];
-        scrub_mark_q[c]          <= read_fixed_p21[c].poisoned;
+        scrub_data_q[c]          <= read_fixed_p22[c];
+        scrub_data_q[c].poisoned <= read_fixed_p22[c].poisoned || read_double_p22[c];
+        scrub_single_q[c]        <= read_single_p22[c];
+        scrub_double_q[c]        <= read_double_p22[c];
+        scrub_mark_q[c]          <= read_fixed_p22[c].poisoned;
       end
     end
   end
@@ -379,8 +372,6 @@ module dacl_counters
         base_p22[c] = write_data_p23[c];
       end else if (forward_last_p22[c]) begin
         base_p22[c] = last_data_q[c];
-      end else if (forward_older_p22[c]) begin
-        base_p22[c] = older_data_q[c];
       end else begin
         base_p22[c]         = read_fixed_p22[c];
         fresh_single_p22[c] = read_single_p22[c];
@@ -426,19 +417,15 @@ module dacl_counters
     endcase
   end
 
-  // The write stage and the two words written last shift together, so the
+  // The write stage and the word written last shift together, so the
   // forwarding matches above stay aligned through stalls
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_mask_p23 <= '0;
       write_addr_p23 <= '0;
-      last_mask_q    <= '0;
-      last_addr_q    <= '0;
     end else if (pipe_en) begin
       write_mask_p23 <= write_mask_p22;
       write_addr_p23 <= addr_p22;
-      last_mask_q    <= write_mask_p23;
-      last_addr_q    <= write_addr_p23;
     end
   end
 
@@ -446,7 +433,6 @@ module dacl_counters
     if (pipe_en) begin
       write_data_p23 <= write_data_p22;
       last_data_q    <= write_data_p23;
-      older_data_q   <= last_data_q;
     end
   end
 

@@ -94,6 +94,7 @@ module dacl_top
   winner_t                   tcam_resolve_winner_p16;
   winner_t                   resolve_action_winner_p19;
   pipe_tag_t                 resolve_action_tag_p19;
+  logic                      action_counter_error_p21;
 
   // Slot grants
   logic                      engine_ingress_slot_req;
@@ -384,6 +385,7 @@ module dacl_top
     .epoch_unit_shadow_bank    (epoch_unit_shadow_bank),
     .action_top_init_done      (action_top_init_done),
     .action_regs_lookup_error  (action_regs_lookup_error),
+    .action_counter_error_p21  (action_counter_error_p21),
     .regs_unit_inject          (regs_unit_inject),
     .action_regs_inject_done   (unit_regs_inject_done[ErrSrcAction]),
     .action_regs_err           (unit_regs_err[ErrSrcAction]),
@@ -400,6 +402,7 @@ module dacl_top
     .pipe_en                    (pipe_en),
     .resolve_counter_winner_p19 (resolve_action_winner_p19),
     .resolve_counter_tag_p19    (resolve_action_tag_p19),
+    .action_counter_error_p21   (action_counter_error_p21),
     .engine_counter_req         (engine_counter_req),
     .counter_engine_req_take    (counter_engine_req_take),
     .counter_engine_rsp         (counter_engine_rsp),

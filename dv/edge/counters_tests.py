@@ -45,6 +45,7 @@ class Bench:
         self.advance = 0
         self.errors = []
         self.responses_seen = 0
+        self.answers = []
         self.hits = 0
         self.stall_rate = 0.0
         self.inject = None
@@ -56,6 +57,7 @@ class Bench:
         dut.pipe_en.value = 0
         dut.resolve_counter_winner_p19.value = 0
         dut.resolve_counter_tag_p19.value = 0
+        dut.action_error_p19.value = 0
         dut.engine_counter_req.value = 0
         dut.regs_unit_inject.value = 0
         dut.preload_en.value = 0
@@ -86,8 +88,8 @@ class Bench:
         if fate == "single":
             self.expected_reports.append(("correctable", key[0]))
 
-    def hit(self, winner, frame_len):
-        if winner["hit"] and not winner["error"]:
+    def hit(self, winner, frame_len, action_error=0):
+        if winner["hit"] and not winner["error"] and not action_error:
             key = (counter_address(winner["rule_id"]), winner["counter_gen"])
         else:
             key = (DEFAULT_ADDR, 0)
@@ -134,6 +136,7 @@ class Bench:
             got = {k: response[k] for k in want if want[k] is not None}
             want = {k: v for k, v in want.items() if v is not None}
             assert got == want, f"response {self.responses_seen}: {got} != {want}"
+            self.answers.append(response)
             self.responses_seen += 1
 
         if self.advance:
@@ -141,6 +144,7 @@ class Bench:
         slot = self.slot
         dut.resolve_counter_winner_p19.value = WINNER.pack(**slot.get("winner", {}))
         dut.resolve_counter_tag_p19.value = PIPE_TAG.pack(**slot.get("tag", {}))
+        dut.action_error_p19.value = slot.get("action_error", 0)
         request = self.requests[0] if self.requests else None
         dut.engine_counter_req.value = COUNTER_REQ.pack(valid=1, **request) if request else 0
         dut.regs_unit_inject.value = (ERR_INJECT.pack(armed=1, table_id=TBL_COUNTER,
@@ -159,7 +163,7 @@ class Bench:
             assert pipe_en and request
             self.engine(self.requests.popleft())
         if pipe_en and slot["kind"] == "header":
-            self.hit(slot["winner"], slot["tag"]["frame_len"])
+            self.hit(slot["winner"], slot["tag"]["frame_len"], slot.get("action_error", 0))
         self.advance = pipe_en
 
     async def drain(self):
@@ -193,13 +197,16 @@ def address_rule(address):
     return address
 
 
-def header(rng, rule, hit=1, error=0, gen=None, frame_len=None):
+def header(rng, rule, hit=1, error=0, gen=None, frame_len=None, action_error=0):
+    """A header slot. action_error is the error flag that the action unit
+    raises for it at p21, set for a word found uncorrectable there."""
     winner = {"hit": hit, "error": error, "rule_id": rule, "prio": rng.getrandbits(14),
               "action_col": rng.getrandbits(1),
               "counter_gen": rng.getrandbits(1) if gen is None else gen}
     tag = {"hdr_valid": 1, "epoch": rng.getrandbits(8), "l3": 1,
            "frame_len": rng.getrandbits(16) if frame_len is None else frame_len}
-    return {"kind": "header", "winner": winner, "tag": tag}
+    return {"kind": "header", "winner": winner, "tag": tag,
+            "action_error": int(bool(action_error or error))}
 
 
 def maint_slot():
@@ -625,4 +632,107 @@ async def saturation_corners(dut):
             bench.requests.append({"read_clear": 1, "rule_id": rule, "column": 0})
         await bench.drain()
     assert bench.responses_seen == 4 * len(rules)
+    assert not bench.errors, bench.errors
+
+
+# ============================================================================
+# Error results found at the action word
+# ============================================================================
+
+
+@cocotb.test()
+async def action_error_on_default(dut):
+    """Hits on a rule whose action word is uncorrectable are error results,
+    counted on the default in generation 0 and never on the rule."""
+    rng = seeded(f"counters_action_error_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    rule = 6
+    lengths = [rng.randrange(60, 1519) for _ in range(10)]
+    order = deque(header(rng, rule, gen=rng.getrandbits(1), frame_len=length, action_error=1)
+                  for length in lengths)
+    for _ in range(len(lengths) + 8):
+        await bench.cycle(lambda: order.popleft() if order else dict(EMPTY))
+    bench.requests.append({"read_clear": 1, "rule_id": DEFAULT_RULE_ID, "column": 0})
+    bench.requests.append({"read_clear": 1, "rule_id": rule, "column": 0})
+    await bench.drain()
+    default, own = bench.answers[-2:]
+    assert (default["packets0"], default["bytes0"]) == (10, sum(lengths)), default
+    assert (default["packets1"], default["bytes1"]) == (0, 0), default
+    assert (own["packets0"], own["bytes0"], own["packets1"], own["bytes1"]) == (0, 0, 0, 0), own
+    assert not bench.errors, bench.errors
+
+
+@cocotb.test()
+async def action_error_forwarding(dut):
+    """Error results next to hits on the same rule, misses and read-and-clear
+    slots, at distances one to three. The redirected count must not reach the
+    rule's column, and a default access right behind must see it."""
+    rng = seeded(f"counters_action_error_forwarding_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    rule, other = 17, TCAM_RULE_BASE + 1
+    patterns = [
+        "E0 E1", "E1 A1", "E1 A0", "E0 - A0", "E1 - - A1", "A1 E1 A1", "A0 E0 A0",
+        "E1 M", "E0 - M", "E1 - - M", "M E1 M", "E1 E0 E1 M M",
+        "E1 RD", "E1 - RD", "E1 - - RD", "E1 RA", "E0 - RA", "A1 E1 RA", "E1 RD M E0 RA",
+        "E1 CD", "E1 CA1", "M CD E1 M", "A1 B E1 B A1", "E1 A1 E1 A0 E1 M M M",
+    ]
+    for stall_rate in (0.0, 0.4):
+        bench.stall_rate = stall_rate
+        for pattern in patterns:
+            order = deque()
+            for token in pattern.split():
+                if token[0] in "AE":
+                    order.append(header(rng, rule, gen=int(token[1]),
+                                        action_error=int(token[0] == "E")))
+                elif token == "M":
+                    order.append(header(rng, rule, hit=0))
+                elif token == "B":
+                    order.append(header(rng, other))
+                elif token[0] in "RC":
+                    target = DEFAULT_RULE_ID if token[1] == "D" else rule
+                    column = int(token[2]) if len(token) > 2 else 0
+                    bench.requests.append({"read_clear": int(token[0] == "R"),
+                                           "rule_id": target, "column": column})
+                    order.append(maint_slot())
+                else:
+                    order.append(dict(EMPTY))
+            for _ in range(len(order) + 8):
+                await bench.cycle(lambda o=order: o.popleft() if o else dict(EMPTY))
+            await bench.read_all()
+    assert bench.responses_seen > 2 * len(patterns)
+    assert not bench.errors, bench.errors
+
+
+@cocotb.test()
+async def action_error_random(dut):
+    """Random traffic with error results from the action word, stalls and
+    engine requests. Slots that count on the default anyway carry a random
+    error flag, which must change nothing."""
+    rng = seeded(f"counters_action_error_random_{NUM_TILES}")
+    bench = Bench(dut, rng)
+    await bench.start()
+    rules = random_rules(rng, 4) + [DEFAULT_RULE_ID]
+    traffic = random_source(rng, [r for r in rules if r != DEFAULT_RULE_ID])
+
+    def source():
+        slot = traffic()
+        if slot["kind"] == "header" and slot["winner"]["hit"]:
+            slot["action_error"] |= int(rng.random() < 0.3)
+        else:
+            slot["action_error"] = rng.getrandbits(1)
+        return slot
+
+    for stall_rate in (0.0, 0.3, 0.6):
+        bench.stall_rate = stall_rate
+        for _ in range(1500):
+            if rng.random() < 0.05 and len(bench.requests) < 2:
+                bench.requests.append({"read_clear": int(rng.random() < 0.7),
+                                       "rule_id": rng.choice(rules),
+                                       "column": rng.getrandbits(1)})
+            await bench.cycle(source)
+        await bench.drain()
+    await bench.read_all()
+    assert bench.hits > 2000 and bench.responses_seen > 100
     assert not bench.errors, bench.errors

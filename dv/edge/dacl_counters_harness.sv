@@ -13,6 +13,7 @@ module dacl_counters_harness
     input  logic         pipe_en,
     input  winner_t      resolve_counter_winner_p19,
     input  pipe_tag_t    resolve_counter_tag_p19,
+    input  logic         action_error_p19,
     input  counter_req_t engine_counter_req,
     output logic         counter_engine_req_take,
     output counter_rsp_t counter_engine_rsp,
@@ -35,6 +36,21 @@ module dacl_counters_harness
   localparam int unsigned ColumnCheckW = secded_check_w(ColumnW);
   localparam int unsigned ColumnWordW = ColumnCheckW + ColumnW;
 
+  // Error result flag of the slot at p19, brought to p21 as the action unit
+  // delivers it
+  logic action_error_p20;
+  logic action_counter_error_p21;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      action_error_p20         <= 1'b0;
+      action_counter_error_p21 <= 1'b0;
+    end else if (pipe_en) begin
+      action_error_p20         <= action_error_p19;
+      action_counter_error_p21 <= action_error_p20;
+    end
+  end
+
   dacl_counters #(
       .NumTiles   (NumTiles),
       .TcamEntries(TcamEntries)
@@ -44,6 +60,7 @@ module dacl_counters_harness
       .pipe_en                   (pipe_en),
       .resolve_counter_winner_p19(resolve_counter_winner_p19),
       .resolve_counter_tag_p19   (resolve_counter_tag_p19),
+      .action_counter_error_p21  (action_counter_error_p21),
       .engine_counter_req        (engine_counter_req),
       .counter_engine_req_take   (counter_engine_req_take),
       .counter_engine_rsp        (counter_engine_rsp),
