@@ -410,14 +410,17 @@ module dacl_key_extract
   assign ext1_nonfirst = (protocol_p2 == ExtFragment) && ext1_later_p2;
   assign ext_left = ext_space_p2 - ext1_units_p2[UnitW-1:0];
 
+  // The chain ends at the fragment header of a non-first fragment, because
+  // the bytes after it are fragment data. Its next header is the protocol.
+  assign ext2_present = is_ext(ext1_next_p2) && !ext1_nonfirst;
+
   // ext2 fits when its units do not exceed what ext1 left over
-  assign ext2_present = is_ext(ext1_next_p2);
   assign ext2_fragment_hdr = (ext1_next_p2 == ExtFragment);
   assign ext2_fits         = ext1_fits &&
                              (ext2_fragment_hdr ? (ext_left != '0) : (ext2_len_p2 < 8'(ext_left)));
   assign ext2_nonfirst = ext2_fragment_hdr && ext2_later_p2;
   assign ext2_units = ext2_fragment_hdr ? UnitW'(1) : UnitW'(ext2_len_p2) + 1'b1;
-  assign ext3_present = is_ext(ext2_next_p2);
+  assign ext3_present = is_ext(ext2_next_p2) && !ext2_nonfirst;
 
   always_comb begin
     v6_protocol = protocol_p2;
@@ -434,7 +437,7 @@ module dacl_key_extract
         v6_trunc = 1'b1;
       end else if (ext2_present) begin
         v6_protocol = ext2_next_p2;
-        v6_fragment = ext1_nonfirst || ext2_nonfirst;
+        v6_fragment = ext2_nonfirst;
         v6_units    = ext1_units_p2[UnitW-1:0] + ext2_units;
         v6_trunc    = ext3_present;
       end

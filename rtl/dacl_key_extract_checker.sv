@@ -87,6 +87,10 @@ module dacl_key_extract_checker
   assert property (@(posedge clk) disable iff (!checks_on)
     pipe_en && header_p4 |-> extract_regs_nonip == (fields.l3 == L3_NONE));
 
+  assert_fragment_no_trunc :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    extract_regs_trunc |-> !fields.meta.fragment);
+
   // ==========================================================================
   // Fields
   // ==========================================================================

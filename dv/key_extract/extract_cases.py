@@ -2,7 +2,17 @@
 # extract_cases.py : directed header cases for the key extractor
 # ============================================================================
 
+from scapy.layers.inet import UDP
+from scapy.layers.inet6 import IPv6, IPv6ExtHdrFragment
+from scapy.packet import Raw
+
 from env.headers import (
+    ETH_IPV6,
+    EXT_DEST_OPTIONS,
+    EXT_FRAGMENT,
+    EXT_HOP_BY_HOP,
+    EXT_ROUTING,
+    PROTO_UDP,
     TCP_ACK,
     TCP_FIN,
     TCP_PSH,
@@ -11,8 +21,10 @@ from env.headers import (
     TPID_CTAG,
     TPID_STAG,
     arp,
+    ethernet,
     ext_header,
     ext_header_claiming,
+    from_packet,
     ipv4,
     ipv6,
     other_ethertype,
@@ -222,9 +234,73 @@ def _ipv6_non_first_fragment():
 
 @case("ipv6_non_first_fragment_then_third_ext")
 def _ipv6_non_first_fragment_then_third_ext():
-    # Non-first fragment followed by a third extension header
+    # The destination options header built after the fragment is fragment data
     return [ipv6(ext=[_ext("hbh"), _ext("fragment", frag_offset=50), _ext("dest")],
                  l4="tcp", name="hbh_nonfirst_dest")]
+
+
+# ============================================================================
+# Non-first fragments followed by header-like data
+# ============================================================================
+
+EXT_NUMBERS = {"hbh": EXT_HOP_BY_HOP, "routing": EXT_ROUTING, "dest": EXT_DEST_OPTIONS}
+
+
+def _options_naming(next_header):
+    options = ext_header("dest", 8)
+    options.nh = next_header
+    return bytes(options)
+
+
+# Fragment data whose first bytes read as an extension header
+DATA_DEST_UDP = _options_naming(PROTO_UDP) + bytes(UDP(sport=4660, dport=22136)) + bytes(64)
+DATA_DEST_DEST = _options_naming(EXT_DEST_OPTIONS) * 2 + bytes(64)
+DATA_LENGTH_255 = bytes([PROTO_UDP, 255]) + bytes(78)
+
+
+def _nonfirst(vlans=(), before=(), next_header=EXT_DEST_OPTIONS, data=DATA_DEST_UDP,
+              offset=185, n=None, name=""):
+    """Non-first fragment after the extension headers named in before."""
+    numbers = [EXT_NUMBERS[kind] for kind in before] + [EXT_FRAGMENT]
+    packet = ethernet(vlans, ETH_IPV6) / IPv6(src="2001:db8::44", dst="2001:db8:83:4::2c",
+                                              nh=numbers[0])
+    for index, kind in enumerate(before):
+        layer = _ext(kind).copy()
+        layer.nh = numbers[index + 1]
+        packet = packet / layer
+    fragment = IPv6ExtHdrFragment(nh=next_header, offset=offset, m=1, id=0x1234)
+    packet = packet / fragment / Raw(data)
+    return from_packet(packet, n, in_port=3, name=name)
+
+
+@case("ipv6_nonfirst_first_ext_data")
+def _ipv6_nonfirst_first_ext_data():
+    return [_nonfirst(name="dest_udp_data"),
+            _nonfirst([CTAG], name="ctag_dest_udp_data"),
+            _nonfirst([STAG, CTAG], name="two_tag_dest_udp_data"),
+            _nonfirst(next_header=EXT_HOP_BY_HOP, offset=1, name="hbh_udp_data"),
+            _nonfirst(next_header=EXT_ROUTING, offset=8191, name="routing_udp_data")]
+
+
+@case("ipv6_nonfirst_second_ext_data")
+def _ipv6_nonfirst_second_ext_data():
+    return [_nonfirst(before=["hbh"], name="hbh_then_dest_udp_data"),
+            _nonfirst(before=["dest"], next_header=EXT_ROUTING, name="dest_then_routing_data"),
+            _nonfirst([CTAG], before=["hbh"], name="ctag_hbh_then_dest_data"),
+            _nonfirst([STAG, CTAG], before=["routing"], name="two_tag_routing_then_dest_data")]
+
+
+@case("ipv6_nonfirst_no_trunc_after")
+def _ipv6_nonfirst_no_trunc_after():
+    # Data that would read as a third or oversized header, or no data at all
+    return [_nonfirst(data=DATA_DEST_DEST, name="first_then_two_dest"),
+            _nonfirst(data=DATA_LENGTH_255, name="first_then_len255"),
+            _nonfirst(n=V6_L4 + 8, name="first_data_absent"),
+            _nonfirst([CTAG], n=V6_L4 + 4 + 8 + 1, name="ctag_first_data_one_byte"),
+            _nonfirst(before=["hbh"], data=DATA_DEST_DEST, name="second_then_dest"),
+            _nonfirst(before=["dest"], n=V6_L4 + 24 + 8, name="second_data_absent"),
+            _nonfirst([STAG, CTAG], before=["hbh"], data=DATA_LENGTH_255,
+                      name="two_tag_second_then_len255")]
 
 
 # ============================================================================

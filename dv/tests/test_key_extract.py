@@ -4,6 +4,7 @@
 
 import ipaddress
 import random
+import sys
 import zlib
 from pathlib import Path
 
@@ -35,6 +36,8 @@ EXT_CLASSES = tuple(EXT_BY_NUMBER.values())
 SELF_CHECK_FRAMES = 2000
 SELF_CHECK_WEIGHTS = {"ipv4": 4, "ipv6": 4, "ipv4_fragment": 1, "ipv6_fragment": 1,
                       "non_ip": 1, "bad_version": 1, "short_ihl": 1, "vlan_overflow": 1}
+NONFIRST_DATA_CASES = ("ipv6_nonfirst_first_ext_data", "ipv6_nonfirst_second_ext_data",
+                       "ipv6_nonfirst_no_trunc_after")
 
 
 def _sources():
@@ -107,14 +110,14 @@ def _scapy_view(header):
                 fields.protocol = next_header
                 fields.truncated = True
                 return fields
+            next_header = transport.nh
+
+            # What follows a non-first fragment header is fragment data, which
+            # scapy leaves undissected
             if isinstance(transport, IPv6ExtHdrFragment) and transport.offset != 0:
                 fields.fragment = 1
-            next_header = transport.nh
+                break
             transport = transport.payload
-
-            # scapy leaves what follows a non-first fragment undissected
-            if next_header in EXT_BY_NUMBER and not isinstance(transport, EXT_CLASSES):
-                transport = EXT_BY_NUMBER[next_header](bytes(transport))
             skipped += 1
         fields.protocol = next_header
         icmp_protocol = headers.PROTO_ICMPV6
@@ -146,3 +149,18 @@ def test_dissector_matches_scapy_chaining():
         expected = headers.dissect(header.data, header.n, header.in_port)
         assert expected == _scapy_view(header), header.data[:header.n].hex()
         compared += 1
+
+
+def test_dissector_stops_at_nonfirst_fragment():
+    """Header-like data after a non-first fragment header: the rule walk and
+    scapy's layers agree, on the truncation flag as well."""
+    sys.path.insert(0, str(TEST_DIR))
+    import extract_cases
+
+    for case in NONFIRST_DATA_CASES:
+        for header in extract_cases.build(case):
+            expected = headers.dissect(header.data, header.n, header.in_port)
+            scapy = _scapy_view(header)
+            assert (expected, expected.truncated) == (scapy, scapy.truncated), \
+                f"{case}/{header.name}: {expected.describe()} trunc {expected.truncated}, " \
+                f"scapy {scapy.describe()} trunc {scapy.truncated}"
