@@ -368,8 +368,14 @@ def _dissect_ipv6(valid, n, offset, in_port):
         if next_header == EXT_FRAGMENT:
             ext = _layer(IPv6ExtHdrFragment, valid, offset, 8)
             length = 8
+
+            # Fragment data follows the header of a non-first fragment, so
+            # the chain ends here and its next header is the protocol
+            # (RFC 8200, section 4.5)
             if ext.offset != 0:
                 fields.fragment = 1
+                fields.protocol = ext.nh
+                return fields
         else:
             length = (valid[offset + 1] + 1) * 8
             if offset + length > n:
@@ -386,8 +392,6 @@ def _dissect_ipv6(valid, n, offset, in_port):
         skipped += 1
 
     fields.protocol = next_header
-    if fields.fragment:
-        return fields
     _dissect_transport(fields, valid, n, offset, icmp_protocol=PROTO_ICMPV6)
     return fields
 

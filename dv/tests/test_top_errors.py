@@ -9,6 +9,7 @@ from test_top import run_top
 MODULE = "error_tests"
 TILES = 3
 TCAM_ENTRIES = 16
+SMALL_TILES = 1
 FULL_TILES = 12
 FULL_TCAM_ENTRIES = 64
 
@@ -68,6 +69,19 @@ TESTS = [
     "ScrubGuardFourTest",
 ]
 
+# Tests on the 1-tile build, which test_top.py shares
+SMALL_TESTS = [
+    "ActionWordErrorCountTest",
+    "TcamActionWordErrorCountTest",
+    "ActionWordMixedCountTest",
+    "ChunkLookupErrorCountTest",
+    "VectorErrorCountTest",
+    "TcamContentErrorCountTest",
+    "BoundaryErrorCountTest",
+    "ProfileErrorCountTest",
+    "DefaultActionErrorCountTest",
+]
+
 # Tests also run on the full-size build, in make test-full only
 FULL_TESTS = [
     "ScrubPassTest",
@@ -88,6 +102,14 @@ def cases():
         yield pytest.param(name, id=name, marks=marks)
 
 
+def small_cases():
+    for name in SMALL_TESTS:
+        marks = []
+        if name in KNOWN_ISSUES:
+            marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        yield pytest.param(name, SMALL_TILES, TCAM_ENTRIES, id=name, marks=marks)
+
+
 def full_cases():
     for name in FULL_TESTS:
         marks = [pytest.mark.full]
@@ -101,6 +123,11 @@ def full_cases():
 @pytest.mark.parametrize("name", list(cases()))
 def test_top_errors(name):
     run_top(MODULE, name, TILES, TCAM_ENTRIES)
+
+
+@pytest.mark.parametrize("name, tiles, entries", list(small_cases()))
+def test_top_errors_small(name, tiles, entries):
+    run_top(MODULE, name, tiles, entries)
 
 
 # The 12-tile build of the full-size tests in test_top.py

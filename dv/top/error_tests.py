@@ -1695,6 +1695,276 @@ class ResyncInjectionTest(ErrorTest):
 
 
 # ============================================================================
+# Counting of error results
+# ============================================================================
+
+COUNTED_SLOT = 6
+CLEAN_SLOT = 5
+TCAM_CATCH_ALL = 3072 + 1
+COUNTED_HEADERS = 10
+COUNTED_SRC = "10.1.2.3"
+COUNTED_DST = "20.4.5.6"
+COUNTED_DSCP = 46
+COUNTED_IN_PORT = 7
+COUNTED_META = (COUNTED_DSCP << 10) | COUNTED_IN_PORT
+
+
+def catch_all_rule():
+    """Every mask zero and both port ranges 0 to 65535."""
+    return Rule(priority=30, action=0x0C06)
+
+
+def address_rule():
+    """Exact on addresses, protocol and metadata, with full port ranges. With
+    no boundaries each chunk of the rule covers one chunk value, so its
+    insert writes one chunk-table word and one vector per chunk, and every
+    header of the rule reads all of them."""
+    return Rule(priority=20, action=0x0C07,
+                src_addr=(ipv4_address(COUNTED_SRC), 0xFFFFFFFF),
+                dst_addr=(ipv4_address(COUNTED_DST), 0xFFFFFFFF),
+                protocol=(17, 0xFF), meta=(COUNTED_META, 0xFFFF))
+
+
+def counted_headers():
+    """IPv4 headers that match both rules, each with its own frame length."""
+    return [headers.ipv4(src=COUNTED_SRC, dst=COUNTED_DST, l4="udp", sport=3000 + index,
+                         dport=4000 + 7 * index, dscp=COUNTED_DSCP, in_port=COUNTED_IN_PORT,
+                         frame_len=64 + 97 * index, name="counted")
+            for index in range(COUNTED_HEADERS)]
+
+
+def describe_counts(columns):
+    return ", ".join(f"generation {gen}: {packets} packets, {byte_count} bytes"
+                     for gen, (packets, byte_count) in enumerate(columns))
+
+
+class ErrorCountTest(ErrorTest):
+    """Headers that would hit a rule get the error result, and each of them
+    must be counted on the default action in generation 0, never on the
+    rule. No header is sent before them, so every counter starts at zero.
+    make_error leaves an error that every counted header meets, and returns
+    the rules that must count nothing. The model gives the counted headers
+    the error result from the notes of the command records, or else from an
+    error window over them."""
+
+    env_class = RecoveryEnv
+    certain_window = True
+    any_action = False
+
+    def stream(self):
+        """Headers in sending order, each with the rule and generation of the
+        counter it must add to."""
+        return [(header, DEFAULT_RULE, 0) for header in counted_headers()]
+
+    async def body(self):
+        await self.init()
+        quiet = await self.make_error()
+        await self.wait_idle()
+        stream = self.stream()
+        sent = [header for header, _, _ in stream]
+        first = self.accepted()
+        if self.certain_window:
+            self.add_window(ErrorWindow(f"{type(self).__name__} error", first,
+                                        first + len(sent) - 1, certain=True,
+                                        any_action=self.any_action))
+        await self.send(sent, gaps=lambda _: 0)
+        await self.settle()
+
+        # Error result exactly where the default counts
+        results = [observed.result for observed in self.monitor.observed[-len(sent):]]
+        wrong = []
+        for index, ((header, rule_id, _), result) in enumerate(zip(stream, results)):
+            wanted = (0, DEFAULT_RULE, 1) if rule_id == DEFAULT_RULE else (1, rule_id, 0)
+            if (result.hit, result.rule_id, result.error) != wanted:
+                wrong.append(f"header {first + index} ({header.name}) expected "
+                             f"hit={wanted[0]} rule={wanted[1]} error={wanted[2]}, "
+                             f"observed {result.describe()}")
+        assert not wrong, "; ".join(wrong)
+
+        # Read and clear every rule involved
+        expected = {rule_id: [[0, 0], [0, 0]] for rule_id in [DEFAULT_RULE] + list(quiet)}
+        for header, rule_id, gen in stream:
+            column = expected.setdefault(rule_id, [[0, 0], [0, 0]])[gen]
+            column[0] += 1
+            column[1] += header.frame_len
+        observed = {}
+        for rule_id in expected:
+            record = await self.run(counters_image(rule_id))
+            expect_status(record, Status.DONE)
+            completion = record.completion
+            observed[rule_id] = [[completion.packets[gen], completion.bytes[gen]]
+                                 for gen in (0, 1)]
+        text = "; ".join(f"rule {rule_id} {describe_counts(observed[rule_id])}"
+                         for rule_id in expected)
+        wanted = "; ".join(f"rule {rule_id} {describe_counts(columns)}"
+                           for rule_id, columns in expected.items())
+        assert observed == expected, f"expected {wanted}, observed {text}"
+
+    async def insert(self, rule_id, rule, notes=()):
+        record = await self.run(insert_image(rule_id, rule))
+        record.notes.extend(notes)
+        expect_status(record, Status.DONE)
+        return record
+
+
+@pyuvm.test()
+class ActionWordErrorCountTest(ErrorCountTest):
+    """Uncorrectable action word of a catch-all rule: its hits are error
+    results, counted on the default action."""
+
+    certain_window = False
+
+    async def make_error(self):
+        await self.inject(TABLE_ACTION, DOUBLE)
+        await self.insert(COUNTED_SLOT, catch_all_rule(), [NOTE_BAD_ACTION])
+        await self.wait_disarmed()
+        await self.run_commit()
+        return [COUNTED_SLOT]
+
+
+@pyuvm.test()
+class TcamActionWordErrorCountTest(ErrorCountTest):
+    """Uncorrectable action word of a catch-all TCAM rule."""
+
+    certain_window = False
+
+    async def make_error(self):
+        await self.inject(TABLE_ACTION, DOUBLE)
+        await self.insert(TCAM_CATCH_ALL, tcam_rule(3, 0x0C08), [NOTE_BAD_ACTION])
+        await self.wait_disarmed()
+        await self.run_commit()
+        return [TCAM_CATCH_ALL]
+
+
+@pyuvm.test()
+class ActionWordMixedCountTest(ErrorCountTest):
+    """Back-to-back headers that hit either a clean rule or a catch-all rule
+    with an uncorrectable action word, in runs of one to three, so that the
+    counter stage takes hits and error results in turn and in runs."""
+
+    certain_window = False
+
+    async def make_error(self):
+        await self.insert(CLEAN_SLOT, address_rule())
+        await self.inject(TABLE_ACTION, DOUBLE)
+        await self.insert(COUNTED_SLOT, catch_all_rule(), [NOTE_BAD_ACTION])
+        await self.wait_disarmed()
+        await self.run_commit()
+        return [COUNTED_SLOT]
+
+    def stream(self):
+        rng = random.Random("action_word_mixed_count")
+        clean = counted_headers()
+        stream = []
+        while len(stream) < 60:
+            for _ in range(rng.randint(1, 3)):
+                header = clean[rng.randrange(len(clean))]
+                stream.append((header, CLEAN_SLOT, 1))
+            for _ in range(rng.randint(1, 3)):
+                index = rng.randrange(COUNTED_HEADERS)
+                header = headers.ipv4(src="10.1.2.4", dst=COUNTED_DST, l4="tcp",
+                                      sport=5000 + index, dport=80, frame_len=70 + 31 * index,
+                                      name="bad_action")
+                stream.append((header, DEFAULT_RULE, 0))
+        return stream
+
+
+@pyuvm.test()
+class ChunkLookupErrorCountTest(ErrorCountTest):
+    """Uncorrectable lookup-copy chunk word written by the rule's insert."""
+
+    async def make_error(self):
+        await self.inject(TABLE_CHUNK_L, DOUBLE, tile=0)
+        await self.insert(COUNTED_SLOT, address_rule())
+        await self.wait_disarmed()
+        await self.run_commit()
+        return [COUNTED_SLOT]
+
+
+@pyuvm.test()
+class VectorErrorCountTest(ErrorCountTest):
+    """Uncorrectable vector written by the rule's insert."""
+
+    async def make_error(self):
+        await self.inject(TABLE_VECTOR, DOUBLE, tile=0)
+        await self.insert(COUNTED_SLOT, address_rule())
+        await self.wait_disarmed()
+        await self.run_commit()
+        return [COUNTED_SLOT]
+
+
+@pyuvm.test()
+class TcamContentErrorCountTest(ErrorCountTest):
+    """Poisoned content of a valid TCAM entry, which gives every IPv4 header
+    the error result, also the hits of a tile rule."""
+
+    async def make_error(self):
+        await self.insert(COUNTED_SLOT, catch_all_rule())
+        await self.inject(TABLE_TCAM, DOUBLE)
+        await self.insert(TCAM_ENTRY, TCAM_RULE)
+        await self.wait_disarmed()
+        await self.run_commit()
+        await self.wait_idle()
+
+        # The sweep marks the entry within 4 cycles per entry
+        await self.cycles(2 * 4 * self.tcam_entries + 200)
+        await self.expect_uncorrectable(TABLE_TCAM)
+        return [COUNTED_SLOT, TCAM_ENTRY]
+
+
+@pyuvm.test()
+class BoundaryErrorCountTest(ErrorCountTest):
+    """Poisoned source-port boundary made active by a commit, which gives
+    every IPv4 header the error result."""
+
+    async def make_error(self):
+        await self.insert(COUNTED_SLOT, catch_all_rule())
+        await self.inject(TABLE_BOUNDARY, DOUBLE)
+        added = await self.run(add_boundary_image(3000, field_dst=False))
+        expect_status(added, Status.DONE)
+        added.lost_boundaries = [(FIELD_SRC, 0)]
+        await self.wait_disarmed()
+        await self.cycles(SWEEP_PERIOD + 200)
+        await self.run_commit()
+        await self.wait_idle()
+        await self.expect_uncorrectable(TABLE_BOUNDARY)
+        return [COUNTED_SLOT]
+
+
+@pyuvm.test()
+class ProfileErrorCountTest(ErrorCountTest):
+    """Uncorrectable profile of tile 0 made active by a commit, which gives
+    every header the error result, also the hits of a TCAM rule."""
+
+    certain_window = False
+
+    async def make_error(self):
+        await self.inject(TABLE_PROFILE, DOUBLE)
+        record = await self.run(profile_image(0, PROFILE_IPV4))
+        record.notes.append(NOTE_BAD_PROFILE)
+        expect_status(record, Status.DONE)
+        await self.wait_disarmed()
+        await self.insert(TCAM_CATCH_ALL, tcam_rule(3, 0x0C08))
+        await self.run_commit()
+        return [TCAM_CATCH_ALL]
+
+
+@pyuvm.test()
+class DefaultActionErrorCountTest(ErrorCountTest):
+    """Uncorrectable default action made active by a commit. Every header
+    misses, so each gets the error result."""
+
+    any_action = True
+
+    async def make_error(self):
+        await self.inject(TABLE_DEFAULT, DOUBLE)
+        expect_status(await self.run(modify_image(DEFAULT_RULE, 0x0C09)), Status.DONE)
+        await self.wait_disarmed()
+        await self.run_commit()
+        return []
+
+
+# ============================================================================
 # Scrubber
 # ============================================================================
 

@@ -10,6 +10,9 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiResp
+from scapy.layers.inet6 import IPv6, IPv6ExtHdrFragment
+from scapy.layers.l2 import Ether
+from scapy.packet import Raw
 
 from env import headers
 from env.commands import (
@@ -913,6 +916,151 @@ class SlotRewriteTest(TopTest):
         await self.send(traffic * 4)
         await self.settle()
         expect_status(await self.run(counters_image(slot)), Status.DONE)
+
+
+# ============================================================================
+# IPv6 non-first fragments
+# ============================================================================
+
+FRAGMENT_SRC = "2001:db8:44::5"
+FRAGMENT_DST = "2001:db8:185::9"
+FRAGMENT_OFFSET = 185
+FRAGMENT_DSCP = 10
+FRAGMENT_IN_PORT = 5
+FRAGMENT_ENTRY = TCAM_RULE_BASE
+OPTIONS_NUMBERS = {"hbh": headers.EXT_HOP_BY_HOP, "dest": headers.EXT_DEST_OPTIONS}
+
+
+def fragment_data(opening):
+    """Fragment data whose first eight bytes read like an extension header
+    and the next four like a UDP header with nonzero ports."""
+    return bytes(opening).ljust(8, b"\0") + bytes((0x13, 0x88, 0x00, 0x35)) + bytes(range(16, 112))
+
+
+def nonfirst_fragment(opening=(headers.PROTO_UDP, 0), options=None, vlans=(), name="v6_nonfirst"):
+    """IPv6 non-first fragment whose fragment header names destination
+    options, after an optional hop-by-hop or destination options header,
+    with every one of the 128 bytes valid."""
+    fragment = IPv6ExtHdrFragment(nh=headers.EXT_DEST_OPTIONS, offset=FRAGMENT_OFFSET, m=1,
+                                  id=0x5EED)
+    chain = [fragment]
+    first = headers.EXT_FRAGMENT
+    if options is not None:
+        layer = headers.ext_header(options).copy()
+        layer.nh = headers.EXT_FRAGMENT
+        chain.insert(0, layer)
+        first = OPTIONS_NUMBERS[options]
+    packet = headers.ethernet(vlans, headers.ETH_IPV6) / \
+        IPv6(src=FRAGMENT_SRC, dst=FRAGMENT_DST, tc=FRAGMENT_DSCP << 2, nh=first)
+    for layer in chain:
+        packet = packet / layer
+    header = headers.from_packet(packet / Raw(fragment_data(opening)), in_port=FRAGMENT_IN_PORT,
+                                 name=name)
+    assert header.n == headers.HDR_BYTES, f"{name}: {header.n} valid bytes"
+    return header
+
+
+def rfc_fields(header):
+    """Key fields of a non-first fragment as scapy reads the frame. The
+    header chain ends at the fragment header, whose next header is the
+    protocol, and ports and TCP flags are zero (RFC 8200, section 4.5)."""
+    packet = Ether(header.data[:header.n])
+    ip6 = packet[IPv6]
+    fragment = packet[IPv6ExtHdrFragment]
+    assert fragment.offset != 0, f"{header.name}: first fragment"
+    return headers.HdrFields(l3=headers.L3_IPV6, src_addr=v6(ip6.src), dst_addr=v6(ip6.dst),
+                             protocol=fragment.nh, dscp=ip6.tc >> 2, fragment=1,
+                             in_port=header.in_port)
+
+
+def fragment_rule(fields):
+    """TCAM rule exact on the addresses, protocol, zero ports and metadata."""
+    every_bit = (1 << 128) - 1
+    return tcam_rule(1, 0x0F44, ipv6=True, src_addr=(fields.src_addr, every_bit),
+                     dst_addr=(fields.dst_addr, every_bit), src_port=(0, 0xFFFF),
+                     dst_port=(0, 0xFFFF), protocol=(fields.protocol, 0xFF),
+                     meta=(fields.meta, 0xFFFF))
+
+
+class NonFirstFragmentTest(TopTest):
+    """Non-first IPv6 fragments against a TCAM entry on the key that RFC 8200
+    gives them. Each must hit the entry and none may count in STAT_TRUNC."""
+
+    def fragments(self):
+        raise NotImplementedError
+
+    async def body(self):
+        await self.init()
+        sent = self.fragments()
+
+        # RFC reading and the model agree on every key
+        wanted = rfc_fields(sent[0])
+        for header in sent:
+            expected = rfc_fields(header)
+            modelled = headers.dissect(header.data, header.n, header.in_port)
+            assert modelled == expected and not modelled.truncated, \
+                f"{header.name}: model {modelled.describe()} truncated={modelled.truncated}, " \
+                f"RFC 8200 {expected.describe()}"
+            assert expected == wanted, f"{header.name}: key differs from {sent[0].name}"
+
+        expect_status(await self.run(insert_image(FRAGMENT_ENTRY, fragment_rule(wanted))),
+                      Status.DONE)
+        expect_status(await self.run(commit_image()), Status.DONE)
+        await self.host.write(Reg.STAT_TRUNC, 0)
+        await self.send(sent)
+        await self.settle()
+        trunc = await self.host.read(Reg.STAT_TRUNC)
+
+        observed = [item.result for item in self.monitor.observed[-len(sent):]]
+        wrong = [f"{header.name}: {result.describe()}" for header, result in zip(sent, observed)
+                 if (result.hit, result.rule_id) != (1, FRAGMENT_ENTRY)]
+        assert not wrong and trunc == 0, \
+            (f"expected a hit on rule {FRAGMENT_ENTRY} (protocol {wanted.protocol}, ports 0, "
+             f"fragment flag) for all {len(sent)} headers and STAT_TRUNC 0, observed "
+             f"{len(wrong)} other results ({'; '.join(wrong) or 'none'}) and STAT_TRUNC {trunc}")
+
+
+@pyuvm.test()
+class Ipv6NonFirstFragmentTest(NonFirstFragmentTest):
+    """Fragment header first, its data opening like destination options that
+    name UDP."""
+
+    def fragments(self):
+        return [nonfirst_fragment()]
+
+
+@pyuvm.test()
+class Ipv6NonFirstFragmentSecondTest(NonFirstFragmentTest):
+    """Fragment header after a hop-by-hop or a destination options header."""
+
+    def fragments(self):
+        return [nonfirst_fragment(options=kind, name=f"v6_{kind}_nonfirst")
+                for kind in OPTIONS_NUMBERS]
+
+
+@pyuvm.test()
+class Ipv6NonFirstFragmentVlanTest(NonFirstFragmentTest):
+    """Fragment header first, behind one and two VLAN tags."""
+
+    def fragments(self):
+        return [nonfirst_fragment(vlans=[(headers.TPID_CTAG, 100)], name="v6_ctag_nonfirst"),
+                nonfirst_fragment(vlans=[(headers.TPID_STAG, 200), (headers.TPID_CTAG, 100)],
+                                  name="v6_qinq_nonfirst")]
+
+
+@pyuvm.test()
+class Ipv6NonFirstFragmentDataTest(NonFirstFragmentTest):
+    """Fragment data that opens like a hop-by-hop, fragment, or destination
+    options header, or like destination options reaching past byte 128.
+    None of it is parsed or counted as truncated."""
+
+    def fragments(self):
+        openings = {"hbh": (headers.EXT_HOP_BY_HOP, 0), "fragment": (headers.EXT_FRAGMENT, 0),
+                    "dest": (headers.EXT_DEST_OPTIONS, 0), "long_dest": (headers.PROTO_UDP, 0xFF)}
+        return [nonfirst_fragment(opening, name=f"v6_nonfirst_data_{kind}")
+                for kind, opening in openings.items()] + \
+            [nonfirst_fragment((headers.EXT_HOP_BY_HOP, 0), options="hbh",
+                               name="v6_hbh_nonfirst_data_hbh")]
 
 
 # ============================================================================
