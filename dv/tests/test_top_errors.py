@@ -74,6 +74,7 @@ SMALL_TESTS = [
     "ActionWordErrorCountTest",
     "TcamActionWordErrorCountTest",
     "ActionWordMixedCountTest",
+    "ActionWordMixedStallCountTest",
     "ChunkLookupErrorCountTest",
     "VectorErrorCountTest",
     "TcamContentErrorCountTest",

@@ -1870,6 +1870,13 @@ class ActionWordMixedCountTest(ErrorCountTest):
 
 
 @pyuvm.test()
+class ActionWordMixedStallCountTest(ActionWordMixedCountTest):
+    """The mixed stream under 30 % output backpressure."""
+
+    stall_chance = 0.3
+
+
+@pyuvm.test()
 class ChunkLookupErrorCountTest(ErrorCountTest):
     """Uncorrectable lookup-copy chunk word written by the rule's insert."""
 
