@@ -183,6 +183,7 @@ module engine_harness
   err_inject_t               regs_unit_inject;
   logic [ErrSources-1:0]     unit_regs_inject_done;
   logic                      action_regs_lookup_error;
+  logic                      action_counter_error_p21;
 
   // ==========================================================================
   // Reset
@@ -369,6 +370,7 @@ module engine_harness
     .epoch_unit_shadow_bank    (epoch_unit_shadow_bank),
     .action_top_init_done      (action_top_init_done),
     .action_regs_lookup_error  (action_regs_lookup_error),
+    .action_counter_error_p21  (action_counter_error_p21),
     .regs_unit_inject          (regs_unit_inject),
     .action_regs_inject_done   (unit_regs_inject_done[ErrSrcAction]),
     .action_regs_err           (unit_regs_err[ErrSrcAction]),
@@ -385,6 +387,7 @@ module engine_harness
     .pipe_en                    (pipe_en),
     .resolve_counter_winner_p19 (resolve_action_winner_p19),
     .resolve_counter_tag_p19    (resolve_action_tag_p19),
+    .action_counter_error_p21   (action_counter_error_p21),
     .engine_counter_req         (engine_counter_req),
     .counter_engine_req_take    (counter_engine_req_take),
     .counter_engine_rsp         (counter_engine_rsp),

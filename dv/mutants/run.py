@@ -37,7 +37,6 @@ MAX_WAIVERS = 2
 # a killing test. A known survivor that is killed counts as passed.
 KNOWN_SURVIVORS = {
     "M51": "equivalent by prove_m51.py, no waiver left",
-    "M71": "action column of a deleted TCAM entry, seen only after a three-bit upset",
 }
 BUILD_FAILED = "build_failed"
 MESSAGE_WIDTH = 120
