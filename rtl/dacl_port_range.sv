@@ -75,6 +75,7 @@ module dacl_port_range
   logic        [       Banks-1:0][Fields-1:0]                   list_error;
   logic        [       Banks-1:0][Fields-1:0][ListBoundaries:0] record_odd;
   logic        [       Banks-1:0][Fields-1:0][ListBoundaries:0] record_marked;
+  logic                                                         engine_offer;
   logic                                                         engine_field;
   bound_list_t                                                  port_values;
   logic        [BoundaryIdxW-1:0]                               port_count;
@@ -105,7 +106,7 @@ module dacl_port_range
       .bounds_range_error            (list_error),
       .bounds_range_odd              (record_odd),
       .bounds_range_marked           (record_marked),
-      .range_bounds_engine_valid     (engine_range_req.valid),
+      .range_bounds_engine_valid     (engine_offer),
       .range_bounds_engine_field     (engine_field),
       .bounds_range_port_values      (port_values),
       .bounds_range_port_count       (port_count),
@@ -209,10 +210,63 @@ module dacl_port_range
   end
 
   // ==========================================================================
+  // Engine request hold
+  // ==========================================================================
+
+  // A request on a list with a record of odd parity and no mark waits off
+  // the list port, so that the repair read of that record is not dropped.
+  // It is offered again after a cycle in which the list was clean, and only
+  // a marked record refuses it.
+  logic       [Banks-1:0][Fields-1:0] list_pending;
+  logic       [Banks-1:0][Fields-1:0] list_pending_q;
+  logic       [Banks-1:0][Fields-1:0] list_marked;
+  logic                               shadow_bank;
+  bound_req_t                         engine_req;
+  bound_req_t                         hold_req_q;
+  logic                               hold_valid_q;
+  logic                               engine_wait;
+  logic                               engine_answer;
+
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int unsigned f = 0; f < Fields; f++) begin
+        list_pending[b][f] = |(record_odd[b][f] & ~record_marked[b][f]);
+        list_marked[b][f]  = |record_marked[b][f];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_pending_q <= '0;
+    end else begin
+      list_pending_q <= list_pending;
+    end
+  end
+
+  assign shadow_bank   = epoch_unit_shadow_bank;
+  assign engine_req    = hold_valid_q ? hold_req_q : engine_range_req;
+  assign engine_field  = engine_req.field == PORT_FIELD_DST;
+  assign engine_offer  = engine_req.valid && !list_pending_q[shadow_bank][engine_field];
+  assign engine_answer = engine_offer && !list_pending[shadow_bank][engine_field];
+  assign engine_wait   = engine_req.valid && !engine_answer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+      hold_req_q   <= '0;
+    end else begin
+      hold_valid_q <= engine_wait;
+      if (engine_range_req.valid) begin
+        hold_req_q <= engine_range_req;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Engine compare against the shadow bank
   // ==========================================================================
 
-  logic                           shadow_bank;
   bound_list_t                    engine_values;
   logic        [BoundaryIdxW-1:0] engine_count;
   logic                           engine_uncorrectable;
@@ -227,20 +281,18 @@ module dacl_port_range
   logic                           engine_on_boundaries;
   logic        [BoundaryIdxW-1:0] engine_position;
 
-  assign shadow_bank          = epoch_unit_shadow_bank;
-  assign engine_field         = engine_range_req.field == PORT_FIELD_DST;
-  assign engine_hi_next       = engine_range_req.value_hi + PortW'(1);
+  assign engine_hi_next       = engine_req.value_hi + PortW'(1);
 
   assign engine_values        = port_values;
   assign engine_count         = port_count;
-  assign engine_uncorrectable = list_error[shadow_bank][engine_field];
+  assign engine_uncorrectable = list_marked[shadow_bank][engine_field];
   assign engine_used          = used_mask(engine_count);
 
   always_comb begin
     for (int unsigned i = 0; i < ListBoundaries; i++) begin
-      engine_below[i] = engine_used[i] && (engine_values[i] < engine_range_req.value);
-      engine_equal[i] = engine_used[i] && (engine_values[i] == engine_range_req.value);
-      engine_hi_at_or_below[i] = engine_used[i] && (engine_values[i] <= engine_range_req.value_hi);
+      engine_below[i] = engine_used[i] && (engine_values[i] < engine_req.value);
+      engine_equal[i] = engine_used[i] && (engine_values[i] == engine_req.value);
+      engine_hi_at_or_below[i] = engine_used[i] && (engine_values[i] <= engine_req.value_hi);
       engine_hi_next_equal[i] = engine_used[i] && (engine_values[i] == engine_hi_next);
     end
   end
@@ -249,48 +301,42 @@ module dacl_port_range
   assign engine_full = engine_count == BoundaryIdxW'(ListBoundaries);
   assign engine_position = run_length(engine_below);
   assign engine_on_boundaries =
-      (engine_range_req.value == '0 || engine_present) &&
-      (engine_range_req.value_hi == '1 || |engine_hi_next_equal);
+      (engine_req.value == '0 || engine_present) &&
+      (engine_req.value_hi == '1 || |engine_hi_next_equal);
 
   // ==========================================================================
   // Restore check against the shadow bank
   // ==========================================================================
 
   // The restore judges its value against the neighbours that carry no mark.
-  // A neighbour with odd parity and no mark is still in its repair window.
+  // It is answered only while no record of the list waits for its repair.
   logic                    restore_request;
   logic [BoundaryIdxW-1:0] restore_position;
   logic                    restore_position_past;
   logic [  RecordIdxW-1:0] restore_record;
   logic [       PortW-1:0] restore_value;
   logic                    restore_is_count;
-  logic [ListBoundaries:0] restore_odd;
   logic [ListBoundaries:0] restore_marked;
   logic                    restore_target_marked;
   logic                    lower_used;
   logic                    upper_used;
   logic [       PortW-1:0] lower_value;
   logic [       PortW-1:0] upper_value;
-  logic                    lower_bad;
-  logic                    upper_bad;
   logic                    bound_order_ok;
-  logic                    bound_uncorrectable;
   logic [ListBoundaries:0] count_lower_ok;
   logic [ListBoundaries:0] count_upper_ok;
   logic                    count_order_ok;
-  logic                    count_uncorrectable;
   logic [BoundaryIdxW-1:0] restore_count;
   logic                    restore_count_past;
   logic [  RecordIdxW-1:0] restore_count_record;
   logic                    restore_uncorrectable;
   logic                    restore_out_of_order;
 
-  assign restore_request  = engine_range_req.op == BOUND_RESTORE;
-  assign restore_position = engine_range_req.value_hi[BoundaryIdxW-1:0];
-  assign restore_value    = engine_range_req.value;
-  assign restore_count    = engine_range_req.value[BoundaryIdxW-1:0];
+  assign restore_request  = engine_req.op == BOUND_RESTORE;
+  assign restore_position = engine_req.value_hi[BoundaryIdxW-1:0];
+  assign restore_value    = engine_req.value;
+  assign restore_count    = engine_req.value[BoundaryIdxW-1:0];
   assign restore_is_count = restore_position == BoundaryIdxW'(ListBoundaries);
-  assign restore_odd      = record_odd[shadow_bank][engine_field];
   assign restore_marked   = record_marked[shadow_bank][engine_field];
 
   // Positions and counts past the count record exist only in a list shorter
@@ -314,32 +360,26 @@ module dacl_port_range
     upper_used  = 1'b0;
     lower_value = '0;
     upper_value = '0;
-    lower_bad   = 1'b0;
-    upper_bad   = 1'b0;
     for (int unsigned i = 0; i + 1 < ListBoundaries; i++) begin
       if (BoundaryIdxW'(i + 1) == restore_position) begin
         lower_used  = !restore_marked[i];
         lower_value = engine_values[i];
-        lower_bad   = restore_odd[i] && !restore_marked[i];
       end
     end
     for (int unsigned i = 1; i < ListBoundaries; i++) begin
       if (BoundaryIdxW'(i - 1) == restore_position) begin
         upper_used  = !restore_marked[i];
         upper_value = engine_values[i];
-        upper_bad   = restore_odd[i] && !restore_marked[i];
       end
     end
   end
 
   always_comb begin
     if (restore_value == '0) begin
-      bound_order_ok      = !upper_used || upper_value == '0;
-      bound_uncorrectable = upper_bad;
+      bound_order_ok = !upper_used || upper_value == '0;
     end else begin
       bound_order_ok = (!lower_used || (lower_value != '0 && lower_value < restore_value)) &&
                        (!upper_used || upper_value == '0 || restore_value < upper_value);
-      bound_uncorrectable = lower_bad || upper_bad;
     end
   end
 
@@ -353,18 +393,16 @@ module dacl_port_range
     end
     count_order_ok = restore_marked[ListBoundaries-1:0] == '0 &&
                      count_lower_ok[restore_count_record] && count_upper_ok[restore_count_record];
-    count_uncorrectable = restore_count_past ||
-                          |(restore_odd[ListBoundaries-1:0] & ~restore_marked[ListBoundaries-1:0]);
   end
 
-  assign restore_uncorrectable = restore_is_count ? count_uncorrectable : bound_uncorrectable;
+  assign restore_uncorrectable = restore_is_count && restore_count_past;
   assign restore_out_of_order  = restore_is_count ? !count_order_ok : !bound_order_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       range_engine_rsp <= '0;
     end else begin
-      range_engine_rsp.valid    <= engine_range_req.valid;
+      range_engine_rsp.valid    <= engine_answer;
       range_engine_rsp.lo_index <= run_length(engine_below | engine_equal);
       range_engine_rsp.hi_index <= run_length(engine_hi_at_or_below);
       range_engine_rsp.full     <= engine_full;
@@ -402,14 +440,14 @@ module dacl_port_range
   logic [ CountCheckW-1:0] new_count_check;
   logic [ CountCheckW-1:0] count_check_flip;
 
-  assign insert_go = engine_range_req.valid && !epoch_unit_resync &&
-                     engine_range_req.op == BOUND_INSERT &&
+  assign insert_go = engine_answer && !epoch_unit_resync &&
+                     engine_req.op == BOUND_INSERT &&
                      !engine_present && !engine_full &&
-                     engine_range_req.value != '0 && !engine_uncorrectable;
-  assign remove_go = engine_range_req.valid && !epoch_unit_resync &&
-                     engine_range_req.op == BOUND_REMOVE &&
+                     engine_req.value != '0 && !engine_uncorrectable;
+  assign remove_go = engine_answer && !epoch_unit_resync &&
+                     engine_req.op == BOUND_REMOVE &&
                      engine_present && !engine_uncorrectable;
-  assign restore_go = engine_range_req.valid && !epoch_unit_resync && restore_request &&
+  assign restore_go = engine_answer && !epoch_unit_resync && restore_request &&
                       restore_target_marked && !restore_uncorrectable && !restore_out_of_order;
   assign restore_bound_go = restore_go && !restore_is_count;
   assign restore_count_go = restore_go && restore_is_count;
@@ -452,7 +490,7 @@ module dacl_port_range
   dacl_secded_enc #(
       .DataW(PortW)
   ) u_insert_enc (
-      .data (engine_range_req.value),
+      .data (engine_req.value),
       .check(insert_check)
   );
 
@@ -487,7 +525,7 @@ module dacl_port_range
         edit_bank_q        <= shadow_bank;
         edit_field_q       <= engine_field;
         edit_position_q    <= restore_go ? restore_position : engine_position;
-        edit_value_q       <= engine_range_req.value ^ insert_data_flip;
+        edit_value_q       <= engine_req.value ^ insert_data_flip;
         edit_check_q       <= insert_check ^ insert_check_flip;
         edit_count_q       <= new_count ^ count_data_flip;
         edit_count_check_q <= new_count_check ^ count_check_flip;

@@ -35,6 +35,18 @@ REPAIR_WINDOW = 4
 SWEEP_PERIOD = 512 * RECORDS // 128
 SWEEP_REPORT = SWEEP_PERIOD + 3
 
+# A request on a list that holds a record with odd parity and no mark waits
+# for the repair port, which takes one record every REPAIR_SLOT cycles. With
+# k such records in the encoder it is answered at most REPAIR_SLOT * k + 4
+# cycles after the later of the request and the end of a resync, where a
+# clean list answers in the next cycle.
+REPAIR_SLOT = 4
+
+
+def wait_bound(records):
+    """Cycles a response may come later than from a clean list."""
+    return REPAIR_SLOT * records + 3
+
 
 def pick_record(record, stand_in):
     """A record named by a directed case, or its stand-in in a shorter list."""
@@ -53,6 +65,7 @@ class Bench:
         self.errors = []
         self.cycle = 0
         self.deposits = {}
+        self.waited = 0
 
     async def start(self):
         dut = self.dut
@@ -111,7 +124,10 @@ class Bench:
             bounds.remove(value)
 
     async def request(self, op, field, value, value_hi=0, check=True, inject=None,
-                      inject_data=0):
+                      inject_data=0, wait_limit=0):
+        """One engine request. The response may come up to wait_limit cycles
+        later than from a clean list, and self.waited holds how much later
+        it came."""
         dut = self.dut
         dut.engine_range_req.value = BOUND_REQ.pack(valid=1, op=op, field=field, value=value,
                                                     value_hi=value_hi)
@@ -124,9 +140,15 @@ class Bench:
             await Timer(1, unit="ps")
             assert int(dut.range_regs_inject_done.value) == 0
         await self.tick()
+        dut.engine_range_req.value = 0
+        self.waited = 0
+        while not BOUND_RSP.unpack(dut.range_engine_rsp.value)["valid"]:
+            assert self.waited < wait_limit, \
+                f"op {op} field {field} value {value}: no response after {wait_limit + 1} cycles"
+            await self.tick()
+            self.waited += 1
         if inject is not None:
             done = int(dut.range_regs_inject_done.value)
-        dut.engine_range_req.value = 0
         dut.regs_unit_inject.value = 0
         response = BOUND_RSP.unpack(dut.range_engine_rsp.value)
         if check:
@@ -623,9 +645,9 @@ def uncorrectable_triple(rng, bench, bank, field, record):
             return bits
 
 
-async def restore_request(bench, field, position, value):
+async def restore_request(bench, field, position, value, wait_limit=0):
     response, _ = await bench.request(BOUND_RESTORE, field, value, value_hi=position,
-                                      check=False)
+                                      check=False, wait_limit=wait_limit)
     return response
 
 
@@ -757,17 +779,18 @@ async def restore_command(dut):
     for wrong in (bounds[index - 1], bounds[index + 1], 0, bounds[index + 1] + 1):
         response = await restore_request(bench, FIELD_SRC, index, wrong)
         assert restore_outcome(response) == "out of order", (wrong, response)
-    bench.flip(1, FIELD_SRC, index + 1, [2])
-    response = await restore_request(bench, FIELD_SRC, index, value)
-    assert restore_outcome(response) == "uncorrectable", response
-    for _ in range(REPAIR_WINDOW + 4):
-        await bench.tick()
     seen = await watch(bench, rng, 20, banks=(1,))
     check_errors(seen, {1: [(0, 10**9)]})
 
-    # The right value ends the error results
+    # A neighbour upset in the cycle of the request holds the restore until
+    # its repair, and the right value then ends the error results
     bench.errors.clear()
-    assert restore_outcome(await restore_request(bench, FIELD_SRC, index, value)) == "done"
+    bench.flip(1, FIELD_SRC, index + 1, [2])
+    response = await restore_request(bench, FIELD_SRC, index, value, wait_limit=wait_bound(1))
+    assert restore_outcome(response) == "done", response
+    assert bench.waited > 0
+    fixed = reports_for(bench, record_address(1, FIELD_SRC, index + 1), "correctable")
+    assert len(fixed) == 1 and len(bench.errors) == 1, bench.errors
     bench.check_tables()
     seen = await watch(bench, rng, 100)
     check_errors(seen, {})
@@ -783,7 +806,16 @@ async def restore_command(dut):
     for wrong in (count - 1, count + 1, 0, BOUNDARIES):
         response = await restore_request(bench, FIELD_SRC, COUNT_RECORD, wrong)
         assert restore_outcome(response) == "out of order", (wrong, response)
-    assert restore_outcome(await restore_request(bench, FIELD_SRC, COUNT_RECORD, count)) == "done"
+
+    # A count needs every boundary record, so an upset boundary holds it
+    bench.errors.clear()
+    bench.flip(1, FIELD_SRC, 0, [11])
+    response = await restore_request(bench, FIELD_SRC, COUNT_RECORD, count,
+                                     wait_limit=wait_bound(1))
+    assert restore_outcome(response) == "done", response
+    assert bench.waited > 0
+    fixed = reports_for(bench, record_address(1, FIELD_SRC, 0), "correctable")
+    assert len(fixed) == 1 and len(bench.errors) == 1, bench.errors
     bench.check_tables()
     seen = await watch(bench, rng, 100)
     check_errors(seen, {})
@@ -1084,6 +1116,158 @@ async def data_bit_injection(dut):
     response, done = await bench.request(BOUND_INSERT, FIELD_DST, 1234, inject=0x01)
     assert done == 1
     assert bench.record_word(1, FIELD_DST, 0) == (1234, secded_check(1234, VALUE_W) ^ 1)
+
+# ============================================================================
+# Requests on a list under repair
+# ============================================================================
+
+
+def request_case(bench, rng, op, field):
+    """A value and upper value that make op do its work on the shadow list:
+    an absent value to insert, a present one to remove or probe, and a range
+    on boundaries to translate."""
+    bounds = bench.lists[bench.shadow][field]
+    if op == BOUND_INSERT:
+        while True:
+            value = rng.randint(1, PORT_MAX)
+            if value not in bounds:
+                return value, 0
+    if op == BOUND_TRANSLATE:
+        low = rng.choice(bounds)
+        high = rng.choice([b for b in bounds if b > low] + [PORT_MAX + 1])
+        return low, high - 1
+    return rng.choice(bounds), 0
+
+
+def flip_one(bench, rng, bank, field, record):
+    width = (COUNT_W + COUNT_CHECK_W) if record == COUNT_RECORD else (VALUE_W + VALUE_CHECK_W)
+    bench.flip(bank, field, record, [rng.randrange(width)])
+
+
+@cocotb.test()
+async def request_waits_for_repair(dut):
+    """A single-bit upset of a shadow record, in the cycle of the request or
+    before it, holds every kind of request on its list until the repair,
+    which answers it from the corrected list with no uncorrectable status.
+    A request on another list is answered at once, and a marked record still
+    refuses the request after the wait."""
+    rng = seeded("port_range_request_wait")
+    bench = Bench(dut)
+    await bench.start()
+    await build_both_banks(bench, rng, min(40, BOUNDARIES - 4))
+    bench.errors.clear()
+    waits = {}
+
+    for op in (BOUND_PROBE, BOUND_TRANSLATE, BOUND_REMOVE, BOUND_INSERT):
+        for field in (FIELD_SRC, FIELD_DST):
+            for record in (rng.randrange(len(bench.lists[1][field])), COUNT_RECORD):
+                for lead in (0, 1, 3):
+                    value, value_hi = request_case(bench, rng, op, field)
+                    flip_one(bench, rng, 1, field, record)
+                    for _ in range(lead):
+                        await bench.tick()
+                    await bench.request(op, field, value, value_hi, wait_limit=wait_bound(1))
+                    waits.setdefault(lead, set()).add(bench.waited)
+                    for _ in range(REPAIR_WINDOW):
+                        await bench.tick()
+                    address = record_address(1, field, record)
+                    assert [e["address"] for e in bench.errors] == [address], \
+                        f"op {op} record {address:#x} lead {lead}: {bench.errors}"
+                    assert not any(e["uncorrectable"] for e in bench.errors), bench.errors
+                    bench.errors.clear()
+                    bench.check_tables()
+    dut._log.info("single upset, cycles of the request after the upset against cycles "
+                  f"waited: {sorted((k, sorted(v)) for k, v in waits.items())}, "
+                  f"bound {wait_bound(1)}")
+    assert waits[0] and min(waits[0]) > 0, waits
+
+    # Upsets in three records of the list and in one record of each other
+    # list wait for all four of the encoder in the worst case
+    for op in (BOUND_PROBE, BOUND_INSERT):
+        value, _ = request_case(bench, rng, op, FIELD_DST)
+        records = rng.sample(range(len(bench.lists[1][FIELD_DST])), 2) + [COUNT_RECORD]
+        for record in records:
+            flip_one(bench, rng, 1, FIELD_DST, record)
+        others = [(0, FIELD_SRC), (0, FIELD_DST), (1, FIELD_SRC)]
+        for bank, field in others:
+            flip_one(bench, rng, bank, field, rng.randrange(RECORDS))
+        upsets = len(records) + len(others)
+        await bench.request(op, FIELD_DST, value, wait_limit=wait_bound(upsets))
+        dut._log.info(f"{upsets} upsets in the encoder, {len(records)} of them in the list: "
+                      f"waited {bench.waited} cycles, bound {wait_bound(upsets)}")
+        for _ in range(REPAIR_SLOT * upsets + REPAIR_WINDOW):
+            await bench.tick()
+        assert len(bench.errors) == upsets, bench.errors
+        assert not any(e["uncorrectable"] for e in bench.errors), bench.errors
+        bench.errors.clear()
+        bench.check_tables()
+
+    # An upset in the other field does not hold the request
+    for field in (FIELD_SRC, FIELD_DST):
+        flip_one(bench, rng, 1, 1 - field, COUNT_RECORD)
+        value, _ = request_case(bench, rng, BOUND_REMOVE, field)
+        await bench.request(BOUND_REMOVE, field, value)
+        for _ in range(2 * REPAIR_SLOT + REPAIR_WINDOW):
+            await bench.tick()
+        assert [e["address"] for e in bench.errors] == \
+            [record_address(1, 1 - field, COUNT_RECORD)], bench.errors
+        bench.errors.clear()
+        bench.check_tables()
+
+    # A marked record refuses the request once the upset beside it is repaired
+    record = pick_record(20, 4)
+    bench.flip(1, FIELD_SRC, record, [1, 9])
+    await wait_poisoned(bench, record_address(1, FIELD_SRC, record))
+    bench.errors.clear()
+    flip_one(bench, rng, 1, FIELD_SRC, record + 1)
+    response, _ = await bench.request(BOUND_PROBE, FIELD_SRC, 1, check=False,
+                                      wait_limit=wait_bound(1))
+    assert response["uncorrectable"] == 1 and bench.waited > 0, (response, bench.waited)
+    response, _ = await bench.request(BOUND_INSERT, FIELD_SRC, 2, check=False)
+    assert response["uncorrectable"] == 1
+    assert [e["address"] for e in bench.errors] == [record_address(1, FIELD_SRC, record + 1)]
+
+
+@cocotb.test()
+async def request_after_resync(dut):
+    """The repair waits for the end of a resync, so a record that the resync
+    leaves with a single-bit error, by an injection or by an upset while it
+    runs, holds a request made in the first cycle after it until the
+    repair. The request is answered from the corrected list."""
+    rng = seeded("port_range_request_resync")
+    bench = Bench(dut)
+    await bench.start()
+    await build_both_banks(bench, rng, min(30, BOUNDARIES - 4))
+
+    cases = [(BOUND_REMOVE, FIELD_SRC, COUNT_RECORD, True),
+             (BOUND_TRANSLATE, FIELD_SRC, COUNT_RECORD, True),
+             (BOUND_INSERT, FIELD_DST, pick_record(7, 2), False),
+             (BOUND_PROBE, FIELD_DST, COUNT_RECORD, False)]
+    for op, field, record, inject in cases:
+        bench.set_shadow(1 - bench.shadow)
+        bench.errors.clear()
+        dut.epoch_unit_resync_busy.value = 1
+        if inject:
+            dut.regs_unit_inject.value = ERR_INJECT.pack(data=0, armed=1, table_id=TBL_BOUNDARY,
+                                                         flip_mask=0x04)
+        await bench.resync()
+        dut.regs_unit_inject.value = 0
+        if not inject:
+            flip_one(bench, rng, bench.shadow, field, record)
+        for _ in range(20):
+            await bench.tick()
+        dut.epoch_unit_resync_busy.value = 0
+        value, value_hi = request_case(bench, rng, op, field)
+        await bench.request(op, field, value, value_hi, wait_limit=wait_bound(1))
+        dut._log.info(f"op {op} after the resync: waited {bench.waited} cycles, "
+                      f"bound {wait_bound(1)}")
+        assert bench.waited > 0
+        for _ in range(REPAIR_WINDOW):
+            await bench.tick()
+        assert [e["address"] for e in bench.errors] == \
+            [record_address(bench.shadow, field, record)], bench.errors
+        assert bench.errors[0]["correctable"] and not bench.errors[0]["uncorrectable"]
+        bench.check_tables()
 
 # ============================================================================
 # Written flag tests

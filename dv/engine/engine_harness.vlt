@@ -11,6 +11,15 @@ public_flat_rw -module "*" -var "mem"
 // Error reports of the update engine
 public_flat_rw -module "dacl_update_engine" -var "engine_regs_err"
 
+// Error reports and engine port of the port range encoder
+public_flat_rw -module "dacl_port_range" -var "range_regs_err"
+public_flat_rw -module "dacl_port_range" -var "engine_range_req"
+public_flat_rw -module "dacl_port_range" -var "range_engine_rsp"
+
+// Boundary check words that the boundary cases upset
+public_flat_rw -module "dacl_port_bounds" -var "count_word_check_q"
+public_flat_rw -module "dacl_port_bounds" -var "check_q"
+
 // Resync hold written by the interlock cases
 public_flat_rw -module "engine_harness" -var "resync_hold"
 

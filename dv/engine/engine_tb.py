@@ -53,10 +53,12 @@ FRAME_LEN      = 64
 TBL_CHUNK_E    = 1
 TBL_VECTOR     = 2
 TBL_LANE_META  = 3
+TBL_BOUNDARY   = 6
 INJECT_TILE_W  = 4
 # Bits of unit_regs_inject_done, numbered as the ErrSrc* sources of
 # engine_harness.sv and dacl_top.sv
 DONE_TILES     = 0
+DONE_RANGE     = NUM_TILES + 2
 DONE_ENGINE    = NUM_TILES + 6
 STATUS_NAMES   = {
     0: "DONE", 1: "DONE_STALE", 2: "SLOT_OCCUPIED", 3: "SLOT_EMPTY",
@@ -305,7 +307,8 @@ class Bench:
         """Arm one injection and disarm it on the owner's done pulse, as the
         register block does."""
         self.inject_applied = None
-        owner = DONE_ENGINE if table == TBL_LANE_META else DONE_TILES + tile
+        owners = {TBL_LANE_META: DONE_ENGINE, TBL_BOUNDARY: DONE_RANGE}
+        owner = owners.get(table, DONE_TILES + tile)
         self.dut.inject.value = ((1 << (12 + INJECT_TILE_W)) | (table << (8 + INJECT_TILE_W)) |
                                  (tile << 8) | flip_mask)
         cocotb.start_soon(self.watch_injection(owner))
@@ -551,6 +554,148 @@ async def boundary_split_across_tiles(dut):
     await bench.commit()
     for tile in range(3):
         bench.check_tile(tile)
+
+
+def valid_bit(handle):
+    """The valid field, the top bit of a packed request or response."""
+    value = handle.value
+    return int(value) >> (len(value) - 1)
+
+
+# Cycles after the resync pulse at which a case upsets shadow boundary records
+UPSET_AFTER_RESYNC = 4
+
+
+def upset_boundary_records(bench, records):
+    """Invert check bit 0 of each (bank, field, record) of the boundary lists,
+    record 127 being the count of the list. A write lands at the next edge,
+    so the flips of one flop vector are gathered into one write."""
+    block = bench.dut.u_port_range.u_port_bounds.g_bank
+    masks = {}
+    for bank, field, record in records:
+        lists = block[bank].g_field[field]
+        if record == 0x7F:
+            handle, bit = lists.count_word_check_q, 0
+        else:
+            handle, bit = lists.check_q, 6 * record
+        mask = masks.get(handle._path, (handle, 0))[1] ^ (1 << bit)
+        masks[handle._path] = (handle, mask)
+    for handle, mask in masks.values():
+        handle.value = int(handle.value) ^ mask
+
+
+async def behind_commit(bench, words, upsets=()):
+    """Push a commit and the command words directly behind it, as a queue
+    holding both would, and return the two completion statuses and the
+    longest time from a request of the port range encoder to its response,
+    one cycle when no request waits. Upsets, as (field, record) pairs, are
+    made in the new shadow bank while the resync runs."""
+    dut = bench.dut
+    commit = [OP_COMMIT] + [0] * 31
+    taken = []
+    cocotb.start_soon(bench.feed([commit, words], taken))
+    request = dut.u_port_range.engine_range_req
+    response = dut.u_port_range.range_engine_rsp
+    statuses = []
+    asked = None
+    longest = 0
+    resync_seen = None
+    for _ in range(WATCHDOG):
+        await RisingEdge(dut.clk)
+        if upsets and resync_seen is not None and bench.cycle - resync_seen == UPSET_AFTER_RESYNC:
+            assert int(dut.resync_busy.value), "resync ended before the upsets"
+            upset_boundary_records(bench, [(bench.shadow_bank(), field, record)
+                                           for field, record in upsets])
+        await ReadOnly()
+        if resync_seen is None and int(dut.resync_busy.value):
+            resync_seen = bench.cycle
+        if valid_bit(response):
+            longest = max(longest, bench.cycle - asked)
+            asked = None
+        if valid_bit(request):
+            asked = bench.cycle
+        if int(dut.cpl_push.value):
+            statuses.append(int(dut.cpl_image.value) & 0x1F)
+            if len(statuses) == 2:
+                break
+    else:
+        raise AssertionError("watchdog: %d of 2 completions" % len(statuses))
+    for _ in range(WATCHDOG):
+        await RisingEdge(dut.clk)
+        if not int(dut.engine_busy.value):
+            return statuses, longest
+    raise AssertionError("watchdog: engine still busy")
+
+
+async def covered_upper_interval(dut):
+    """Source boundaries 1, 6075 and 65535 and a rule in slot 4 of tile 0
+    that covers source ports 6075 to 65534, committed twice so that both
+    banks hold the list."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.range_reports = EngineReports(bench, dut.u_port_range.range_regs_err)
+    for value in (1, 6075, 0xFFFF):
+        await bench.boundary(True, False, value)
+    await bench.insert(0, 4, Rule(src_ports=(6075, 0xFFFE), prio=4))
+    await bench.commit()
+    await bench.commit()
+    return bench
+
+
+async def behind_commit_case(bench, what, words, model_step, expected, upsets=()):
+    """One command pushed behind a commit whose resync leaves single-bit
+    errors in the new shadow lists: the source-port count by an injection,
+    or the records named by upsets. The command must complete as on a clean
+    list after waiting for the repair, and every error is reported once, as
+    corrected."""
+    since = bench.cycle
+    if not upsets:
+        bench.arm_injection(TBL_BOUNDARY, 0, 0x04)
+    bench.model.commit()
+    assert model_step() == expected, what
+    statuses, latency = await behind_commit(bench, words, upsets)
+    assert statuses == [DONE, expected], "%s: statuses %s, expected %s" % (
+        what, [STATUS_NAMES.get(s, s) for s in statuses], STATUS_NAMES[expected])
+    if not upsets:
+        assert bench.inject_applied is not None, "%s: injection not taken" % what
+    shadow = bench.shadow_bank()
+    found = bench.range_reports.since(since)
+    assert sorted((r["table"], r["address"], r["correctable"], r["uncorrectable"])
+                  for r in found) == sorted(
+        (TBL_BOUNDARY, (shadow << 8) | (field << 7) | record, 1, 0)
+        for field, record in upsets or [(0, 0x7F)]), "%s: range reports %s" % (what, found)
+    bench.dut._log.info("%s behind the commit: %s, encoder answered in %d cycles", what,
+                        STATUS_NAMES[statuses[1]], latency)
+    assert latency > 1, "%s: no request waited for the repair" % what
+    bench.check_tile(0)
+
+
+@cocotb.test()
+async def boundary_commands_over_resync_injection(dut):
+    """An injection taken by a commit's resync leaves a single-bit error in
+    the source-port count of the new shadow bank, which the repair corrects
+    only after the resync. A remove of 65535 and then an add queued behind
+    such a commit start while the count waits for its repair. The remove is
+    refused as in use and the add is done, as on a clean list."""
+    bench = await covered_upper_interval(dut)
+    await behind_commit_case(bench, "remove 65535", [OP_REMOVE_BOUNDARY, 0xFFFF] + [0] * 30,
+                             lambda: bench.model.remove_boundary(False, 0xFFFF),
+                             BOUNDARY_IN_USE)
+    await behind_commit_case(bench, "add 30000", [OP_ADD_BOUNDARY, 30000] + [0] * 30,
+                             lambda: bench.model.add_boundary(False, 30000), DONE)
+
+
+@cocotb.test()
+async def insert_over_resync_upsets(dut):
+    """Upsets made while a resync runs leave single-bit errors in four
+    records of the new shadow lists, which the repair corrects one after
+    another once the resync has ended. The range translations of an insert
+    queued behind the commit wait for them, and the insert is done."""
+    bench = await covered_upper_interval(dut)
+    upper = Rule(src_ports=(6075, 0xFFFE), prio=5)
+    await behind_commit_case(bench, "insert 0.5", upper.words(OP_INSERT, 5),
+                             lambda: bench.model.insert(0, 5, upper), DONE,
+                             [(0, 0x7F), (0, 1), (0, 2), (1, 0x7F)])
 
 
 @cocotb.test()
@@ -2362,16 +2507,18 @@ def step_limit(tiles):
 
 
 class EngineReports:
-    """Every error report of the engine, with the cycle it appeared in."""
+    """Every error report of the engine, or of another unit given by its
+    report, with the cycle it appeared in."""
 
-    def __init__(self, bench):
+    def __init__(self, bench, report=None):
         self.bench = bench
+        self.report = report if report is not None else bench.dut.u_update_engine.engine_regs_err
         self.seen = []
         self.steps = []
         cocotb.start_soon(self.watch())
 
     async def watch(self):
-        report = self.bench.dut.u_update_engine.engine_regs_err
+        report = self.report
         while True:
             await RisingEdge(self.bench.dut.clk)
             await ReadOnly()

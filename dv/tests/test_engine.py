@@ -31,6 +31,10 @@ GROUPS = {
         "lane_metadata_injection_selects_tile",
         "signature_collision_compare",
     ],
+    "boundary_resync_upset": [
+        "boundary_commands_over_resync_injection",
+        "insert_over_resync_upsets",
+    ],
     "stale_wildcards": ["wildcard_among_exact_rules"],
     "metadata_bytes": ["metadata_bytes_apart"],
     "partial_purge_39": ["partial_purge_wildcard_among_39"],
