@@ -292,6 +292,8 @@ class Model:
         # Boundary records of the shadow bank marked known-uncorrectable, as
         # (field, position) with position 127 for the count
         self.boundary_marks = set()
+        # TCAM entries whose shadow bank bits are marked known-uncorrectable
+        self.tcam_marks = set()
 
     # ------------------------------------------------------------------------
     # Rule IDs
@@ -504,6 +506,11 @@ class Model:
         record = self.record(self.shadow, rule_id)
         if record is None:
             return Status.MALFORMED
+        if self.is_tcam_rule(rule_id) and rule_id - TCAM_RULE_BASE in self.tcam_marks:
+            # Poisoned bits are written invalid whatever they held
+            self.tcam_marks.discard(rule_id - TCAM_RULE_BASE)
+            record.state = FREE
+            return Status.DONE
         if record.state == FREE:
             return Status.SLOT_EMPTY
         if self.is_tcam_rule(rule_id):

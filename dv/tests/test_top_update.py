@@ -1,5 +1,5 @@
 # ============================================================================
-# test_top_update.py : top-level purge and counter-read tests
+# test_top_update.py : top-level command status, purge and counter tests
 # ============================================================================
 
 import pytest
@@ -15,6 +15,14 @@ TESTS = [
     "PartialPurgeOrderTest",
     "StaleSlotInsertTest",
     "StalledCounterReadTest",
+    "TcamDeleteEmptyTest",
+    "TcamDeleteTwiceTest",
+    "TcamDeletePoisonedTest",
+    "CountSingleRemoveTest",
+    "CountSingleInsertTest",
+    "TcamBitsSingleTest",
+    "BoundaryMarkedRefusalTest",
+    "TcamBitsDoubleTest",
 ]
 
 # Failing tests kept in the suite, with the reason

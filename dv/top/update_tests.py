@@ -1,5 +1,5 @@
 # ============================================================================
-# update_tests.py : top-level tests of purges and counter reads
+# update_tests.py : top-level tests of command statuses, purges and counters
 # ============================================================================
 
 import random
@@ -8,8 +8,14 @@ import pyuvm
 
 from env import headers
 from env.commands import (
-    Rule, Status, commit_image, counters_image, delete_image, insert_image, modify_image,
-    status_name)
+    COUNT_POSITION, FIELD_SRC, STATUS_EPOCH_BUSY, TCAM_RULE_BASE, Reg, Rule, Status,
+    add_boundary_image, commit_image, counters_image, delete_image, insert_image, ipv4_address,
+    modify_image, prefix, remove_boundary_image, restore_boundary_image, status_name, tcam_rule)
+from env.scoreboard import NOTE_MAY_REFUSE
+from error_tests import (
+    DOUBLE, REPAIR_WINDOW, SINGLE, SWEEP_PERIOD, TABLE_BOUNDARY, TABLE_TCAM, ErrorEnv,
+    ErrorTest, RecoveryScoreboard, boundary_field, boundary_position, expect_status, log_table,
+    log_valid)
 from modelled import ModelledTest
 
 WILDCARD_SLOT = 200
@@ -232,3 +238,371 @@ class StalledCounterReadTest(ModelledTest):
             previous = seq
         self.logger.info(f"{len(records)} reads under a {STALL_CYCLES}-cycle output stall, "
                          f"{sum(hits)} hits")
+
+
+# ============================================================================
+# TCAM deletes
+# ============================================================================
+
+TCAM_ENTRY = TCAM_RULE_BASE + 3
+TCAM_NEIGHBOUR = TCAM_RULE_BASE + 4
+NEIGHBOUR_RULE = tcam_rule(4, 0x0E04, src_addr=prefix(ipv4_address("198.51.100.0"), 24))
+
+
+def entry_rule(action=0x0E03):
+    return tcam_rule(3, action, dst_port=(9, 0xFFFF), protocol=(17, 0xFF))
+
+
+def tcam_traffic(rng, count):
+    """Headers of the entry rule, of its neighbour, of both, and misses."""
+    out = []
+    for _ in range(count):
+        src = rng.choice((f"10.7.0.{rng.randrange(256)}", f"198.51.100.{rng.randrange(256)}",
+                          "203.0.113.9"))
+        l4, dport = rng.choice((("udp", 9), ("udp", 10), ("tcp", 9)))
+        out.append(headers.ipv4(src=src, dst="12.0.0.1", l4=l4, sport=1000, dport=dport))
+    return out
+
+
+@pyuvm.test()
+class TcamDeleteEmptyTest(ModelledTest):
+    """Delete of the last TCAM entry, never inserted, as the only command
+    after initialization. It returns SLOT_EMPTY, the commit leaves every
+    header on the default, and the entry then takes a rule."""
+
+    async def body(self):
+        self.start_model()
+        await self.init()
+        last = TCAM_RULE_BASE + self.tcam_entries - 1
+        await self.command(delete_image(last))
+        await self.command(commit_image())
+        rng = random.Random("tcam_delete_empty")
+        await self.send(tcam_traffic(rng, 100))
+        await self.command(insert_image(last, entry_rule()))
+        await self.command(commit_image())
+        await self.send(tcam_traffic(rng, 200))
+
+
+@pyuvm.test()
+class TcamDeleteTwiceTest(ModelledTest):
+    """A committed TCAM entry deleted twice in one batch under traffic. The
+    first delete returns DONE, the second finds the entry valid in the
+    active bank only and returns SLOT_EMPTY, and so does a modify action.
+    After the commit the entry misses and its neighbour still hits."""
+
+    async def body(self):
+        self.start_model()
+        await self.init()
+        await self.command(insert_image(TCAM_ENTRY, entry_rule()))
+        await self.command(insert_image(TCAM_NEIGHBOUR, NEIGHBOUR_RULE))
+        await self.command(commit_image())
+        rng = random.Random("tcam_delete_twice")
+        task = await self.send(tcam_traffic(rng, 1500), wait=False)
+
+        statuses = []
+        for image in (delete_image(TCAM_ENTRY), delete_image(TCAM_ENTRY),
+                      modify_image(TCAM_ENTRY, 0x0E05),
+                      insert_image(TCAM_ENTRY, entry_rule(0x0E06))):
+            record = await self.command(image)
+            statuses.append(status_name(record.completion.status))
+        assert statuses == ["DONE", "SLOT_EMPTY", "SLOT_EMPTY", "TCAM_ENTRY_BUSY"], \
+            f"batch statuses {statuses}"
+        await self.command(commit_image())
+        await task
+        await self.send(tcam_traffic(rng, 200))
+
+        await self.command(insert_image(TCAM_ENTRY, entry_rule(0x0E07)))
+        await self.command(commit_image())
+        await self.send(tcam_traffic(rng, 200))
+
+
+class MarkScoreboard(RecoveryScoreboard):
+    """Also marks in the model the TCAM entries whose shadow bits a command
+    leaves poisoned, listed by the test on the command's record as
+    poisoned_entries."""
+
+    def execute_command(self, model, record):
+        expected = super().execute_command(model, record)
+        model.tcam_marks |= set(getattr(record, "poisoned_entries", ()))
+        return expected
+
+
+class MarkEnv(ErrorEnv):
+    scoreboard_class = MarkScoreboard
+
+
+def tcam_sweep(entries):
+    """Reach of the TCAM sweep, four cycles per entry."""
+    return 4 * entries + 4
+
+
+@pyuvm.test()
+class TcamDeletePoisonedTest(ErrorTest):
+    """Double-bit flip in the shadow bits that a delete writes invalid,
+    marked by the sweep. A second delete writes the poisoned bits invalid
+    and returns DONE, and a third finds them invalid and returns
+    SLOT_EMPTY. The entry takes a rule again after the commit."""
+
+    env_class = MarkEnv
+
+    async def body(self):
+        await self.setup_rules()
+        entry = TCAM_ENTRY - TCAM_RULE_BASE
+        expect_status(await self.run(insert_image(TCAM_ENTRY, entry_rule())), Status.DONE)
+        await self.run_commit()
+        await self.run_commit()
+        self.start_traffic()
+        await self.cycles(100)
+
+        await self.inject(TABLE_TCAM, DOUBLE)
+        flipped = await self.run(delete_image(TCAM_ENTRY))
+        expect_status(flipped, Status.DONE)
+        flipped.poisoned_entries = [entry]
+        await self.wait_disarmed()
+        await self.cycles(2 * tcam_sweep(self.tcam_entries) + 100)
+        state = await self.expect_uncorrectable(TABLE_TCAM)
+        assert state.uncorr_log & 0xFFFF == entry, \
+            f"TCAM error address, entry {entry} expected, {state.describe()}"
+        await self.clear_errors()
+
+        expect_status(await self.run(delete_image(TCAM_ENTRY)), Status.DONE)
+        expect_status(await self.run(delete_image(TCAM_ENTRY)), Status.SLOT_EMPTY)
+        await self.run_commit()
+        expect_status(await self.run(insert_image(TCAM_ENTRY, entry_rule(0x0E08))), Status.DONE)
+        await self.commit_and_finish()
+
+
+# ============================================================================
+# Single-bit errors met by the engine
+# ============================================================================
+
+# Source boundaries and a rule over the upper intervals, so that the rule
+# ends on boundary 65535 and keeps it in use
+SOURCE_BOUNDARIES = (1, 6075, 65535)
+UPPER_RULE_ID = 4
+UPPER_RULE = Rule(priority=5, action=0x0604, src_port=(6075, 65534))
+LOWER_RULE_ID = 5
+LOWER_RULE = Rule(priority=6, action=0x0605, src_port=(1, 6074), protocol=(6, 0xFF))
+
+# One check bit of the source count, a correctable flip
+COUNT_CHECK_BIT = 0x04
+
+SOURCE_PORTS = (0, 1, 2999, 3000, 6074, 6075, 30000, 65534, 65535)
+
+
+def sample_headers():
+    """Every sampled source port over TCP and UDP, and the entry rule's port."""
+    out = []
+    for sport in SOURCE_PORTS:
+        for l4, dport in (("tcp", 80), ("udp", 9)):
+            out.append(headers.ipv4(src="10.7.0.1", dst="12.0.0.1", l4=l4, sport=sport,
+                                    dport=dport))
+    return out
+
+
+def count_address(bank):
+    return (bank << 8) | (FIELD_SRC << 7) | COUNT_POSITION
+
+
+class EngineReadTest(ErrorTest):
+    """Flips armed with the engine idle, and probes that wait behind a
+    commit. The engine starts no command until the resync has ended, and
+    the repair port is held for the resync, so a probe pushed while the
+    commit is busy starts before a flip of the resync can be repaired."""
+
+    env_class = MarkEnv
+
+    async def setup_list(self):
+        await self.init()
+        for value in SOURCE_BOUNDARIES:
+            expect_status(await self.run(add_boundary_image(value, field_dst=False)),
+                          Status.DONE)
+        expect_status(await self.run(insert_image(UPPER_RULE_ID, UPPER_RULE)), Status.DONE)
+        await self.run_commit()
+        await self.run_commit()
+        await self.clear_errors()
+
+    async def setup_entry(self):
+        await self.init()
+        expect_status(await self.run(insert_image(TCAM_ENTRY, entry_rule())), Status.DONE)
+        await self.run_commit()
+        await self.run_commit()
+        await self.clear_errors()
+
+    async def behind_commit(self, table, mask, images):
+        """Arm a flip, push a commit and the images right behind it, and
+        return the commit and image records once all have completed."""
+        await self.inject(table, mask)
+        commit = await self.push(commit_image())
+        records = [await self.push(image) for image in images]
+        status = await self.host.read(Reg.STATUS)
+        await self.drain_commands()
+        expect_status(commit, Status.DONE)
+        assert status & STATUS_EPOCH_BUSY, \
+            f"commands pushed after the commit's resync had ended (STATUS {status:#x})"
+        return commit, records
+
+    async def expect_single(self, table, address):
+        """Only a corrected error reported, logged at the given address."""
+        await self.cycles(REPAIR_WINDOW)
+        state = await self.error_state()
+        text = state.describe()
+        assert state.uncorrectable == 0, f"uncorrectable error counted, {text}"
+        assert not log_valid(state.uncorr_log), f"ERR_UNCORR_LOG valid, {text}"
+        assert state.corrected >= 1 and log_valid(state.corr_log) and \
+            log_table(state.corr_log) == table, f"no corrected error of table {table}, {text}"
+        assert state.corr_log & 0xFFFF == address, \
+            f"corrected error address, {address:#05x} expected, {text}"
+        return state
+
+    async def finish(self):
+        """Commit, then every sampled header against the model with nothing
+        reported."""
+        await self.clear_errors()
+        await self.run_commit()
+        await self.wait_idle()
+        await self.send(sample_headers())
+        await self.settle()
+        await self.expect_clean()
+
+
+def observed_status(record, state):
+    return f"{status_name(record.completion.status)}, {state.describe()}"
+
+
+@pyuvm.test()
+class CountSingleRemoveTest(EngineReadTest):
+    """Single-bit flip in the source count that a resync writes into the
+    shadow bank, with the remove of boundary 65535 waiting behind the
+    commit. The remove must answer as for the corrected list, with
+    BOUNDARY_IN_USE, and only a corrected error of the count is reported."""
+
+    async def body(self):
+        await self.setup_list()
+        commit, (remove,) = await self.behind_commit(
+            TABLE_BOUNDARY, COUNT_CHECK_BIT, [remove_boundary_image(65535, field_dst=False)])
+        state = await self.error_state()
+        assert remove.completion.status == Status.BOUNDARY_IN_USE, \
+            f"remove of 65535 behind the commit: {observed_status(remove, state)}"
+        shadow = 1 - commit.completion.epoch % 2
+        await self.expect_single(TABLE_BOUNDARY, count_address(shadow))
+        expect_status(await self.run(remove_boundary_image(65535, field_dst=False)),
+                      Status.BOUNDARY_IN_USE)
+        await self.finish()
+
+
+@pyuvm.test()
+class CountSingleInsertTest(EngineReadTest):
+    """As CountSingleRemoveTest with a tile insert over source ports 1 to
+    6074 behind the commit, whose range translation reads the list. The
+    insert must complete with DONE as for a clean list."""
+
+    async def body(self):
+        await self.setup_list()
+
+        # The insert starts as the resync ends, but its range translation
+        # follows the slot checks and can come after the repair. No later
+        # write of the list takes an injection.
+        commit, (insert,) = await self.behind_commit(
+            TABLE_BOUNDARY, COUNT_CHECK_BIT, [insert_image(LOWER_RULE_ID, LOWER_RULE)])
+        state = await self.error_state()
+        assert insert.completion.status == Status.DONE, \
+            f"insert behind the commit: {observed_status(insert, state)}"
+        shadow = 1 - commit.completion.epoch % 2
+        await self.expect_single(TABLE_BOUNDARY, count_address(shadow))
+        await self.finish()
+
+
+@pyuvm.test()
+class TcamBitsSingleTest(EngineReadTest):
+    """Single-bit flip in the shadow bits of a live TCAM entry, written by a
+    modify action that waits behind a commit. A modify action on the entry
+    must then return DONE and an insert SLOT_OCCUPIED, as with clean bits,
+    both right behind the flipped write and behind a second commit whose
+    resync copies it. Only corrected errors of the entry are reported."""
+
+    async def body(self):
+        await self.setup_entry()
+        entry = TCAM_ENTRY - TCAM_RULE_BASE
+        probes = ((modify_image(TCAM_ENTRY, 0x0E11), Status.DONE),
+                  (insert_image(TCAM_ENTRY, entry_rule(0x0E12)), Status.SLOT_OCCUPIED))
+        cases = [(probe, between) for between in ((), (commit_image(),)) for probe in probes]
+        for index, ((probe_image, wanted), between) in enumerate(cases):
+            # Commands run one at a time, so the probe reads the bits some
+            # cycles after the flipped write and the repair can come first.
+            # A commit between them holds the repair for its resync.
+            await self.run_commit()
+            images = [modify_image(TCAM_ENTRY, 0x0E21 + index), *between, probe_image]
+            _, records = await self.behind_commit(TABLE_TCAM, SINGLE, images)
+            state = await self.error_state()
+            expect_status(records[0], Status.DONE)
+            probe = records[-1]
+            assert probe.completion.status == wanted, \
+                f"case {index}, {wanted.name} expected: {observed_status(probe, state)}"
+            await self.expect_single(TABLE_TCAM, entry)
+            await self.clear_errors()
+        await self.finish()
+
+
+# ============================================================================
+# Uncorrectable errors met by the engine
+# ============================================================================
+
+@pyuvm.test()
+class BoundaryMarkedRefusalTest(EngineReadTest):
+    """Double-bit flip in boundary 3000 added to the source list, marked by
+    the sweep in the shadow bank. A remove on the list and an insert whose
+    range translation reads it return UNCORRECTABLE, and the error is
+    logged and counted. The restore of the lost value ends both."""
+
+    async def body(self):
+        await self.setup_list()
+        await self.inject(TABLE_BOUNDARY, DOUBLE)
+        added = await self.run(add_boundary_image(3000, field_dst=False))
+        expect_status(added, Status.DONE)
+        added.lost_boundaries = [(FIELD_SRC, 1)]
+        await self.wait_disarmed()
+        await self.cycles(SWEEP_PERIOD + 200)
+
+        for image in (remove_boundary_image(65535, field_dst=False),
+                      insert_image(LOWER_RULE_ID, LOWER_RULE)):
+            expect_status(await self.run(image), Status.UNCORRECTABLE)
+        state = await self.expect_uncorrectable(TABLE_BOUNDARY)
+        assert (boundary_field(state.uncorr_log), boundary_position(state.uncorr_log)) == \
+            (FIELD_SRC, 1), f"boundary error address, {state.describe()}"
+
+        expect_status(await self.run(restore_boundary_image(3000, 1, field_dst=False)),
+                      Status.DONE)
+        expect_status(await self.run(remove_boundary_image(65535, field_dst=False)),
+                      Status.BOUNDARY_IN_USE)
+        expect_status(await self.run(insert_image(LOWER_RULE_ID, LOWER_RULE)), Status.DONE)
+        await self.finish()
+
+
+@pyuvm.test()
+class TcamBitsDoubleTest(EngineReadTest):
+    """As TcamBitsSingleTest with a double-bit flip. The modify action right
+    behind the flipped one and a later insert return UNCORRECTABLE, and the
+    error is logged and counted. A delete writes the bits invalid, and the
+    entry takes a rule again after the commit."""
+
+    async def body(self):
+        await self.setup_entry()
+        entry = TCAM_ENTRY - TCAM_RULE_BASE
+        _, (flipped, probe) = await self.behind_commit(
+            TABLE_TCAM, DOUBLE, [modify_image(TCAM_ENTRY, 0x0E21),
+                                 modify_image(TCAM_ENTRY, 0x0E22)])
+        expect_status(flipped, Status.DONE)
+        probe.notes.append(NOTE_MAY_REFUSE)
+        expect_status(probe, Status.UNCORRECTABLE)
+        refused = await self.run(insert_image(TCAM_ENTRY, entry_rule(0x0E23)))
+        refused.notes.append(NOTE_MAY_REFUSE)
+        expect_status(refused, Status.UNCORRECTABLE)
+        state = await self.expect_uncorrectable(TABLE_TCAM)
+        assert state.uncorr_log & 0xFFFF == entry, \
+            f"TCAM error address, entry {entry} expected, {state.describe()}"
+
+        expect_status(await self.run(delete_image(TCAM_ENTRY)), Status.DONE)
+        await self.run_commit()
+        expect_status(await self.run(insert_image(TCAM_ENTRY, entry_rule(0x0E24))), Status.DONE)
+        await self.finish()
