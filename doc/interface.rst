@@ -1074,6 +1074,20 @@ after the rebuild, at most twice in one command, and a read counts as
 uncorrectable only when it is still uncorrectable. A word that is bad in
 both copies therefore still refuses the command with ``UNCORRECTABLE``.
 
+A flop record that a command reads is used corrected when it holds a
+correctable error, and counts as uncorrectable only once it is marked
+known-uncorrectable (section 7.4). A boundary command and the range
+translation of a tile insert read the shadow list of their field. While any
+record of that list has odd parity and no mark, the command waits for the
+repair port to correct or mark it. With ``k`` such records in the four
+boundary lists and no further upset, the wait ends at most ``4k + 4``
+cycles after the later of the read and the end of the epoch resync. A TCAM
+command reads the entry's bank bits of both banks (a delete only those of
+the shadow bank). Bits that decode as uncorrectable and carry no mark hold
+the command until the repair port has restored them from the other bank or
+marked them, at most 8 cycles. The repair is counted and logged before the
+command completes.
+
 The resync of a commit and the shifts of a boundary command copy chunk-table
 halves from engine reads under the same rule. A copy whose source half is
 answered during a rebuild waits for it and reads the word again, so a half
@@ -1125,8 +1139,9 @@ is reported like any other half whenever it is read.
   decode and are invalid returns ``SLOT_EMPTY`` and changes nothing. Any
   other TCAM delete returns ``DONE``. It clears the valid bit of the shadow
   bits and keeps their action column and counter generation, or writes all
-  three bits zero when they are poisoned. Word 2 bit 9 of a read and clear
-  shows the kept generation.
+  three bits zero when they are poisoned. Poisoned bits of the active bank
+  alone do not change a delete. Word 2 bit 9 of a read and clear shows the
+  kept generation.
 * **Modify action.** Rule 4095 sets the default action of the shadow bank,
   whatever the word held, so it also clears a poisoned default action.
   ``UNCORRECTABLE`` for a TCAM rule whose bits are poisoned in either bank.
@@ -1150,16 +1165,14 @@ is reported like any other half whenever it is read.
   count, whose value is then given in bits 6:0 of word 1.
   ``MALFORMED`` when word 1 bits 31:23 are not zero, or for position 127
   when the value is above 127. ``BOUNDARY_PRESENT`` when the record at
-  the position is not marked known-uncorrectable. ``UNCORRECTABLE`` when a
-  record that the order check below reads has odd parity without a mark.
-  ``OUT_OF_ORDER`` when the value would break the order of the list, judged
+  the position is not marked known-uncorrectable. ``OUT_OF_ORDER`` when the value would break the order of the list, judged
   against the neighbouring records that are not marked:
 
   * a boundary value ``v`` at position ``p`` must be above the boundary at
     ``p - 1``, which must not be zero, and below the boundary at ``p + 1``
     unless that is zero. ``v = 0`` is accepted only when the boundary at
     ``p + 1`` is zero, and at ``p = 0`` only the upper check applies.
-  * a count ``n`` needs every boundary record intact, the boundary at
+  * a count ``n`` needs every boundary record without a mark, the boundary at
     ``n - 1`` nonzero (for ``n > 0``) and the boundary at ``n`` zero (for
     ``n < 127``).
 
@@ -1186,7 +1199,8 @@ is reported like any other half whenever it is read.
   header classified under it.
 * **Read and clear counters.** ``MALFORMED`` for a rule ID that names no
   slot, entry or the default. ``UNCORRECTABLE`` when a counter word is
-  uncorrectable (the counters are cleared). Otherwise ``DONE`` with both
+  uncorrectable (the counters are cleared), or for a TCAM entry whose bits
+  are poisoned in either bank. Otherwise ``DONE`` with both
   generation columns of the rule, which are then zero.
 
 7.3 Vector budget

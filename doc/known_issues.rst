@@ -248,12 +248,16 @@ design of the units and are not covered by a failing test.
        either bank, because a restore reads the other bank, and a TCAM
        repair by any engine write. The record is found again, but the
        repair window grows.
-   * - Uncorrectable boundary and TCAM reads by the engine
-     - An add, a remove or a range translation is refused as uncorrectable
-       while any record of the shadow list is bad, which includes the
-       four-cycle repair window of a single upset. An insert or modify
-       action on a TCAM entry is refused while its bits are bad in either
-       bank, also when only the active bank is bad.
+   * - Boundary record marked during a boundary command
+     - A record of the shadow list that is marked known-uncorrectable
+       between the scan of a boundary command and its edit of the list (the
+       sweep can mark an even-weight upset at any time) makes the command
+       complete ``UNCORRECTABLE`` after the port-chunk tables were already
+       shifted. Found by reasoning and not tested.
+   * - TCAM repair while an engine read waits
+     - While an engine read waits for the repair of its entry, a single-bit
+       upset of another entry can take up to 4 cycles longer to repair
+       than the 8 cycles stated for one bad entry.
    * - Written flags under two upsets
      - Every flag that says whether a flop record was written since the
        last resync is held in two flops, one of them inverted, so one upset
