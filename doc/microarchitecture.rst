@@ -288,7 +288,13 @@ vector request.
 
 Writes from the engine go to the shadow bank, which is the bank given by
 ``epoch_unit_shadow_bank``. Reads return both banks one cycle after
-``rd_en``. ``epoch_unit_resync`` is a one-cycle pulse after which every flop
+``rd_en``, except that a boundary or TCAM read waits while the record it
+reads is under repair. A boundary request is held while a record of its
+shadow list has odd parity and no mark, and a TCAM read whose bits decode
+as uncorrectable without a mark is held while the repair port, which takes
+that entry first, restores or marks them. The uncorrectable flag of either
+answer is set only for a marked record, and the TCAM answer carries one
+flag per bank. ``epoch_unit_resync`` is a one-cycle pulse after which every flop
 table holds in its shadow bank a copy of its active bank.
 
 A slot-record read is answered from the master copy, decoded, in the
@@ -607,7 +613,7 @@ own ``done``. The ports and their owners are listed in the following table.
    * - ``scrub_counter_req``
      - ``dacl_counters``
      - ``TBL_COUNTER``
-     - A cycle without a slot read and without a p21 read held by a stall
+     - A cycle without a slot read and without a p22 read held by a stall
    * - ``scrub_queue_req``
      - ``dacl_cmd_queue``
      - ``TBL_CMD_QUEUE``, ``TBL_CPL_QUEUE``

@@ -157,7 +157,9 @@ both profiles and in every update state.
    * - p17-p19
      - Tile merge, then merge with the TCAM winner
    * - p20-p21
-     - Action read and correction, counter update
+     - Action read and correction. The counters take the winner at p20,
+       read at p21 with the action unit's error flag, update at p22 and
+       write at p23
    * - p22
      - Result register
 
@@ -635,9 +637,10 @@ its position upward, and the count, so it sets their written flags.
 
 A header depends on every boundary record and the count of its bank, for
 both port fields, and gets the error result while any of them has odd
-parity or is marked. An add, a remove or a range translation needs every
-record of the shadow list of its field intact and returns
-``UNCORRECTABLE`` otherwise. A poisoned boundary record of the shadow bank
+parity or is marked. An add, a remove or a range translation waits while
+a record of the shadow list of its field has odd parity and no mark, uses
+the repaired list, and returns ``UNCORRECTABLE`` only for a marked
+record. A poisoned boundary record of the shadow bank
 is rewritten by a restore boundary command, which carries the lost value
 and its position and writes only that record. The engine refuses a value
 that would break the order of the list (nonzero boundaries in strictly
@@ -696,7 +699,10 @@ otherwise the next entry of the sweep. A single-bit upset that appears in
 cycle ``t`` is corrected by the start of cycle ``t + 8`` when no other entry
 is bad and no resync is running. Bank bits that are uncorrectable and not
 written since the last resync are restored from the other bank in the same
-time. The sweep reaches every entry once per ``4 x TcamEntries`` cycles (256
+time. An engine read whose bank bits decode as uncorrectable without a mark
+waits, and the repair port takes that entry ahead of every other, so the
+read is answered at most 8 cycles later than for clean bits. The sweep
+reaches every entry once per ``4 x TcamEntries`` cycles (256
 at 64 entries), so an even-weight upset is found within ``4 x TcamEntries +
 4`` cycles.
 
