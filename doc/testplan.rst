@@ -180,6 +180,14 @@ listed in the following table in order of priority.
    * - ``Ipv6BeyondWindowTest``
      - IPv6 headers whose extension header or TCP header crosses byte 128
        get zero ports and are counted in ``STAT_TRUNC``
+   * - ``Ipv6NonFirstFragmentTest``, ``Ipv6NonFirstFragmentSecondTest``,
+       ``Ipv6NonFirstFragmentVlanTest``, ``Ipv6NonFirstFragmentDataTest``
+     - Non-first IPv6 fragments (offset 185, next header 60) with the
+       fragment header first, after a hop-by-hop or destination options
+       header, behind one and two VLAN tags, and followed by data that
+       opens like another extension header. A TCAM entry on protocol 60,
+       zero ports and the fragment flag must take every header, and
+       ``STAT_TRUNC`` must stay 0
    * - ``RuleIdEdgesTest``
      - Rule IDs that name no slot, TCAM replacement through a free entry
        and ``TCAM_ENTRY_BUSY``
@@ -1538,6 +1546,45 @@ entries.
 
    * - Test
      - Feature
+   * - ``TcamDeleteEmptyTest``
+     - A delete of TCAM rule ``3072 + TcamEntries - 1``, never inserted, as
+       the only command after initialization, returns ``SLOT_EMPTY``. After
+       a commit every header takes the default, and the entry then takes a
+       rule that hits.
+   * - ``TcamDeleteTwiceTest``
+     - A committed TCAM entry deleted twice in one batch under traffic:
+       ``DONE``, then ``SLOT_EMPTY`` (valid in the active bank only), a
+       modify action ``SLOT_EMPTY`` and an insert ``TCAM_ENTRY_BUSY``. After
+       the commit the entry misses and its neighbour hits.
+   * - ``TcamDeletePoisonedTest``
+     - Double-bit flip in the shadow bits written invalid by a delete,
+       marked by the sweep. A second delete returns ``DONE``, a third
+       ``SLOT_EMPTY``, and the entry takes a rule after the commit.
+   * - ``CountSingleRemoveTest``
+     - Flip of check bit 2 of the source count written by a resync, with
+       the removal of boundary 65535 queued behind the commit. It must
+       return ``BOUNDARY_IN_USE``, with no uncorrectable error counted or
+       logged and the corrected error logged at the count of the shadow
+       bank.
+   * - ``CountSingleInsertTest``
+     - As above with a tile insert over source ports 1 to 6074, which must
+       return ``DONE``. The repair port corrected the count before the
+       insert read it in every placement tried, so the test passes without
+       the wait of the port range as well.
+   * - ``TcamBitsSingleTest``
+     - Single-bit flip in the shadow bits of a live entry by a modify action
+       queued behind a commit. A modify action returns ``DONE`` and an
+       insert ``SLOT_OCCUPIED``, right behind the write and behind a second
+       commit, with only corrected errors reported.
+   * - ``BoundaryMarkedRefusalTest``
+     - Double-bit flip in an added source boundary, marked by the sweep. A
+       removal and an insert over the list return ``UNCORRECTABLE``, and
+       the error is logged and counted. The restore of the lost value ends
+       both.
+   * - ``TcamBitsDoubleTest``
+     - Double-bit flip in the shadow bits of a live entry. The modify action
+       behind it and an insert return ``UNCORRECTABLE``, and after a delete
+       and a commit the entry takes a rule.
    * - ``PartialPurgeTest``
      - A wildcard among 39 exact rules on the last source byte is deleted
        under traffic with ``DONE_STALE``, deleted again before the commit
@@ -1937,6 +1984,27 @@ are listed in the following table.
    * - Test
      - Table
      - Case
+   * - ``ActionWordErrorCountTest``, ``TcamActionWordErrorCountTest``
+     - Action RAM
+     - Check-bit flip (mask 0x03) in the action word of a catch-all rule in
+       slot 6 or in TCAM entry 3073. Ten headers must get the error result,
+       and a read and clear must return them on rule 4095 in generation 0
+       and nothing on the rule. One tile, no background traffic.
+   * - ``ActionWordMixedCountTest``, ``ActionWordMixedStallCountTest``
+     - Action RAM
+     - Back-to-back runs of hits on a clean rule in slot 5 and error results
+       from slot 6, the second test under 30 % output backpressure. Hits
+       must count on slot 5 and errors on rule 4095 in generation 0. One
+       tile.
+   * - ``ChunkLookupErrorCountTest``, ``VectorErrorCountTest``,
+       ``TcamContentErrorCountTest``, ``BoundaryErrorCountTest``,
+       ``ProfileErrorCountTest``, ``DefaultActionErrorCountTest``
+     - Chunk table L, vector memory, TCAM entries, port boundaries, tile
+       profiles, default action
+     - As ``ActionWordErrorCountTest``, with the error in a chunk word or
+       vector of the insert, poisoned TCAM content, a poisoned committed
+       boundary, a committed profile or a committed default action. One
+       tile.
    * - ``ActionWordSingleTest``, ``ActionWordDoubleTest``
      - Action RAM
      - Single: data flip of the deny bit of an insert's action word. Double:
