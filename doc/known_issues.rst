@@ -409,16 +409,12 @@ design of the units and are not covered by a failing test.
        tests of three tiles were not examined for this. ``RandomBudgetTest``
        runs in ``make test-full`` only.
    * - Mutants without a killing case
-     - Two rows of ``dv/mutants/mutants.tsv`` survive their test in
-       ``make mutants`` and run as known survivors, counted as skipped
-       (``doc/mutants.rst``, section 5.2). M51 (encoder loop bound) is
-       equivalent by ``prove_m51.py``, but both waivers are taken. M71
-       (action column of a deleted TCAM entry) survives every case of the
-       suite that was run on it. The three-bit flip of the limit above
-       tells it apart. The interface specification (section 7.2) fixes the
-       column that a delete keeps, but not the outcome of that flip, so that
-       probe is not in the suite. The rows chosen by hand and the row built
-       outside the schema copy (M08) are given in sections 3 and 4.1 there.
+     - One row of ``dv/mutants/mutants.tsv`` survives its test in ``make
+       mutants`` and runs as a known survivor, counted as skipped
+       (``doc/mutants.rst``, section 5.1). M51 (encoder loop bound) is
+       equivalent by ``prove_m51.py``, but both waivers are taken. The rows
+       chosen by hand and the row built outside the schema copy (M08) are
+       given in sections 3 and 4.1 there.
 
 5 Open Points in the Specification
 ==================================

@@ -356,10 +356,11 @@ script only writes the schema copy, for reading.
 =========
 
 ``make mutants`` runs every row in CI (``doc/testplan.rst``, section 7.3).
-In the run of ``bash .ci/run`` confined to two CPUs on commit ``139a1db``
-given there, the stage passed with 85 rows killed and 4 counted as skipped,
-the two waived rows and the two known survivors. The outcome of each row is
-given in the following table with the test or case that its row names. A
+The outcome of each row is given in the following table with the test or
+case that its row names, from the rows of ``make mutants`` in the CI run
+given there, except M71, whose row follows its renamed line and was run
+alone by ``dv/mutants/run.py M71``. The two waived rows and the known
+survivor are counted as skipped. A
 row that names a whole test is killed by its first failing case.
 
 ===  ==============================  =======  =====================================================================  ==============
@@ -425,7 +426,7 @@ M67  ``dacl_update_vector_cmd.sv``   data     ``test_engine.py::test_engine[inse
 M68  ``dacl_update_table_seq.sv``    control  ``test_engine.py::test_engine[resync_hold]``                           killed
 M69  ``dacl_update_table_seq.sv``    data     ``test_engine.py::test_engine[resync_hold]``                           killed
 M70  ``dacl_update_tcam_cmd.sv``     control  ``test_engine.py::test_engine[commands-tcam_modify_and_counters]``     killed
-M71  ``dacl_update_tcam_cmd.sv``     data     ``test_engine.py::test_engine[tcam_entry_reuse]``                      known survivor
+M71  ``dacl_update_tcam_cmd.sv``     data     ``test_edge.py::test_tcam_cmd``                                        killed
 M72  ``dacl_update_scrub.sv``        control  ``test_engine.py::test_engine[walk_profile_steps]``                    killed
 M73  ``dacl_update_scrub.sv``        data     ``test_engine.py::test_engine[walk_single_bit]``                       killed
 M74  ``dacl_update_err_report.sv``   data     ``test_engine.py::test_engine[walk_single_bit]``                       killed
@@ -456,32 +457,11 @@ M98  ``dacl_update_cmd.sv``          data     ``test_engine.py::test_engine[comm
 M99  ``dacl_update_engine.sv``       control  ``test_engine.py::test_engine[vector_phase-landing_plan_worst_case]``  killed
 ===  ==============================  =======  =====================================================================  ==============
 
-5.1 Further Cases
------------------
-
-M71 was also run on further cases on the schema build, each case with a
-control run without a selector. Every control run passed and the row
-survived every case of the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 92
-
-   * - ID
-     - Further cases
-   * - M71
-     - ``commands-lookups_follow_commit``, ``stale_slot_insert``,
-       ``commands-tcam_modify_and_counters``, and the top-level
-       ``TcamBankBitsRecoveryTest``, ``TcamContentRecoveryTest``,
-       ``TcamSingleTest``, ``TcamDoubleTest``, ``TcamValidBitTest``,
-       ``TcamValidBitCommitTest``, ``TcamModifyTest``, ``RandomSeedAlder``
-       and ``RandomSeedCedar``
-
-5.2 Survivors
+5.1 Survivors
 -------------
 
-The four rows that are not killed are given in the following table with
-their reasons. M08 and M35 carry waivers. The other two are known survivors
+The three rows that are not killed are given in the following table with
+their reasons. M08 and M35 carry waivers. M51 is a known survivor
 (``KNOWN_SURVIVORS`` in ``dv/mutants/run.py``), counted as skipped, never as
 passed, and listed in ``doc/known_issues.rst``.
 
@@ -509,24 +489,6 @@ passed, and listed in ``doc/known_issues.rst``.
      - Known survivor
      - Equivalent, proved by ``prove_m51.py`` at the data widths 6, 17,
        39, 64 and 266 (section 6), with no waiver left for it
-   * - M71
-     - Action column of a deleted TCAM entry written as zero
-     - Known survivor
-     - Told apart only outside the SECDED guarantee
-
-M71 writes action column 0 into the bank bits of a deleted TCAM entry. The
-column of an entry that is invalid in both banks is read by no lookup and
-decides only which column the next insert writes, after the commit.
-``tcam_entry_reuse``, which the row names, modifies, deletes, reuses,
-replaces and poisons an entry with lookups on both sides of every commit.
-The three-bit flip of the bank bits written by a delete, a limit of the code
-(``doc/known_issues.rst``, section 4), brings such an entry back valid with
-the column that the delete wrote. The design then returns the rule's own
-action and the mutant action 0. A probe case of that flip killed the row,
-but the documents fix neither the column that a delete writes into good bank
-bits nor the outcome of a three-bit flip, so the probe asserts a value taken
-from the design and is not in the suite. The row stays a known survivor
-until the specification fixes the column that a delete keeps.
 
 6 Equivalent Mutants
 ====================
@@ -599,4 +561,4 @@ and every width was proved. slang stops on the out-of-range write in the
 constant function, so the script reads both sides with ``-Wno-index-oob``.
 To show that the proof can fail, it was run once more with the change of
 M91 in place of M51, and no width was proved. M51 runs as a known survivor
-(section 5.2).
+(section 5.1).
