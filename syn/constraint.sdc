@@ -50,8 +50,8 @@ set reference_allowance  $::env(DACL_PORT_REFERENCE_ALLOWANCE)
 # Every unit is timed with a minimum output delay of 0, so a driving unit
 # guarantees only that its outputs do not change before its own clock
 # arrives. That clock is the launch above, so the inputs get no minimum
-# delay beyond it. pnr_check.py fails a run whose minimum input delay
-# exceeds the minimum output delay.
+# delay beyond it. pnr_check.py fails a run whose inputs take a larger
+# minimum delay than the outputs are held for.
 set input_delay_max  [expr {$clk_period * 0.25}]
 set input_delay_min  0
 set output_delay_max [expr {$clk_period * 0.25}]

@@ -21,6 +21,7 @@ PORT_REFERENCE_LINE = re.compile(
 LATENCY_LINE = re.compile(r"latency (\w+)\s+min (-?[\d.]+) ps max (-?[\d.]+) ps")
 NO_LATENCY_LINE = re.compile(r"latency (\w+)\s+none")
 SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
+PORT_DELAY_LINE = re.compile(r"set_(input|output)_delay (-?[\d.]+) .* -(min|max) .*")
 DRC_VIOLATION = re.compile(r"^violation type: ")
 DRC_DETAIL = re.compile(r"^\s+\S")
 
@@ -99,6 +100,25 @@ def read_drc(path):
     return count
 
 
+def read_port_delays(path):
+    """Minimum input and output delays of the constraints of the finished
+    layout, in ps."""
+    delays = {"input": [], "output": []}
+    for line in read_lines(path):
+        if not line.startswith(("set_input_delay", "set_output_delay")):
+            continue
+        match = PORT_DELAY_LINE.fullmatch(line)
+        if not match:
+            raise CheckError(f"{path.name}: cannot parse '{line}'")
+        direction, delay, min_max = match.groups()
+        if min_max == "min":
+            delays[direction].append(float(delay))
+    for direction, values in delays.items():
+        if not values:
+            raise CheckError(f"{path.name}: no minimum {direction} delay")
+    return max(delays["input"]), min(delays["output"])
+
+
 def read_synth_cells(path):
     for line in read_lines(path):
         if match := SYNTH_CELLS.match(line):
@@ -113,10 +133,12 @@ def read_synth_cells(path):
 def check_run(work, name):
     logs = work / "logs" / "asap7" / "dacl" / name
     reports = work / "reports" / "asap7" / "dacl" / name
+    results = work / "results" / "asap7" / "dacl" / name
 
     slacks, unrouted, port_latency, references, latencies = read_corners(reports / "6_corners.rpt")
     drc = read_drc(reports / "5_route_drc.rpt")
     synth_cells = read_synth_cells(reports / "synth_stat.txt")
+    input_delay_min, output_delay_min = read_port_delays(results / "6_final.sdc")
     route = read_metrics(logs / "5_2_route.json")
     final = read_metrics(logs / "6_report.json")
 
@@ -139,6 +161,8 @@ def check_run(work, name):
                    for (corner, check), (slack, _) in slacks.items()},
         "port_latency": port_latency,
         "port_reference": references,
+        "input_delay_min": input_delay_min,
+        "output_delay_min": output_delay_min,
         "latency": latencies,
     }
 
@@ -151,6 +175,16 @@ def check_run(work, name):
         failures.append(f"{drc} router DRC violations")
     if unrouted:
         failures.append(f"{unrouted} unrouted nets")
+
+    # A driving unit holds its outputs for no more than the minimum output
+    # delay after its own clock, which launches the inputs, so no input may
+    # take a larger minimum delay. The allowance of a reference sink is
+    # checked against the tree below.
+    allowance = max((allowance for _, allowance in references.values()), default=0.0)
+    output_hold = 0.0 - output_delay_min
+    if input_delay_min + allowance > output_hold:
+        failures.append(f"minimum input delay {input_delay_min + allowance:.2f} ps exceeds "
+                        f"the {output_hold:.2f} ps that the minimum output delay holds")
 
     # The hold relief at the inputs must not exceed the earliest sink of the
     # unit's own tree.
@@ -183,7 +217,9 @@ def print_result(result):
           f"DRC {result['drc']}, unrouted {result['unrouted']}")
     print("  setup WC {WC setup:.1f} BC {BC setup:.1f} ps, "
           "hold WC {WC hold:.1f} BC {BC hold:.1f} ps".format(**slacks))
-    latency = "  port latency {:.1f} to {:.1f} ps, clock sinks".format(*result["port_latency"])
+    latency = ("  input delay min {:.1f} ps, output delay min {:.1f} ps, port latency "
+               "{:.1f} to {:.1f} ps, clock sinks").format(
+        result["input_delay_min"], result["output_delay_min"], *result["port_latency"])
     for corner, sinks in result["latency"].items():
         latency += f" {corner} " + ("none" if sinks is None else "{:.1f} to {:.1f} ps".format(*sinks))
     for corner, (arrival, allowance) in sorted(result["port_reference"].items()):
