@@ -231,6 +231,7 @@ PNR_DIR      := $(BUILD_DIR)/pnr
 PNR_CORES    ?= 2
 PNR_TARGET   ?= finish
 PNR_SOURCE   ?= .
+PNR_FLOP_LIBERTY := $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib
 
 # One entry per run, unit:parameters, with commas between the parameters.
 PNR_RUNS     ?= dacl_reset_sync: \
@@ -277,7 +278,7 @@ pnr:
 	    failed="$$failed $$unit"; \
 	done; \
 	echo "layout summary"; \
-	python3 syn/pnr_check.py --work $(PNR_DIR) $(foreach run,$(PNR_RUNS),--name $(firstword $(subst :, ,$(run)))); \
+	python3 syn/pnr_check.py --work $(PNR_DIR) --flop-liberty $(PNR_FLOP_LIBERTY) $(foreach run,$(PNR_RUNS),--name $(firstword $(subst :, ,$(run)))); \
 	test -z "$$failed" || { echo "layout failed:$$failed"; exit 1; }
 
 # Every run starts from synthesis, so that no report is left over from an
@@ -292,7 +293,7 @@ pnr-unit:
 	  DACL_RTL=$(abspath $(PNR_SOURCE)) \
 	  NUM_CORES=$(PNR_CORES) $(PNR_TARGET) > $(PNR_DIR)/$(NAME).log 2>&1; \
 	  flow=$$?; tail -n 3 $(PNR_DIR)/$(NAME).log; \
-	  python3 syn/pnr_check.py --work $(PNR_DIR) --name $(NAME); check=$$?; \
+	  python3 syn/pnr_check.py --work $(PNR_DIR) --flop-liberty $(PNR_FLOP_LIBERTY) --name $(NAME); check=$$?; \
 	  test $$flow -eq 0 -a $$check -eq 0
 
 # Clock insertion latency of a unit for the port latency table of

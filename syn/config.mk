@@ -27,6 +27,15 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
 # ============================================================================
+# Port delays
+# ============================================================================
+
+# Minimum input delay in ps, the fastest clock-to-output delay of a
+# flip-flop in the BC Liberty (DFFHQNx1, 32.22 ps). Every path to an output
+# of a unit starts at a flop or a macro, and the macros are slower (218 ps).
+export DACL_INPUT_DELAY_MIN = 32
+
+# ============================================================================
 # Port clock latency
 # ============================================================================
 

@@ -47,13 +47,12 @@ set reference_allowance  $::env(DACL_PORT_REFERENCE_ALLOWANCE)
 # Port delays
 # ============================================================================
 
-# Every unit is timed with a minimum output delay of 0, so a driving unit
-# guarantees only that its outputs do not change before its own clock
-# arrives. That clock is the launch above, so the inputs get no minimum
-# delay beyond it. pnr_check.py fails a run whose inputs take a larger
-# minimum delay than the outputs are held for.
+# A driving unit launches its outputs from a flop clocked as the launch
+# above, so it holds them for at least the clock-to-output delay of the
+# fastest flip-flop at BC, which config.mk gives as the minimum input delay.
+# pnr_check.py fails a run whose inputs take more.
 set input_delay_max  [expr {$clk_period * 0.25}]
-set input_delay_min  0
+set input_delay_min  $::env(DACL_INPUT_DELAY_MIN)
 set output_delay_max [expr {$clk_period * 0.25}]
 set output_delay_min 0
 

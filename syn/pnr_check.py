@@ -21,6 +21,12 @@ PORT_REFERENCE_LINE = re.compile(
 LATENCY_LINE = re.compile(r"latency (\w+)\s+min (-?[\d.]+) ps max (-?[\d.]+) ps")
 NO_LATENCY_LINE = re.compile(r"latency (\w+)\s+none")
 SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
+LIBERTY_CELL = re.compile(r"\n\s*cell\s*\(")
+LIBERTY_TIME_UNIT = re.compile(r'time_unit\s*:\s*"1ps"\s*;')
+LIBERTY_FLOP = re.compile(r"\n\s*ff\s*\(")
+LIBERTY_TIMING = re.compile(r"timing\s*\(\)\s*\{")
+LIBERTY_DELAY = re.compile(r"cell_(?:rise|fall)\s*\([^)]*\)\s*\{.*?values\s*\((.*?)\)\s*;", re.S)
+NUMBER = re.compile(r"-?\d+(?:\.\d+)?(?:e-?\d+)?")
 PORT_DELAY_LINE = re.compile(r"set_(input|output)_delay (-?[\d.]+) .* -(min|max) .*")
 DRC_VIOLATION = re.compile(r"^violation type: ")
 DRC_DETAIL = re.compile(r"^\s+\S")
@@ -119,6 +125,38 @@ def read_port_delays(path):
     return max(delays["input"]), min(delays["output"])
 
 
+def group_body(text, start):
+    """Text of a Liberty group from just after its opening brace."""
+    depth = 1
+    for index in range(start, len(text)):
+        depth += {"{": 1, "}": -1}.get(text[index], 0)
+        if depth == 0:
+            return text[start:index]
+    raise CheckError("unbalanced braces in a Liberty group")
+
+
+def read_flop_clock_to_output(path):
+    """Smallest clock-to-output delay of any flip-flop of a Liberty file, in
+    ps: the least a driving unit holds its outputs after its clock."""
+    if not path.is_file():
+        raise CheckError(f"missing Liberty {path}")
+    text = path.read_text()
+    if not LIBERTY_TIME_UNIT.search(text):
+        raise CheckError(f"{path.name}: time unit is not 1ps")
+    delays = []
+    for cell in LIBERTY_CELL.split(text)[1:]:
+        if not LIBERTY_FLOP.search(cell):
+            continue
+        for start in LIBERTY_TIMING.finditer(cell):
+            timing = group_body(cell, start.end())
+            if re.search(r"timing_type\s*:\s*\"?(rising|falling)_edge", timing):
+                for table in LIBERTY_DELAY.finditer(timing):
+                    delays.extend(float(value) for value in NUMBER.findall(table.group(1)))
+    if not delays:
+        raise CheckError(f"{path.name}: no clock-to-output delay of a flip-flop")
+    return min(delays)
+
+
 def read_synth_cells(path):
     for line in read_lines(path):
         if match := SYNTH_CELLS.match(line):
@@ -130,7 +168,7 @@ def read_synth_cells(path):
 # One run
 # ============================================================================
 
-def check_run(work, name):
+def check_run(work, name, flop_hold):
     logs = work / "logs" / "asap7" / "dacl" / name
     reports = work / "reports" / "asap7" / "dacl" / name
     results = work / "results" / "asap7" / "dacl" / name
@@ -176,15 +214,17 @@ def check_run(work, name):
     if unrouted:
         failures.append(f"{unrouted} unrouted nets")
 
-    # A driving unit holds its outputs for no more than the minimum output
-    # delay after its own clock, which launches the inputs, so no input may
-    # take a larger minimum delay. The allowance of a reference sink is
-    # checked against the tree below.
+    # A driving unit holds its outputs for the clock-to-output delay of its
+    # fastest flip-flop after its own clock, which launches the inputs, so no
+    # input may take a larger minimum delay. The allowance of a reference
+    # sink is checked against the tree below.
     allowance = max((allowance for _, allowance in references.values()), default=0.0)
-    output_hold = 0.0 - output_delay_min
-    if input_delay_min + allowance > output_hold:
+    if input_delay_min + allowance > flop_hold:
         failures.append(f"minimum input delay {input_delay_min + allowance:.2f} ps exceeds "
-                        f"the {output_hold:.2f} ps that the minimum output delay holds")
+                        f"the {flop_hold:.2f} ps that a driving flip-flop holds")
+    if output_delay_min > 0:
+        failures.append(f"minimum output delay {output_delay_min:.2f} ps asks the receiver "
+                        "for hold time")
 
     # The hold relief at the inputs must not exceed the earliest sink of the
     # unit's own tree.
@@ -234,6 +274,8 @@ def print_result(result):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", type=Path, required=True)
+    parser.add_argument("--flop-liberty", type=Path, required=True,
+                        help="BC Liberty of the flip-flops")
     parser.add_argument("--name", action="append",
                         help="run to check, every run under --work if left out")
     args = parser.parse_args()
@@ -246,10 +288,16 @@ def main():
         print(f"pnr_check: no layout run under {args.work}")
         return 1
 
+    try:
+        flop_hold = read_flop_clock_to_output(args.flop_liberty)
+    except (CheckError, ValueError, OSError) as error:
+        print(f"pnr_check: {error}")
+        return 1
+
     failed = 0
     for name in names:
         try:
-            result, failures = check_run(args.work, name)
+            result, failures = check_run(args.work, name, flop_hold)
         except (CheckError, ValueError, OSError) as error:
             print(f"{name}: FAIL, {error}")
             failed += 1
