@@ -122,7 +122,7 @@ rerun" were made under an earlier set.
      - As C, with the reference sink table of ``syn/config.mk`` (section 2)
        and its check (section 3)
    * - E
-     - As D, with a minimum input delay of 0 ps in place of 111.1 ps and
+     - As D, with a minimum input delay of 32 ps in place of 111.1 ps and
        its check (section 3). These are the current settings
 
 2 Constraints
@@ -142,10 +142,10 @@ The constraints are given in the following table.
        from ``syn/config.mk`` (0 ps for a unit not in its table). Not
        created for a unit with a reference sink
    * - Input delay, every input but ``clk``
-     - 555.5 ps maximum, 0 ps minimum, from ``core_clock_ports``
+     - 555.5 ps maximum, 32 ps minimum, from ``core_clock_ports``
    * - Input delay, unit with a reference sink
-     - 555.5 ps maximum, the allowance of the unit below 0 ps minimum, from
-       ``core_clock`` as propagated to the reference sink
+     - 555.5 ps maximum, 32 ps less the allowance of the unit minimum,
+       from ``core_clock`` as propagated to the reference sink
    * - Output delay, every output
      - 555.5 ps maximum, 0 ps minimum, from the ideal edge of ``core_clock``
    * - Input driver and output load
@@ -161,11 +161,13 @@ its buffer limit (sections 4 and 6). The inputs are therefore launched late
 by the insertion latency of the unit, in one of two ways chosen per unit in
 ``syn/config.mk``.
 
-The minimum input delay is 0 ps from that launch. Every unit is laid out
-with a minimum output delay of 0 ps, so a driving unit holds its outputs
-only until its own clock arrives, which is the launch of the inputs. A
-larger minimum input delay would credit the inputs with hold time that no
-driving unit is checked for.
+The minimum input delay is 32 ps from that launch, the fastest
+clock-to-output delay of a flip-flop in the BC Liberty
+(``DFFHQNx1_ASAP7_75t_R``, 32.22 ps). Every path to an input starts at a
+flop or macro of the driving unit, clocked as the launch, and the macros
+are slower (218 ps). Every unit is laid out with a minimum output delay of
+0 ps, so a larger minimum input delay would credit the inputs with hold
+time that no driving unit is checked for.
 
 A unit with a reference sink has its input delays counted from the clock
 pin of one of its own flops or macros, as the propagated clock reaches it
@@ -314,9 +316,9 @@ passes when all of the following hold:
   allowance is no later than the earliest clock sink of the routed unit at
   each corner, and the arrival is reported at both corners;
 - the largest minimum input delay of the final constraints, with the
-  allowance of a reference sink added back, is no more than the time for
-  which the minimum output delay holds the outputs (0 ps), so the inputs
-  take no hold time that a driving unit is not checked for.
+  allowance of a reference sink added back, is no more than the fastest
+  clock-to-output delay of a flip-flop, which the check reads from the BC
+  Liberty of the flip-flops, and no minimum output delay is positive.
 
 The corner report also lists the earliest and latest clock sink at each
 corner, the latency of ``core_clock_ports`` and the arrival at the
