@@ -51,6 +51,9 @@ export DACL_INPUT_DELAY_MIN = 32
 #   dacl_tile               chunk 0 lookup macro rclk    217.93   313.19   313.19
 #   dacl_update_tcam_cmd    bank_bits_q[0]                74.87        -   140.67
 #   dacl_ingress            ingress_extract_beat_p0[240]  89.61   153.11   153.11
+#   dacl_key_extract        l3_p3[0]                     107.07   173.60   173.60
+#   dacl_action_format      column 1 action macro clk    214.58   291.91   291.91
+#   dacl_update_cmd         cmd_range_req[37]            101.77   169.58   169.58
 # The command queue takes 30 ps, because its routed tree put the earliest
 # sink at WC 22.75 ps ahead of the reference sink (241.20 ps against
 # 218.45 ps), more than 20 ps allows.
@@ -59,6 +62,9 @@ DACL_PORT_REFERENCE_dacl_update_tile_port = u_rebuild.rebuild_lane_count[270]?_D
 DACL_PORT_REFERENCE_dacl_ingress          = ingress_extract_beat_p0[240]?_DFFE_PP_/CLK 20
 DACL_PORT_REFERENCE_dacl_update_tcam_cmd  = bank_bits_q[0]?_DFFE_PN0P_/CLK 20
 DACL_PORT_REFERENCE_dacl_tile             = g_chunk[0].u_chunk_table.u_lookup_copy.g_macros.g_group[1].g_used.g_row[0].g_col[0].g_128x64.u_macro/rclk 20
+DACL_PORT_REFERENCE_dacl_key_extract      = l3_p3[0]?_DFFE_PN0P_/CLK 20
+DACL_PORT_REFERENCE_dacl_action_format    = g_column[1].u_ram.g_macros.g_group[1].g_used.g_row[0].g_col[0].g_2048x39.u_macro/clk 20
+DACL_PORT_REFERENCE_dacl_update_cmd       = cmd_range_req[37]?_DFF_PN0_/CLK 20
 
 DACL_PORT_REFERENCE       = $(DACL_PORT_REFERENCE_$(DACL_UNIT))
 
@@ -70,10 +76,9 @@ export DACL_PORT_REFERENCE_ALLOWANCE = $(or $(word 2,$(DACL_PORT_REFERENCE)),0)
 # clock sink of the unit at BC rounded down to 5 ps, and the maximum the
 # latest sink at WC rounded up, both from make pnr-latency before it
 # estimated wire parasitics, so both are well below the latency of the
-# routed tree. A unit in neither table is timed from the ideal edge.
-#   unit               earliest BC   latest WC
-#   dacl_update_cmd    66.94         148.10
-DACL_PORT_LATENCY_dacl_update_cmd = 65 150
+# routed tree. No unit has an entry at present, because a reference sink
+# follows the tree of each run. A unit in neither table is timed from the
+# ideal edge.
 
 DACL_PORT_LATENCY         = $(or $(DACL_PORT_LATENCY_$(DACL_UNIT)),0 0)
 
