@@ -47,8 +47,12 @@ set reference_allowance  $::env(DACL_PORT_REFERENCE_ALLOWANCE)
 # Port delays
 # ============================================================================
 
+# A driving unit launches its outputs from a flop clocked as the launch
+# above, so it holds them for at least the clock-to-output delay of the
+# fastest flip-flop at BC, which config.mk gives as the minimum input delay.
+# pnr_check.py fails a run whose inputs take more.
 set input_delay_max  [expr {$clk_period * 0.25}]
-set input_delay_min  [expr {$clk_period * 0.05}]
+set input_delay_min  $::env(DACL_INPUT_DELAY_MIN)
 set output_delay_max [expr {$clk_period * 0.25}]
 set output_delay_min 0
 
