@@ -105,7 +105,9 @@ engine model carries the lane boundary to the top.
 
 The method leaves out the following. The unit layouts cover all of it
 except the clock skew between units, because each unit is laid out alone
-with its inputs launched at its own clock latency.
+with its inputs launched at its own clock latency and held for no more than
+the clock-to-output delay of the fastest flip-flop (``doc/layout.rst``,
+section 2).
 
 * The setup margin of a model input is a single value, measured with the
   slew of the ``BUFx2`` driver of the unit run. A slower driving slew in the
@@ -185,6 +187,13 @@ Inside the engine, the vector take runs from the request of one lane
 through the tile port and the take decision to ``tile_lane_vec_take`` of
 another lane, with 791.7 ps of slack in 18 levels, measured by ``make
 synth-unit`` on the same sources.
+
+The counters now read their RAM at p21 and decode and add at p22, so the
+row of ``dacl_counters`` above predates them. ``make synth-unit`` at 12
+tiles and 64 TCAM entries on the release sources gives 305.9 ps of worst
+slack, from the RAM row select through the decoder and the adder to
+``write_data_p23`` in 46 levels, against 931.8 ps measured the same way on
+the sources before the change.
 
 3.2 Worst Paths of the Whole Design
 -----------------------------------
