@@ -376,8 +376,8 @@ writable registers take the whole word.
      - ``QUEUE_LEVEL``
      - RO
      - 0
-     - [6:0] command queue level, [22:16] completion queue level. The
-       command that is executing has left the queue and is not counted.
+     - Queue levels, without the command that executes: [6:0] command
+       queue level, [22:16] completion queue level
    * - 0x01C
      - ``HDR_SEQ``
      - RO
