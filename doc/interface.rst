@@ -502,45 +502,6 @@ corrected error and ``ERR_UNCORR_LOG`` the first uncorrectable one. Any
 other unit names one error per cycle, which both logs take when both kinds
 occur in that unit.
 
-The logs and ``IRQ_STATUS`` take an error one cycle before ``ERR_COUNTS``
-counts it. For an error that a lookup read finds, the following table gives
-the first cycle in which each holds it, counted from the first cycle in
-which the header's result is valid, with the output never stalled. A
-register read returns the value of the cycle after its address handshake
-(section 5).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Table read by the lookup
-     - Logs and ``IRQ_STATUS``
-     - ``ERR_COUNTS``
-   * - Chunk table, lookup copy
-     - 11 cycles before
-     - 10 cycles before
-   * - Vector memory
-     - 9 cycles before
-     - 8 cycles before
-   * - Action RAM
-     - 1 cycle after
-     - 2 cycles after
-   * - Rule counters
-     - 3 cycles after
-     - 4 cycles after
-
-Slot records, TCAM entries and port boundaries report their errors from the
-repair port and the sweep, and profiles and default actions when the error
-appears, not from the lookup read. An error result sets
-``IRQ_STATUS.UNCORRECTABLE`` at the latest two cycles after it is first
-valid.
-
-An error that an engine read finds while a command executes shows in the
-logs and in ``IRQ_STATUS`` at the latest in the cycle before ``QUEUE_LEVEL``
-first counts the command's completion, and in ``ERR_COUNTS`` at the latest
-in that cycle. A counter error found by a read and clear meets both limits
-exactly while the completion queue has room. The resync of a commit reads
-after the commit's completion, and these limits do not apply to it.
-
 The table field of ``ERR_*_LOG`` and ``ERR_INJECT`` is encoded as in the
 following table. The tile field of ``ERR_INJECT`` selects the tile for
 tables 0 to 3 and is ignored otherwise. A request for one of these tables
@@ -732,6 +693,45 @@ following table.
        within the sorted list, 127 for the count of the list
    * - TCAM entries
      - Entry index
+
+The logs and ``IRQ_STATUS`` take an error one cycle before ``ERR_COUNTS``
+counts it. For an error that a lookup read finds, the following table gives
+the first cycle in which each holds it, counted from the first cycle in
+which the header's result is valid, with the output never stalled. A
+register read returns the value of the cycle after its address handshake
+(section 5).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table read by the lookup
+     - Logs and ``IRQ_STATUS``
+     - ``ERR_COUNTS``
+   * - Chunk table, lookup copy
+     - 11 cycles before
+     - 10 cycles before
+   * - Vector memory
+     - 9 cycles before
+     - 8 cycles before
+   * - Action RAM
+     - 1 cycle after
+     - 2 cycles after
+   * - Rule counters
+     - 3 cycles after
+     - 4 cycles after
+
+Slot records, TCAM entries and port boundaries report their errors from the
+repair port and the sweep, and profiles and default actions when the error
+appears, not from the lookup read. An error result sets
+``IRQ_STATUS.UNCORRECTABLE`` at the latest two cycles after it is first
+valid.
+
+An error that an engine read finds while a command executes shows in the
+logs and in ``IRQ_STATUS`` at the latest in the cycle before ``QUEUE_LEVEL``
+first counts the command's completion, and in ``ERR_COUNTS`` at the latest
+in that cycle. A counter error found by a read and clear meets both limits
+exactly while the completion queue has room. The resync of a commit reads
+after the commit's completion, and these limits do not apply to it.
 
 6.2 Interrupt causes
 --------------------

@@ -265,25 +265,33 @@ make and the shell.
      - 153.1
      - 153.1
      - 20
-
-The port latency entries are given in the following table, with the
-measured figures in ps.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Parameters
-     - Earliest sink, BC
-     - Latest sink, WC
-     - Minimum
-     - Maximum
+   * - ``dacl_key_extract``
+     - None
+     - ``l3_p3[0]$_DFFE_PN0P_/CLK``
+     - 107.1
+     - 173.6
+     - 173.6
+     - 20
+   * - ``dacl_action_format``
+     - ``NumTiles=3``, ``TcamEntries=16``
+     - ``clk`` of the action macro of column 1 (``g_column[1].u_ram.g_macros.g_group[1].g_used.g_row[0].g_col[0].g_2048x39.u_macro``)
+     - 214.6
+     - 291.9
+     - 291.9
+     - 20
    * - ``dacl_update_cmd``
      - ``NumTiles=3``, ``TcamEntries=16``
-     - 66.9
-     - 148.1
-     - 65
-     - 150
+     - ``cmd_range_req[37]$_DFF_PN0_/CLK``
+     - 101.8
+     - 169.6
+     - 169.6
+     - 20
+
+The key extractor, the action formatter and the command unit reached the
+buffer limit of hold repair (RSZ-0060) in clock tree synthesis under set E,
+timed from the ideal edge or, for the command unit, from its port latency
+entry, so each was given a reference sink from ``make pnr-latency`` on the
+release sources. No unit has a port latency entry at present.
 
 In a unit ``rst_n`` is the synchronized reset that ``dacl_reset_sync``
 releases on a clock edge, so it is timed like any other input, and the
@@ -332,19 +340,17 @@ fails when any run fails.
 
 Every unit in the following table was laid out whole by ``make pnr-unit``
 with the unit and parameters of its row. The run column gives the set of
-section 1 and the commit of the run. A run under set D passed
-``syn/pnr_check.py`` on the sources of that commit. The unit sources of
-``3686a5f`` are those of the release except ``dacl_update_vector_cmd``,
-which was laid out on ``45d48d2``, and ``syn/config.mk`` gained the
-reference sinks of the TCAM command unit and the ingress unit for their
-runs (section 2). A row marked "not rerun" gives the figures of an earlier
-run, under the set named, on sources that predate the release. ``make
-pnr`` itself has not been run with its whole list, so each row is a run of
-its entry made alone by ``make pnr-unit``. Cells are counted after
-synthesis and after routing (tap, tie, buffer and hold cells included,
-fill cells excluded). Area is the placed cell and macro area, and
-utilization is that area over the core area. Slack is the worst slack after
-extraction, in ps.
+section 1 and the commit of the run. A run under set E passed
+``syn/pnr_check.py``, and the sources of each unit at the commit named are
+those of the release. A row marked "not rerun" gives the figures of an
+earlier run under the set named, whose minimum input delay of 111.1 ps no
+driving unit holds (section 2), so it does not show the unit laid out under
+the current constraints. ``make pnr`` itself has not been run with its
+whole list, so each row is a run of its entry made alone by ``make
+pnr-unit``. Cells are counted after synthesis and after routing (tap, tie,
+buffer and hold cells included, fill cells excluded). Area is the placed
+cell and macro area, and utilization is that area over the core area. Slack
+is the worst slack after extraction, in ps.
 
 .. list-table::
    :header-rows: 1
@@ -365,60 +371,60 @@ extraction, in ps.
      - Wire (um)
    * - ``dacl_reset_sync``
      - None
-     - D, ``3686a5f``
+     - E, ``1509d34``
      - 5
-     - 26
+     - 28
      - 0
-     - 1.8
-     - 45.4 %
+     - 2.0
+     - 49.1 %
      - 1,472.7
      - 1,576.9
-     - 58.9
-     - 33.9
+     - 24.8
+     - 25.4
      - 0
-     - 15
+     - 16
    * - ``dacl_epoch_ctrl``
      - None
-     - D, ``3686a5f``
+     - E, ``1509d34``
      - 184
-     - 283
+     - 290
      - 0
-     - 27.4
-     - 23.2 %
-     - 971.7
+     - 27.9
+     - 23.6 %
+     - 972.0
      - 1,044.1
-     - 31.1
-     - 43.1
+     - 25.0
+     - 25.4
      - 0
-     - 410
+     - 417
    * - ``dacl_ingress``
      - None
-     - D, ``3686a5f``
+     - E, ``1509d34``
      - 4,361
-     - 7,372
+     - 7,783
      - 0
-     - 962.4
-     - 25.5 %
-     - 384.7
-     - 771.2
-     - 73.9
-     - 46.0
+     - 992.4
+     - 26.3 %
+     - 396.1
+     - 777.3
+     - 49.0
+     - 22.9
      - 0
-     - 36,337
+     - 36,765
    * - ``dacl_action_format``
      - ``NumTiles=3``, ``TcamEntries=16``
-     - D, ``3686a5f``
-     - 5,147
-     - 9,953
+     - E, ``5f249ce``
+     - 5,251
+     - 8,897
      - 2
-     - 7,668.1
-     - 20.6 %
-     - 446.3
-     - 807.4
-     - 83.3
-     - 37.6
+     - 7,599.0
+     - 20.4 %
+     - 481.5
+     - 800.9
+     - 21.7
+     - 11.1
      - 0
-     - 43,549
+     - 42,919
    * - ``dacl_counters``
      - ``NumTiles=3``, ``TcamEntries=16``
      - A, not rerun
@@ -435,7 +441,7 @@ extraction, in ps.
      - 197,503
    * - ``dacl_key_extract``
      - None
-     - D, ``3686a5f``
+     - D, not rerun
      - 12,382
      - 14,961
      - 0
@@ -449,22 +455,22 @@ extraction, in ps.
      - 81,212
    * - ``dacl_prio_merge``
      - ``NumTiles=3``
-     - D, ``3686a5f``
+     - E, ``1509d34``
      - 3,767
-     - 5,452
+     - 5,997
      - 0
-     - 603.6
-     - 24.3 %
-     - 214.4
-     - 730.2
-     - 30.1
-     - 37.2
+     - 643.4
+     - 25.9 %
+     - 222.5
+     - 730.6
+     - 44.2
+     - 26.5
      - 0
-     - 18,534
+     - 18,981
    * - ``dacl_regs``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ErrSources=11``,
        ``ScrubCountW=12``
-     - D, ``3686a5f``
+     - D, not rerun
      - 10,798
      - 16,334
      - 0
@@ -478,21 +484,21 @@ extraction, in ps.
      - 69,605
    * - ``dacl_scrubber``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ScrubCountW=12``
-     - D, ``3686a5f``
+     - E, ``1509d34``
      - 1,979
-     - 2,719
+     - 2,797
      - 0
-     - 296.3
-     - 23.1 %
-     - 1,050.0
-     - 1,384.7
-     - 36.0
-     - 31.1
+     - 302.1
+     - 23.6 %
+     - 1,024.1
+     - 1,373.0
+     - 25.2
+     - 23.7
      - 0
-     - 6,816
+     - 6,891
    * - ``dacl_update_decode``
      - ``NumTiles=3``, ``TcamEntries=16``
-     - D, ``3686a5f``
+     - E, ``1509d34``
      - 328
      - 566
      - 0
@@ -500,55 +506,55 @@ extraction, in ps.
      - 28.8 %
      - 622.0
      - 886.4
-     - 199.5
-     - 153.0
+     - 120.4
+     - 73.9
      - 0
      - 1,374
    * - ``dacl_update_scrub``
      - ``NumTiles=3``
-     - D, ``3686a5f``
+     - E, ``1509d34``
      - 512
-     - 1,019
+     - 1,022
      - 0
-     - 95.6
+     - 95.9
      - 29.6 %
-     - 670.4
-     - 910.5
-     - 67.0
-     - 37.6
+     - 670.5
+     - 910.8
+     - 18.9
+     - 22.7
      - 0
-     - 3,902
+     - 3,909
    * - ``dacl_update_bound_scan``
      - ``NumTiles=3``
-     - D, ``3686a5f``
+     - E, ``ea3ab9e``
      - 608
-     - 1,046
+     - 1,056
      - 0
-     - 98.9
-     - 27.2 %
-     - 719.3
-     - 930.4
-     - 30.2
-     - 47.4
+     - 99.7
+     - 27.4 %
+     - 722.5
+     - 933.0
+     - 32.1
+     - 29.8
      - 0
-     - 3,145
+     - 3,155
    * - ``dacl_update_bound_cmd``
      - ``NumTiles=3``
-     - D, ``3686a5f``
+     - E, ``ea3ab9e``
      - 1,324
-     - 2,039
+     - 2,175
      - 0
-     - 193.6
-     - 24.8 %
-     - 663.2
-     - 904.1
-     - 27.3
-     - 33.6
+     - 203.6
+     - 26.1 %
+     - 620.2
+     - 888.9
+     - 21.0
+     - 26.1
      - 0
-     - 5,809
+     - 6,028
    * - ``dacl_update_err_report``
      - None
-     - D, ``3686a5f``
+     - E, ``1509d34``
      - 739
      - 999
      - 0
@@ -556,27 +562,27 @@ extraction, in ps.
      - 23.2 %
      - 226.5
      - 704.6
-     - 192.4
-     - 150.1
+     - 113.3
+     - 71.0
      - 0
      - 2,599
    * - ``dacl_update_profile``
      - ``NumTiles=3``
-     - D, ``3686a5f``
+     - E, ``ea3ab9e``
      - 1,083
-     - 1,288
+     - 1,295
      - 0
-     - 126.8
-     - 21.2 %
-     - 846.2
-     - 991.1
-     - 66.8
-     - 37.6
+     - 127.4
+     - 21.3 %
+     - 845.0
+     - 990.5
+     - 28.3
+     - 21.7
      - 0
-     - 3,500
+     - 3,528
    * - ``dacl_update_lane_config``
      - None
-     - D, ``3686a5f``
+     - E, ``1509d34``
      - 1,288
      - 2,546
      - 0
@@ -584,13 +590,13 @@ extraction, in ps.
      - 32.9 %
      - 520.4
      - 823.2
-     - 199.9
-     - 154.1
+     - 120.8
+     - 75.0
      - 0
      - 10,507
    * - ``dacl_update_table_seq``
      - ``NumTiles=3``
-     - D, ``3686a5f``
+     - D, not rerun
      - 9,681
      - 20,182
      - 0
@@ -604,46 +610,46 @@ extraction, in ps.
      - 169,846
    * - ``dacl_update_tcam_cmd``
      - None
-     - D, ``3686a5f``
-     - 2,197
-     - 4,508
+     - E, ``ea3ab9e``
+     - 2,191
+     - 4,811
      - 0
-     - 499.4
-     - 28.1 %
-     - 615.9
-     - 879.3
-     - 80.1
-     - 36.5
+     - 543.5
+     - 29.0 %
+     - 679.1
+     - 900.9
+     - 29.7
+     - 17.7
      - 0
-     - 14,885
+     - 15,573
    * - ``dacl_update_profile_cmd``
      - ``NumTiles=3``
-     - D, ``3686a5f``
+     - E, ``ea3ab9e``
      - 296
-     - 461
+     - 471
      - 0
-     - 39.5
-     - 24.1 %
-     - 792.4
-     - 966.2
-     - 48.5
-     - 37.6
+     - 40.2
+     - 24.6 %
+     - 764.0
+     - 957.2
+     - 19.6
+     - 22.7
      - 0
-     - 936
+     - 965
    * - ``dacl_update_vector_cmd``
      - ``NumTiles=3``
-     - D, ``45d48d2``
+     - E, ``ea3ab9e``
      - 356
-     - 812
+     - 870
      - 0
-     - 66.3
-     - 8.8 %
-     - 830.8
-     - 984.3
-     - 58.4
-     - 39.3
+     - 70.6
+     - 9.4 %
+     - 811.1
+     - 974.5
+     - 20.9
+     - 21.6
      - 0
-     - 3,729
+     - 3,762
    * - ``dacl_update_cmd``
      - ``NumTiles=3``, ``TcamEntries=16``
      - C, not rerun
@@ -667,11 +673,15 @@ without a source.
 
 The TCAM command unit and the ingress unit take their input delays from a
 reference sink (section 2), measured by ``make pnr-latency`` at
-``3686a5f``. Timed from the ideal edge with the 20 ps hold margin, hold
-repair in clock tree synthesis reached its buffer limit (RSZ-0060) in
-both, with 683 endpoints below the target in the TCAM command unit and
-1,192 in the ingress unit. With the reference sink neither unit had an
-endpoint below the target.
+``3686a5f``. Timed from the ideal edge, hold repair in clock tree synthesis
+reached its buffer limit (RSZ-0060) in both. Under set E it found 284
+endpoints below the target in the TCAM command unit and inserted 278 hold
+buffers, and 434 in the ingress unit with 411 buffers. The command queue
+found 932 and inserted 3,490, and its detailed routing ended its iterations
+at 9,191, 1,806, 1,148, 53, 11, 3, 3 and 0 violations, with a peak of
+13.9 GB and 57 minutes for the whole flow at 4 threads. The routed tree of
+the command queue reaches its reference sink at 239.5 ps at WC and its
+earliest sink at 218.0 ps, within the 30 ps allowance.
 
 The register block runs with ``ErrSources=11``, the value of the 3-tile top
 level, where the resolver reports two errors of each kind per cycle. The
@@ -708,33 +718,33 @@ column is that of section 4.
      - Representation
    * - ``dacl_chunk_table``
      - None
-     - D, ``3686a5f``
+     - E, ``1509d34``
      - 2,596
-     - 3,395
+     - 3,905
      - 2
-     - 932.4
-     - 20.9 %
-     - 627.2
-     - 1,112.4
-     - 42.2
-     - 24.1
+     - 969.5
+     - 21.7 %
+     - 624.7
+     - 1,111.4
+     - 85.7
+     - 37.1
      - 0
-     - 15,122
+     - 15,742
      - Whole, one of the 13 chunk tables of a tile.
    * - ``dacl_tile_report``
      - None
-     - D, ``3686a5f``
+     - E, ``1509d34``
      - 4,827
-     - 6,083
+     - 6,546
      - 0
-     - 632.4
-     - 22.7 %
-     - 113.7
-     - 957.8
-     - 35.2
-     - 52.1
+     - 666.2
+     - 23.9 %
+     - 116.7
+     - 959.7
+     - 48.4
+     - 28.9
      - 0
-     - 25,498
+     - 25,814
      - Whole, the one report of a tile.
    * - ``dacl_tile_vectors``
      - ``VectorChunks=2``
@@ -754,35 +764,35 @@ column is that of section 4.
        and scrub. The AND over 13 chunks is deeper than over 2.
    * - ``dacl_tile``
      - ``VectorChunks=2``
-     - D, ``94c30e3``
+     - E, ``1509d34``
      - 24,595
-     - 30,580
+     - 31,095
      - 8
-     - 8,077.6
-     - 20.9 %
-     - 309.9
-     - 951.9
-     - 53.4
-     - 27.6
+     - 8,115.2
+     - 21.0 %
+     - 314.6
+     - 967.0
+     - 12.2
+     - 14.9
      - 0
-     - 248,849
+     - 249,594
      - The whole tile at 2 of the 13 chunks of its vector path, with all 13
        chunk tables, the report and the tile's own logic. The AND over 13
        chunks is deeper than over 2.
    * - ``dacl_port_range``
      - ``ListBoundaries=11``
-     - D, ``3686a5f``
-     - 21,101
-     - 24,943
+     - E, ``ea3ab9e``
+     - 22,379
+     - 28,611
      - 0
-     - 2,907.0
-     - 21.7 %
-     - 221.0
-     - 972.8
-     - 46.4
-     - 38.7
+     - 3,218.3
+     - 23.0 %
+     - 130.5
+     - 941.9
+     - 72.9
+     - 30.8
      - 0
-     - 142,732
+     - 158,929
      - Every structure of the unit at 11 of the 127 boundaries per list.
        Selects and encoders over a list are shallower than at full size.
    * - ``dacl_tcam``
@@ -803,7 +813,7 @@ column is that of section 4.
        full size.
    * - ``dacl_prio_slice``
      - ``SliceSlots=16``
-     - D, ``3686a5f``
+     - D, not rerun
      - 14,265
      - 15,559
      - 0
@@ -819,7 +829,7 @@ column is that of section 4.
        stages. The master copy is in flops, not a macro.
    * - ``dacl_prio_resolve``
      - ``NumTiles=1``, ``SliceSlots=16``
-     - D, ``3686a5f``
+     - D, not rerun
      - 17,563
      - 18,956
      - 0
@@ -834,22 +844,22 @@ column is that of section 4.
      - One slice as in the row above, the merge and the resolver's own logic.
    * - ``dacl_update_lane_meta``
      - ``LaneTiles=1``
-     - D, ``3686a5f``
+     - E, ``a060421``
      - 7,068
-     - 10,588
+     - 11,463
      - 2
-     - 1,519.9
-     - 23.4 %
-     - 371.7
-     - 920.5
-     - 43.5
+     - 1,583.8
+     - 24.4 %
+     - 356.3
+     - 877.6
+     - 83.5
      - 25.8
      - 0
-     - 59,510
+     - 59,976
      - Whole, at the lane size of the 3-tile top.
    * - ``dacl_update_lane_vector``
      - None
-     - D, ``3686a5f``
+     - D, not rerun
      - 11,173
      - 14,252
      - 0
@@ -864,7 +874,7 @@ column is that of section 4.
      - Whole.
    * - ``dacl_update_lane``
      - ``LaneTiles=1``, ``LaneIds=16``
-     - D, ``3686a5f``
+     - D, not rerun
      - 14,605
      - 18,315
      - 2
@@ -878,6 +888,22 @@ column is that of section 4.
      - 73,580
      - 16 of the 64 vector IDs, with the metadata macros and ports of the
        full lane.
+   * - ``dacl_cmd_queue``
+     - ``CmdQueueWords=16``
+     - E, ``a060421``
+     - 26,389
+     - 34,226
+     - 14
+     - 7,249.6
+     - 21.5 %
+     - 381.5
+     - 731.8
+     - 82.7
+     - 12.0
+     - 0
+     - 301,725
+     - Both queues at 16 of their 32 words, with the prefetch, SECDED and
+       scrub ports of the full queues.
 
 
 Each reduction is a parameter of the unit whose default is the package
@@ -888,14 +914,14 @@ with Verilator and slang, without warnings. Each configuration but the TCAM
 at 2 entries is tested at its value by the tests of the pytest marker
 ``reduced`` (``doc/testplan.rst``, section 3.2). ``dacl_tile`` passes
 ``VectorChunks`` on to its vectors, its report and its checker, so the tile
-itself can be laid out at 2 chunks. Its run in the table was made alone on
-the machine at ``94c30e3``, whose unit sources equal those of
-``3686a5f``. Clock tree synthesis found 345 endpoints below the hold
-target and inserted 2,239 hold buffers. Detailed routing ended its
-iterations at 7,178, 1,126, 783, 18, 3, 3 and 0 violations in 44 minutes
-with a peak of 12.6 GB, and the whole flow took 70 minutes with 4 threads.
-The routed clock sinks arrive at 133.8 ps to 280.2 ps at BC and 219.9 ps to
-374.4 ps at WC, and the reference sink at 138.4 ps and 224.9 ps.
+itself can be laid out at 2 chunks. Its run under set E was made at
+``1509d34`` beside small unit runs. Clock tree synthesis found 523
+endpoints below the hold target and inserted 2,794 hold buffers. Detailed
+routing ended its iterations at 7,409, 1,199, 701, 23, 3, 1, 1 and 0
+violations, the whole flow took 76 minutes with 4 threads, and the peak was
+13.1 GB. The routed clock sinks arrive at 134.0 ps to 273.0 ps at BC and
+220.3 ps to 367.0 ps at WC, and the reference sink at 139.9 ps and
+226.6 ps.
 
 The sizes measured by ``make synth-unit`` for the choice of each reduced
 value are given in the following table.
