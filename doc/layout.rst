@@ -441,18 +441,18 @@ is the worst slack after extraction, in ps.
      - 197,503
    * - ``dacl_key_extract``
      - None
-     - D, not rerun
-     - 12,382
-     - 14,961
+     - E, ``5f249ce``
+     - 12,342
+     - 14,640
      - 0
-     - 2,066.0
-     - 22.3 %
-     - 691.4
-     - 972.5
-     - 47.6
-     - 38.4
+     - 2,037.5
+     - 22.1 %
+     - 738.4
+     - 918.5
+     - 51.6
+     - 26.9
      - 0
-     - 81,212
+     - 81,266
    * - ``dacl_prio_merge``
      - ``NumTiles=3``
      - E, ``1509d34``
@@ -896,7 +896,7 @@ column is that of section 4.
      - 14
      - 7,249.6
      - 21.5 %
-     - 381.5
+     - 381.4
      - 731.8
      - 82.7
      - 12.0
@@ -978,8 +978,10 @@ machine, so its row gives the earlier run.
 6 Units Not Laid Out
 ====================
 
-The runs in the following table have not passed ``syn/pnr_check.py``.
-Each row gives the latest attempt and its best figures. Slack figures of a
+The runs in the following table have not passed ``syn/pnr_check.py``
+under set E. Each row gives the latest attempt and its best figures. The
+attempts at the tile port unit and the rebuild unit were made under set D,
+and neither unit has been attempted under set E. Slack figures of a
 run that stopped before routing are the worst over both corners after
 global routing, with parasitics estimated from the global routes.
 
@@ -990,23 +992,20 @@ global routing, with parasitics estimated from the global routes.
    * - Unit
      - Parameters
      - Latest attempt and best figures
-   * - ``dacl_cmd_queue``
-     - ``CmdQueueWords=16``
-     - Routed and extracted at ``3686a5f`` under set D with an allowance
-       of 20 ps, at 2 threads: 26,389 synthesized and 30,513 routed cells,
-       14 macros, 6,978.8 um2 at 20.7 %, every net routed and no DRC
-       violation. Worst slack 386.4 ps (setup) and 82.5 ps (hold) at WC,
-       773.7 ps and 26.8 ps at BC. Clock tree synthesis inserted 17 hold
-       buffers for 17 endpoints. Detailed routing ended its iterations at
-       7,898, 1,222, 731, 18, 3, 3 and 0 violations in 61 minutes with a
-       peak of 12.4 GB, and the whole flow took 79 minutes. The check fails
-       on the reference sink alone. The routed tree reaches the sink at
-       241.2 ps at WC and the earliest sink at 218.5 ps, so the allowance
-       of 20 ps gives the inputs 2.7 ps more hold relief at WC than the
-       tree of the unit. Every hold slack at WC is at least 82.5 ps, more
-       than that excess, but no run has timed the layout with the allowance
-       cut. The allowance of the unit is now 30 ps (``syn/config.mk``), and
-       the unit has not been laid out with it.
+   * - ``dacl_counters``
+     - ``NumTiles=3``, ``TcamEntries=16``
+     - Two attempts under set E on the release sources, at ``ea3ab9e`` and
+       ``5f249ce``, both stopped in detailed placement (DPL-0036), which
+       could not place one buffer (``wire4386``) inserted by the design
+       repair after global placement. The unit has no routed figure under
+       set E. Before placement ``make synth-unit`` at 12 tiles gives
+       305.9 ps of setup slack (``doc/timing.rst``, section 3.1).
+   * - ``dacl_update_cmd``
+     - ``NumTiles=3``, ``TcamEntries=16``
+     - Its attempt under set E at ``ea3ab9e``, with the port latency entry
+       it then had, reached the buffer limit of hold repair in clock tree
+       synthesis (RSZ-0060, 3,131 hold buffers). It now has a reference
+       sink (section 2) and has not been laid out with it.
    * - ``dacl_update_tile_port``
      - ``NumTiles=3``
      - It has 21,233 synthesized cells and 7,329 pins, and holds the table
