@@ -133,29 +133,23 @@ built only in part.
    * - Layout target
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
        entries, whole or at reduced sizes (``doc/layout.rst``), and has
-       never run its whole list in one call. Of its 35 runs, 28 pass alone
-       under ``make pnr-unit`` on the release sources, with setup slack
-       of 113.7 ps or more and hold slack of 24.2 ps or more. The counters,
-       the command unit, the tile vectors at 2 chunks and the TCAM at 2
-       entries passed on earlier sources and settings and have not been
-       laid out again. The new run of the TCAM was stopped by the
-       out-of-memory killer at 9.3 GB. The command queue routes with no
-       DRC violation and positive slack at both corners (hold 82.5 ps at
-       WC, 26.8 ps at BC) but fails the reference-sink check, because its
-       routed tree puts the earliest sink at WC 22.7 ps ahead of the
-       reference sink against an allowance of 20 ps. Its allowance is now
-       30 ps and it has not been laid out with it. The tile port unit
-       (3,764 violations at 70 % of its first routing iteration, about
-       10 GB) and the rebuild unit (stopped in clock tree synthesis, and
-       398 violations in the third iteration of its attempt before) have no
-       finished route, because each needs the machine alone for more than
-       an hour. The engine's own logic (4,093 cells, no flop) and the
-       top-level glue (6 cells) have no layout, because the flow stops on
-       black-box instances without an abstract. The port latency entry of
-       the command unit was measured without wire parasitics, so the setup
-       at its inputs is harder than from the ideal edge by 150 ps, not by
-       the 207.9 ps of its latest routed sink. Extraction uses one RC
-       corner for both timing corners.
+       never run its whole list in one call. Under the current constraints,
+       whose minimum input delay is the 32 ps that the fastest flip-flop
+       holds, 23 of its 35 runs pass alone under ``make pnr-unit`` on the
+       release sources, with setup slack of 116.7 ps or more and hold slack
+       of 11.0 ps or more. The counters stopped in detailed placement
+       (DPL-0036) in both attempts, and the command unit reached the buffer
+       limit of hold repair with its port latency entry and has not been
+       laid out with the reference sink it now has. The register block, the
+       table sequencer, the tile vectors at 2 chunks, the TCAM at 2 entries,
+       the resolver slice and resolver at 16 slots, the lane at 16 IDs and
+       the lane vector unit were not laid out again, so their figures come
+       from runs whose minimum input delay of 111.1 ps no driving unit
+       holds. The tile port unit and the rebuild unit have no finished
+       route under any set. The engine's own logic (4,093 cells, no flop)
+       and the top-level glue (6 cells) have no layout, because the flow
+       stops on black-box instances without an abstract. Extraction uses
+       one RC corner for both timing corners.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit, and a time-out
        fails the stage (``doc/formal.rst``, section 1). Beside a second

@@ -356,12 +356,11 @@ script only writes the schema copy, for reading.
 =========
 
 ``make mutants`` runs every row in CI (``doc/testplan.rst``, section 7.3).
-The outcome of each row is given in the following table with the test or
-case that its row names, from the rows of ``make mutants`` in the CI run
-given there, except M71, whose row follows its renamed line and was run
-alone by ``dv/mutants/run.py M71``. The two waived rows and the known
-survivor are counted as skipped. A
-row that names a whole test is killed by its first failing case.
+In the run of ``bash .ci/run`` on commit ``f4cc461`` the stage passed
+with 86 rows killed and 3 counted as skipped, the two waived rows and the
+known survivor, with 51 of 51 control runs passed. The outcome of each row
+is given in the following table with the test or case that its row names.
+A row that names a whole test is killed by its first failing case.
 
 ===  ==============================  =======  =====================================================================  ==============
 ID   File                            Kind     Killing test or case                                                   Outcome

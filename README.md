@@ -161,23 +161,23 @@ figure, the test is named.
 | Target | Limit | Measured |
 |---|---|---|
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth` on commit aaeed65, `doc/timing.rst`). Not repeated on the release sources |
-| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by 28 of the 35 runs of `make pnr` on the release sources, each made alone by `make pnr-unit`: every unit and engine sub-unit laid out whole, the tile at 2 of 13 chunks, the port range at 11 of 127 boundaries per list, the resolver slice and the resolver at 16 of 256 slots and the update lane at 16 of 64 IDs; setup slack 113.7 ps or more and hold slack 24.2 ps or more at either corner. The counters, the command unit, the tile vectors at 2 chunks and the TCAM at 2 entries passed on earlier sources and settings and have not been laid out again (the TCAM's new run was stopped by the out-of-memory killer). Not met by the command queue at 16 of 32 words, which routes with no DRC violation and positive slack but fails the reference-sink check by 2.7 ps, nor by the tile port unit and the rebuild unit, whose latest attempts were stopped before a finished detailed route. The engine's own logic, the top-level glue and the full block have no layout (`make pnr-unit`, `doc/layout.rst`, `doc/known_issues.rst`) |
+| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by 23 of the 35 runs of `make pnr` under the current constraints (minimum input delay 32 ps, the fastest flip-flop clock-to-output at BC), each made by `make pnr-unit` on the release sources of its unit: every unit and engine sub-unit laid out whole but those listed next, the tile at 2 of 13 chunks, the port range at 11 of 127 boundaries per list and the command queue at 16 of 32 words; setup slack 116.7 ps or more and hold slack 11.0 ps or more at either corner. Not met by the counters (stopped twice in detailed placement, DPL-0036) and the command unit (not laid out again with its new reference sink). The register block, the table sequencer, the tile vectors, the TCAM, the resolver slice and resolver, and the lane with its vector part have only figures of earlier runs whose minimum input delay of 111.1 ps no driving unit holds, and the tile port and rebuild units have no route. The engine's own logic, the top-level glue and the full block have no layout (`make pnr-unit`, `doc/layout.rst`, `doc/known_issues.rst`) |
 
 ### Verification and CI
 
 | Target | Limit | Measured |
 |---|---|---|
-| Tests | Every test of `make test` passes | 276 tests passed, none marked as an expected failure (`make coverage` in the CI run on all cores on commit 124ba37) |
+| Tests | Every test of `make test` passes | 301 of 302 tests passed in `make coverage` of a CI run on commit f4cc461, made beside unit layouts; the one failure, `test_header_matches_interface` of `test_host.py`, read a register field of the interface specification that the next commits put back in its form, and `test_host.py` then passed alone |
 | Lint | Verilator `-Wall` and slang at 1, 3 and 12 tiles | Passed (`make lint`, same run) |
 | Elaboration | No latch, loop, undriven or multiply driven net | Passed (`make elab`, same run) |
-| RTL line coverage | At least 90 % of the lines of `rtl/`, less the excluded files | 97.12 % (1,820 of 1,874) (`make coverage`, same run) |
-| RTL branch coverage | At least 90 % of the branches of `rtl/`, less the same files | 95.93 % (1,485 of 1,548) (`make coverage`, same run) |
+| RTL line coverage | At least 90 % of the lines of `rtl/`, less the excluded files | 97.13 % (1,829 of 1,883) (`make coverage`, same run) |
+| RTL branch coverage | At least 90 % of the branches of `rtl/`, less the same files | 95.96 % (1,497 of 1,560) (`make coverage`, same run) |
 | Cover-point bins | Every bin not marked unreachable | Every one of the 102 bins not marked unreachable; 107 of the 209 are marked (`make coverage`, same run) |
-| Formal | Every proof passes, each within 900 s | Every proof passed (`make formal`, same run); the slowest task took 731 s beside a second `make formal` and four busy loops |
-| Mutants | Every row killed but the waived rows (at most two) and the known survivors | 85 rows killed, 4 counted as skipped (`make mutants`, same run) |
-| CI time, 8 cores | At most 30 minutes on an idle machine | 23.8 minutes on commit 124ba37 (`CI=true bash .ci/run`) |
-| CI time, two CPUs | At most 90 minutes on an idle machine | 89.4 minutes on commit 139a1db, not repeated on 124ba37, whose run on all cores took 111 s less CPU time (`CI=true taskset -c 0,1 bash .ci/run`) |
-| CI time, limit | Within 120 minutes | 89.4 minutes, the longest run |
+| Formal | Every proof passes, each within 900 s | Every proof passed (`make formal`, same run) |
+| Mutants | Every row killed but the waived rows (at most two) and the known survivors | 86 rows killed, 3 counted as skipped (`make mutants`, same run) |
+| CI time, 8 cores | At most 30 minutes on an idle machine | 23.8 minutes on commit 124ba37 (`CI=true bash .ci/run`). The run on f4cc461 took 36.7 minutes beside unit layouts and is no idle figure |
+| CI time, two CPUs | At most 90 minutes on an idle machine | 89.4 minutes on commit 139a1db; not measured since, and the tests added after it make a longer run likely |
+| CI time, limit | Within 120 minutes | 89.4 minutes, the longest idle run |
 
 The full design has not been laid out. `make synth` maps each unit once
 (the resolver as one slice per tile) and times the glue with a timing model
@@ -197,5 +197,8 @@ an idle machine. On a clean clone on an idle 8-core machine, `CI=true bash
 .ci/run` passed in 23.8 minutes and 10,420 s of CPU time on commit
 124ba37, and `CI=true taskset -c 0,1 bash .ci/run` passed in 89.4 minutes
 and 10,531 s on commit 139a1db, 0.6 minutes inside the target. The
-two-CPU run has not been repeated on 124ba37. Section 7.3 of
+two-CPU run has not been repeated on 124ba37. A run of `CI=true bash .ci/run` on commit f4cc461, beside unit
+layouts, took 36.7 minutes and failed one register-table test, which the
+following commits mend (`test_host.py` passes alone); the whole CI has not
+been run again on the final commit. Section 7.3 of
 `doc/testplan.rst` gives the CPU time of each stage.
