@@ -507,9 +507,10 @@ class Model:
         if record is None:
             return Status.MALFORMED
         if self.is_tcam_rule(rule_id) and rule_id - TCAM_RULE_BASE in self.tcam_marks:
-            # Poisoned bits are written invalid whatever they held
+            # Poisoned bits are written zero whatever they held
             self.tcam_marks.discard(rule_id - TCAM_RULE_BASE)
             record.state = FREE
+            record.gen = 0
             return Status.DONE
         if record.state == FREE:
             return Status.SLOT_EMPTY

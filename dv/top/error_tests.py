@@ -1753,15 +1753,15 @@ class ErrorCountTest(ErrorTest):
 
     def stream(self):
         """Headers in sending order, each with the rule and generation of the
-        counter it must add to."""
-        return [(header, DEFAULT_RULE, 0) for header in counted_headers()]
+        counter it must add to and the error flag of its result."""
+        return [(header, DEFAULT_RULE, 0, 1) for header in counted_headers()]
 
     async def body(self):
         await self.init()
         quiet = await self.make_error()
         await self.wait_idle()
         stream = self.stream()
-        sent = [header for header, _, _ in stream]
+        sent = [header for header, _, _, _ in stream]
         first = self.accepted()
         if self.certain_window:
             self.add_window(ErrorWindow(f"{type(self).__name__} error", first,
@@ -1773,8 +1773,8 @@ class ErrorCountTest(ErrorTest):
         # Error result exactly where the default counts
         results = [observed.result for observed in self.monitor.observed[-len(sent):]]
         wrong = []
-        for index, ((header, rule_id, _), result) in enumerate(zip(stream, results)):
-            wanted = (0, DEFAULT_RULE, 1) if rule_id == DEFAULT_RULE else (1, rule_id, 0)
+        for index, ((header, rule_id, _, error), result) in enumerate(zip(stream, results)):
+            wanted = (0, DEFAULT_RULE, error) if rule_id == DEFAULT_RULE else (1, rule_id, 0)
             if (result.hit, result.rule_id, result.error) != wanted:
                 wrong.append(f"header {first + index} ({header.name}) expected "
                              f"hit={wanted[0]} rule={wanted[1]} error={wanted[2]}, "
@@ -1783,7 +1783,7 @@ class ErrorCountTest(ErrorTest):
 
         # Read and clear every rule involved
         expected = {rule_id: [[0, 0], [0, 0]] for rule_id in [DEFAULT_RULE] + list(quiet)}
-        for header, rule_id, gen in stream:
+        for header, rule_id, gen, _ in stream:
             column = expected.setdefault(rule_id, [[0, 0], [0, 0]])[gen]
             column[0] += 1
             column[1] += header.frame_len
@@ -1836,6 +1836,12 @@ class TcamActionWordErrorCountTest(ErrorCountTest):
         return [TCAM_CATCH_ALL]
 
 
+def bad_action_header(index):
+    """Hits the catch-all rule only."""
+    return headers.ipv4(src="10.1.2.4", dst=COUNTED_DST, l4="tcp", sport=5000 + index, dport=80,
+                        frame_len=70 + 31 * index, name="bad_action")
+
+
 @pyuvm.test()
 class ActionWordMixedCountTest(ErrorCountTest):
     """Back-to-back headers that hit either a clean rule or a catch-all rule
@@ -1859,19 +1865,60 @@ class ActionWordMixedCountTest(ErrorCountTest):
         while len(stream) < 60:
             for _ in range(rng.randint(1, 3)):
                 header = clean[rng.randrange(len(clean))]
-                stream.append((header, CLEAN_SLOT, 1))
+                stream.append((header, CLEAN_SLOT, 1, 0))
             for _ in range(rng.randint(1, 3)):
-                index = rng.randrange(COUNTED_HEADERS)
-                header = headers.ipv4(src="10.1.2.4", dst=COUNTED_DST, l4="tcp",
-                                      sport=5000 + index, dport=80, frame_len=70 + 31 * index,
-                                      name="bad_action")
-                stream.append((header, DEFAULT_RULE, 0))
+                header = bad_action_header(rng.randrange(COUNTED_HEADERS))
+                stream.append((header, DEFAULT_RULE, 0, 1))
         return stream
 
 
 @pyuvm.test()
 class ActionWordMixedStallCountTest(ActionWordMixedCountTest):
     """The mixed stream under 30 % output backpressure."""
+
+    stall_chance = 0.3
+
+
+def miss_header(index):
+    """IPv6 or non-IP, which no rule of an IPv4 tile matches."""
+    if index % 2:
+        return headers.arp(frame_len=90 + 13 * index, name="miss_arp")
+    return headers.ipv6(src="2001:db8:6::1", dst="2001:db8:6::2", l4="udp", sport=7000 + index,
+                        dport=53, frame_len=80 + 17 * index, name="miss_ipv6")
+
+
+@pyuvm.test()
+class ActionWordMissCountTest(ActionWordMixedCountTest):
+    """Back-to-back runs of hits on the clean rule, error results from the
+    catch-all rule and misses. Misses and error results both count on the
+    default in generation 0, so the counter stage meets one default word
+    from headers next to each other whatever their kind."""
+
+    def stream(self):
+        rng = random.Random("action_word_miss_count")
+        clean = counted_headers()
+        kinds = []
+        while len(kinds) < 40:
+            kind = rng.choice([k for k in ("hit", "error", "miss") if kinds[-1:] != [k]])
+            kinds += [kind] * rng.randint(1, 3)
+        pairs = {(first, second) for first, second in zip(kinds, kinds[1:]) if first != second}
+        assert len(pairs) == 6, f"stream lacks a change of kind, {sorted(pairs)}"
+
+        stream = []
+        for kind in kinds:
+            index = rng.randrange(COUNTED_HEADERS)
+            if kind == "hit":
+                stream.append((clean[index], CLEAN_SLOT, 1, 0))
+            elif kind == "error":
+                stream.append((bad_action_header(index), DEFAULT_RULE, 0, 1))
+            else:
+                stream.append((miss_header(index), DEFAULT_RULE, 0, 0))
+        return stream
+
+
+@pyuvm.test()
+class ActionWordMissStallCountTest(ActionWordMissCountTest):
+    """The stream with misses under 30 % output backpressure."""
 
     stall_chance = 0.3
 
@@ -1917,6 +1964,25 @@ class TcamContentErrorCountTest(ErrorCountTest):
         await self.cycles(2 * 4 * self.tcam_entries + 200)
         await self.expect_uncorrectable(TABLE_TCAM)
         return [COUNTED_SLOT, TCAM_ENTRY]
+
+
+@pyuvm.test()
+class TcamBitsErrorCountTest(ErrorCountTest):
+    """Poisoned bank bits of a live TCAM entry, written by a modify action,
+    marked by the sweep and made active by a commit. Every IPv4 header then
+    gets the error result, also the hits of a tile rule."""
+
+    async def make_error(self):
+        await self.insert(COUNTED_SLOT, catch_all_rule())
+        await self.insert(TCAM_ENTRY, TCAM_RULE)
+        await self.run_commit()
+        await self.inject(TABLE_TCAM, DOUBLE)
+        expect_status(await self.run(modify_image(TCAM_ENTRY, 0x0C0A)), Status.DONE)
+        await self.wait_disarmed()
+        await self.cycles(2 * 4 * self.tcam_entries + 200)
+        await self.expect_uncorrectable(TABLE_TCAM)
+        await self.run_commit()
+        return [COUNTED_SLOT]
 
 
 @pyuvm.test()

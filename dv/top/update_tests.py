@@ -8,14 +8,15 @@ import pyuvm
 
 from env import headers
 from env.commands import (
-    COUNT_POSITION, FIELD_SRC, STATUS_EPOCH_BUSY, TCAM_RULE_BASE, Reg, Rule, Status,
-    add_boundary_image, commit_image, counters_image, delete_image, insert_image, ipv4_address,
-    modify_image, prefix, remove_boundary_image, restore_boundary_image, status_name, tcam_rule)
+    COUNT_POSITION, FIELD_SRC, PROFILE_IPV4, STATUS_EPOCH_BUSY, TCAM_RULE_BASE, Reg, Rule,
+    Status, add_boundary_image, commit_image, counters_image, delete_image, insert_image,
+    ipv4_address, modify_image, prefix, profile_image, remove_boundary_image,
+    restore_boundary_image, status_name, tcam_rule)
 from env.scoreboard import NOTE_MAY_REFUSE
 from error_tests import (
-    DOUBLE, REPAIR_WINDOW, SINGLE, SWEEP_PERIOD, TABLE_BOUNDARY, TABLE_TCAM, ErrorEnv,
-    ErrorTest, RecoveryScoreboard, boundary_field, boundary_position, expect_status, log_table,
-    log_valid)
+    DOUBLE, REPAIR_WINDOW, SINGLE, SWEEP_PERIOD, TABLE_BOUNDARY, TABLE_PROFILE, TABLE_TCAM,
+    ErrorEnv, ErrorTest, RecoveryScoreboard, boundary_field, boundary_position, expect_status,
+    log_table, log_valid)
 from modelled import ModelledTest
 
 WILDCARD_SLOT = 200
@@ -544,6 +545,106 @@ class TcamBitsSingleTest(EngineReadTest):
         await self.finish()
 
 
+@pyuvm.test()
+class TcamBitsSingleProbeTest(EngineReadTest):
+    """Single-bit flip in the bank bits of a TCAM entry, made active by a
+    commit whose resync holds the repair, with the probe right behind the
+    resync. A read and clear of the live entry returns DONE with both
+    generations, a delete returns DONE and keeps the generation, and for
+    bits written invalid a delete returns SLOT_EMPTY and an insert DONE.
+    Only corrected errors of the entry are reported."""
+
+    async def probe(self, images):
+        """Flip the first image's write and commit it, then run the other
+        images. Returns their records and the error registers."""
+        _, records = await self.behind_commit(TABLE_TCAM, SINGLE,
+                                              [images[0], commit_image(), *images[1:]])
+        expect_status(records[0], Status.DONE)
+        expect_status(records[1], Status.DONE)
+        state = await self.error_state()
+        self.logger.info(f"single-bit TCAM bits behind a commit: {state.describe()}")
+        return records[2:], state
+
+    async def expect_repaired(self):
+        await self.expect_single(TABLE_TCAM, TCAM_ENTRY - TCAM_RULE_BASE)
+        await self.clear_errors()
+
+    async def body(self):
+        await self.setup_entry()
+
+        # Live entry of generation 1 in both banks
+        (read,), state = await self.probe([modify_image(TCAM_ENTRY, 0x0E31),
+                                           counters_image(TCAM_ENTRY)])
+        seen = (read.completion.status, read.completion.gen_active, read.completion.gen_shadow)
+        assert seen == (Status.DONE, 1, 1), \
+            f"read and clear, DONE with generations 1 1 expected: " \
+            f"{observed_status(read, state)}, generations {seen[1]} {seen[2]}"
+        await self.expect_repaired()
+
+        (deleted,), state = await self.probe([modify_image(TCAM_ENTRY, 0x0E32),
+                                              delete_image(TCAM_ENTRY)])
+        assert deleted.completion.status == Status.DONE, \
+            f"delete of the live entry: {observed_status(deleted, state)}"
+        await self.expect_repaired()
+        read = await self.run(counters_image(TCAM_ENTRY))
+        expect_status(read, Status.DONE)
+        assert read.completion.gen_shadow == 1, "delete did not keep the counter generation"
+
+        # Invalid bits
+        await self.run_commit()
+        expect_status(await self.run(insert_image(TCAM_ENTRY, entry_rule(0x0E33))), Status.DONE)
+        (again, inserted), state = await self.probe([
+            delete_image(TCAM_ENTRY), delete_image(TCAM_ENTRY),
+            insert_image(TCAM_ENTRY, entry_rule(0x0E34))])
+        seen = [status_name(record.completion.status) for record in (again, inserted)]
+        assert seen == ["SLOT_EMPTY", "DONE"], \
+            f"delete and insert of the invalid entry: {seen}, {state.describe()}"
+        await self.expect_repaired()
+        await self.finish()
+
+
+@pyuvm.test()
+class ProfileSingleCommandsTest(EngineReadTest):
+    """Single-bit flip in the shadow profile of tile 0, which stays in the
+    word while the scrubber is off. Boundary commands, inserts and a delete,
+    each of which checks the profile, complete as with a clean word, and
+    after the commit every result is exact with no uncorrectable error."""
+
+    async def body(self):
+        await self.init()
+        await self.inject(TABLE_PROFILE, SINGLE)
+        expect_status(await self.run(profile_image(0, PROFILE_IPV4)), Status.DONE)
+        await self.wait_disarmed()
+
+        probes = [(add_boundary_image(value, field_dst=False), "DONE")
+                  for value in SOURCE_BOUNDARIES]
+        probes += [(insert_image(UPPER_RULE_ID, UPPER_RULE), "DONE"),
+                   (remove_boundary_image(65535, field_dst=False), "BOUNDARY_IN_USE"),
+                   (remove_boundary_image(1, field_dst=False), "DONE"),
+                   (delete_image(UPPER_RULE_ID), "DONE"),
+                   (insert_image(UPPER_RULE_ID, UPPER_RULE), "DONE")]
+        seen = []
+        for image, _ in probes:
+            record = await self.run(image)
+            seen.append(status_name(record.completion.status))
+        state = await self.error_state()
+        wanted = [status for _, status in probes]
+        assert seen == wanted, f"statuses {seen}, expected {wanted}, {state.describe()}"
+        assert state.uncorrectable == 0 and not log_valid(state.uncorr_log), \
+            f"uncorrectable error reported, {state.describe()}"
+        assert state.corrected >= 1 and log_valid(state.corr_log) and \
+            log_table(state.corr_log) == TABLE_PROFILE, \
+            f"no corrected profile error, {state.describe()}"
+
+        await self.run_commit()
+        await self.wait_idle()
+        await self.send(sample_headers())
+        await self.settle()
+        state = await self.error_state()
+        assert state.uncorrectable == 0 and not log_valid(state.uncorr_log), \
+            f"uncorrectable error after the commit, {state.describe()}"
+
+
 # ============================================================================
 # Uncorrectable errors met by the engine
 # ============================================================================
@@ -605,4 +706,53 @@ class TcamBitsDoubleTest(EngineReadTest):
         expect_status(await self.run(delete_image(TCAM_ENTRY)), Status.DONE)
         await self.run_commit()
         expect_status(await self.run(insert_image(TCAM_ENTRY, entry_rule(0x0E24))), Status.DONE)
+        await self.finish()
+
+
+@pyuvm.test()
+class TcamDeleteBothBanksTest(EngineReadTest):
+    """Double-bit flip in the shadow bits of a live TCAM entry, marked by the
+    sweep and committed, so that the resync copies the bits with their mark
+    into the other bank. A delete writes the shadow bits zero and returns
+    DONE. With the active bank alone poisoned a second delete returns
+    SLOT_EMPTY, and an insert, a modify action and a read and clear are
+    refused. The commit makes the zero bits active, the entry takes a rule
+    again, and a delete of it after its deletion was committed returns
+    SLOT_EMPTY. No header is sent while a poisoned bank is active."""
+
+    async def body(self):
+        await self.setup_entry()
+        await self.inject(TABLE_TCAM, DOUBLE)
+        flipped = await self.run(modify_image(TCAM_ENTRY, 0x0E41))
+        expect_status(flipped, Status.DONE)
+        flipped.poisoned_entries = [TCAM_ENTRY - TCAM_RULE_BASE]
+        await self.wait_disarmed()
+        await self.cycles(2 * tcam_sweep(self.tcam_entries) + 100)
+        await self.expect_uncorrectable(TABLE_TCAM)
+        await self.run_commit()
+        await self.wait_idle()
+
+        seen = []
+        for _ in range(2):
+            record = await self.run(delete_image(TCAM_ENTRY))
+            seen.append(status_name(record.completion.status))
+        for image in (insert_image(TCAM_ENTRY, entry_rule(0x0E42)),
+                      modify_image(TCAM_ENTRY, 0x0E43), counters_image(TCAM_ENTRY)):
+            record = await self.run(image)
+            record.notes.append(NOTE_MAY_REFUSE)
+            seen.append(status_name(record.completion.status))
+        wanted = ["DONE", "SLOT_EMPTY", "UNCORRECTABLE", "UNCORRECTABLE", "UNCORRECTABLE"]
+        assert seen == wanted, f"delete, delete, insert, modify, read and clear: {seen}, " \
+                               f"expected {wanted}"
+
+        await self.run_commit()
+        read = await self.run(counters_image(TCAM_ENTRY))
+        expect_status(read, Status.DONE)
+        assert (read.completion.gen_active, read.completion.gen_shadow) == (0, 0), \
+            "poisoned bits not written zero by the delete"
+        expect_status(await self.run(insert_image(TCAM_ENTRY, entry_rule(0x0E44))), Status.DONE)
+        await self.run_commit()
+        expect_status(await self.run(delete_image(TCAM_ENTRY)), Status.DONE)
+        await self.run_commit()
+        expect_status(await self.run(delete_image(TCAM_ENTRY)), Status.SLOT_EMPTY)
         await self.finish()
