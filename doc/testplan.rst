@@ -1616,6 +1616,38 @@ entries.
        completion and the counts of both generations are checked against
        the hits of the headers below it.
 
+The tests of the following table are run by the same file on the one-tile
+build with 16 TCAM entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Feature
+   * - ``TcamBitsSingleProbeTest``
+     - Single-bit flip in the shadow bits of TCAM entry 3075, written by a
+       modify action or a delete and committed. The probes are pushed
+       behind the commit, so they start as its resync ends, while the
+       repair port has not yet run. A read and clear of the live entry
+       returns ``DONE`` with both generations 1, a delete returns ``DONE``
+       and keeps generation 1, and for bits written invalid a delete
+       returns ``SLOT_EMPTY`` and an insert ``DONE``. Only corrected errors
+       of the entry are reported.
+   * - ``ProfileSingleCommandsTest``
+     - Single-bit flip in the shadow profile of tile 0, kept with the
+       scrubber off. Three boundary adds, an insert, two removes
+       (``BOUNDARY_IN_USE``, then ``DONE``), a delete and a second insert
+       complete as with a clean word, with no uncorrectable error before or
+       after the commit.
+   * - ``TcamDeleteBothBanksTest``
+     - Double-bit flip in the shadow bits of a live entry, marked by the
+       sweep and committed, so both banks are poisoned. A delete returns
+       ``DONE``, a second one ``SLOT_EMPTY`` with the active bank alone
+       poisoned, and an insert, a modify action and a read and clear
+       ``UNCORRECTABLE``. After the commit a read and clear shows both
+       generations 0, and a delete of the entry whose deletion was
+       committed returns ``SLOT_EMPTY``.
+
 The engine tests of the following table are run by
 ``dv/tests/test_engine.py`` on the engine testbench, in which every check
 of the tables, counts and vectors comes from the engine model. Its harness
@@ -1996,15 +2028,21 @@ are listed in the following table.
        from slot 6, the second test under 30 % output backpressure. Hits
        must count on slot 5 and errors on rule 4095 in generation 0. One
        tile.
+   * - ``ActionWordMissCountTest``, ``ActionWordMissStallCountTest``
+     - Action RAM
+     - As the mixed tests, with IPv6 and ARP misses as a third kind and
+       every change of kind in the stream. Misses and errors must both
+       count on rule 4095 in generation 0. One tile.
    * - ``ChunkLookupErrorCountTest``, ``VectorErrorCountTest``,
-       ``TcamContentErrorCountTest``, ``BoundaryErrorCountTest``,
-       ``ProfileErrorCountTest``, ``DefaultActionErrorCountTest``
+       ``TcamContentErrorCountTest``, ``TcamBitsErrorCountTest``,
+       ``BoundaryErrorCountTest``, ``ProfileErrorCountTest``,
+       ``DefaultActionErrorCountTest``
      - Chunk table L, vector memory, TCAM entries, port boundaries, tile
        profiles, default action
      - As ``ActionWordErrorCountTest``, with the error in a chunk word or
-       vector of the insert, poisoned TCAM content, a poisoned committed
-       boundary, a committed profile or a committed default action. One
-       tile.
+       vector of the insert, poisoned TCAM content, poisoned TCAM bank bits
+       made active by a commit, a poisoned committed boundary, a committed
+       profile or a committed default action. One tile.
    * - ``ActionWordSingleTest``, ``ActionWordDoubleTest``
      - Action RAM
      - Single: data flip of the deny bit of an insert's action word. Double:
