@@ -97,7 +97,18 @@ DACL_MACROS = fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
 export ADDITIONAL_LEFS    = $(foreach macro,$(DACL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS    = $(foreach macro,$(DACL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY    = fake.*
-export MACRO_PLACE_HALO   = 2 2
+
+# Halo of every macro in um, as width and height. The macro placer keeps the
+# halos of two macros apart, and the platform cuts the rows 2 um around each
+# macro, so at 2 um a channel between macros holds no row or a sliver of
+# rows. The counters place 21 macros in two rows, and detailed placement
+# cannot move a buffer that the design repair puts among their drivers out
+# of a sliver narrower than the buffer. Their 4 um halo leaves at least
+# 4 um of rows in every channel between two macros.
+DACL_MACRO_HALO                    = 2 2
+DACL_MACRO_HALO_dacl_counters      = 4 4
+
+export MACRO_PLACE_HALO   = $(or $(DACL_MACRO_HALO_$(DACL_UNIT)),$(DACL_MACRO_HALO))
 
 # ============================================================================
 # Corners
