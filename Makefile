@@ -281,12 +281,13 @@ pnr:
 	python3 syn/pnr_check.py --work $(PNR_DIR) --flop-liberty $(PNR_FLOP_LIBERTY) $(foreach run,$(PNR_RUNS),--name $(firstword $(subst :, ,$(run)))); \
 	test -z "$$failed" || { echo "layout failed:$$failed"; exit 1; }
 
-# Every run starts from synthesis, so that no report is left over from an
-# earlier flow or configuration. The reports are checked even when the flow
-# stops early, so that the check names what is missing.
+# Every run starts from synthesis, so that no report or result file is left
+# over from an earlier flow or configuration. The reports are checked even
+# when the flow stops early, so that the check names what is missing.
 pnr-unit:
 	@mkdir -p $(PNR_DIR)
-	rm -rf $(foreach stage,logs objects reports results,$(PNR_DIR)/$(stage)/asap7/dacl/$(NAME))
+	rm -rf $(foreach stage,logs objects reports results,$(PNR_DIR)/$(stage)/asap7/dacl/$(NAME)) \
+	  $(PNR_DIR)/$(NAME).result.json
 	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) \
 	  FLOW_VARIANT=$(NAME) DACL_UNIT=$(UNIT) DACL_PARAMS="$(PARAMS)" \

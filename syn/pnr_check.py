@@ -27,9 +27,34 @@ LIBERTY_FLOP = re.compile(r"\n\s*ff\s*\(")
 LIBERTY_TIMING = re.compile(r"timing\s*\(\)\s*\{")
 LIBERTY_DELAY = re.compile(r"cell_(?:rise|fall)\s*\([^)]*\)\s*\{.*?values\s*\((.*?)\)\s*;", re.S)
 NUMBER = re.compile(r"-?\d+(?:\.\d+)?(?:e-?\d+)?")
-PORT_DELAY_LINE = re.compile(r"set_(input|output)_delay (-?[\d.]+) .* -(min|max) .*")
-DRC_VIOLATION = re.compile(r"^violation type: ")
-DRC_DETAIL = re.compile(r"^\s+\S")
+DRC_VIOLATION = re.compile(r"violation type: .+")
+DRC_SOURCES = re.compile(r"\tsrcs:.*")
+DRC_BOX = re.compile(r"\tbbox = \(-?[\d.]+, -?[\d.]+\) - \(-?[\d.]+, -?[\d.]+\) on Layer \S+")
+CONFIG_REFERENCE = re.compile(r"DACL_PORT_REFERENCE_(dacl_\w+)\s*=\s*(\S+)(?:\s+(-?[\d.]+))?\s*")
+VERILOG_MODULE = re.compile(r"module (\S+) \((.*)")
+VERILOG_PORT = re.compile(r"\s*(input|output|inout) (?:\[(\d+):(\d+)\] )?(\w+);")
+
+# Commands of the final SDC, in the forms that write_sdc gives them
+SDC_COMMENT = re.compile(r"#.*|")
+SDC_DESIGN = re.compile(r"current_design (\w+)")
+SDC_CLOCK = re.compile(r"create_clock -name (\w+) -period ([\d.]+) ?(?:\[get_ports \{(\S+)\}\])?")
+SDC_PROPAGATED = re.compile(r"set_propagated_clock \[get_clocks \{\w+\}\]")
+SDC_SOURCE_LATENCY = re.compile(
+    r"set_clock_latency -source(?: -(min|max))? (-?[\d.]+) \[get_clocks \{(\w+)\}\]")
+SDC_INPUT_DELAY = re.compile(
+    r"set_input_delay (-?[\d.]+) -clock \[get_clocks \{(\w+)\}\] -(min|max) -add_delay"
+    r"(?: -reference_pin \[get_pins \{(\S+)\}\])? \[get_ports \{(\S+)\}\]")
+SDC_OUTPUT_DELAY = re.compile(
+    r"set_output_delay (-?[\d.]+) -clock \[get_clocks \{(\w+)\}\] -(min|max) -add_delay"
+    r" \[get_ports \{(\S+)\}\]")
+SDC_LOAD = re.compile(r"set_load -pin_load [\d.]+ \[get_ports \{\S+\}\]")
+SDC_DRIVE = re.compile(
+    r"set_driving_cell -lib_cell \w+ -pin \{\w+\} -input_transition_rise [\d.]+ "
+    r"-input_transition_fall [\d.]+ \[get_ports \{\S+\}\]")
+SDC_UNUSED = (SDC_COMMENT, SDC_PROPAGATED, SDC_LOAD, SDC_DRIVE)
+
+# Two figures agree when they round to the same hundredth of a ps
+TOLERANCE = 0.005
 
 
 class CheckError(Exception):
@@ -54,32 +79,42 @@ def metric(metrics, key, source):
     return metrics[key]
 
 
+def store(table, key, value, source, line):
+    if key in table:
+        raise CheckError(f"{source}: repeated line '{line}'")
+    table[key] = value
+
+
 # ============================================================================
 # Report readers
 # ============================================================================
 
 def read_corners(path):
     slacks = {}
-    unrouted = None
-    port_latency = None
+    single = {}
     references = {}
     latencies = {}
     for line in read_lines(path):
         if match := SLACK_LINE.fullmatch(line):
             corner, check, slack, violators = match.groups()
-            slacks[corner, check] = (float(slack), int(violators))
+            store(slacks, (corner, check), (float(slack), int(violators)), path.name, line)
         elif match := UNROUTED_LINE.fullmatch(line):
-            unrouted = int(match.group(1))
+            store(single, "unrouted", int(match.group(1)), path.name, line)
         elif match := PORT_LATENCY_LINE.fullmatch(line):
-            port_latency = (float(match.group(1)), float(match.group(2)))
+            store(single, "port latency", (float(match.group(1)), float(match.group(2))),
+                  path.name, line)
         elif match := PORT_REFERENCE_LINE.fullmatch(line):
-            references[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+            store(references, match.group(1), (float(match.group(2)), float(match.group(3))),
+                  path.name, line)
         elif match := LATENCY_LINE.fullmatch(line):
-            latencies[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+            store(latencies, match.group(1), (float(match.group(2)), float(match.group(3))),
+                  path.name, line)
         elif match := NO_LATENCY_LINE.fullmatch(line):
-            latencies[match.group(1)] = None
+            store(latencies, match.group(1), None, path.name, line)
         else:
             raise CheckError(f"{path.name}: cannot parse '{line}'")
+    unrouted = single.get("unrouted")
+    port_latency = single.get("port latency")
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in slacks:
@@ -91,38 +126,113 @@ def read_corners(path):
     for corner in CORNERS:
         if corner not in latencies:
             raise CheckError(f"{path.name}: no clock latency at {corner}")
-    if references and set(references) != set(CORNERS):
-        raise CheckError(f"{path.name}: reference sink arrival not at every corner")
     return slacks, unrouted, port_latency, references, latencies
 
 
 def read_drc(path):
+    """Violations of the router's report, each a type, a source and a box
+    line."""
     count = 0
-    for line in read_lines(path):
-        if DRC_VIOLATION.match(line):
-            count += 1
-        elif line and not DRC_DETAIL.match(line):
-            raise CheckError(f"{path.name}: cannot parse '{line}'")
+    lines = read_lines(path)
+    index = 0
+    while index < len(lines):
+        block = lines[index:index + 3]
+        if not block[0]:
+            index += 1
+            continue
+        if (len(block) < 3 or not DRC_VIOLATION.fullmatch(block[0])
+                or not DRC_SOURCES.fullmatch(block[1]) or not DRC_BOX.fullmatch(block[2])):
+            raise CheckError(f"{path.name}: cannot parse the violation at '{lines[index]}'")
+        count += 1
+        index += 3
     return count
 
 
-def read_port_delays(path):
-    """Minimum input and output delays of the constraints of the finished
-    layout, in ps."""
-    delays = {"input": [], "output": []}
+def read_constraints(path):
+    """Clocks, source latencies and port delays of the constraints of the
+    finished layout, in ps. A command that is not read here fails the check."""
+    sdc = {"design": None, "clocks": {}, "source_latency": {}, "input": {}, "output": {}}
     for line in read_lines(path):
-        if not line.startswith(("set_input_delay", "set_output_delay")):
+        if any(command.fullmatch(line) for command in SDC_UNUSED):
             continue
-        match = PORT_DELAY_LINE.fullmatch(line)
+        if match := SDC_DESIGN.fullmatch(line):
+            if sdc["design"]:
+                raise CheckError(f"{path.name}: repeated line '{line}'")
+            sdc["design"] = match.group(1)
+        elif match := SDC_CLOCK.fullmatch(line):
+            name, _, port = match.groups()
+            store(sdc["clocks"], name, port, path.name, line)
+        elif match := SDC_SOURCE_LATENCY.fullmatch(line):
+            min_max, latency, clock = match.groups()
+            for key in [min_max] if min_max else ["min", "max"]:
+                store(sdc["source_latency"], (clock, key), float(latency), path.name, line)
+        elif match := SDC_INPUT_DELAY.fullmatch(line):
+            delay, clock, min_max, reference, port = match.groups()
+            store(sdc["input"], (port, min_max), (float(delay), clock, reference), path.name, line)
+        elif match := SDC_OUTPUT_DELAY.fullmatch(line):
+            delay, clock, min_max, port = match.groups()
+            store(sdc["output"], (port, min_max), (float(delay), clock, None), path.name, line)
+        else:
+            raise CheckError(f"{path.name}: cannot parse '{line}'")
+    if not sdc["design"]:
+        raise CheckError(f"{path.name}: no current_design")
+    return sdc
+
+
+def read_netlist_ports(path):
+    """Module name and port bits of the final netlist, from its header."""
+    if not path.is_file():
+        raise CheckError(f"missing netlist {path.name}")
+    header = None
+    ports = {}
+    with path.open() as netlist:
+        for line in netlist:
+            line = line.rstrip("\n")
+            if header is None:
+                if match := VERILOG_MODULE.fullmatch(line):
+                    module, header = match.group(1), match.group(2)
+                continue
+            if not header.endswith(");"):
+                header += line
+            elif match := VERILOG_PORT.fullmatch(line):
+                direction, msb, lsb, name = match.groups()
+                if msb is None:
+                    store(ports, name, direction, path.name, line)
+                else:
+                    for bit in range(min(int(msb), int(lsb)), max(int(msb), int(lsb)) + 1):
+                        store(ports, f"{name}[{bit}]", direction, path.name, line)
+            elif not line.strip():
+                break
+            else:
+                raise CheckError(f"{path.name}: cannot parse port declaration '{line}'")
+    if header is None or not header.endswith(");"):
+        raise CheckError(f"{path.name}: no module header")
+    names = {name.strip() for name in header[:-2].split(",") if name.strip()}
+    declared = {port.split("[")[0] for port in ports}
+    if names != declared:
+        raise CheckError(f"{path.name}: header ports and port declarations differ")
+    return module, ports
+
+
+def read_port_references(path):
+    """Reference sink table of the flow settings: the clock pin pattern and
+    the allowance in ps for each unit."""
+    references = {}
+    for line in read_lines(path):
+        if not line.startswith("DACL_PORT_REFERENCE_dacl_"):
+            continue
+        match = CONFIG_REFERENCE.fullmatch(line)
         if not match:
             raise CheckError(f"{path.name}: cannot parse '{line}'")
-        direction, delay, min_max = match.groups()
-        if min_max == "min":
-            delays[direction].append(float(delay))
-    for direction, values in delays.items():
-        if not values:
-            raise CheckError(f"{path.name}: no minimum {direction} delay")
-    return max(delays["input"]), min(delays["output"])
+        unit, pin, allowance = match.groups()
+        store(references, unit, (pin, float(allowance or 0)), path.name, line)
+    return references
+
+
+def reference_matches(pattern, pin):
+    """A "?" of the table stands for the dollar sign of a flop name."""
+    expression = "".join("." if char == "?" else re.escape(char) for char in pattern)
+    return re.fullmatch(expression, pin) is not None
 
 
 def group_body(text, start):
@@ -165,18 +275,103 @@ def read_synth_cells(path):
 
 
 # ============================================================================
+# Port constraints
+# ============================================================================
+
+def check_port_delays(sdc, ports, source):
+    """Largest minimum input and output delay, once every data input carries
+    both input delays and every output both output delays."""
+    clock_ports = {port for port in sdc["clocks"].values() if port}
+    for port in clock_ports:
+        if ports.get(port) != "input":
+            raise CheckError(f"{source}: clock port {port} is not an input of the netlist")
+
+    for direction in ("input", "output"):
+        for (port, _), (_, clock, _) in sdc[direction].items():
+            if ports.get(port) != direction or port in clock_ports:
+                raise CheckError(f"{source}: {direction} delay on {port}, "
+                                 f"which is not a data {direction}")
+            if clock not in sdc["clocks"]:
+                raise CheckError(f"{source}: {direction} delay of {port} on unknown clock {clock}")
+
+    missing = []
+    for port, direction in sorted(ports.items()):
+        if port in clock_ports:
+            continue
+        if direction == "inout":
+            raise CheckError(f"{source}: no rule for the inout port {port}")
+        for min_max in ("min", "max"):
+            if (port, min_max) not in sdc[direction]:
+                missing.append(f"{min_max}imum {direction} delay on {port}")
+    if missing:
+        raise CheckError(f"{source}: no {missing[0]}, {len(missing)} port delays missing in all")
+
+    largest = {}
+    for direction in ("input", "output"):
+        delays = [delay for (_, min_max), (delay, _, _) in sdc[direction].items()
+                  if min_max == "min"]
+        if not delays:
+            raise CheckError(f"{source}: no minimum {direction} delay")
+        largest[direction] = max(delays)
+    return largest["input"], largest["output"]
+
+
+def check_input_launch(sdc, unit_reference, references, report_latency, source):
+    """Port latency and reference sink allowance of the inputs. A unit in the
+    reference sink table launches its inputs from the table's pin on
+    core_clock, and any other unit from a virtual clock with a source
+    latency. The port latency is None for the former."""
+    launches = {(clock, pin) for _, clock, pin in sdc["input"].values()}
+    if len(launches) != 1:
+        raise CheckError(f"{source}: inputs launched from {len(launches)} clocks or pins, not one")
+    ((clock, pin),) = launches
+
+    if unit_reference:
+        pattern, allowance = unit_reference
+        if pin is None or not reference_matches(pattern, pin):
+            raise CheckError(f"{source}: inputs launched from {pin or clock}, "
+                             f"not the reference sink {pattern}")
+        if sdc["clocks"][clock] is None:
+            raise CheckError(f"{source}: reference sink on the virtual clock {clock}")
+        for corner in CORNERS:
+            if corner not in references:
+                raise CheckError(f"6_corners.rpt: no reference sink arrival at {corner}")
+            if abs(references[corner][1] - allowance) > TOLERANCE:
+                raise CheckError(f"6_corners.rpt: allowance {references[corner][1]:.2f} ps at "
+                                 f"{corner}, the reference sink table gives {allowance:.2f} ps")
+        return None, allowance
+
+    if pin is not None:
+        raise CheckError(f"{source}: reference pin {pin} on a unit outside the "
+                         "reference sink table")
+    if references:
+        raise CheckError("6_corners.rpt: reference sink arrival on a unit outside the "
+                         "reference sink table")
+    if sdc["clocks"][clock] is not None:
+        raise CheckError(f"{source}: inputs launched from {clock}, not from a virtual clock")
+    latency = tuple(sdc["source_latency"].get((clock, key)) for key in ("min", "max"))
+    if None in latency:
+        raise CheckError(f"{source}: no minimum and maximum source latency of {clock}")
+    if any(abs(applied - echoed) > TOLERANCE for applied, echoed in zip(latency, report_latency)):
+        raise CheckError(f"6_corners.rpt: port latency differs from that of {clock} in {source}")
+    return latency, 0.0
+
+
+# ============================================================================
 # One run
 # ============================================================================
 
-def check_run(work, name, flop_hold):
+def check_run(work, name, flop_hold, port_references):
     logs = work / "logs" / "asap7" / "dacl" / name
     reports = work / "reports" / "asap7" / "dacl" / name
     results = work / "results" / "asap7" / "dacl" / name
 
-    slacks, unrouted, port_latency, references, latencies = read_corners(reports / "6_corners.rpt")
+    corners = read_corners(reports / "6_corners.rpt")
+    slacks, unrouted, report_latency, references, latencies = corners
     drc = read_drc(reports / "5_route_drc.rpt")
     synth_cells = read_synth_cells(reports / "synth_stat.txt")
-    input_delay_min, output_delay_min = read_port_delays(results / "6_final.sdc")
+    sdc = read_constraints(results / "6_final.sdc")
+    module, ports = read_netlist_ports(results / "6_final.v")
     route = read_metrics(logs / "5_2_route.json")
     final = read_metrics(logs / "6_report.json")
 
@@ -184,8 +379,16 @@ def check_run(work, name, flop_hold):
     if drc_metric != drc:
         raise CheckError(f"router counts {drc_metric} violations, report lists {drc}")
 
+    unit = sdc["design"]
+    if module != unit:
+        raise CheckError(f"6_final.v holds {module}, 6_final.sdc constrains {unit}")
+    input_delay_min, output_delay_min = check_port_delays(sdc, ports, "6_final.sdc")
+    port_latency, allowance = check_input_launch(
+        sdc, port_references.get(unit), references, report_latency, "6_final.sdc")
+
     result = {
         "name": name,
+        "unit": unit,
         "synth_cells": synth_cells,
         "cells": metric(final, "finish__design__instance__count__stdcell", "6_report.json"),
         "macros": metric(final, "finish__design__instance__count__macros", "6_report.json"),
@@ -218,7 +421,6 @@ def check_run(work, name, flop_hold):
     # fastest flip-flop after its own clock, which launches the inputs, so no
     # input may take a larger minimum delay. The allowance of a reference
     # sink is checked against the tree below.
-    allowance = max((allowance for _, allowance in references.values()), default=0.0)
     if input_delay_min + allowance > flop_hold:
         failures.append(f"minimum input delay {input_delay_min + allowance:.2f} ps exceeds "
                         f"the {flop_hold:.2f} ps that a driving flip-flop holds")
@@ -230,10 +432,10 @@ def check_run(work, name, flop_hold):
     # unit's own tree.
     sinks = [latency for latency in latencies.values() if latency is not None]
     earliest = min((latency[0] for latency in sinks), default=0.0)
-    if port_latency[0] > earliest:
+    if port_latency and port_latency[0] > earliest:
         failures.append(f"port latency minimum {port_latency[0]:.2f} ps is later "
                         f"than the earliest clock sink, {earliest:.2f} ps")
-    if port_latency[0] > port_latency[1]:
+    if port_latency and port_latency[0] > port_latency[1]:
         failures.append("port latency minimum exceeds its maximum")
 
     # A reference sink launches the inputs at its own arrival, less the
@@ -257,9 +459,11 @@ def print_result(result):
           f"DRC {result['drc']}, unrouted {result['unrouted']}")
     print("  setup WC {WC setup:.1f} BC {BC setup:.1f} ps, "
           "hold WC {WC hold:.1f} BC {BC hold:.1f} ps".format(**slacks))
-    latency = ("  input delay min {:.1f} ps, output delay min {:.1f} ps, port latency "
-               "{:.1f} to {:.1f} ps, clock sinks").format(
-        result["input_delay_min"], result["output_delay_min"], *result["port_latency"])
+    latency = "  input delay min {:.1f} ps, output delay min {:.1f} ps, ".format(
+        result["input_delay_min"], result["output_delay_min"])
+    if result["port_latency"]:
+        latency += "port latency {:.1f} to {:.1f} ps, ".format(*result["port_latency"])
+    latency += "clock sinks"
     for corner, sinks in result["latency"].items():
         latency += f" {corner} " + ("none" if sinks is None else "{:.1f} to {:.1f} ps".format(*sinks))
     for corner, (arrival, allowance) in sorted(result["port_reference"].items()):
@@ -278,6 +482,8 @@ def main():
                         help="BC Liberty of the flip-flops")
     parser.add_argument("--name", action="append",
                         help="run to check, every run under --work if left out")
+    parser.add_argument("--config", type=Path, default=Path(__file__).with_name("config.mk"),
+                        help="flow settings with the reference sink table")
     args = parser.parse_args()
 
     names = args.name
@@ -290,14 +496,17 @@ def main():
 
     try:
         flop_hold = read_flop_clock_to_output(args.flop_liberty)
+        port_references = read_port_references(args.config)
     except (CheckError, ValueError, OSError) as error:
         print(f"pnr_check: {error}")
         return 1
 
     failed = 0
     for name in names:
+        result_file = args.work / f"{name}.result.json"
+        result_file.unlink(missing_ok=True)
         try:
-            result, failures = check_run(args.work, name, flop_hold)
+            result, failures = check_run(args.work, name, flop_hold, port_references)
         except (CheckError, ValueError, OSError) as error:
             print(f"{name}: FAIL, {error}")
             failed += 1
@@ -307,7 +516,8 @@ def main():
             print(f"  FAIL {failure}")
         if failures:
             failed += 1
-        (args.work / f"{name}.result.json").write_text(json.dumps(result, indent=2))
+        result["failures"] = failures
+        result_file.write_text(json.dumps(result, indent=2))
 
     print(f"{len(names) - failed} passed, {failed} failed")
     return 1 if failed else 0
