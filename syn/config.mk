@@ -55,6 +55,7 @@ export DACL_INPUT_DELAY_MIN = 32
 #   dacl_action_format      column 1 action macro clk    214.58   291.91   291.91
 #   dacl_update_cmd         cmd_range_req[37]            101.77   169.58   169.58
 #   dacl_update_table_seq   engine_write_q[1286]         102.83        -   170.09
+#   dacl_tcam               content_q[326]               127.08   194.92   194.92
 # The command queue takes 30 ps, because its routed tree put the earliest
 # sink at WC 22.75 ps ahead of the reference sink (241.20 ps against
 # 218.45 ps), more than 20 ps allows.
@@ -67,6 +68,7 @@ DACL_PORT_REFERENCE_dacl_key_extract      = l3_p3[0]?_DFFE_PN0P_/CLK 20
 DACL_PORT_REFERENCE_dacl_action_format    = g_column[1].u_ram.g_macros.g_group[1].g_used.g_row[0].g_col[0].g_2048x39.u_macro/clk 20
 DACL_PORT_REFERENCE_dacl_update_cmd       = cmd_range_req[37]?_DFF_PN0_/CLK 20
 DACL_PORT_REFERENCE_dacl_update_table_seq = engine_write_q[1286]?_DFF_PN0_/CLK 20
+DACL_PORT_REFERENCE_dacl_tcam             = content_q[326]?_DFFE_PN0P_/CLK 20
 
 DACL_PORT_REFERENCE       = $(DACL_PORT_REFERENCE_$(DACL_UNIT))
 
