@@ -10,13 +10,13 @@ Driffield-ACL Layout
 ======
 
 The block is laid out unit by unit, because the reduced build of 3 tiles
-and 16 TCAM entries is about two million cells, far more than the flow
-routes within the memory and time of the development machines. Every unit is taken by the stock OpenROAD flow on
-the ASAP7 platform from RTL to a routed, extracted layout, with the unit as
-the top level and its own ports as the timing boundary. One flow
-configuration (``syn/config.mk``) and one constraint file
-(``syn/constraint.sdc``) serve every run. Only the unit and its parameter
-overrides change, and they are given on the command line:
+and 16 TCAM entries is about two million cells, more than the flow routes
+within the memory and time of the development machines. Each unit is taken
+by the stock OpenROAD flow on the ASAP7 platform from RTL to a routed,
+extracted layout, with the unit as the top level and its own ports as the
+timing boundary. One flow configuration (``syn/config.mk``) and one
+constraint file (``syn/constraint.sdc``) serve every run, and only the unit
+and its parameter overrides are given on the command line:
 
 .. code-block:: sh
 
@@ -24,15 +24,14 @@ overrides change, and they are given on the command line:
    make pnr
 
 ``make pnr`` runs the list ``PNR_RUNS`` of the Makefile one unit after the
-other and prints the checked figures of every run. Settings that differ
-between units, the core utilization and the clock that launches the
-inputs, are held in tables inside ``syn/config.mk`` and selected by the unit name,
-never given on the command line. Parameterized units run
-at the layout size of the specification (3 tiles, 16 TCAM entries).
+other and prints the checked figures of every run. Parameterized units run
+at the layout size of 3 tiles and 16 TCAM entries. The settings that differ
+between units, the core utilization and the reference sink of the inputs,
+are held in tables of ``syn/config.mk`` and selected by the unit name.
 ``NAME`` gives a run its own folder, ``PNR_CORES`` sets the flow threads (2
-by default), ``PNR_SOURCE`` names another source tree to lay out (an export
-of a branch, for example), and every run starts again from synthesis.
-The flow writes under ``build/pnr/``, and nothing from it is committed.
+by default) and ``PNR_SOURCE`` names another source tree to lay out. Every
+run starts again from synthesis. The flow writes under ``build/pnr/``, and
+nothing from it is committed.
 
 The flow settings are given in the following table.
 
@@ -47,10 +46,11 @@ The flow settings are given in the following table.
      - Yosys with ``read_slang``, flat, ``DACL_ASAP7_MACROS`` defined
    * - Macros
      - Every ``fakeram7`` and ``fakeregfile`` shape the RAM wrappers can
-       select, from its LEF and Liberty files, with a 2 um halo
+       select, from its LEF and Liberty files, with a 2 um halo (4 um in
+       the counters)
    * - Floorplan
      - Square core at 20 % utilization, 2 um margin, placement density 0.55.
-       A lower utilization for the units of the table below
+       A lower utilization for the units of the second table below
    * - Pins
      - Signal pins on M4 and M5, at least one track apart. The clock pin on
        M7 at the middle of the top edge, placed first
@@ -58,7 +58,9 @@ The flow settings are given in the following table.
    * - Hold repair
      - To 20 ps of hold slack (``HOLD_SLACK_MARGIN``)
    * - Corners
-     - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
+     - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 0 C). The platform
+       labels BC as 25 C, but its FF Liberty files are characterized at
+       0 C
    * - Parasitics
      - OpenRCX extraction of the routed layout, one RC corner for both
        timing corners
@@ -66,15 +68,16 @@ The flow settings are given in the following table.
 The utilization is low because the action formatter holds a
 ``fakeram7_2048x39`` macro, which is 166.6 um tall and must fit in the
 core. Pins may sit on adjacent tracks because the header ports of the
-ingress unit (2,481 pins) have more pins than a core sized by cell area
-has positions for at two tracks.
+ingress unit (2,481 pins) need more positions than a core sized by cell
+area has at two tracks. The counters place their 21 macros with a 4 um
+halo, because at 2 um the channels between the macros hold no row or a
+sliver of rows, too narrow for a buffer that design repair places among the
+macro drivers.
 
-Two units have more pins than the edge of a 20 % core holds even at one
-track. Their core is enlarged by a lower utilization, as given in the
-following table. The positions on the edge grow as the inverse square root
-of the utilization. The pins stay on M4 and M5, because signal pins on M6
-and M7 left spacing violations against the clock pin and shorts at the core
-edge in earlier attempts (sections 4 and 6).
+The units in the following table have more pins than the edge of a 20 %
+core holds even at one track, so their core is enlarged by a lower
+utilization. Their pins stay on M4 and M5, because signal pins on M6 and M7
+leave spacing violations against the clock pin and shorts at the core edge.
 
 .. list-table::
    :header-rows: 1
@@ -95,36 +98,6 @@ edge in earlier attempts (sections 4 and 6).
      - 10 %
      - 10,176
 
-The settings changed while the runs of sections 4 to 6 were made, and each
-run names the set it was made with, as given in the following table. The
-clock pin and the hold margin were added because four units failed with a
-spacing violation between the clock route and a signal pin on the next
-track, and the lane at 16 IDs missed hold by 1.7 ps at WC. For a unit that
-is in none of the tables of ``syn/config.mk``, sets B, C and D give the same
-constraints and floorplan. The rows of sections 4 and 5 marked "not
-rerun" were made under an earlier set.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Set
-     - Settings
-   * - A
-     - Clock pin placed by the pin placer among the signal pins, no hold
-       margin, inputs timed from the ideal clock edge
-   * - B
-     - As A, with the clock pin on M7 (``syn/pnr_clock_pin.tcl``) and the
-       20 ps hold margin
-   * - C
-     - As B, with the port latency and utilization tables of
-       ``syn/config.mk`` (section 2) and the latency check of section 3
-   * - D
-     - As C, with the reference sink table of ``syn/config.mk`` (section 2)
-       and its check (section 3)
-   * - E
-     - As D, with a minimum input delay of 32 ps in place of 111.1 ps and
-       its check (section 3). These are the current settings
-
 2 Constraints
 =============
 
@@ -137,161 +110,133 @@ The constraints are given in the following table.
      - Value
    * - Clock ``core_clock`` on ``clk``
      - 2,222 ps (450 MHz), propagated after clock tree synthesis
-   * - Clock ``core_clock_ports``
-     - Virtual, 2,222 ps, with the minimum and maximum latency of the unit
-       from ``syn/config.mk`` (0 ps for a unit not in its table). Not
-       created for a unit with a reference sink
-   * - Input delay, every input but ``clk``
-     - 555.5 ps maximum, 32 ps minimum, from ``core_clock_ports``
    * - Input delay, unit with a reference sink
-     - 555.5 ps maximum, 32 ps less the allowance of the unit minimum,
-       from ``core_clock`` as propagated to the reference sink
+     - 555.5 ps maximum. The minimum is 32 ps less the allowance of the
+       unit. Both are counted from the arrival of ``core_clock`` at the
+       reference sink
+   * - Input delay, any other unit
+     - 555.5 ps maximum and 32 ps minimum, from the virtual clock
+       ``core_clock_ports`` (2,222 ps, no latency)
    * - Output delay, every output
-     - 555.5 ps maximum, 0 ps minimum, from the ideal edge of ``core_clock``
+     - 555.5 ps maximum and 0 ps minimum, from the ideal edge of
+       ``core_clock``
    * - Input driver and output load
      - ``BUFx2_ASAP7_75t_R``, 3.898 fF
    * - Timing exceptions
      - None
 
-In the block the inputs of a unit are driven by flops of other units, whose
-clock arrives through the same tree as that of the capturing flops. Counted
-from the ideal clock edge, the minimum input delay ignores that latency, and
-hold repair at the inputs of the command queue and the command unit reached
-its buffer limit (sections 4 and 6). The inputs are therefore launched late
-by the insertion latency of the unit, in one of two ways chosen per unit in
-``syn/config.mk``.
+The minimum input delay of 32 ps is the fastest clock-to-output delay of a
+flip-flop in the BC Liberty (``DFFHQNx1_ASAP7_75t_R``, 32.22 ps). Every
+path to an input of a unit starts at a flop or macro of another unit,
+directly or through units without flops, or at an input of the block,
+whose hold budget is also 32 ps (interface specification, section 2). The
+macros are slower (218 ps). Every unit is laid out with a minimum output
+delay of 0 ps, so a larger minimum input delay would credit the inputs
+with hold time that no driving unit is checked for.
 
-The minimum input delay is 32 ps from that launch, the fastest
-clock-to-output delay of a flip-flop in the BC Liberty
-(``DFFHQNx1_ASAP7_75t_R``, 32.22 ps). Every path to an input starts at a
-flop or macro of the driving unit, clocked as the launch, and the macros
-are slower (218 ps). Every unit is laid out with a minimum output delay of
-0 ps, so a larger minimum input delay would credit the inputs with hold
-time that no driving unit is checked for.
+In the block the driving flops are clocked through the same tree as the
+capturing flops. Counted from the ideal edge, the minimum input delay
+leaves out that latency, and hold repair must delay every input by the
+insertion latency of the unit. In a unit with a deep tree this can reach
+the buffer limit of hold repair (RSZ-0060). The inputs of such a unit are
+therefore counted from a reference sink, the clock pin of one of its own
+flops or macros, as the propagated clock reaches it (``set_input_delay
+-reference_pin``). Each corner then has its own latency, and setup and
+hold at the inputs use the same sink. Before clock tree synthesis the sink
+sees the ideal edge, so placement is timed as for a unit without a sink.
 
-A unit with a reference sink has its input delays counted from the clock
-pin of one of its own flops or macros, as the propagated clock reaches it
-(``set_input_delay -reference_pin``). Each corner then has its own latency,
-and hold and setup at the inputs use the same sink. The sink is the
-earliest one at BC after clock tree synthesis, and the minimum input delay
-is cut by an allowance of 20 ps. The allowance covers the lead of the
-earliest sink at WC, where another sink may be first, and the change of the
-tree between the measured run and the run being checked. Before clock tree
-synthesis the sink sees the ideal edge, so placement is timed as for a unit
-without an entry.
-
-A unit with a port latency entry has its inputs launched by the virtual
-clock ``core_clock_ports``, delayed by the insertion latency of the unit.
-Hold checks use its minimum latency, which is the earliest clock sink of the
-unit at BC. Setup checks use its maximum latency, which is the latest sink
-at WC, so setup at the inputs is harder than from the ideal edge by that
-amount. The outputs stay on the ideal edge, because the delayed clock would
-add its latency to their setup budget.
-
-``make pnr-latency`` measures the latencies. It runs the flow of the unit
-to clock tree synthesis without timing repair and then reads
-``report_clock_latency`` at both corners, with wire parasitics estimated
-from the placement (``syn/pnr_latency_cts.tcl``). It also prints the
-earliest and latest sink by name. The entries of the port latency table were
-taken before that script estimated parasitics, and without wire parasitics
-the tree reads well under half of its latency. The earliest sink of the
-command queue read 83.3 ps at BC and 153.6 ps at WC without them, and
-231.7 ps and 339.2 ps with them, on the same tree. The entry of the command
-unit is therefore low. Its minimum is still below the earliest routed sink,
-so hold at its inputs is pessimistic, but its maximum is below the latest
-routed sink by 58 ps (section 4). A unit in neither table is timed from the
-ideal edge, as before the tables existed, and its hold at the inputs is then
-pessimistic by its own latency. Its setup at the inputs is optimistic by
-the same amount against a block in which the driving flop sees that
-latency.
+The reference sink is the earliest sink at BC reported by ``make
+pnr-latency``. That target runs the flow of the unit to clock tree
+synthesis without timing repair and prints the earliest and latest clock
+sink at each corner by name, with wire parasitics estimated from the
+placement (``syn/pnr_latency_cts.tcl``). The estimate serves only to choose
+the sink, and the arrival used for timing is that of the tree of each run.
+The minimum input delay is cut by an allowance, because another sink can be
+first at WC and the tree of a run differs from the measured one. The
+allowance is 20 ps, and 30 ps for the command queue, whose earliest sink at
+WC leads its reference sink by more than 20 ps. A ``$`` in a flop name is
+written ``?`` in ``syn/config.mk``, because the name passes through make
+and the shell.
 
 The reference sinks are given in the following table, with the arrival of
-the rising clock edge after clock tree synthesis in ps. The figures of the
-tile port, the tile, the TCAM command unit and the ingress unit were read
-by ``syn/pnr_latency_cts.tcl`` from the tree of their ``make pnr-latency``
-runs. The script prints the earliest and latest sink at each corner, so for
-the TCAM command unit, whose earliest sinks at BC and WC differ, the
-arrival of the reference sink at WC was not read. Those of the command queue were read, with the
-same placement parasitics, from the tree of an earlier run of the unit on
-the same unit sources, made under set A and stopped after clock tree
-synthesis. Its routed tree under set D put the earliest sink at WC
-22.7 ps ahead of the reference sink, more than the 20 ps allowance, so its
-allowance is now 30 ps (section 6). A ``$`` in a flop
-name is written ``?`` in ``syn/config.mk``, because the name passes through
-make and the shell.
+the rising clock edge at the sink and at the earliest sink of the unit, in
+ps, in the routed layout of the run of section 4 or 5.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Parameters
      - Reference sink
-     - Sink at BC
-     - Sink at WC
-     - Earliest sink at WC
      - Allowance
+     - Sink arrival BC
+     - Earliest sink BC
+     - Sink arrival WC
+     - Earliest sink WC
    * - ``dacl_cmd_queue``
-     - ``CmdQueueWords=16``
      - ``g_queue[0].u_ram.g_macros.hold_q[488]$_DFF_P_/CLK``
-     - 231.7
-     - 345.0
-     - 339.2
      - 30
+     - 140.9
+     - 134.9
+     - 239.5
+     - 218.0
    * - ``dacl_update_tile_port``
-     - ``NumTiles=3``
      - ``u_rebuild.rebuild_lane_count[270]$_DFFE_PN0P_/CLK``
-     - 149.1
-     - 231.4
-     - 231.4
      - 20
-   * - ``dacl_tile``
-     - ``VectorChunks=2``
-     - ``rclk`` of the lookup-copy macro of chunk 0 (``g_chunk[0].u_chunk_table.u_lookup_copy.g_macros.g_group[1].g_used.g_row[0].g_col[0].g_128x64.u_macro``)
-     - 217.9
-     - 313.2
-     - 313.2
-     - 20
-   * - ``dacl_update_tcam_cmd``
-     - None
-     - ``bank_bits_q[0]$_DFFE_PN0P_/CLK``
-     - 74.9
-     - Not read
-     - 140.7
-     - 20
+     - 114.2
+     - 106.9
+     - 200.0
+     - 187.2
    * - ``dacl_ingress``
-     - None
      - ``ingress_extract_beat_p0[240]$_DFFE_PP_/CLK``
-     - 89.6
-     - 153.1
-     - 153.1
      - 20
+     - 74.5
+     - 74.4
+     - 137.5
+     - 137.4
+   * - ``dacl_update_tcam_cmd``
+     - ``bank_bits_q[0]$_DFFE_PN0P_/CLK``
+     - 20
+     - 59.9
+     - 56.3
+     - 109.0
+     - 105.8
+   * - ``dacl_tile``
+     - ``g_chunk[0].u_chunk_table.u_lookup_copy.g_macros.g_group[1].g_used.g_row[0].g_col[0].g_128x64.u_macro/rclk``
+     - 20
+     - 139.9
+     - 134.0
+     - 226.6
+     - 220.3
    * - ``dacl_key_extract``
-     - None
      - ``l3_p3[0]$_DFFE_PN0P_/CLK``
-     - 107.1
-     - 173.6
-     - 173.6
      - 20
+     - 85.7
+     - 84.6
+     - 151.9
+     - 151.0
    * - ``dacl_action_format``
-     - ``NumTiles=3``, ``TcamEntries=16``
-     - ``clk`` of the action macro of column 1 (``g_column[1].u_ram.g_macros.g_group[1].g_used.g_row[0].g_col[0].g_2048x39.u_macro``)
-     - 214.6
-     - 291.9
-     - 291.9
+     - ``g_column[1].u_ram.g_macros.g_group[1].g_used.g_row[0].g_col[0].g_2048x39.u_macro/clk``
      - 20
+     - 98.5
+     - 98.5
+     - 152.4
+     - 152.4
    * - ``dacl_update_cmd``
-     - ``NumTiles=3``, ``TcamEntries=16``
      - ``cmd_range_req[37]$_DFF_PN0_/CLK``
-     - 101.8
-     - 169.6
-     - 169.6
      - 20
+     - 83.2
+     - 82.4
+     - 151.2
+     - 150.2
 
-The key extractor, the action formatter and the command unit reached the
-buffer limit of hold repair (RSZ-0060) in clock tree synthesis under set E,
-timed from the ideal edge or, for the command unit, from its port latency
-entry, so each was given a reference sink from ``make pnr-latency`` on the
-release sources. No unit has a port latency entry at present.
+A unit without a reference sink takes its inputs from the virtual clock
+``core_clock_ports``, whose minimum and maximum latency come from the port
+latency table of ``syn/config.mk``. That table has no entry, so the inputs
+of these units are timed from the ideal edge. Their hold at the inputs is
+then pessimistic by the insertion latency of the unit, and their setup at
+the inputs is optimistic by the same amount against a driving flop that
+sees that latency. The outputs of every unit stay on the ideal edge,
+because a delayed clock would add its latency to their setup budget.
 
 In a unit ``rst_n`` is the synchronized reset that ``dacl_reset_sync``
 releases on a clock edge, so it is timed like any other input, and the
@@ -303,34 +248,32 @@ timing it is pessimistic but harmless.
 ========
 
 After the flow, ``syn/pnr_corners.tcl`` runs inside the final report step
-on the extracted layout and writes ``6_corners.rpt`` with the worst setup
-and hold slack and the count of violating endpoints at each corner, and the
-count of signal nets with more than one pin and no wire. ``syn/pnr_check.py``
-then reads that report, the router's DRC report (``5_route_drc.rpt``), the
-port delays of the final constraints (``6_final.sdc``), the synthesis
-statistics and the metrics of the route and final steps. A run
-passes when all of the following hold:
+on the extracted layout and writes ``6_corners.rpt``. The report gives the
+worst setup and hold slack and the count of violating endpoints at each
+corner, the earliest and latest clock sink at each corner, the latency of
+``core_clock_ports``, the arrival at the reference sink, and the count of
+signal nets with more than one pin and no wire. ``syn/pnr_check.py`` then
+reads that report, the router's DRC report (``5_route_drc.rpt``), the port
+delays of the final constraints (``6_final.sdc``), the synthesis statistics
+and the metrics of the route and final steps, and prints the figures. A
+run passes when all of the following hold:
 
-- every report and metric named above is present and every line of the two
-  text reports is parsed;
+- every report and metric named above is present, the corner report holds
+  no line that the check cannot read, and every unindented line of the DRC
+  report starts a violation;
 - the DRC count of the report equals the router's own count and is zero;
 - no signal net is unrouted;
 - the worst setup and hold slack at WC and at BC are zero or more, with no
   violating endpoint;
-- the minimum latency of ``core_clock_ports`` is no later than the earliest
-  clock sink of the routed unit at either corner, so the hold relief at the
-  inputs does not exceed what the tree of the unit gives;
-- for a unit with a reference sink, the arrival at that sink less the
-  allowance is no later than the earliest clock sink of the routed unit at
-  each corner, and the arrival is reported at both corners;
 - the largest minimum input delay of the final constraints, with the
   allowance of a reference sink added back, is no more than the fastest
   clock-to-output delay of a flip-flop, which the check reads from the BC
-  Liberty of the flip-flops, and no minimum output delay is positive.
-
-The corner report also lists the earliest and latest clock sink at each
-corner, the latency of ``core_clock_ports`` and the arrival at the
-reference sink, and the check prints them.
+  Liberty of the flip-flops, and no minimum output delay is positive;
+- where the corner report gives an arrival at a reference sink, it gives
+  one at both corners, and at each corner the arrival less the allowance is
+  no later than the earliest clock sink;
+- the minimum latency of ``core_clock_ports`` set in ``syn/config.mk`` is
+  no later than the earliest clock sink of the unit.
 
 ``make pnr-unit`` fails when the flow or the check fails, and ``make pnr``
 fails when any run fails.
@@ -339,18 +282,18 @@ fails when any run fails.
 =========
 
 Every unit in the following table was laid out whole by ``make pnr-unit``
-with the unit and parameters of its row. The run column gives the set of
-section 1 and the commit of the run. A run under set E passed
-``syn/pnr_check.py``, and the sources of each unit at the commit named are
-those of the release. A row marked "not rerun" gives the figures of an
-earlier run under the set named, whose minimum input delay of 111.1 ps no
-driving unit holds (section 2), so it does not show the unit laid out under
-the current constraints. ``make pnr`` itself has not been run with its
-whole list, so each row is a run of its entry made alone by ``make
-pnr-unit``. Cells are counted after synthesis and after routing (tap, tie,
+with the unit and parameters of its row. A run column that names a commit
+gives a run on the sources of that commit which passed
+``syn/pnr_check.py``, and the sources of the unit at that commit are those
+of the release. A row whose run is "not rerun" gives the figures of an
+earlier run with a minimum input delay of 111.1 ps, which no driving unit
+holds, so it does not show the unit under the constraints of section 2
+(``doc/known_issues.rst``, section 3). The rebuild unit has no finished
+run, and its row gives no figures. ``make pnr`` has not been run with its
+whole list. Cells are counted after synthesis and after routing (tap, tie,
 buffer and hold cells included, fill cells excluded). Area is the placed
-cell and macro area, and utilization is that area over the core area. Slack
-is the worst slack after extraction, in ps.
+cell and macro area, and utilization is that area over the core area.
+Slack is the worst slack after extraction, in ps.
 
 .. list-table::
    :header-rows: 1
@@ -371,7 +314,7 @@ is the worst slack after extraction, in ps.
      - Wire (um)
    * - ``dacl_reset_sync``
      - None
-     - E, ``1509d34``
+     - ``1509d34``
      - 5
      - 28
      - 0
@@ -385,7 +328,7 @@ is the worst slack after extraction, in ps.
      - 16
    * - ``dacl_epoch_ctrl``
      - None
-     - E, ``1509d34``
+     - ``1509d34``
      - 184
      - 290
      - 0
@@ -399,7 +342,7 @@ is the worst slack after extraction, in ps.
      - 417
    * - ``dacl_ingress``
      - None
-     - E, ``1509d34``
+     - ``1509d34``
      - 4,361
      - 7,783
      - 0
@@ -413,7 +356,7 @@ is the worst slack after extraction, in ps.
      - 36,765
    * - ``dacl_action_format``
      - ``NumTiles=3``, ``TcamEntries=16``
-     - E, ``5f249ce``
+     - ``5f249ce``
      - 5,251
      - 8,897
      - 2
@@ -427,21 +370,21 @@ is the worst slack after extraction, in ps.
      - 42,919
    * - ``dacl_counters``
      - ``NumTiles=3``, ``TcamEntries=16``
-     - A, not rerun
-     - 10,278
-     - 16,733
+     - ``42df1ab``
+     - 8,979
+     - 20,623
      - 21
-     - 7,691.2
-     - 21.1 %
-     - 74.0
-     - 777.7
-     - 61.3
-     - 3.5
+     - 7,581.6
+     - 21.5 %
+     - 55.3
+     - 738.6
+     - 85.0
+     - 38.4
      - 0
-     - 197,503
+     - 162,648
    * - ``dacl_key_extract``
      - None
-     - E, ``5f249ce``
+     - ``5f249ce``
      - 12,342
      - 14,640
      - 0
@@ -455,7 +398,7 @@ is the worst slack after extraction, in ps.
      - 81,266
    * - ``dacl_prio_merge``
      - ``NumTiles=3``
-     - E, ``1509d34``
+     - ``1509d34``
      - 3,767
      - 5,997
      - 0
@@ -470,21 +413,21 @@ is the worst slack after extraction, in ps.
    * - ``dacl_regs``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ErrSources=11``,
        ``ScrubCountW=12``
-     - D, not rerun
+     - ``9b3bffb``
      - 10,798
-     - 16,334
+     - 18,383
      - 0
-     - 1,802.1
-     - 25.0 %
-     - 912.8
-     - 1,017.7
-     - 40.1
-     - 33.2
+     - 1,951.6
+     - 27.1 %
+     - 809.4
+     - 972.9
+     - 69.6
+     - 35.5
      - 0
-     - 69,605
+     - 74,837
    * - ``dacl_scrubber``
      - ``NumTiles=3``, ``TcamEntries=16``, ``ScrubCountW=12``
-     - E, ``1509d34``
+     - ``1509d34``
      - 1,979
      - 2,797
      - 0
@@ -498,7 +441,7 @@ is the worst slack after extraction, in ps.
      - 6,891
    * - ``dacl_update_decode``
      - ``NumTiles=3``, ``TcamEntries=16``
-     - E, ``1509d34``
+     - ``1509d34``
      - 328
      - 566
      - 0
@@ -512,7 +455,7 @@ is the worst slack after extraction, in ps.
      - 1,374
    * - ``dacl_update_scrub``
      - ``NumTiles=3``
-     - E, ``1509d34``
+     - ``1509d34``
      - 512
      - 1,022
      - 0
@@ -526,7 +469,7 @@ is the worst slack after extraction, in ps.
      - 3,909
    * - ``dacl_update_bound_scan``
      - ``NumTiles=3``
-     - E, ``ea3ab9e``
+     - ``ea3ab9e``
      - 608
      - 1,056
      - 0
@@ -540,7 +483,7 @@ is the worst slack after extraction, in ps.
      - 3,155
    * - ``dacl_update_bound_cmd``
      - ``NumTiles=3``
-     - E, ``ea3ab9e``
+     - ``ea3ab9e``
      - 1,324
      - 2,175
      - 0
@@ -554,7 +497,7 @@ is the worst slack after extraction, in ps.
      - 6,028
    * - ``dacl_update_err_report``
      - None
-     - E, ``1509d34``
+     - ``1509d34``
      - 739
      - 999
      - 0
@@ -568,7 +511,7 @@ is the worst slack after extraction, in ps.
      - 2,599
    * - ``dacl_update_profile``
      - ``NumTiles=3``
-     - E, ``ea3ab9e``
+     - ``ea3ab9e``
      - 1,083
      - 1,295
      - 0
@@ -582,7 +525,7 @@ is the worst slack after extraction, in ps.
      - 3,528
    * - ``dacl_update_lane_config``
      - None
-     - E, ``1509d34``
+     - ``1509d34``
      - 1,288
      - 2,546
      - 0
@@ -596,7 +539,7 @@ is the worst slack after extraction, in ps.
      - 10,507
    * - ``dacl_update_table_seq``
      - ``NumTiles=3``
-     - D, not rerun
+     - not rerun
      - 9,681
      - 20,182
      - 0
@@ -608,9 +551,37 @@ is the worst slack after extraction, in ps.
      - 33.0
      - 0
      - 169,846
+   * - ``dacl_update_rebuild``
+     - ``NumTiles=3``
+     - not rerun
+     - None
+     - None
+     - None
+     - None
+     - None
+     - None
+     - None
+     - None
+     - None
+     - None
+     - None
+   * - ``dacl_update_tile_port``
+     - ``NumTiles=3``
+     - ``9b3bffb``
+     - 21,901
+     - 31,327
+     - 0
+     - 3,410.1
+     - 24.6 %
+     - 74.5
+     - 605.3
+     - 42.1
+     - 19.8
+     - 0
+     - 299,966
    * - ``dacl_update_tcam_cmd``
      - None
-     - E, ``ea3ab9e``
+     - ``ea3ab9e``
      - 2,191
      - 4,811
      - 0
@@ -624,7 +595,7 @@ is the worst slack after extraction, in ps.
      - 15,573
    * - ``dacl_update_profile_cmd``
      - ``NumTiles=3``
-     - E, ``ea3ab9e``
+     - ``ea3ab9e``
      - 296
      - 471
      - 0
@@ -638,7 +609,7 @@ is the worst slack after extraction, in ps.
      - 965
    * - ``dacl_update_vector_cmd``
      - ``NumTiles=3``
-     - E, ``ea3ab9e``
+     - ``ea3ab9e``
      - 356
      - 870
      - 0
@@ -652,51 +623,39 @@ is the worst slack after extraction, in ps.
      - 3,762
    * - ``dacl_update_cmd``
      - ``NumTiles=3``, ``TcamEntries=16``
-     - C, not rerun
-     - 9,860
-     - 16,524
+     - ``9b3bffb``
+     - 9,900
+     - 17,004
      - 0
-     - 1,794.7
-     - 26.6 %
-     - 355.5
-     - 680.1
-     - 33.3
-     - 35.7
+     - 1,827.0
+     - 27.0 %
+     - 303.8
+     - 731.6
+     - 39.8
+     - 19.0
      - 0
-     - 74,590
+     - 74,421
 
-
-The error report, the lane configuration and the decoder of the engine hold
-no flop, so their figures are those of the paths from their inputs to their
-outputs. The first two have no ``clk`` port and are timed against a clock
-without a source.
-
-The TCAM command unit and the ingress unit take their input delays from a
-reference sink (section 2), measured by ``make pnr-latency`` at
-``3686a5f``. Timed from the ideal edge, hold repair in clock tree synthesis
-reached its buffer limit (RSZ-0060) in both. Under set E it found 284
-endpoints below the target in the TCAM command unit and inserted 278 hold
-buffers, and 434 in the ingress unit with 411 buffers. The command queue
-found 932 and inserted 3,490, and its detailed routing ended its iterations
-at 9,191, 1,806, 1,148, 53, 11, 3, 3 and 0 violations, with a peak of
-13.9 GB and 57 minutes for the whole flow at 4 threads. The routed tree of
-the command queue reaches its reference sink at 239.5 ps at WC and its
-earliest sink at 218.0 ps, within the 30 ps allowance.
+The error report, the lane configuration and the command decoder hold no
+flop and have no ``clk`` port. Their figures are those of the paths from
+their inputs to their outputs, timed against a clock without a source.
 
 The register block runs with ``ErrSources=11``, the value of the 3-tile top
 level, where the resolver reports two errors of each kind per cycle. The
-vector command unit has 2,414 pins and runs at 6 % utilization (section 1).
+vector command unit has 2,414 pins and runs at 6 % utilization
+(section 1). The tile port unit holds the table sequencer and the rebuild
+unit, so both are also laid out within it.
 
 5 Reduced and Sub-Unit Runs
 ===========================
 
 A unit of more than about 40,000 cells after synthesis is laid out at
 reduced parameters or as its sub-units. These runs use the flow,
-constraints and checks of sections 1 to 3 and were made by ``make
+constraints and check of sections 1 to 3 and were made by ``make
 pnr-unit`` with the unit and parameters of their rows, which are also
-entries of ``make pnr``. The columns are those of section 4, and the last
-column states how far the run stands for the unit at full size. The run
-column is that of section 4.
+entries of ``make pnr``. They are given in the following table, whose
+columns are those of section 4. The last column states how far the run
+stands for the unit at full size.
 
 .. list-table::
    :header-rows: 1
@@ -718,7 +677,7 @@ column is that of section 4.
      - Representation
    * - ``dacl_chunk_table``
      - None
-     - E, ``1509d34``
+     - ``1509d34``
      - 2,596
      - 3,905
      - 2
@@ -733,7 +692,7 @@ column is that of section 4.
      - Whole, one of the 13 chunk tables of a tile.
    * - ``dacl_tile_report``
      - None
-     - E, ``1509d34``
+     - ``1509d34``
      - 4,827
      - 6,546
      - 0
@@ -748,7 +707,7 @@ column is that of section 4.
      - Whole, the one report of a tile.
    * - ``dacl_tile_vectors``
      - ``VectorChunks=2``
-     - A, not rerun
+     - not rerun
      - 17,900
      - 20,653
      - 4
@@ -760,11 +719,11 @@ column is that of section 4.
      - 35.5
      - 0
      - 143,459
-     - 2 of the 13 chunks, each with its two vector RAMs, SECDED, engine port
-       and scrub. The AND over 13 chunks is deeper than over 2.
+     - 2 of the 13 chunks, each with its two vector RAMs, SECDED, engine
+       port and scrub. The AND over 13 chunks is deeper than over 2.
    * - ``dacl_tile``
      - ``VectorChunks=2``
-     - E, ``1509d34``
+     - ``1509d34``
      - 24,595
      - 31,095
      - 8
@@ -781,7 +740,7 @@ column is that of section 4.
        chunks is deeper than over 2.
    * - ``dacl_port_range``
      - ``ListBoundaries=11``
-     - E, ``ea3ab9e``
+     - ``ea3ab9e``
      - 22,379
      - 28,611
      - 0
@@ -797,7 +756,7 @@ column is that of section 4.
        Selects and encoders over a list are shallower than at full size.
    * - ``dacl_tcam``
      - ``TcamEntries=2``
-     - A, not rerun
+     - not rerun
      - 17,946
      - 22,915
      - 0
@@ -809,11 +768,11 @@ column is that of section 4.
      - 36.3
      - 0
      - 163,448
-     - Every structure at 2 entries, against 16 in the 3-tile build and 64 at
-       full size.
+     - Every structure at 2 entries, against 16 in the 3-tile build and 64
+       at full size.
    * - ``dacl_prio_slice``
      - ``SliceSlots=16``
-     - D, not rerun
+     - not rerun
      - 14,265
      - 15,559
      - 0
@@ -829,7 +788,7 @@ column is that of section 4.
        stages. The master copy is in flops, not a macro.
    * - ``dacl_prio_resolve``
      - ``NumTiles=1``, ``SliceSlots=16``
-     - D, not rerun
+     - not rerun
      - 17,563
      - 18,956
      - 0
@@ -841,10 +800,11 @@ column is that of section 4.
      - 31.9
      - 0
      - 81,052
-     - One slice as in the row above, the merge and the resolver's own logic.
+     - One slice as in the row above, the merge and the resolver's own
+       logic.
    * - ``dacl_update_lane_meta``
      - ``LaneTiles=1``
-     - E, ``a060421``
+     - ``a060421``
      - 7,068
      - 11,463
      - 2
@@ -859,7 +819,7 @@ column is that of section 4.
      - Whole, at the lane size of the 3-tile top.
    * - ``dacl_update_lane_vector``
      - None
-     - D, not rerun
+     - not rerun
      - 11,173
      - 14,252
      - 0
@@ -874,7 +834,7 @@ column is that of section 4.
      - Whole.
    * - ``dacl_update_lane``
      - ``LaneTiles=1``, ``LaneIds=16``
-     - D, not rerun
+     - not rerun
      - 14,605
      - 18,315
      - 2
@@ -890,7 +850,7 @@ column is that of section 4.
        full lane.
    * - ``dacl_cmd_queue``
      - ``CmdQueueWords=16``
-     - E, ``a060421``
+     - ``a060421``
      - 26,389
      - 34,226
      - 14
@@ -905,7 +865,6 @@ column is that of section 4.
      - Both queues at 16 of their 32 words, with the prefetch, SECDED and
        scrub ports of the full queues.
 
-
 Each reduction is a parameter of the unit whose default is the package
 value that the top level uses, so every build of the design is unchanged by
 it, and the reduced values serve layout only. A value outside the range a
@@ -914,17 +873,11 @@ with Verilator and slang, without warnings. Each configuration but the TCAM
 at 2 entries is tested at its value by the tests of the pytest marker
 ``reduced`` (``doc/testplan.rst``, section 3.2). ``dacl_tile`` passes
 ``VectorChunks`` on to its vectors, its report and its checker, so the tile
-itself can be laid out at 2 chunks. Its run under set E was made at
-``1509d34`` beside small unit runs. Clock tree synthesis found 523
-endpoints below the hold target and inserted 2,794 hold buffers. Detailed
-routing ended its iterations at 7,409, 1,199, 701, 23, 3, 1, 1 and 0
-violations, the whole flow took 76 minutes with 4 threads, and the peak was
-13.1 GB. The routed clock sinks arrive at 134.0 ps to 273.0 ps at BC and
-220.3 ps to 367.0 ps at WC, and the reference sink at 139.9 ps and
-226.6 ps.
+itself can be laid out at 2 chunks.
 
 The sizes measured by ``make synth-unit`` for the choice of each reduced
-value are given in the following table.
+value are given in the following table. The lane was measured at
+``LaneTiles=1``.
 
 .. list-table::
    :header-rows: 1
@@ -965,78 +918,19 @@ so the slice's slot outputs are widened for it.
 The lane at 16 IDs keeps the 6-bit IDs on every port and the two
 ``fakeregfile_128x64`` macros of its metadata, so its ports are those of
 the full lane. Its own logic, outside the two sub-units, is about 32,000
-of the 49,877 cells at full size, and nearly all of it is repeated per ID
-(``doc/timing.rst``, section 4.2). The sub-units ``dacl_update_lane_meta``
-and ``dacl_update_lane_vector`` are also laid out whole, at
-``LaneTiles=1``, the value of every lane of the 3-tile top.
+of the 49,877 cells of the lane at 64 IDs, and nearly all of it is
+repeated per ID (``doc/timing.rst``, section 4.2). The sub-units
+``dacl_update_lane_meta`` and ``dacl_update_lane_vector`` are also laid
+out whole, at ``LaneTiles=1``, the value of every lane of the 3-tile top.
 
-The TCAM at 2 entries was laid out again at ``3686a5f`` and stopped by the
-out-of-memory killer in its second detailed routing iteration, at 9.3 GB
-with 5,729 violations after the first, while other flows shared the
-machine, so its row gives the earlier run.
-
-6 Units Not Laid Out
-====================
-
-The runs in the following table have not passed ``syn/pnr_check.py``
-under set E. Each row gives the latest attempt and its best figures. The
-attempts at the tile port unit and the rebuild unit were made under set D,
-and neither unit has been attempted under set E. Slack figures of a
-run that stopped before routing are the worst over both corners after
-global routing, with parasitics estimated from the global routes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 18 60
-
-   * - Unit
-     - Parameters
-     - Latest attempt and best figures
-   * - ``dacl_counters``
-     - ``NumTiles=3``, ``TcamEntries=16``
-     - Two attempts under set E on the release sources, at ``ea3ab9e`` and
-       ``5f249ce``, both stopped in detailed placement (DPL-0036), which
-       could not place one buffer (``wire4386``) inserted by the design
-       repair after global placement. The unit has no routed figure under
-       set E. Before placement ``make synth-unit`` at 12 tiles gives
-       305.9 ps of setup slack (``doc/timing.rst``, section 3.1).
-   * - ``dacl_update_cmd``
-     - ``NumTiles=3``, ``TcamEntries=16``
-     - Its attempt under set E at ``ea3ab9e``, with the port latency entry
-       it then had, reached the buffer limit of hold repair in clock tree
-       synthesis (RSZ-0060, 3,131 hold buffers). It now has a reference
-       sink (section 2) and has not been laid out with it.
-   * - ``dacl_update_tile_port``
-     - ``NumTiles=3``
-     - It has 21,233 synthesized cells and 7,329 pins, and holds the table
-       sequencer and the rebuild. Its latest attempt, at ``3686a5f`` under
-       set D with the reference sink of section 2, passed clock tree
-       synthesis with no endpoint below the hold target and no hold
-       buffer. Its detailed routing reached 70 % of the first iteration,
-       at 3,764 violations and about 10 GB, beside the command queue at
-       11 GB, and was stopped so that no two flows of that size shared the
-       machine. An earlier attempt under the same settings stopped at
-       5,109 violations in its first iteration to leave memory to a CI run.
-       The unit has no routed figure.
-   * - ``dacl_update_rebuild``
-     - ``NumTiles=3``
-     - It has 12,259 synthesized cells and 7,686 pins, at 10 %
-       utilization. Its latest attempt, at ``3686a5f`` under set D, was
-       stopped in clock tree synthesis, 8 minutes after its start, to leave
-       the machine to the CI run. The attempt before it, under the same
-       settings, passed clock tree synthesis with 185 hold buffers for 102
-       endpoints below the target and had 431.9 ps of setup and 41.4 ps of
-       hold slack after global routing. Its detailed routing ended the
-       first iteration with 3,401 violations and the second with 412, and
-       was stopped by the out-of-memory killer at 9.3 GB in the third, at
-       398 violations, while two other flows held the rest of the memory.
-       The unit has no routed figure.
+6 Units Without a Layout of Their Own
+=====================================
 
 The units in the following table have no layout of their own. Their cell
-and flop counts were measured by ``make synth-unit`` at 3 tiles and 16
-TCAM entries with every sub-unit as a black box (the engine) and by the
-first Yosys step of ``make synth`` (the top-level glue at 3 tiles), both at
-commit ``3686a5f``.
+and flop counts were measured at commit ``3686a5f``, by ``make
+synth-unit`` at 3 tiles and 16 TCAM entries with every sub-unit as a black
+box for the engine, and by the first Yosys step of ``make synth`` for the
+top-level glue at 3 tiles.
 
 .. list-table::
    :header-rows: 1
@@ -1047,13 +941,14 @@ commit ``3686a5f``.
    * - ``dacl_update_engine``
      - Its own logic, outside its 49 sub-unit instances (39 lanes and 10
        other units), is 4,093 cells and no flop, the selects between the
-       sub-units. Every sub-unit but the rebuild and the tile port is laid
-       out (sections 4 and 5). The stock flow cannot lay out a unit with
-       black-box instances. Its netlist reader rejects the parameter lists
-       that the black boxes keep, and linking fails on an instance with no
-       LEF (ORD-2013), so the flow stops in its synthesis step. An abstract
-       (LEF and Liberty) of every sub-unit, taken from its own layout, is
-       needed first, and the lane at 64 IDs and the tile port have none.
+       sub-units. Each of the 10 other units is laid out whole (section 4).
+       The lane is laid out at 16 IDs and as its two sub-units (section 5).
+       The stock flow cannot lay out a unit with black-box instances. Its
+       netlist reader rejects the parameter lists that the black boxes
+       keep, and linking fails on an instance with no LEF (ORD-2013), so
+       the flow stops in its synthesis step. An abstract (LEF and Liberty)
+       of every sub-unit, taken from its own layout, is needed first, and
+       the lane at 64 IDs has none.
    * - ``dacl_top``
      - The glue outside its units is 6 cells and no flop at 3 tiles. The
        full block has not been laid out at any size, for the reason above,
