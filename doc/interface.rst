@@ -90,14 +90,15 @@ synchronous to ``clk``.
      - 1
      - Interrupt, active high, level
 
-Every input but ``clk`` and ``rst_n`` is taken by flops of the block. Such
-an input must be held for at least 32 ps after the rising clock edge
-reaches those flops, that is, after the insertion latency of the clock
-tree, and must be valid at the latest 555.5 ps (25 % of the period) after
-that edge. A driving flip-flop of the ASAP7 library clocked from the same
-tree meets the hold budget, because the fastest clock-to-output delay of a
-flip-flop at the BC corner is 32.2 ps. ``rst_n`` is synchronized inside the
-block (section 5).
+Every input but ``clk``, ``rst_n`` and the ignored inputs
+(``s_axis_hdr_tlast``, ``s_axil_awprot`` and ``s_axil_arprot``) must be
+held for at least 32 ps after the rising clock edge reaches the flops of
+the block, that is, after the insertion latency of its clock tree, and must
+be valid at the latest 555.5 ps (25 % of the period) after that edge. A
+driving flip-flop of the ASAP7 library clocked from the same tree meets the
+hold budget, because the fastest clock-to-output delay of a flip-flop at
+the BC corner is 32.2 ps. ``rst_n`` is synchronized inside the block
+(section 5).
 
 3 Header Stream
 ===============

@@ -133,23 +133,19 @@ built only in part.
    * - Layout target
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
        entries, whole or at reduced sizes (``doc/layout.rst``), and has
-       never run its whole list in one call. Under the current constraints,
-       whose minimum input delay is the 32 ps that the fastest flip-flop
-       holds, 23 of its 35 runs pass alone under ``make pnr-unit`` on the
-       release sources, with setup slack of 116.7 ps or more and hold slack
-       of 11.0 ps or more. The counters stopped in detailed placement
-       (DPL-0036) in both attempts, and the command unit reached the buffer
-       limit of hold repair with its port latency entry and has not been
-       laid out with the reference sink it now has. The register block, the
+       never run its whole list in one call. Eight of its 35 runs have not
+       been made with the minimum input delay of 32 ps. The rows of the
        table sequencer, the tile vectors at 2 chunks, the TCAM at 2 entries,
-       the resolver slice and resolver at 16 slots, the lane at 16 IDs and
-       the lane vector unit were not laid out again, so their figures come
-       from runs whose minimum input delay of 111.1 ps no driving unit
-       holds. The tile port unit and the rebuild unit have no finished
-       route under any set. The engine's own logic (4,093 cells, no flop)
-       and the top-level glue (6 cells) have no layout, because the flow
-       stops on black-box instances without an abstract. Extraction uses
-       one RC corner for both timing corners.
+       the resolver slice and the resolver at 16 slots, the lane at 16 IDs
+       and the lane vector unit give the figures of earlier runs with a
+       minimum input delay of 111.1 ps, which no driving unit holds. The
+       rebuild unit has no finished run of its own and is laid out only
+       within the tile port unit. Its best attempt, with the earlier delay,
+       had 431.9 ps of setup and 41.4 ps of hold slack after global
+       routing. The engine's own logic (4,093 cells, no
+       flop) and the top-level glue (6 cells) have no layout, because the
+       flow stops on black-box instances without an abstract. Extraction
+       uses one RC corner for both timing corners.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit, and a time-out
        fails the stage (``doc/formal.rst``, section 1). Beside a second

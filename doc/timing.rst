@@ -39,9 +39,10 @@ The synthesis steps are listed in the following table.
 
 The timing constraints are given in the following table. The clock and the
 maximum port delays are those of the layout flow, and the input driver and
-output load are added for the unit runs. The layout flow also delays the
-launch of the inputs of some units by their clock insertion latency
-(``doc/layout.rst``, section 2), which this method does not.
+output load are added for the unit runs. The layout flow also counts the
+inputs of some units from a clock sink inside the unit and sets a minimum
+input delay for hold (``doc/layout.rst``, section 2), which this method
+does not.
 
 .. list-table::
    :header-rows: 1
@@ -103,11 +104,13 @@ during its synthesis and its timing run reads the lane model, so the paths
 between the lanes and the engine are timed in the engine run, and the
 engine model carries the lane boundary to the top.
 
-The method leaves out the following. The unit layouts cover all of it
-except the clock skew between units, because each unit is laid out alone
-with its inputs launched at its own clock latency and held for no more than
-the clock-to-output delay of the fastest flip-flop (``doc/layout.rst``,
-section 2).
+The method leaves out the items of the following list. The unit layouts
+add wire parasitics, a propagated clock and hold checks inside each unit,
+with every input held for no more than the clock-to-output delay of the
+fastest flip-flop (``doc/layout.rst``, section 2). They do not cover the
+clock skew between units or a driving slew other than that of ``BUFx2``,
+and the inputs of most units are counted from the ideal clock edge rather
+than from the clock of the driving flop.
 
 * The setup margin of a model input is a single value, measured with the
   slew of the ``BUFx2`` driver of the unit run. A slower driving slew in the

@@ -30,35 +30,17 @@ export SYNTH_ARGS         = -noabc
 # Port delays
 # ============================================================================
 
-# Minimum input delay in ps, the fastest clock-to-output delay of a
-# flip-flop in the BC Liberty (DFFHQNx1, 32.22 ps). Every path to an output
-# of a unit starts at a flop or a macro, and the macros are slower (218 ps).
+# Minimum input delay in ps, the fastest flip-flop clock-to-output at BC
 export DACL_INPUT_DELAY_MIN = 32
 
 # ============================================================================
 # Port clock latency
 # ============================================================================
 
-# Reference sink of the port delays (constraint.sdc), as the clock pin and
-# the allowance in ps cut from the minimum input delay. The sink is the
-# earliest at BC after clock tree synthesis with placement parasitics. The
-# allowance covers its lead over the earliest sink at WC and the change of
-# the tree between runs. A dollar sign in a flop name is matched by "?",
-# because the name passes through make and the shell.
-#   unit                    sink                         BC       WC       earliest WC
-#   dacl_cmd_queue          hold_q[488]                  231.68   345.02   339.16
-#   dacl_update_tile_port   rebuild_lane_count[270]      149.12   231.40   231.40
-#   dacl_tile               chunk 0 lookup macro rclk    217.93   313.19   313.19
-#   dacl_update_tcam_cmd    bank_bits_q[0]                74.87        -   140.67
-#   dacl_ingress            ingress_extract_beat_p0[240]  89.61   153.11   153.11
-#   dacl_key_extract        l3_p3[0]                     107.07   173.60   173.60
-#   dacl_action_format      column 1 action macro clk    214.58   291.91   291.91
-#   dacl_update_cmd         cmd_range_req[37]            101.77   169.58   169.58
-#   dacl_update_table_seq   engine_write_q[1286]         102.83        -   170.09
-#   dacl_tcam               content_q[326]               127.08   194.92   194.92
-# The command queue takes 30 ps, because its routed tree put the earliest
-# sink at WC 22.75 ps ahead of the reference sink (241.20 ps against
-# 218.45 ps), more than 20 ps allows.
+# Reference sink of the input delays and its allowance in ps. A "?" stands
+# for the "$" of a flop name, which make and the shell would expand. The
+# command queue takes 30 ps, because its earliest sink at WC leads the
+# reference sink by 21.46 ps (218.00 ps against 239.46 ps).
 DACL_PORT_REFERENCE_dacl_cmd_queue        = g_queue[0].u_ram.g_macros.hold_q[488]?_DFF_P_/CLK 30
 DACL_PORT_REFERENCE_dacl_update_tile_port = u_rebuild.rebuild_lane_count[270]?_DFFE_PN0P_/CLK 20
 DACL_PORT_REFERENCE_dacl_ingress          = ingress_extract_beat_p0[240]?_DFFE_PP_/CLK 20
@@ -75,14 +57,9 @@ DACL_PORT_REFERENCE       = $(DACL_PORT_REFERENCE_$(DACL_UNIT))
 export DACL_PORT_REFERENCE_PIN       = $(word 1,$(DACL_PORT_REFERENCE))
 export DACL_PORT_REFERENCE_ALLOWANCE = $(or $(word 2,$(DACL_PORT_REFERENCE)),0)
 
-# Latency of the virtual clock that launches the inputs of a unit without a
-# reference sink, in ps, as minimum and maximum. The minimum is the earliest
-# clock sink of the unit at BC rounded down to 5 ps, and the maximum the
-# latest sink at WC rounded up, both from make pnr-latency before it
-# estimated wire parasitics, so both are well below the latency of the
-# routed tree. No unit has an entry at present, because a reference sink
-# follows the tree of each run. A unit in neither table is timed from the
-# ideal edge.
+# Latency in ps of the virtual clock of a unit without a reference sink, as
+# minimum and maximum. No unit has an entry, so these units are timed from
+# the ideal edge.
 
 DACL_PORT_LATENCY         = $(or $(DACL_PORT_LATENCY_$(DACL_UNIT)),0 0)
 
@@ -132,9 +109,7 @@ export ADDER_MAP_FILE    :=
 # formatter, which is 166.6 um tall.
 DACL_UTILIZATION          = 20
 
-# Units with more pins than the edge of a 20 % core has positions for get a
-# larger core. Positions grow with the edge, as the inverse square root of
-# the utilization.
+# Units with more pins than the edge of a 20 % core has positions for
 #   unit                         pins    positions at 20 %
 #   dacl_update_vector_cmd       2,414   1,632
 #   dacl_update_rebuild          7,686   7,256
@@ -159,8 +134,7 @@ export PRE_IO_PLACEMENT_TCL = $(DACL_ROOT)/syn/pnr_clock_pin.tcl
 # ============================================================================
 
 # Hold repair aims 20 ps above zero, because the extracted layout moves hold
-# slack by a few ps against the estimate that the repair sees. Without it
-# the lane at 16 IDs missed hold by 1.7 ps at WC on a macro data pin.
+# slack by a few ps against the estimate that the repair sees.
 export HOLD_SLACK_MARGIN  = 20
 
 # ============================================================================

@@ -16,27 +16,15 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 # Launch of the inputs
 # ============================================================================
 
-# In the block every input of a unit comes from a flop of another unit,
-# whose clock arrives as late through the tree as that of the capturing
-# flops. Counted from the ideal edge, hold repair at the inputs of the
-# command units reached its buffer limit (RSZ-0060), so the inputs are
-# launched late by the insertion latency of the unit itself, in one of two
-# ways chosen per unit in config.mk.
+# The driving flops of a unit's inputs are clocked through the same tree as
+# its own flops. A unit with a reference sink in config.mk therefore counts
+# its input delays from the propagated clock at that pin, to keep hold
+# repair from buffering every input by the whole insertion latency. Before
+# clock tree synthesis the sink sees the ideal edge.
 #
-# With a reference sink, the port delays are counted from the propagated
-# clock at one clock pin of the unit, which gives each corner its own
-# latency. The sink is the earliest one measured after clock tree synthesis,
-# and the minimum delay is cut by an allowance because the tree of the run
-# differs from the measured one. pnr_check.py fails a run whose sink, less
-# the allowance, is later than the earliest sink of its own tree at either
-# corner. Before clock tree synthesis the sink sees the ideal edge.
-#
-# Otherwise the inputs come from a virtual clock of the same period whose
-# source latency is the earliest sink at BC for hold and the latest sink at
-# WC for setup. It is a source latency because clock tree synthesis marks
-# every clock propagated, the virtual one included, and a propagated clock
-# without pins drops its network latency. A unit in neither table gets no
-# latency and is timed from the ideal edge.
+# Any other unit takes its inputs from a virtual clock. Its latency is set
+# as a source latency, because clock tree synthesis marks every clock
+# propagated, and a propagated clock without pins drops its network latency.
 set port_clk_name        core_clock_ports
 set port_clk_latency_min $::env(DACL_PORT_LATENCY_MIN)
 set port_clk_latency_max $::env(DACL_PORT_LATENCY_MAX)
@@ -47,10 +35,6 @@ set reference_allowance  $::env(DACL_PORT_REFERENCE_ALLOWANCE)
 # Port delays
 # ============================================================================
 
-# A driving unit launches its outputs from a flop clocked as the launch
-# above, so it holds them for at least the clock-to-output delay of the
-# fastest flip-flop at BC, which config.mk gives as the minimum input delay.
-# pnr_check.py fails a run whose inputs take more.
 set input_delay_max  [expr {$clk_period * 0.25}]
 set input_delay_min  $::env(DACL_INPUT_DELAY_MIN)
 set output_delay_max [expr {$clk_period * 0.25}]

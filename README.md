@@ -161,7 +161,7 @@ figure, the test is named.
 | Target | Limit | Measured |
 |---|---|---|
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth` on commit aaeed65, `doc/timing.rst`). Not repeated on the release sources |
-| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by 23 of the 35 runs of `make pnr` under the current constraints (minimum input delay 32 ps, the fastest flip-flop clock-to-output at BC), each made by `make pnr-unit` on the release sources of its unit: every unit and engine sub-unit laid out whole but those listed next, the tile at 2 of 13 chunks, the port range at 11 of 127 boundaries per list and the command queue at 16 of 32 words; setup slack 116.7 ps or more and hold slack 11.0 ps or more at either corner. Not met by the counters (stopped twice in detailed placement, DPL-0036) and the command unit (not laid out again with its new reference sink). The register block, the table sequencer, the tile vectors, the TCAM, the resolver slice and resolver, and the lane with its vector part have only figures of earlier runs whose minimum input delay of 111.1 ps no driving unit holds, and the tile port and rebuild units have no route. The engine's own logic, the top-level glue and the full block have no layout (`make pnr-unit`, `doc/layout.rst`, `doc/known_issues.rst`) |
+| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by 27 of the 35 runs of `make pnr`, each made alone by `make pnr-unit` on the release sources of its unit, with a minimum input delay of 32 ps (the fastest flip-flop clock-to-output at BC): every unit and engine sub-unit laid out whole but the table sequencer and the rebuild unit, the tile at 2 of 13 chunks, the port range at 11 of 127 boundaries per list and the command queue at 16 of 32 words. Worst setup slack 55.3 ps (counters, WC) and worst hold slack 11.1 ps (action formatter, BC). The other eight runs are not yet made with that delay, and the engine's own logic, the top-level glue and the full block have no layout (`doc/layout.rst`, `doc/known_issues.rst` section 3) |
 
 ### Verification and CI
 
@@ -179,9 +179,8 @@ figure, the test is named.
 | CI time, two CPUs | At most 90 minutes on an idle machine | 89.4 minutes on commit 139a1db; not measured since, and the tests added after it make a longer run likely |
 | CI time, limit | Within 120 minutes | 89.4 minutes, the longest idle run |
 
-The full design has not been laid out. `make synth` maps each unit once
-(the resolver as one slice per tile) and times the glue with a timing model
-of every unit; the whole design comes to 5.76 million cells and 601,537
+`make synth` maps each unit once (the resolver as one slice per tile) and
+times the glue with a timing model of every unit; the whole design comes to 5.76 million cells and 601,537
 flops before placement (commit aaeed65). The synthesized netlist of the
 1-tile top with 16 TCAM entries leaves reset from X with every control
 output known and passes the five-rule test in Icarus (the steps of `make
