@@ -133,19 +133,19 @@ built only in part.
    * - Layout target
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
        entries, whole or at reduced sizes (``doc/layout.rst``), and has
-       never run its whole list in one call. Eight of its 35 runs have not
-       been made with the minimum input delay of 32 ps. The rows of the
-       table sequencer, the tile vectors at 2 chunks, the TCAM at 2 entries,
-       the resolver slice and the resolver at 16 slots, the lane at 16 IDs
-       and the lane vector unit give the figures of earlier runs with a
-       minimum input delay of 111.1 ps, which no driving unit holds. The
-       rebuild unit has no finished run of its own and is laid out only
-       within the tile port unit. Its best attempt, with the earlier delay,
-       had 431.9 ps of setup and 41.4 ps of hold slack after global
-       routing. The engine's own logic (4,093 cells, no
-       flop) and the top-level glue (6 cells) have no layout, because the
-       flow stops on black-box instances without an abstract. Extraction
-       uses one RC corner for both timing corners.
+       never run its whole list in one call. Five of its 35 runs have not
+       passed with the minimum input delay of 32 ps, and their rows in
+       ``doc/layout.rst`` give the figures of earlier runs with a minimum
+       input delay of 111.1 ps, which no driving unit holds. These are the
+       tile vectors at 2 chunks, the TCAM at 2 entries, the resolver at 16
+       slots, the lane at 16 IDs and the lane vector unit. The TCAM missed
+       with its inputs timed from the ideal edge, because hold repair
+       reached its buffer limit in clock tree synthesis (RSZ-0060). It now
+       takes its inputs from a reference sink and has not passed a layout
+       with it. The engine's own logic (4,093 cells, no flop) and the
+       top-level glue (6 cells) have no layout, because the flow stops on
+       black-box instances without an abstract. Extraction uses one RC
+       corner for both timing corners.
    * - Formal under load
      - Every proof of ``make formal`` has a wall-clock limit, and a time-out
        fails the stage (``doc/formal.rst``, section 1). Beside a second

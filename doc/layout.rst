@@ -160,7 +160,8 @@ and the shell.
 
 The reference sinks are given in the following table, with the arrival of
 the rising clock edge at the sink and at the earliest sink of the unit, in
-ps, in the routed layout of the run of section 4 or 5.
+ps, in the routed layout of the run of section 4 or 5. A unit whose row
+there is not rerun has no figures.
 
 .. list-table::
    :header-rows: 1
@@ -228,6 +229,20 @@ ps, in the routed layout of the run of section 4 or 5.
      - 82.4
      - 151.2
      - 150.2
+   * - ``dacl_update_table_seq``
+     - ``engine_write_q[1286]$_DFF_PN0_/CLK``
+     - 20
+     - 82.5
+     - 81.0
+     - 152.4
+     - 149.5
+   * - ``dacl_tcam``
+     - ``content_q[326]$_DFFE_PN0P_/CLK``
+     - 20
+     - None
+     - None
+     - None
+     - None
 
 A unit without a reference sink takes its inputs from the virtual clock
 ``core_clock_ports``, whose minimum and maximum latency come from the port
@@ -253,30 +268,40 @@ worst setup and hold slack and the count of violating endpoints at each
 corner, the earliest and latest clock sink at each corner, the latency of
 ``core_clock_ports``, the arrival at the reference sink, and the count of
 signal nets with more than one pin and no wire. ``syn/pnr_check.py`` then
-reads that report, the router's DRC report (``5_route_drc.rpt``), the port
-delays of the final constraints (``6_final.sdc``), the synthesis statistics
-and the metrics of the route and final steps, and prints the figures. A
-run passes when all of the following hold:
+reads that report, the router's DRC report (``5_route_drc.rpt``), the final
+constraints (``6_final.sdc``) and netlist (``6_final.v``), the synthesis
+statistics, the metrics of the route and final steps and the reference sink
+table of ``syn/config.mk``, and prints the figures. A run passes when all of
+the following hold:
 
-- every report and metric named above is present, the corner report holds
-  no line that the check cannot read, and every unindented line of the DRC
-  report starts a violation;
+- every report and metric named above is present, every line of the corner
+  report, the DRC report and the final constraints has a form that the
+  check reads, and no line is repeated;
+- every data input of the netlist has a minimum and a maximum input delay,
+  and every output a minimum and a maximum output delay;
+- the inputs are launched from one clock or pin. For a unit in the
+  reference sink table this is its table pin on ``core_clock``, and the
+  corner report gives the arrival at both corners with the allowance of the
+  table. For any other unit it is a virtual clock, whose source latency is
+  the latency of ``core_clock_ports`` in the corner report;
 - the DRC count of the report equals the router's own count and is zero;
 - no signal net is unrouted;
 - the worst setup and hold slack at WC and at BC are zero or more, with no
   violating endpoint;
-- the largest minimum input delay of the final constraints, with the
-  allowance of a reference sink added back, is no more than the fastest
-  clock-to-output delay of a flip-flop, which the check reads from the BC
-  Liberty of the flip-flops, and no minimum output delay is positive;
-- where the corner report gives an arrival at a reference sink, it gives
-  one at both corners, and at each corner the arrival less the allowance is
-  no later than the earliest clock sink;
-- the minimum latency of ``core_clock_ports`` set in ``syn/config.mk`` is
-  no later than the earliest clock sink of the unit.
+- the largest minimum input delay, with the allowance added back, is no
+  more than the fastest clock-to-output delay of a flip-flop, which the
+  check reads from the BC Liberty of the flip-flops, and no minimum output
+  delay is positive;
+- at each corner the arrival at the reference sink less the allowance is no
+  later than the earliest clock sink;
+- the minimum latency of the virtual clock is no later than the earliest
+  clock sink of the unit and no more than its maximum.
 
-``make pnr-unit`` fails when the flow or the check fails, and ``make pnr``
-fails when any run fails.
+``make pnr-unit`` removes the result file of the run
+(``build/pnr/NAME.result.json``) before the flow. The check writes it again
+with the figures and the failures of the run whenever it could read every
+report. ``make pnr-unit`` fails when the flow or the check fails, and
+``make pnr`` fails when any run fails.
 
 4 Results
 =========
@@ -285,15 +310,14 @@ Every unit in the following table was laid out whole by ``make pnr-unit``
 with the unit and parameters of its row. A run column that names a commit
 gives a run on the sources of that commit which passed
 ``syn/pnr_check.py``, and the sources of the unit at that commit are those
-of the release. A row whose run is "not rerun" gives the figures of an
-earlier run with a minimum input delay of 111.1 ps, which no driving unit
-holds, so it does not show the unit under the constraints of section 2
-(``doc/known_issues.rst``, section 3). The rebuild unit has no finished
-run, and its row gives no figures. ``make pnr`` has not been run with its
-whole list. Cells are counted after synthesis and after routing (tap, tie,
-buffer and hold cells included, fill cells excluded). Area is the placed
-cell and macro area, and utilization is that area over the core area.
-Slack is the worst slack after extraction, in ps.
+of the release. A row whose run is "not rerun" has no passing run under the
+constraints of section 2. It gives the figures of an earlier run with a
+minimum input delay of 111.1 ps, which no driving unit holds
+(``doc/known_issues.rst``, section 3). ``make pnr`` has not been run with
+its whole list. Cells are counted after synthesis and after routing (tap,
+tie, buffer and hold cells included, fill cells excluded). Area is the
+placed cell and macro area, and utilization is that area over the core
+area. Slack is the worst slack after extraction, in ps.
 
 .. list-table::
    :header-rows: 1
@@ -539,32 +563,32 @@ Slack is the worst slack after extraction, in ps.
      - 10,507
    * - ``dacl_update_table_seq``
      - ``NumTiles=3``
-     - not rerun
+     - ``6a007a4``
      - 9,681
-     - 20,182
+     - 19,193
      - 0
-     - 2,042.8
-     - 31.1 %
-     - 339.4
-     - 721.6
-     - 36.8
-     - 33.0
+     - 1,970.7
+     - 30.0 %
+     - 169.1
+     - 638.5
+     - 45.1
+     - 19.9
      - 0
-     - 169,846
+     - 168,197
    * - ``dacl_update_rebuild``
      - ``NumTiles=3``
-     - not rerun
-     - None
-     - None
-     - None
-     - None
-     - None
-     - None
-     - None
-     - None
-     - None
-     - None
-     - None
+     - ``9b3bffb``
+     - 12,259
+     - 19,176
+     - 0
+     - 1,816.0
+     - 12.7 %
+     - 355.6
+     - 763.4
+     - 85.2
+     - 37.8
+     - 0
+     - 122,884
    * - ``dacl_update_tile_port``
      - ``NumTiles=3``
      - ``9b3bffb``
@@ -772,18 +796,18 @@ stands for the unit at full size.
        at full size.
    * - ``dacl_prio_slice``
      - ``SliceSlots=16``
-     - not rerun
+     - ``9b3bffb``
      - 14,265
-     - 15,559
+     - 15,944
      - 0
-     - 2,003.7
-     - 21.0 %
-     - 524.8
-     - 916.0
-     - 53.6
-     - 25.1
+     - 2,032.0
+     - 21.3 %
+     - 455.8
+     - 858.4
+     - 61.7
+     - 25.7
      - 0
-     - 71,611
+     - 72,109
      - 16 of 256 slots with their records in both banks and the four tree
        stages. The master copy is in flops, not a macro.
    * - ``dacl_prio_resolve``

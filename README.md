@@ -161,7 +161,7 @@ figure, the test is named.
 | Target | Limit | Measured |
 |---|---|---|
 | Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth` on commit aaeed65, `doc/timing.rst`). Not repeated on the release sources |
-| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by 27 of the 35 runs of `make pnr`, each made alone by `make pnr-unit` on the release sources of its unit, with a minimum input delay of 32 ps (the fastest flip-flop clock-to-output at BC): every unit and engine sub-unit laid out whole but the table sequencer and the rebuild unit, the tile at 2 of 13 chunks, the port range at 11 of 127 boundaries per list and the command queue at 16 of 32 words. Worst setup slack 55.3 ps (counters, WC) and worst hold slack 11.1 ps (action formatter, BC). The other eight runs are not yet made with that delay, and the engine's own logic, the top-level glue and the full block have no layout (`doc/layout.rst`, `doc/known_issues.rst` section 3) |
+| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by 30 of the 35 runs of `make pnr`, each made alone by `make pnr-unit` on the release sources of its unit, with a minimum input delay of 32 ps (the fastest flip-flop clock-to-output at BC): every unit and engine sub-unit laid out whole but the lane vector unit, the tile at 2 of 13 chunks, the port range at 11 of 127 boundaries per list, the command queue at 16 of 32 words and the resolver slice at 16 slots. Worst setup slack 55.3 ps (counters, WC) and worst hold slack 11.1 ps (action formatter, BC). The other five have not passed with that delay, and the engine's own logic, the top-level glue and the full block have no layout (`doc/layout.rst`, `doc/known_issues.rst` section 3) |
 
 ### Verification and CI
 
@@ -180,13 +180,13 @@ figure, the test is named.
 | CI time, limit | Within 120 minutes | 89.4 minutes, the longest idle run |
 
 `make synth` maps each unit once (the resolver as one slice per tile) and
-times the glue with a timing model of every unit; the whole design comes to 5.76 million cells and 601,537
-flops before placement (commit aaeed65). The synthesized netlist of the
-1-tile top with 16 TCAM entries leaves reset from X with every control
-output known and passes the five-rule test in Icarus (the steps of `make
-gate` on commit dad38a4, `doc/timing.rst` section 6). Neither has been
-repeated on the release sources. The
-open items are listed in `doc/known_issues.rst`.
+times the glue with a timing model of every unit; the whole design comes to
+5.76 million cells and 601,537 flops before placement (commit aaeed65). The
+synthesized netlist of the 1-tile top with 16 TCAM entries leaves reset from
+X with every control output known and passes the five-rule test in Icarus
+(the steps of `make gate` on commit dad38a4, `doc/timing.rst` section 6).
+Neither has been repeated on the release sources. The open items are listed
+in `doc/known_issues.rst`.
 
 CI (`bash .ci/run`) starts the proofs first and runs the tests and the
 mutants beside them in the idle scheduling class, so that no proof runs out
