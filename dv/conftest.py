@@ -106,6 +106,9 @@ def build_rank(item):
     return LARGEST_BUILDS.index(group) if group in LARGEST_BUILDS else len(LARGEST_BUILDS)
 
 
+# The order is set after the -m selection has left out the tests of make
+# test-full, because a test left out cannot lead the tests of its build
+@pytest.hookimpl(trylast=True)
 def pytest_collection_modifyitems(config, items):
     if os.environ.get("DACL_TEST_ORDER") == "collection":
         return
