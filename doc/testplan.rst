@@ -1422,22 +1422,32 @@ checkout gives the same C++ and reuses its objects. The build settings of
        time against 2,568 s at ``-O1``. The simulations are three times
        slower, but the compilation saves more. At the 1-tile build the
        simulations would lose about as much as the compilation saves, and
-       the other builds were not measured at ``-O0``.
+       the other builds were not measured at ``-O0``. These figures and
+       those of ``-O1`` were taken with g++.
    * - Runtime at ``-Os`` (``OPT_GLOBAL``)
      - All
      - At ``-O0`` the runtime compiles 9 s faster, but it holds the VPI
        that cocotb calls throughout, and every simulation ran about 30 %
        slower.
-   * - g++ (``DACL_CXX``)
+   * - clang++ (``DACL_CXX``), or g++ where clang++ is not installed
      - All
-     - clang++ compiles the per-cycle code in about half the CPU time, but
-       its precompiled header names the build folder, so a copy of a build
-       in another folder misses the compiler cache.
-   * - Verilator's own file layout (``DACL_OUTPUT_GROUPS``,
-       ``DACL_OUTPUT_SPLIT``)
+     - The instrumented engine testbench build compiled in 619 s of CPU
+       time with clang++ 14 and the output groups below, against 1,005 s
+       with g++ 12 in Verilator's own layout (``DACL_CPU_RECORD``, two
+       compile jobs).
+       A 1-tile simulation ran as fast at ``-O1`` and about 15 % slower at
+       ``-O0``. The precompiled header of clang++ names the build folder,
+       so a copy of a build in another folder misses the compiler cache.
+       No CI stage takes model objects from another folder, because the
+       coverage builds are instrumented and the mutant copies carry the
+       schema.
+   * - Eight output groups of the per-cycle code (``DACL_OUTPUT_GROUPS``)
      - All
-     - Eight output groups compiled the 1-tile build 10 % faster, but were
-       not checked on the 3-tile and engine builds or in the mutant copies.
+     - With clang++ the 1-tile top level compiled in 231 s against 269 s
+       and 271 s in Verilator's own layout at ``-O1``, and in 135 s
+       against 146 s and 158 s at ``-O0`` (the Verilator makefile of the
+       build, one job, no compiler cache). With g++ the groups saved under
+       4 %.
    * - Coverage instrumentation
      - Every build of ``make coverage``, the 12-tile top level included
      - The 12-tile build is the only one that reaches the ``else`` branch
