@@ -239,10 +239,10 @@ there is not rerun has no figures.
    * - ``dacl_tcam``
      - ``content_q[326]$_DFFE_PN0P_/CLK``
      - 20
-     - None
-     - None
-     - None
-     - None
+     - 98.5
+     - 98.3
+     - 167.4
+     - 167.2
 
 A unit without a reference sink takes its inputs from the virtual clock
 ``core_clock_ports``, whose minimum and maximum latency come from the port
@@ -780,18 +780,18 @@ stands for the unit at full size.
        Selects and encoders over a list are shallower than at full size.
    * - ``dacl_tcam``
      - ``TcamEntries=2``
-     - not rerun
-     - 17,946
-     - 22,915
+     - ``91731a2``
+     - 18,334
+     - 23,039
      - 0
-     - 2,967.0
-     - 22.2 %
-     - 699.4
-     - 1,009.3
-     - 31.3
-     - 36.3
+     - 2,949.6
+     - 22.1 %
+     - 677.8
+     - 915.0
+     - 62.1
+     - 28.7
      - 0
-     - 163,448
+     - 163,951
      - Every structure at 2 entries, against 16 in the 3-tile build and 64
        at full size.
    * - ``dacl_prio_slice``
@@ -843,18 +843,18 @@ stands for the unit at full size.
      - Whole, at the lane size of the 3-tile top.
    * - ``dacl_update_lane_vector``
      - None
-     - not rerun
+     - ``6a007a4``
      - 11,173
-     - 14,252
+     - 15,330
      - 0
-     - 1,428.4
-     - 23.1 %
-     - 223.2
-     - 713.9
-     - 36.8
+     - 1,507.1
+     - 24.4 %
+     - 182.0
+     - 711.0
+     - 68.7
      - 31.1
      - 0
-     - 74,274
+     - 74,930
      - Whole.
    * - ``dacl_update_lane``
      - ``LaneTiles=1``, ``LaneIds=16``
