@@ -731,18 +731,18 @@ stands for the unit at full size.
      - Whole, the one report of a tile.
    * - ``dacl_tile_vectors``
      - ``VectorChunks=2``
-     - not rerun
+     - ``91731a2``
      - 17,900
-     - 20,653
+     - 21,463
      - 4
-     - 5,854.1
-     - 20.5 %
-     - 460.8
-     - 810.4
-     - 77.8
-     - 35.5
+     - 5,912.0
+     - 20.7 %
+     - 178.6
+     - 685.0
+     - 82.6
+     - 36.5
      - 0
-     - 143,459
+     - 148,135
      - 2 of the 13 chunks, each with its two vector RAMs, SECDED, engine
        port and scrub. The AND over 13 chunks is deeper than over 2.
    * - ``dacl_tile``
