@@ -858,18 +858,18 @@ stands for the unit at full size.
      - Whole.
    * - ``dacl_update_lane``
      - ``LaneTiles=1``, ``LaneIds=16``
-     - not rerun
+     - ``91731a2``
      - 14,605
-     - 18,315
+     - 19,518
      - 2
-     - 2,657.3
-     - 21.8 %
-     - 680.8
-     - 915.2
-     - 33.2
-     - 31.1
+     - 2,745.2
+     - 22.5 %
+     - 510.0
+     - 839.0
+     - 76.5
+     - 32.5
      - 0
-     - 73,580
+     - 76,597
      - 16 of the 64 vector IDs, with the metadata macros and ports of the
        full lane.
    * - ``dacl_cmd_queue``
