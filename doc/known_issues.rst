@@ -133,17 +133,10 @@ built only in part.
    * - Layout target
      - ``make pnr`` lays the design out unit by unit at 3 tiles and 16 TCAM
        entries, whole or at reduced sizes (``doc/layout.rst``), and has
-       never run its whole list in one call. Five of its 35 runs have not
-       passed with the minimum input delay of 32 ps, and their rows in
-       ``doc/layout.rst`` give the figures of earlier runs with a minimum
-       input delay of 111.1 ps, which no driving unit holds. These are the
-       tile vectors at 2 chunks, the TCAM at 2 entries, the resolver at 16
-       slots, the lane at 16 IDs and the lane vector unit. The TCAM missed
-       with its inputs timed from the ideal edge, because hold repair
-       reached its buffer limit in clock tree synthesis (RSZ-0060). It now
-       takes its inputs from a reference sink and has not passed a layout
-       with it. The engine's own logic (4,093 cells, no flop) and the
-       top-level glue (6 cells) have no layout, because the flow stops on
+       never run its whole list in one call. Each of its 35 runs passed
+       alone with the minimum input delay of 32 ps. The engine's own logic
+       (4,093 cells, no flop) and the top-level glue (6 cells) have no
+       layout, because the flow stops on
        black-box instances without an abstract. Extraction uses one RC
        corner for both timing corners.
    * - Formal under load

@@ -160,8 +160,7 @@ and the shell.
 
 The reference sinks are given in the following table, with the arrival of
 the rising clock edge at the sink and at the earliest sink of the unit, in
-ps, in the routed layout of the run of section 4 or 5. A unit whose row
-there is not rerun has no figures.
+ps, in the routed layout of the run of section 4 or 5.
 
 .. list-table::
    :header-rows: 1
@@ -310,11 +309,7 @@ Every unit in the following table was laid out whole by ``make pnr-unit``
 with the unit and parameters of its row. A run column that names a commit
 gives a run on the sources of that commit which passed
 ``syn/pnr_check.py``, and the sources of the unit at that commit are those
-of the release. A row whose run is "not rerun" has no passing run under the
-constraints of section 2. It gives the figures of an earlier run with a
-minimum input delay of 111.1 ps, which no driving unit holds
-(``doc/known_issues.rst``, section 3). ``make pnr`` has not been run with
-its whole list. Cells are counted after synthesis and after routing (tap,
+of the release. ``make pnr`` has not been run with its whole list. Cells are counted after synthesis and after routing (tap,
 tie, buffer and hold cells included, fill cells excluded). Area is the
 placed cell and macro area, and utilization is that area over the core
 area. Slack is the worst slack after extraction, in ps.

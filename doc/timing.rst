@@ -191,12 +191,11 @@ through the tile port and the take decision to ``tile_lane_vec_take`` of
 another lane, with 791.7 ps of slack in 18 levels, measured by ``make
 synth-unit`` on the same sources.
 
-The counters now read their RAM at p21 and decode and add at p22, so the
-row of ``dacl_counters`` above predates them. ``make synth-unit`` at 12
-tiles and 64 TCAM entries on the release sources gives 305.9 ps of worst
-slack, from the RAM row select through the decoder and the adder to
-``write_data_p23`` in 46 levels, against 931.8 ps measured the same way on
-the sources before the change.
+The counters read their RAM at p21 and decode and add at p22, which the
+row of ``dacl_counters`` above, taken at ``aaeed65``, does not show.
+``make synth-unit`` at 12 tiles and 64 TCAM entries on the release sources
+gives 305.9 ps of worst slack, from the RAM row select through the decoder
+and the adder to ``write_data_p23`` in 46 levels.
 
 3.2 Worst Paths of the Whole Design
 -----------------------------------
