@@ -807,18 +807,18 @@ stands for the unit at full size.
        stages. The master copy is in flops, not a macro.
    * - ``dacl_prio_resolve``
      - ``NumTiles=1``, ``SliceSlots=16``
-     - not rerun
+     - ``91731a2``
      - 17,563
-     - 18,956
+     - 19,783
      - 0
-     - 2,422.4
-     - 20.8 %
-     - 326.8
-     - 913.7
-     - 50.3
-     - 31.9
+     - 2,482.7
+     - 21.3 %
+     - 315.0
+     - 869.0
+     - 70.4
+     - 31.8
      - 0
-     - 81,052
+     - 82,773
      - One slice as in the row above, the merge and the resolver's own
        logic.
    * - ``dacl_update_lane_meta``
