@@ -309,7 +309,9 @@ Every unit in the following table was laid out whole by ``make pnr-unit``
 with the unit and parameters of its row. A run column that names a commit
 gives a run on the sources of that commit which passed
 ``syn/pnr_check.py``, and the sources of the unit at that commit are those
-of the release. ``make pnr`` has not been run with its whole list. Cells are counted after synthesis and after routing (tap,
+of the release. Every run of sections 4 and 5 was also checked, from its
+reports, by the ``syn/pnr_check.py`` of the release, and passed. ``make
+pnr`` has not been run with its whole list. Cells are counted after synthesis and after routing (tap,
 tie, buffer and hold cells included, fill cells excluded). Area is the
 placed cell and macro area, and utilization is that area over the core
 area. Slack is the worst slack after extraction, in ps.
