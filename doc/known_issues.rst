@@ -83,21 +83,22 @@ make target that measured it.
    * - RTL line coverage
      - At least 90 % of the lines of ``rtl/``, less the files excluded in
        ``dv/coverage/exclusions.txt``
-     - 97.12 % (1,820 of 1,874 lines with points), from the tests of ``make
-       coverage`` in the CI run on commit 124ba37
+     - 97.13 % (1,829 of 1,883 lines with points), from the tests of ``make
+       coverage`` in the CI run on commit f0eb354 confined to two CPUs
    * - RTL branch coverage
      - At least 90 % of the branches of ``rtl/``, less the same files
-     - 95.93 % (1,485 of 1,548), from the same run
+     - 95.96 % (1,497 of 1,560), from the same run
    * - CI duration
      - ``bash .ci/run`` in at most 30 minutes on 8 cores and at most 90
        minutes confined to two CPUs, both on an idle machine. CI must
        finish within 120 minutes.
-     - On a clean clone on an idle 8-core machine, on all cores
-       (``CI=true bash .ci/run``) 23.8 minutes and 10,420 s of CPU time on
-       commit 124ba37. Confined to two CPUs (``CI=true taskset -c 0,1 bash
-       .ci/run``) 89.4 minutes and 10,531 s on commit 139a1db, 0.6 minutes
-       inside the target, not repeated on 124ba37. Stage figures in
-       ``doc/testplan.rst``, section 7.3.
+     - Missed on two CPUs. On a clean clone of commit f0eb354 on an idle
+       8-core machine, ``CI=true taskset -c 0,1 bash .ci/run`` passed in
+       95.8 minutes and 11,462 s of CPU time, 5.8 minutes over the target
+       and within the limit. On all cores (``CI=true bash .ci/run``) 27.1
+       minutes and 11,856 s on commit 9b3bffb, before the compiler and
+       test-order changes and six 1-tile tests; not measured on f0eb354.
+       Stage figures in ``doc/testplan.rst``, section 7.3.
    * - Clock
      - 450 MHz on ASAP7
      - Met before placement on the sources of commit ``aaeed65`` by the

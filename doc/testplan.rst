@@ -1461,65 +1461,53 @@ CI must finish within 120 minutes. Its target is a run of at most
 30 minutes on 8 cores and at most 90 minutes confined to two CPUs, both on
 an idle machine, which leaves room for a slower host.
 
-``bash .ci/run`` was run twice on a clean clone of commit 9ff38ba, with
-``CI=true`` and an empty home folder, on an 8-core machine with nothing
-else running: once on all cores (``CI=true bash .ci/run``) and once
-confined to two CPUs (``CI=true taskset -c 0,1 bash .ci/run``). Both runs
-passed and meet the target. The CPU time of each stage, as printed by
-``.ci/run``, and the figures of the whole run are given in the following
-table.
+The latest measured runs were made on clean clones with ``CI=true`` and an
+empty home folder, on an 8-core machine with nothing else running. The run
+on all cores (``CI=true bash .ci/run``) was made on commit 9b3bffb, before
+clang++, the output groups and the test order of section 7.2 and six
+1-tile top-level tests were added. The run confined to two CPUs
+(``CI=true taskset -c 0,1 bash .ci/run``) was made on commit f0eb354,
+whose tests and RTL are those of the release. The CPU time of each stage,
+as printed by ``.ci/run``, and the figures of the whole run are given in
+the following table.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
    * - Stage
-     - 8 cores
-     - 2 CPUs
+     - 8 cores, 9b3bffb
+     - 2 CPUs, f0eb354
+
    * - ``make formal``
-     - 157 s
-     - 174 s
+     - 206 s
+     - 246 s
    * - ``make coverage``
-     - 7,152 s
-     - 6,927 s
+     - 8,619 s
+     - 8,024 s
    * - ``make lint``
-     - 245 s
-     - 272 s
+     - 289 s
+     - 339 s
    * - ``make elab``
-     - 33 s
-     - 37 s
+     - 40 s
+     - 40 s
    * - ``make mutants``
-     - 2,319 s
-     - 2,310 s
+     - 2,702 s
+     - 2,813 s
    * - Whole run, CPU time
-     - 9,919 s
-     - 9,724 s
+     - 11,856 s
+     - 11,462 s
    * - Whole run, wall time
-     - 22.6 min
-     - 82.5 min
+     - 27.1 min
+     - 95.8 min
 
-In both runs 263 tests passed and two failed as expected
-(``landing_plan_one_e_rebuild`` and ``landing_plan_two_e_rebuilds``, which
-were marked as expected failures at that commit and carry no mark since the
-re-reads of section 8.2), every proof passed, and the mutant stage killed
-84 rows and counted 5 as skipped (``doc/mutants.rst``, section 5).
-
-After the release fixes the run confined to two CPUs was repeated on a
-clean clone of commit 139a1db in the same way. It passed in 89.4 minutes
-and 10,531 s of CPU time (formal 176 s, coverage 7,640 s, lint 243 s, elab
-30 s, mutants 2,442 s), within the target by 0.6 minutes. 272 tests passed,
-every proof passed, and the mutant stage killed 85 rows and counted 4 as
-skipped.
-
-The run on all cores was repeated on a clean clone of commit 124ba37, after
-the refusal of a command by a kept word ends without a vector phase, on
-the 8-core machine with nothing else running. It passed in 23.8 minutes
-and 10,420 s of CPU time (formal 184 s, coverage 7,504 s, lint 255 s, elab
-33 s, mutants 2,440 s). 276 tests passed, every proof passed, the mutant
-stage killed 85 rows and counted 4 as skipped with all 51 controls passing,
-and coverage reached 97.12 % of lines (1,820 of 1,874) and 95.93 % of
-branches (1,485 of 1,548) with every reachable bin hit. The run confined
-to two CPUs was not repeated on that commit.
+On 8 cores 302 tests passed, every proof passed, the mutant stage killed 86
+rows and counted 3 as skipped with all 51 controls passing, and coverage
+reached 97.13 % of lines (1,829 of 1,883) and 95.96 % of branches (1,497
+of 1,560) with every reachable bin hit. On two CPUs 308 tests passed, every
+proof passed, the mutant stage gave the same counts, and coverage reached
+97.13 % of lines (1,829 of 1,883) and 95.96 % of branches (1,497 of 1,560) with every reachable
+bin hit.
 
 8 Purge, Budget and Counter-Read Tests
 ======================================

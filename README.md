@@ -167,7 +167,7 @@ figure, the test is named.
 
 | Target | Limit | Measured |
 |---|---|---|
-| Tests | Every test of `make test` passes | 301 of 302 tests passed in `make coverage` of a CI run on commit f4cc461, made beside unit layouts; the one failure, `test_header_matches_interface` of `test_host.py`, read a register field of the interface specification that the next commits put back in its form, and `test_host.py` then passed alone |
+| Tests | Every test of `make test` passes | 308 of 308 tests passed in `make coverage` of the CI run confined to two CPUs on commit f0eb354 |
 | Lint | Verilator `-Wall` and slang at 1, 3 and 12 tiles | Passed (`make lint`, same run) |
 | Elaboration | No latch, loop, undriven or multiply driven net | Passed (`make elab`, same run) |
 | RTL line coverage | At least 90 % of the lines of `rtl/`, less the excluded files | 97.13 % (1,829 of 1,883) (`make coverage`, same run) |
@@ -175,9 +175,9 @@ figure, the test is named.
 | Cover-point bins | Every bin not marked unreachable | Every one of the 102 bins not marked unreachable; 107 of the 209 are marked (`make coverage`, same run) |
 | Formal | Every proof passes, each within 900 s | Every proof passed (`make formal`, same run) |
 | Mutants | Every row killed but the waived rows (at most two) and the known survivors | 86 rows killed, 3 counted as skipped (`make mutants`, same run) |
-| CI time, 8 cores | At most 30 minutes on an idle machine | 23.8 minutes on commit 124ba37 (`CI=true bash .ci/run`). The run on f4cc461 took 36.7 minutes beside unit layouts and is no idle figure |
-| CI time, two CPUs | At most 90 minutes on an idle machine | 89.4 minutes on commit 139a1db; not measured since, and the tests added after it make a longer run likely |
-| CI time, limit | Within 120 minutes | 89.4 minutes, the longest idle run |
+| CI time, 8 cores | At most 30 minutes on an idle machine | 27.1 minutes on commit 9b3bffb (`CI=true bash .ci/run`), before the compiler and test-order changes and six 1-tile tests; not measured on f0eb354 |
+| CI time, two CPUs | At most 90 minutes on an idle machine | Missed: 95.8 minutes on commit f0eb354 (`CI=true taskset -c 0,1 bash .ci/run`) |
+| CI time, limit | Within 120 minutes | 95.8 minutes, the longest idle run |
 
 `make synth` maps each unit once (the resolver as one slice per tile) and
 times the glue with a timing model of every unit; the whole design comes to
@@ -192,12 +192,8 @@ CI (`bash .ci/run`) starts the proofs first and runs the tests and the
 mutants beside them in the idle scheduling class, so that no proof runs out
 of its time limit. CI must finish within 120 minutes. The target is at most
 30 minutes on 8 cores and at most 90 minutes confined to two CPUs, both on
-an idle machine. On a clean clone on an idle 8-core machine, `CI=true bash
-.ci/run` passed in 23.8 minutes and 10,420 s of CPU time on commit
-124ba37, and `CI=true taskset -c 0,1 bash .ci/run` passed in 89.4 minutes
-and 10,531 s on commit 139a1db, 0.6 minutes inside the target. The
-two-CPU run has not been repeated on 124ba37. A run of `CI=true bash .ci/run` on commit f4cc461, beside unit
-layouts, took 36.7 minutes and failed one register-table test, which the
-following commits mend (`test_host.py` passes alone); the whole CI has not
-been run again on the final commit. Section 7.3 of
+an idle machine. On a clean clone of commit f0eb354 on an idle 8-core
+machine, `CI=true taskset -c 0,1 bash .ci/run` passed in 95.8 minutes and
+11,462 s of CPU time, over the two-CPU target, and on commit 9b3bffb `CI=true
+bash .ci/run` passed in 27.1 minutes on all cores. Section 7.3 of
 `doc/testplan.rst` gives the CPU time of each stage.
