@@ -35,6 +35,9 @@ set reference_allowance  $::env(DACL_PORT_REFERENCE_ALLOWANCE)
 # Port delays
 # ============================================================================
 
+# A driving unit is laid out with a minimum output delay of 0, so it holds
+# its outputs only for the clock-to-output delay of its fastest flip-flop at
+# BC. The minimum input delay is that figure and credits no more hold.
 set input_delay_max  [expr {$clk_period * 0.25}]
 set input_delay_min  $::env(DACL_INPUT_DELAY_MIN)
 set output_delay_max [expr {$clk_period * 0.25}]
