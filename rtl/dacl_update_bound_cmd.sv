@@ -58,6 +58,8 @@ module dacl_update_bound_cmd
     B_SCAN,
     B_SCAN_WAIT,
     B_REPAIR,
+    B_EDIT,
+    B_EDIT_WAIT,
     B_SHIFT,
     B_SHIFT_WAIT,
     B_ZERO,
@@ -65,9 +67,7 @@ module dacl_update_bound_cmd
     B_ADJUST,
     B_ADJUST_LOAD,
     B_ADJUST_APPLY,
-    B_ADJUST_WB,
-    B_EDIT,
-    B_EDIT_WAIT
+    B_ADJUST_WB
   } state_e;
 
   state_e                  state_q;
@@ -137,25 +137,34 @@ module dacl_update_bound_cmd
   // Completion
   // ==========================================================================
 
+  // The sweep can mark a record of the list during the scan, so the edit is
+  // judged again like the probe. It comes before the shifts, so that a
+  // refused edit leaves every table as it was.
+  status_e list_status;
+  logic    list_refused;
+
+  always_comb begin
+    list_status = ST_DONE;
+    if (range_engine_rsp.uncorrectable) begin
+      list_status = ST_UNCORRECTABLE;
+    end else if (add_boundary && range_engine_rsp.present) begin
+      list_status = ST_BOUNDARY_PRESENT;
+    end else if (add_boundary && range_engine_rsp.full) begin
+      list_status = ST_BOUNDARY_LIST_FULL;
+    end else if (!add_boundary && !range_engine_rsp.present) begin
+      list_status = ST_BOUNDARY_ABSENT;
+    end
+  end
+
+  assign list_refused = range_engine_rsp.valid && list_status != ST_DONE;
+
   always_comb begin
     bound_cmd_done   = 1'b0;
     bound_cmd_status = ST_DONE;
     unique case (state_q)
       B_PROBE_WAIT: begin
-        if (range_engine_rsp.valid) begin
-          bound_cmd_done = 1'b1;
-          if (range_engine_rsp.uncorrectable) begin
-            bound_cmd_status = ST_UNCORRECTABLE;
-          end else if (add_boundary && range_engine_rsp.present) begin
-            bound_cmd_status = ST_BOUNDARY_PRESENT;
-          end else if (add_boundary && range_engine_rsp.full) begin
-            bound_cmd_status = ST_BOUNDARY_LIST_FULL;
-          end else if (!add_boundary && !range_engine_rsp.present) begin
-            bound_cmd_status = ST_BOUNDARY_ABSENT;
-          end else begin
-            bound_cmd_done = 1'b0;
-          end
-        end
+        bound_cmd_done   = list_refused;
+        bound_cmd_status = list_status;
       end
       B_SCAN_WAIT: begin
         if (!settle_q && seq_bound_done && !scan_repeat) begin
@@ -164,14 +173,22 @@ module dacl_update_bound_cmd
         end
       end
       B_EDIT_WAIT: begin
-        bound_cmd_done = range_engine_rsp.valid;
-        if (restore_boundary && range_engine_rsp.present) begin
-          bound_cmd_status = ST_BOUNDARY_PRESENT;
-        end else if (range_engine_rsp.uncorrectable) begin
-          bound_cmd_status = ST_UNCORRECTABLE;
-        end else if (restore_boundary && !range_engine_rsp.on_boundaries) begin
-          bound_cmd_status = ST_OUT_OF_ORDER;
+        if (!restore_boundary) begin
+          bound_cmd_done   = list_refused;
+          bound_cmd_status = list_status;
+        end else begin
+          bound_cmd_done = range_engine_rsp.valid;
+          if (range_engine_rsp.present) begin
+            bound_cmd_status = ST_BOUNDARY_PRESENT;
+          end else if (range_engine_rsp.uncorrectable) begin
+            bound_cmd_status = ST_UNCORRECTABLE;
+          end else if (!range_engine_rsp.on_boundaries) begin
+            bound_cmd_status = ST_OUT_OF_ORDER;
+          end
         end
+      end
+      B_ADJUST_WB: begin
+        bound_cmd_done = settle_q && !lane_bound_busy && adjust_last;
       end
       default: begin
       end
@@ -300,7 +317,7 @@ module dacl_update_bound_cmd
         end
 
         // ------------------------------------------------------------------
-        // Scan and shift of the port tables
+        // Scan of the port tables
         // ------------------------------------------------------------------
         B_SCAN: begin
           state_q  <= B_SCAN_WAIT;
@@ -323,7 +340,7 @@ module dacl_update_bound_cmd
                 bound_lane_adjust_dec[tile] <= capture_high[tile];
               end
             end
-            state_q <= B_SHIFT;
+            state_q <= B_EDIT;
           end
         end
 
@@ -336,6 +353,33 @@ module dacl_update_bound_cmd
           end
         end
 
+        // ------------------------------------------------------------------
+        // Boundary list edit
+        // ------------------------------------------------------------------
+        // A restore writes one record and moves no table entry
+        B_EDIT: begin
+          if (restore_boundary) begin
+            bound_range_req <= '{valid: 1'b1, op: BOUND_RESTORE, field: port_field,
+                                 value: port_value, value_hi: PortW'(restore_position)};
+          end else begin
+            bound_range_req <= '{valid: 1'b1,
+                                 op: add_boundary ? BOUND_INSERT : BOUND_REMOVE,
+                                 field: port_field, value: port_value, value_hi: '0};
+          end
+          state_q <= B_EDIT_WAIT;
+        end
+
+        B_EDIT_WAIT: begin
+          if (bound_cmd_done || (restore_boundary && range_engine_rsp.valid)) begin
+            state_q <= B_IDLE;
+          end else if (range_engine_rsp.valid) begin
+            state_q <= B_SHIFT;
+          end
+        end
+
+        // ------------------------------------------------------------------
+        // Shifts of the port tables
+        // ------------------------------------------------------------------
         B_SHIFT: begin
           state_q  <= B_SHIFT_WAIT;
           settle_q <= 1'b1;
@@ -385,35 +429,13 @@ module dacl_update_bound_cmd
             settle_q <= 1'b1;
           end else if (!lane_bound_busy) begin
             if (adjust_last) begin
-              state_q <= B_EDIT;
+              state_q <= B_IDLE;
             end else begin
               adjust_local_q <= adjust_local_q + 1'b1;
               state_q        <= B_ADJUST;
             end
           end else begin
             settle_q <= 1'b1;
-          end
-        end
-
-        // ------------------------------------------------------------------
-        // Boundary list edit
-        // ------------------------------------------------------------------
-        // A restore writes one record and moves no table entry
-        B_EDIT: begin
-          if (restore_boundary) begin
-            bound_range_req <= '{valid: 1'b1, op: BOUND_RESTORE, field: port_field,
-                                 value: port_value, value_hi: PortW'(restore_position)};
-          end else begin
-            bound_range_req <= '{valid: 1'b1,
-                                 op: add_boundary ? BOUND_INSERT : BOUND_REMOVE,
-                                 field: port_field, value: port_value, value_hi: '0};
-          end
-          state_q <= B_EDIT_WAIT;
-        end
-
-        B_EDIT_WAIT: begin
-          if (bound_cmd_done) begin
-            state_q <= B_IDLE;
           end
         end
 
