@@ -232,12 +232,6 @@ design of the units and are not covered by a failing test.
        either bank, because a restore reads the other bank, and a TCAM
        repair by any engine write. The record is found again, but the
        repair window grows.
-   * - Boundary record marked during a boundary command
-     - A record of the shadow list that is marked known-uncorrectable
-       between the scan of a boundary command and its edit of the list (the
-       sweep can mark an even-weight upset at any time) makes the command
-       complete ``UNCORRECTABLE`` after the port-chunk tables were already
-       shifted. Found by reasoning and not tested.
    * - TCAM repair while an engine read waits
      - While an engine read waits for the repair of its entry, a single-bit
        upset of another entry can take up to 4 cycles longer to repair

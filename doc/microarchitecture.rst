@@ -684,7 +684,7 @@ in the following table.
    * - ``dacl_update_tcam_cmd``
      - Insert, delete and modify of TCAM rules
    * - ``dacl_update_bound_cmd``
-     - Boundary probe, scan, shift, zero, count edits and list edit
+     - Boundary probe, scan, list edit, shift, zero and count edits
    * - ``dacl_update_profile_cmd``
      - Profile assignment with the slot-record clear and the lane clear
    * - ``dacl_update_lane``

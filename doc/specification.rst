@@ -627,13 +627,18 @@ after the last round without a vector phase.
 6.5 Boundaries, profiles and actions
 ------------------------------------
 
-A boundary command edits the shadow boundary list and shifts the port-chunk
-tables of every tile whose shadow profile is not disabled by one interval.
-A split duplicates the entry of the split interval. A removal is refused
-while any tile holds different IDs on the two sides. An insert's port range
-is translated against the shadow boundaries and refused unless both ends
-fall on boundaries. An add or a remove writes every record of the list from
-its position upward, and the count, so it sets their written flags.
+An add or a remove of a boundary probes the shadow boundary list of its
+field, scans the port-chunk tables of every tile whose shadow profile is
+not disabled and then edits the list. Only after an applied edit are those
+tables shifted by one interval, their top entry set to ID 0 after a
+removal, and the reference counts edited. The command completes after the
+last count edit, and one refused by the probe, the scan or the edit leaves
+every table unchanged. A split duplicates the entry of the split interval.
+A removal is refused while any tile holds different IDs on the two sides.
+An insert's port range is translated against the shadow boundaries and
+refused unless both ends fall on boundaries. An add or a remove writes
+every record of the list from its position upward, and the count, so it
+sets their written flags.
 
 A header depends on every boundary record and the count of its bank, for
 both port fields, and gets the error result while any of them has odd
