@@ -1149,24 +1149,25 @@ is reported like any other half whenever it is read.
   Any other rule must be live in the shadow bank, else ``SLOT_EMPTY``. The
   new action is visible from the next commit.
 * **Add boundary.** ``MALFORMED`` for value 0. ``UNCORRECTABLE`` when a
-  shadow tile profile is uncorrectable, when a record of the field's shadow
-  list is marked known-uncorrectable before the command edits the list, or
-  when the shadow bank of the field's port chunk in any tile reads
-  uncorrectable at an entry from the interval of the value up to entry 127
-  (a half bad in both copies, section 7.4). ``BOUNDARY_PRESENT``.
-  ``BOUNDARY_LIST_FULL``. Otherwise ``DONE``: the interval that contains the
-  value is split in two, and every rule that covered it covers both halves.
+  shadow tile profile is uncorrectable or a record of the field's shadow
+  list is marked known-uncorrectable. ``BOUNDARY_PRESENT``.
+  ``BOUNDARY_LIST_FULL``. ``UNCORRECTABLE`` when the shadow bank of the
+  field's port chunk in any tile reads uncorrectable at an entry from the
+  interval of the value up to entry 127 (a half bad in both copies, section
+  7.4), or when a record of the list is marked before the command edits it.
+  Otherwise ``DONE``: the interval that contains the value is split in two,
+  and every rule that covered it covers both halves.
 * **Remove boundary.** ``UNCORRECTABLE`` when a shadow tile profile is
-  uncorrectable, when a record of the field's shadow list is marked
-  known-uncorrectable before the command edits the list, or when the shadow
-  bank of the field's port chunk in any tile reads uncorrectable at an entry
-  from the interval below the boundary up to entry 127. ``BOUNDARY_ABSENT``.
+  uncorrectable or a record of the field's shadow list is marked
+  known-uncorrectable. ``BOUNDARY_ABSENT``. ``UNCORRECTABLE`` when the
+  shadow bank of the field's port chunk in any tile reads uncorrectable at
+  an entry from the interval below the boundary up to entry 127.
   ``BOUNDARY_IN_USE`` when any tile's shadow rules treat the two intervals
-  beside the boundary differently. Otherwise ``DONE``. An add or a remove
-  refused for a marked record of the list leaves the list, the port-chunk
-  tables and the reference counts as they were, so a restore boundary of
-  that record and a commit bring the block back to the list that software
-  holds.
+  beside the boundary differently. ``UNCORRECTABLE`` when a record of the
+  list is marked before the command edits it. Otherwise ``DONE``. A refused
+  add or remove leaves the list, the port-chunk tables and the reference
+  counts as they were, so a restore boundary of the marked record and a
+  commit bring the block back to the list that software holds.
 * **Restore boundary.** Rewrites one poisoned record of the shadow list of
   the field. Positions 0 to 126 name a boundary, and position 127 names the
   count, whose value is then given in bits 6:0 of word 1.
