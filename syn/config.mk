@@ -111,8 +111,10 @@ DACL_UTILIZATION          = 20
 
 # Units with more pins than the edge of a 20 % core has positions for
 #   unit                         pins    positions at 20 %
+#   dacl_update_bound_cmd        2,542   2,540
 #   dacl_update_vector_cmd       2,414   1,632
 #   dacl_update_rebuild          7,686   7,256
+DACL_UTILIZATION_dacl_update_bound_cmd  = 18
 DACL_UTILIZATION_dacl_update_vector_cmd = 6
 DACL_UTILIZATION_dacl_update_rebuild    = 10
 
