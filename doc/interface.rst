@@ -1106,8 +1106,13 @@ is reported like any other half whenever it is read.
   IPv4 and ``IPV6`` is set, or is IPv6 and ``IPV6`` is clear or the tile is
   not a gang lead. ``SLOT_OCCUPIED`` when the slot holds a live rule in the
   shadow bank. ``RANGE_NOT_ON_BOUNDARIES``. ``UNCORRECTABLE`` when a table
-  read by the command is uncorrectable. ``NO_VECTOR_SPACE`` when the budget
-  rule of section 7.3 fails for the final state. An insert into a stale slot
+  read by the command is uncorrectable before the budget is decided.
+  ``NO_VECTOR_SPACE`` when the budget rule of section 7.3 fails for the
+  final state. Once the budget holds the insert is no longer refused. A
+  vector that then reads uncorrectable keeps the entries that point at it,
+  which give the error result, and a candidate that reads uncorrectable
+  counts as unequal. The read is logged and raises
+  ``IRQ_STATUS.UNCORRECTABLE``. An insert into a stale slot
   is judged on its final state only, in which bit ``s`` is set exactly on
   the new rule's entries and clear everywhere else, in every chunk memory.
   An insert is therefore never refused for the sake of a purge that it does

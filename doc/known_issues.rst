@@ -462,11 +462,11 @@ lane re-reads in a round, a lane that reads its second kept word first
 cannot be told apart from one that keeps the order.
 
 A delete whose fill pass meets an uncorrectable read goes on to the
-rewrite and completes with ``DONE_STALE``, where an insert is refused at
-that point. Specification 6.3 counts an uncorrectable read of the vector
-phase among those that leave every table unchanged, and no case checks
-what the rewrite of such a delete writes. This was found by reading
-``dacl_update_vector_cmd`` and has not been tested.
+rewrite and completes with ``DONE_STALE``. Specification 6.3 counts an
+uncorrectable read of the vector phase among those that leave every table
+unchanged, and no case checks what the rewrite of such a delete writes.
+This was found by reading ``dacl_update_vector_cmd`` and has not been
+tested.
 
 The lane metadata rebuild bound under saturated lookup input (3,324 cycles)
 is tested by ``MetadataSaturatedBoundTest``, with modify actions on tile 1

@@ -515,7 +515,10 @@ every lane of the target tile or gang.
 4. Fill. Each deferred ID is loaded again and written into one of the IDs
    given up by the command, never one that a pending pair still has to
    read. No vector is ever written into an ID that the active bank
-   references. A purge that does not fit in every lane fills as a partial
+   references. An insert's fill has already reused IDs, so an uncorrectable
+   read there does not refuse it. A deferred ID that reads uncorrectable
+   keeps its entries, and a compare that reads uncorrectable counts as
+   unequal. A purge that does not fit in every lane fills as a partial
    purge. A deferred ID may then take only an ID given up by itself or by
    an ID before it in purge order, and is left as it is when there is none.
 5. Rewrite. The remapped IDs are written into the shadow half of L and E,
@@ -755,7 +758,7 @@ uncorrectable error on any read that feeds a header's result turns that
 result into the default action with the error flag set and raises the
 interrupt. An uncorrectable error read by the engine refuses the command
 with the uncorrectable status and leaves every table unchanged, except in a
-delete's purge as described in section 6.3. A push into a full command
+delete's purge and an insert's fill as described in section 6.3. A push into a full command
 queue gets an error response and sets a sticky overflow status, and every
 later push is refused until software clears it, so a commit pushed after a
 lost command can never publish part of a batch.

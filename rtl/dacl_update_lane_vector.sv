@@ -81,6 +81,11 @@ module dacl_update_lane_vector
   logic [VecIdW-1:0]  compare_id_q;
   logic [VecIdW-1:0]  write_id_q;
   logic               rsp_now;
+  logic               rsp_clean;
+  logic               rsp_equal;
+  logic               fill_keep;
+  logic               read_keep;
+  logic               compare_keep;
   logic               pair_complete;
   logic [LaneIds-1:0] match_rest;
   logic               next_valid_q;
@@ -132,6 +137,18 @@ module dacl_update_lane_vector
   end
 
   assign rsp_now     = vec_wait_q && tile_vector_rsp.valid;
+  assign rsp_clean   = rsp_now && !tile_vector_rsp.uncorrectable;
+  assign rsp_equal   = tile_vector_rsp.equal && !tile_vector_rsp.uncorrectable;
+
+  // The fill pass of an insert may already have written given-up IDs and
+  // the new action, so an uncorrectable answer there cannot refuse the
+  // command. A pair whose vector reads uncorrectable keeps its ID, whose
+  // lookups give the error result anyway, and a failed compare counts as
+  // unequal. The tile reports the read.
+  assign fill_keep    = lane_vector_fill_pass && lane_vector_match_en &&
+                        rsp_now && tile_vector_rsp.uncorrectable;
+  assign read_keep    = fill_keep && vec_state_q == VEC_READ_WAIT;
+  assign compare_keep = fill_keep && vec_state_q == VEC_COMPARE_WAIT;
   assign pair_active = vec_state_q inside {VEC_READ_WAIT, VEC_COMPARE_WAIT, VEC_WRITE_WAIT,
                                            VEC_CHAIN_WAIT};
 
@@ -177,16 +194,18 @@ module dacl_update_lane_vector
 
   // A pair that needs a new ID while the pool is empty is deferred to the
   // fill pass. There a partial purge leaves it as it is.
-  assign no_room = rsp_now && !tile_vector_rsp.uncorrectable && !lane_vector_free_any &&
-      ((vec_state_q == VEC_READ_WAIT && tile_vector_rsp.changed && match_live == '0) ||
-       (vec_state_q == VEC_COMPARE_WAIT && !tile_vector_rsp.equal && match_rest == '0) ||
-       (vec_state_q == VEC_CHAIN_WAIT && !tile_vector_rsp.equal));
+  assign no_room = !lane_vector_free_any &&
+      ((rsp_clean && vec_state_q == VEC_READ_WAIT && tile_vector_rsp.changed &&
+        match_live == '0) ||
+       ((rsp_clean || compare_keep) && vec_state_q == VEC_COMPARE_WAIT && !rsp_equal &&
+        match_rest == '0) ||
+       (rsp_clean && vec_state_q == VEC_CHAIN_WAIT && !tile_vector_rsp.equal));
   assign pair_defer = no_room && !lane_vector_fill_pass;
   assign pair_skip  = no_room && lane_vector_fill_pass && lane_vector_greedy;
-  assign pair_stay  = pair_skip || (rsp_now && !tile_vector_rsp.uncorrectable &&
-                                    vec_state_q == VEC_READ_WAIT && !tile_vector_rsp.changed);
+  assign pair_stay  = pair_skip || read_keep ||
+                      (rsp_clean && vec_state_q == VEC_READ_WAIT && !tile_vector_rsp.changed);
 
-  assign pair_complete = pair_defer || pair_skip ||
+  assign pair_complete = pair_defer || pair_skip || read_keep ||
       (rsp_now && !tile_vector_rsp.uncorrectable &&
        ((vec_state_q == VEC_READ_WAIT && !tile_vector_rsp.changed) ||
         ((vec_state_q == VEC_COMPARE_WAIT || vec_state_q == VEC_CHAIN_WAIT) &&
@@ -260,7 +279,7 @@ module dacl_update_lane_vector
       if (lane_vector_load) begin
         error_q <= 1'b0;
       end else if (lane_vector_read_error ||
-                   (rsp_now && tile_vector_rsp.uncorrectable)) begin
+                   (rsp_now && tile_vector_rsp.uncorrectable && !fill_keep)) begin
         error_q <= 1'b1;
       end
 
@@ -299,7 +318,9 @@ module dacl_update_lane_vector
         VEC_READ_WAIT: begin
           if (rsp_now) begin
             if (tile_vector_rsp.uncorrectable) begin
-              vec_state_q <= VEC_DONE;
+              if (!read_keep) begin
+                vec_state_q <= VEC_DONE;
+              end
             end else if (tile_vector_rsp.changed) begin
               if (chain_ok) begin
                 compare_id_q  <= next_id_q;
@@ -329,9 +350,9 @@ module dacl_update_lane_vector
 
         VEC_COMPARE_WAIT: begin
           if (rsp_now) begin
-            if (tile_vector_rsp.uncorrectable) begin
+            if (tile_vector_rsp.uncorrectable && !compare_keep) begin
               vec_state_q <= VEC_DONE;
-            end else if (!tile_vector_rsp.equal) begin
+            end else if (!rsp_equal) begin
               match_q[LaneIdW'(compare_id_q)] <= 1'b0;
               if (match_rest != '0) begin
                 compare_id_q <= rest_first;
