@@ -87,6 +87,11 @@ leave spacing violations against the clock pin and shorts at the core edge.
      - Positions at 20 %
      - Utilization
      - Positions at that utilization
+   * - ``dacl_update_bound_cmd``
+     - 2,542
+     - 2,540
+     - 18 %
+     - 2,668
    * - ``dacl_update_vector_cmd``
      - 2,414
      - 1,632
@@ -504,18 +509,18 @@ area. Slack is the worst slack after extraction, in ps.
      - 3,155
    * - ``dacl_update_bound_cmd``
      - ``NumTiles=3``
-     - ``ea3ab9e``
-     - 1,324
-     - 2,175
+     - ``022d6ca``
+     - 1,301
+     - 2,185
      - 0
-     - 203.6
-     - 26.1 %
-     - 620.2
-     - 888.9
-     - 21.0
-     - 26.1
+     - 204.4
+     - 23.9 %
+     - 656.8
+     - 909.3
+     - 32.0
+     - 31.0
      - 0
-     - 6,028
+     - 5,558
    * - ``dacl_update_err_report``
      - None
      - ``1509d34``
