@@ -2162,6 +2162,25 @@ are listed in the following table.
        the error result and a removal of the boundary returns
        ``UNCORRECTABLE``. A restore of the lost value and a commit must end
        the error results, and the removal then succeeds.
+   * - ``BoundaryAddMarkedTest``
+     - Port boundaries
+     - Check-bit flip (mask 0x03) in source boundary 5000, added behind
+       1000, 2000 and 3000 with a rule in slot 1 on ports 2000 to 2999. An
+       add of boundary 500 follows the completion of that add after 0 to
+       520 cycles in steps of 40. Each round starts from a mark seen within
+       one register poll, and an idle gap chosen once puts the sweep's mark
+       at least 160 cycles after the add, so the rounds place it before and
+       after the probe. The add must complete ``DONE`` or
+       ``UNCORRECTABLE``. After a restore of the logged record, a removal
+       of 500 if it was added and two commits, headers at both ends of
+       every interval must hit slot 1 exactly on ports 2000 to 2999, with no
+       error result. At least one round must be refused 16 cycles or more
+       later than a refusal at the probe. One tile.
+   * - ``BoundaryRemoveMarkedTest``
+     - Port boundaries
+     - As ``BoundaryAddMarkedTest``, with a removal of boundary 1000, whose
+       two intervals the rule treats alike, and 1000 added back if it was
+       removed. One tile.
    * - ``ProfileSingleTest``, ``ProfileDoubleTest``
      - Tile profiles
      - Flip in a profile command. Double: every header must get the error

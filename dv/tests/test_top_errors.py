@@ -82,6 +82,8 @@ SMALL_TESTS = [
     "TcamContentErrorCountTest",
     "TcamBitsErrorCountTest",
     "BoundaryErrorCountTest",
+    "BoundaryAddMarkedTest",
+    "BoundaryRemoveMarkedTest",
     "ProfileErrorCountTest",
     "DefaultActionErrorCountTest",
 ]

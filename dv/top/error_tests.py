@@ -1554,6 +1554,305 @@ class BoundaryDoubleTest(ErrorTest):
 
 
 # ============================================================================
+# Boundary record marked during a boundary command
+# ============================================================================
+
+MARKED_RULE_ID = 1
+MARKED_ACTION = 0x5151
+MARKED_RANGE = (2000, 2999)
+MARKED_VALUE = 5000
+MARKED_POSITION = 3
+MARKED_POINTS = [1000, 2000, 3000]
+MARKED_PORTS = (0, 499, 500, 999, 1000, 1999, 2000, 2999, 3000, 4999, 5000, 65535)
+
+# Delays of the command under test after the completion of the add that
+# writes the bad record, over the whole sweep pass
+MARKED_DELAYS = range(0, 521, 40)
+
+# Idle gaps tried before the add of the bad record, until the sweep marks
+# it at least MARK_AFTER_MIN cycles after the add completes. The delays then
+# place the mark before the probe of the command under test, after it, and
+# for a short enough command after its completion.
+MARK_GAPS = range(0, 521, 40)
+MARK_AFTER_MIN = 160
+SYNC_GAP = 128
+SYNC_TRIES = 4
+
+# A refusal at the edit takes at least this much longer than one at the probe
+EDIT_REFUSAL_MARGIN = 16
+
+
+def marked_rule():
+    return Rule(priority=5, action=MARKED_ACTION, src_port=MARKED_RANGE)
+
+
+def source_port_header(port):
+    return headers.ipv4(src="10.1.2.3", dst="20.4.5.6", l4="udp", sport=port, dport=53,
+                        name=f"source_port_{port}")
+
+
+@dataclass
+class MarkedRound:
+    delay: int
+    probe_latency: int = None
+    status: int = None
+    latency: int = None
+    mark_seen: int = None
+    position: int = None
+    wrong: list = None
+
+    def describe(self):
+        mark = "not seen" if self.mark_seen is None else f"seen at {self.mark_seen}"
+        text = (f"delay {self.delay}: {status_name(self.status)} after {self.latency} "
+                f"cycles (refusal at the probe {self.probe_latency}), mark {mark}, "
+                f"logged position {self.position}")
+        if self.wrong:
+            text += ", wrong results: " + "; ".join(self.wrong)
+        return text
+
+
+class BoundaryMarkedTest(ErrorTest):
+    """Base of a boundary command that meets a record of the source list
+    marked by the sweep while it runs. command is the command under test,
+    undo takes its effect back, and edited gives the list after it."""
+
+    env_class = RecoveryEnv
+    command = None
+    undo = None
+
+    def edited(self, points):
+        raise NotImplementedError
+
+    async def body(self):
+        await self.init()
+        for value in MARKED_POINTS:
+            expect_status(await self.run(add_boundary_image(value, field_dst=False)),
+                          Status.DONE)
+        expect_status(await self.run(insert_image(MARKED_RULE_ID, marked_rule())), Status.DONE)
+        await self.run_commit()
+        await self.run_commit()
+
+        # Gap that puts the mark well after the add
+        await self.sync_to_sweep()
+        for gap in MARK_GAPS:
+            after, _ = await self.marked_cycle(gap)
+            when = "before the first poll" if after is None else f"{after} cycles after the add"
+            self.logger.info(f"MEASURED gap {gap}: bad record marked {when}")
+            if after is not None and after >= MARK_AFTER_MIN:
+                break
+            if after is None:
+                await self.sync_to_sweep()
+        else:
+            raise AssertionError(f"no gap before the add puts the mark {MARK_AFTER_MIN} "
+                                 f"cycles after it")
+
+        rounds = []
+        for delay in MARKED_DELAYS:
+            rounds.append(await self.marked_round(gap, delay))
+            self.logger.info(f"MEASURED round {rounds[-1].describe()}")
+
+        failed = [item.describe() for item in rounds if item.wrong]
+        assert not failed, "rounds failed: " + " | ".join(failed)
+        late = [item for item in rounds if item.status == Status.UNCORRECTABLE and
+                item.latency >= item.probe_latency + EDIT_REFUSAL_MARGIN]
+        assert late, "no round was refused after its probe: " + \
+            " | ".join(item.describe() for item in rounds)
+
+    # ------------------------------------------------------------------------
+    # Bad record and its mark
+    # ------------------------------------------------------------------------
+
+    async def marked_cycle(self, gap):
+        """Add the bad record after an idle gap, wait for its mark, have the
+        command under test refused at its probe, then take the list back to
+        1000, 2000, 3000. Returns the cycles from the completion of the add
+        to the mark, None for a mark before the first poll, and the latency
+        of the refusal."""
+        added, added_cycle = await self.add_bad_record(gap)
+        early = await self.host.read(Reg.IRQ_STATUS) & IRQ_UNCORRECTABLE
+        mark = await self.wait_mark_bit(added_cycle + SWEEP_PERIOD)
+        assert mark is not None, "bad boundary record not marked by the sweep"
+        refused, latency, _ = await self.watch(1)
+        await self.host.drain(self.accepted)
+        expect_status(added, Status.DONE)
+        expect_status(refused, Status.UNCORRECTABLE)
+        added.lost_boundaries = [(FIELD_SRC, MARKED_POSITION)]
+        position = await self.marked_position()
+        assert position == MARKED_POSITION, f"bad record logged at position {position}"
+        await self.restore_marked(position)
+        expect_status(await self.run(remove_boundary_image(MARKED_VALUE, field_dst=False)),
+                      Status.DONE)
+        return (None if early else mark - added_cycle), latency
+
+    async def sync_to_sweep(self):
+        """A marked cycle whose mark is seen within one poll. Every later step
+        then keeps the same timing against the sweep, so the same gap gives
+        the same mark. A mark made before the first poll gives no timing, and
+        the next try waits another SYNC_GAP first. Returns the latency of the
+        refusal at the probe."""
+        for attempt in range(SYNC_TRIES):
+            after, latency = await self.marked_cycle(attempt * SYNC_GAP)
+            if after is not None:
+                return latency
+        raise AssertionError(f"the sweep marked the bad record before the first poll in "
+                             f"{SYNC_TRIES} tries")
+
+    async def add_bad_record(self, gap):
+        """Push the armed add of boundary 5000, whose record takes a
+        double-bit flip of its check bits that only the sweep finds. The
+        completion stays in the queue. Returns the record and the cycle of
+        the completion, seen on irq."""
+        self.points = MARKED_POINTS + [MARKED_VALUE]
+        await self.cycles(gap)
+        await self.clear_errors()
+        await self.inject(TABLE_BOUNDARY, DOUBLE)
+        rises = len(self.irq.rises)
+        added = await self.push(add_boundary_image(MARKED_VALUE, field_dst=False))
+        await self.host.stage(self.command)
+        start = self.clock.cycle
+        while len(self.irq.rises) == rises:
+            assert self.clock.cycle - start < INJECT_LIMIT, "no completion of the armed add"
+            await self.cycles(1)
+        return added, self.irq.rises[rises]
+
+    async def wait_mark_bit(self, deadline):
+        """Cycle at which IRQ_STATUS shows an uncorrectable error, or None."""
+        while not await self.host.read(Reg.IRQ_STATUS) & IRQ_UNCORRECTABLE:
+            if self.clock.cycle > deadline:
+                return None
+        return self.clock.cycle
+
+    async def marked_position(self):
+        """Position of the marked record, from ERR_UNCORR_LOG."""
+        state = await self.error_state()
+        shadow = (await self.host.read(Reg.EPOCH) + 1) % 2
+        log = state.uncorr_log
+        text = f"mark of the bad boundary record, {state.describe()}"
+        assert log_valid(log) and log_table(log) == TABLE_BOUNDARY, text
+        assert (log >> 8) & 1 == shadow, f"bank, shadow bank {shadow} expected, {text}"
+        assert boundary_field(log) == FIELD_SRC, text
+        position = boundary_position(log)
+        assert position < len(self.points), text
+        return position
+
+    async def restore_marked(self, position):
+        record = await self.run(restore_boundary_image(self.points[position], position,
+                                                       field_dst=False))
+        expect_status(record, Status.DONE)
+
+    async def watch(self, queued):
+        """Push the command under test behind `queued` completions and poll
+        until its completion. Returns its record, its latency and the cycle
+        after the push at which IRQ_STATUS first showed an uncorrectable
+        error, or None."""
+        record = await self.push(self.command)
+        record.notes.append(NOTE_MAY_REFUSE)
+        mark = None
+        while True:
+            level = (await self.host.read(Reg.QUEUE_LEVEL) >> 16) & 0x7F
+            latency = self.clock.cycle - record.push_cycle
+            if mark is None and await self.host.read(Reg.IRQ_STATUS) & IRQ_UNCORRECTABLE:
+                mark = self.clock.cycle - record.push_cycle
+            if level > queued:
+                return record, latency, mark
+            assert latency < INJECT_LIMIT, "no completion of the boundary command"
+
+    # ------------------------------------------------------------------------
+    # One round
+    # ------------------------------------------------------------------------
+
+    async def marked_round(self, gap, delay):
+        result = MarkedRound(delay)
+        result.probe_latency = await self.sync_to_sweep()
+        added, added_cycle = await self.add_bad_record(gap)
+        await self.cycles(added_cycle + delay - self.clock.cycle)
+        record, result.latency, result.mark_seen = await self.watch(1)
+        await self.host.drain(self.accepted)
+        expect_status(added, Status.DONE)
+        assert not await self.host.read(Reg.ERR_INJECT) & INJECT_ARMED, \
+            "injection still armed after the add of the bad record"
+        result.status = record.completion.status
+        assert result.status in (Status.DONE, Status.UNCORRECTABLE), \
+            f"round {result.describe()}"
+        if result.status == Status.DONE:
+            self.points = self.edited(self.points)
+
+        # Mark of the bad record, which a command that completes DONE may have
+        # rewritten clean
+        if await self.wait_mark_bit(self.clock.cycle + SWEEP_PERIOD) is None:
+            assert result.status == Status.DONE, \
+                f"refused with no mark logged, {(await self.error_state()).describe()}"
+        else:
+            result.position = await self.marked_position()
+            assert result.status == Status.DONE or result.position == MARKED_POSITION, \
+                f"refused command, bad record logged at position {result.position}"
+            record.lost_boundaries = [(FIELD_SRC, result.position)]
+            await self.restore_marked(result.position)
+        if result.status == Status.DONE:
+            expect_status(await self.run(self.undo), Status.DONE)
+            self.points = MARKED_POINTS + [MARKED_VALUE]
+        await self.run_commit()
+        await self.run_commit()
+        await self.wait_idle()
+
+        sent = [source_port_header(port) for port in MARKED_PORTS]
+        await self.send(sent, gaps=lambda _: 0)
+        await self.settle()
+        result.wrong = []
+        for port, observed in zip(MARKED_PORTS, self.monitor.observed[-len(sent):]):
+            got = observed.result
+            if MARKED_RANGE[0] <= port <= MARKED_RANGE[1]:
+                fine = (got.hit, got.rule_id, got.action, got.error) == \
+                    (1, MARKED_RULE_ID, MARKED_ACTION, 0)
+            else:
+                fine = (got.hit, got.rule_id, got.error) == (0, DEFAULT_RULE, 0)
+            if not fine:
+                result.wrong.append(f"port {port} {got.describe()}")
+        if result.wrong:
+            await self.rewrite_tile()
+        expect_status(await self.run(remove_boundary_image(MARKED_VALUE, field_dst=False)),
+                      Status.DONE)
+        return result
+
+    async def rewrite_tile(self):
+        """A profile command rewrites every shadow table of tile 0, so the
+        next round starts from tables that match the list."""
+        expect_status(await self.run(profile_image(0, PROFILE_IPV4)), Status.DONE)
+        expect_status(await self.run(insert_image(MARKED_RULE_ID, marked_rule())), Status.DONE)
+        await self.run_commit()
+        await self.run_commit()
+
+
+@pyuvm.test()
+class BoundaryAddMarkedTest(BoundaryMarkedTest):
+    """Add of source boundary 500 while the sweep marks a bad record of the
+    list, at delays over a whole sweep pass. An add refused for the mark
+    must leave the port-chunk tables as they were, so after a restore and
+    two commits every header is still classified by the list 1000, 2000,
+    3000, 5000."""
+
+    command = add_boundary_image(500, field_dst=False)
+    undo = remove_boundary_image(500, field_dst=False)
+
+    def edited(self, points):
+        return sorted(points + [500])
+
+
+@pyuvm.test()
+class BoundaryRemoveMarkedTest(BoundaryMarkedTest):
+    """Remove of source boundary 1000, whose two intervals rule 1 treats
+    alike, while the sweep marks a bad record of the list, at delays over a
+    whole sweep pass. A remove refused for the mark must leave every table
+    as it was."""
+
+    command = remove_boundary_image(1000, field_dst=False)
+    undo = add_boundary_image(1000, field_dst=False)
+
+    def edited(self, points):
+        return [value for value in points if value != 1000]
+
+
+# ============================================================================
 # Profiles and default action
 # ============================================================================
 
