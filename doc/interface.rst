@@ -1110,8 +1110,8 @@ is reported like any other half whenever it is read.
   ``NO_VECTOR_SPACE`` when the budget rule of section 7.3 fails for the
   final state. Once the budget holds the insert is no longer refused. A
   vector that then reads uncorrectable keeps the entries that point at it,
-  which give the error result, and a candidate that reads uncorrectable
-  counts as unequal. The read is logged and raises
+  which give the error result, and a match whose compare reads
+  uncorrectable is taken as unequal. The read is logged and raises
   ``IRQ_STATUS.UNCORRECTABLE``. An insert into a stale slot
   is judged on its final state only, in which bit ``s`` is set exactly on
   the new rule's entries and clear everywhere else, in every chunk memory.

@@ -197,7 +197,7 @@ module dacl_update_lane_vector
   assign no_room = !lane_vector_free_any &&
       ((rsp_clean && vec_state_q == VEC_READ_WAIT && tile_vector_rsp.changed &&
         match_live == '0) ||
-       ((rsp_clean || compare_keep) && vec_state_q == VEC_COMPARE_WAIT && !rsp_equal &&
+       (rsp_clean && vec_state_q == VEC_COMPARE_WAIT && !tile_vector_rsp.equal &&
         match_rest == '0) ||
        (rsp_clean && vec_state_q == VEC_CHAIN_WAIT && !tile_vector_rsp.equal));
   assign pair_defer = no_room && !lane_vector_fill_pass;
