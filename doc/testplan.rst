@@ -1698,6 +1698,15 @@ level.
    * - ``landing_plan_worst_case``
      - Landing time of a wildcard insert over 63 shadow-only IDs of one
        chunk memory, ID 0 among them, under full lookup load
+   * - ``fill_read_upset_keeps_pair``
+     - The insert of ``landing_plan_worst_case`` without lookup load, with
+       the wildcard below the split rules in priority. Once the fill has
+       begun, two data bits of a deferred ID in the middle of the order are
+       inverted in the vector memory, so its fill read is answered
+       uncorrectable. The insert must return ``DONE``, the ID must keep its
+       entries and signature, which give the error result after the commit,
+       every other entry, count and sampled lookup must follow the model with
+       the new rule, and tile 0 must report the read
    * - ``landing_plan_one_e_rebuild``
      - The insert of ``landing_plan_worst_case`` over one E word made
        uncorrectable through the injection of the last rule before it. The

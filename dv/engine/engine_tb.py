@@ -338,11 +338,11 @@ class Bench:
     def shadow_bank(self):
         return int(self.dut.epoch_unit_shadow_bank.value)
 
-    def check_tile(self, tile, banks=None):
+    def check_tile(self, tile, banks=None, chunks=range(TILE_CHUNKS)):
         """Tables against the model's vector sets, counts against tables."""
         shadow = self.shadow_bank()
         banks = banks or [(shadow, self.model.shadow), (1 - shadow, self.model.active)]
-        for chunk in range(TILE_CHUNKS):
+        for chunk in chunks:
             ids = self.table_entries(tile, chunk)
             counts, sigs = self.lane_counts(tile, chunk)
             cache = {}
@@ -1580,6 +1580,262 @@ async def landing_plan_worst_case(dut):
                   cycles, LANDING_LIMIT)
     bench.check_tile(0)
     assert cycles <= LANDING_LIMIT, "landing %d cycles over %d" % (cycles, LANDING_LIMIT)
+
+
+# ============================================================================
+# Fill pass over an upset vector
+# ============================================================================
+
+FILL_CHUNK       = 3
+FILL_SLOT        = 100
+FILL_RULE        = Rule(prio=50, action=0x5A5A0064)
+UPSET_FLIPS      = 0x3
+VEC_READ_SET     = 1
+VEC_RSP_W        = 4
+LOOKUP_ID_STRIDE = 4
+LISTED_PROBLEMS  = 8
+
+
+class VectorPort:
+    """Operations that tile 0 takes on one chunk of its vector port, their
+    answers, and the uncorrectable vector reads that tile 0 reports, by
+    cycle."""
+
+    def __init__(self, bench, chunk):
+        self.bench = bench
+        self.chunk = chunk
+        self.takes = []
+        self.answers = []
+        self.reports = []
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        dut = self.bench.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.bench.cycle
+            request = (int(dut.engine_tile_vec_req.value) >> (VEC_REQ_W * self.chunk)) & (
+                (1 << VEC_REQ_W) - 1)
+            op = request >> (VEC_REQ_W - 2)
+            if op and int(dut.engine_tile_vec_go.value) & 1 and int(dut.pipe_en.value):
+                self.takes.append((cycle, op, (request >> 9) & ID_MASK))
+            answer = (int(dut.tile_engine_vec_rsp.value) >> (VEC_RSP_W * self.chunk)) & 0xF
+            if answer >> 3:
+                self.answers.append((cycle, answer & 1))
+            report = int(dut.tile_regs_err.value) & ((1 << TILE_REPORT_W) - 1)
+            if report >> 40 & 1 and (report >> 16) & 0xF == TBL_VECTOR:
+                self.reports.append((cycle, report & 0xFFFF))
+
+    def reads(self, since):
+        """READ_SET operations taken from since, as (cycle, ID, answered
+        uncorrectable). Every operation but VEC_NOP is answered, in order."""
+        taken = [take for take in self.takes if take[0] >= since]
+        answers = [answer for answer in self.answers if answer[0] > since]
+        assert len(answers) == len(taken), "%d answers to %d operations" % (
+            len(answers), len(taken))
+        return [(cycle, vec_id, bool(bad)) for (cycle, op, vec_id), (_, bad)
+                in zip(taken, answers) if op == VEC_READ_SET]
+
+
+async def upset_at_fill(bench, port, since, vec_id):
+    """Flip two data bits of a vector of tile 0 once the fill of the port's
+    chunk has begun, which the first READ_SET of an ID read before in the
+    command shows. Sets bench.fill_upset to (cycle, READ_SETs of the ID up
+    to then)."""
+    dut = bench.dut
+    mem = bench.tile_handle(0).u_vectors.g_vector[port.chunk].u_vector_mem.g_flops.mem
+    while True:
+        await RisingEdge(dut.clk)
+        read = [take[2] for take in port.takes if take[0] >= since and take[1] == VEC_READ_SET]
+        if len(read) > len(set(read)):
+            break
+    mem[vec_id].value = int(mem[vec_id].value) ^ UPSET_FLIPS
+    bench.fill_upset = (bench.cycle, read.count(vec_id))
+    dut._log.info("vector %d of chunk %d upset in cycle %d, after %d READ_SETs", vec_id,
+                  port.chunk, bench.cycle, len(read))
+
+
+def stored_uncorrectable(bench, chunk, vec_id):
+    word = int(bench.tile_handle(0).u_vectors.g_vector[chunk].u_vector_mem.g_flops.mem[
+        vec_id].value)
+    data = word & ((1 << 256) - 1)
+    _, _, double = secded_model.decode(data, word >> 256, 256)
+    return double
+
+
+def listed(what, found):
+    """One problem line for a list of findings, the first few spelled out."""
+    if not found:
+        return []
+    more = "" if len(found) <= LISTED_PROBLEMS else ", ..."
+    return ["%s: %d, %s%s" % (what, len(found), ", ".join(found[:LISTED_PROBLEMS]), more)]
+
+
+def fill_chunk_problems(bench, banks, upset_id, kept, signature):
+    """Chunk FILL_CHUNK of tile 0 after a fill that met upset_id. banks
+    holds (bank, model bank, kept): in a bank marked kept the entries in
+    kept point at upset_id, and every other entry of every bank points at
+    another ID holding the model's vector. Counts follow the tables, the
+    IDs other than upset_id hold distinct vectors with signatures that
+    agree, and upset_id keeps its signature and its bad word."""
+    chunk = FILL_CHUNK
+    ids = bench.table_entries(0, chunk)
+    counts, sigs = bench.lane_counts(0, chunk)
+    problems = []
+    referenced = set()
+    for bank, model_bank, keeps in banks:
+        expected = bench.model.vectors(model_bank, 0, chunk)
+        moved, on_upset, off_model = [], [], []
+        for v in range(256):
+            vid = ids[v][bank]
+            referenced.add(vid)
+            if keeps and v in kept:
+                if vid != upset_id:
+                    moved.append("%d->%d" % (v, vid))
+            elif vid == upset_id:
+                on_upset.append(str(v))
+            elif bench.vector(0, chunk, vid) != expected[v]:
+                off_model.append("%d@%d" % (v, vid))
+        problems += listed("bank %d, kept entries moved off ID %d" % (bank, upset_id), moved)
+        problems += listed("bank %d, other entries on ID %d" % (bank, upset_id), on_upset)
+        problems += listed("bank %d, entries whose ID holds another vector than the model"
+                           % bank, off_model)
+        table_count = [0] * VEC_IDS
+        for v in range(256):
+            table_count[ids[v][bank]] += 1
+        problems += listed("bank %d, counts off the table" % bank, [
+            "ID %d %d/%d" % (vid, counts[vid][bank], table_count[vid])
+            for vid in range(VEC_IDS) if counts[vid][bank] != table_count[vid]])
+    others = sorted(referenced - {upset_id})
+    contents = [bench.vector(0, chunk, vid) for vid in others]
+    if len(set(contents)) != len(contents):
+        problems.append("duplicate vectors among the referenced IDs")
+    for vid, content in zip(others, contents):
+        if bench.signatures.add(content, sigs[vid]) is not None:
+            problems.append("ID %d: signature %04x disagrees with vector %x" % (
+                vid, sigs[vid], content))
+    if sigs[upset_id] != signature:
+        problems.append("ID %d: signature %04x, was %04x" % (upset_id, sigs[upset_id], signature))
+    if not stored_uncorrectable(bench, chunk, upset_id):
+        problems.append("ID %d no longer holds an uncorrectable word" % upset_id)
+    if bench.vector(0, chunk, 0):
+        problems.append("ID 0 is not the empty vector")
+    return problems
+
+
+def other_chunk_problems(bench):
+    try:
+        bench.check_tile(0, chunks=[c for c in range(TILE_CHUNKS) if c != FILL_CHUNK])
+    except AssertionError as error:
+        return [str(error)]
+    return []
+
+
+async def lookup_problems(bench, hdrs, erroring):
+    """Headers against the model's active bank, except the last source
+    bytes in erroring, which must give the error result."""
+    problems = []
+    for hdr, word in zip(hdrs, await lookup(bench, hdrs)):
+        last_byte = hdr["src"] & 0xFF
+        error = (word >> 45) & 1
+        rule_id = (word >> 32) & 0xFFF
+        if last_byte in erroring:
+            if not error:
+                problems.append("byte %d: result %x without the error flag" % (last_byte, word))
+            continue
+        best = expected_winner(bench.model.active, hdr, NUM_TILES)
+        if error:
+            problems.append("byte %d: error result %x" % (last_byte, word))
+        elif best is None:
+            if (word >> 44) & 1:
+                problems.append("byte %d: hit on rule %d, model misses" % (last_byte, rule_id))
+        elif rule_id != best[0][1] or word & 0xFFFFFFFF != best[1].action:
+            problems.append("byte %d: rule %d action %x, model rule %d action %x" % (
+                last_byte, rule_id, word & 0xFFFFFFFF, best[0][1], best[1].action))
+    return problems
+
+
+@cocotb.test()
+async def fill_read_upset_keeps_pair(dut):
+    """Wildcard insert over 63 shadow-only IDs of chunk 3, in which all but
+    one are deferred and filled. Once the fill has begun, a deferred ID is
+    upset in two data bits, so its fill READ_SET is answered uncorrectable.
+    The insert must be done, the ID must keep its entries, which give the
+    error result after the commit, every other entry and lookup must follow
+    the model with the new rule, and tile 0 must report the read."""
+    bench = Bench(dut)
+    await bench.start()
+    for slot, (value, mask) in enumerate(SPLIT_RULES):
+        await bench.insert(0, slot, last_byte_rule(value, mask, action=0x100 + slot))
+    referenced = set(bench.model.vectors(bench.model.shadow, 0, FILL_CHUNK)) | {0}
+    assert len(referenced) == VEC_IDS - 1, "chunk 3 holds %d vectors" % len(referenced)
+    bench.check_tile(0)
+
+    # Upset ID from the middle of the ascending order
+    shadow = bench.shadow_bank()
+    ids = [pair[shadow] for pair in bench.table_entries(0, FILL_CHUNK)]
+    order = sorted(set(ids) - {0})
+    upset_id = order[len(order) // 2]
+    kept = [v for v in range(256) if ids[v] == upset_id]
+    signature = bench.lane_counts(0, FILL_CHUNK)[1][upset_id]
+    assert not stored_uncorrectable(bench, FILL_CHUNK, upset_id), "vector word layout"
+    stored = [bench.vector(0, FILL_CHUNK, vid) for vid in range(VEC_IDS)]
+    dut._log.info("ID %d of chunk 3 holds values %s", upset_id, kept)
+
+    port = VectorPort(bench, FILL_CHUNK)
+    bench.fill_upset = None
+    since = bench.cycle
+    cocotb.start_soon(upset_at_fill(bench, port, since, upset_id))
+    assert bench.model.insert(0, FILL_SLOT, FILL_RULE) == DONE, "model refuses the insert"
+    status, _, cycles = await bench.command(FILL_RULE.words(OP_INSERT, FILL_SLOT))
+    until = bench.cycle
+    rewritten = [vid for vid in range(VEC_IDS)
+                 if vid != upset_id and bench.vector(0, FILL_CHUNK, vid) != stored[vid]]
+    remapped = [v for v, pair in enumerate(bench.table_entries(0, FILL_CHUNK))
+                if pair[shadow] != ids[v]]
+    dut._log.info("insert %s in %d cycles, chunk 3 with %d IDs rewritten and %d entries "
+                  "remapped", STATUS_NAMES.get(status, status), cycles, len(rewritten),
+                  len(remapped))
+
+    # The case needs a fill READ_SET of the upset ID after the upset
+    assert bench.fill_upset is not None, "no fill pass seen in chunk 3"
+    upset_cycle, reads_before = bench.fill_upset
+    assert reads_before == 1, "ID %d read %d times before the fill began" % (
+        upset_id, reads_before)
+    fill_reads = [read for read in port.reads(since) if read[1] == upset_id and
+                  read[0] > upset_cycle]
+    dut._log.info("fill READ_SETs of ID %d after the upset: %s", upset_id, fill_reads)
+    assert fill_reads and fill_reads[0][2], "no fill READ_SET of ID %d answered uncorrectable" % (
+        upset_id)
+
+    problems = []
+    if status != DONE:
+        problems.append("insert %s, expected DONE" % STATUS_NAMES.get(status, status))
+    address = (FILL_CHUNK << 8) | upset_id
+    if not any(since <= cycle <= until and report == address for cycle, report in port.reports):
+        problems.append("no uncorrectable report of vector address %03x" % address)
+    problems += ["after the insert: " + problem for problem in fill_chunk_problems(
+        bench, [(shadow, bench.model.shadow, True), (1 - shadow, bench.model.active, False)],
+        upset_id, kept, signature)]
+    problems += ["after the insert: " + problem for problem in other_chunk_problems(bench)]
+
+    await bench.commit()
+    shadow = bench.shadow_bank()
+    problems += ["after the commit: " + problem for problem in fill_chunk_problems(
+        bench, [(shadow, bench.model.shadow, True), (1 - shadow, bench.model.active, True)],
+        upset_id, kept, signature)]
+    problems += ["after the commit: " + problem for problem in other_chunk_problems(bench)]
+
+    # Upset values, ID 0 values and the lowest value of every fourth ID
+    sample = sorted(set(kept) | set([v for v in range(256) if ids[v] == 0][:4]) |
+                    {ids.index(vid) for vid in order[::LOOKUP_ID_STRIDE]})
+    problems += ["lookup of " + problem for problem in await lookup_problems(
+        bench, host_headers(sample), set(kept))]
+
+    for problem in problems:
+        dut._log.error(problem)
+    assert not problems, "%d problems, the first: %s" % (len(problems), problems[0])
 
 
 # ============================================================================

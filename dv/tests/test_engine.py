@@ -49,6 +49,7 @@ GROUPS = {
         "insert_purge_back_to_back",
         "landing_plan_worst_case",
     ],
+    "fill_read_upset": ["fill_read_upset_keeps_pair"],
     "engine_copy_rebuild": ["engine_copy_rebuild"],
     "landing_one_e_rebuild": ["landing_plan_one_e_rebuild"],
     "landing_two_e_rebuilds": ["landing_plan_two_e_rebuilds"],
