@@ -1707,6 +1707,15 @@ level.
        entries and signature, which give the error result after the commit,
        every other entry, count and sampled lookup must follow the model with
        the new rule, and tile 0 must report the read
+   * - ``fill_compare_upset_counts_unequal``
+     - The same insert with three split rules in slots whose signature
+       constants XOR to zero, so that two deferred IDs share a signature.
+       The fill writes the vector of the lower one and then compares the
+       other's candidate with it. The written vector is upset in two data
+       bits before that compare, which is answered uncorrectable. The insert
+       must return ``DONE``, the compared candidate's entries must follow
+       the model, the entries of the upset vector must stay on it and give
+       the error result after the commit, and tile 0 must report the compare
    * - ``landing_plan_one_e_rebuild``
      - The insert of ``landing_plan_worst_case`` over one E word made
        uncorrectable through the injection of the last rule before it. The

@@ -1591,6 +1591,8 @@ FILL_SLOT        = 100
 FILL_RULE        = Rule(prio=50, action=0x5A5A0064)
 UPSET_FLIPS      = 0x3
 VEC_READ_SET     = 1
+VEC_COMPARE      = 2
+VEC_WRITE        = 3
 VEC_RSP_W        = 4
 LOOKUP_ID_STRIDE = 4
 LISTED_PROBLEMS  = 8
@@ -1627,33 +1629,69 @@ class VectorPort:
             if report >> 40 & 1 and (report >> 16) & 0xF == TBL_VECTOR:
                 self.reports.append((cycle, report & 0xFFFF))
 
-    def reads(self, since):
-        """READ_SET operations taken from since, as (cycle, ID, answered
-        uncorrectable). Every operation but VEC_NOP is answered, in order."""
+    def operations(self, since):
+        """Operations taken from since, as (cycle, op, ID, answered
+        uncorrectable or None while unanswered). Every operation but
+        VEC_NOP is answered, in order."""
         taken = [take for take in self.takes if take[0] >= since]
-        answers = [answer for answer in self.answers if answer[0] > since]
-        assert len(answers) == len(taken), "%d answers to %d operations" % (
+        answers = [bool(bad) for cycle, bad in self.answers if cycle > since]
+        assert len(answers) <= len(taken), "%d answers to %d operations" % (
             len(answers), len(taken))
-        return [(cycle, vec_id, bool(bad)) for (cycle, op, vec_id), (_, bad)
-                in zip(taken, answers) if op == VEC_READ_SET]
+        answers += [None] * (len(taken) - len(answers))
+        return [take + (bad,) for take, bad in zip(taken, answers)]
 
 
-async def upset_at_fill(bench, port, since, vec_id):
-    """Flip two data bits of a vector of tile 0 once the fill of the port's
-    chunk has begun, which the first READ_SET of an ID read before in the
-    command shows. Sets bench.fill_upset to (cycle, READ_SETs of the ID up
-    to then)."""
-    dut = bench.dut
-    mem = bench.tile_handle(0).u_vectors.g_vector[port.chunk].u_vector_mem.g_flops.mem
-    while True:
-        await RisingEdge(dut.clk)
-        read = [take[2] for take in port.takes if take[0] >= since and take[1] == VEC_READ_SET]
-        if len(read) > len(set(read)):
-            break
+def fill_began(operations):
+    """Index of the first READ_SET of an ID read before, or None."""
+    seen = set()
+    for index, (_, op, vec_id, _) in enumerate(operations):
+        if op == VEC_READ_SET:
+            if vec_id in seen:
+                return index
+            seen.add(vec_id)
+    return None
+
+
+def upset_vector(bench, chunk, vec_id):
+    mem = bench.tile_handle(0).u_vectors.g_vector[chunk].u_vector_mem.g_flops.mem
     mem[vec_id].value = int(mem[vec_id].value) ^ UPSET_FLIPS
-    bench.fill_upset = (bench.cycle, read.count(vec_id))
-    dut._log.info("vector %d of chunk %d upset in cycle %d, after %d READ_SETs", vec_id,
-                  port.chunk, bench.cycle, len(read))
+    bench.dut._log.info("vector %d of chunk %d upset in cycle %d", vec_id, chunk, bench.cycle)
+
+
+async def upset_deferred(bench, port, since, vec_id):
+    """Upset vec_id as soon as the fill has begun. Sets bench.fill_upset to
+    (cycle, ID, READ_SETs of the ID up to then)."""
+    while True:
+        await RisingEdge(bench.dut.clk)
+        operations = port.operations(since)
+        if fill_began(operations) is not None:
+            break
+    upset_vector(bench, port.chunk, vec_id)
+    reads = sum(1 for _, op, read_id, _ in operations if op == VEC_READ_SET and read_id == vec_id)
+    bench.fill_upset = (bench.cycle, vec_id, reads)
+
+
+async def upset_fill_target(bench, port, since, vec_id):
+    """Upset the ID into which the fill writes the vector of vec_id, once
+    that write is answered. Sets bench.fill_upset to (cycle, ID written,
+    READ_SETs of vec_id up to then)."""
+    while True:
+        await RisingEdge(bench.dut.clk)
+        operations = port.operations(since)
+        began = fill_began(operations)
+        if began is None:
+            continue
+        fill = operations[began:]
+        reads = [index for index, (_, op, read_id, _) in enumerate(fill)
+                 if op == VEC_READ_SET and read_id == vec_id]
+        writes = [(index, write_id) for index, (_, op, write_id, bad) in enumerate(fill)
+                  if op == VEC_WRITE and bad is not None and reads and index > reads[0]]
+        if writes:
+            break
+    target = writes[0][1]
+    upset_vector(bench, port.chunk, target)
+    reads = sum(1 for _, op, read_id, _ in operations if op == VEC_READ_SET and read_id == vec_id)
+    bench.fill_upset = (bench.cycle, target, reads)
 
 
 def stored_uncorrectable(bench, chunk, vec_id):
@@ -1672,13 +1710,14 @@ def listed(what, found):
     return ["%s: %d, %s%s" % (what, len(found), ", ".join(found[:LISTED_PROBLEMS]), more)]
 
 
-def fill_chunk_problems(bench, banks, upset_id, kept, signature):
+def fill_chunk_problems(bench, banks, upset_id, kept, intended, signature):
     """Chunk FILL_CHUNK of tile 0 after a fill that met upset_id. banks
-    holds (bank, model bank, kept): in a bank marked kept the entries in
+    holds (bank, model bank, keeps): in a bank that keeps, the entries in
     kept point at upset_id, and every other entry of every bank points at
     another ID holding the model's vector. Counts follow the tables, the
     IDs other than upset_id hold distinct vectors with signatures that
-    agree, and upset_id keeps its signature and its bad word."""
+    agree, and upset_id holds a bad word with the signature of intended,
+    equal to signature unless that is None."""
     chunk = FILL_CHUNK
     ids = bench.table_entries(0, chunk)
     counts, sigs = bench.lane_counts(0, chunk)
@@ -1697,7 +1736,7 @@ def fill_chunk_problems(bench, banks, upset_id, kept, signature):
                 on_upset.append(str(v))
             elif bench.vector(0, chunk, vid) != expected[v]:
                 off_model.append("%d@%d" % (v, vid))
-        problems += listed("bank %d, kept entries moved off ID %d" % (bank, upset_id), moved)
+        problems += listed("bank %d, kept entries off ID %d" % (bank, upset_id), moved)
         problems += listed("bank %d, other entries on ID %d" % (bank, upset_id), on_upset)
         problems += listed("bank %d, entries whose ID holds another vector than the model"
                            % bank, off_model)
@@ -1711,11 +1750,11 @@ def fill_chunk_problems(bench, banks, upset_id, kept, signature):
     contents = [bench.vector(0, chunk, vid) for vid in others]
     if len(set(contents)) != len(contents):
         problems.append("duplicate vectors among the referenced IDs")
-    for vid, content in zip(others, contents):
+    for vid, content in zip(others + [upset_id], contents + [intended]):
         if bench.signatures.add(content, sigs[vid]) is not None:
             problems.append("ID %d: signature %04x disagrees with vector %x" % (
                 vid, sigs[vid], content))
-    if sigs[upset_id] != signature:
+    if signature is not None and sigs[upset_id] != signature:
         problems.append("ID %d: signature %04x, was %04x" % (upset_id, sigs[upset_id], signature))
     if not stored_uncorrectable(bench, chunk, upset_id):
         problems.append("ID %d no longer holds an uncorrectable word" % upset_id)
@@ -1756,6 +1795,81 @@ async def lookup_problems(bench, hdrs, erroring):
     return problems
 
 
+async def split_chunk_bench(dut, slots):
+    """Split rules in the given slots, 63 shadow-only IDs of chunk 3.
+    Returns the bench and the shadow IDs of chunk 3."""
+    bench = Bench(dut)
+    await bench.start()
+    for index, (value, mask) in enumerate(SPLIT_RULES):
+        await bench.insert(0, slots[index], last_byte_rule(value, mask, action=0x100 + index))
+    referenced = set(bench.model.vectors(bench.model.shadow, 0, FILL_CHUNK)) | {0}
+    assert len(referenced) == VEC_IDS - 1, "chunk 3 holds %d vectors" % len(referenced)
+    bench.check_tile(0)
+    shadow = bench.shadow_bank()
+    return bench, [pair[shadow] for pair in bench.table_entries(0, FILL_CHUNK)]
+
+
+async def fill_insert(bench, upset, vec_id):
+    """The wildcard insert into FILL_SLOT, with the upset task started on
+    vec_id. Returns the status, the port and the first and last cycle."""
+    dut = bench.dut
+    shadow = bench.shadow_bank()
+    ids = [pair[shadow] for pair in bench.table_entries(0, FILL_CHUNK)]
+    stored = [bench.vector(0, FILL_CHUNK, vid) for vid in range(VEC_IDS)]
+    port = VectorPort(bench, FILL_CHUNK)
+    bench.fill_upset = None
+    since = bench.cycle
+    cocotb.start_soon(upset(bench, port, since, vec_id))
+    assert bench.model.insert(0, FILL_SLOT, FILL_RULE) == DONE, "model refuses the insert"
+    status, _, cycles = await bench.command(FILL_RULE.words(OP_INSERT, FILL_SLOT))
+    rewritten = [vid for vid in range(VEC_IDS) if bench.vector(0, FILL_CHUNK, vid) != stored[vid]]
+    remapped = [v for v, pair in enumerate(bench.table_entries(0, FILL_CHUNK))
+                if pair[shadow] != ids[v]]
+    dut._log.info("insert %s in %d cycles, chunk 3 with %d IDs rewritten or upset and %d "
+                  "entries remapped", STATUS_NAMES.get(status, status), cycles, len(rewritten),
+                  len(remapped))
+    assert bench.fill_upset is not None, "no upset made in the fill"
+    return status, port, since, bench.cycle
+
+
+async def fill_outcome_problems(bench, status, port, since, until, upset_id, kept, intended,
+                                signature, sample):
+    """Status, report, tables after the insert and after the commit, and
+    lookups of the last source bytes in sample, for a fill that met the
+    upset of upset_id."""
+    problems = []
+    if status != DONE:
+        problems.append("insert %s, expected DONE" % STATUS_NAMES.get(status, status))
+    address = (FILL_CHUNK << 8) | upset_id
+    if not any(since <= cycle <= until and report == address for cycle, report in port.reports):
+        problems.append("no uncorrectable report of vector address %03x" % address)
+    shadow = bench.shadow_bank()
+    problems += ["after the insert: " + problem for problem in fill_chunk_problems(
+        bench, [(shadow, bench.model.shadow, True), (1 - shadow, bench.model.active, False)],
+        upset_id, kept, intended, signature)]
+    problems += ["after the insert: " + problem for problem in other_chunk_problems(bench)]
+
+    await bench.commit()
+    shadow = bench.shadow_bank()
+    problems += ["after the commit: " + problem for problem in fill_chunk_problems(
+        bench, [(shadow, bench.model.shadow, True), (1 - shadow, bench.model.active, True)],
+        upset_id, kept, intended, signature)]
+    problems += ["after the commit: " + problem for problem in other_chunk_problems(bench)]
+    problems += ["lookup of " + problem for problem in await lookup_problems(
+        bench, host_headers(sorted(sample)), set(kept))]
+    for problem in problems:
+        bench.dut._log.error(problem)
+    return problems
+
+
+def lookup_sample(ids, kept, also=()):
+    """Kept values, four values of ID 0, the lowest value of every fourth
+    ID and the values in also."""
+    order = sorted(set(ids) - {0})
+    return (set(kept) | set([v for v in range(256) if ids[v] == 0][:4]) | set(also) |
+            {ids.index(vid) for vid in order[::LOOKUP_ID_STRIDE]})
+
+
 @cocotb.test()
 async def fill_read_upset_keeps_pair(dut):
     """Wildcard insert over 63 shadow-only IDs of chunk 3, in which all but
@@ -1764,77 +1878,68 @@ async def fill_read_upset_keeps_pair(dut):
     The insert must be done, the ID must keep its entries, which give the
     error result after the commit, every other entry and lookup must follow
     the model with the new rule, and tile 0 must report the read."""
-    bench = Bench(dut)
-    await bench.start()
-    for slot, (value, mask) in enumerate(SPLIT_RULES):
-        await bench.insert(0, slot, last_byte_rule(value, mask, action=0x100 + slot))
-    referenced = set(bench.model.vectors(bench.model.shadow, 0, FILL_CHUNK)) | {0}
-    assert len(referenced) == VEC_IDS - 1, "chunk 3 holds %d vectors" % len(referenced)
-    bench.check_tile(0)
+    bench, ids = await split_chunk_bench(dut, list(range(len(SPLIT_RULES))))
 
     # Upset ID from the middle of the ascending order
-    shadow = bench.shadow_bank()
-    ids = [pair[shadow] for pair in bench.table_entries(0, FILL_CHUNK)]
     order = sorted(set(ids) - {0})
     upset_id = order[len(order) // 2]
     kept = [v for v in range(256) if ids[v] == upset_id]
     signature = bench.lane_counts(0, FILL_CHUNK)[1][upset_id]
+    original = bench.vector(0, FILL_CHUNK, upset_id)
     assert not stored_uncorrectable(bench, FILL_CHUNK, upset_id), "vector word layout"
-    stored = [bench.vector(0, FILL_CHUNK, vid) for vid in range(VEC_IDS)]
     dut._log.info("ID %d of chunk 3 holds values %s", upset_id, kept)
 
-    port = VectorPort(bench, FILL_CHUNK)
-    bench.fill_upset = None
-    since = bench.cycle
-    cocotb.start_soon(upset_at_fill(bench, port, since, upset_id))
-    assert bench.model.insert(0, FILL_SLOT, FILL_RULE) == DONE, "model refuses the insert"
-    status, _, cycles = await bench.command(FILL_RULE.words(OP_INSERT, FILL_SLOT))
-    until = bench.cycle
-    rewritten = [vid for vid in range(VEC_IDS)
-                 if vid != upset_id and bench.vector(0, FILL_CHUNK, vid) != stored[vid]]
-    remapped = [v for v, pair in enumerate(bench.table_entries(0, FILL_CHUNK))
-                if pair[shadow] != ids[v]]
-    dut._log.info("insert %s in %d cycles, chunk 3 with %d IDs rewritten and %d entries "
-                  "remapped", STATUS_NAMES.get(status, status), cycles, len(rewritten),
-                  len(remapped))
-
-    # The case needs a fill READ_SET of the upset ID after the upset
-    assert bench.fill_upset is not None, "no fill pass seen in chunk 3"
-    upset_cycle, reads_before = bench.fill_upset
+    status, port, since, until = await fill_insert(bench, upset_deferred, upset_id)
+    upset_cycle, _, reads_before = bench.fill_upset
     assert reads_before == 1, "ID %d read %d times before the fill began" % (
         upset_id, reads_before)
-    fill_reads = [read for read in port.reads(since) if read[1] == upset_id and
-                  read[0] > upset_cycle]
+    fill_reads = [(cycle, bad) for cycle, op, vec_id, bad in port.operations(since)
+                  if op == VEC_READ_SET and vec_id == upset_id and cycle > upset_cycle]
     dut._log.info("fill READ_SETs of ID %d after the upset: %s", upset_id, fill_reads)
-    assert fill_reads and fill_reads[0][2], "no fill READ_SET of ID %d answered uncorrectable" % (
+    assert fill_reads and fill_reads[0][1], "no fill READ_SET of ID %d answered uncorrectable" % (
         upset_id)
 
-    problems = []
-    if status != DONE:
-        problems.append("insert %s, expected DONE" % STATUS_NAMES.get(status, status))
-    address = (FILL_CHUNK << 8) | upset_id
-    if not any(since <= cycle <= until and report == address for cycle, report in port.reports):
-        problems.append("no uncorrectable report of vector address %03x" % address)
-    problems += ["after the insert: " + problem for problem in fill_chunk_problems(
-        bench, [(shadow, bench.model.shadow, True), (1 - shadow, bench.model.active, False)],
-        upset_id, kept, signature)]
-    problems += ["after the insert: " + problem for problem in other_chunk_problems(bench)]
+    problems = await fill_outcome_problems(bench, status, port, since, until, upset_id, kept,
+                                           original, signature, lookup_sample(ids, kept))
+    assert not problems, "%d problems, the first: %s" % (len(problems), problems[0])
 
-    await bench.commit()
-    shadow = bench.shadow_bank()
-    problems += ["after the commit: " + problem for problem in fill_chunk_problems(
-        bench, [(shadow, bench.model.shadow, True), (1 - shadow, bench.model.active, True)],
-        upset_id, kept, signature)]
-    problems += ["after the commit: " + problem for problem in other_chunk_problems(bench)]
 
-    # Upset values, ID 0 values and the lowest value of every fourth ID
-    sample = sorted(set(kept) | set([v for v in range(256) if ids[v] == 0][:4]) |
-                    {ids.index(vid) for vid in order[::LOOKUP_ID_STRIDE]})
-    problems += ["lookup of " + problem for problem in await lookup_problems(
-        bench, host_headers(sample), set(kept))]
+@cocotb.test()
+async def fill_compare_upset_counts_unequal(dut):
+    """The insert of fill_read_upset_keeps_pair with three split rules in
+    slots whose signature constants XOR to zero, so that two deferred IDs
+    P and Q of chunk 3 share a signature. The fill writes P's vector and
+    then compares Q's candidate with it. The written vector is upset in
+    two data bits before that compare, which is answered uncorrectable.
+    The insert must be done, Q's entries must follow the model, P's
+    entries must stay on the upset ID and give the error result after the
+    commit, and tile 0 must report the compare."""
+    slots = zero_signature_slots(set(range(3, len(SPLIT_RULES))) | {FILL_SLOT}) + list(
+        range(3, len(SPLIT_RULES)))
+    dut._log.info("split rules in slots %s", slots)
+    bench, ids = await split_chunk_bench(dut, slots)
 
-    for problem in problems:
-        dut._log.error(problem)
+    # Lowest pair of nonzero IDs with equal stored signatures
+    _, sigs = bench.lane_counts(0, FILL_CHUNK)
+    order = sorted(set(ids) - {0})
+    first, second = min((p, q) for p in order for q in order if p < q and sigs[p] == sigs[q])
+    first_values = [v for v in range(256) if ids[v] == first]
+    second_values = [v for v in range(256) if ids[v] == second]
+    dut._log.info("IDs %d and %d of chunk 3 share signature %04x, values %s and %s", first,
+                  second, sigs[first], first_values, second_values)
+
+    status, port, since, until = await fill_insert(bench, upset_fill_target, first)
+    upset_cycle, target, reads_before = bench.fill_upset
+    assert reads_before == 2, "ID %d read %d times up to its fill write" % (first, reads_before)
+    compares = [(cycle, bad) for cycle, op, vec_id, bad in port.operations(since)
+                if op == VEC_COMPARE and vec_id == target and cycle > upset_cycle]
+    dut._log.info("compares with ID %d after the upset: %s", target, compares)
+    assert compares and compares[0][1], "no compare with ID %d answered uncorrectable" % target
+    intended = bench.model.vectors(bench.model.shadow, 0, FILL_CHUNK)[first_values[0]]
+
+    problems = await fill_outcome_problems(
+        bench, status, port, since, until, target, first_values, intended, None,
+        lookup_sample(ids, first_values, second_values))
     assert not problems, "%d problems, the first: %s" % (len(problems), problems[0])
 
 

@@ -50,6 +50,7 @@ GROUPS = {
         "landing_plan_worst_case",
     ],
     "fill_read_upset": ["fill_read_upset_keeps_pair"],
+    "fill_compare_upset": ["fill_compare_upset_counts_unequal"],
     "engine_copy_rebuild": ["engine_copy_rebuild"],
     "landing_one_e_rebuild": ["landing_plan_one_e_rebuild"],
     "landing_two_e_rebuilds": ["landing_plan_two_e_rebuilds"],
