@@ -1356,7 +1356,8 @@ the same wrapper. ``make lint-slang-N`` checks the top of N tiles alone.
 A Verilator build converts the design to C++ on one thread and then
 compiles it. Every configuration is built once per session and shared by
 the tests that use it. The builds that serve more than one test are given
-in the following table. Every other build serves the cases of one test.
+in the following table with the number of tests of ``make test`` that
+each serves. Every other build of ``dv/sim.py`` serves one test.
 
 .. list-table::
    :header-rows: 1
@@ -1365,18 +1366,21 @@ in the following table. Every other build serves the cases of one test.
      - Tests
      - Test files
    * - Top level, 3 tiles, 16 TCAM entries
-     - 114
+     - 124
      - ``test_top.py``, ``test_top_errors.py``, ``test_top_update.py``,
        ``test_top_recovery.py``
    * - Top level, 1 tile, 16 TCAM entries
-     - 5
-     - ``test_top.py``, ``test_scrub.py`` (``test_scrubber_top``)
+     - 23
+     - ``test_top.py``, ``test_top_errors.py`` (``test_top_errors_small``),
+       ``test_top_update.py`` (``test_top_update_small``), ``test_scrub.py``
+       (``test_scrubber_top``)
    * - Top level, 12 tiles, 64 TCAM entries
      - 2
      - ``test_top.py`` (``FullSizeMergeTest``, ``FullSizeRandomSeedElm``)
    * - Engine testbench, 3 tiles, with the lane twins
-     - 49
-     - ``test_engine.py``
+     - 56
+     - ``test_engine.py`` (``test_engine``, ``test_engine_handover``,
+       ``test_engine_interlock``)
    * - Epoch controller
      - 2
      - ``test_common.py``
@@ -1397,7 +1401,10 @@ The SECDED harness instances every width in one top
 (``dv/common/dacl_secded_widths_tb.sv``), and the RAM wrappers every shape
 in another (``dv/common/dacl_ram_shapes_tb.sv``), which is built once
 without and once with ``dacl_macro_define.sv``, because the macro mapping
-is chosen by a define for the whole build.
+is chosen by a define for the whole build. The twin testbench of
+``test_formal_sva.py`` is built by that file with ``verilator --binary``,
+and its build without a planted bug serves the three seeds of
+``test_twins_hold``.
 
 Simulation builds are compiled through ccache. Sources are given to
 Verilator relative to the build folder, so the same build in another
@@ -1451,7 +1458,7 @@ checkout gives the same C++ and reuses its objects. The build settings of
    * - Coverage instrumentation
      - Every build of ``make coverage``, the 12-tile top level included
      - The 12-tile build is the only one that reaches the ``else`` branch
-       at line 387 of ``dacl_update_bound_cmd.sv`` (a boundary adjustment
+       at line 431 of ``dacl_update_bound_cmd.sv`` (a boundary adjustment
        moving on to the next gang), taken by ``FullSizeRandomSeedElm``.
 
 7.3 Target and Measured Runs
