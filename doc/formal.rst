@@ -225,7 +225,10 @@ of the lane below ``LaneIds``, which the proofs at 16 IDs need.
 
 The harness records every pair (an ID with the slot bit set or cleared) that
 the vector phase defers and every pair that the command resolves, by a remap
-or by keeping its ID. The ``fill`` task proves the properties in the
+or by keeping its ID. The vector port answers with free bits, so a fill
+read may be answered uncorrectable. In the fill of an insert
+(``engine_lane_match_en`` set) the pair of such a ``VEC_READ_SET`` keeps
+its ID and counts as resolved. The ``fill`` task proves the properties in the
 following table on top of those of the ``vectors`` task.
 
 .. list-table::
@@ -260,8 +263,11 @@ phase (section 5).
 5 Results
 =========
 
-The results of the last run of ``make formal`` are listed in the following
-table.
+The results of ``make formal`` in the CI run on commit f0eb354
+(``doc/testplan.rst``, section 7.3) are listed in the following table.
+``dacl_update_lane_vector`` has changed since in the fill pass of an insert
+(``doc/microarchitecture.rst``, section 11.3), and ``make formal`` has not
+been run on it.
 
 .. list-table::
    :header-rows: 1
@@ -513,7 +519,8 @@ only show that the properties depend on the lane logic they name.
 The fill properties use the lane's own record of which IDs the command gives
 up (entries kept, remap targets), so they do not show that this record
 matches the tables. That a fill pass after a budget check that passed never
-fails, and a bound on the length of a fill pass, are not proved.
+fails, that the fill pass of an insert never ends with a read error, and a
+bound on the length of a fill pass, are not proved.
 
 The action RAM and the lane metadata RAMs are free in the proofs, so no
 property depends on stored data. The epoch harness holds at most 4 headers

@@ -684,7 +684,8 @@ in the following table.
    * - ``dacl_update_tcam_cmd``
      - Insert, delete and modify of TCAM rules
    * - ``dacl_update_bound_cmd``
-     - Boundary probe, scan, list edit, shift, zero and count edits
+     - Boundary probe, scan, list edit, shift, zero and count edits, and
+       the restore of one list record
    * - ``dacl_update_profile_cmd``
      - Profile assignment with the slot-record clear and the lane clear
    * - ``dacl_update_lane``
@@ -836,7 +837,7 @@ sequence. The hand-off points are given in the following table.
      - ``INSERT``, ``DELETE`` and ``MODIFY_ACTION`` of a TCAM rule
    * - ``dacl_update_bound_cmd``
      - Decode
-     - ``ADD_BOUNDARY`` and ``REMOVE_BOUNDARY``
+     - ``ADD_BOUNDARY``, ``REMOVE_BOUNDARY`` and ``RESTORE_BOUNDARY``
    * - ``dacl_update_profile_cmd``
      - Decode
      - ``ASSIGN_PROFILE``
@@ -961,3 +962,35 @@ only halves whose read was correctable, the clear and zero passes write
 zeros, and a rebuild or scrub of a chunk word takes a half from the other
 copy only when that copy could correct it.
 
+11.3 Vector answers read uncorrectable
+--------------------------------------
+
+In the vector phase a ``VEC_READ_SET`` or ``VEC_COMPARE`` answered
+uncorrectable ends the lane's sequence with a read error
+(``vector_lane_error``). ``dacl_update_vector_cmd`` then completes at the
+budget check, an insert with ``UNCORRECTABLE`` and a delete with
+``DONE_STALE``, and strobes ``discard`` to the lanes. Up to that point the
+lanes have written vectors only into IDs that neither bank references, and
+no chunk-table entry, action or counter has been written, because the
+action and counter requests of an insert are loaded only when the budget
+holds. A delete has written only its delete mark.
+
+In the fill pass (``V_FILL``) an insert has already loaded its action and
+counter requests, and its lanes may already have written vectors into IDs
+that the command gives up. A lane whose command is an insert
+(``lane_vector_match_en``) therefore takes an uncorrectable answer in the
+fill without a read error. A ``VEC_READ_SET`` answered uncorrectable
+completes its pair as a stay, so the deferred ID keeps its entries, which
+give the error result. A ``VEC_COMPARE`` answered uncorrectable is taken as
+unequal, and the pair goes on to its next match or to a free ID. The tile
+reports the read on ``tile_regs_err`` as it reports every engine read of a
+vector. A ``VEC_WRITE`` is never answered uncorrectable, and the fill makes
+no chained read, so an insert's fill ends without a read error.
+
+A delete's fill ends its lane with a read error on an uncorrectable answer,
+as in the vector phase. After the fill, ``dacl_update_vector_cmd`` goes on
+to the rewrite, with ``DONE_STALE`` for a delete whose lanes ended the fill
+with a read error or a failure. An insert whose lanes end the fill with a
+failure completes with ``UNCORRECTABLE`` at once, without the rewrite. The
+budget check that the insert has passed should leave no such failure, but
+this is not proved (``doc/formal.rst``, section 7).
