@@ -20,6 +20,9 @@ public_flat_rw -module "dacl_port_range" -var "range_engine_rsp"
 public_flat_rw -module "dacl_port_bounds" -var "count_word_check_q"
 public_flat_rw -module "dacl_port_bounds" -var "check_q"
 
+// Sweep address, at which a boundary case times its command
+public_flat_rw -module "dacl_port_bounds" -var "sweep_addr_q"
+
 // Resync hold written by the interlock cases
 public_flat_rw -module "engine_harness" -var "resync_hold"
 

@@ -698,6 +698,129 @@ async def insert_over_resync_upsets(dut):
                              [(0, 0x7F), (0, 1), (0, 2), (1, 0x7F)])
 
 
+# Records of both banks and fields of the boundary lists, which the sweep
+# reads one a cycle
+SWEEP_RECORDS       = 512
+OP_RESTORE_BOUNDARY = 9
+BOUND_PROBE         = 1
+BOUND_INSERT        = 2
+
+
+class RangeRequests:
+    """Every request of the engine to the port range encoder, as (op,
+    request cycle, answer cycle)."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.seen = []
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        dut = self.bench.dut
+        request = dut.u_port_range.engine_range_req
+        response = dut.u_port_range.range_engine_rsp
+        pending = None
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if pending is not None and valid_bit(response):
+                self.seen.append((pending[0], pending[1], self.bench.cycle))
+                pending = None
+            if valid_bit(request):
+                width = len(request.value)
+                pending = ((int(request.value) >> (width - 4)) & 0x7, self.bench.cycle)
+
+    def first(self, op, since):
+        found = [entry for entry in self.seen if entry[0] == op and entry[1] >= since]
+        assert found, "no range request of op %d since cycle %d" % (op, since)
+        return found[0]
+
+
+async def timed_boundary_add(bench, requests, value):
+    """Add a source boundary and return the cycles from its push to the
+    answer of its probe and to the request of its insert."""
+    pushed = bench.cycle
+    await bench.boundary(True, False, value)
+    probe = requests.first(BOUND_PROBE, pushed)
+    insert = requests.first(BOUND_INSERT, pushed)
+    return probe[2] - pushed, insert[1] - pushed
+
+
+@cocotb.test()
+async def boundary_add_refused_at_edit(dut):
+    """The sweep marks a shadow source boundary record, upset in two check
+    bits, after an add has probed the list and before it edits it. The add
+    is refused as uncorrectable and leaves the port-chunk tables and lane
+    counts of every tile as they were. Restore boundary then clears the
+    mark, and after a commit a header classifies on the unchanged list."""
+    bench = Bench(dut)
+    await bench.start()
+    reports = EngineReports(bench, dut.u_port_range.range_regs_err)
+    requests = RangeRequests(bench)
+    for value in (1000, 2000, 3000):
+        await bench.boundary(True, False, value)
+    rule = Rule(src_ports=(2000, 2999), prio=5, action=0x5151)
+    await bench.insert(0, 1, rule)
+    await bench.commit()
+    await bench.commit()
+
+    # The add of 5000 writes record 3 and times a clean add
+    probe_cycles, edit_cycles = await timed_boundary_add(bench, requests, 5000)
+    dut._log.info("clean add: probe answered after %d cycles, edit asked after %d",
+                  probe_cycles, edit_cycles)
+    assert edit_cycles > probe_cycles + 20, "no window between probe and edit"
+
+    # Push the add of 500 when the sweep will read record 3 halfway between
+    # its probe and its edit. The upset keeps the parity even, so only the
+    # sweep finds it.
+    shadow = bench.shadow_bank()
+    record = (shadow << 8) | 3
+    lead = (probe_cycles + edit_cycles) // 2
+    sweep = dut.u_port_range.u_port_bounds.sweep_addr_q
+    for _ in range(SWEEP_RECORDS + 1):
+        await ReadOnly()
+        at = int(sweep.value)
+        await RisingEdge(dut.clk)
+        if (record - at) % SWEEP_RECORDS == lead:
+            break
+    else:
+        raise AssertionError("sweep address never reached its start")
+    checks = dut.u_port_range.u_port_bounds.g_bank[shadow].g_field[0].check_q
+    checks.value = int(checks.value) ^ (0x3 << (6 * 3))
+    before = bench.snapshot(range(NUM_TILES))
+    pushed = bench.cycle
+    words = [OP_ADD_BOUNDARY, 500] + [0] * 30
+    status, _, cycles = await bench.command(words)
+
+    probe = requests.first(BOUND_PROBE, pushed)
+    insert = requests.first(BOUND_INSERT, pushed)
+    marks = [r["cycle"] for r in reports.since(pushed)
+             if r["table"] == TBL_BOUNDARY and r["address"] == record and r["uncorrectable"]]
+    dut._log.info("add of 500: probe answered in cycle %d, record marked in %s, edit asked "
+                  "in cycle %d, %s after %d cycles", probe[2], marks, insert[1],
+                  STATUS_NAMES.get(status, status), cycles)
+    assert len(marks) == 1 and probe[2] < marks[0] < insert[1], (
+        "record not marked between probe and edit")
+    assert status == UNCORRECTABLE, "add of 500: status %s" % STATUS_NAMES.get(status, status)
+    assert bench.snapshot(range(NUM_TILES)) == before, "a refused add changed tables or counts"
+
+    # Restore and commit
+    restore = [OP_RESTORE_BOUNDARY, 5000 | (3 << 16)] + [0] * 30
+    status, _, _ = await bench.command(restore)
+    assert status == DONE, "restore of 5000: status %s" % STATUS_NAMES.get(status, status)
+    await bench.commit()
+    for tile in range(NUM_TILES):
+        bench.check_tile(tile)
+    hdr = header_fields(0x0A000001, 0x0B000001, 2000, 80, 17)
+    hdr["meta"] = 0
+    [word] = await lookup(bench, [hdr])
+    assert (word >> 45) & 1 == 0, "error result %x" % word
+    assert (word >> 44) & 1 == 1, "miss on source port 2000: %x" % word
+    assert (word >> 32) & 0xFFF == 1 and word & 0xFFFFFFFF == rule.action, (
+        "rule %d action %x, expected rule 1 action %x" % (
+            (word >> 32) & 0xFFF, word & 0xFFFFFFFF, rule.action))
+
+
 @cocotb.test()
 async def metadata_bytes_apart(dut):
     """Rules whose two metadata bytes differ, exact and masked, in an IPv4

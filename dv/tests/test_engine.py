@@ -35,6 +35,7 @@ GROUPS = {
         "boundary_commands_over_resync_injection",
         "insert_over_resync_upsets",
     ],
+    "boundary_refused_edit": ["boundary_add_refused_at_edit"],
     "stale_wildcards": ["wildcard_among_exact_rules"],
     "metadata_bytes": ["metadata_bytes_apart"],
     "partial_purge_39": ["partial_purge_wildcard_among_39"],
