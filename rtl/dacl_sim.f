@@ -21,3 +21,4 @@ rtl/dacl_update_cmd_checker.sv
 rtl/dacl_update_engine_checker.sv
 rtl/dacl_update_lane_meta_checker.sv
 rtl/dacl_update_rebuild_checker.sv
+rtl/dacl_update_refusal_checker.sv
