@@ -257,6 +257,13 @@ design of the units and are not covered by a failing test.
        another vector, headers of that chunk value are classified against
        the other vector without the error flag until the tables are
        rewritten. Found by reasoning and not tested.
+   * - Insert fill without a free ID
+     - An insert whose lane found no free ID in its fill pass would still
+       complete ``UNCORRECTABLE`` after its action write, counter clear and
+       fill writes. The budget check should leave no such case, but no proof
+       covers it (``doc/formal.rst``, section 7).
+       ``dacl_update_refusal_checker`` asserts in every simulation of the
+       engine that an insert past its budget completes ``DONE``.
    * - TCAM repair while an engine read waits
      - While an engine read waits for the repair of its entry, a single-bit
        upset of another entry can take up to 4 cycles longer to repair

@@ -868,6 +868,12 @@ It also asserts that the engine is idle when it pushes any completion but
 that of a commit completed ``DONE``, because only such a commit waits for
 the resync.
 
+The checker ``dacl_update_refusal_checker``, also bound to
+``dacl_update_engine``, asserts that a boundary add or remove writes no
+port table or count before the answer that applied its list edit, that a
+refused boundary command and a restore write none, and that an insert
+whose action write has gone out completes ``DONE``.
+
 11.2 Re-read after a rebuild
 ----------------------------
 

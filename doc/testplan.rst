@@ -1723,6 +1723,15 @@ level.
        must return ``DONE``, the compared candidate's entries must follow
        the model, the entries of the upset vector must stay on it and give
        the error result after the commit, and tile 0 must report the compare
+   * - ``boundary_add_refused_at_edit``
+     - Source boundaries 1000, 2000 and 3000, a rule over source ports 2000
+       to 2999 and two commits on three tiles, then an add of 5000. When the
+       add of 500 is pushed, two check bits of shadow record 3 are flipped at
+       a sweep phase that marks the record between the add's probe and its
+       list edit. The add must return ``UNCORRECTABLE`` with the tables and
+       lane counts of every tile unchanged, the restore of 5000 at position 3
+       must return ``DONE``, and after a commit every tile must follow the
+       model and source port 2000 must hit the rule
    * - ``landing_plan_one_e_rebuild``
      - The insert of ``landing_plan_worst_case`` over one E word made
        uncorrectable through the injection of the last rule before it. The
