@@ -845,18 +845,18 @@ stands for the unit at full size.
      - Whole, at the lane size of the 3-tile top.
    * - ``dacl_update_lane_vector``
      - None
-     - ``6a007a4``
-     - 11,173
-     - 15,330
+     - ``691f675``
+     - 11,180
+     - 15,494
      - 0
-     - 1,507.1
-     - 24.4 %
-     - 182.0
-     - 711.0
-     - 68.7
-     - 31.1
+     - 1,538.4
+     - 24.5 %
+     - 214.9
+     - 727.0
+     - 72.7
+     - 32.8
      - 0
-     - 74,930
+     - 81,440
      - Whole.
    * - ``dacl_update_lane``
      - ``LaneTiles=1``, ``LaneIds=16``
