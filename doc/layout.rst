@@ -860,18 +860,18 @@ stands for the unit at full size.
      - Whole.
    * - ``dacl_update_lane``
      - ``LaneTiles=1``, ``LaneIds=16``
-     - ``91731a2``
-     - 14,605
-     - 19,518
+     - ``691f675``
+     - 14,540
+     - 19,451
      - 2
-     - 2,745.2
+     - 2,735.5
      - 22.5 %
-     - 510.0
-     - 839.0
-     - 76.5
-     - 32.5
+     - 518.0
+     - 843.9
+     - 70.5
+     - 27.2
      - 0
-     - 76,597
+     - 77,215
      - 16 of the 64 vector IDs, with the metadata macros and ports of the
        full lane.
    * - ``dacl_cmd_queue``
