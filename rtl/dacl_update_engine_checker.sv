@@ -1,5 +1,5 @@
 // ============================================================================
-// dacl_update_engine_checker.sv : update lane and boundary command assertions
+// dacl_update_engine_checker.sv : update lane reference and free-list assertions
 // ============================================================================
 
 module dacl_update_engine_checker
