@@ -263,11 +263,8 @@ phase (section 5).
 5 Results
 =========
 
-The results of ``make formal`` in the CI run on commit f0eb354
+The results of ``make formal`` in the CI run on commit 94928fe
 (``doc/testplan.rst``, section 7.3) are listed in the following table.
-``dacl_update_lane_vector`` has changed since in the fill pass of an insert
-(``doc/microarchitecture.rst``, section 11.3), and ``make formal`` has not
-been run on it.
 
 .. list-table::
    :header-rows: 1

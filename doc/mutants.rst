@@ -356,9 +356,9 @@ script only writes the schema copy, for reading.
 =========
 
 ``make mutants`` runs every row in CI (``doc/testplan.rst``, section 7.3).
-In the run of ``bash .ci/run`` on commit ``f4cc461`` the stage passed
-with 86 rows killed and 3 counted as skipped, the two waived rows and the
-known survivor, with 51 of 51 control runs passed. The outcome of each row
+In the run of ``bash .ci/run`` confined to two CPUs on commit ``94928fe``
+the stage passed with 86 rows killed and 3 counted as skipped, the two
+waived rows and the known survivor, with 51 of 51 control runs passed. The outcome of each row
 is given in the following table with the test or case that its row names.
 A row that names a whole test is killed by its first failing case.
 

@@ -1471,9 +1471,9 @@ an idle machine, which leaves room for a slower host.
 The latest measured runs were made on clean clones with ``CI=true`` and an
 empty home folder, on an 8-core machine with nothing else running. The run
 on all cores (``CI=true bash .ci/run``) was made on commit 9b3bffb, before
-clang++, the output groups and the test order of section 7.2 and six
-1-tile top-level tests were added. The run confined to two CPUs
-(``CI=true taskset -c 0,1 bash .ci/run``) was made on commit f0eb354,
+clang++, the output groups and the test order of section 7.2, eight 1-tile
+top-level tests and three engine cases were added. The run confined to two
+CPUs (``CI=true taskset -c 0,1 bash .ci/run``) was made on commit 94928fe,
 whose tests and RTL are those of the release. The CPU time of each stage,
 as printed by ``.ci/run``, and the figures of the whole run are given in
 the following table.
@@ -1484,37 +1484,39 @@ the following table.
 
    * - Stage
      - 8 cores, 9b3bffb
-     - 2 CPUs, f0eb354
+     - 2 CPUs, 94928fe
 
    * - ``make formal``
      - 206 s
-     - 246 s
+     - 262 s
    * - ``make coverage``
      - 8,619 s
-     - 8,024 s
+     - 8,757 s
    * - ``make lint``
      - 289 s
-     - 339 s
+     - 357 s
    * - ``make elab``
      - 40 s
-     - 40 s
+     - 44 s
    * - ``make mutants``
      - 2,702 s
-     - 2,813 s
+     - 2,695 s
    * - Whole run, CPU time
      - 11,856 s
-     - 11,462 s
+     - 12,115 s
    * - Whole run, wall time
      - 27.1 min
-     - 95.8 min
+     - 101.3 min
 
 On 8 cores 302 tests passed, every proof passed, the mutant stage killed 86
 rows and counted 3 as skipped with all 51 controls passing, and coverage
 reached 97.13 % of lines (1,829 of 1,883) and 95.96 % of branches (1,497
-of 1,560) with every reachable bin hit. On two CPUs 308 tests passed, every
+of 1,560) with every reachable bin hit. On two CPUs 313 tests passed, every
 proof passed, the mutant stage gave the same counts, and coverage reached
-97.13 % of lines (1,829 of 1,883) and 95.96 % of branches (1,497 of 1,560) with every reachable
-bin hit.
+97.14 % of lines (1,833 of 1,887) and 95.97 % of branches (1,501 of 1,564)
+with every reachable bin hit. The long path of the two-CPU run is the
+coverage stage, whose two slowest tests (``FullSizeMergeTest``, 2,589 s,
+and ``collision_landing_committed``, 2,174 s) take most of one worker.
 
 8 Purge, Budget and Counter-Read Tests
 ======================================
