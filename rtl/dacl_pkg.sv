@@ -398,7 +398,9 @@ package dacl_pkg;
   // TRANSLATE: lo_index and hi_index of [value, value_hi] against the shadow
   // boundaries and whether both ends fall on boundaries. PROBE, INSERT and
   // REMOVE: present, full, and position, the count of shadow boundaries
-  // below value. RESTORE takes the position in value_hi and answers present
+  // below value. INSERT and REMOVE take the probe's position in value_hi and
+  // answer uncorrectable when the list gives another. RESTORE takes the
+  // position in value_hi and answers present
   // when that record carries no known-uncorrectable mark, and on_boundaries
   // when the value keeps the list in order.
   typedef struct packed {

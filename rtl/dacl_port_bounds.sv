@@ -26,6 +26,12 @@ module dacl_port_bounds
     input  logic                                 range_bounds_engine_field,
     output logic [ListBoundaries-1:0][PortW-1:0] bounds_range_port_values,
     output logic [  BoundaryIdxW-1:0]            bounds_range_port_count,
+    output logic [  ListBoundaries:0]            bounds_range_port_bad,
+
+    // Records of the engine's list that wait for the repair port
+    input  logic                    range_bounds_suspect_valid,
+    input  logic [ListBoundaries:0] range_bounds_suspect,
+    output logic                    bounds_range_suspect_busy,
 
     // Edit, applied in the cycle after the engine request
     input logic                    range_bounds_edit_valid,
@@ -160,6 +166,40 @@ module dacl_port_bounds
   assign bounds_range_port_values = port_values;
   assign bounds_range_port_count = port_count;
 
+  // Hamming bits of every record on the port. A record of odd parity
+  // already holds the engine off the port, so with even parity any
+  // mismatch here is an even-weight upset that the parity cannot see.
+  localparam int unsigned BoundParityW = BoundCheckW - 1;
+  localparam int unsigned CountParityW = CountCheckW - 1;
+
+  check_list_t                   port_expect_checks;
+  logic        [CountCheckW-1:0] port_expect_count_check;
+
+  for (genvar i = 0; i < ListBoundaries; i++) begin : g_port_enc
+    dacl_secded_enc #(
+        .DataW(PortW)
+    ) u_port_enc (
+        .data (port_values[i]),
+        .check(port_expect_checks[i])
+    );
+
+    assign bounds_range_port_bad[i] =
+        port_expect_checks[i][BoundParityW-1:0] != port_checks[i][BoundParityW-1:0];
+  end
+
+  dacl_secded_enc #(
+      .DataW(BoundaryIdxW)
+  ) u_port_count_enc (
+      .data (port_count),
+      .check(port_expect_count_check)
+  );
+
+  assign bounds_range_port_bad[CountRecord] =
+      port_expect_count_check[CountParityW-1:0] != port_count_check[CountParityW-1:0];
+
+  logic unused_port_overall;
+  assign unused_port_overall = ^{port_expect_count_check[CountCheckW-1], port_expect_checks};
+
   // A resync in the same cycle wins. The engine never overlaps the two.
   assign edit_apply = range_bounds_edit_valid && !epoch_unit_resync;
 
@@ -183,12 +223,40 @@ module dacl_port_bounds
   logic         [SweepAddrW-1:0]                               sweep_addr_q;
   logic         [SweepAddrW-1:0]                               sweep_addr_next;
 
+  // Suspect records found by the engine on its list. A bit is dropped when
+  // the repair port's decode of that record ends, whether or not it wrote,
+  // so that a record the repair could not take is found again by the
+  // engine's next offer.
+  record_vec_t suspect_q;
+  logic        suspect_bank_q;
+  logic        suspect_field_q;
+  record_vec_t suspect_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      suspect_q       <= '0;
+      suspect_bank_q  <= 1'b0;
+      suspect_field_q <= 1'b0;
+    end else if (range_bounds_suspect_valid) begin
+      suspect_q       <= range_bounds_suspect & ~suspect_done;
+      suspect_bank_q  <= port_bank;
+      suspect_field_q <= port_field;
+    end else begin
+      suspect_q <= suspect_q & ~suspect_done;
+    end
+  end
+
+  assign bounds_range_suspect_busy = |suspect_q;
+
   always_comb begin
     repair_want = 1'b0;
     repair_addr = '0;
     for (int b = Banks - 1; b >= 0; b--) begin
       for (int f = Fields - 1; f >= 0; f--) begin
         repair_candidate[b][f] = record_bad_q[b][f] & ~record_poisoned_q[b][f];
+        if (suspect_bank_q == 1'(b) && suspect_field_q == 1'(f)) begin
+          repair_candidate[b][f] = (record_bad_q[b][f] | suspect_q) & ~record_poisoned_q[b][f];
+        end
         list_candidate[b][f]   = |repair_candidate[b][f];
         list_lowest[b][f]      = '0;
         for (int r = Records - 1; r >= 0; r--) begin
@@ -424,6 +492,14 @@ module dacl_port_bounds
   assign write_addr = check_addr_q;
   assign poisoned_before =
       record_poisoned_q[check_addr_q.bank][check_addr_q.field][check_addr_q.entry[RecordIdxW-1:0]];
+
+  always_comb begin
+    for (int unsigned r = 0; r < Records; r++) begin
+      suspect_done[r] = check_valid_q && check_addr_q.bank == suspect_bank_q &&
+                        check_addr_q.field == suspect_field_q &&
+                        check_addr_q.entry == BoundaryIdxW'(r);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

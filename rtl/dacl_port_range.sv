@@ -79,6 +79,10 @@ module dacl_port_range
   logic                                                         engine_field;
   bound_list_t                                                  port_values;
   logic        [BoundaryIdxW-1:0]                               port_count;
+  logic        [  ListBoundaries:0]                             port_bad;
+  logic                                                         suspect_valid;
+  logic        [  ListBoundaries:0]                             suspect_records;
+  logic                                                         suspect_busy;
   logic                                                         edit_valid_q;
   logic                                                         edit_insert_q;
   logic                                                         edit_restore_q;
@@ -110,6 +114,10 @@ module dacl_port_range
       .range_bounds_engine_field     (engine_field),
       .bounds_range_port_values      (port_values),
       .bounds_range_port_count       (port_count),
+      .bounds_range_port_bad         (port_bad),
+      .range_bounds_suspect_valid    (suspect_valid),
+      .range_bounds_suspect          (suspect_records),
+      .bounds_range_suspect_busy     (suspect_busy),
       .range_bounds_edit_valid       (edit_valid_q),
       .range_bounds_edit_insert      (edit_insert_q),
       .range_bounds_edit_restore     (edit_restore_q),
@@ -216,7 +224,9 @@ module dacl_port_range
   // A request on a list with a record of odd parity and no mark waits off
   // the list port, so that the repair read of that record is not dropped.
   // It is offered again after a cycle in which the list was clean, and only
-  // a marked record refuses it.
+  // a marked record refuses it. An unmarked record whose Hamming bits do not
+  // match is seen only on the port, so the offer that finds one hands it to
+  // the repair port as a suspect and waits off the port until its decode.
   logic       [Banks-1:0][Fields-1:0] list_pending;
   logic       [Banks-1:0][Fields-1:0] list_pending_q;
   logic       [Banks-1:0][Fields-1:0] list_marked;
@@ -226,6 +236,11 @@ module dacl_port_range
   logic                               hold_valid_q;
   logic                               engine_wait;
   logic                               engine_answer;
+  logic                               engine_suspect;
+
+  assign suspect_records = port_bad & ~record_marked[shadow_bank][engine_field];
+  assign engine_suspect  = |suspect_records;
+  assign suspect_valid   = engine_offer && engine_suspect;
 
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
@@ -247,8 +262,10 @@ module dacl_port_range
   assign shadow_bank   = epoch_unit_shadow_bank;
   assign engine_req    = hold_valid_q ? hold_req_q : engine_range_req;
   assign engine_field  = engine_req.field == PORT_FIELD_DST;
-  assign engine_offer  = engine_req.valid && !list_pending_q[shadow_bank][engine_field];
-  assign engine_answer = engine_offer && !list_pending[shadow_bank][engine_field];
+  assign engine_offer  = engine_req.valid && !list_pending_q[shadow_bank][engine_field] &&
+                         !suspect_busy;
+  assign engine_answer = engine_offer && !list_pending[shadow_bank][engine_field] &&
+                         !engine_suspect;
   assign engine_wait   = engine_req.valid && !engine_answer;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -280,6 +297,8 @@ module dacl_port_range
   logic                           engine_full;
   logic                           engine_on_boundaries;
   logic        [BoundaryIdxW-1:0] engine_position;
+  logic                           engine_edit;
+  logic                           engine_moved;
 
   assign engine_hi_next       = engine_req.value_hi + PortW'(1);
 
@@ -303,6 +322,11 @@ module dacl_port_range
   assign engine_on_boundaries =
       (engine_req.value == '0 || engine_present) &&
       (engine_req.value_hi == '1 || |engine_hi_next_equal);
+
+  // An insert or a removal carries the position of its probe, at which the
+  // port tables are shifted. A list that no longer agrees refuses the edit.
+  assign engine_edit  = engine_req.op inside {BOUND_INSERT, BOUND_REMOVE};
+  assign engine_moved = engine_edit && engine_position != engine_req.value_hi[BoundaryIdxW-1:0];
 
   // ==========================================================================
   // Restore check against the shadow bank
@@ -414,7 +438,7 @@ module dacl_port_range
       end else begin
         range_engine_rsp.on_boundaries <= engine_on_boundaries;
         range_engine_rsp.present       <= engine_present;
-        range_engine_rsp.uncorrectable <= engine_uncorrectable;
+        range_engine_rsp.uncorrectable <= engine_uncorrectable || engine_moved;
       end
     end
   end
@@ -429,6 +453,7 @@ module dacl_port_range
   logic                    restore_bound_go;
   logic                    restore_count_go;
   logic                    edit_go;
+  logic                    edit_apply_go;
   logic                    inject_resync;
   logic                    inject_hit;
   logic                    inject_data;
@@ -453,12 +478,16 @@ module dacl_port_range
   assign restore_count_go = restore_go && restore_is_count;
   assign edit_go = insert_go || remove_go || restore_go;
 
+  // The edit registers load on edit_go, and only the valid flag and the
+  // injection wait for the position check, to keep it off their enables
+  assign edit_apply_go = edit_go && !engine_moved;
+
   // An insert takes the flip on the new boundary word and a removal on the
   // count word, because a removal writes no new boundary. A restore takes it
   // on the record it writes, and a resync on the source-port count.
   assign inject_resync = epoch_unit_resync && regs_unit_inject.armed &&
                          regs_unit_inject.table_id == TBL_BOUNDARY;
-  assign inject_hit = (edit_go || epoch_unit_resync) && regs_unit_inject.armed &&
+  assign inject_hit = (edit_apply_go || epoch_unit_resync) && regs_unit_inject.armed &&
                       regs_unit_inject.table_id == TBL_BOUNDARY;
   assign inject_data = inject_hit && regs_unit_inject.data;
 
@@ -518,7 +547,7 @@ module dacl_port_range
       edit_count_q       <= '0;
       edit_count_check_q <= '0;
     end else begin
-      edit_valid_q <= edit_go;
+      edit_valid_q <= edit_apply_go;
       if (edit_go) begin
         edit_insert_q      <= insert_go;
         edit_restore_q     <= restore_go;

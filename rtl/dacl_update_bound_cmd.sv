@@ -364,7 +364,8 @@ module dacl_update_bound_cmd
           end else begin
             bound_range_req <= '{valid: 1'b1,
                                  op: add_boundary ? BOUND_INSERT : BOUND_REMOVE,
-                                 field: port_field, value: port_value, value_hi: '0};
+                                 field: port_field, value: port_value,
+                                 value_hi: PortW'(position_q)};
           end
           state_q <= B_EDIT_WAIT;
         end
