@@ -223,10 +223,10 @@ module dacl_port_bounds
   logic         [SweepAddrW-1:0]                               sweep_addr_q;
   logic         [SweepAddrW-1:0]                               sweep_addr_next;
 
-  // Suspect records found by the engine on its list. A bit is dropped when
-  // the repair port's decode of that record ends, whether or not it wrote,
-  // so that a record the repair could not take is found again by the
-  // engine's next offer.
+  // Suspect records found by the engine on its list. A bit is dropped by a
+  // decode of that record from a read that was not stale, written or not.
+  // A stale decode keeps it, because the read may have been issued before
+  // the engine's offer, which then made it stale.
   record_vec_t suspect_q;
   logic        suspect_bank_q;
   logic        suspect_field_q;
@@ -495,7 +495,7 @@ module dacl_port_bounds
 
   always_comb begin
     for (int unsigned r = 0; r < Records; r++) begin
-      suspect_done[r] = check_valid_q && check_addr_q.bank == suspect_bank_q &&
+      suspect_done[r] = check_valid_q && !check_stale && check_addr_q.bank == suspect_bank_q &&
                         check_addr_q.field == suspect_field_q &&
                         check_addr_q.entry == BoundaryIdxW'(r);
     end
