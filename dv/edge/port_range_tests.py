@@ -43,6 +43,20 @@ SWEEP_REPORT = SWEEP_PERIOD + 3
 REPAIR_SLOT = 4
 
 
+EDITS = (BOUND_INSERT, BOUND_REMOVE)
+
+
+def response_keys(op, expected):
+    """Fields of a response that the model predicts. A refused edit is
+    checked for its status alone, because the rest of its answer is not
+    defined."""
+    if op in EDITS and expected["uncorrectable"]:
+        return ("valid", "uncorrectable")
+    if op == BOUND_TRANSLATE:
+        return ("valid", "on_boundaries", "lo_index", "hi_index", "uncorrectable")
+    return ("valid", "present", "full", "position", "uncorrectable")
+
+
 def wait_bound(records):
     """Cycles a response may come later than from a clean list."""
     return REPAIR_SLOT * records + 3
@@ -100,6 +114,15 @@ class Bench:
     # Engine port
     # ------------------------------------------------------------------------
 
+    def position(self, field, value):
+        return bisect.bisect_left(self.lists[self.shadow][field], value)
+
+    def upper_value(self, op, field, value, value_hi):
+        """An edit carries the position of its probe in value_hi."""
+        if value_hi is not None:
+            return value_hi
+        return self.position(field, value) if op in EDITS else 0
+
     def expect(self, op, field, value, value_hi):
         bounds = self.lists[self.shadow][field]
         present = value in bounds
@@ -112,23 +135,26 @@ class Bench:
             "hi_index": bisect.bisect_right(bounds, value_hi),
             "present": int(present),
             "full": int(len(bounds) == BOUNDARIES),
-            "position": bisect.bisect_left(bounds, value),
-            "uncorrectable": 0,
+            "position": self.position(field, value),
+            "uncorrectable": int(op in EDITS and value_hi != self.position(field, value)),
         }
 
-    def apply(self, op, field, value):
+    def apply(self, op, field, value, expected):
         bounds = self.lists[self.shadow][field]
+        if expected["uncorrectable"]:
+            return
         if op == BOUND_INSERT and value not in bounds and len(bounds) < BOUNDARIES and value:
             bisect.insort(bounds, value)
         if op == BOUND_REMOVE and value in bounds:
             bounds.remove(value)
 
-    async def request(self, op, field, value, value_hi=0, check=True, inject=None,
+    async def request(self, op, field, value, value_hi=None, check=True, inject=None,
                       inject_data=0, wait_limit=0):
         """One engine request. The response may come up to wait_limit cycles
         later than from a clean list, and self.waited holds how much later
-        it came."""
+        it came. An edit without value_hi carries the model's position."""
         dut = self.dut
+        value_hi = self.upper_value(op, field, value, value_hi)
         dut.engine_range_req.value = BOUND_REQ.pack(valid=1, op=op, field=field, value=value,
                                                     value_hi=value_hi)
         expected = self.expect(op, field, value, value_hi)
@@ -152,14 +178,11 @@ class Bench:
         dut.regs_unit_inject.value = 0
         response = BOUND_RSP.unpack(dut.range_engine_rsp.value)
         if check:
-            if op == BOUND_TRANSLATE:
-                keys = ("valid", "on_boundaries", "lo_index", "hi_index", "uncorrectable")
-            else:
-                keys = ("valid", "present", "full", "position", "uncorrectable")
+            keys = response_keys(op, expected)
             got = {k: response[k] for k in keys}
             want = {k: expected[k] for k in keys}
             assert got == want, f"op {op} field {field} value {value} hi {value_hi}: {got} != {want}"
-            self.apply(op, field, value)
+            self.apply(op, field, value, expected)
         await self.tick()
         assert BOUND_RSP.unpack(dut.range_engine_rsp.value)["valid"] == 0
         return response, done
@@ -251,10 +274,10 @@ class Bench:
 
         def finish_edit():
             response = BOUND_RSP.unpack(dut.range_engine_rsp.value)
-            keys = ("valid", "present", "full", "position", "uncorrectable")
+            keys = response_keys(edit[0], edit[3])
             assert {k: response[k] for k in keys} == {k: edit[3][k] for k in keys}, \
                 f"edit {edit[:3]}: {response} != {edit[3]}"
-            self.apply(*edit[:3])
+            self.apply(*edit)
             dut.engine_range_req.value = 0
 
         while checked < count:
@@ -281,9 +304,10 @@ class Bench:
                 bounds = self.lists[self.shadow][field]
                 value = rng.choice(bounds) if bounds and op == BOUND_REMOVE \
                     else rng.randint(1, PORT_MAX)
-                edit = (op, field, value, self.expect(op, field, value, 0))
+                position = self.position(field, value)
+                edit = (op, field, value, self.expect(op, field, value, position))
                 dut.engine_range_req.value = BOUND_REQ.pack(valid=1, op=op, field=field,
-                                                            value=value)
+                                                            value=value, value_hi=position)
             pipe_en = int(rng.random() >= stall_rate)
             if sent < count and rng.random() < 0.85:
                 fields = random_fields(rng)
@@ -1125,18 +1149,19 @@ async def data_bit_injection(dut):
 def request_case(bench, rng, op, field):
     """A value and upper value that make op do its work on the shadow list:
     an absent value to insert, a present one to remove or probe, and a range
-    on boundaries to translate."""
+    on boundaries to translate. An edit is left to carry the model's
+    position."""
     bounds = bench.lists[bench.shadow][field]
     if op == BOUND_INSERT:
         while True:
             value = rng.randint(1, PORT_MAX)
             if value not in bounds:
-                return value, 0
+                return value, None
     if op == BOUND_TRANSLATE:
         low = rng.choice(bounds)
         high = rng.choice([b for b in bounds if b > low] + [PORT_MAX + 1])
         return low, high - 1
-    return rng.choice(bounds), 0
+    return rng.choice(bounds), None
 
 
 def flip_one(bench, rng, bank, field, record):
