@@ -1295,6 +1295,555 @@ async def request_after_resync(dut):
         bench.check_tables()
 
 # ============================================================================
+# Requests on a list with even-weight upsets
+# ============================================================================
+
+# Limit on the wait for even-weight upsets, past which a request counts as
+# hung. The sweep finds every such upset within SWEEP_REPORT cycles. No
+# tighter figure is given for these waits, so the cases log them and check
+# them against this limit only.
+EVEN_WAIT_WATCHDOG = SWEEP_REPORT
+
+UPSET_KINDS = ("boundary", "count", "unused")
+
+
+class CaseLog:
+    """Runs the cases of a test in turn, and fails the test at the end with
+    every case that failed. Each case starts from a resync, but a resync
+    copies only written records, so a failed case is followed by a sweep
+    pass to clear the upsets it left."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.failed = []
+        self.count = 0
+
+    async def run(self, name, body):
+        self.count += 1
+        try:
+            return await body()
+        except AssertionError as error:
+            self.failed.append(f"{name}: {error}")
+            dut = self.bench.dut
+            dut.engine_range_req.value = 0
+            dut.regs_unit_inject.value = 0
+            for _ in range(SWEEP_REPORT + REPAIR_WINDOW + 4):
+                await self.bench.tick()
+            return None
+
+    def check(self):
+        self.bench.dut._log.info(f"{self.count - len(self.failed)} of {self.count} cases passed")
+        assert not self.failed, \
+            f"{len(self.failed)} of {self.count} cases failed:\n" + "\n".join(self.failed)
+
+
+def upset_record(bench, rng, field, kind):
+    count = len(bench.lists[bench.shadow][field])
+    if kind == "boundary":
+        return rng.randrange(count)
+    if kind == "count":
+        return COUNT_RECORD
+    return rng.randrange(count, BOUNDARIES)
+
+
+def even_pair(rng, record):
+    """Two bits of a record, the first a data bit so that the raw value
+    differs from the stored one."""
+    data_w = COUNT_W if record == COUNT_RECORD else VALUE_W
+    check_w = COUNT_CHECK_W if record == COUNT_RECORD else VALUE_CHECK_W
+    first = rng.randrange(data_w)
+    second = rng.choice([bit for bit in range(data_w + check_w) if bit != first])
+    return [first, second]
+
+
+def gap_value(bounds, index):
+    """A value between the boundaries below and at index, or None."""
+    low = bounds[index - 1] if index else 0
+    if index >= len(bounds) or bounds[index] - low < 2:
+        return None
+    return (low + bounds[index]) // 2
+
+
+def upset_request(bench, rng, op, field, record):
+    """Value and upper value of a request whose answer depends on the upset
+    record where it can, else a case of request_case. A restore names the
+    record itself with its model value."""
+    bounds = bench.lists[bench.shadow][field]
+    if op == BOUND_RESTORE:
+        if record == COUNT_RECORD:
+            return len(bounds), record
+        return (bounds[record] if record < len(bounds) else 0), record
+    if record < len(bounds):
+        if op == BOUND_TRANSLATE:
+            above = bounds[record + 1] - 1 if record + 1 < len(bounds) else PORT_MAX
+            return bounds[record], above
+        if op != BOUND_INSERT:
+            return bounds[record], None
+        if gap_value(bounds, record) is not None:
+            return gap_value(bounds, record), None
+    return request_case(bench, rng, op, field)
+
+
+def restore_expect(bench, field, position, value, marks):
+    """Outcome of a restore on the model's shadow list, with marks the
+    marked records of that list."""
+    bounds = bench.lists[bench.shadow][field]
+    words = bounds + [0] * (BOUNDARIES - len(bounds))
+    if position == COUNT_RECORD:
+        if value > BOUNDARIES:
+            return "uncorrectable"
+        if position not in marks:
+            return "present"
+        in_order = (not marks - {COUNT_RECORD}
+                    and (value == 0 or words[value - 1] != 0)
+                    and (value == BOUNDARIES or words[value] == 0))
+        return "done" if in_order else "out of order"
+    if position not in marks:
+        return "present"
+    above = None
+    if position + 1 < BOUNDARIES and position + 1 not in marks:
+        above = words[position + 1]
+    below = words[position - 1] if position and position - 1 not in marks else None
+    if value == 0:
+        in_order = above in (None, 0)
+    else:
+        in_order = ((below is None or (below != 0 and value > below))
+                    and (above in (None, 0) or value < above))
+    return "done" if in_order else "out of order"
+
+
+def report_list(bench):
+    return [(e["address"], e["correctable"], e["uncorrectable"]) for e in bench.errors]
+
+
+def changed_records(bench, before):
+    after = table_words(bench)
+    return {key: (before[key], after[key]) for key in before if before[key] != after[key]}
+
+
+async def upset_request_case(bench, op, field, value, value_hi, marks):
+    """Drive one request on a list with upsets and check the answer against
+    the model, with marks the records marked by the time it is answered.
+    Returns the cycles waited."""
+    if op == BOUND_RESTORE:
+        want = restore_expect(bench, field, value_hi, value, marks)
+        response = await restore_request(bench, field, value_hi, value,
+                                         wait_limit=EVEN_WAIT_WATCHDOG)
+        got = restore_outcome(response)
+        assert got == want, f"restore {value} at {value_hi}: {got} != {want}, {response}"
+        return bench.waited
+    await bench.request(op, field, value, value_hi, wait_limit=EVEN_WAIT_WATCHDOG)
+    return bench.waited
+
+
+async def fresh_shadow(bench):
+    await bench.resync()
+    bench.check_tables()
+    bench.errors.clear()
+
+# ============================================================================
+# Even-weight upset tests
+# ============================================================================
+
+
+async def unwritten_upset(bench, rng, op, field, kind, lead):
+    await fresh_shadow(bench)
+    record = upset_record(bench, rng, field, kind)
+    value, value_hi = upset_request(bench, rng, op, field, record)
+    bits = even_pair(rng, record)
+    bench.flip(bench.shadow, field, record, bits)
+    for _ in range(lead):
+        await bench.tick()
+    case = f"record {record} bits {bits}"
+    waited = await upset_request_case(bench, op, field, value, value_hi, set())
+    for _ in range(REPAIR_WINDOW):
+        await bench.tick()
+    assert waited > 0, f"{case}: answered without a wait"
+    address = record_address(bench.shadow, field, record)
+    assert report_list(bench) == [(address, 1, 0)], f"{case}: reports {bench.errors}"
+    bench.check_tables()
+    return waited
+
+
+async def restore_beside_unwritten_upset(bench, rng, field):
+    """A restore of a marked record whose unwritten neighbour below is
+    upset. The neighbour's raw value is placed above the restored value
+    where two data bits allow it, so that the raw list would refuse the
+    restore."""
+    await fresh_shadow(bench)
+    bounds = bench.lists[bench.shadow][field]
+    index = next(i for i in range(pick_record(10, 3), len(bounds))
+                 if gap_value(bounds, i) is not None)
+    value = gap_value(bounds, index)
+    await bench.request(BOUND_INSERT, field, value, inject=0x30, inject_data=1)
+    assert bounds.index(value) == index
+    await wait_poisoned(bench, record_address(bench.shadow, field, index))
+    bench.errors.clear()
+
+    below = bounds[index - 1]
+    pairs = [[a, b] for a in range(VALUE_W) for b in range(a + 1, VALUE_W)
+             if below ^ (1 << a) ^ (1 << b) >= value]
+    bits = rng.choice(pairs) if pairs else even_pair(rng, index - 1)
+    bench.flip(bench.shadow, field, index - 1, bits)
+    waited = await upset_request_case(bench, BOUND_RESTORE, field, value, index, {index})
+    for _ in range(REPAIR_WINDOW):
+        await bench.tick()
+    assert waited > 0, f"record {index - 1} bits {bits}: answered without a wait"
+    assert report_list(bench) == [(record_address(bench.shadow, field, index - 1), 1, 0)], \
+        f"record {index - 1} bits {bits}: reports {bench.errors}"
+    assert record_marked(bench, bench.shadow, field, index) == 0
+    bench.check_tables()
+    return waited
+
+
+async def resync_count_upset(bench, op):
+    """The source count written by a resync with data bits 1:0 inverted, so
+    that a list of three boundaries reads zero with the check bits of three,
+    then an add of a boundary above the list or a translation of every
+    port."""
+    dut = bench.dut
+    bench.set_shadow(1 - bench.shadow)
+    while bench.lists[bench.shadow][FIELD_SRC]:
+        await bench.request(BOUND_REMOVE, FIELD_SRC, bench.lists[bench.shadow][FIELD_SRC][-1])
+    for value in (1000, 2000, 3000):
+        await bench.request(BOUND_INSERT, FIELD_SRC, value)
+    bench.set_shadow(1 - bench.shadow)
+    bench.errors.clear()
+    dut.regs_unit_inject.value = ERR_INJECT.pack(data=1, armed=1, table_id=TBL_BOUNDARY,
+                                                 flip_mask=0x03)
+    await bench.resync()
+    done = int(dut.range_regs_inject_done.value)
+    dut.regs_unit_inject.value = 0
+    assert done == 1, "resync took no injection"
+    assert bench.record_word(bench.shadow, FIELD_SRC, COUNT_RECORD) == (0, secded_check(3, COUNT_W))
+
+    if op == BOUND_INSERT:
+        waited = await upset_request_case(bench, op, FIELD_SRC, 3500, None, set())
+        assert bench.lists[bench.shadow][FIELD_SRC] == [1000, 2000, 3000, 3500]
+    else:
+        waited = await upset_request_case(bench, op, FIELD_SRC, 0, PORT_MAX, set())
+    for _ in range(REPAIR_WINDOW):
+        await bench.tick()
+    assert waited > 0, "answered without a wait"
+    assert report_list(bench) == [(record_address(bench.shadow, FIELD_SRC, COUNT_RECORD), 1, 0)], \
+        f"reports {bench.errors}"
+    bench.check_tables()
+    return waited
+
+
+@cocotb.test()
+async def request_restores_unwritten_upset(dut):
+    """An even-weight upset of a shadow record not written since the resync
+    holds every kind of request on its list until the repair port restores
+    the record from the other bank. The restore is reported as corrected,
+    and the request is answered from the restored list. A boundary, the
+    count and an unused record are upset in turn."""
+    rng = seeded("port_range_unwritten_upset")
+    bench = Bench(dut)
+    await bench.start()
+    await build_both_banks(bench, rng, min(30, BOUNDARIES - 4))
+    cases = CaseLog(bench)
+    waits = {}
+
+    for op in (BOUND_PROBE, BOUND_TRANSLATE, BOUND_INSERT, BOUND_REMOVE, BOUND_RESTORE):
+        for field in (FIELD_SRC, FIELD_DST):
+            for kind in UPSET_KINDS:
+                for lead in (0, 1):
+                    waited = await cases.run(
+                        f"op {op} field {field} {kind} record lead {lead}",
+                        lambda: unwritten_upset(bench, rng, op, field, kind, lead))
+                    waits.setdefault(kind, set()).add(waited)
+    for field in (FIELD_SRC, FIELD_DST):
+        waited = await cases.run(f"restore beside an upset record, field {field}",
+                                 lambda: restore_beside_unwritten_upset(bench, rng, field))
+        waits.setdefault("beside a restore", set()).add(waited)
+    for op in (BOUND_INSERT, BOUND_TRANSLATE):
+        waited = await cases.run(f"op {op} after a resync that upsets the count",
+                                 lambda: resync_count_upset(bench, op))
+        waits.setdefault("count upset by a resync", set()).add(waited)
+
+    dut._log.info("one unwritten even-weight upset, cycles waited per record kind: "
+                  f"{sorted((k, sorted(v, key=str)) for k, v in waits.items())}")
+    cases.check()
+
+
+async def write_upset_record(bench, rng, field, kind):
+    """Write a record of the shadow list through an edit and leave it with
+    an even-weight upset. A boundary and the count take a two-bit data
+    injection from their edit, and the record above the list after a
+    removal is upset in the flops. Returns the record index."""
+    bounds = bench.lists[bench.shadow][field]
+    if kind == "boundary":
+        start = rng.randrange(1, len(bounds))
+        index = next(i for i in list(range(start, len(bounds))) + list(range(1, start))
+                     if gap_value(bounds, i) is not None)
+        value = gap_value(bounds, index)
+        mask = sum(1 << bit for bit in rng.sample(range(8), 2))
+        _, done = await bench.request(BOUND_INSERT, field, value, inject=mask, inject_data=1)
+        assert done == 1
+        return bounds.index(value)
+    victim = rng.choice(bounds)
+    if kind == "count":
+        mask = sum(1 << bit for bit in rng.sample(range(COUNT_W), 2))
+        _, done = await bench.request(BOUND_REMOVE, field, victim, inject=mask, inject_data=1)
+        assert done == 1
+        return COUNT_RECORD
+
+    # A flip lands at the next edge, so the record is read after it
+    await bench.request(BOUND_REMOVE, field, victim)
+    record = len(bounds)
+    bench.flip(bench.shadow, field, record, even_pair(rng, record))
+    await bench.tick()
+    return record
+
+
+async def written_upset(bench, rng, op, field, kind):
+    await fresh_shadow(bench)
+    record = await write_upset_record(bench, rng, field, kind)
+    address = record_address(bench.shadow, field, record)
+    value, value_hi = upset_request(bench, rng, op, field, record)
+    case = f"record {record}"
+    before = table_words(bench)
+    if op == BOUND_RESTORE:
+        waited = await upset_request_case(bench, op, field, value, value_hi, {record})
+    else:
+        response, _ = await bench.request(op, field, value, value_hi, check=False,
+                                          wait_limit=EVEN_WAIT_WATCHDOG)
+        waited = bench.waited
+        assert response["uncorrectable"] == 1, f"{case}: {response}"
+    for _ in range(REPAIR_WINDOW):
+        await bench.tick()
+    assert waited > 0, f"{case}: answered without a wait"
+    assert report_list(bench) == [(address, 0, 1)], f"{case}: reports {bench.errors}"
+
+    # A restore rewrites the record just marked, anything else leaves it
+    if op == BOUND_RESTORE:
+        assert record_marked(bench, bench.shadow, field, record) == 0, f"{case}: still marked"
+        bench.check_tables()
+    else:
+        assert record_marked(bench, bench.shadow, field, record) == 1, f"{case}: not marked"
+        changed = changed_records(bench, before)
+        assert not changed, f"{case}: records changed {changed}"
+    return waited
+
+
+async def count_restore_beside_written_upset(bench, rng, field):
+    """A count restore needs every boundary record without a mark, so a
+    written upset boundary refuses it once the wait has marked it."""
+    await fresh_shadow(bench)
+    bounds = bench.lists[bench.shadow][field]
+    position = rng.randrange(len(bounds) // 2)
+    await bench.request(BOUND_REMOVE, field, bounds[position], inject=0x06, inject_data=1)
+    await wait_poisoned(bench, record_address(bench.shadow, field, COUNT_RECORD))
+    bench.errors.clear()
+
+    record = rng.randrange(position, len(bounds))
+    bits = even_pair(rng, record)
+    bench.flip(bench.shadow, field, record, bits)
+    await bench.tick()
+    before = table_words(bench)
+    waited = await upset_request_case(bench, BOUND_RESTORE, field, len(bounds), COUNT_RECORD,
+                                      {COUNT_RECORD, record})
+    for _ in range(REPAIR_WINDOW):
+        await bench.tick()
+    case = f"record {record} bits {bits}"
+    assert waited > 0, f"{case}: answered without a wait"
+    assert report_list(bench) == [(record_address(bench.shadow, field, record), 0, 1)], \
+        f"{case}: reports {bench.errors}"
+    changed = changed_records(bench, before)
+    assert not changed, f"{case}: records changed {changed}"
+    assert record_marked(bench, bench.shadow, field, COUNT_RECORD) == 1
+    return waited
+
+
+@cocotb.test()
+async def request_marks_written_upset(dut):
+    """An even-weight upset of a shadow record written since the resync
+    holds a request on its list until the repair port marks the record.
+    The mark is reported as uncorrectable, a probe, translation or edit is
+    answered uncorrectable and changes nothing, and a restore is judged
+    with the record marked."""
+    rng = seeded("port_range_written_upset")
+    bench = Bench(dut)
+    await bench.start()
+    await build_both_banks(bench, rng, min(30, BOUNDARIES - 4))
+    cases = CaseLog(bench)
+    waits = {}
+
+    for op in (BOUND_PROBE, BOUND_TRANSLATE, BOUND_INSERT, BOUND_REMOVE, BOUND_RESTORE):
+        for field in (FIELD_SRC, FIELD_DST):
+            for kind in UPSET_KINDS:
+                waited = await cases.run(f"op {op} field {field} {kind} record",
+                                         lambda: written_upset(bench, rng, op, field, kind))
+                waits.setdefault(kind, set()).add(waited)
+    for field in (FIELD_SRC, FIELD_DST):
+        waited = await cases.run(f"count restore beside an upset record, field {field}",
+                                 lambda: count_restore_beside_written_upset(bench, rng, field))
+        waits.setdefault("beside a count restore", set()).add(waited)
+
+    dut._log.info("one written even-weight upset, cycles waited per record kind: "
+                  f"{sorted((k, sorted(v, key=str)) for k, v in waits.items())}")
+    cases.check()
+
+
+async def wrong_position(bench, rng, op, field, offset):
+    await fresh_shadow(bench)
+    dut = bench.dut
+    bounds = bench.lists[bench.shadow][field]
+    value, _ = request_case(bench, rng, op, field)
+    position = bench.position(field, value)
+    if offset is None:
+        wrong = rng.choice([p for p in range(RECORDS) if p != position])
+    else:
+        wrong = position + offset if position + offset >= 0 else position + 1
+    data = rng.getrandbits(1)
+    if data:
+        mask = 1 << rng.randrange(8 if op == BOUND_INSERT else COUNT_W)
+    else:
+        mask = 1 << rng.randrange(COUNT_CHECK_W)
+    case = f"value {value} position {position} sent {wrong}"
+    before = table_words(bench)
+    _, done = await bench.request(op, field, value, wrong, inject=mask, inject_data=data)
+    assert done == 0, f"{case}: injection taken"
+
+    # Still armed, and not taken without an edit
+    dut.regs_unit_inject.value = ERR_INJECT.pack(data=data, armed=1, table_id=TBL_BOUNDARY,
+                                                 flip_mask=mask)
+    for _ in range(4):
+        await bench.tick()
+        assert int(dut.range_regs_inject_done.value) == 0, f"{case}: injection taken"
+    dut.regs_unit_inject.value = 0
+    changed = changed_records(bench, before)
+    assert not changed, f"{case}: records changed {changed}"
+    assert not bench.errors, f"{case}: reports {bench.errors}"
+
+    # The same edit with its position takes the injection
+    _, done = await bench.request(op, field, value, inject=mask, inject_data=data)
+    assert done == 1, f"{case}: injection not taken by the retry"
+    record = bounds.index(value) if op == BOUND_INSERT else COUNT_RECORD
+    stored, check = bench.model_word(bench.shadow, field, record)
+    want = (stored ^ mask, check) if data else (stored, check ^ mask)
+    assert bench.record_word(bench.shadow, field, record) == want, case
+    for _ in range(REPAIR_WINDOW + 4):
+        await bench.tick()
+    address = record_address(bench.shadow, field, record)
+    assert report_list(bench) == [(address, 1, 0)], f"{case}: reports {bench.errors}"
+    bench.check_tables()
+
+
+@cocotb.test()
+async def edit_position_mismatch(dut):
+    """An insert or removal whose value_hi names another position than its
+    list gives is answered uncorrectable and changes nothing. An injection
+    armed with it stays armed and is taken by the next edit."""
+    rng = seeded("port_range_position_mismatch")
+    bench = Bench(dut)
+    await bench.start()
+    await build_both_banks(bench, rng, min(30, BOUNDARIES - 4))
+    cases = CaseLog(bench)
+
+    for op in EDITS:
+        for field in (FIELD_SRC, FIELD_DST):
+            for offset in (-1, 1, None):
+                await cases.run(f"op {op} field {field} offset {offset}",
+                                lambda: wrong_position(bench, rng, op, field, offset))
+    cases.check()
+
+
+async def even_upsets_wait(bench, rng, op, field, count, others):
+    """count even-weight upsets in the request's list and single-bit upsets
+    in others of the other three lists."""
+    await fresh_shadow(bench)
+    value, value_hi = request_case(bench, rng, op, field)
+    for record in rng.sample(range(RECORDS), count):
+        bench.flip(bench.shadow, field, record, even_pair(rng, record))
+    odd = [(bank, other) for bank in (0, 1) for other in (FIELD_SRC, FIELD_DST)
+           if (bank, other) != (bench.shadow, field)][:others]
+    for bank, other in odd:
+        flip_one(bench, rng, bank, other, rng.randrange(RECORDS))
+    await bench.request(op, field, value, value_hi, wait_limit=EVEN_WAIT_WATCHDOG)
+    waited = bench.waited
+    for _ in range(REPAIR_SLOT * (count + others) + REPAIR_WINDOW):
+        await bench.tick()
+    assert waited > 0, "answered without a wait"
+    assert len(bench.errors) == count + others, f"reports {bench.errors}"
+    assert all(e["correctable"] and not e["uncorrectable"] for e in bench.errors), bench.errors
+    bench.check_tables()
+    return waited
+
+
+async def even_upset_near_sweep(bench, rng, field, offset):
+    """One even-weight upset that the sweep reads about offset cycles after
+    the request. The sweep phase is taken from the find of an upset in the
+    active bank, whose report comes about two cycles after the sweep reads
+    it."""
+    await fresh_shadow(bench)
+    calibration = (1 - bench.shadow, FIELD_DST, pick_record(5, 2))
+    target = pick_record(20, 6)
+    bench.flip(*calibration, [0, 1])
+    for _ in range(SWEEP_REPORT + 2):
+        if bench.errors:
+            break
+        await bench.tick()
+    assert bench.errors, "calibration upset not found"
+    read = bench.errors[0]["cycle"] - 2
+    distance = (sweep_position(record_address(bench.shadow, field, target))
+                - sweep_position(record_address(*calibration))) % SWEEP_PERIOD
+    while bench.cycle < read + distance + offset - 1:
+        await bench.tick()
+    bench.errors.clear()
+
+    value, _ = request_case(bench, rng, BOUND_PROBE, field)
+    bench.flip(bench.shadow, field, target, even_pair(rng, target))
+    await bench.request(BOUND_PROBE, field, value, wait_limit=EVEN_WAIT_WATCHDOG)
+    waited = bench.waited
+    for _ in range(REPAIR_WINDOW + 4):
+        await bench.tick()
+    assert waited > 0, "answered without a wait"
+    assert report_list(bench) == [(record_address(bench.shadow, field, target), 1, 0)], \
+        f"reports {bench.errors}"
+    bench.check_tables()
+    return waited
+
+
+@cocotb.test()
+async def even_upset_wait(dut):
+    """Cycles from a request to its answer with k unwritten even-weight
+    upsets in its list, with and without single-bit upsets in the other
+    lists, and with one upset that the sweep reaches near the request."""
+    rng = seeded("port_range_even_wait")
+    bench = Bench(dut)
+    await bench.start()
+    await build_both_banks(bench, rng, min(30, BOUNDARIES - 4))
+    cases = CaseLog(bench)
+    field = FIELD_SRC
+    waits = {}
+
+    for others in (0, 3):
+        for count in [k for k in (1, 2, 3, 4, 6, 8) if k <= RECORDS // 2]:
+            for op in (BOUND_PROBE, BOUND_TRANSLATE, BOUND_INSERT, BOUND_REMOVE):
+                waited = await cases.run(
+                    f"op {op}, {count} upsets in the list and {others} beside it",
+                    lambda: even_upsets_wait(bench, rng, op, field, count, others))
+                if waited is not None:
+                    waits.setdefault((others, count), []).append(waited + 1)
+    for (others, count), cycles in sorted(waits.items()):
+        dut._log.info(f"{count} even-weight upsets in the list, {others} single-bit upsets in "
+                      f"other lists: answered {min(cycles)} to {max(cycles)} cycles after "
+                      f"the request")
+
+    phases = {}
+    for offset in range(-3, 4):
+        waited = await cases.run(f"upset read by the sweep {offset} cycles after the request",
+                                 lambda: even_upset_near_sweep(bench, rng, field, offset))
+        if waited is not None:
+            phases[offset] = waited + 1
+    dut._log.info("one even-weight upset read by the sweep near the request, offset of "
+                  f"the sweep read against cycles after the request: {sorted(phases.items())}")
+    cases.check()
+
+
+# ============================================================================
 # Written flag tests
 # ============================================================================
 
