@@ -84,6 +84,11 @@ SMALL_TESTS = [
     "BoundaryErrorCountTest",
     "BoundaryAddMarkedTest",
     "BoundaryRemoveMarkedTest",
+    "BoundaryAddCountUpsetTest",
+    "InsertCountUpsetTest",
+    "BoundaryRemoveCountUpsetTest",
+    "BoundaryWrittenUpsetTest",
+    "InsertWrittenUpsetTest",
     "ProfileErrorCountTest",
     "DefaultActionErrorCountTest",
 ]

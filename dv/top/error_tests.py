@@ -1853,6 +1853,383 @@ class BoundaryRemoveMarkedTest(BoundaryMarkedTest):
 
 
 # ============================================================================
+# Even-weight boundary upsets met by the engine
+# ============================================================================
+
+UPSET_PRIORITY = 20
+UPSET_SETTLE = 600
+COUNT_POSITION = 127
+WIDE_RULE_ID = 2
+WIDE_ACTION = 0x6000
+WIDE_PRIORITY = 10
+UPSET_PORTS = (0, 999, 1000, 1999, 2000, 2999, 3000, 3499, 3500, 65535)
+
+
+def upset_rule():
+    """Rule 1 of the marked-record tests, with a priority value above that of
+    the wide rule, so that the wide rule wins wherever both match."""
+    return Rule(priority=UPSET_PRIORITY, action=MARKED_ACTION, src_port=MARKED_RANGE)
+
+
+def wide_rule(src_port=(0, 65535)):
+    return Rule(priority=WIDE_PRIORITY, action=WIDE_ACTION, src_port=src_port)
+
+
+def narrow_result(port):
+    """Result of a header when rule 1 is the only rule."""
+    if MARKED_RANGE[0] <= port <= MARKED_RANGE[1]:
+        return (1, MARKED_RULE_ID, MARKED_ACTION)
+    return (0, DEFAULT_RULE, 0)
+
+
+def boundary_address(bank, field_index, position):
+    return (bank << 8) | (field_index << 7) | position
+
+
+class UpsetChecks:
+    """Problems found by a test, kept so that one run reports all of them."""
+
+    def __init__(self):
+        self.problems = []
+
+    def status(self, what, record, status):
+        got = record.completion.status if record.completion else None
+        if got != status:
+            name = status_name(got) if got is not None else "no completion"
+            self.problems.append(f"{what}: {name}, expected {status.name}")
+
+    def that(self, condition, text):
+        if not condition:
+            self.problems.append(text)
+
+
+class UpsetTest(ErrorTest):
+    """Base of the tests of an even-weight upset in the source list that the
+    engine meets before the sweep."""
+
+    async def build_list(self, checks):
+        """Source list 1000, 2000, 3000 and rule 1 in both banks."""
+        await self.init()
+        for value in MARKED_POINTS:
+            checks.status(f"add of {value}",
+                          await self.run(add_boundary_image(value, field_dst=False)),
+                          Status.DONE)
+        checks.status("insert of rule 1",
+                      await self.run(insert_image(MARKED_RULE_ID, upset_rule())), Status.DONE)
+        await self.run_commit()
+        await self.run_commit()
+        await self.wait_idle()
+        await self.clear_errors()
+
+    async def probe_list(self, checks, present=(), absent=()):
+        """Refused commands that read the shadow list and change nothing."""
+        for value in present:
+            checks.status(f"probe add of {value}",
+                          await self.run(add_boundary_image(value, field_dst=False)),
+                          Status.BOUNDARY_PRESENT)
+        for value in absent:
+            checks.status(f"probe remove of {value}",
+                          await self.run(remove_boundary_image(value, field_dst=False)),
+                          Status.BOUNDARY_ABSENT)
+
+    async def classify(self, checks, expected):
+        sent = [source_port_header(port) for port in UPSET_PORTS]
+        await self.send(sent, gaps=lambda _: 0)
+        await self.settle()
+        for port, observed in zip(UPSET_PORTS, self.monitor.observed[-len(sent):]):
+            got = observed.result
+            wanted = expected(port)
+            checks.that((got.hit, got.rule_id, got.action, got.error) == wanted + (0,),
+                        f"port {port}: {got.describe()}, expected hit={wanted[0]} "
+                        f"rule={wanted[1]} action={wanted[2]:#x}")
+
+    async def wait_completion_irq(self, rises, what):
+        start = self.clock.cycle
+        while len(self.irq.rises) == rises:
+            assert self.clock.cycle - start < INJECT_LIMIT, f"no completion of the {what}"
+            await self.cycles(1)
+        return self.irq.rises[rises]
+
+
+# ----------------------------------------------------------------------------
+# Count upset written by a resync
+# ----------------------------------------------------------------------------
+
+class CountUpsetTest(UpsetTest):
+    """The resync of a commit writes the source count of the shadow bank
+    with data bits 1:0 inverted, so it reads 0 with the check bits of 3 and
+    its written flag clear. The command under test is pushed as soon as the
+    commit completes, ahead of the sweep. It must act on the count restored
+    from the active bank, which is reported as a corrected error of table 6
+    at the count of the shadow bank."""
+
+    command = None
+    present = ()
+    absent = ()
+
+    def expected(self, port):
+        raise NotImplementedError
+
+    async def body(self):
+        checks = UpsetChecks()
+        await self.build_list(checks)
+
+        # Commit whose resync takes the flip. The commit carries the other
+        # words of the command under test, which it ignores, so that only
+        # word 0 is left to write before the push.
+        await self.inject(TABLE_BOUNDARY, DOUBLE, data=True)
+        rises = len(self.irq.rises)
+        commit = await self.push([commit_image()[0]] + list(self.command[1:]))
+        completed = await self.wait_completion_irq(rises, "commit")
+        record = await self.push(self.command)
+        await self.host.drain(self.accepted)
+        checks.status("commit that takes the flip", commit, Status.DONE)
+        checks.status("command under test", record, Status.DONE)
+        bank = (commit.completion.epoch + 1) % 2
+        armed = await self.host.read(Reg.ERR_INJECT) & INJECT_ARMED
+        checks.that(not armed, "injection not taken by the resync")
+        self.logger.info(f"MEASURED command pushed {record.push_cycle - completed} cycles "
+                         f"after the commit completed, popped "
+                         f"{record.pop_cycle - record.push_cycle} cycles after its push")
+
+        # Restore reported by the time the command completes
+        state = await self.error_state()
+        checks.that(state.corrected == 1 and state.uncorrectable == 0,
+                    f"after the command: {state.describe()}")
+
+        await self.cycles(UPSET_SETTLE)
+        await self.probe_list(checks, self.present, self.absent)
+        await self.run_commit()
+        await self.run_commit()
+        await self.wait_idle()
+        await self.classify(checks, self.expected)
+
+        state = await self.error_state()
+        address = boundary_address(bank, FIELD_SRC, COUNT_POSITION)
+        checks.that(log_valid(state.corr_log) and log_table(state.corr_log) == TABLE_BOUNDARY
+                    and state.corr_log & 0xFFFF == address,
+                    f"ERR_CORR_LOG, table 6 address {address:#05x} expected: "
+                    f"{state.describe()}")
+        checks.that(state.corrected == 1 and state.uncorrectable == 0,
+                    f"ERR_COUNTS, one corrected error expected: {state.describe()}")
+        checks.that(not state.irq_status & IRQ_UNCORRECTABLE,
+                    f"UNCORRECTABLE set: {state.describe()}")
+        assert not checks.problems, "; ".join(checks.problems)
+        await self.expect_corrected(TABLE_BOUNDARY)
+
+
+@pyuvm.test()
+class BoundaryAddCountUpsetTest(CountUpsetTest):
+    """Add of source boundary 3500 over the count upset."""
+
+    command = add_boundary_image(3500, field_dst=False)
+    present = MARKED_POINTS + [3500]
+
+    def expected(self, port):
+        return narrow_result(port)
+
+
+@pyuvm.test()
+class InsertCountUpsetTest(CountUpsetTest):
+    """Insert of a rule on every source port over the count upset. Its range
+    must be translated into every interval of the list 1000, 2000, 3000."""
+
+    command = insert_image(WIDE_RULE_ID, wide_rule())
+    present = MARKED_POINTS
+
+    def expected(self, port):
+        return (1, WIDE_RULE_ID, WIDE_ACTION)
+
+
+@pyuvm.test()
+class BoundaryRemoveCountUpsetTest(CountUpsetTest):
+    """Remove of source boundary 1000 over the count upset. Rule 1 treats
+    the two intervals beside 1000 alike, so the remove is applied."""
+
+    command = remove_boundary_image(1000, field_dst=False)
+    present = [2000, 3000]
+    absent = [1000]
+
+    def expected(self, port):
+        return narrow_result(port)
+
+
+# ----------------------------------------------------------------------------
+# Written boundary record with an even-weight upset
+# ----------------------------------------------------------------------------
+
+WRITTEN_VALUE = 3500
+WRITTEN_POSITION = 3
+WRITTEN_DELAYS = range(0, 521, 40)
+
+# The gap before the add is chosen so that the sweep marks the record this
+# many cycles after the add completes, which puts the first delays ahead of
+# the mark and the last ones behind it.
+WRITTEN_GAPS = range(0, 521, 40)
+WRITTEN_MARK_AFTER = (160, 400)
+
+
+@dataclass
+class WrittenRound:
+    delay: int
+    marked_before: bool = None
+    status: int = None
+    latency: int = None
+    problems: list = None
+
+    def describe(self):
+        order = "mark seen before the push" if self.marked_before else "pushed before the mark"
+        text = (f"delay {self.delay}: {status_name(self.status)}, popped {self.latency} "
+                f"cycles after its push, {order}")
+        if self.problems:
+            text += ", " + "; ".join(self.problems)
+        return text
+
+
+class WrittenUpsetTest(UpsetTest):
+    """An add of source boundary 3500 takes a data flip of bits 1:0, so its
+    record at position 3 holds 3503 with the check bits of 3500 and its
+    written flag set. The command under test is pushed at delays over a
+    sweep pass after the add. Every round must be refused UNCORRECTABLE for
+    the marked record with every table unchanged, and a restore of 3500 and
+    two commits must bring back the list 1000, 2000, 3000, 3500. Every round
+    starts from a reset, so its timing against the sweep depends only on
+    the gap and the delay."""
+
+    env_class = RecoveryEnv
+    command = None
+
+    async def unchanged(self, checks):
+        raise NotImplementedError
+
+    async def body(self):
+        self.fresh = True
+        gap = await self.choose_gap()
+        rounds = []
+        for delay in WRITTEN_DELAYS:
+            rounds.append(await self.written_round(gap, delay))
+            self.logger.info(f"MEASURED round {rounds[-1].describe()}")
+        failed = [item.describe() for item in rounds if item.problems]
+        assert not failed, f"{len(failed)} of {len(rounds)} rounds failed: " + " | ".join(failed)
+        orders = {item.marked_before for item in rounds}
+        assert orders == {False, True}, \
+            "rounds do not cover both orders of the push and the mark: " + \
+            " | ".join(item.describe() for item in rounds)
+
+    async def start_round(self, checks):
+        if not self.fresh:
+            await self.apply_reset(mid_test=True)
+        self.fresh = False
+        await self.build_list(checks)
+
+    async def add_written_record(self, gap):
+        """Push the armed add of 3500 after an idle gap and stage the command
+        under test. Returns the add and the cycle of its completion."""
+        await self.inject(TABLE_BOUNDARY, DOUBLE, data=True)
+        await self.cycles(gap)
+        rises = len(self.irq.rises)
+        added = await self.push(add_boundary_image(WRITTEN_VALUE, field_dst=False))
+        added.lost_boundaries = [(FIELD_SRC, WRITTEN_POSITION)]
+        await self.host.stage(self.command)
+        return added, await self.wait_completion_irq(rises, "add of 3500")
+
+    async def choose_gap(self):
+        for gap in WRITTEN_GAPS:
+            checks = UpsetChecks()
+            await self.start_round(checks)
+            added, added_cycle = await self.add_written_record(gap)
+            early = await self.host.read(Reg.IRQ_STATUS) & IRQ_UNCORRECTABLE
+            marked = await self.wait_mark_bit(added_cycle + SWEEP_PERIOD)
+            await self.host.drain(self.accepted)
+            checks.status("add of 3500", added, Status.DONE)
+            assert marked is not None, f"gap {gap}: written record never marked by the sweep"
+            assert not checks.problems, f"gap {gap}: " + "; ".join(checks.problems)
+            after = None if early else marked - added_cycle
+            when = "by the first read" if early else f"{after} cycles after the add"
+            self.logger.info(f"MEASURED gap {gap}: record marked {when}")
+            if after is not None and WRITTEN_MARK_AFTER[0] <= after <= WRITTEN_MARK_AFTER[1]:
+                return gap
+        raise AssertionError(f"no gap puts the mark {WRITTEN_MARK_AFTER[0]} to "
+                             f"{WRITTEN_MARK_AFTER[1]} cycles after the add")
+
+    async def wait_mark_bit(self, deadline):
+        while not await self.host.read(Reg.IRQ_STATUS) & IRQ_UNCORRECTABLE:
+            if self.clock.cycle > deadline:
+                return None
+        return self.clock.cycle
+
+    async def written_round(self, gap, delay):
+        checks = UpsetChecks()
+        result = WrittenRound(delay)
+        await self.start_round(checks)
+        added, added_cycle = await self.add_written_record(gap)
+        await self.cycles(added_cycle + delay - self.clock.cycle)
+        result.marked_before = bool(await self.host.read(Reg.IRQ_STATUS) & IRQ_UNCORRECTABLE)
+        record = await self.push(self.command)
+        await self.host.drain(self.accepted)
+        checks.status("add of 3500", added, Status.DONE)
+        checks.that(not await self.host.read(Reg.ERR_INJECT) & INJECT_ARMED,
+                    "injection not taken by the add")
+        result.status = record.completion.status
+        result.latency = record.pop_cycle - record.push_cycle
+        checks.status("command under test", record, Status.UNCORRECTABLE)
+
+        # Mark logged by the time of the refusal
+        state = await self.error_state()
+        shadow = (await self.host.read(Reg.EPOCH) + 1) % 2
+        address = boundary_address(shadow, FIELD_SRC, WRITTEN_POSITION)
+        checks.that(state.irq_status & IRQ_UNCORRECTABLE and log_valid(state.uncorr_log) and
+                    log_table(state.uncorr_log) == TABLE_BOUNDARY and
+                    state.uncorr_log & 0xFFFF == address,
+                    f"mark, table 6 address {address:#05x} expected: {state.describe()}")
+        checks.that(state.uncorrectable == 1 and state.corrected == 0 and
+                    not state.irq_status & IRQ_CORRECTABLE,
+                    f"ERR_COUNTS, one uncorrectable error expected: {state.describe()}")
+
+        # Restore and recovery
+        await self.clear_errors()
+        checks.status("restore of 3500",
+                      await self.run(restore_boundary_image(WRITTEN_VALUE, WRITTEN_POSITION,
+                                                            field_dst=False)),
+                      Status.DONE)
+        await self.probe_list(checks, present=MARKED_POINTS + [WRITTEN_VALUE])
+        await self.unchanged(checks)
+        await self.run_commit()
+        await self.run_commit()
+        await self.wait_idle()
+        await self.cycles(UPSET_SETTLE)
+        await self.classify(checks, narrow_result)
+        state = await self.error_state()
+        checks.that(state.counts == 0 and
+                    not state.irq_status & (IRQ_CORRECTABLE | IRQ_UNCORRECTABLE),
+                    f"error reported after the restore: {state.describe()}")
+        result.problems = checks.problems
+        return result
+
+
+@pyuvm.test()
+class BoundaryWrittenUpsetTest(WrittenUpsetTest):
+    """Add of source boundary 500 on the list with the bad written record."""
+
+    command = add_boundary_image(500, field_dst=False)
+
+    async def unchanged(self, checks):
+        await self.probe_list(checks, absent=[500])
+
+
+@pyuvm.test()
+class InsertWrittenUpsetTest(WrittenUpsetTest):
+    """Insert of a rule on source ports 3000 to 3499, whose upper end is the
+    bad written record."""
+
+    command = insert_image(WIDE_RULE_ID, wide_rule((3000, 3499)))
+
+    async def unchanged(self, checks):
+        checks.status("delete of rule 2", await self.run(delete_image(WIDE_RULE_ID)),
+                      Status.SLOT_EMPTY)
+
+
+# ============================================================================
 # Profiles and default action
 # ============================================================================
 
