@@ -1078,11 +1078,17 @@ both copies therefore still refuses the command with ``UNCORRECTABLE``.
 A flop record that a command reads is used corrected when it holds a
 correctable error, and counts as uncorrectable only once it is marked
 known-uncorrectable (section 7.4). A boundary command and the range
-translation of a tile insert read the shadow list of their field. While any
+translation of a tile insert read the shadow list of their field, and act
+only on a list in which every record without a mark decodes. While any
 record of that list has odd parity and no mark, the command waits for the
-repair port to correct or mark it. With ``k`` such records in the four
-boundary lists and no further upset, the wait ends at most ``4k + 4``
-cycles after the later of the read and the end of the epoch resync. A TCAM
+repair port to correct or mark it. A record of that list without a mark
+whose check bits do not match its value with even parity (an even-weight
+upset) is handed to the repair port by the read that finds it, and the
+command waits until the repair port has restored it from the other bank or
+marked it. With ``k`` records of odd parity and no mark in the four
+boundary lists, ``m`` records of the command's list with an even-weight
+upset and no further upset, the wait ends at most ``4 (k + m) + 4`` cycles
+after the later of the read and the end of the epoch resync. A TCAM
 command reads the entry's bank bits of both banks (a delete only those of
 the shadow bank). Bits that decode as uncorrectable and carry no mark hold
 the command until the repair port has restored them from the other bank or
@@ -1159,8 +1165,9 @@ is reported like any other half whenever it is read.
   ``BOUNDARY_LIST_FULL``. ``UNCORRECTABLE`` when the shadow bank of the
   field's port chunk in any tile reads uncorrectable at an entry from the
   interval of the value up to entry 127 (a half bad in both copies, section
-  7.4), or when a record of the list is marked before the command edits it.
-  Otherwise ``DONE``: the interval that contains the value is split in two,
+  7.4), when a record of the list is marked before the command edits it, or
+  when the list gives the edit another position than the probe. Otherwise
+  ``DONE``: the interval that contains the value is split in two,
   and every rule that covered it covers both halves.
 * **Remove boundary.** ``UNCORRECTABLE`` when a shadow tile profile is
   uncorrectable or a record of the field's shadow list is marked
@@ -1169,10 +1176,13 @@ is reported like any other half whenever it is read.
   an entry from the interval below the boundary up to entry 127.
   ``BOUNDARY_IN_USE`` when any tile's shadow rules treat the two intervals
   beside the boundary differently. ``UNCORRECTABLE`` when a record of the
-  list is marked before the command edits it. Otherwise ``DONE``. A refused
+  list is marked before the command edits it, or when the list gives the
+  edit another position than the probe. Otherwise ``DONE``. A refused
   add or remove leaves the list, the port-chunk tables and the reference
   counts as they were, so a restore boundary of the marked record and a
-  commit bring the block back to the list that software holds.
+  commit bring the block back to the list that software holds. The
+  position refusal of an add or remove comes before the first table write.
+  Its edit takes no injection, and the refusal itself logs no error.
 * **Restore boundary.** Rewrites one poisoned record of the shadow list of
   the field. Positions 0 to 126 name a boundary, and position 127 names the
   count, whose value is then given in bits 6:0 of word 1.

@@ -233,23 +233,6 @@ design of the units and are not covered by a failing test.
        either bank, because a restore reads the other bank, and a TCAM
        repair by any engine write. The record is found again, but the
        repair window grows.
-   * - Boundary command over an even-weight upset of its list
-     - A boundary command reads the list uncorrected, so a shadow record
-       with an even-weight upset that the sweep has not yet reached is used
-       as stored. When the sweep restores that record from the other bank
-       between the probe and the edit, the edit lands at another position
-       than the scan and the shifts, which use the probe's position, and
-       the command completes ``DONE`` with the port-chunk tables one
-       interval out of step with the list. When the upset is in the count
-       and the sweep comes after the edit, the edit writes a count derived
-       from the upset value with fresh check bits, and no error is ever
-       reported. Both need the command within 515 cycles of the upset.
-       Found by reasoning and not tested.
-   * - Mark and list edit in one cycle
-     - A mark that the sweep sets in the cycle in which the engine's edit
-       of the same list is answered is cleared by the edit, which moves the
-       poisoned record without its mark. The sweep marks it again within
-       its period. Found by reasoning and not tested.
    * - Rewrite of an insert over an E rebuild
      - The rewrite of an insert skips a word whose E half it reads
        uncorrectable, and the table sequencer repeats such reads only in
@@ -269,6 +252,13 @@ design of the units and are not covered by a failing test.
      - While an engine read waits for the repair of its entry, a single-bit
        upset of another entry can take up to 4 cycles longer to repair
        than the 8 cycles stated for one bad entry.
+   * - Boundary repair while an engine read waits
+     - Records of an engine read's list with an even-weight upset take the
+       repair port in its usual order, together with the bad flags. A
+       single-bit upset of a record later in that order can then take 4
+       cycles longer to repair for each such record ahead of it than the 4
+       cycles stated for one bad record, and headers of its bank get the
+       error result for that time. Found by reasoning and not tested.
    * - Written flags under two upsets
      - Every flag that says whether a flop record was written since the
        last resync is held in two flops, one of them inverted, so one upset

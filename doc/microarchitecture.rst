@@ -290,12 +290,15 @@ Writes from the engine go to the shadow bank, which is the bank given by
 ``epoch_unit_shadow_bank``. Reads return both banks one cycle after
 ``rd_en``, except that a boundary or TCAM read waits while the record it
 reads is under repair. A boundary request is held while a record of its
-shadow list has odd parity and no mark, and a TCAM read whose bits decode
-as uncorrectable without a mark is held while the repair port, which takes
+shadow list without a mark has odd parity or Hamming bits that do not
+match its value (section 6.1). A TCAM read whose bits decode as
+uncorrectable without a mark is held while the repair port, which takes
 that entry first, restores or marks them. The uncorrectable flag of either
-answer is set only for a marked record, and the TCAM answer carries one
-flag per bank. ``epoch_unit_resync`` is a one-cycle pulse after which every flop
-table holds in its shadow bank a copy of its active bank.
+answer is set for a marked record, and of a boundary answer also for an
+edit whose list gives another position than its probe. The TCAM answer
+carries one flag per bank. ``epoch_unit_resync`` is a one-cycle pulse
+after which every flop table holds in its shadow bank a copy of its active
+bank.
 
 A slot-record read is answered from the master copy, decoded, in the
 cycle after ``rd_en``. A slot-record write updates the lookup and master
@@ -426,8 +429,11 @@ reports whether both ends fall on boundaries (``value`` is 0 or a boundary,
 reports whether ``value`` is present, whether the list is full and the
 position of ``value`` (the number of shadow boundaries below it).
 ``BOUND_INSERT`` and ``BOUND_REMOVE`` report the same and then apply the
-edit to the shadow list when it is legal. The interval index of a port is
-the number of boundaries at or below it.
+edit to the shadow list when it is legal. They carry in ``value_hi`` the
+position that the probe of the command returned, which
+``dacl_update_bound_cmd`` keeps in ``position_q`` and at which its shifts
+move the port-chunk tables. The interval index of a port is the number of
+boundaries at or below it.
 
 ``BOUND_RESTORE`` names a record by its position in ``value_hi`` and
 carries its value, or the count for the count record, in ``value``. In a
@@ -439,10 +445,14 @@ leaves the list.
 An insert or removal changes the shadow list at the end of the cycle after
 its response, so the engine must not issue a boundary request in that
 cycle. An injection taken by an insert or removal is applied with it, and
-``range_regs_inject_done`` pulses in the same cycle as the response. A response has ``uncorrectable`` set when any record of the shadow
-list it addressed (boundaries and count) has odd parity or is poisoned, and
-an insert or removal is then not applied. A TCAM read has
-``uncorrectable`` set when the bits of either bank of the entry are
+``range_regs_inject_done`` pulses in the same cycle as the response. A
+response has ``uncorrectable`` set when a record of the shadow list it
+addressed (boundaries and count) is poisoned, and an insert or removal is
+then not applied. An insert or removal whose ``engine_position`` differs
+from ``value_hi`` also answers ``uncorrectable``, and it raises neither
+``edit_valid_q`` nor the injection. The edit registers still load on
+``edit_go``, which keeps the position compare off their enables. A TCAM
+read has ``uncorrectable`` set when the bits of either bank of the entry are
 poisoned or decode as uncorrectable. Errors in the content of an entry are
 not reported to the engine, so that it can rewrite the content.
 
@@ -505,6 +515,29 @@ started and every write-back or poison mark in flight is dropped. A resync
 pulse in the same cycle counts as a write of every shadow record. A
 dropped write-back is not reported, and the bad flag brings the record back
 to the port.
+
+The engine request of ``dacl_port_range`` is offered to the list port
+(``engine_offer``) when its shadow list held no record of odd parity
+without a mark in the previous cycle (``list_pending_q``) and no suspect
+record is pending (``bounds_range_suspect_busy``). It is answered when the
+list holds no such record in the current cycle either and the port shows
+no suspect. A request that is not answered is kept in ``hold_req_q``. It
+stays off the port while it waits, because a repair read that loses the
+port is dropped.
+
+``dacl_port_bounds`` recomputes the Hamming bits of every record on the
+list port and compares them with the stored bits, leaving out the overall
+parity bit (``bounds_range_port_bad``). A record of odd parity already
+holds the request, so a mismatch on a record of even parity is an
+even-weight upset that the bad flags cannot see. The mismatched records
+without a mark are the suspects of an offer. An offer that finds any
+raises ``range_bounds_suspect_valid`` with them, and ``dacl_port_bounds``
+keeps them in ``suspect_q`` with the bank and field of the port. The repair
+port's priority encoder takes them together with the bad flags of that
+list, so they are decoded, restored or marked like any bad record. A
+suspect bit is cleared when a decode of its record ends, whether or not
+it wrote back, and a record whose decode was dropped is found again by
+the next offer.
 
 Each decode that finds an error reports it in ``*_regs_err`` in the next
 cycle, with the counts of the records corrected and newly poisoned in that

@@ -115,13 +115,16 @@ cycle ``t`` is corrected by the start of cycle ``t + 4`` when no other
 record of the encoder is bad and no resync is running, so at most the
 headers compared in four cycles get the error result. A background sweep
 decodes one record per cycle and so every record once per 512 cycles
-while no bad record and no boundary command competes for the port. It finds
-the even-weight upsets that the parity misses, so an even-weight upset
-can give wrong results for up to 515 cycles before it is poisoned. A
-record found uncorrectable is poisoned. Its list then gives the error
-result to every header of its bank and the uncorrectable status to every
-boundary command and range translation on it, until a resync copies a
-clean list of the other bank over it.
+while no bad record and no engine read of a list (a boundary command or a
+range translation) competes for the port. Lookups rely on the parity and
+the sweep alone. The sweep finds the even-weight upsets that the parity
+misses, so an even-weight upset can give wrong results for up to 515
+cycles before it is restored or poisoned. An engine read of a shadow list
+also checks the check bits of every record (section 6.5). A record found
+uncorrectable is restored from the other bank or poisoned as described in
+section 4. A poisoned record gives the error result to every header of
+its bank and the uncorrectable status to every boundary command and range
+translation on its list, until a write or a resync replaces it.
 
 3 Lookup Pipeline
 =================
@@ -645,10 +648,27 @@ sets their written flags.
 
 A header depends on every boundary record and the count of its bank, for
 both port fields, and gets the error result while any of them has odd
-parity or is marked. An add, a remove or a range translation waits while
-a record of the shadow list of its field has odd parity and no mark, uses
-the repaired list, and returns ``UNCORRECTABLE`` only for a marked
-record. A poisoned boundary record of the shadow bank
+parity or is marked. The engine reads the shadow list of a field for the
+probe, the edit and the restore of a boundary command and for the range
+translation of an insert, and acts only on a list in which every record
+without a mark decodes. A read waits while a record of the list has odd
+parity and no mark. A record without a mark whose parity is even but whose
+check bits do not match its value holds an even-weight upset. The read
+that finds such a record hands it to the repair port at once and waits for
+its decode. When the repair restores the record from the other bank, an
+add, a remove or a range translation proceeds on the restored list.
+Otherwise the record is marked, and the add, the remove or the insert
+returns ``UNCORRECTABLE`` with every table unchanged. A count written by
+an edit is therefore always derived from a decoded count.
+
+The edit of an add or a remove carries the position found by its probe,
+which is the position at which the port-chunk tables are shifted. When the
+list gives another position, the edit is refused with ``UNCORRECTABLE``
+before the first table write. Under the read rule above the list can only
+move between the probe and the edit through an upset that the check bits
+do not reveal.
+
+A poisoned boundary record of the shadow bank
 is rewritten by a restore boundary command, which carries the lost value
 and its position and writes only that record. The engine refuses a value
 that would break the order of the list (nonzero boundaries in strictly
