@@ -2210,8 +2210,9 @@ are listed in the following table.
        ``UNCORRECTABLE``. After a restore of the logged record, a removal
        of 500 if it was added and two commits, headers at both ends of
        every interval must hit slot 1 exactly on ports 2000 to 2999, with no
-       error result. At least one round must be refused 16 cycles or more
-       later than a refusal at the probe. One tile.
+       error result. Every round must be refused ``UNCORRECTABLE`` less than
+       16 cycles later than a refusal at the probe, because the probe hands
+       the unmarked record to the repair port. One tile.
    * - ``BoundaryRemoveMarkedTest``
      - Port boundaries
      - As ``BoundaryAddMarkedTest``, with a removal of boundary 1000, whose

@@ -1578,7 +1578,8 @@ MARK_AFTER_MIN = 160
 SYNC_GAP = 128
 SYNC_TRIES = 4
 
-# A refusal at the edit takes at least this much longer than one at the probe
+# A refusal at the edit would take at least this much longer than one at the
+# probe
 EDIT_REFUSAL_MARGIN = 16
 
 
@@ -1613,7 +1614,9 @@ class MarkedRound:
 
 class BoundaryMarkedTest(ErrorTest):
     """Base of a boundary command that meets a record of the source list
-    marked by the sweep while it runs. command is the command under test,
+    with a double-bit check flip, at delays before and after the sweep marks
+    it. The probe hands an unmarked bad record to the repair port, so every
+    round must be refused at its probe. command is the command under test,
     undo takes its effect back, and edited gives the list after it."""
 
     env_class = RecoveryEnv
@@ -1653,10 +1656,9 @@ class BoundaryMarkedTest(ErrorTest):
 
         failed = [item.describe() for item in rounds if item.wrong]
         assert not failed, "rounds failed: " + " | ".join(failed)
-        late = [item for item in rounds if item.status == Status.UNCORRECTABLE and
+        late = [item.describe() for item in rounds if item.status != Status.UNCORRECTABLE or
                 item.latency >= item.probe_latency + EDIT_REFUSAL_MARGIN]
-        assert late, "no round was refused after its probe: " + \
-            " | ".join(item.describe() for item in rounds)
+        assert not late, "rounds not refused at the probe: " + " | ".join(late)
 
     # ------------------------------------------------------------------------
     # Bad record and its mark
@@ -1825,11 +1827,10 @@ class BoundaryMarkedTest(ErrorTest):
 
 @pyuvm.test()
 class BoundaryAddMarkedTest(BoundaryMarkedTest):
-    """Add of source boundary 500 while the sweep marks a bad record of the
-    list, at delays over a whole sweep pass. An add refused for the mark
-    must leave the port-chunk tables as they were, so after a restore and
-    two commits every header is still classified by the list 1000, 2000,
-    3000, 5000."""
+    """Add of source boundary 500 over a bad record of the list, at delays
+    over a whole sweep pass. An add refused for the record must leave the
+    port-chunk tables as they were, so after a restore and two commits every
+    header is still classified by the list 1000, 2000, 3000, 5000."""
 
     command = add_boundary_image(500, field_dst=False)
     undo = remove_boundary_image(500, field_dst=False)
@@ -1841,9 +1842,8 @@ class BoundaryAddMarkedTest(BoundaryMarkedTest):
 @pyuvm.test()
 class BoundaryRemoveMarkedTest(BoundaryMarkedTest):
     """Remove of source boundary 1000, whose two intervals rule 1 treats
-    alike, while the sweep marks a bad record of the list, at delays over a
-    whole sweep pass. A remove refused for the mark must leave every table
-    as it was."""
+    alike, over a bad record of the list, at delays over a whole sweep pass.
+    A remove refused for the record must leave every table as it was."""
 
     command = remove_boundary_image(1000, field_dst=False)
     undo = add_boundary_image(1000, field_dst=False)
