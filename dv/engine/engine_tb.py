@@ -303,13 +303,14 @@ class Bench:
     # ------------------------------------------------------------------
     # Error injection and reports
     # ------------------------------------------------------------------
-    def arm_injection(self, table, tile, flip_mask):
+    def arm_injection(self, table, tile, flip_mask, data=False):
         """Arm one injection and disarm it on the owner's done pulse, as the
         register block does."""
         self.inject_applied = None
         owners = {TBL_LANE_META: DONE_ENGINE, TBL_BOUNDARY: DONE_RANGE}
         owner = owners.get(table, DONE_TILES + tile)
-        self.dut.inject.value = ((1 << (12 + INJECT_TILE_W)) | (table << (8 + INJECT_TILE_W)) |
+        self.dut.inject.value = ((int(data) << (13 + INJECT_TILE_W)) |
+                                 (1 << (12 + INJECT_TILE_W)) | (table << (8 + INJECT_TILE_W)) |
                                  (tile << 8) | flip_mask)
         cocotb.start_soon(self.watch_injection(owner))
 
@@ -819,6 +820,402 @@ async def boundary_add_refused_at_edit(dut):
     assert (word >> 32) & 0xFFF == 1 and word & 0xFFFFFFFF == rule.action, (
         "rule %d action %x, expected rule 1 action %x" % (
             (word >> 32) & 0xFFF, word & 0xFFFFFFFF, rule.action))
+
+
+# ============================================================================
+# Boundary commands over upsets that parity misses
+# ============================================================================
+
+LIST_RECORDS     = 128
+COUNT_RECORD     = 0x7F
+VALUE_W          = 16
+VALUE_CHECK_W    = 6
+COUNT_W          = 7
+FIELDS           = 2
+CHUNK_WR_EN      = 39
+SETTLE_CYCLES    = 600
+WRITE_WATCH_TAIL = 4
+SWEEP_CLEARANCE  = 8
+
+
+def list_records(bench, bank, field):
+    """The 128 records of one boundary list as (data, check) pairs, the
+    count last."""
+    lists = bench.dut.u_port_range.u_port_bounds.g_bank[bank].g_field[field]
+    values = int(lists.value_q.value)
+    checks = int(lists.check_q.value)
+    records = [((values >> (VALUE_W * record)) & 0xFFFF,
+                (checks >> (VALUE_CHECK_W * record)) & 0x3F)
+               for record in range(LIST_RECORDS - 1)]
+    records.append((int(lists.count_word_q.value), int(lists.count_word_check_q.value)))
+    return records
+
+
+def clean_records(bounds):
+    """Records of a list that holds bounds with fresh check bits."""
+    values = list(bounds) + [0] * (LIST_RECORDS - 1 - len(bounds))
+    records = [(value, secded_model.encode(value, VALUE_W)) for value in values]
+    records.append((len(bounds), secded_model.encode(len(bounds), COUNT_W)))
+    return records
+
+
+def write_record(bench, bank, field, record, value):
+    """Replace a boundary record by another valid codeword, which neither
+    parity nor a decoder can tell from a written one."""
+    lists = bench.dut.u_port_range.u_port_bounds.g_bank[bank].g_field[field]
+    values = int(lists.value_q.value) & ~(0xFFFF << (VALUE_W * record))
+    checks = int(lists.check_q.value) & ~(0x3F << (VALUE_CHECK_W * record))
+    lists.value_q.value = values | (value << (VALUE_W * record))
+    lists.check_q.value = checks | (secded_model.encode(value, VALUE_W) << (VALUE_CHECK_W * record))
+
+
+def check_lists(bench, what, shadow_records=None):
+    """Both banks of both lists against the model, or the shadow source list
+    against given records."""
+    shadow = bench.shadow_bank()
+    for bank, model_bank in ((shadow, bench.model.shadow), (1 - shadow, bench.model.active)):
+        for field, name in enumerate(("src", "dst")):
+            expected = clean_records(model_bank.bounds[name])
+            if bank == shadow and field == 0 and shadow_records is not None:
+                expected = shadow_records
+            got = list_records(bench, bank, field)
+            wrong = [(record, got[record], expected[record]) for record in range(LIST_RECORDS)
+                     if got[record] != expected[record]]
+            assert not wrong, "%s: bank %d %s list, (record, held, expected) %s" % (
+                what, bank, name, wrong[:4])
+
+
+class TableWrites:
+    """Every engine write to a chunk table of any tile, every change of a
+    lane metadata word of a port chunk and every change of a boundary
+    record, by cycle, from start() to stop()."""
+
+    def __init__(self, bench, lanes=True):
+        self.bench = bench
+        self.lanes = lanes
+        self.running = False
+        self.chunk_writes = []
+        self.lane_changes = []
+        self.list_changes = []
+
+    def start(self):
+        self.running = True
+        self.lane_words = self.sample_lanes()
+        self.records = self.sample_lists()
+        cocotb.start_soon(self.watch())
+
+    def stop(self):
+        self.running = False
+
+    def sample_lanes(self):
+        if not self.lanes:
+            return {}
+        words = {}
+        for tile in range(NUM_TILES):
+            for chunk in (SRC_PORT_CHUNK, DST_PORT_CHUNK):
+                lane = self.bench.dut.u_update_engine.g_position[tile % 3].g_chunk[chunk].g_lane
+                for half in range(2):
+                    mem = lane.u_lane.u_meta.g_meta_ram[half].u_meta_ram.g_flops.mem
+                    for j in range(32):
+                        words[(tile, chunk, 2 * j + half)] = int(mem[(tile // 3) * 32 + j].value)
+        return words
+
+    def sample_lists(self):
+        return {(bank, field): list_records(self.bench, bank, field)
+                for bank in range(2) for field in range(FIELDS)}
+
+    async def watch(self):
+        dut = self.bench.dut
+        slice_mask = (1 << CHUNK_REQ_W) - 1
+        while self.running:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.bench.cycle
+            requests = int(dut.engine_tile_chunk_req.value)
+            for tile in range(NUM_TILES):
+                for chunk in range(TILE_CHUNKS):
+                    req = (requests >> (CHUNK_REQ_W * (tile * TILE_CHUNKS + chunk))) & slice_mask
+                    if req >> CHUNK_WR_EN & 1:
+                        self.chunk_writes.append((cycle, tile, chunk))
+
+            lane_words = self.sample_lanes()
+            for key, word in lane_words.items():
+                if word != self.lane_words[key]:
+                    self.lane_changes.append((cycle,) + key)
+            self.lane_words = lane_words
+
+            records = self.sample_lists()
+            for (bank, field), now in records.items():
+                before = self.records[(bank, field)]
+                for record in range(LIST_RECORDS):
+                    if now[record] != before[record]:
+                        self.list_changes.append(
+                            (cycle, bank, field, record, before[record], now[record]))
+            self.records = records
+
+
+def check_nothing_written(writes, what, own_changes=()):
+    """No chunk-table write and no lane word change, and no record change
+    but those the case made itself, as (bank, field, record, new word)."""
+    assert not writes.chunk_writes, "%s: chunk-table writes (cycle, tile, chunk) %s" % (
+        what, writes.chunk_writes[:4])
+    assert not writes.lane_changes, "%s: lane words changed (cycle, tile, chunk, ID) %s" % (
+        what, writes.lane_changes[:4])
+    others = [change for change in writes.list_changes
+              if (change[1], change[2], change[3], change[5]) not in own_changes]
+    assert not others, "%s: boundary records changed (cycle, bank, field, record, old, new) %s" % (
+        what, others[:4])
+
+
+async def command_watched(bench, words, writes):
+    """One command with the table watch running from its push to a few
+    cycles after its completion."""
+    writes.start()
+    status, _, cycles = await bench.command(words)
+    await ClockCycles(bench.dut.clk, WRITE_WATCH_TAIL)
+    writes.stop()
+    return status, cycles
+
+
+async def expect_source_ports(bench, ports, what):
+    """Headers on the given source ports classify as the model's active bank
+    gives, without the error flag."""
+    hdrs = []
+    for port in ports:
+        hdr = header_fields(0x0A000001, 0x0B000001, port, 80, 17)
+        hdr["meta"] = 0
+        hdrs.append(hdr)
+    words = await lookup(bench, hdrs)
+    for hdr, word in zip(hdrs, words):
+        best = expected_winner(bench.model.active, hdr, NUM_TILES)
+        port = hdr["sport"]
+        assert (word >> 45) & 1 == 0, "%s: error result %x on source port %d" % (what, word, port)
+        if best is None:
+            assert (word >> 44) & 1 == 0, "%s: hit %x on source port %d" % (what, word, port)
+            continue
+        assert (word >> 44) & 1, "%s: miss on source port %d, model rule %d" % (
+            what, port, best[0][1])
+        assert (word >> 32) & 0xFFF == best[0][1] and word & 0xFFFFFFFF == best[1].action, (
+            "%s: source port %d hits rule %d action %x, model rule %d action %x" % (
+                what, port, (word >> 32) & 0xFFF, word & 0xFFFFFFFF, best[0][1],
+                best[1].action))
+
+
+async def boundary_bench(dut, rule, committed=(1000, 2000, 3000), added=()):
+    """Source boundaries and one rule in slot 1 of tile 0, committed twice so
+    that both banks hold the list, then further boundaries added to the
+    shadow list only. Each added boundary must split an interval that the
+    rule covers, so that the table watch sees its writes."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.range_reports = EngineReports(bench, dut.u_port_range.range_regs_err)
+    bench.requests = RangeRequests(bench)
+    for value in committed:
+        await bench.boundary(True, False, value)
+    await bench.insert(0, 1, rule)
+    await bench.commit()
+    await bench.commit()
+
+    # Watch control on clean adds
+    for value in added:
+        writes = TableWrites(bench)
+        writes.start()
+        await bench.boundary(True, False, value)
+        await ClockCycles(dut.clk, WRITE_WATCH_TAIL)
+        writes.stop()
+        seen = (len(writes.chunk_writes), len(writes.lane_changes), len(writes.list_changes))
+        assert all(seen), "add %d: watch saw (chunk writes, lane changes, record changes) %s" % (
+            value, seen)
+    return bench
+
+
+async def behind_count_upset(bench, what, words, model_step):
+    """Push a commit whose resync writes the source-port count of the new
+    shadow bank with data bits 1:0 inverted, so that a count of 3 reads 0
+    with the check bits of 3 and its written flag clear, and the command
+    words right behind it. The command must complete as on the clean list,
+    and the count be restored from the active bank and reported once, as a
+    corrected error."""
+    dut = bench.dut
+    since = bench.cycle
+    writes = TableWrites(bench, lanes=False)
+    writes.start()
+    bench.arm_injection(TBL_BOUNDARY, 0, 0x03, data=True)
+    bench.model.commit()
+    count = len(bench.model.active.bounds["src"])
+    expected = model_step()
+    statuses, latency = await behind_commit(bench, words)
+    writes.stop()
+    assert bench.inject_applied is not None, "%s: injection not taken" % what
+
+    shadow = bench.shadow_bank()
+    upset = (count ^ 0x3, secded_model.encode(count, COUNT_W))
+    upsets = [change for change in writes.list_changes
+              if change[1:4] == (shadow, 0, COUNT_RECORD) and change[5] == upset]
+    assert upsets, "%s: count never held %s, changes %s" % (what, upset, writes.list_changes[:8])
+    dut._log.info("%s: count upset in cycle %d, %s behind the commit, encoder answered in "
+                  "%d cycles", what, upsets[0][0], STATUS_NAMES.get(statuses[1], statuses[1]),
+                  latency)
+    assert statuses == [DONE, expected], "%s: statuses %s, expected %s" % (
+        what, [STATUS_NAMES.get(s, s) for s in statuses], STATUS_NAMES[expected])
+    for tile in range(NUM_TILES):
+        bench.check_tile(tile)
+    check_lists(bench, what)
+
+    # Nothing may be left for the sweep to find
+    await ClockCycles(dut.clk, SETTLE_CYCLES)
+    found = [(r["table"], r["address"], r["correctable"], r["uncorrectable"])
+             for r in bench.range_reports.since(since)]
+    assert found == [(TBL_BOUNDARY, (shadow << 8) | COUNT_RECORD, 1, 0)], (
+        "%s: range reports (table, address, corrected, uncorrectable) %s" % (what, found))
+    await bench.commit()
+    await bench.commit()
+    check_lists(bench, what + " after two commits")
+    await expect_source_ports(bench, (0, 999, 1000, 2000, 2999, 3000, 3499, 3500, 0xFFFF), what)
+
+
+@cocotb.test()
+async def boundary_add_over_count_upset(dut):
+    """An add queued behind a commit whose resync leaves an even-weight
+    upset in the source-port count of the new shadow list. The add waits
+    for the count to be restored and splits the list as on a clean list."""
+    bench = await boundary_bench(dut, Rule(src_ports=(2000, 2999), prio=20, action=0x5151))
+    await behind_count_upset(bench, "add 3500", [OP_ADD_BOUNDARY, 3500] + [0] * 30,
+                             lambda: bench.model.add_boundary(False, 3500))
+
+
+@cocotb.test()
+async def insert_translation_over_count_upset(dut):
+    """An insert on every source port queued behind a commit whose resync
+    leaves an even-weight upset in the source-port count of the new shadow
+    list. Its range translation waits for the restored count and the rule
+    covers every interval of the list."""
+    bench = await boundary_bench(dut, Rule(src_ports=(2000, 2999), prio=20, action=0x5151))
+    wide = Rule(prio=10, action=0x6000)
+    await behind_count_upset(bench, "insert 0.2", wide.words(OP_INSERT, 2),
+                             lambda: bench.model.insert(0, 2, wide))
+
+
+async def edit_over_moved_list(bench, words, record, value, what):
+    """Run a boundary command and, once its probe is answered, replace a
+    record of the shadow source list by another valid codeword that moves
+    the command's value to another position. The record must have been
+    written since the resync, because an unwritten record is held equal to
+    the other bank. The edit must be refused as uncorrectable with nothing
+    written."""
+    dut = bench.dut
+    shadow = bench.shadow_bank()
+    writes = TableWrites(bench)
+    before = bench.snapshot(range(NUM_TILES))
+    moved = list_records(bench, shadow, 0)
+    moved[record] = (value, secded_model.encode(value, VALUE_W))
+    pushed = bench.cycle
+    changed = {}
+
+    async def move_after_probe():
+        request = dut.u_port_range.engine_range_req
+        response = dut.u_port_range.range_engine_rsp
+        probing = False
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if probing and valid_bit(response):
+                break
+            width = len(request.value)
+            probing = bool(valid_bit(request) and
+                           (int(request.value) >> (width - 4)) & 0x7 == BOUND_PROBE)
+        await RisingEdge(dut.clk)
+        write_record(bench, shadow, 0, record, value)
+        changed["cycle"] = bench.cycle
+
+    cocotb.start_soon(move_after_probe())
+    status, cycles = await command_watched(bench, words, writes)
+
+    probe = bench.requests.first(BOUND_PROBE, pushed)
+    edit = [entry for entry in bench.requests.seen
+            if entry[0] != BOUND_PROBE and entry[1] >= pushed]
+    dut._log.info("%s: probe answered in cycle %d, record %d moved to %d in cycle %s, edit "
+                  "requests %s, %s after %d cycles", what, probe[2], record, value,
+                  changed.get("cycle"), edit, STATUS_NAMES.get(status, status), cycles)
+    assert "cycle" in changed, "%s: record not moved" % what
+    assert edit and probe[2] <= changed["cycle"] < edit[0][1], (
+        "%s: record not moved between probe and edit" % what)
+    assert status == UNCORRECTABLE, "%s: status %s" % (what, STATUS_NAMES.get(status, status))
+    check_nothing_written(writes, what, {(shadow, 0, record, moved[record])})
+    assert bench.snapshot(range(NUM_TILES)) == before, "%s: tables or counts changed" % what
+    check_lists(bench, what, moved)
+
+
+@cocotb.test()
+async def boundary_edit_moved_list(dut):
+    """An add of 2500 probes position 2 of the source list 1000, 2000, 3000,
+    in which 2000 was added after the commits. Before its edit, boundary
+    2000 is replaced by a valid record of 2600, which puts 2500 at position
+    1. The edit is refused as uncorrectable and no table, lane word or
+    record is written."""
+    bench = await boundary_bench(dut, Rule(src_ports=(1000, 2999), prio=5, action=0x5151),
+                                 (1000, 3000), (2000,))
+    await edit_over_moved_list(bench, [OP_ADD_BOUNDARY, 2500] + [0] * 30, 1, 2600, "add 2500")
+
+
+@cocotb.test()
+async def boundary_remove_moved_list(dut):
+    """A remove of 2000 probes position 1 of the source list 1000, 2000,
+    3000, in which 2000 was added after the commits and one rule covers
+    both intervals beside it. Before its edit, boundary 2000 is replaced by
+    a valid record of 1500, which puts 2000 at position 2. The edit is
+    refused as uncorrectable and no table, lane word or record is
+    written."""
+    bench = await boundary_bench(dut, Rule(src_ports=(1000, 2999), prio=5, action=0x5151),
+                                 (1000, 3000), (2000,))
+    await edit_over_moved_list(bench, [OP_REMOVE_BOUNDARY, 2000] + [0] * 30, 1, 1500,
+                               "remove 2000")
+
+
+@cocotb.test()
+async def boundary_add_over_written_upset(dut):
+    """An add of 5000 writes record 3 of the source list, whose check bits
+    then take an even-weight upset a few cycles after the sweep has passed
+    it. An add of 500 that would shift the record is refused as
+    uncorrectable with nothing written, and the record is reported once, as
+    uncorrectable."""
+    bench = await boundary_bench(dut, Rule(src_ports=(3000, 0xFFFF), prio=5, action=0x5151),
+                                 added=(5000,))
+    shadow = bench.shadow_bank()
+    record = (shadow << 8) | 3
+
+    # Upset the record a few cycles after the sweep has passed it, so that
+    # only the add's own read can find it before the list is edited
+    sweep = dut.u_port_range.u_port_bounds.sweep_addr_q
+    for _ in range(SWEEP_RECORDS + 1):
+        await ReadOnly()
+        at = int(sweep.value)
+        await RisingEdge(dut.clk)
+        if (at - record) % SWEEP_RECORDS == SWEEP_CLEARANCE:
+            break
+    else:
+        raise AssertionError("sweep address never passed record 3")
+    lists = dut.u_port_range.u_port_bounds.g_bank[shadow].g_field[0]
+    lists.check_q.value = int(lists.check_q.value) ^ (0x3 << (VALUE_CHECK_W * 3))
+    upset = (5000, secded_model.encode(5000, VALUE_W) ^ 0x3)
+    since = bench.cycle
+    await RisingEdge(dut.clk)
+
+    writes = TableWrites(bench)
+    before = bench.snapshot(range(NUM_TILES))
+    status, cycles = await command_watched(bench, [OP_ADD_BOUNDARY, 500] + [0] * 30, writes)
+    found = [(r["table"], r["address"], r["correctable"], r["uncorrectable"])
+             for r in bench.range_reports.since(since)]
+    dut._log.info("add 500: %s after %d cycles, range reports %s",
+                  STATUS_NAMES.get(status, status), cycles, found)
+    assert status == UNCORRECTABLE, "add 500: status %s" % STATUS_NAMES.get(status, status)
+    check_nothing_written(writes, "add 500")
+    assert bench.snapshot(range(NUM_TILES)) == before, "add 500: tables or counts changed"
+    expected = clean_records(bench.model.shadow.bounds["src"])
+    expected[3] = upset
+    check_lists(bench, "add 500", expected)
+    assert found == [(TBL_BOUNDARY, record, 0, 1)], (
+        "add 500: range reports (table, address, corrected, uncorrectable) %s" % found)
 
 
 @cocotb.test()

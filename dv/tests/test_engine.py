@@ -36,6 +36,13 @@ GROUPS = {
         "insert_over_resync_upsets",
     ],
     "boundary_refused_edit": ["boundary_add_refused_at_edit"],
+    "boundary_decode": [
+        "boundary_add_over_count_upset",
+        "insert_translation_over_count_upset",
+        "boundary_edit_moved_list",
+        "boundary_remove_moved_list",
+        "boundary_add_over_written_upset",
+    ],
     "stale_wildcards": ["wildcard_among_exact_rules"],
     "metadata_bytes": ["metadata_bytes_apart"],
     "partial_purge_39": ["partial_purge_wildcard_among_39"],
