@@ -1727,11 +1727,13 @@ level.
        the error result after the commit, and tile 0 must report the compare
    * - ``boundary_add_refused_at_edit``
      - Source boundaries 1000, 2000 and 3000, a rule over source ports 2000
-       to 2999 and two commits on three tiles, then an add of 5000. When the
-       add of 500 is pushed, two check bits of shadow record 3 are flipped at
-       a sweep phase that marks the record between the add's probe and its
-       list edit. The add must return ``UNCORRECTABLE`` with the tables and
-       lane counts of every tile unchanged, the restore of 5000 at position 3
+       to 2999 and two commits on three tiles, then an add of 5000. An add
+       of 500 is pushed just after the sweep has read shadow record 3, and
+       two check bits of that record are flipped once the add's probe is
+       answered. The edit's read must hand the record to the repair port,
+       which marks it before the edit is answered. The add must return
+       ``UNCORRECTABLE`` with the tables and lane counts of every tile
+       unchanged, the restore of 5000 at position 3
        must return ``DONE``, and after a commit every tile must follow the
        model and source port 2000 must hit the rule
    * - ``landing_plan_one_e_rebuild``

@@ -20,6 +20,10 @@ public_flat_rw -module "dacl_port_range" -var "range_engine_rsp"
 public_flat_rw -module "dacl_port_bounds" -var "count_word_check_q"
 public_flat_rw -module "dacl_port_bounds" -var "check_q"
 
+// Boundary values and counts that the decode cases read and rewrite
+public_flat_rw -module "dacl_port_bounds" -var "count_word_q"
+public_flat_rw -module "dacl_port_bounds" -var "value_q"
+
 // Sweep address, at which a boundary case times its command
 public_flat_rw -module "dacl_port_bounds" -var "sweep_addr_q"
 

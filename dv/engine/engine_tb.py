@@ -749,11 +749,13 @@ async def timed_boundary_add(bench, requests, value):
 
 @cocotb.test()
 async def boundary_add_refused_at_edit(dut):
-    """The sweep marks a shadow source boundary record, upset in two check
-    bits, after an add has probed the list and before it edits it. The add
-    is refused as uncorrectable and leaves the port-chunk tables and lane
-    counts of every tile as they were. Restore boundary then clears the
-    mark, and after a commit a header classifies on the unchanged list."""
+    """A shadow source boundary record, written by an add, takes an upset in
+    two check bits after a second add has probed the list and before it
+    edits it. The edit's read hands the record to the repair port, which
+    marks it, so the add is refused as uncorrectable and leaves the
+    port-chunk tables and lane counts of every tile as they were. Restore
+    boundary then clears the mark, and after a commit a header classifies
+    on the unchanged list."""
     bench = Bench(dut)
     await bench.start()
     reports = EngineReports(bench, dut.u_port_range.range_regs_err)
@@ -771,12 +773,33 @@ async def boundary_add_refused_at_edit(dut):
                   probe_cycles, edit_cycles)
     assert edit_cycles > probe_cycles + 20, "no window between probe and edit"
 
-    # Push the add of 500 when the sweep will read record 3 halfway between
-    # its probe and its edit. The upset keeps the parity even, so only the
-    # sweep finds it.
+    # Upset record 3 once the probe of the add of 500 is answered. The
+    # parity stays even, so only a decode finds it.
     shadow = bench.shadow_bank()
     record = (shadow << 8) | 3
-    lead = (probe_cycles + edit_cycles) // 2
+    checks = dut.u_port_range.u_port_bounds.g_bank[shadow].g_field[0].check_q
+    upset = {}
+
+    async def upset_after_probe():
+        request = dut.u_port_range.engine_range_req
+        response = dut.u_port_range.range_engine_rsp
+        probing = False
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if probing and valid_bit(response):
+                break
+            width = len(request.value)
+            probing = bool(valid_bit(request) and
+                           (int(request.value) >> (width - 4)) & 0x7 == BOUND_PROBE)
+        await RisingEdge(dut.clk)
+        checks.value = int(checks.value) ^ (0x3 << (6 * 3))
+        upset["cycle"] = bench.cycle
+
+    # Push the add when the sweep will read record 3 a few cycles before the
+    # probe is answered, so that the sweep cannot find the upset before the
+    # edit does
+    lead = (probe_cycles - 8) % SWEEP_RECORDS
     sweep = dut.u_port_range.u_port_bounds.sweep_addr_q
     for _ in range(SWEEP_RECORDS + 1):
         await ReadOnly()
@@ -786,10 +809,9 @@ async def boundary_add_refused_at_edit(dut):
             break
     else:
         raise AssertionError("sweep address never reached its start")
-    checks = dut.u_port_range.u_port_bounds.g_bank[shadow].g_field[0].check_q
-    checks.value = int(checks.value) ^ (0x3 << (6 * 3))
     before = bench.snapshot(range(NUM_TILES))
     pushed = bench.cycle
+    cocotb.start_soon(upset_after_probe())
     words = [OP_ADD_BOUNDARY, 500] + [0] * 30
     status, _, cycles = await bench.command(words)
 
@@ -797,11 +819,14 @@ async def boundary_add_refused_at_edit(dut):
     insert = requests.first(BOUND_INSERT, pushed)
     marks = [r["cycle"] for r in reports.since(pushed)
              if r["table"] == TBL_BOUNDARY and r["address"] == record and r["uncorrectable"]]
-    dut._log.info("add of 500: probe answered in cycle %d, record marked in %s, edit asked "
-                  "in cycle %d, %s after %d cycles", probe[2], marks, insert[1],
+    dut._log.info("add of 500: probe answered in cycle %d, record upset in cycle %s, edit "
+                  "asked in cycle %d and answered in cycle %d, record marked in %s, %s after "
+                  "%d cycles", probe[2], upset.get("cycle"), insert[1], insert[2], marks,
                   STATUS_NAMES.get(status, status), cycles)
-    assert len(marks) == 1 and probe[2] < marks[0] < insert[1], (
-        "record not marked between probe and edit")
+    assert "cycle" in upset and probe[2] <= upset["cycle"] < insert[1], (
+        "record not upset between probe and edit")
+    assert len(marks) == 1 and insert[1] <= marks[0] <= insert[2], (
+        "record not marked while the edit waited")
     assert status == UNCORRECTABLE, "add of 500: status %s" % STATUS_NAMES.get(status, status)
     assert bench.snapshot(range(NUM_TILES)) == before, "a refused add changed tables or counts"
 
