@@ -451,7 +451,7 @@ tests are listed in the following table.
        stored ones are expected back as zero (``DACL_CMD_QUEUE_WORDS``).
    * - ``test_port_range_boundaries_11``
      - ``dacl_port_range``, ``ListBoundaries=11``
-     - The 15 port range cases (``DACL_LIST_BOUNDARIES``)
+     - The 21 port range cases (``DACL_LIST_BOUNDARIES``)
    * - ``test_tile_vector_chunks_2``
      - ``dacl_tile`` in the tile harness, ``VectorChunks=2``
      - The 15 tile cases (``DACL_VECTOR_CHUNKS``)
@@ -473,6 +473,9 @@ cases reach less at the reduced size:
   passes the 48 records of the four lists every 48 cycles rather than 512.
   ``sweep_period`` upsets all 48 records and checks the finds against that
   period and order, and the latest against 51 cycles rather than 515.
+  A request over an even-weight upset may likewise wait 51 cycles rather
+  than 515, and ``even_upset_wait`` places at most 6 upsets in a list of
+  12 records, where the full size goes up to 8.
 * At 2 chunks, ``scrub_vectors`` scrubs one corrected chunk beside the
   uncorrectable one. Its resync part corrects both chunks of one vector in
   one scrub, so the write-back of several chunks is still reached.
@@ -502,9 +505,11 @@ planted lane bugs failed its proof. The resolver and port range tests were
 run again with their new cases (section 3.5). The resolver passed 14 cases
 and skipped the three-tile case, and the port range passed all 15. These
 runs came before the later changes to the port range ``sweep_period``, the
-resolver cases ``upset_repair_window`` and ``rebuild_under_matching_traffic``
-and the host reset cases (section 3.5), and no run of the changed cases at
-the reduced sizes is recorded.
+resolver cases ``upset_repair_window`` and ``rebuild_under_matching_traffic``,
+the host reset cases, the probe's position in every port range edit and the
+four port range cases of even-weight upsets and edit positions (section
+3.5), and no run of the changed or added cases at the reduced sizes is
+recorded.
 
 3.3 Length of the long top-level tests
 --------------------------------------
@@ -712,8 +717,10 @@ build took 37.6 s and the whole run 46.2 s.
 
 The unit cases of the following table check register access across a
 reset, the repair, sweep and rebuild of the flop tables against the figures
-of the specification, the resolver reports that meet in one cycle and the
-restore of a short boundary list. The host cases run in
+of the specification, the resolver reports that meet in one cycle, the
+restore of a short boundary list, and engine requests on boundary lists
+with even-weight upsets or with an edit position that the list does not
+give. The host cases run in
 ``test_host.py::test_host_regs_sim``, the resolver cases in
 ``test_tile.py::test_prio_resolve`` at 6 tiles, the port range cases in
 ``test_edge.py::test_port_range`` at 127 boundaries and the TCAM cases in
@@ -722,6 +729,15 @@ host, resolver and port range cases run again at the reduced sizes of
 section 3.2 in ``make test-full``. Below, ``t`` is the cycle in which an
 upset appears, which for a flip written into the flops is the cycle of the
 write.
+
+Every add and removal that the port range testbench sends carries in
+``value_hi`` the position that its model gives for the value, as
+``dacl_update_bound_cmd`` sends the position of its probe. This holds for
+the edits beside the header stream as well. The model expects an edit whose
+``value_hi`` names another position to be answered ``uncorrectable`` and to
+change no record. The answer of a refused edit is compared on its
+``valid`` and ``uncorrectable`` bits only, because the documents do not
+define its other fields.
 
 .. list-table::
    :header-rows: 1
@@ -834,6 +850,66 @@ write.
        the largest count, 127, to be refused as out of order. At 11
        boundaries the counts 12, 15, 16, 64 and 127 are refused and the
        positions 12, 15, 16 and 127 answer present.
+   * - ``request_restores_unwritten_upset`` (port range)
+     - A two-bit upset, the first bit a data bit, in one shadow record not
+       written since the resync, placed in a boundary, the count or an
+       unused record. A probe, a translation, an add, a removal and a
+       restore are sent on each field, 0 or 1 cycles after the upset, with
+       a value that depends on the upset record where the list allows (60
+       cases). Each request must wait and be answered as from the clean
+       list, and the record must be restored from the other bank and
+       reported once as corrected. Two restores of a marked record whose
+       unwritten neighbour below is upset, where two data bits allow it to
+       a raw value above the restored one, must wait, clear the mark and
+       report the neighbour once as corrected. An add of 3500 and a
+       translation of ports 0 to 65535 over the list 1000, 2000, 3000, whose
+       count a resync wrote with data bits 1:0 inverted, must wait and act
+       on the restored count. The add must give the list 1000, 2000, 3000,
+       3500.
+   * - ``request_marks_written_upset`` (port range)
+     - The same requests over a record written since the resync and upset
+       in two bits (30 cases). The record is a boundary written by an add
+       that takes a two-bit data injection, the count written by a removal
+       that takes one, or the record left above the list by a removal. Each
+       request must wait, and the record must be marked and reported once as
+       uncorrectable. A probe, a translation, an add or a removal must then
+       be answered ``uncorrectable`` with no record changed, and a restore
+       of the record with its model value must complete and clear the mark.
+       Two count restores on a list whose count was poisoned by a removal,
+       with a boundary at or above the removed position upset in two bits,
+       must wait, mark that boundary, answer out of order, and leave every
+       record and the mark of the count as they were.
+   * - ``edit_position_mismatch`` (port range)
+     - An add or a removal on each field whose ``value_hi`` names the
+       position one below or one above the one the list gives, or a random
+       other position (12 cases), sent with an armed single-bit injection of
+       a data or a check bit. It must be answered ``uncorrectable`` with no
+       record changed, nothing reported and the injection not taken, and
+       the injection, still armed, must not be taken in the next 4 cycles
+       without an edit. The same edit with the right position must then
+       take the injection into the added boundary or the count, and the
+       flip must be reported once as corrected.
+   * - ``even_upset_wait`` (port range)
+     - A probe, a translation, an add or a removal on the source list with
+       1, 2, 3, 4, 6 or 8 unwritten records upset in two bits, alone and
+       with a single-bit upset in one record of each of the other three
+       lists. Every request must wait, every upset must be reported once as
+       corrected, and every record must follow the model. Seven probes then
+       meet one unwritten two-bit upset that the sweep reads 3 cycles before
+       to 3 cycles after the request, placed from the find of an upset in
+       the active bank. Each must wait and report the record once as
+       corrected. The case prints the cycles from each request to its
+       answer.
+
+The four cases of even-weight upsets and edit positions run every
+combination to its end and then fail with the list of every combination
+that failed. After a failed one a full sweep pass clears the upsets it
+left. A request over an even-weight upset may be answered up to 515 cycles
+late, the bound of a sweep find. The interface specification (section
+7.2) bounds the wait by ``4 (k + m) + 4`` cycles after the later of the
+read and the end of the epoch resync, and the cases do not check that
+bound, so a wait between the two figures would pass. The waits that the
+cases print have not been recorded.
 
 In ``make test`` the flop-table cases gave the following figures. Every
 single-bit upset of a boundary record was corrected by the start of cycle
@@ -1370,7 +1446,7 @@ each serves. Every other build of ``dv/sim.py`` serves one test.
      - ``test_top.py``, ``test_top_errors.py``, ``test_top_update.py``,
        ``test_top_recovery.py``
    * - Top level, 1 tile, 16 TCAM entries
-     - 23
+     - 28
      - ``test_top.py``, ``test_top_errors.py`` (``test_top_errors_small``),
        ``test_top_update.py`` (``test_top_update_small``), ``test_scrub.py``
        (``test_scrubber_top``)
@@ -1378,7 +1454,7 @@ each serves. Every other build of ``dv/sim.py`` serves one test.
      - 2
      - ``test_top.py`` (``FullSizeMergeTest``, ``FullSizeRandomSeedElm``)
    * - Engine testbench, 3 tiles, with the lane twins
-     - 56
+     - 62
      - ``test_engine.py`` (``test_engine``, ``test_engine_handover``,
        ``test_engine_interlock``)
    * - Epoch controller
@@ -1473,10 +1549,12 @@ empty home folder, on an 8-core machine with nothing else running. The run
 on all cores (``CI=true bash .ci/run``) was made on commit 9b3bffb, before
 clang++, the output groups and the test order of section 7.2, eight 1-tile
 top-level tests and three engine cases were added. The run confined to two
-CPUs (``CI=true taskset -c 0,1 bash .ci/run``) was made on commit 94928fe,
-whose tests and RTL are those of the release. The CPU time of each stage,
-as printed by ``.ci/run``, and the figures of the whole run are given in
-the following table.
+CPUs (``CI=true taskset -c 0,1 bash .ci/run``) was made on commit 94928fe.
+Neither run includes the decode of every record by the engine boundary
+reads, the position check of list edits or their tests, which are five
+1-tile top-level tests, five engine cases and four port range cases. The
+CPU time of each stage, as printed by ``.ci/run``, and the figures of the
+whole run are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1727,15 +1805,59 @@ level.
        the error result after the commit, and tile 0 must report the compare
    * - ``boundary_add_refused_at_edit``
      - Source boundaries 1000, 2000 and 3000, a rule over source ports 2000
-       to 2999 and two commits on three tiles, then an add of 5000. An add
-       of 500 is pushed just after the sweep has read shadow record 3, and
-       two check bits of that record are flipped once the add's probe is
-       answered. The edit's read must hand the record to the repair port,
-       which marks it before the edit is answered. The add must return
+       to 2999 and two commits on three tiles, then an add of 5000, which
+       writes shadow record 3 and gives the timing of a clean add. An add
+       of 500 is pushed so that the sweep reads record 3 about 8 cycles
+       before its probe is answered, and two check bits of the record are
+       flipped in the cycle after that answer. The flip must fall between
+       the probe's answer and the edit request, and the record must be
+       marked once while the edit waits. The add must return
        ``UNCORRECTABLE`` with the tables and lane counts of every tile
-       unchanged, the restore of 5000 at position 3
-       must return ``DONE``, and after a commit every tile must follow the
-       model and source port 2000 must hit the rule
+       unchanged, the restore of 5000 at position 3 must return ``DONE``,
+       and after a commit every tile must follow the model and source port
+       2000 must hit the rule
+   * - ``boundary_add_over_count_upset``
+     - Source boundaries 1000, 2000 and 3000 and a rule over source ports
+       2000 to 2999 in tile 0, committed twice. A commit whose resync
+       writes the source count of the new shadow bank with data bits 1:0
+       inverted (0 with the check bits of 3, written flag clear) is
+       followed at once by an add of 3500. The count must be seen holding
+       the upset, the add must return ``DONE``, every tile and both banks of
+       both lists must follow the model with clean check bits, and after
+       600 cycles the only report of the port range must be one corrected
+       error at the shadow count. After two commits the lists must still
+       follow the model, and headers on source ports 0, 999, 1000, 2000,
+       2999, 3000, 3499, 3500 and 65535 must classify as the model gives
+       without the error flag
+   * - ``insert_translation_over_count_upset``
+     - As above with an insert into slot 2 of tile 0 of a rule on every
+       field with priority 10 and action 0x6000, whose range translation
+       meets the count. The insert must return ``DONE``, and after the
+       commits the model gives the new rule on every header
+   * - ``boundary_edit_moved_list``
+     - Source boundaries 1000 and 3000 and a rule over source ports 1000 to
+       2999, committed twice, then 2000 added, so that its record is
+       written since the resync. The watch of table writes must see the
+       chunk-table writes, lane word changes and record changes of that
+       add. An add of 2500 probes position 2, and in the cycle after the
+       probe's answer record 1 is replaced by a valid record of 2600, which
+       moves 2500 to position 1. The add must return ``UNCORRECTABLE``, no
+       chunk table, port-chunk lane word or record other than the replaced
+       one may be written, the tables and lane counts must stay as they
+       were, and the replaced record must be the only change of the lists
+   * - ``boundary_remove_moved_list``
+     - As above with a removal of 2000, which probes position 1, and record 1
+       replaced by a valid record of 1500, which moves 2000 to position 2.
+       The removal must return ``UNCORRECTABLE`` with nothing written
+   * - ``boundary_add_over_written_upset``
+     - Source boundaries 1000, 2000 and 3000 and a rule over source ports
+       3000 to 65535, committed twice, then 5000 added at record 3. Two
+       check bits of record 3 are flipped 8 cycles after the sweep has read
+       it, and an add of 500, which would shift the record, follows. The add
+       must return ``UNCORRECTABLE`` with no chunk-table write, lane word
+       change or record change, the tables and lane counts unchanged, and
+       every list as the model gives it except record 3, which keeps the
+       flip. The port range must report record 3 once, as uncorrectable
    * - ``landing_plan_one_e_rebuild``
      - The insert of ``landing_plan_worst_case`` over one E word made
        uncorrectable through the injection of the last rule before it. The
@@ -2208,18 +2330,77 @@ are listed in the following table.
        520 cycles in steps of 40. Each round starts from a mark seen within
        one register poll, and an idle gap chosen once puts the sweep's mark
        at least 160 cycles after the add, so the rounds place it before and
-       after the probe. The add must complete ``DONE`` or
-       ``UNCORRECTABLE``. After a restore of the logged record, a removal
-       of 500 if it was added and two commits, headers at both ends of
-       every interval must hit slot 1 exactly on ports 2000 to 2999, with no
-       error result. Every round must be refused ``UNCORRECTABLE`` less than
-       16 cycles later than a refusal at the probe, because the probe hands
-       the unmarked record to the repair port. One tile.
+       after the probe. Every round must be refused ``UNCORRECTABLE`` with
+       the record logged at position 3, less than 16 cycles later than the
+       same add refused over the marked record at the start of the round,
+       because the probe hands the unmarked record to the repair port. After
+       a restore of the logged record, a removal of 500 if it was added and
+       two commits, headers at both ends of every interval must hit slot 1
+       exactly on ports 2000 to 2999, with no error result. One tile.
    * - ``BoundaryRemoveMarkedTest``
      - Port boundaries
      - As ``BoundaryAddMarkedTest``, with a removal of boundary 1000, whose
        two intervals the rule treats alike, and 1000 added back if it was
        removed. One tile.
+   * - ``BoundaryAddCountUpsetTest``
+     - Port boundaries
+     - Source boundaries 1000, 2000 and 3000 and a rule in slot 1 on ports
+       2000 to 2999 with priority 20, committed twice. A data flip (mask
+       0x03, ``DATA``) is taken by the resync of a further commit, which
+       writes the source count of the shadow bank as 0 with the check bits
+       of 3 and its written flag clear. An add of boundary 3500 is pushed as
+       soon as the commit completes. The commit and the add must complete
+       ``DONE``, with one corrected and no uncorrectable error counted by
+       then. After 600 cycles adds of 1000, 2000, 3000 and 3500 must return
+       ``BOUNDARY_PRESENT``. After two commits, headers on source ports 0,
+       999, 1000, 1999, 2000, 2999, 3000, 3499, 3500 and 65535 must hit
+       slot 1 (action 0x5151) exactly on 2000 to 2999 and miss elsewhere,
+       with no error result. ``ERR_CORR_LOG`` must name table 6 at the count
+       of the shadow bank, ``ERR_COUNTS`` must hold exactly one corrected
+       error, and the register checks of a single-bit error must hold. The
+       test prints the cycles from the completion of the commit to the push
+       and from the push to the pop. One tile.
+   * - ``InsertCountUpsetTest``
+     - Port boundaries
+     - As ``BoundaryAddCountUpsetTest``, with an insert into slot 2 of a rule
+       that matches every IPv4 header (priority 10, action 0x6000) in place
+       of the add. Adds of 1000, 2000 and 3000 must return
+       ``BOUNDARY_PRESENT``. The insert's range must be translated into
+       every interval of the list, so every header must hit slot 2. One
+       tile.
+   * - ``BoundaryRemoveCountUpsetTest``
+     - Port boundaries
+     - As ``BoundaryAddCountUpsetTest``, with a removal of boundary 1000,
+       whose two intervals rule 1 treats alike, in place of the add. Adds of
+       2000 and 3000 must return ``BOUNDARY_PRESENT`` and a removal of 1000
+       ``BOUNDARY_ABSENT``, and the headers must hit slot 1 exactly on ports
+       2000 to 2999. One tile.
+   * - ``BoundaryWrittenUpsetTest``
+     - Port boundaries
+     - The list and rule of ``BoundaryAddCountUpsetTest``, then a data flip
+       (mask 0x03, ``DATA``) taken by an add of boundary 3500, whose record
+       at position 3 then holds 3503 with the check bits of 3500 and its
+       written flag set. An add of boundary 500 follows the completion of
+       that add after 0 to 520 cycles in steps of 40, each round from a
+       reset. An idle gap before the add, chosen once from 0 to 520 cycles
+       in steps of 40, puts the sweep's mark 160 to 400 cycles after the
+       add completes, and the rounds must include pushes both before and
+       after the mark shows in ``IRQ_STATUS``. Every round must return
+       ``UNCORRECTABLE``, with ``ERR_UNCORR_LOG`` naming table 6 at position
+       3 of the shadow source list and ``ERR_COUNTS`` holding exactly one
+       uncorrectable and no corrected error. After a restore of 3500 at
+       position 3 (``DONE``), adds of 1000, 2000, 3000 and 3500 must return
+       ``BOUNDARY_PRESENT`` and a removal of 500 ``BOUNDARY_ABSENT``. After
+       two commits and 600 cycles the headers of
+       ``BoundaryAddCountUpsetTest`` must hit slot 1 exactly on ports 2000
+       to 2999 with no error result, and no error may be counted or
+       flagged. One tile.
+   * - ``InsertWrittenUpsetTest``
+     - Port boundaries
+     - As ``BoundaryWrittenUpsetTest``, with an insert into slot 2 of a rule
+       on source ports 3000 to 3499 (priority 10, action 0x6000), whose
+       upper end needs the bad record, in place of the add of 500. After
+       the restore a delete of slot 2 must return ``SLOT_EMPTY``. One tile.
    * - ``ProfileSingleTest``, ``ProfileDoubleTest``
      - Tile profiles
      - Flip in a profile command. Double: every header must get the error
@@ -2418,9 +2599,10 @@ lane metadata (table 3) as a lane of tile 0 (``LaneMetadataScrubTest``,
 ``LaneMetadataRebuildTest``), for the master slot records (table 4) as the
 tile and slot (``SlotSweepPairTest``, ``SlotRebuildPairTest``), and for the
 port boundaries (table 6) as the field and position of the bad record
-(``BoundaryDoubleTest`` and the boundary tests of section 9.5). It is not
-checked for the TCAM (table 5), the lookup copy of the slot records (table
-12) or the default action (table 13).
+(``BoundaryDoubleTest``, the marked, count upset and written upset tests of
+section 9.2 and the boundary tests of section 9.5). It is not checked for
+the TCAM (table 5), the lookup copy of the slot records (table 12) or the
+default action (table 13).
 
 9.5 Recovery and Rebuild Tests
 ------------------------------
