@@ -6,28 +6,30 @@ module dacl_update_refusal_checker
   import dacl_pkg::*;
   import dacl_update_pkg::*;
 (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      bound_start,
-    input opcode_e   opcode,
-    input logic      bound_done,
-    input status_e   bound_status,
-    input logic      req_valid,
-    input bound_op_e req_op,
-    input logic      rsp_valid,
-    input logic      rsp_present,
-    input logic      rsp_full,
-    input logic      rsp_uncorrectable,
-    input logic      seq_start_valid,
-    input seq_kind_e seq_start_kind,
-    input logic      strobe_load,
-    input logic      strobe_adjust,
-    input logic      strobe_writeback,
-    input logic      vector_start,
-    input logic      vector_delete,
-    input logic      vector_done,
-    input status_e   vector_status,
-    input logic      vector_action_valid
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         bound_start,
+    input opcode_e                      opcode,
+    input logic                         bound_done,
+    input status_e                      bound_status,
+    input logic                         req_valid,
+    input bound_op_e                    req_op,
+    input logic      [       PortW-1:0] req_value_hi,
+    input logic                         rsp_valid,
+    input logic                         rsp_present,
+    input logic                         rsp_full,
+    input logic                         rsp_uncorrectable,
+    input logic      [BoundaryIdxW-1:0] rsp_position,
+    input logic                         seq_start_valid,
+    input seq_kind_e                    seq_start_kind,
+    input logic                         strobe_load,
+    input logic                         strobe_adjust,
+    input logic                         strobe_writeback,
+    input logic                         vector_start,
+    input logic                         vector_delete,
+    input logic                         vector_done,
+    input status_e                      vector_status,
+    input logic                         vector_action_valid
 );
 
   // ==========================================================================
@@ -54,20 +56,27 @@ module dacl_update_refusal_checker
   // Boundary command tracking
   // ==========================================================================
 
-  logic running_q;
-  logic add_q;
-  logic restore_q;
-  logic edit_asked_q;
-  logic edit_wait_q;
-  logic edit_applied_q;
-  logic wrote_q;
-  logic edit_req;
-  logic edit_answer;
-  logic answer_applied;
-  logic table_write;
+  logic                    running_q;
+  logic                    add_q;
+  logic                    restore_q;
+  logic                    probe_wait_q;
+  logic                    probed_q;
+  logic [BoundaryIdxW-1:0] probe_position_q;
+  logic                    edit_asked_q;
+  logic                    edit_wait_q;
+  logic                    edit_applied_q;
+  logic                    wrote_q;
+  logic                    probe_req;
+  logic                    probe_answer;
+  logic                    edit_req;
+  logic                    edit_answer;
+  logic                    answer_applied;
+  logic                    table_write;
 
-  assign edit_req    = req_valid && (req_op == BOUND_INSERT || req_op == BOUND_REMOVE);
-  assign edit_answer = edit_wait_q && rsp_valid;
+  assign probe_req    = req_valid && req_op == BOUND_PROBE;
+  assign probe_answer = probe_wait_q && rsp_valid;
+  assign edit_req     = req_valid && (req_op == BOUND_INSERT || req_op == BOUND_REMOVE);
+  assign edit_answer  = edit_wait_q && rsp_valid;
 
   // An insert applies on a list that neither holds the value nor is full, a
   // removal on one that holds it, and neither on a marked list
@@ -115,6 +124,25 @@ module dacl_update_refusal_checker
     end
   end
 
+  // Position of the probe, at which the port-chunk tables are shifted
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_wait_q     <= 1'b0;
+      probed_q         <= 1'b0;
+      probe_position_q <= '0;
+    end else if (bound_start) begin
+      probe_wait_q     <= 1'b0;
+      probed_q         <= 1'b0;
+      probe_position_q <= '0;
+    end else if (probe_req) begin
+      probe_wait_q <= 1'b1;
+    end else if (probe_answer) begin
+      probe_wait_q     <= 1'b0;
+      probed_q         <= 1'b1;
+      probe_position_q <= rsp_position;
+    end
+  end
+
   // ==========================================================================
   // Boundary properties
   // ==========================================================================
@@ -132,6 +160,14 @@ module dacl_update_refusal_checker
   endproperty
   a_one_list_edit :
   assert property (p_one_list_edit);
+
+  // The list edit of an add or remove carries the position of its probe
+  property p_edit_probe_position;
+    @(posedge clk) disable iff (!check_en_q)
+      edit_req |-> probed_q && req_value_hi == PortW'(probe_position_q);
+  endproperty
+  a_edit_probe_position :
+  assert property (p_edit_probe_position);
 
   // No shift, zero or count strobe comes before the answer that applied the
   // list edit, so a refused edit leaves the tables as they were
@@ -206,10 +242,12 @@ bind dacl_update_engine dacl_update_refusal_checker u_update_refusal_checker (
     .bound_status        (bound_status),
     .req_valid           (bound_range_req.valid),
     .req_op              (bound_range_req.op),
+    .req_value_hi        (bound_range_req.value_hi),
     .rsp_valid           (range_engine_rsp.valid),
     .rsp_present         (range_engine_rsp.present),
     .rsp_full            (range_engine_rsp.full),
     .rsp_uncorrectable   (range_engine_rsp.uncorrectable),
+    .rsp_position        (range_engine_rsp.position),
     .seq_start_valid     (bound_seq_start.valid),
     .seq_start_kind      (bound_seq_start.kind),
     .strobe_load         (bound_strobe.load),
