@@ -226,11 +226,17 @@ module dacl_port_bounds
   // Suspect records found by the engine on its list. A bit is dropped by a
   // decode of that record from a read that was not stale, written or not.
   // A stale decode keeps it, because the read may have been issued before
-  // the engine's offer, which then made it stale.
+  // the engine's offer, which then made it stale. In the cycle that hands
+  // over a list, decodes are matched against that list.
   record_vec_t suspect_q;
   logic        suspect_bank_q;
   logic        suspect_field_q;
+  logic        suspect_bank;
+  logic        suspect_field;
   record_vec_t suspect_done;
+
+  assign suspect_bank  = range_bounds_suspect_valid ? port_bank : suspect_bank_q;
+  assign suspect_field = range_bounds_suspect_valid ? port_field : suspect_field_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -495,8 +501,8 @@ module dacl_port_bounds
 
   always_comb begin
     for (int unsigned r = 0; r < Records; r++) begin
-      suspect_done[r] = check_valid_q && !check_stale && check_addr_q.bank == suspect_bank_q &&
-                        check_addr_q.field == suspect_field_q &&
+      suspect_done[r] = check_valid_q && !check_stale && check_addr_q.bank == suspect_bank &&
+                        check_addr_q.field == suspect_field &&
                         check_addr_q.entry == BoundaryIdxW'(r);
     end
   end

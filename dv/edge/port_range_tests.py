@@ -1298,10 +1298,10 @@ async def request_after_resync(dut):
 # Requests on a list with even-weight upsets
 # ============================================================================
 
-# Limit on the wait for even-weight upsets, past which a request counts as
-# hung. The sweep finds every such upset within SWEEP_REPORT cycles. No
-# tighter figure is given for these waits, so the cases log them and check
-# them against this limit only.
+# Limit on the wait for even-weight upsets in the functional cases, past
+# which a request counts as hung. The sweep finds every such upset within
+# SWEEP_REPORT cycles. even_upset_wait checks the waits against the bound of
+# the interface specification, which wait_bound gives.
 EVEN_WAIT_WATCHDOG = SWEEP_REPORT
 
 UPSET_KINDS = ("boundary", "count", "unused")
@@ -1761,7 +1761,7 @@ async def even_upsets_wait(bench, rng, op, field, count, others):
            if (bank, other) != (bench.shadow, field)][:others]
     for bank, other in odd:
         flip_one(bench, rng, bank, other, rng.randrange(RECORDS))
-    await bench.request(op, field, value, value_hi, wait_limit=EVEN_WAIT_WATCHDOG)
+    await bench.request(op, field, value, value_hi, wait_limit=wait_bound(count + others))
     waited = bench.waited
     for _ in range(REPAIR_SLOT * (count + others) + REPAIR_WINDOW):
         await bench.tick()
@@ -1795,7 +1795,7 @@ async def even_upset_near_sweep(bench, rng, field, offset):
 
     value, _ = request_case(bench, rng, BOUND_PROBE, field)
     bench.flip(bench.shadow, field, target, even_pair(rng, target))
-    await bench.request(BOUND_PROBE, field, value, wait_limit=EVEN_WAIT_WATCHDOG)
+    await bench.request(BOUND_PROBE, field, value, wait_limit=wait_bound(1))
     waited = bench.waited
     for _ in range(REPAIR_WINDOW + 4):
         await bench.tick()
