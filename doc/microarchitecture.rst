@@ -535,9 +535,11 @@ raises ``range_bounds_suspect_valid`` with them, and ``dacl_port_bounds``
 keeps them in ``suspect_q`` with the bank and field of the port. The repair
 port's priority encoder takes them together with the bad flags of that
 list, so they are decoded, restored or marked like any bad record. A
-suspect bit is cleared when a decode of its record ends, whether or not
-it wrote back, and a record whose decode was dropped is found again by
-the next offer.
+suspect bit is cleared by a decode of its record from a read that was not
+stale, whether or not it wrote back. A stale decode keeps the bit, because
+its read may have been issued before the offer that made it stale. In the
+cycle that sets ``suspect_q``, decodes are matched against the list being
+handed over.
 
 Each decode that finds an error reports it in ``*_regs_err`` in the next
 cycle, with the counts of the records corrected and newly poisoned in that
