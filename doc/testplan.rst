@@ -904,12 +904,42 @@ define its other fields.
 The four cases of even-weight upsets and edit positions run every
 combination to its end and then fail with the list of every combination
 that failed. After a failed one a full sweep pass clears the upsets it
-left. A request over an even-weight upset may be answered up to 515 cycles
-late, the bound of a sweep find. The interface specification (section
-7.2) bounds the wait by ``4 (k + m) + 4`` cycles after the later of the
-read and the end of the epoch resync, and the cases do not check that
-bound, so a wait between the two figures would pass. The waits that the
-cases print have not been recorded.
+left. In ``even_upset_wait`` a request with ``n`` upset records in the four
+lists must be answered no more than ``4n + 2`` cycles later than from a
+clean list, within the bound of the interface specification (section 7.2).
+The other three cases allow up to 515 cycles, the bound of a sweep find.
+
+In ``make test`` (``test_edge.py::test_port_range``) the cases gave the
+waits of the following table, in cycles from the request to the answer,
+where a clean list answers after one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Upsets in the request's list
+     - Alone
+     - With one single-bit upset in each other list
+   * - 1
+     - 5
+     - 13
+   * - 2
+     - 9
+     - 17
+   * - 3
+     - 13
+     - 20 to 21
+   * - 4
+     - 17
+     - 25
+   * - 6
+     - 25
+     - 27 to 33
+   * - 8
+     - 29 to 33
+     - 41
+
+One upset that the sweep reads from 3 cycles before to 3 cycles after the
+request was answered after 4 to 6 cycles.
 
 In ``make test`` the flop-table cases gave the following figures. Every
 single-bit upset of a boundary record was corrected by the start of cycle
