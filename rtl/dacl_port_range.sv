@@ -325,7 +325,7 @@ module dacl_port_range
 
   // An insert or a removal carries the position of its probe, at which the
   // port tables are shifted. A list that no longer agrees refuses the edit.
-  assign engine_edit  = engine_req.op inside {BOUND_INSERT, BOUND_REMOVE};
+  assign engine_edit  = engine_req.valid && engine_req.op inside {BOUND_INSERT, BOUND_REMOVE};
   assign engine_moved = engine_edit && engine_position != engine_req.value_hi[BoundaryIdxW-1:0];
 
   // ==========================================================================
@@ -450,12 +450,14 @@ module dacl_port_range
   logic                    insert_go;
   logic                    remove_go;
   logic                    restore_go;
-  logic                    restore_bound_go;
-  logic                    restore_count_go;
   logic                    edit_go;
   logic                    edit_apply_go;
+  logic                    edit_insert;
+  logic                    edit_remove;
+  logic                    restore_bound;
+  logic                    restore_count_word;
+  logic                    inject_armed;
   logic                    inject_resync;
-  logic                    inject_hit;
   logic                    inject_data;
   logic [       PortW-1:0] insert_data_flip;
   logic [ BoundCheckW-1:0] insert_check;
@@ -474,31 +476,34 @@ module dacl_port_range
                      engine_present && !engine_uncorrectable;
   assign restore_go = engine_answer && !epoch_unit_resync && restore_request &&
                       restore_target_marked && !restore_uncorrectable && !restore_out_of_order;
-  assign restore_bound_go = restore_go && !restore_is_count;
-  assign restore_count_go = restore_go && restore_is_count;
   assign edit_go = insert_go || remove_go || restore_go;
-
-  // The edit registers load on edit_go, and only the valid flag and the
-  // injection wait for the position check, to keep it off their enables
   assign edit_apply_go = edit_go && !engine_moved;
+
+  // The edit data is loaded at every offer and follows the request's op,
+  // because only edit_valid_q makes the lists use it. This keeps the
+  // answer, with its list decode and position check, off the enables and
+  // the data of the edit registers.
+  assign edit_insert        = engine_req.op == BOUND_INSERT;
+  assign edit_remove        = engine_req.op == BOUND_REMOVE;
+  assign restore_bound      = restore_request && !restore_is_count;
+  assign restore_count_word = restore_request && restore_is_count;
 
   // An insert takes the flip on the new boundary word and a removal on the
   // count word, because a removal writes no new boundary. A restore takes it
   // on the record it writes, and a resync on the source-port count.
-  assign inject_resync = epoch_unit_resync && regs_unit_inject.armed &&
-                         regs_unit_inject.table_id == TBL_BOUNDARY;
-  assign inject_hit = (edit_apply_go || epoch_unit_resync) && regs_unit_inject.armed &&
-                      regs_unit_inject.table_id == TBL_BOUNDARY;
-  assign inject_data = inject_hit && regs_unit_inject.data;
+  assign inject_armed  = regs_unit_inject.armed && regs_unit_inject.table_id == TBL_BOUNDARY;
+  assign inject_resync = epoch_unit_resync && inject_armed;
+  assign inject_data   = inject_armed && regs_unit_inject.data;
 
-  assign insert_data_flip = (inject_data && (insert_go || restore_bound_go)) ?
+  assign insert_data_flip = (inject_data && (edit_insert || restore_bound)) ?
                             PortW'(regs_unit_inject.flip_mask) : '0;
-  assign insert_check_flip = (inject_hit && !inject_data && (insert_go || restore_bound_go)) ?
+  assign insert_check_flip = (inject_armed && !inject_data && (edit_insert || restore_bound)) ?
                              BoundCheckW'(regs_unit_inject.flip_mask) : '0;
-  assign count_data_flip = (inject_data && (remove_go || restore_count_go || inject_resync)) ?
+  assign count_data_flip = (inject_data && (edit_remove || restore_count_word ||
+                                            epoch_unit_resync)) ?
                            BoundaryIdxW'(regs_unit_inject.flip_mask) : '0;
-  assign count_check_flip = (inject_hit && !inject_data &&
-                             (remove_go || restore_count_go || inject_resync)) ?
+  assign count_check_flip = (inject_armed && !inject_data &&
+                             (edit_remove || restore_count_word || epoch_unit_resync)) ?
                             CountCheckW'(regs_unit_inject.flip_mask) : '0;
   assign resync_flip_count = inject_resync ? count_data_flip : '0;
   assign resync_flip_check = inject_resync ? count_check_flip : '0;
@@ -507,9 +512,9 @@ module dacl_port_range
   assign unused_inject_tile = ^regs_unit_inject.tile;
 
   always_comb begin
-    if (restore_go) begin
+    if (restore_request) begin
       new_count = restore_count;
-    end else if (insert_go) begin
+    end else if (edit_insert) begin
       new_count = engine_count + BoundaryIdxW'(1);
     end else begin
       new_count = engine_count - BoundaryIdxW'(1);
@@ -548,12 +553,12 @@ module dacl_port_range
       edit_count_check_q <= '0;
     end else begin
       edit_valid_q <= edit_apply_go;
-      if (edit_go) begin
-        edit_insert_q      <= insert_go;
-        edit_restore_q     <= restore_go;
+      if (engine_offer) begin
+        edit_insert_q      <= edit_insert;
+        edit_restore_q     <= restore_request;
         edit_bank_q        <= shadow_bank;
         edit_field_q       <= engine_field;
-        edit_position_q    <= restore_go ? restore_position : engine_position;
+        edit_position_q    <= restore_request ? restore_position : engine_position;
         edit_value_q       <= engine_req.value ^ insert_data_flip;
         edit_check_q       <= insert_check ^ insert_check_flip;
         edit_count_q       <= new_count ^ count_data_flip;
@@ -568,7 +573,7 @@ module dacl_port_range
     if (!rst_n) begin
       range_regs_inject_done <= 1'b0;
     end else begin
-      range_regs_inject_done <= inject_hit;
+      range_regs_inject_done <= inject_armed && (epoch_unit_resync || edit_apply_go);
     end
   end
 

@@ -359,7 +359,7 @@ bind dacl_port_range dacl_port_range_checker #(
     .edit_count_q          (edit_count_q),
     .edit_count_check_q    (edit_count_check_q),
     .restore_go            (restore_go),
-    .restore_count_go      (restore_count_go),
+    .restore_count_go      (restore_go && restore_is_count),
     .restore_position      (restore_position),
     .restore_count         (restore_count),
     .regs_unit_inject      (regs_unit_inject),
