@@ -29,7 +29,6 @@ module dacl_port_bounds
     output logic [  ListBoundaries:0]            bounds_range_port_bad,
 
     // Records of the engine's list that wait for the repair port
-    input  logic                    range_bounds_suspect_valid,
     input  logic [ListBoundaries:0] range_bounds_suspect,
     output logic                    bounds_range_suspect_busy,
 
@@ -226,8 +225,9 @@ module dacl_port_bounds
   // Suspect records found by the engine on its list. A bit is dropped by a
   // decode of that record from a read that was not stale, written or not.
   // A stale decode keeps it, because the read may have been issued before
-  // the engine's offer, which then made it stale. In the cycle that hands
-  // over a list, decodes are matched against that list.
+  // the engine's offer, which then made it stale. Every engine offer loads
+  // the suspects of its list, none when the list is clean, and decodes in
+  // that cycle are matched against that list.
   record_vec_t suspect_q;
   logic        suspect_bank_q;
   logic        suspect_field_q;
@@ -235,15 +235,15 @@ module dacl_port_bounds
   logic        suspect_field;
   record_vec_t suspect_done;
 
-  assign suspect_bank  = range_bounds_suspect_valid ? port_bank : suspect_bank_q;
-  assign suspect_field = range_bounds_suspect_valid ? port_field : suspect_field_q;
+  assign suspect_bank  = range_bounds_engine_valid ? port_bank : suspect_bank_q;
+  assign suspect_field = range_bounds_engine_valid ? port_field : suspect_field_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       suspect_q       <= '0;
       suspect_bank_q  <= 1'b0;
       suspect_field_q <= 1'b0;
-    end else if (range_bounds_suspect_valid) begin
+    end else if (range_bounds_engine_valid) begin
       suspect_q       <= range_bounds_suspect & ~suspect_done;
       suspect_bank_q  <= port_bank;
       suspect_field_q <= port_field;

@@ -205,7 +205,7 @@ bind dacl_port_bounds dacl_port_bounds_checker #(
     .write_back                (write_back),
     .port_bank                 (port_bank),
     .port_field                (port_field),
-    .range_bounds_suspect_valid(range_bounds_suspect_valid),
+    .range_bounds_suspect_valid(range_bounds_engine_valid && |range_bounds_suspect),
     .range_bounds_suspect      (range_bounds_suspect),
     .bounds_range_suspect_busy (bounds_range_suspect_busy),
     .check_valid_q             (check_valid_q),

@@ -80,7 +80,6 @@ module dacl_port_range
   bound_list_t                                                  port_values;
   logic        [BoundaryIdxW-1:0]                               port_count;
   logic        [  ListBoundaries:0]                             port_bad;
-  logic                                                         suspect_valid;
   logic        [  ListBoundaries:0]                             suspect_records;
   logic                                                         suspect_busy;
   logic                                                         edit_valid_q;
@@ -115,7 +114,6 @@ module dacl_port_range
       .bounds_range_port_values      (port_values),
       .bounds_range_port_count       (port_count),
       .bounds_range_port_bad         (port_bad),
-      .range_bounds_suspect_valid    (suspect_valid),
       .range_bounds_suspect          (suspect_records),
       .bounds_range_suspect_busy     (suspect_busy),
       .range_bounds_edit_valid       (edit_valid_q),
@@ -225,8 +223,9 @@ module dacl_port_range
   // the list port, so that the repair read of that record is not dropped.
   // It is offered again after a cycle in which the list was clean, and only
   // a marked record refuses it. An unmarked record whose Hamming bits do not
-  // match is seen only on the port, so the offer that finds one hands it to
-  // the repair port as a suspect and waits off the port until its decode.
+  // match is seen only on the port, so every offer hands the unmarked
+  // records that do not match to the repair port as suspects, and a request
+  // with suspects waits off the port until their decode.
   logic       [Banks-1:0][Fields-1:0] list_pending;
   logic       [Banks-1:0][Fields-1:0] list_pending_q;
   logic       [Banks-1:0][Fields-1:0] list_marked;
@@ -240,7 +239,6 @@ module dacl_port_range
 
   assign suspect_records = port_bad & ~record_marked[shadow_bank][engine_field];
   assign engine_suspect  = |suspect_records;
-  assign suspect_valid   = engine_offer && engine_suspect;
 
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
