@@ -450,8 +450,11 @@ response has ``uncorrectable`` set when a record of the shadow list it
 addressed (boundaries and count) is poisoned, and an insert or removal is
 then not applied. An insert or removal whose ``engine_position`` differs
 from ``value_hi`` also answers ``uncorrectable``, and it raises neither
-``edit_valid_q`` nor the injection. The edit registers still load on
-``edit_go``, which keeps the position compare off their enables. A TCAM
+``edit_valid_q`` nor the injection's done pulse. The edit registers load
+at every offer, with the data and flips that the request's op selects,
+because only ``edit_valid_q`` makes the lists use them. The list decode
+and the position compare then reach only single flops (``edit_valid_q``,
+the done pulse, the hold and the response). A TCAM
 read has ``uncorrectable`` set when the bits of either bank of the entry are
 poisoned or decode as uncorrectable. Errors in the content of an entry are
 not reported to the engine, so that it can rewrite the content.
@@ -530,16 +533,16 @@ list port and compares them with the stored bits, leaving out the overall
 parity bit (``bounds_range_port_bad``). A record of odd parity already
 holds the request, so a mismatch on a record of even parity is an
 even-weight upset that the bad flags cannot see. The mismatched records
-without a mark are the suspects of an offer. An offer that finds any
-raises ``range_bounds_suspect_valid`` with them, and ``dacl_port_bounds``
-keeps them in ``suspect_q`` with the bank and field of the port. The repair
+without a mark are the suspects of an offer. Every offer loads its
+suspects (``range_bounds_suspect``) into ``suspect_q`` of
+``dacl_port_bounds``, with the bank and field of the port, so a clean list
+loads none and no flop enable waits for the OR over the list. The repair
 port's priority encoder takes them together with the bad flags of that
 list, so they are decoded, restored or marked like any bad record. A
 suspect bit is cleared by a decode of its record from a read that was not
 stale, whether or not it wrote back. A stale decode keeps the bit, because
 its read may have been issued before the offer that made it stale. In the
-cycle that sets ``suspect_q``, decodes are matched against the list being
-handed over.
+cycle of an offer, decodes are matched against the list on the port.
 
 Each decode that finds an error reports it in ``*_regs_err`` in the next
 cycle, with the counts of the records corrected and newly poisoned in that
