@@ -908,9 +908,10 @@ the resync.
 
 The checker ``dacl_update_refusal_checker``, also bound to
 ``dacl_update_engine``, asserts that a boundary add or remove writes no
-port table or count before the answer that applied its list edit, that a
-refused boundary command and a restore write none, and that an insert
-whose action write has gone out completes ``DONE``.
+port table or count before the answer that applied its list edit, that
+the edit request carries the position of its probe, that a refused boundary
+command and a restore write none, and that an insert whose action write
+has gone out completes ``DONE``.
 
 11.2 Re-read after a rebuild
 ----------------------------
