@@ -508,8 +508,10 @@ runs came before the later changes to the port range ``sweep_period``, the
 resolver cases ``upset_repair_window`` and ``rebuild_under_matching_traffic``,
 the host reset cases, the probe's position in every port range edit and the
 four port range cases of even-weight upsets and edit positions (section
-3.5), and no run of the changed or added cases at the reduced sizes is
-recorded.
+3.5). Of these, only the port range was run again at its reduced size,
+``test_reduced.py::test_port_range_boundaries_11`` on the release sources,
+and it passed all 21 cases. No run of the other changed cases at the
+reduced sizes is recorded.
 
 3.3 Length of the long top-level tests
 --------------------------------------
