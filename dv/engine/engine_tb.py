@@ -737,6 +737,22 @@ class RangeRequests:
         return found[0]
 
 
+async def after_probe_answer(dut):
+    """Return in the cycle after the answer of the next boundary probe."""
+    request = dut.u_port_range.engine_range_req
+    response = dut.u_port_range.range_engine_rsp
+    probing = False
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if probing and valid_bit(response):
+            break
+        width = len(request.value)
+        probing = bool(valid_bit(request) and
+                       (int(request.value) >> (width - 4)) & 0x7 == BOUND_PROBE)
+    await RisingEdge(dut.clk)
+
+
 async def timed_boundary_add(bench, requests, value):
     """Add a source boundary and return the cycles from its push to the
     answer of its probe and to the request of its insert."""
@@ -781,18 +797,7 @@ async def boundary_add_refused_at_edit(dut):
     upset = {}
 
     async def upset_after_probe():
-        request = dut.u_port_range.engine_range_req
-        response = dut.u_port_range.range_engine_rsp
-        probing = False
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if probing and valid_bit(response):
-                break
-            width = len(request.value)
-            probing = bool(valid_bit(request) and
-                           (int(request.value) >> (width - 4)) & 0x7 == BOUND_PROBE)
-        await RisingEdge(dut.clk)
+        await after_probe_answer(dut)
         checks.value = int(checks.value) ^ (0x3 << (6 * 3))
         upset["cycle"] = bench.cycle
 
@@ -1138,18 +1143,7 @@ async def edit_over_moved_list(bench, words, record, value, what):
     changed = {}
 
     async def move_after_probe():
-        request = dut.u_port_range.engine_range_req
-        response = dut.u_port_range.range_engine_rsp
-        probing = False
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if probing and valid_bit(response):
-                break
-            width = len(request.value)
-            probing = bool(valid_bit(request) and
-                           (int(request.value) >> (width - 4)) & 0x7 == BOUND_PROBE)
-        await RisingEdge(dut.clk)
+        await after_probe_answer(dut)
         write_record(bench, shadow, 0, record, value)
         changed["cycle"] = bench.cycle
 
