@@ -509,18 +509,18 @@ area. Slack is the worst slack after extraction, in ps.
      - 3,155
    * - ``dacl_update_bound_cmd``
      - ``NumTiles=3``
-     - ``022d6ca``
-     - 1,301
-     - 2,185
+     - ``d3f5a36``
+     - 1,321
+     - 2,194
      - 0
-     - 204.4
-     - 23.9 %
-     - 656.8
-     - 909.3
-     - 32.0
-     - 31.0
+     - 204.1
+     - 23.8 %
+     - 654.2
+     - 901.0
+     - 31.2
+     - 27.8
      - 0
-     - 5,558
+     - 5,871
    * - ``dacl_update_err_report``
      - None
      - ``1509d34``
@@ -766,18 +766,18 @@ stands for the unit at full size.
        chunks is deeper than over 2.
    * - ``dacl_port_range``
      - ``ListBoundaries=11``
-     - ``ea3ab9e``
-     - 22,379
-     - 28,611
+     - ``24cafff``
+     - 21,439
+     - 27,573
      - 0
-     - 3,218.3
-     - 23.0 %
-     - 130.5
-     - 941.9
-     - 72.9
-     - 30.8
+     - 3,166.7
+     - 22.9 %
+     - 47.6
+     - 959.2
+     - 82.2
+     - 36.2
      - 0
-     - 158,929
+     - 156,374
      - Every structure of the unit at 11 of the 127 boundaries per list.
        Selects and encoders over a list are shallower than at full size.
    * - ``dacl_tcam``
@@ -927,8 +927,9 @@ value are given in the following table. The lane was measured at
      - ``ListBoundaries`` 11, 15, 127
      - 21,611, 27,903, 206,820
 
-A record select or an interval encoder of the port range over 11
-boundaries is 4 levels deep where 127 need 7, and the selection of the TCAM
+A record select, an interval encoder or the OR of the Hamming mismatches
+of the port range over 11 boundaries is 4 levels deep where 127 need 7, and
+the selection of the TCAM
 over 16 or 64 entries is deeper than over two, so the setup slack of these
 units at full size is expected to be smaller than in their runs. The full
 units have been timed only after synthesis (``doc/timing.rst``).

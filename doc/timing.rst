@@ -197,6 +197,27 @@ row of ``dacl_counters`` above, taken at ``aaeed65``, does not show.
 gives 305.9 ps of worst slack, from the RAM row select through the decoder
 and the adder to ``write_data_p23`` in 46 levels.
 
+The port range checks the Hamming bits of every record on its list port
+before the engine acts on the list, which the row of ``dacl_port_range``
+in section 3.3, taken at ``aaeed65``, does not show. ``make synth-unit
+UNIT=dacl_port_range PARAMS=ListBoundaries=127``, at the size of the
+12-tile top level, on the sources of commit ``24cafff`` gives the results
+of the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Worst slack
+     - 221.1 ps, from the field of the engine request
+       (``engine_range_req[32]``) through the select of the shadow list to
+       ``check_check_q`` of the repair read, 40 levels
+   * - Worst internal slack
+     - 654.8 ps, from ``hold_valid_q`` on the same path, 41 levels
+   * - Size as synthesized
+     - 205,066 cells, 28,858 um\ :sup:`2` after fanout buffering
+
 3.2 Worst Paths of the Whole Design
 -----------------------------------
 
@@ -612,6 +633,7 @@ on the shared machine may use, and takes longer than either simulation.
 
 Every unit and the whole design were synthesized and timed before
 placement, on the sources of commit ``aaeed65``, and not on the current
-sources. The gate-level check (section 6) was run on the sources of commit
-``dad38a4`` at one tile and 16 TCAM entries only, and never on the netlist
-of the full size.
+sources. Only the counters and the port range were timed alone again on
+later sources (section 3.1). The gate-level check (section 6) was run on
+the sources of commit ``dad38a4`` at one tile and 16 TCAM entries only, and
+never on the netlist of the full size.

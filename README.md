@@ -160,8 +160,8 @@ figure, the test is named.
 
 | Target | Limit | Measured |
 |---|---|---|
-| Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth` on commit aaeed65, `doc/timing.rst`). Not repeated on the release sources |
-| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by each of the 35 runs of `make pnr`, each made by its own `make pnr-unit` on the release sources of its unit, with a minimum input delay of 32 ps (the fastest flip-flop clock-to-output at BC). Every unit and engine sub-unit is laid out whole, but the tile and its vectors at 2 of 13 chunks, the port range at 11 of 127 boundaries per list, the TCAM at 2 entries, the resolver slice at 16 slots, the resolver at one tile, the lane at 16 IDs and the command queue at 16 of 32 words. Worst setup slack 55.3 ps (counters, WC) and worst hold slack 11.1 ps (action formatter, BC). The engine's own logic, the top-level glue and the full block have no layout (`doc/layout.rst`, `doc/known_issues.rst` section 3) |
+| Clock, 450 MHz on ASAP7 | Positive slack at the slow corner | Met before placement by the whole design timed as one, 340.4 ps worst; every unit alone 254.5 ps or more (`make synth` on commit aaeed65, `doc/timing.rst`). Not repeated on the release sources, where the port range alone gives 221.1 ps (`make synth-unit`, commit 24cafff) |
+| Layout, 3 tiles and 16 TCAM entries | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Met by each of the 35 runs of `make pnr`, each made by its own `make pnr-unit` on the release sources of its unit, with a minimum input delay of 32 ps (the fastest flip-flop clock-to-output at BC). Every unit and engine sub-unit is laid out whole, but the tile and its vectors at 2 of 13 chunks, the port range at 11 of 127 boundaries per list, the TCAM at 2 entries, the resolver slice at 16 slots, the resolver at one tile, the lane at 16 IDs and the command queue at 16 of 32 words. Worst setup slack 47.6 ps (port range, WC) and worst hold slack 11.1 ps (action formatter, BC). The engine's own logic, the top-level glue and the full block have no layout (`doc/layout.rst`, `doc/known_issues.rst` section 3) |
 
 ### Verification and CI
 
