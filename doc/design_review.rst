@@ -360,7 +360,7 @@ group of several (for example ``partial_purge_39`` for
 ``partial_purge_wildcard_among_39`` and
 ``vector_phase-landing_plan_worst_case``). The tests of
 ``make test`` among them ran in the CI run confined to two CPUs on commit
-94928fe (``doc/testplan.rst``, section 7.3), in which 313 tests passed, and
+104a4fc (``doc/testplan.rst``, section 7.3), in which 323 tests passed, and
 no test is marked as an expected failure (``doc/known_issues.rst``,
 section 1). In the two earlier CI runs on commit 9ff38ba,
 ``landing_plan_one_e_rebuild`` and ``landing_plan_two_e_rebuilds`` failed

@@ -263,7 +263,7 @@ phase (section 5).
 5 Results
 =========
 
-The results of ``make formal`` in the CI run on commit 94928fe
+The results of ``make formal`` in the CI run on commit 104a4fc
 (``doc/testplan.rst``, section 7.3) are listed in the following table.
 
 .. list-table::

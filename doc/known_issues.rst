@@ -83,22 +83,21 @@ make target that measured it.
    * - RTL line coverage
      - At least 90 % of the lines of ``rtl/``, less the files excluded in
        ``dv/coverage/exclusions.txt``
-     - 97.14 % (1,833 of 1,887 lines with points), from the tests of ``make
-       coverage`` in the CI run on commit 94928fe confined to two CPUs
+     - 97.15 % (1,841 of 1,895 lines with points), from the tests of ``make
+       coverage`` in the CI run on commit 104a4fc confined to two CPUs
    * - RTL branch coverage
      - At least 90 % of the branches of ``rtl/``, less the same files
-     - 95.97 % (1,501 of 1,564), from the same run
+     - 95.99 % (1,507 of 1,570), from the same run
    * - CI duration
      - ``bash .ci/run`` in at most 30 minutes on 8 cores and at most 90
        minutes confined to two CPUs, both on an idle machine. CI must
        finish within 120 minutes.
-     - Missed on two CPUs. On a clean clone of commit 94928fe on an idle
-       8-core machine, ``CI=true taskset -c 0,1 bash .ci/run`` passed in
-       101.3 minutes and 12,115 s of CPU time, 11.3 minutes over the target
-       and within the limit. On all cores (``CI=true bash .ci/run``) 27.1
+     - On a clean clone of commit 104a4fc on an idle 8-core machine,
+       ``CI=true taskset -c 0,1 bash .ci/run`` passed in 75.9 minutes and
+       9,079 s of CPU time. On all cores (``CI=true bash .ci/run``) 27.1
        minutes and 11,856 s on commit 9b3bffb, before the compiler and
-       test-order changes and eight 1-tile and three engine tests; not
-       measured on 94928fe.
+       test-order changes and thirteen 1-tile and eight engine tests; not
+       measured on the release sources.
        Stage figures in ``doc/testplan.rst``, section 7.3.
    * - Clock
      - 450 MHz on ASAP7

@@ -356,7 +356,7 @@ script only writes the schema copy, for reading.
 =========
 
 ``make mutants`` runs every row in CI (``doc/testplan.rst``, section 7.3).
-In the run of ``bash .ci/run`` confined to two CPUs on commit ``94928fe``
+In the run of ``bash .ci/run`` confined to two CPUs on commit ``104a4fc``
 the stage passed with 86 rows killed and 3 counted as skipped, the two
 waived rows and the known survivor, with 51 of 51 control runs passed. The outcome of each row
 is given in the following table with the test or case that its row names.

@@ -1581,12 +1581,10 @@ empty home folder, on an 8-core machine with nothing else running. The run
 on all cores (``CI=true bash .ci/run``) was made on commit 9b3bffb, before
 clang++, the output groups and the test order of section 7.2, eight 1-tile
 top-level tests and three engine cases were added. The run confined to two
-CPUs (``CI=true taskset -c 0,1 bash .ci/run``) was made on commit 94928fe.
-Neither run includes the decode of every record by the engine boundary
-reads, the position check of list edits or their tests, which are five
-1-tile top-level tests, five engine cases and four port range cases. The
-CPU time of each stage, as printed by ``.ci/run``, and the figures of the
-whole run are given in the following table.
+CPUs (``CI=true taskset -c 0,1 bash .ci/run``) was made on commit 104a4fc,
+whose tests and RTL are those of the release. The CPU time of each stage,
+as printed by ``.ci/run``, and the figures of the whole run are given in
+the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1594,39 +1592,43 @@ whole run are given in the following table.
 
    * - Stage
      - 8 cores, 9b3bffb
-     - 2 CPUs, 94928fe
+     - 2 CPUs, 104a4fc
 
    * - ``make formal``
      - 206 s
-     - 262 s
+     - 175 s
    * - ``make coverage``
      - 8,619 s
-     - 8,757 s
+     - 6,604 s
    * - ``make lint``
      - 289 s
-     - 357 s
+     - 240 s
    * - ``make elab``
      - 40 s
-     - 44 s
+     - 32 s
    * - ``make mutants``
      - 2,702 s
-     - 2,695 s
+     - 2,026 s
    * - Whole run, CPU time
      - 11,856 s
-     - 12,115 s
+     - 9,079 s
    * - Whole run, wall time
      - 27.1 min
-     - 101.3 min
+     - 75.9 min
 
 On 8 cores 302 tests passed, every proof passed, the mutant stage killed 86
 rows and counted 3 as skipped with all 51 controls passing, and coverage
 reached 97.13 % of lines (1,829 of 1,883) and 95.96 % of branches (1,497
-of 1,560) with every reachable bin hit. On two CPUs 313 tests passed, every
+of 1,560) with every reachable bin hit. On two CPUs 323 tests passed, every
 proof passed, the mutant stage gave the same counts, and coverage reached
-97.14 % of lines (1,833 of 1,887) and 95.97 % of branches (1,501 of 1,564)
+97.15 % of lines (1,841 of 1,895) and 95.99 % of branches (1,507 of 1,570)
 with every reachable bin hit. The long path of the two-CPU run is the
-coverage stage, whose two slowest tests (``FullSizeMergeTest``, 2,589 s,
-and ``collision_landing_committed``, 2,174 s) take most of one worker.
+coverage stage, whose two slowest tests (``FullSizeMergeTest``, 1,861 s,
+and ``collision_landing_committed``, 1,611 s) take most of one worker. The
+two-CPU run on 94928fe took 101.3 minutes and 12,115 s of CPU time on an
+earlier machine of the same size. This run has ten more tests and took less
+CPU time, so most of the difference comes from the machine, and the margin
+to the 90-minute target depends on it.
 
 8 Purge, Budget and Counter-Read Tests
 ======================================

@@ -167,17 +167,17 @@ figure, the test is named.
 
 | Target | Limit | Measured |
 |---|---|---|
-| Tests | Every test of `make test` passes | 313 of 313 tests passed in `make coverage` of the CI run confined to two CPUs on commit 94928fe |
+| Tests | Every test of `make test` passes | 323 of 323 tests passed in `make coverage` of the CI run confined to two CPUs on commit 104a4fc |
 | Lint | Verilator `-Wall` and slang at 1, 3 and 12 tiles | Passed (`make lint`, same run) |
 | Elaboration | No latch, loop, undriven or multiply driven net | Passed (`make elab`, same run) |
-| RTL line coverage | At least 90 % of the lines of `rtl/`, less the excluded files | 97.14 % (1,833 of 1,887) (`make coverage`, same run) |
-| RTL branch coverage | At least 90 % of the branches of `rtl/`, less the same files | 95.97 % (1,501 of 1,564) (`make coverage`, same run) |
+| RTL line coverage | At least 90 % of the lines of `rtl/`, less the excluded files | 97.15 % (1,841 of 1,895) (`make coverage`, same run) |
+| RTL branch coverage | At least 90 % of the branches of `rtl/`, less the same files | 95.99 % (1,507 of 1,570) (`make coverage`, same run) |
 | Cover-point bins | Every bin not marked unreachable | Every one of the 102 bins not marked unreachable; 107 of the 209 are marked (`make coverage`, same run) |
 | Formal | Every proof passes, each within 900 s | Every proof passed (`make formal`, same run) |
 | Mutants | Every row killed but the waived rows (at most two) and the known survivors | 86 rows killed, 3 counted as skipped (`make mutants`, same run) |
-| CI time, 8 cores | At most 30 minutes on an idle machine | 27.1 minutes on commit 9b3bffb (`CI=true bash .ci/run`), before the compiler and test-order changes and eight 1-tile and three engine tests; not measured on 94928fe |
-| CI time, two CPUs | At most 90 minutes on an idle machine | Missed: 101.3 minutes on commit 94928fe (`CI=true taskset -c 0,1 bash .ci/run`) |
-| CI time, limit | Within 120 minutes | 101.3 minutes, the longest idle run |
+| CI time, 8 cores | At most 30 minutes on an idle machine | 27.1 minutes on commit 9b3bffb (`CI=true bash .ci/run`), before the compiler and test-order changes and thirteen 1-tile and eight engine tests; not measured on the release sources |
+| CI time, two CPUs | At most 90 minutes on an idle machine | 75.9 minutes on commit 104a4fc (`CI=true taskset -c 0,1 bash .ci/run`) |
+| CI time, limit | Within 120 minutes | 75.9 minutes, the longest idle run on the release sources |
 
 `make synth` maps each unit once (the resolver as one slice per tile) and
 times the glue with a timing model of every unit; the whole design comes to
@@ -192,8 +192,8 @@ CI (`bash .ci/run`) starts the proofs first and runs the tests and the
 mutants beside them in the idle scheduling class, so that no proof runs out
 of its time limit. CI must finish within 120 minutes. The target is at most
 30 minutes on 8 cores and at most 90 minutes confined to two CPUs, both on
-an idle machine. On a clean clone of commit 94928fe on an idle 8-core
-machine, `CI=true taskset -c 0,1 bash .ci/run` passed in 101.3 minutes and
-12,115 s of CPU time, over the two-CPU target, and on commit 9b3bffb `CI=true
-bash .ci/run` passed in 27.1 minutes on all cores. Section 7.3 of
+an idle machine. On a clean clone of commit 104a4fc on an idle 8-core
+machine, `CI=true taskset -c 0,1 bash .ci/run` passed in 75.9 minutes and
+9,079 s of CPU time, and on commit 9b3bffb `CI=true bash .ci/run` passed in
+27.1 minutes on all cores. Section 7.3 of
 `doc/testplan.rst` gives the CPU time of each stage.
