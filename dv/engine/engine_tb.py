@@ -737,6 +737,21 @@ class RangeRequests:
         return found[0]
 
 
+async def sweep_past(dut, record, offset):
+    """Return in the cycle after the one in which the sweep address stands
+    offset records past record, modulo the sweep pass. A negative offset
+    places the sweep before the record."""
+    sweep = dut.u_port_range.u_port_bounds.sweep_addr_q
+    for _ in range(SWEEP_RECORDS + 1):
+        await ReadOnly()
+        at = int(sweep.value)
+        await RisingEdge(dut.clk)
+        if (at - record) % SWEEP_RECORDS == offset % SWEEP_RECORDS:
+            return
+    raise AssertionError("sweep address never stood %d records past record %d"
+                         % (offset, record))
+
+
 async def after_probe_answer(dut):
     """Return in the cycle after the answer of the next boundary probe."""
     request = dut.u_port_range.engine_range_req
@@ -798,22 +813,13 @@ async def boundary_add_refused_at_edit(dut):
 
     async def upset_after_probe():
         await after_probe_answer(dut)
-        checks.value = int(checks.value) ^ (0x3 << (6 * 3))
+        checks.value = int(checks.value) ^ (0x3 << (VALUE_CHECK_W * 3))
         upset["cycle"] = bench.cycle
 
     # Push the add when the sweep will read record 3 a few cycles before the
     # probe is answered, so that the sweep cannot find the upset before the
     # edit does
-    lead = (probe_cycles - 8) % SWEEP_RECORDS
-    sweep = dut.u_port_range.u_port_bounds.sweep_addr_q
-    for _ in range(SWEEP_RECORDS + 1):
-        await ReadOnly()
-        at = int(sweep.value)
-        await RisingEdge(dut.clk)
-        if (record - at) % SWEEP_RECORDS == lead:
-            break
-    else:
-        raise AssertionError("sweep address never reached its start")
+    await sweep_past(dut, record, 8 - probe_cycles)
     before = bench.snapshot(range(NUM_TILES))
     pushed = bench.cycle
     cocotb.start_soon(upset_after_probe())
@@ -1205,15 +1211,7 @@ async def boundary_add_over_written_upset(dut):
 
     # Upset the record a few cycles after the sweep has passed it, so that
     # only the add's own read can find it before the list is edited
-    sweep = dut.u_port_range.u_port_bounds.sweep_addr_q
-    for _ in range(SWEEP_RECORDS + 1):
-        await ReadOnly()
-        at = int(sweep.value)
-        await RisingEdge(dut.clk)
-        if (at - record) % SWEEP_RECORDS == SWEEP_CLEARANCE:
-            break
-    else:
-        raise AssertionError("sweep address never passed record 3")
+    await sweep_past(dut, record, SWEEP_CLEARANCE)
     lists = dut.u_port_range.u_port_bounds.g_bank[shadow].g_field[0]
     lists.check_q.value = int(lists.check_q.value) ^ (0x3 << (VALUE_CHECK_W * 3))
     upset = (5000, secded_model.encode(5000, VALUE_W) ^ 0x3)
